@@ -189,6 +189,83 @@ sequence.
 
 The register reaches the sequencer as ``csr.init.timeout_cycles`` of ``elb_pkg::elb_csr_t``.
 
+Training interface
+------------------
+
+This section fixes the contract between the training stages and the PHY; the PHY model of the
+testbench and the training RTL are both written from it. Training uses a subset of the DFI training
+interface (write leveling, read gate and read data-eye, all controller-evaluated) and a static
+per-lane delay-tap port of the PHY. A lane is a byte lane of the data bus, check byte included:
+``NL`` = 9 in vision_main (72 bits), 5 in dashcam_lite (40 bits); lane ``l`` carries DQ bits
+``8l+7 .. 8l`` of every beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal (top level)
+     - dir
+     - meaning
+   * - ``phy_wrlvl_delay[l]``, ``phy_rdgate_delay[l]``, ``phy_rdeye_delay[l]``
+     - out
+     - per-lane delay taps, 0 to 2^7 - 1, levels; the sweep drives them during training, the
+       trained (or programmed) values afterwards. The PHY uses a changed tap at most
+       ``T_SETTLE`` = 4 core cycles after the change.
+   * - ``dfi_wrlvl_en[l]``
+     - out
+     - write-leveling mode of lane ``l`` (level, all lanes together)
+   * - ``dfi_wrlvl_strobe[l]``
+     - out
+     - one-core-cycle pulse: the PHY sends one DQS pulse on lane ``l`` with the lane's write delay
+   * - ``dfi_wrlvl_resp[l]``
+     - in
+     - the DQ feedback of that DQS pulse: the DRAM's sample of CK at the delayed DQS edge; valid
+       from ``T_WLRESP`` = 16 core cycles after the strobe until the next strobe (level)
+   * - ``dfi_rdlvl_gate_en[l]``
+     - out
+     - read-gate training mode of lane ``l`` (level)
+   * - ``dfi_rdlvl_en[l]``
+     - out
+     - read data-eye training mode of lane ``l`` (level)
+
+Sequence, after ZQCL and the ECC boot self-test, each step enabled by ``TRAIN_CTRL``, on the first
+enabled rank (the taps are per lane, not per rank):
+
+1. Write leveling. MRS MR1 with the value of its register and A7 (write-leveling enable) set, and
+   A12 (Qoff) clear; ``dfi_wrlvl_en`` high on all lanes; for tap ``t`` = 0, 1, ... 127: drive
+   ``phy_wrlvl_delay[l]`` = ``t`` on all lanes, wait at least ``T_SETTLE``, pulse
+   ``dfi_wrlvl_strobe`` on all lanes, sample ``dfi_wrlvl_resp`` ``T_WLRESP`` cycles later. A lane's
+   result is the first tap with response 1 that follows a tap with response 0 (the 0-to-1
+   transition). ``dfi_wrlvl_en`` low, MRS MR1 with its register value.
+2. Read gate. MRS MR3 with the value of its register and A2 (MPR operation) set, A1:A0 = 00 (page
+   0), A12:A11 = 00 (serial read format); ``dfi_rdlvl_gate_en`` high; for each tap ``g``: drive
+   ``phy_rdgate_delay[l]`` = ``g``, wait ``T_SETTLE``, issue one read (BL8, bank group 0, bank 0,
+   column 0, through the command scheduler's maintenance port) and compare the returned burst on
+   each lane with the MPR pattern. A lane's result is the first passing tap that follows a failing
+   one. ``dfi_rdlvl_gate_en`` low.
+3. Read data eye. Still in MPR mode; ``dfi_rdlvl_en`` high; for each tap ``e``: drive
+   ``phy_rdeye_delay[l]`` = ``e``, wait, one MPR read, compare per lane. A lane's result is the
+   centre of its first passing window, ``(first + last) >> 1``. ``dfi_rdlvl_en`` low, MRS MR3 with
+   its register value.
+
+MPR pattern: MPR page 0, register MPR0 at its DDR4 default ``0101_0101``; in the serial format
+every DQ bit of every lane carries the same 8 bits in its 8 beats, beat ``k`` carrying bit
+``7 - k``: beats 0, 2, 4, 6 are 0 and beats 1, 3, 5, 7 are 1 on every DQ line (the read of an MPR
+bypasses ECC: the check byte lane is compared like any other).
+
+A lane without a 0-to-1 transition (write leveling, read gate) or without a passing tap (read
+eye) is a training fault: ``TRAIN_STATUS`` records the lane and the step, ``FAULT_STATUS.INIT``
+is raised, and training-done does not rise. Training-done rises only after every enabled step has
+passed on every lane.
+
+The PHY model's behaviour (the testbench, written from this section): each lane has a seeded true
+write delay ``W``, gate delay ``G`` and eye centre ``E`` in taps and a half-eye ``H``; the
+write-leveling response of lane ``l`` is 1 when ``phy_wrlvl_delay[l] >= W``; an MPR read in
+gate-training mode returns the pattern on lane ``l`` when ``phy_rdgate_delay[l] >= G`` and zeros
+otherwise; in eye-training mode it returns the pattern when ``|phy_rdeye_delay[l] - E| <= H`` and
+its complement otherwise. Outside training a lane whose taps are off (write tap not within one
+of ``W``, gate tap below ``G``, eye tap farther than ``H`` from ``E``) corrupts the data it carries.
+Training must land within one tap of ``W``, ``G`` and ``E`` on every lane.
+
 Second start
 ------------
 

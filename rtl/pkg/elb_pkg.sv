@@ -629,6 +629,16 @@ package elb_pkg;
     logic rsvd;  // no field yet
   } elb_train_cfg_t;
 
+  // ECC read-modify-write and write-back of corrected data (rtl/ecc, rtl/txn, rtl/dbuf).
+  typedef struct packed {
+    logic rsvd;  // no field yet
+  } elb_rmw_cfg_t;
+
+  // ECC patrol scrubber and error log (rtl/ecc, rtl/regs).
+  typedef struct packed {
+    logic rsvd;  // no field yet
+  } elb_scrub_cfg_t;
+
   typedef struct packed {
     elb_timing_t tm;
     elb_dfi_cfg_t dfi;
@@ -642,6 +652,8 @@ package elb_pkg;
     elb_safety_cfg_t safety;
     elb_cnt_cfg_t cnt;
     elb_train_cfg_t train;
+    elb_rmw_cfg_t rmw;
+    elb_scrub_cfg_t scrub;
     logic [ELB_NUM_FAULTS-1:0] fault_inject;  // error-injection requests (safety unit, later)
   } elb_csr_t;
 
@@ -711,12 +723,22 @@ package elb_pkg;
   } elb_train_sts_t;
 
   typedef struct packed {
+    logic rsvd;  // no field yet
+  } elb_rmw_sts_t;
+
+  typedef struct packed {
+    logic rsvd;  // no field yet
+  } elb_scrub_sts_t;
+
+  typedef struct packed {
     elb_sched_sts_t sched;
     elb_qos_sts_t qos;
     elb_ref_sts_t refresh;
     elb_pwr_sts_t pwr;
     elb_safety_sts_t safety;
     elb_train_sts_t train;
+    elb_rmw_sts_t rmw;
+    elb_scrub_sts_t scrub;
   } elb_sts_t;
 
   // Events from the units into the register block's counters and status (one core cycle each).

@@ -375,6 +375,10 @@ module elb_regs_file
 
     // Training status
 
+    // ECC read-modify-write and write-back status
+
+    // ECC scrubber and error log status
+
   end
 
   // Status fields not shown in a register yet.
@@ -590,6 +594,10 @@ module elb_regs_file
     end
 
     // Training sequencer
+
+    // ECC read-modify-write and write-back
+
+    // ECC scrubber and error log
 
 
     // Error injection (safety unit)

@@ -365,6 +365,8 @@ module elb_ddrc #(
   assign sts.pwr = pwr_sts;
   assign sts.safety = safety_sts;
   assign sts.train = '0;
+  assign sts.rmw = '0;
+  assign sts.scrub = '0;
 
   // Events and fault pulses gathered for the counters and fault status.
   always_comb begin
