@@ -328,7 +328,7 @@ module elb_bank_ctrl #(
   // of a maintenance command (decoded from cs, bg, ba) and the entry of the grants.
   logic unused_inputs;
   assign unused_inputs = ^{csr_i.dfi, csr_i.map, csr_i.port, csr_i.init, csr_i.maint, csr_i.pwr,
-                           csr_i.qos, csr_i.safety, csr_i.cnt, csr_i.train,
+                           csr_i.qos, csr_i.safety, csr_i.cnt, csr_i.train, csr_i.rmw, csr_i.scrub,
                            csr_i.fault_inject, csr_i.tm.rrd_s, csr_i.tm.rrd_l, csr_i.tm.faw,
                            csr_i.tm.ccd_s, csr_i.tm.ccd_l, csr_i.tm.wtr_s, csr_i.tm.wtr_l,
                            csr_i.tm.rtw, csr_i.tm.rd_rd_rank, csr_i.tm.wr_wr_rank,
