@@ -17,9 +17,12 @@ Modules
 ==========================  ======================================================================
 module                      function
 ==========================  ======================================================================
-``elb_cmd_sched``           unit top: stage-1 registers, per-bank legality, idle-bank ACT bypass,
-                            grant and issue registers, the independent constraint checker
-                            (assertions)
+``elb_cmd_sched``           unit top: stage-1 registers, per-bank legality, bypass guard,
+                            idle-bank ACT bypass
+``elb_cmd_gnt``             grant registers (index form and the row-slot command in issue form)
+                            and issue registers with the pool-read payload
+``elb_cmd_issue_chk``       the independent constraint checker on the issued commands
+                            (simulation only)
 ``elb_cmd_maint_arb``       maintenance ports: legality per command class, fixed-priority grant,
                             the granted command in issue form
 ``elb_cmd_order``           stage 1: the registered pairwise age-and-type order of the bank
@@ -368,7 +371,7 @@ channel is quiesced.
 Assertions
 ----------
 
-At the end of ``elb_cmd_sched`` (not in synthesis):
+At the end of ``elb_cmd_sched`` (not in synthesis), and in ``elb_cmd_issue_chk``:
 
 * stage-2 winners and ``maint_ready_o`` one-hot or zero; each grant implies its (stage-1 or
   bypass) request; no grant to a bank granted in the cycle before; a maintenance grant and a bank

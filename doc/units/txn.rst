@@ -22,8 +22,12 @@ Modules
 module                      function
 ==========================  ======================================================================
 ``elb_txn_sched``           unit top: time-stamp counter, retirement vectors, eligibility and
-                            pick levels per entry, pool read ports, status, empty, pending ranks;
-                            connects the parts
+                            priority per entry; connects the parts
+``elb_txn_select``          candidate stage: bank membership decode, the two per-bank picks,
+                            the drain runs and the candidate registers
+``elb_txn_pool_rd``         pool read ports for the granted row and column commands, and the
+                            granted column command's source for the grouping state
+``elb_txn_status``          snoop, empty, pending ranks, write-timeout pulse, status
 ``elb_txn_pool``            one pool (instantiated for reads and for writes): entry fields,
                             valid bits, free-entry select and counters, insertion stage, row-hit
                             and same-source bits by event, same-bank matrix, ``elb_age_matrix``

@@ -60,7 +60,6 @@ module elb_cmd_sched #(
   localparam int unsigned NBG = CFG.num_bg;
   localparam int unsigned BPG = CFG.banks_per_bg;
   localparam int unsigned BPR = elb_pkg::banks_per_rank(CFG);
-  localparam int unsigned RANK_W = elb_pkg::rank_w(CFG);
   localparam int unsigned BG_W = elb_pkg::bg_w(CFG);
   localparam int unsigned BA_W = elb_pkg::ba_w(CFG);
   localparam int unsigned BANK_W = elb_pkg::bank_w(CFG);
@@ -110,45 +109,16 @@ module elb_cmd_sched #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Grant registers (declared first: the timing units read them). row_pre_q is the row-slot
-  // command picked in the cycle before, in issue form without the ACT row (bank or maintenance).
+  // Grant and issue registers (elb_cmd_gnt). row_pre is the row-slot command picked in the
+  // cycle before, in issue form without the ACT row; the timing units read it and col_gnt.
   // ------------------------------------------------------------------------------------------
-  row_issue_t row_pre_d;
-  row_issue_t row_pre_q;
-  logic row_pre_valid_q;
-  logic row_src_init_q;
-  gnt_t row_gnt_d;
-  gnt_t row_gnt_q;
-  logic row_gnt_valid_q;
-  gnt_t col_gnt_d;
-  gnt_t col_gnt_q;
-  logic col_gnt_valid_q;
   row_issue_t row_pre;
   gnt_t col_gnt;
-
-  always_comb begin
-    row_pre = row_pre_q;
-    row_pre.valid = row_pre_valid_q;
-    col_gnt = col_gnt_q;
-    col_gnt.valid = col_gnt_valid_q;
-    row_gnt_o = row_gnt_q;
-    row_gnt_o.valid = row_gnt_valid_q;
-    col_gnt_o = col_gnt;
-  end
-
-  // Issue registers
-  row_issue_t row_iss_q;
-  logic row_iss_valid_q;
+  logic row_src_init_q;
   logic row_iss_src_init_q;
-  col_issue_t col_iss_q;
-  logic col_iss_valid_q;
 
-  always_comb begin
-    row_issue_o = row_iss_q;
-    row_issue_o.valid = row_iss_valid_q;
-    col_issue_o = col_iss_q;
-    col_issue_o.valid = col_iss_valid_q;
-  end
+  assign col_gnt_o = col_gnt;
+
 
   // ------------------------------------------------------------------------------------------
   // Constraint tracking (from the grant registers)
@@ -441,145 +411,38 @@ module elb_cmd_sched #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Grant registers: one-hot AND-OR selects of index, command and entry
+  // Grant registers and issue registers
   // ------------------------------------------------------------------------------------------
-  always_comb begin
-    logic [BANK_W-1:0] row_bank;
-    logic [BANK_W-1:0] col_bank;
-    logic [CMD_W-1:0] row_cmd;
-    logic [CMD_W-1:0] col_cmd;
-    logic row_write;
-    logic col_write;
-    logic [ENTRY_W-1:0] row_entry;
-    logic [ENTRY_W-1:0] col_entry;
-    row_bank  = '0;
-    col_bank  = '0;
-    row_cmd   = '0;
-    col_cmd   = '0;
-    row_write = 1'b0;
-    col_write = 1'b0;
-    row_entry = '0;
-    col_entry = '0;
-    for (int unsigned b = 0; b < NB; b++) begin
-      // A bypassed ACT comes from the bank machine's request of this cycle.
-      row_bank |= {BANK_W{row_win[b]}} & BANK_W'(b);
-      row_cmd |= {CMD_W{row_win[b]}} & (byp_used ? CMD_W'(elb_pkg::ELB_CMD_ACT)
-                                                 : CMD_W'(s1_cmd_q[b]));
-      row_write |= row_win[b] && (byp_used ? bank_req_i[b].write : s1_write_q[b]);
-      row_entry |= {ENTRY_W{row_win[b]}} & (byp_used ? bank_req_i[b].entry : s1_entry_q[b]);
-      col_bank |= {BANK_W{col_win[b]}} & BANK_W'(b);
-      col_cmd |= {CMD_W{col_win[b]}} & CMD_W'(s1_cmd_q[b]);
-      col_write |= col_win[b] && s1_write_q[b];
-      col_entry |= {ENTRY_W{col_win[b]}} & s1_entry_q[b];
-    end
-    row_gnt_d = '0;
-    row_gnt_d.valid = |row_win;
-    row_gnt_d.cmd = elb_pkg::elb_cmd_e'(row_cmd);
-    row_gnt_d.write = row_write;
-    row_gnt_d.bank = row_bank;
-    row_gnt_d.entry = row_entry;
-    col_gnt_d = '0;
-    col_gnt_d.valid = |col_win;
-    col_gnt_d.cmd = elb_pkg::elb_cmd_e'(col_cmd);
-    col_gnt_d.write = col_write;
-    col_gnt_d.bank = col_bank;
-    col_gnt_d.entry = col_entry;
-  end
-
-  // Rank of the granted bank: the upper bits of the flat bank index.
-  logic [RANK_W-1:0] row_gnt_rank;
-
-  if (NR > 1) begin : g_gnt_rank
-    assign row_gnt_rank = row_gnt_d.bank[BG_W+BA_W+:RANK_W];
-  end else begin : g_gnt_rank_one
-    assign row_gnt_rank = '0;
-  end
-
-  // Row slot in issue form: a maintenance grant takes it (no bank row grant then).
-  always_comb begin
-    row_pre_d = '0;
-    if (maint_gnt_any) begin
-      row_pre_d = row_maint;
-    end else begin
-      row_pre_d.valid = row_gnt_d.valid;
-      row_pre_d.cmd = row_gnt_d.cmd;
-      row_pre_d.maint = 1'b0;
-      row_pre_d.cs = NR'(1) << row_gnt_rank;
-      row_pre_d.bank = row_gnt_d.bank;
-      row_pre_d.bg = row_gnt_d.bank[BA_W+:BG_W];
-      row_pre_d.ba = row_gnt_d.bank[BA_W-1:0];
-      row_pre_d.a = '0;
-    end
-  end
-
-  // Control: valid bits and the ZQCL source flags are reset.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_pre_valid_q <= 1'b0;
-      row_gnt_valid_q <= 1'b0;
-      col_gnt_valid_q <= 1'b0;
-      row_src_init_q  <= 1'b0;
-    end else begin
-      row_pre_valid_q <= row_pre_d.valid;
-      row_gnt_valid_q <= row_gnt_d.valid;
-      col_gnt_valid_q <= col_gnt_d.valid;
-      row_src_init_q  <= maint_ready_o[elb_pkg::ELB_MAINT_INIT];
-    end
-  end
-
-  // Datapath: payloads loaded on a grant, no reset.
-  always_ff @(posedge clk) begin
-    if (row_pre_d.valid) row_pre_q <= row_pre_d;
-  end
-
-  always_ff @(posedge clk) begin
-    if (row_gnt_d.valid) row_gnt_q <= row_gnt_d;
-  end
-
-  always_ff @(posedge clk) begin
-    if (col_gnt_d.valid) col_gnt_q <= col_gnt_d;
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Issue registers: the pool-read payload of the registered grants
-  // ------------------------------------------------------------------------------------------
-  row_issue_t row_iss_d;
-  col_issue_t col_iss_d;
-
-  always_comb begin
-    row_iss_d = row_pre;
-    if (!row_pre.maint && (row_pre.cmd == elb_pkg::ELB_CMD_ACT)) begin
-      row_iss_d.a = ADDR_W'(row_rd_i.addr.row);
-    end
-    col_iss_d = '0;
-    col_iss_d.valid = col_gnt.valid;
-    col_iss_d.cmd = col_gnt.cmd;
-    col_iss_d.req = col_rd_i;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_iss_valid_q <= 1'b0;
-      col_iss_valid_q <= 1'b0;
-      row_iss_src_init_q <= 1'b0;
-    end else begin
-      row_iss_valid_q <= row_pre.valid;
-      col_iss_valid_q <= col_gnt.valid;
-      row_iss_src_init_q <= row_src_init_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (row_pre.valid) row_iss_q <= row_iss_d;
-  end
-
-  always_ff @(posedge clk) begin
-    if (col_gnt.valid) col_iss_q <= col_iss_d;
-  end
-
-  // Fields of the pool reads not used here: everything of the row read but its row.
-  logic unused_rd;
-  assign unused_rd = ^{row_rd_i};
+  elb_cmd_gnt #(
+      .CFG        (CFG),
+      .bank_req_t (bank_req_t),
+      .gnt_t      (gnt_t),
+      .sched_req_t(sched_req_t),
+      .col_issue_t(col_issue_t),
+      .row_issue_t(row_issue_t)
+  ) u_gnt (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .row_win_i         (row_win),
+      .col_win_i         (col_win),
+      .byp_used_i        (byp_used),
+      .s1_cmd_i          (s1_cmd_q),
+      .s1_write_i        (s1_write_q),
+      .s1_entry_i        (s1_entry_q),
+      .bank_req_i        (bank_req_i),
+      .maint_gnt_any_i   (maint_gnt_any),
+      .row_maint_i       (row_maint),
+      .maint_init_gnt_i  (maint_ready_o[elb_pkg::ELB_MAINT_INIT]),
+      .row_rd_i          (row_rd_i),
+      .col_rd_i          (col_rd_i),
+      .row_gnt_o         (row_gnt_o),
+      .col_gnt_o         (col_gnt),
+      .row_pre_o         (row_pre),
+      .row_src_init_o    (row_src_init_q),
+      .row_issue_o       (row_issue_o),
+      .col_issue_o       (col_issue_o),
+      .row_iss_src_init_o(row_iss_src_init_q)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -708,175 +571,18 @@ module elb_cmd_sched #(
   else $error("elb_cmd_sched: issued row command differs from its grant");
 
   // Independent checker: issue-time histories and every distance of doc/units/cmd.rst.
-  localparam longint NEVER = -64'sd1000000;
-  typedef longint hist_rg_t[NR][NBG];
-  typedef longint hist_r_t[NR];
-
-  longint now_q;
-  hist_rg_t last_rd_q;
-  hist_rg_t last_wr_q;
-  hist_rg_t last_act_q;
-  longint act4_q[NR][4];  // last four ACT times per rank, [0] newest
-  hist_r_t last_ref_q;
-  hist_r_t last_zqcl_q;
-  hist_r_t last_zqcs_q;
-  hist_r_t last_pdx_q;
-  hist_r_t last_srx_q;
-  hist_r_t last_mrs_q;
-  hist_r_t last_lp_q;
-  hist_r_t last_maint_q;
-  logic [NR-1:0] zqcl_init_q;
-
-  function automatic longint dmin(input logic [15:0] v);
-    return (v < 16'd1) ? 64'sd1 : longint'(v);
-  endfunction
-
-  logic chk_col_wr;
-  logic chk_row_lp;
-  logic col_viol;
-  logic row_viol;
-
-  assign chk_col_wr = (col_issue_o.cmd == elb_pkg::ELB_CMD_WR)
-                   || (col_issue_o.cmd == elb_pkg::ELB_CMD_WRA);
-  assign chk_row_lp = row_issue_o.cmd inside {elb_pkg::ELB_CMD_PDE, elb_pkg::ELB_CMD_SRE,
-                                               elb_pkg::ELB_CMD_PDX, elb_pkg::ELB_CMD_SRX};
-
-  // Distances common to every command of a rank after maintenance commands.
-  function automatic logic maint_viol(input logic [RANK_W-1:0] r, input logic column);
-    logic v;
-    v = 1'b0;
-    v |= (now_q - last_ref_q[r]) < dmin(csr_i.tm.rfc);
-    v |= (now_q - last_zqcl_q[r]) < dmin(zqcl_init_q[r] ? csr_i.tm.zqinit : csr_i.tm.zqoper);
-    v |= (now_q - last_zqcs_q[r]) < dmin(16'(csr_i.tm.zqcs));
-    v |= (now_q - last_pdx_q[r]) < dmin(16'(csr_i.tm.xp));
-    v |= (now_q - last_srx_q[r]) < dmin(column ? csr_i.tm.xsdll : csr_i.tm.xs);
-    v |= (now_q - last_maint_q[r]) < 64'sd2;
-    return v;
-  endfunction
-
-  always_comb begin
-    int unsigned r;
-    int unsigned g;
-    logic [15:0] ccd;
-    logic [15:0] wtr;
-    logic [15:0] from_rd;
-    logic [15:0] from_wr;
-    col_viol = 1'b0;
-    ccd = '0;
-    wtr = '0;
-    from_rd = '0;
-    from_wr = '0;
-    r = int'(col_issue_o.req.addr.rank);
-    g = int'(col_issue_o.req.addr.bg);
-    if (col_issue_o.valid && (r < NR)) begin
-      for (int unsigned r2 = 0; r2 < NR; r2++) begin
-        for (int unsigned g2 = 0; g2 < NBG; g2++) begin
-          ccd = 16'((g2 == g) ? csr_i.tm.ccd_l : csr_i.tm.ccd_s);
-          wtr = 16'((g2 == g) ? csr_i.tm.wtr_l : csr_i.tm.wtr_s);
-          if (r2 == r) begin
-            from_rd = chk_col_wr ? ((ccd > 16'(csr_i.tm.rtw)) ? ccd : 16'(csr_i.tm.rtw)) : ccd;
-            from_wr = chk_col_wr ? ccd : ((ccd > wtr) ? ccd : wtr);
-          end else begin
-            from_rd = 16'(chk_col_wr ? csr_i.tm.rd_wr_rank : csr_i.tm.rd_rd_rank);
-            from_wr = 16'(chk_col_wr ? csr_i.tm.wr_wr_rank : csr_i.tm.wr_rd_rank);
-          end
-          col_viol |= (now_q - last_rd_q[r2][g2]) < dmin(from_rd);
-          col_viol |= (now_q - last_wr_q[r2][g2]) < dmin(from_wr);
-        end
-      end
-      col_viol |= maint_viol(RANK_W'(r), 1'b1);
-      col_viol |= (now_q - last_mrs_q[r]) < dmin(16'(csr_i.tm.mod));
-      col_viol |= row_issue_o.valid && row_issue_o.maint && row_issue_o.cs[r];
-    end
-  end
-
-  always_comb begin
-    row_viol = 1'b0;
-    if (row_issue_o.valid) begin
-      for (int unsigned r = 0; r < NR; r++) begin
-        if (row_issue_o.cs[r]) begin
-          row_viol |= maint_viol(RANK_W'(r), 1'b0);
-          if (row_issue_o.cmd == elb_pkg::ELB_CMD_MRS) begin
-            row_viol |= (now_q - last_mrs_q[r]) < dmin(16'(csr_i.tm.mrd));
-          end else begin
-            row_viol |= (now_q - last_mrs_q[r]) < dmin(16'(csr_i.tm.mod));
-          end
-          if (chk_row_lp) begin
-            row_viol |= (now_q - last_lp_q[r]) < dmin(16'(csr_i.tm.cke));
-          end
-          if (row_issue_o.cmd == elb_pkg::ELB_CMD_ACT) begin
-            for (int unsigned g2 = 0; g2 < NBG; g2++) begin
-              row_viol |= (now_q - last_act_q[r][g2]) <
-                  dmin(16'((g2 == int'(row_issue_o.bg)) ? csr_i.tm.rrd_l : csr_i.tm.rrd_s));
-            end
-            row_viol |= (now_q - act4_q[r][3]) < dmin(16'(csr_i.tm.faw));
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      now_q <= 0;
-      for (int unsigned r = 0; r < NR; r++) begin
-        for (int unsigned g = 0; g < NBG; g++) begin
-          last_rd_q[r][g]  <= NEVER;
-          last_wr_q[r][g]  <= NEVER;
-          last_act_q[r][g] <= NEVER;
-        end
-        for (int unsigned i = 0; i < 4; i++) act4_q[r][i] <= NEVER;
-        last_ref_q[r] <= NEVER;
-        last_zqcl_q[r] <= NEVER;
-        last_zqcs_q[r] <= NEVER;
-        last_pdx_q[r] <= NEVER;
-        last_srx_q[r] <= NEVER;
-        last_mrs_q[r] <= NEVER;
-        last_lp_q[r] <= NEVER;
-        last_maint_q[r] <= NEVER;
-      end
-      zqcl_init_q <= '0;
-    end else begin
-      now_q <= now_q + 1;
-      if (col_issue_o.valid && (int'(col_issue_o.req.addr.rank) < NR)) begin
-        if (chk_col_wr) begin
-          last_wr_q[col_issue_o.req.addr.rank][col_issue_o.req.addr.bg] <= now_q;
-        end else begin
-          last_rd_q[col_issue_o.req.addr.rank][col_issue_o.req.addr.bg] <= now_q;
-        end
-      end
-      for (int unsigned r = 0; r < NR; r++) begin
-        if (row_issue_o.valid && row_issue_o.cs[r]) begin
-          if (row_issue_o.maint) last_maint_q[r] <= now_q;
-          if (chk_row_lp) last_lp_q[r] <= now_q;
-          case (row_issue_o.cmd)
-            elb_pkg::ELB_CMD_ACT: begin
-              last_act_q[r][row_issue_o.bg] <= now_q;
-              act4_q[r][0] <= now_q;
-              for (int unsigned i = 1; i < 4; i++) act4_q[r][i] <= act4_q[r][i-1];
-            end
-            elb_pkg::ELB_CMD_REF: last_ref_q[r] <= now_q;
-            elb_pkg::ELB_CMD_ZQCL: begin
-              last_zqcl_q[r] <= now_q;
-              zqcl_init_q[r] <= row_iss_src_init_q;
-            end
-            elb_pkg::ELB_CMD_ZQCS: last_zqcs_q[r] <= now_q;
-            elb_pkg::ELB_CMD_PDX: last_pdx_q[r] <= now_q;
-            elb_pkg::ELB_CMD_SRX: last_srx_q[r] <= now_q;
-            elb_pkg::ELB_CMD_MRS: last_mrs_q[r] <= now_q;
-            default: ;
-          endcase
-        end
-      end
-    end
-  end
-
-  a_col_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) !col_viol)
-  else $error("elb_cmd_sched: issued column command violates a rank or bank-group distance");
-  a_row_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) !row_viol)
-  else $error("elb_cmd_sched: issued row-slot command violates a rank distance");
+  elb_cmd_issue_chk #(
+      .CFG        (CFG),
+      .row_issue_t(row_issue_t),
+      .col_issue_t(col_issue_t)
+  ) u_issue_chk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .csr_i         (csr_i),
+      .row_issue_i   (row_issue_o),
+      .col_issue_i   (col_issue_o),
+      .row_src_init_i(row_iss_src_init_q)
+  );
 `endif
 
 endmodule : elb_cmd_sched

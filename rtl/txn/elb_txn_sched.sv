@@ -183,12 +183,6 @@ module elb_txn_sched #(
   logic [NB-1:0] at_cap1;
   logic grp_en;
   logic cap_one;
-  logic [RN-1:0] rd_c1;
-  logic [WN-1:0] wr_c1;
-  logic [NB-1:0] rd_next_run;
-  logic [NB-1:0] rd_next_cap;
-  logic [NB-1:0] wr_next_run;
-  logic [NB-1:0] wr_next_cap;
   logic [PORT_W-1:0] gnt_port;
   logic [ID_W-1:0] gnt_id;
   logic gnt_same;
@@ -568,297 +562,127 @@ module elb_txn_sched #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Per-bank pick of each pool, read/write choice
+  // Candidate stage: per-bank pick of each pool, read/write choice, candidate registers
   // ------------------------------------------------------------------------------------------
-  // Bank membership of the entries, decoded once for the picks and the candidate registers.
-  logic [NB-1:0][RN-1:0] rd_member;
-  logic [NB-1:0][WN-1:0] wr_member;
-
-  always_comb begin
-    for (int unsigned b = 0; b < NB; b++) begin
-      for (int unsigned i = 0; i < RN; i++) begin
-        rd_member[b][i] = (rd_bank[i] == BANK_W'(b));
-      end
-      for (int unsigned i = 0; i < WN; i++) begin
-        wr_member[b][i] = (wr_bank[i] == BANK_W'(b));
-      end
-    end
-  end
-
-  logic [NB-1:0] rd_any_elig;
-  logic [NB-1:0] rd_any_prio;
-  logic [NB-1:0] rd_other;
-  logic rd_elig_any;
-  logic rd_norm_any;
-  logic [NB-1:0] rd_w1_valid;
-  logic [NB-1:0][RD_IW-1:0] rd_w1_idx;
-  logic [NB-1:0] rd_w2_valid;
-  logic [NB-1:0][RD_IW-1:0] rd_w2_idx;
-  logic [NB-1:0] wr_any_elig;
-  logic [NB-1:0] wr_any_prio;
-  logic [NB-1:0] wr_other;
-  logic wr_elig_any;
-  logic wr_norm_any;
-  logic [NB-1:0] wr_w1_valid;
-  logic [NB-1:0][WR_IW-1:0] wr_w1_idx;
-  logic [NB-1:0] wr_w2_valid;
-  logic [NB-1:0][WR_IW-1:0] wr_w2_idx;
-
-  elb_txn_bank_pick #(
-      .CFG(CFG),
-      .N  (RN)
-  ) u_rd_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .elig_i    (rd_elig),
-      .prio_i    (rd_prio),
-      .hit_i     (rd_hit),
-      .same_i    (rd_same),
-      .bank_i    (rd_bank),
-      .member_i  (rd_member),
-      .osb_i     (rd_osb),
-      .ssb_i     (rd_ssb),
-      .c1_i      (rd_c1),
-      .next_run_i(rd_next_run),
-      .next_cap_i(rd_next_cap),
-      .mode_run_i(mode_run),
-      .mode_cap_i(mode_cap),
-      .any_elig_o(rd_any_elig),
-      .any_prio_o(rd_any_prio),
-      .other_o   (rd_other),
-      .elig_any_o(rd_elig_any),
-      .norm_any_o(rd_norm_any),
-      .w1_valid_o(rd_w1_valid),
-      .w1_idx_o  (rd_w1_idx),
-      .w2_valid_o(rd_w2_valid),
-      .w2_idx_o  (rd_w2_idx)
-  );
-
-  elb_txn_bank_pick #(
-      .CFG(CFG),
-      .N  (WN)
-  ) u_wr_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .elig_i    (wr_elig),
-      .prio_i    (wr_prio),
-      .hit_i     (wr_hit),
-      .same_i    (wr_same),
-      .bank_i    (wr_bank),
-      .member_i  (wr_member),
-      .osb_i     (wr_osb),
-      .ssb_i     (wr_ssb),
-      .c1_i      (wr_c1),
-      .next_run_i(wr_next_run),
-      .next_cap_i(wr_next_cap),
-      .mode_run_i(mode_run),
-      .mode_cap_i(mode_cap),
-      .any_elig_o(wr_any_elig),
-      .any_prio_o(wr_any_prio),
-      .other_o   (wr_other),
-      .elig_any_o(wr_elig_any),
-      .norm_any_o(wr_norm_any),
-      .w1_valid_o(wr_w1_valid),
-      .w1_idx_o  (wr_w1_idx),
-      .w2_valid_o(wr_w2_valid),
-      .w2_idx_o  (wr_w2_idx)
-  );
-
-  logic [NB-1:0] choose_rd;
-  logic [NB-1:0] choose_wr;
-  logic drain;
-  logic rd_elig_any_q;
-  logic wr_elig_any_q;
-
-  elb_txn_drain #(
-      .CFG(CFG)
-  ) u_drain (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .hi_wm_i      (csr_i.sched.wr_hi_wm),
-      .lo_wm_i      (csr_i.sched.wr_lo_wm),
-      .max_wr_i     (csr_i.sched.drain_max_wr),
-      .rd_wait_i    (csr_i.sched.drain_rd_wait),
-      .drain_req_i  (drain_req_i),
-      .wr_cnt_i     (wr_cnt),
-      .wr_gnt_i     (col_wr),
-      .rd_snap_i    (rd_valid & ~rd_fwd),
-      .rd_retire_i  (rd_retire),
-      .rd_any_elig_i(rd_any_elig),
-      .rd_any_prio_i(rd_any_prio),
-      .rd_elig_any_i(rd_elig_any),
-      .rd_norm_any_i(rd_norm_any),
-      .wr_any_elig_i(wr_any_elig),
-      .wr_any_prio_i(wr_any_prio),
-      .wr_elig_any_i(wr_elig_any),
-      .choose_rd_o  (choose_rd),
-      .choose_wr_o  (choose_wr),
-      .drain_o      (drain),
-      .rd_elig_any_o(rd_elig_any_q),
-      .wr_elig_any_o(wr_elig_any_q)
-  );
-
-  // ------------------------------------------------------------------------------------------
-  // Candidate registers
-  // ------------------------------------------------------------------------------------------
-  logic [RN-1:0] rd_hitv_next;
-  logic [WN-1:0] wr_hitv_next;
   logic [NB-1:0] hits_ge1;
   logic [NB-1:0] hits_ge2;
+  logic drain;
 
-  assign rd_hitv_next = rd_valid_next & rd_hit_next & ~rd_fwd_next;
-  assign wr_hitv_next = wr_valid_next & wr_hit_next;
-
-  elb_txn_cand #(
+  elb_txn_select #(
       .CFG   (CFG),
       .req_t (req_t),
       .cand_t(cand_t),
       .gnt_t (gnt_t)
-  ) u_cand (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .rd_fire_i     (rd_fire),
-      .rd_req_i      (ins_rd_i),
-      .rd_idx_i      (rd_ins_idx),
-      .wr_fire_i     (wr_fire),
-      .wr_req_i      (ins_wr_i),
-      .wr_idx_i      (wr_ins_idx),
-      .rd_nodep_o    (rd_nodep),
-      .wr_nodep_o    (wr_nodep),
-      .drain_i       (drain),
-      .rd_elig_any_i (rd_elig_any_q),
-      .wr_elig_any_i (wr_elig_any_q),
-      .choose_rd_i   (choose_rd),
-      .choose_wr_i   (choose_wr),
-      .rd_valid_i    (rd_valid),
-      .rd_retire_i   (rd_retire),
-      .rd_member_i   (rd_member),
-      .rd_hitv_next_i(rd_hitv_next),
-      .rd_hp_i       (rd_hp),
-      .rd_prio_i     (rd_prio),
-      .rd_hit_now_i  (rd_hit_now),
-      .rd_same_now_i (rd_same_now),
-      .rd_ts_i       (rd_ts),
-      .wr_valid_i    (wr_valid),
-      .wr_retire_i   (wr_retire),
-      .wr_member_i   (wr_member),
-      .wr_hitv_next_i(wr_hitv_next),
-      .wr_hp_i       (wr_prio),
-      .wr_hit_now_i  (wr_hit_now),
-      .wr_same_now_i (wr_same_now),
-      .wr_ts_i       (wr_ts),
-      .rd_w1_valid_i (rd_w1_valid),
-      .rd_w1_idx_i   (rd_w1_idx),
-      .rd_w2_valid_i (rd_w2_valid),
-      .rd_w2_idx_i   (rd_w2_idx),
-      .wr_w1_valid_i (wr_w1_valid),
-      .wr_w1_idx_i   (wr_w1_idx),
-      .wr_w2_valid_i (wr_w2_valid),
-      .wr_w2_idx_i   (wr_w2_idx),
-      .grp_en_i      (grp_en),
-      .cap_one_i     (cap_one),
-      .mode_run_i    (mode_run),
-      .mode_cap_i    (mode_cap),
-      .at_cap1_i     (at_cap1),
-      .last_write_i  (last_write),
-      .rd_other_i    (rd_other),
-      .wr_other_i    (wr_other),
-      .col_rd_i      (col_rd_i),
-      .gnt_same_i    (gnt_same),
-      .gnt_hit_i     (gnt_hit),
-      .gnt_other_i   (gnt_other),
-      .rd_gnt_src_i  (rd_gnt_src),
-      .wr_gnt_src_i  (wr_gnt_src),
-      .cand_valid_o  (cand_valid_o),
-      .cand_o        (cand_o),
-      .bank_hit_o    (bank_hit_o),
-      .hits_ge1_o    (hits_ge1),
-      .hits_ge2_o    (hits_ge2),
-      .rd_c1_o       (rd_c1),
-      .wr_c1_o       (wr_c1),
-      .rd_next_run_o (rd_next_run),
-      .rd_next_cap_o (rd_next_cap),
-      .wr_next_run_o (wr_next_run),
-      .wr_next_cap_o (wr_next_cap)
+  ) u_select (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .csr_i          (csr_i),
+      .rd_fire_i      (rd_fire),
+      .ins_rd_i       (ins_rd_i),
+      .rd_ins_idx_i   (rd_ins_idx),
+      .wr_fire_i      (wr_fire),
+      .ins_wr_i       (ins_wr_i),
+      .wr_ins_idx_i   (wr_ins_idx),
+      .rd_nodep_o     (rd_nodep),
+      .wr_nodep_o     (wr_nodep),
+      .rd_elig_i      (rd_elig),
+      .rd_prio_i      (rd_prio),
+      .rd_hp_i        (rd_hp),
+      .rd_hit_i       (rd_hit),
+      .rd_same_i      (rd_same),
+      .rd_bank_i      (rd_bank),
+      .rd_osb_i       (rd_osb),
+      .rd_ssb_i       (rd_ssb),
+      .rd_valid_i     (rd_valid),
+      .rd_valid_next_i(rd_valid_next),
+      .rd_retire_i    (rd_retire),
+      .rd_hit_next_i  (rd_hit_next),
+      .rd_fwd_i       (rd_fwd),
+      .rd_fwd_next_i  (rd_fwd_next),
+      .rd_hit_now_i   (rd_hit_now),
+      .rd_same_now_i  (rd_same_now),
+      .rd_gnt_src_i   (rd_gnt_src),
+      .rd_ts_i        (rd_ts),
+      .wr_elig_i      (wr_elig),
+      .wr_prio_i      (wr_prio),
+      .wr_hit_i       (wr_hit),
+      .wr_same_i      (wr_same),
+      .wr_bank_i      (wr_bank),
+      .wr_osb_i       (wr_osb),
+      .wr_ssb_i       (wr_ssb),
+      .wr_valid_i     (wr_valid),
+      .wr_valid_next_i(wr_valid_next),
+      .wr_retire_i    (wr_retire),
+      .wr_hit_next_i  (wr_hit_next),
+      .wr_hit_now_i   (wr_hit_now),
+      .wr_same_now_i  (wr_same_now),
+      .wr_gnt_src_i   (wr_gnt_src),
+      .wr_ts_i        (wr_ts),
+      .wr_cnt_i       (wr_cnt),
+      .mode_run_i     (mode_run),
+      .mode_cap_i     (mode_cap),
+      .at_cap1_i      (at_cap1),
+      .last_write_i   (last_write),
+      .grp_en_i       (grp_en),
+      .cap_one_i      (cap_one),
+      .col_rd_i       (col_rd_i),
+      .col_wr_i       (col_wr),
+      .gnt_same_i     (gnt_same),
+      .gnt_hit_i      (gnt_hit),
+      .gnt_other_i    (gnt_other),
+      .drain_req_i    (drain_req_i),
+      .drain_o        (drain),
+      .cand_valid_o   (cand_valid_o),
+      .cand_o         (cand_o),
+      .bank_hit_o     (bank_hit_o),
+      .hits_ge1_o     (hits_ge1),
+      .hits_ge2_o     (hits_ge2)
   );
 
   // ------------------------------------------------------------------------------------------
   // Pool read ports: the entries named by the row and column grants
   // ------------------------------------------------------------------------------------------
-  function automatic sched_req_t pool_read(
-      input logic g_write, input logic [ENTRY_W-1:0] g_entry, input logic [BANK_W-1:0] g_bank,
-      input logic [RN-1:0] r_hp, input logic [WN-1:0] w_hp, input logic [RN-1:0] r_hit,
-      input logic [WN-1:0] w_hit, input logic [NB-1:0] ge1, input logic [NB-1:0] ge2);
-    sched_req_t q;
-    logic [RD_IW-1:0] ri;
-    logic [WR_IW-1:0] wi;
-    logic hit;
-    ri = RD_IW'(g_entry);
-    wi = WR_IW'(g_entry);
-    q = '0;
-    q.write = g_write;
-    q.entry = g_entry;
-    if (g_write) begin
-      q.hp = w_hp[wi];
-      q.port = wr_port[wi];
-      q.buf_idx = wr_buf[wi];
-      q.ts = wr_ts[wi];
-      q.addr = wr_addr[wi];
-      hit = w_hit[wi];
-    end else begin
-      q.hp = r_hp[ri];
-      q.port = rd_port[ri];
-      q.buf_idx = rd_buf[ri];
-      q.ts = rd_ts[ri];
-      q.addr = rd_addr[ri];
-      hit = r_hit[ri];
-    end
-    // Another entry of the bank hits the open row.
-    q.more_hits = hit ? ge2[g_bank] : ge1[g_bank];
-    return q;
-  endfunction
-
-  // The grant's valid and command do not change the read (the command scheduler qualifies it).
-  assign row_rd_o = pool_read(
-      row_rd_i.write,
-      row_rd_i.entry,
-      row_rd_i.bank,
-      rd_hp,
-      wr_prio,
-      rd_hit,
-      wr_hit,
-      hits_ge1,
-      hits_ge2
-  );
-  assign col_rd_o = pool_read(
-      col_rd_i.write,
-      col_rd_i.entry,
-      col_rd_i.bank,
-      rd_hp,
-      wr_prio,
-      rd_hit,
-      wr_hit,
-      hits_ge1,
-      hits_ge2
+  elb_txn_pool_rd #(
+      .CFG        (CFG),
+      .sched_req_t(sched_req_t),
+      .gnt_t      (gnt_t),
+      .dram_addr_t(dram_addr_t)
+  ) u_pool_rd (
+      .row_rd_i      (row_rd_i),
+      .row_rd_o      (row_rd_o),
+      .col_rd_i      (col_rd_i),
+      .col_rd_o      (col_rd_o),
+      .rd_hp_i       (rd_hp),
+      .rd_hit_i      (rd_hit),
+      .rd_same_now_i (rd_same_now),
+      .rd_gnt_other_i(rd_gnt_other),
+      .rd_fwd_i      (rd_fwd),
+      .rd_addr_i     (rd_addr),
+      .rd_port_i     (rd_port),
+      .rd_id_i       (rd_id),
+      .rd_buf_i      (rd_buf),
+      .rd_ts_i       (rd_ts),
+      .wr_hp_i       (wr_prio),
+      .wr_hit_i      (wr_hit),
+      .wr_same_now_i (wr_same_now),
+      .wr_gnt_other_i(wr_gnt_other),
+      .wr_addr_i     (wr_addr),
+      .wr_port_i     (wr_port),
+      .wr_id_i       (wr_id),
+      .wr_buf_i      (wr_buf),
+      .wr_ts_i       (wr_ts),
+      .hits_ge1_i    (hits_ge1),
+      .hits_ge2_i    (hits_ge2),
+      .gnt_port_o    (gnt_port),
+      .gnt_id_o      (gnt_id),
+      .gnt_same_o    (gnt_same),
+      .gnt_hit_o     (gnt_hit),
+      .gnt_other_o   (gnt_other)
   );
 
-  // The granted column command's source and bits, for the grouping state.
-  always_comb begin
-    if (col_rd_i.write) begin
-      gnt_port = wr_port[col_wr_idx];
-      gnt_id = wr_id[col_wr_idx];
-      gnt_same = wr_same_now[col_wr_idx];
-      gnt_hit = wr_hit[col_wr_idx];
-      gnt_other = |wr_gnt_other;
-    end else begin
-      gnt_port = rd_port[col_rd_idx];
-      gnt_id = rd_id[col_rd_idx];
-      gnt_same = rd_same_now[col_rd_idx];
-      gnt_hit = rd_hit[col_rd_idx];
-      gnt_other = |(rd_gnt_other & ~rd_fwd);
-    end
-  end
-
+  // ------------------------------------------------------------------------------------------
+  // Grouping state: open-row table, last-served source, grouping run (elb_txn_bank_state)
+  // ------------------------------------------------------------------------------------------
   elb_txn_bank_state #(
       .CFG        (CFG),
       .row_issue_t(row_issue_t),
@@ -899,76 +723,47 @@ module elb_txn_sched #(
   // ------------------------------------------------------------------------------------------
   // Snoop, empty, pending ranks, fault, free count, status
   // ------------------------------------------------------------------------------------------
-  logic snoop_valid_q;
-  dram_addr_t snoop_addr_q;
-  logic empty_q;
-  logic flt_q;
-  logic [NR-1:0] rank_pend_q;
-  logic [NR-1:0] rank_pend_next;
-
-  // Ranks of the entries valid in the next cycle: kept entries and this cycle's insertions.
-  always_comb begin
-    rank_pend_next = '0;
-    for (int unsigned i = 0; i < RN; i++) begin
-      if (rd_valid[i] && !rd_retire[i]) begin
-        rank_pend_next = rank_pend_next | (NR'(1) << rd_addr[i].rank);
-      end
-    end
-    for (int unsigned i = 0; i < WN; i++) begin
-      if (wr_valid[i] && !wr_retire[i]) begin
-        rank_pend_next = rank_pend_next | (NR'(1) << wr_addr[i].rank);
-      end
-    end
-    if (rd_fire) begin
-      rank_pend_next = rank_pend_next | (NR'(1) << ins_rd_i.addr.rank);
-    end
-    if (wr_fire) begin
-      rank_pend_next = rank_pend_next | (NR'(1) << ins_wr_i.addr.rank);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snoop_valid_q <= 1'b0;
-      empty_q <= 1'b1;
-      flt_q <= 1'b0;
-      rank_pend_q <= '0;
-    end else begin
-      snoop_valid_q <= wr_fire;
-      empty_q <= !(|rd_valid_next) && !(|wr_valid_next);
-      flt_q <= wr_timeout_fire;
-      rank_pend_q <= rank_pend_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wr_fire) begin
-      snoop_addr_q <= ins_wr_i.addr;
-    end
-  end
+  elb_txn_status #(
+      .CFG        (CFG),
+      .req_t      (req_t),
+      .dram_addr_t(dram_addr_t)
+  ) u_status (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rd_fire_i        (rd_fire),
+      .ins_rd_i         (ins_rd_i),
+      .wr_fire_i        (wr_fire),
+      .ins_wr_i         (ins_wr_i),
+      .rd_valid_i       (rd_valid),
+      .rd_retire_i      (rd_retire),
+      .rd_valid_next_i  (rd_valid_next),
+      .rd_addr_i        (rd_addr),
+      .rd_cnt_i         (rd_cnt),
+      .wr_valid_i       (wr_valid),
+      .wr_retire_i      (wr_retire),
+      .wr_valid_next_i  (wr_valid_next),
+      .wr_addr_i        (wr_addr),
+      .wr_cnt_i         (wr_cnt),
+      .wr_timeout_fire_i(wr_timeout_fire),
+      .drain_i          (drain),
+      .snoop_valid_o    (snoop_valid_o),
+      .snoop_addr_o     (snoop_addr_o),
+      .empty_o          (empty_o),
+      .rank_pend_o      (rank_pend_o),
+      .flt_wr_timeout_o (flt_wr_timeout_o),
+      .sts_o            (sts_o)
+  );
 
   assign ins_rd_ready_o = rd_ready;
   assign ins_wr_ready_o = wr_ready;
   assign rd_free_o = (ENTRY_W + 1)'(rd_free_cnt);
-  assign snoop_valid_o = snoop_valid_q;
-  assign snoop_addr_o = snoop_addr_q;
-  assign empty_o = empty_q;
   assign drain_o = drain;
-  assign rank_pend_o = rank_pend_q;
-  assign flt_wr_timeout_o = flt_q;
 
-  always_comb begin
-    sts_o = '0;
-    sts_o.drain = drain;
-    sts_o.rd_used = 7'(rd_cnt);
-    sts_o.wr_used = 7'(wr_cnt);
-  end
 
-  // Read only by the assertions, or not used by this unit (the other register fields, the
-  // pick summaries of the write pool that the drain rules do not need).
+  // Read only by the assertions, or not used by this unit (the other register fields).
   logic unused;
   assign unused = ^{csr_i, wr_free_cnt, rd_new_idx, rd_promote_fire, wr_aged_fire,
-                    wr_timeout_flag, wr_norm_any, rd_older, row_rd_i.valid, row_rd_i.cmd};
+                    wr_timeout_flag, rd_older};
 
 `ifndef SYNTHESIS
   a_col_idx :

@@ -6,4 +6,7 @@ rtl/txn/elb_txn_bank_pick.sv
 rtl/txn/elb_txn_drain.sv
 rtl/txn/elb_txn_cand.sv
 rtl/txn/elb_txn_fwd.sv
+rtl/txn/elb_txn_select.sv
+rtl/txn/elb_txn_pool_rd.sv
+rtl/txn/elb_txn_status.sv
 rtl/txn/elb_txn_sched.sv
