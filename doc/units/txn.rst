@@ -38,12 +38,19 @@ module                      function
                             dependency state: RAW (forward or wait), WAR, WAW, urgent writes
 ``elb_txn_bank_pick``       per-bank pick of one pool in two stages: level filter (stage 1,
                             registered) and the best and next-best entry per bank as indices
-                            (stage 2)
+                            (stage 2); one ``elb_txn_pick_entry`` per entry and one
+                            ``elb_txn_pick_bank`` per bank
+``elb_txn_pick_entry``      one entry of the pick: its level, its bank's best and second-best
+                            level, the oldest-in-bank tests of stage 2
+``elb_txn_pick_bank``       one bank of the pick: levels present, the index encodes of ``W1``
+                            and ``W2``
 ``elb_txn_drain``           write-drain runs (watermarks, run limits, read hold, drain request)
                             and the per-bank read/write choice (registered with stage 1)
-``elb_txn_cand``            per-bank candidate registers (current and next), empty-bank fast path,
-                            the shown-candidate select against ``col_rd_i``, the candidate bits
-                            read by index, ``more_hits``, ``bank_hit_o``
+``elb_txn_cand``            bank occupancy, empty-bank fast path, the look-ahead vectors of the
+                            picks; one ``elb_txn_cand_bank`` per bank
+``elb_txn_cand_bank``       one bank's candidate registers (current and next), the
+                            shown-candidate select against ``col_rd_i``, the candidate bits read
+                            by index, ``more_hits``, ``bank_hit_o``
 ``elb_txn_fwd``             selection of the next forwarded read and the ``fwd_*`` handshake
                             register
 ``elb_txn_age_mon``         age threshold monitor of the oldest unflagged entry of a pool (read

@@ -1,15 +1,9 @@
 // elb_txn_cand: per-bank candidate registers of the transaction scheduler, in index form.
 //
-// Function: bank b keeps a current candidate C1 and a next candidate C2 (entry indices, valid
-//   bits, one pool bit). Each cycle they load, in priority order, (1) the request inserted in
-//   this cycle into bank b when the bank holds no entry (empty-bank fast path, read before
-//   write), (2) the same C1 in the cycle after a fast-path load, (3) stage-2 winners W1, W2 of
-//   the pool chosen for the bank, corrected for the entry col_rd_i retires in this cycle. The
-//   bank shows C2 in the cycle col_rd_i retires C1 (the next entry moves up), else C1; the
-//   candidate bits (hp, row hit, grouping, time stamp) are read by the shown index, more_hits
-//   from registered per-bank hit counts. A shown entry of a capped grouping source is hidden
-//   while another source waits. Also: bank occupancy, no-dependency flags of the insertions,
-//   registered bank_hit_o and hit counts for the pool read ports.
+// Function: one elb_txn_cand_bank per bank (current and next candidate C1, C2, the shown
+//   candidate and its bits, the grouping-cap hide, the bank's queued row-hit count); here the
+//   bank occupancy, the empty-bank fast path and the no-dependency flags of the insertions, and
+//   the grouping look-ahead vectors of the picks (the entries that are C1 of their bank).
 // Latency: insertion in k -> fast-path candidate in k + 1; stage-2 winners of t -> C1, C2 in
 //   t + 1; the shown select and the bit reads are combinational from registers and col_rd_i.
 // Handshakes: the candidate is level information; none.
@@ -111,25 +105,10 @@ module elb_txn_cand #(
   localparam int unsigned RANK_W = elb_pkg::rank_w(CFG);
   localparam int unsigned BG_W = elb_pkg::bg_w(CFG);
   localparam int unsigned BA_W = elb_pkg::ba_w(CFG);
-  localparam int unsigned NE = RN + WN;
 
   function automatic logic [BANK_W-1:0] flat_bank(
       input logic [RANK_W-1:0] rank, input logic [BG_W-1:0] bg, input logic [BA_W-1:0] ba);
     return BANK_W'({rank, bg, ba});
-  endfunction
-
-  // Number of set bits, saturated at 3, by a balanced tree of 2-bit saturating adders.
-  function automatic logic [1:0] count_sat3(input logic [NE-1:0] v);
-    logic [NE-1:0][1:0] c;
-    for (int unsigned i = 0; i < NE; i++) begin
-      c[i] = {1'b0, v[i]};
-    end
-    for (int unsigned w = 1; w < NE; w = w * 2) begin
-      for (int unsigned i = 0; i + w < NE; i = i + 2 * w) begin
-        c[i] = ((3'(c[i]) + 3'(c[i+w])) > 3'd3) ? 2'd3 : 2'(c[i] + c[i+w]);
-      end
-    end
-    return c[0];
   endfunction
 
   logic col_col;
@@ -181,209 +160,105 @@ module elb_txn_cand #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Candidate registers C1, C2
+  // Candidate registers per bank
   // ------------------------------------------------------------------------------------------
-  logic [NB-1:0] c1_valid_q;
-  logic [NB-1:0] c2_valid_q;
-  logic [NB-1:0] cw_q;
-  logic [NB-1:0] fp_hold_q;
-  logic [NB-1:0][ENTRY_W-1:0] c1_idx_q;
-  logic [NB-1:0][ENTRY_W-1:0] c2_idx_q;
-  logic [NB-1:0] c1_valid_next;
-  logic [NB-1:0] c2_valid_next;
-  logic [NB-1:0] cw_next;
-  logic [NB-1:0][ENTRY_W-1:0] c1_idx_next;
-  logic [NB-1:0][ENTRY_W-1:0] c2_idx_next;
-  logic [NB-1:0] c1_ret;
+  logic [NB-1:0] c1_valid;
+  logic [NB-1:0] c1_write;
+  logic [NB-1:0][ENTRY_W-1:0] c1_idx;
+  logic [NB-1:0] next_run;
+  logic [NB-1:0] next_cap;
+  logic [NB-1:0] gnt_here;
+  logic [NB-1:0][RN-1:0] rd_hitv_bank;
+  logic [NB-1:0][WN-1:0] wr_hitv_bank;
 
-  // col_rd_i retires the entry C1 shows: the bank shows C2 in this cycle.
+  // The column grant of this cycle per bank; the next-cycle row hits of each bank's entries.
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
-      c1_ret[b] = col_col && c1_valid_q[b] && (col_rd_i.write == cw_q[b])
-          && (ENTRY_W'(col_rd_i.entry) == c1_idx_q[b]);
+      gnt_here[b] = col_col && (col_rd_i.bank == BANK_W'(b));
+      rd_hitv_bank[b] = rd_hitv_next_i & rd_member_i[b];
+      wr_hitv_bank[b] = wr_hitv_next_i & wr_member_i[b];
     end
   end
 
-  always_comb begin
-    for (int unsigned b = 0; b < NB; b++) begin
-      logic pw;
-      logic w1_v;
-      logic w2_v;
-      logic [ENTRY_W-1:0] w1_i;
-      logic [ENTRY_W-1:0] w2_i;
-      logic ret_here;
-      pw = choose_wr_i[b];
-      w1_v = choose_wr_i[b] ? wr_w1_valid_i[b] : (choose_rd_i[b] && rd_w1_valid_i[b]);
-      w2_v = choose_wr_i[b] ? wr_w2_valid_i[b] : (choose_rd_i[b] && rd_w2_valid_i[b]);
-      w1_i = choose_wr_i[b] ? ENTRY_W'(wr_w1_idx_i[b]) : ENTRY_W'(rd_w1_idx_i[b]);
-      w2_i = choose_wr_i[b] ? ENTRY_W'(wr_w2_idx_i[b]) : ENTRY_W'(rd_w2_idx_i[b]);
-      ret_here = col_col && (col_rd_i.write == pw);
-      if (fp_rd[b]) begin
-        c1_valid_next[b] = 1'b1;
-        c2_valid_next[b] = 1'b0;
-        cw_next[b] = 1'b0;
-        c1_idx_next[b] = ENTRY_W'(rd_idx_i);
-        c2_idx_next[b] = c2_idx_q[b];
-      end else if (fp_wr[b]) begin
-        c1_valid_next[b] = 1'b1;
-        c2_valid_next[b] = 1'b0;
-        cw_next[b] = 1'b1;
-        c1_idx_next[b] = ENTRY_W'(wr_idx_i);
-        c2_idx_next[b] = c2_idx_q[b];
-      end else if (fp_hold_q[b]) begin
-        // Stage 2 does not see the fast-path entry yet.
-        c1_valid_next[b] = c1_valid_q[b] && !c1_ret[b];
-        c2_valid_next[b] = 1'b0;
-        cw_next[b] = cw_q[b];
-        c1_idx_next[b] = c1_idx_q[b];
-        c2_idx_next[b] = c2_idx_q[b];
-      end else if (w1_v && ret_here && (ENTRY_W'(col_rd_i.entry) == w1_i)) begin
-        // Stage 2 has not seen this cycle's retirement of W1: W2 moves up.
-        c1_valid_next[b] = w2_v;
-        c2_valid_next[b] = 1'b0;
-        cw_next[b] = pw;
-        c1_idx_next[b] = w2_i;
-        c2_idx_next[b] = c2_idx_q[b];
-      end else begin
-        c1_valid_next[b] = w1_v;
-        c2_valid_next[b] = w2_v && !(ret_here && (ENTRY_W'(col_rd_i.entry) == w2_i));
-        cw_next[b] = pw;
-        c1_idx_next[b] = w1_i;
-        c2_idx_next[b] = w2_i;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      c1_valid_q <= '0;
-      c2_valid_q <= '0;
-      cw_q <= '0;
-      fp_hold_q <= '0;
-    end else begin
-      c1_valid_q <= c1_valid_next;
-      c2_valid_q <= c2_valid_next;
-      cw_q <= cw_next;
-      fp_hold_q <= fp_rd | fp_wr;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    c1_idx_q <= c1_idx_next;
-    c2_idx_q <= c2_idx_next;
+  for (genvar b = 0; b < NB; b++) begin : g_bank
+    elb_txn_cand_bank #(
+        .CFG   (CFG),
+        .cand_t(cand_t),
+        .gnt_t (gnt_t)
+    ) u_bank (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .fp_rd_i       (fp_rd[b]),
+        .fp_wr_i       (fp_wr[b]),
+        .rd_idx_i      (rd_idx_i),
+        .wr_idx_i      (wr_idx_i),
+        .choose_rd_i   (choose_rd_i[b]),
+        .choose_wr_i   (choose_wr_i[b]),
+        .rd_w1_valid_i (rd_w1_valid_i[b]),
+        .rd_w1_idx_i   (rd_w1_idx_i[b]),
+        .rd_w2_valid_i (rd_w2_valid_i[b]),
+        .rd_w2_idx_i   (rd_w2_idx_i[b]),
+        .wr_w1_valid_i (wr_w1_valid_i[b]),
+        .wr_w1_idx_i   (wr_w1_idx_i[b]),
+        .wr_w2_valid_i (wr_w2_valid_i[b]),
+        .wr_w2_idx_i   (wr_w2_idx_i[b]),
+        .col_col_i     (col_col),
+        .col_rd_i      (col_rd_i),
+        .gnt_here_i    (gnt_here[b]),
+        .gnt_same_i    (gnt_same_i),
+        .gnt_hit_i     (gnt_hit_i),
+        .gnt_other_i   (gnt_other_i),
+        .rd_hp_i       (rd_hp_i),
+        .rd_prio_i     (rd_prio_i),
+        .rd_hit_now_i  (rd_hit_now_i),
+        .rd_same_now_i (rd_same_now_i),
+        .rd_gnt_src_i  (rd_gnt_src_i),
+        .rd_ts_i       (rd_ts_i),
+        .wr_hp_i       (wr_hp_i),
+        .wr_hit_now_i  (wr_hit_now_i),
+        .wr_same_now_i (wr_same_now_i),
+        .wr_gnt_src_i  (wr_gnt_src_i),
+        .wr_ts_i       (wr_ts_i),
+        .rd_hitv_next_i(rd_hitv_bank[b]),
+        .wr_hitv_next_i(wr_hitv_bank[b]),
+        .grp_en_i      (grp_en_i),
+        .cap_one_i     (cap_one_i),
+        .mode_run_i    (mode_run_i[b]),
+        .mode_cap_i    (mode_cap_i[b]),
+        .at_cap1_i     (at_cap1_i[b]),
+        .last_write_i  (last_write_i[b]),
+        .rd_other_i    (rd_other_i[b]),
+        .wr_other_i    (wr_other_i[b]),
+        .cand_valid_o  (cand_valid_o[b]),
+        .cand_o        (cand_o[b]),
+        .bank_hit_o    (bank_hit_o[b]),
+        .hits_ge1_o    (hits_ge1_o[b]),
+        .hits_ge2_o    (hits_ge2_o[b]),
+        .c1_valid_o    (c1_valid[b]),
+        .c1_write_o    (c1_write[b]),
+        .c1_idx_o      (c1_idx[b]),
+        .next_run_o    (next_run[b]),
+        .next_cap_o    (next_cap[b])
+    );
   end
 
   // ------------------------------------------------------------------------------------------
-  // Queued row hits per bank, registered from the next entry state (saturated at 3)
-  // ------------------------------------------------------------------------------------------
-  logic [NB-1:0][1:0] hits_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hits_q <= '0;
-    end else begin
-      for (int unsigned b = 0; b < NB; b++) begin
-        hits_q[b] <= count_sat3({wr_hitv_next_i & wr_member_i[b], rd_hitv_next_i & rd_member_i[b]});
-      end
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Shown candidate and its bits
-  // ------------------------------------------------------------------------------------------
-  always_comb begin
-    for (int unsigned b = 0; b < NB; b++) begin
-      logic [ENTRY_W-1:0] idx;
-      logic v;
-      logic hp;
-      logic prio;
-      logic hit;
-      logic same;
-      logic [TS_W-1:0] ts;
-      logic ret_hit;
-      logic [1:0] need;
-      logic other;
-      logic gsrc;
-      logic gnt_here;
-      logic hide;
-      idx = c1_ret[b] ? c2_idx_q[b] : c1_idx_q[b];
-      v   = c1_ret[b] ? c2_valid_q[b] : c1_valid_q[b];
-      if (cw_q[b]) begin
-        hp   = wr_hp_i[WR_IW'(idx)];
-        prio = hp;
-        hit  = wr_hit_now_i[WR_IW'(idx)];
-        same = wr_same_now_i[WR_IW'(idx)];
-        gsrc = wr_gnt_src_i[WR_IW'(idx)];
-        ts   = wr_ts_i[WR_IW'(idx)];
-      end else begin
-        hp   = rd_hp_i[RD_IW'(idx)];
-        prio = rd_prio_i[RD_IW'(idx)];
-        hit  = rd_hit_now_i[RD_IW'(idx)];
-        same = rd_same_now_i[RD_IW'(idx)];
-        gsrc = rd_gnt_src_i[RD_IW'(idx)];
-        ts   = rd_ts_i[RD_IW'(idx)];
-      end
-      // more_hits: hits of the bank beyond the shown entry and the entry retired now.
-      ret_hit = col_col && (col_rd_i.bank == BANK_W'(b)) && gnt_hit_i;
-      need = 2'(hit) + 2'(ret_hit);
-      // Grouping cap: hide an entry of the bank's run source once the run has reached the cap
-      // while another source of that pool is eligible. In a grant cycle the run source is the
-      // granted one: the last-served source when the grant continues its run (then the cap is
-      // reached with this grant from one below it), else the granted source with a run of 1
-      // (the cap is reached when it is 1; gsrc: the entry has the granted source).
-      other = last_write_i[b] ? wr_other_i[b] : rd_other_i[b];
-      gnt_here = col_col && (col_rd_i.bank == BANK_W'(b));
-      if (!gnt_here) begin
-        hide = grp_en_i && !prio && same && other && mode_cap_i[b];
-      end else if (gnt_same_i) begin
-        hide = grp_en_i && !prio && same && other && (mode_cap_i[b] || at_cap1_i[b]);
-      end else begin
-        hide = grp_en_i && !prio && gsrc && gnt_other_i && cap_one_i;
-      end
-      cand_valid_o[b] = v && !hide;
-      cand_o[b] = '0;
-      cand_o[b].write = cw_q[b];
-      cand_o[b].hp = hp;
-      cand_o[b].row_hit = hit;
-      cand_o[b].more_hits = (hits_q[b] > need);
-      cand_o[b].grp = hit && same && mode_run_i[b];
-      cand_o[b].ts = ts;
-      cand_o[b].entry = idx;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned b = 0; b < NB; b++) begin
-      bank_hit_o[b] = (hits_q[b] != '0);
-      hits_ge1_o[b] = (hits_q[b] != '0);
-      hits_ge2_o[b] = (hits_q[b] >= 2'd2);
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Grouping look-ahead: C1 is the entry granted next; the mode its grant leaves the bank in
+  // Grouping look-ahead: the entries that are C1 of their bank; the mode a grant of C1 leaves
+  // the bank in, for the pool of C1
   // ------------------------------------------------------------------------------------------
   always_comb begin
     rd_c1_o = '0;
     wr_c1_o = '0;
     for (int unsigned b = 0; b < NB; b++) begin
-      logic c1_same;
-      logic next_cap;
-      logic next_run;
-      c1_same = cw_q[b] ? wr_same_now_i[WR_IW'(c1_idx_q[b])] : rd_same_now_i[RD_IW'(c1_idx_q[b])];
-      // After the grant the run is one longer (same source) or restarts at 1.
-      next_cap = grp_en_i && c1_valid_q[b]
-          && (c1_same ? (mode_cap_i[b] || at_cap1_i[b]) : cap_one_i);
-      next_run = grp_en_i && c1_valid_q[b] && !next_cap;
-      rd_next_run_o[b] = next_run && !cw_q[b];
-      rd_next_cap_o[b] = next_cap && !cw_q[b];
-      wr_next_run_o[b] = next_run && cw_q[b];
-      wr_next_cap_o[b] = next_cap && cw_q[b];
-      if (c1_valid_q[b] && !cw_q[b]) begin
-        rd_c1_o[RD_IW'(c1_idx_q[b])] = 1'b1;
+      rd_next_run_o[b] = next_run[b] && !c1_write[b];
+      rd_next_cap_o[b] = next_cap[b] && !c1_write[b];
+      wr_next_run_o[b] = next_run[b] && c1_write[b];
+      wr_next_cap_o[b] = next_cap[b] && c1_write[b];
+      if (c1_valid[b] && !c1_write[b]) begin
+        rd_c1_o[RD_IW'(c1_idx[b])] = 1'b1;
       end
-      if (c1_valid_q[b] && cw_q[b]) begin
-        wr_c1_o[WR_IW'(c1_idx_q[b])] = 1'b1;
+      if (c1_valid[b] && c1_write[b]) begin
+        wr_c1_o[WR_IW'(c1_idx[b])] = 1'b1;
       end
     end
   end
@@ -404,21 +279,6 @@ module elb_txn_cand #(
   a_fp_empty :
   assert property (@(posedge clk) disable iff (!rst_n) ((fp_rd | fp_wr) & occ) == '0)
   else $error("elb_txn_cand: fast path into a bank that holds an entry");
-
-  for (genvar b = 0; b < NB; b++) begin : g_bank_chk
-    a_c1_c2_distinct :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (c1_valid_q[b] && c2_valid_q[b]) |-> (c1_idx_q[b] != c2_idx_q[b]))
-    else $error("elb_txn_cand: bank %0d holds one entry as current and next candidate", b);
-
-    a_c2_needs_c1 :
-    assert property (@(posedge clk) disable iff (!rst_n) c2_valid_q[b] |-> c1_valid_q[b])
-    else $error("elb_txn_cand: bank %0d has a next candidate without a current one", b);
-
-    a_p2_choice :
-    assert property (@(posedge clk) disable iff (!rst_n) !(choose_rd_i[b] && choose_wr_i[b]))
-    else $error("elb_txn_cand: bank %0d chooses both pools", b);
-  end
 `endif
 
 endmodule : elb_txn_cand

@@ -2,8 +2,11 @@ rtl/txn/elb_txn_age_mon.sv
 rtl/txn/elb_txn_pool.sv
 rtl/txn/elb_txn_bank_state.sv
 rtl/txn/elb_txn_order.sv
+rtl/txn/elb_txn_pick_entry.sv
+rtl/txn/elb_txn_pick_bank.sv
 rtl/txn/elb_txn_bank_pick.sv
 rtl/txn/elb_txn_drain.sv
+rtl/txn/elb_txn_cand_bank.sv
 rtl/txn/elb_txn_cand.sv
 rtl/txn/elb_txn_fwd.sv
 rtl/txn/elb_txn_select.sv
