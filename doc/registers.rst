@@ -288,7 +288,9 @@ regulator of a direction has ``RATE`` at most ``WINDOW / NP`` (with six ports an
 1024 cycles: 170 granules, 16.6 % of the channel, per port and direction); a display port that
 needs ``X`` GB/s at 64-byte granules and 400 MHz programs ``RATE = ceil(X / 25.6 * WINDOW)``.
 Regulated reads are granted into the read entries reserved by ``RD_HP_RESERVE`` like high-class
-reads. ``QOS_REG_RD_CNT[p]`` / ``QOS_REG_WR_CNT[p]`` count the granules granted under
+reads. A ``RD_HP_RESERVE`` at or above the read-pool size (64 in ``vision_main``, 8 in
+``dashcam_lite``) acts as the pool size minus one: normal and low reads then enter an empty pool
+only. ``QOS_REG_RD_CNT[p]`` / ``QOS_REG_WR_CNT[p]`` count the granules granted under
 regulation (saturating, cleared by ``CNT_CTRL.CLEAR``).
 
 Interference monitor (``doc/units/arb.rst``, "Interference monitor"): over each window of

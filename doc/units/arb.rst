@@ -174,7 +174,9 @@ from its inputs, the token counters and the round-robin state registers:
 2. **Eligibility.** For writes ``elig[p] = valid[p]``. For reads ``elig[p] = valid[p] &
    (map_cls[p] == HIGH | tok[p] | rd_free_i > csr.port.rd_hp_reserve)``: a read whose mapped
    class is NORMAL or LOW and whose port holds no token is granted only while more read entries
-   are free than are reserved. A regulated read (port holding a token) is granted like a
+   are free than are reserved. The reserve in effect is ``min(csr.port.rd_hp_reserve,
+   CFG.rd_pool - 1)``: a programmed value at or above the read-pool size would keep these reads
+   out for good, so it acts as ``rd_pool - 1`` and they enter an empty pool. A regulated read (port holding a token) is granted like a
    high-class read into the reserved entries, so that the reservation holds end to end. The
    reserve check uses the class from the QoS map, not the boosted class, so that the
    interference boost never takes the entries kept for the ports that software made high
@@ -353,7 +355,8 @@ Assertions
 ~~~~~~~~~~
 
 Read and write grants one-hot or zero and only to valid, eligible ports; a read of mapped class
-NORMAL or LOW from a port without a token is never granted with ``rd_free_i <= rd_hp_reserve``;
+NORMAL or LOW from a port without a token is never granted with ``rd_free_i`` at or below the
+reserve in effect;
 ``*_req_ready_o`` only with the pool's ready; ``ins_*_valid_o`` whenever some port is eligible;
 the transferred request is the granted port's request with its class (``ELB_CLS_REG`` exactly
 when the port holds a token); a port holding a token is granted over every port without one;

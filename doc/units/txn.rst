@@ -345,6 +345,11 @@ output field reads (``NB * N * (ts_w + 3)`` select inputs), the age matrix and t
 (``N * (N - 1) / 2`` flops each), the two pool read ports, and the WAR hold (``RN * WN`` decode
 terms).
 
+Structure for synthesis: the pick and the candidate registers are built from one module per
+entry (``elb_txn_pick_entry``) and one per bank (``elb_txn_pick_bank``, ``elb_txn_cand_bank``).
+The synthesis flow keeps the hierarchy, so its technology mapping works on many small modules of
+a few thousand cells each instead of one module holding the whole pick of a pool.
+
 Throughput: one read and one write insertion per cycle; one retirement per cycle by ``col_rd_i``
 plus one forwarding transfer; every bank's candidates re-evaluated every cycle.
 

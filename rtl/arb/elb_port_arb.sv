@@ -5,8 +5,9 @@
 //   port and direction; then QoS class HIGH, NORMAL, LOW from csr.port.qos_class, raised by one
 //   with boost_i), round-robin within a level (weighted by csr.port.arb_weight in the class
 //   levels). A read of mapped class NORMAL or LOW from a port without a token is granted only
-//   while rd_free_i > csr.port.rd_hp_reserve. The request leaves with cls set (ELB_CLS_REG
-//   when regulated). wr_lock_i keeps the write side on one port for an exclusive burst.
+//   while rd_free_i > csr.port.rd_hp_reserve (at most rd_pool - 1 in effect). The request
+//   leaves with cls set (ELB_CLS_REG when regulated). wr_lock_i keeps the write side on one
+//   port for an exclusive burst.
 //   Counts the granules granted under regulation per port and direction (saturating).
 // Latency: combinational; the pools register the request at the transfer (the "arbitration and
 //   pool insert" cycle of the latency budget).
@@ -70,6 +71,9 @@ module elb_port_arb #(
   if (!elb_pkg::elb_cfg_ok(CFG)) begin : g_chk_cfg
     $error("elb_port_arb: configuration outside the supported bounds");
   end
+  if ((CFG.rd_pool - 1) >= (1 << RES_W)) begin : g_chk_reserve
+    $error("elb_port_arb: rd_hp_reserve is too narrow for the read pool");
+  end
   if ($bits(req_t) != REQ_W) begin : g_chk_req_t
     $error("elb_port_arb: req_t does not match the configuration");
   end
@@ -123,11 +127,18 @@ module elb_port_arb #(
   assign wr_reg_cnt_o = reg_cnt_q[DIR_WR];
 
   // ------------------------------------------------------------------------------------------
-  // Read reserve: a normal or low read needs more free entries than are reserved.
+  // Read reserve: a normal or low read needs more free entries than are reserved. A reserve at
+  // or above the read pool size would keep such reads out for good; the reserve in effect is at
+  // most rd_pool - 1, so they still enter an empty pool.
   // ------------------------------------------------------------------------------------------
+  localparam int unsigned RES_MAX = CFG.rd_pool - 1;
+
+  logic [RES_W-1:0] rd_reserve;
   logic rd_reserve_ok;
 
-  assign rd_reserve_ok = (CMP_W'(rd_free_i) > CMP_W'(csr_i.port.rd_hp_reserve));
+  assign rd_reserve = (32'(csr_i.port.rd_hp_reserve) > RES_MAX) ? RES_W'(RES_MAX)
+      : csr_i.port.rd_hp_reserve;
+  assign rd_reserve_ok = (CMP_W'(rd_free_i) > CMP_W'(rd_reserve));
 
   // ------------------------------------------------------------------------------------------
   // Read and write arbiters
