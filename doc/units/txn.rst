@@ -22,8 +22,12 @@ Modules
 module                      function
 ==========================  ======================================================================
 ``elb_txn_sched``           unit top: time-stamp counter, retirement vectors, eligibility and
-                            pick levels per entry, pool read ports, status, empty, pending ranks;
-                            connects the parts
+                            priority per entry; connects the parts
+``elb_txn_select``          candidate stage: bank membership decode, the two per-bank picks,
+                            the drain runs and the candidate registers
+``elb_txn_pool_rd``         pool read ports for the granted row and column commands, and the
+                            granted column command's source for the grouping state
+``elb_txn_status``          snoop, empty, pending ranks, write-timeout pulse, status
 ``elb_txn_pool``            one pool (instantiated for reads and for writes): entry fields,
                             valid bits, free-entry select and counters, insertion stage, row-hit
                             and same-source bits by event, same-bank matrix, ``elb_age_matrix``
@@ -34,12 +38,19 @@ module                      function
                             dependency state: RAW (forward or wait), WAR, WAW, urgent writes
 ``elb_txn_bank_pick``       per-bank pick of one pool in two stages: level filter (stage 1,
                             registered) and the best and next-best entry per bank as indices
-                            (stage 2)
+                            (stage 2); one ``elb_txn_pick_entry`` per entry and one
+                            ``elb_txn_pick_bank`` per bank
+``elb_txn_pick_entry``      one entry of the pick: its level, its bank's best and second-best
+                            level, the oldest-in-bank tests of stage 2
+``elb_txn_pick_bank``       one bank of the pick: levels present, the index encodes of ``W1``
+                            and ``W2``
 ``elb_txn_drain``           write-drain runs (watermarks, run limits, read hold, drain request)
                             and the per-bank read/write choice (registered with stage 1)
-``elb_txn_cand``            per-bank candidate registers (current and next), empty-bank fast path,
-                            the shown-candidate select against ``col_rd_i``, the candidate bits
-                            read by index, ``more_hits``, ``bank_hit_o``
+``elb_txn_cand``            bank occupancy, empty-bank fast path, the look-ahead vectors of the
+                            picks; one ``elb_txn_cand_bank`` per bank
+``elb_txn_cand_bank``       one bank's candidate registers (current and next), the
+                            shown-candidate select against ``col_rd_i``, the candidate bits read
+                            by index, ``more_hits``, ``bank_hit_o``
 ``elb_txn_fwd``             selection of the next forwarded read and the ``fwd_*`` handshake
                             register
 ``elb_txn_age_mon``         age threshold monitor of the oldest unflagged entry of a pool (read
@@ -333,6 +344,11 @@ per-entry level selects (``NB * N * 5``), the index encodes (``NB * N * idx_w`` 
 output field reads (``NB * N * (ts_w + 3)`` select inputs), the age matrix and the same-bank matrix
 (``N * (N - 1) / 2`` flops each), the two pool read ports, and the WAR hold (``RN * WN`` decode
 terms).
+
+Structure for synthesis: the pick and the candidate registers are built from one module per
+entry (``elb_txn_pick_entry``) and one per bank (``elb_txn_pick_bank``, ``elb_txn_cand_bank``).
+The synthesis flow keeps the hierarchy, so its technology mapping works on many small modules of
+a few thousand cells each instead of one module holding the whole pick of a pool.
 
 Throughput: one read and one write insertion per cycle; one retirement per cycle by ``col_rd_i``
 plus one forwarding transfer; every bank's candidates re-evaluated every cycle.
