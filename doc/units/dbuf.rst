@@ -174,7 +174,8 @@ Data arrival (fill and forwarding)
 ``fill_i.buf_idx`` of port ``fill_i.port``, at most one granule per cycle in total; forwarded data
 writes a port's buffer only in cycles without a fill for it. ``err`` of the granule is
 ``fill_i.ue``, or for forwarded data the slot's poison flag or parity error; ``fill_i.ce`` is not
-used by the return buffer. The data must be for a valid entry that is not released (asserted): a
+used by the return buffer. Only fills with ``fill_i.src`` = ``ELB_SRC_PORT`` enter a return buffer;
+internal reads (read-modify-write, scrub) are taken by the ECC unit. The data must be for a valid entry that is not released (asserted): a
 replayed read (CA parity replay) fills its entry a second time before its release, and the second
 fill replaces the first. Then:
 
@@ -319,9 +320,35 @@ in that cycle or earlier,
 ``rob_out`` valid held with a stable payload; a fill and forwarded data never write one buffer in
 the same cycle.
 
-Not built yet
--------------
+Read-modify-write merge port
+----------------------------
 
-The read port also serves the read-modify-write merge later (a merged line written back into the
-entry's own slot), and the internal write-back requester gets its own slot quota; both come with the
-ECC revision that adds read-modify-write.
+The ECC unit's merge pipeline (``elb_ecc_rmw``, ``doc/units/ecc.rst``) reads and rewrites a slot:
+
+* Read: ``mrd_valid_i`` / ``mrd_slot_i`` / ``mrd_ready_o``. ``mrd_ready_o`` = no DFI write-path
+  request in the cycle (``!wrd_req_valid_i``); it does not depend on ``mrd_valid_i``. The slot is
+  read in the transfer cycle ``r``; ``mrd_data_valid_o`` with the word (``poison``, ``strb``,
+  ``data``) and ``mrd_perr_o`` (parity error of that read) follow in ``r + 1`` from the RAM output.
+  The read port's order is: DFI write path, then merge, then forwarding (``fwd_ready_o`` is low in a
+  merge read cycle, unless the forwarding reads the same slot as the write path as before).
+* Write: ``mwr_valid_i`` / ``mwr_slot_i`` / ``mwr_i`` (``poison``, ``strb``, ``data``), never refused:
+  in that cycle the write register takes the merged word and no port granule is granted
+  (``wd_ready_o`` all 0); the RAM is written in the next cycle, as for a port granule. A parity
+  error on the merge read pulses ``flt_perr_o`` like the other reads.
+* Hazard: the merge reads and writes a slot that its write entry holds, not eligible, until the
+  merge is done, and no port writes into a slot after its write request left the port, so no other
+  access touches the slot between the merge's read and write.
+
+Internal write requester (write-back)
+-------------------------------------
+
+The write-back capture (``elb_ecc_wb``) is a slot requester beside the ports:
+
+* ``wb_slot_req_i`` (level) / ``wb_slot_gnt_o`` / ``wb_slot_idx_o``: as a port's ``wslot_*``, with
+  the quota ``csr.rmw.wb_quota``; the round-robin arbiter of the slot allocator treats the
+  requester as port ``NP`` (the slot owner is ``NP``).
+* ``wb_wd_valid_i`` / ``wb_wd_i`` (``elb_wd_t``) / ``wb_wd_ready_o``: one granule into the SRAM
+  through the write arbiter, as port ``NP`` of the round robin.
+* The slot is freed like a port's: by the safety monitor's release after the write-back's column
+  command, or, for a write-back dropped in its insertion stage, by ``wb_free_valid_i`` /
+  ``wb_free_idx_i`` (the transaction scheduler's ``wb_drop_o``).

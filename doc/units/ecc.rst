@@ -18,8 +18,12 @@ in the wrong position, decodes as uncorrectable. It has two fixed-latency pipeli
   return buffers (``elb_rd_fill_t``), ``ELB_DEC_LAT`` = 1 register stage, with the CE/UE fault
   pulses and the ECC log record.
 
-Read-modify-write, write-back of corrected data, the patrol scrubber and the error log with counts
-belong to this unit but come in a later revision (see "Not built yet").
+Beside them, the read-modify-write merge pipeline (``elb_ecc_rmw``) merges the decoded line of a
+read-modify-write read with the new bytes of its write's slot, and the write-back capture
+(``elb_ecc_wb``) keeps the corrected line of a correctable read until the write-back requester
+has written it into a slot (section "Read-modify-write merge", "Write-back of corrected data").
+The patrol scrubber and the error log with counts belong to this unit but are another block's
+(see "Not built yet").
 
 Modules
 ~~~~~~~
@@ -38,6 +42,12 @@ module             function
                    error injection, the inputs of the boot self-test
 ``elb_ecc_bist``   ECC boot self-test sequencer: drives the encoder and decoder inputs of
                    ``elb_ecc`` with known patterns and injected errors, checks the results
+``elb_ecc_rmw``    read-modify-write merge pipeline: arming per slot, the decoded-line FIFO, the
+                   slot read through the data buffers' merge port, the per-byte merge, the merged
+                   write and the merge-done event to the transaction scheduler
+``elb_ecc_wb``     write-back capture: the corrected line and address of a correctable port or
+                   scrub read, the in-flight write check, the slot request and data write of the
+                   write-back requester
 =================  ================================================================================
 
 Codes
@@ -242,22 +252,25 @@ arrive from the write data SRAM ``ELB_WRD_LAT`` cycles after the DFI write path'
 Partial writes (not every strobe set)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Until read-modify-write exists, a partial write is written with its mask. A beat whose strobes are
-all set, or all clear, is consistent. A beat with some strobes set gets check bits computed over the
-slot's bytes, including the bytes under the mask, while the DRAM keeps its old bytes there: the
-check bits cover the merged word only once read-modify-write merges it before encoding. Until then
-such a beat is expected to read back as UE, but this is not guaranteed: with ``δ`` the XOR between
-the kept DRAM bytes and the slot's bytes under the mask, the beat reads back clean (and the merged
-data is then correct) when ``H_d * δ = 0``, as CE with one wrongly inverted bit when ``H_d * δ``
-equals a data or check column, and as UE otherwise. The partial write is in the known-issues list.
+A write whose strobes are not all set never reaches the encoder as such: the transaction scheduler
+turns it into a locked read-modify-write (``doc/units/txn.rst``, "Read-modify-write"), whose merge
+(below) leaves every strobe of the slot set before the write's column command is granted. The
+encoder's per-lane masking is kept for the mask rule above; with read-modify-write every granule
+it encodes has all strobes set, so every beat it writes is consistent (assertion ``a_enc_full``).
 
 Read path (decode)
 ------------------
 
-``dec_valid_i`` / ``dec_i`` (``elb_rd_raw_t``: ``port``, ``buf_idx``, ``addr``, 8 coded beats) from
-the DFI read path, one burst per cycle at most, no backpressure. ``dec_valid_o`` / ``dec_o``
-(``elb_rd_fill_t``: ``port``, ``buf_idx``, ``ce``, ``ue``, ``data``) follow exactly ``ELB_DEC_LAT``
-= 1 cycle later (registered), together with ``flt_ce_o``, ``flt_ue_o`` and ``ecc_log_o``.
+``dec_valid_i`` / ``dec_i`` (``elb_rd_raw_t``: ``src``, ``port``, ``buf_idx``, ``addr``, 8 coded
+beats) from the DFI read path, one burst per cycle at most, no backpressure. ``dec_valid_o`` /
+``dec_o`` (``elb_rd_fill_t``: ``src``, ``port``, ``buf_idx``, ``ce``, ``ue``, ``data``) follow
+exactly ``ELB_DEC_LAT`` = 1 cycle later (registered), together with ``flt_ce_o``, ``flt_ue_o`` and
+``ecc_log_o``. ``src`` (``elb_pkg::elb_src_e``) is the read's source: ``ELB_SRC_PORT`` (a port
+read: the return buffer takes the granule), ``ELB_SRC_RMW`` (a read-modify-write read:
+``buf_idx`` is its write's slot; the merge pipeline takes it), ``ELB_SRC_SCRUB`` (a patrol scrub
+read: only the scrub result and the write-back capture take it). Internal reads never enter a
+port's return buffer. Every decoded granule, whatever its source, raises the fault pulses and the
+log record by the rules below.
 
 * ``csr.init.ecc_en`` = 1: decoding as above.
 * ``csr.init.ecc_en`` = 0: the data bits pass uncorrected, ``ce`` = ``ue`` = 0, no fault pulse and
@@ -282,6 +295,115 @@ field            value
 Outside the pulse cycle all fields of ``ecc_log_o`` are 0. The register block keeps the first
 record until software clears it. From the raw burst to the fault pulse the latency is one cycle.
 
+Read-modify-write merge (``elb_ecc_rmw``)
+-----------------------------------------
+
+A partial write ``W`` (slot ``S``) issues an internal read of its own granule (source
+``ELB_SRC_RMW``, ``buf_idx`` = ``S``, ``doc/units/txn.rst``). Its decoded line is merged into ``S``
+here; the write then issues as a full write and the normal encoder re-encodes the merged line with
+the address folded in (``enc_i.addr`` is the write's address, which is the read's).
+
+Ports
+~~~~~
+
+==========================  ===  ==================================================================
+port                        dir  meaning
+==========================  ===  ==================================================================
+``arm_valid_i``             in   one-cycle pulse: an RMW read for slot ``arm_slot_i`` entered the
+``arm_slot_i``                   read pool (transaction scheduler)
+``fill_valid_i``            in   decoded granule of the ECC decoder (``dec_valid_o`` / ``dec_o``)
+``fill_i``                       with ``src``, ``buf_idx``, ``ue``, ``data``
+``mrd_valid_o``             out  slot read request to the data buffers' merge port (valid/ready)
+``mrd_slot_o``              out  the slot to read
+``mrd_ready_i``             in   the merge port reads the slot in this cycle
+``mrd_data_valid_i``        in   one cycle after the read: the slot's word (``poison``, ``strb``,
+``mrd_word_i``, ``mrd_perr_i``   ``data``) and its parity error, from the RAM output
+``mwr_valid_o``             out  merged word for slot ``mwr_slot_o`` (registered); the data
+``mwr_slot_o``, ``mwr_o``        buffers write it into the SRAM (never refused)
+``done_valid_o``            out  one-cycle pulse, one cycle after ``mwr_valid_o``: the merged word
+``done_slot_o``, ``done_ue_o``   of the slot is in the SRAM; ``ue``: the read was uncorrectable
+                                 or the slot word had a parity error (the slot is poisoned)
+==========================  ===  ==================================================================
+
+Arming
+~~~~~~
+
+A per-slot bit ``armed[S]`` is set by ``arm_valid_i`` and cleared when a fill for ``S`` is taken.
+Only a fill with ``src`` = ``ELB_SRC_RMW`` and ``armed[buf_idx]`` set is taken into the FIFO; any
+other RMW fill is dropped (a second delivery of the same read after a CA parity replay, or a fill
+for a slot that has since been freed and given to another write). So the merge of a slot happens
+once per RMW read, and never into a slot that no longer belongs to its write.
+
+Pipeline
+~~~~~~~~
+
+1. **FIFO** (``ELB_RMW_MAX`` = 4 entries of slot, ``ue`` and the decoded line): a taken fill in
+   cycle ``t`` is in the FIFO from ``t + 1``. The transaction scheduler keeps at most
+   ``ELB_RMW_MAX`` RMW reads in the read pool or in flight whose merge has not completed, so the
+   FIFO never overflows (assertion).
+2. **Slot read**: while the FIFO is not empty and no merge is in the read stage,
+   ``mrd_valid_o`` is high with the head's slot. The merge port takes it (``mrd_ready_i``) in a
+   cycle in which the DFI write path does not read the SRAM (the write path has priority; the
+   merge has priority over forwarding). Read in cycle ``r``.
+3. **Merge** (cycle ``r + 1``, from the RAM output): per byte ``k`` of the granule,
+   ``data[k] = strb[k] ? slot.data[k] : line.data[k]``; ``strb`` = all ones; ``poison =
+   slot.poison | mrd_perr_i | line.ue``. The result is registered: ``mwr_valid_o`` in ``r + 2``;
+   the FIFO head is popped in ``r + 1``.
+4. **Write**: the data buffers write ``mwr_o`` into the SRAM in ``r + 3`` (their write register
+   takes the merged word before any port granule). ``done_valid_o`` pulses in ``r + 3``; the
+   transaction scheduler makes the write eligible from ``r + 4``, and the DFI write path's read of
+   the slot comes after the write's column grant, so it reads the merged word.
+
+Rate: one merge every two cycles at most. Latency from the fill to ``done_valid_o``: 4 cycles with
+an idle read port (``t`` fill, ``t + 1`` read, ``t + 2`` merge, ``t + 3`` merged word,
+``t + 4`` RAM write and done).
+
+Per byte
+~~~~~~~~
+
+========================  ==============================================================
+slot strobe of byte k     merged byte k
+========================  ==============================================================
+1                         the new byte of the write (``slot.data``)
+0                         the byte read from DRAM, corrected when the read was CE
+                          (uncorrected in a UE beat)
+========================  ==============================================================
+
+Poison
+~~~~~~
+
+When the RMW read is UE (a double error, an address-fold mismatch, or a granule written poisoned),
+or the slot word read for the merge has a parity error, the merged word has ``poison`` = 1: the
+encoder writes every beat with the poison pattern ``P`` (section "Poison pattern"), never with
+clean check bits, and every later read of the granule is UE and answers SLVERR. The decoder's
+``flt_ue_o`` pulse and log record of the RMW read report it (fault class ``ECC_UE``). The write's
+B response was posted when it entered the write pool (architecture, "Ordering and consistency"),
+so it cannot carry SLVERR; the uncorrectable fault and the error log record are the report.
+
+Write-back of corrected data (``elb_ecc_wb``)
+---------------------------------------------
+
+A port or scrub read (``src`` ``ELB_SRC_PORT`` or ``ELB_SRC_SCRUB``) whose granule is CE schedules
+a write-back of the corrected line when ``RMW_CTRL.WB_EN`` is set. An RMW read needs none: its
+write rewrites the whole granule.
+
+* **Capture**: one line and its address (``dec_i.addr``, registered with the fill) are held; a CE
+  fill while the holder is busy or write-back is disabled is not written back (counted as dropped).
+* **In-flight check**: a write column command issued between the read's column command and the
+  capture may have overwritten the granule, so the corrected line would be stale. The capture
+  keeps the number of column reads issued since the last write column command and the number of
+  reads in flight (both following the DFI read path's own issue, completion and flush events);
+  a read completing while in-flight reads outnumber the reads issued since the last write (that
+  is, a write column command was issued after it) is not written back (dropped). After the
+  capture, a write column command to the captured address, or any write inserted into the write
+  pool with that address (snoop), drops the held line.
+* **Slot and data**: the holder requests a write slot from the data buffers' internal write
+  requester (quota ``RMW_CTRL.WB_QUOTA``), writes the line into it with all strobes set, then
+  offers the write to the write pool (``doc/units/txn.rst``, "Write-back requester"), which
+  inserts it at a lower priority than port writes and drops it when a write to the same granule
+  is queued at its insertion stage.
+* Never for an uncorrectable read.
+
 Pipeline, rates and timing
 --------------------------
 
@@ -290,6 +412,7 @@ path                                  depth and rate
 ====================================  =======================================================
 ``enc_valid_i`` -> ``enc_valid_o``    1 cycle (``ELB_ENC_LAT``), 1 burst per cycle
 ``dec_valid_i`` -> ``dec_valid_o``    1 cycle (``ELB_DEC_LAT``), 1 burst (8 beats) per cycle
+RMW fill -> ``done_valid_o``          4 cycles with a free read port, 1 merge per 2 cycles
 ====================================  =======================================================
 
 The decode stage is the ``ECC correct`` part of the "read-data align and ECC correct" stage of the
@@ -329,10 +452,9 @@ while ``ecc_en`` was 0; ``enc_valid_o`` and ``dec_valid_o`` exactly one cycle af
 Not built yet
 -------------
 
-Read-modify-write merge (a partial write reads its granule, merges the corrected line into its
-slot and writes it as a full write, with ``P`` if the read was UE), write-back of corrected data,
-the patrol scrubber and the error log with counts follow in a later revision; the interfaces above
-stay.
+The patrol scrubber (``elb_ecc_scrub``) and the error log with counts are another block's; they
+connect to the scrub port of the transaction scheduler (``doc/units/txn.rst``, "Scrub port") and
+to ``ecc_log_o``. The interfaces above stay.
 
 Error injection and boot self-test
 ----------------------------------

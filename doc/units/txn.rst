@@ -44,6 +44,10 @@ module                      function
                             register
 ``elb_txn_age_mon``         age threshold monitor of the oldest unflagged entry of a pool (read
                             promotion, write aging, write timeout)
+``elb_txn_rmw``             internal requests: read-modify-write state of the write entries, the
+                            RMW read request, the scrub port, the write-back insertion, the
+                            read-pool insertion slot of internal reads, RMW and write-back
+                            counters and status
 ==========================  ======================================================================
 
 Terms: ``NB`` banks, flat bank ``b = (rank * num_bg + bg) * banks_per_bg + ba``; ``NR`` ranks;
@@ -107,6 +111,27 @@ port                     dir  type                        meaning
                                                           the cap while another source waits
 ``sts_o``                out  ``elb_sched_sts_t``         status for the register block
 ``flt_wr_timeout_o``     out  logic                       one-cycle pulse per timed-out write
+``cnt_clr_i``            in   logic                       clear the RMW and write-back counters
+``scrub_rd_valid_i``     in   logic                       scrub read request (valid/ready)
+``scrub_rd_addr_i``      in   ``dram_addr_t``             granule to read
+``scrub_rd_ready_o``     out  logic                       the scrub read enters the read pool
+``scrub_done_valid_o``   out  logic                       one-cycle pulse: a scrub read's result
+``scrub_done_ce_o``      out  logic                       ... the granule was CE (corrected)
+``scrub_done_ue_o``      out  logic                       ... the granule was UE
+``fill_valid_i``         in   logic                       decoded granule (ECC decoder output)
+``fill_i``               in   ``rd_fill_t``               its ``src``, ``ce``, ``ue``
+``rmw_arm_valid_o``      out  logic                       pulse: an RMW read entered the read pool
+``rmw_arm_slot_o``       out  ``[WSLOT_W]``               its write's slot (to ``elb_ecc_rmw``)
+``rmw_done_valid_i``     in   logic                       merge of slot ``rmw_done_slot_i`` is in
+``rmw_done_slot_i``      in   ``[WSLOT_W]``               the SRAM (``elb_ecc_rmw``); ``ue``: the
+``rmw_done_ue_i``        in   logic                       slot is poisoned
+``wb_valid_i``           in   logic                       write-back write offered (``elb_ecc_wb``)
+``wb_addr_i``            in   ``dram_addr_t``             its granule
+``wb_slot_i``            in   ``[WSLOT_W]``               its slot, data written
+``wb_ready_o``           out  logic                       the write-back enters the write pool
+``wb_drop_o``            out  logic                       pulse: a write-back entry is dropped at its
+``wb_drop_slot_o``       out  ``[WSLOT_W]``               insertion stage; its slot is to be freed
+``rmw_sts_o``            out  ``elb_rmw_sts_t``           RMW and write-back counters and status
 =======================  ===  ==========================  =========================================
 
 The scheduler keeps its own open-row table; it takes no bank state from the bank machines.
@@ -345,10 +370,12 @@ Eligibility (pick stage 1, per entry, at cycle ``t``):
 * read ``r``: valid, not in its insertion stage (unless inserted into an empty bank), no RAW
   dependency (neither waiting nor forwarding), not presented on ``fwd_o``, not retired in ``t``;
 * write ``w``: valid, not in its insertion stage (unless inserted into an empty bank), no WAW
-  dependency, not held by a read (WAR), not retired in ``t``.
+  dependency, not held by a read (WAR), not retired in ``t``, not a read-modify-write in *need* or
+  *wait* (section "Read-modify-write"); a partial write is never inserted through the empty-bank
+  fast path.
 
-Priority bit (``prio``): read: high priority (``cls`` HIGH or REG, or promoted) or the read holds a
-later write (WAR); write: urgent (a read waits for it, or aged, see below).
+Priority bit (``prio``): read: high priority (``cls`` HIGH or REG, or promoted), the read holds a
+later write (WAR), or it is an RMW read; write: urgent (a read waits for it, or aged, see below).
 
 Per entry the pick level is the first that applies (``same`` = the entry's source is its bank's
 last-served source, ``hit`` = its row-hit bit, the mode is its bank's):
@@ -534,6 +561,119 @@ Hazards
 * **Candidate against a new WAR hold.** A write is held only by reads of earlier or the same
   insertion cycle, and only from its own insertion stage, before it can be eligible.
 
+Internal requests (``elb_txn_rmw``)
+-----------------------------------
+
+Read sources
+~~~~~~~~~~~~
+
+Every read entry carries a source ``src`` (``elb_pkg::elb_src_e``): ``ELB_SRC_PORT`` for reads of
+the port arbiter, ``ELB_SRC_RMW`` for the internal read of a read-modify-write, ``ELB_SRC_SCRUB``
+for a patrol scrub read. ``src`` goes with the entry into ``row_rd_o`` / ``col_rd_o`` and so
+through the command scheduler, the safety replay buffer, the DFI in-flight FIFO and the ECC
+decoder (``elb_sched_req_t.src``, ``elb_rd_raw_t.src``, ``elb_rd_fill_t.src``). The data of an
+internal read never enters a port's return buffer, and the safety monitor releases no return-
+buffer entry for it. Internal reads have ``port`` = 0, ``id`` = 0 and class ``LOW``; for an RMW
+read ``buf_idx`` is the write's slot, for a scrub read 0. (They count as source (read pool,
+port 0, ID 0) in the grouping state.) Write entries carry ``src`` ``ELB_SRC_PORT`` or
+``ELB_SRC_WB`` (a write-back).
+
+Internal reads are exempt from the RAW rule: their insertion stage makes no dependency and no
+forwarding (an internal read is never forwarded, so a port's return buffer never sees its data).
+They are subject to WAR like any read: a write inserted after an internal read of its address
+waits for that read's column command.
+
+Read-pool insertion slot
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Internal reads enter the read pool through the same insertion port as port reads, in a cycle
+reserved for them one cycle ahead: a register ``intl_slot`` is set at the end of cycle ``t - 1``
+when an RMW read request is pending, or when a scrub read is requested, no port read was offered
+in ``t - 1`` and more than ``csr.port.rd_hp_reserve`` read entries are free. In cycle ``t``
+``ins_rd_ready_o`` = ``rd_ready & !intl_slot`` (still a register function), and an internal
+insertion happens when ``intl_slot & rd_ready``: the RMW request if one is pending, else the scrub
+read (``scrub_rd_ready_o`` = ``intl_slot & rd_ready & !rmw_pending``, registers only). A port read
+is therefore delayed by at most one cycle per internal read; a scrub read never takes a cycle in
+which a port read was waiting, and takes no reserved high-priority entry. Under a steady port
+read load a scrub read may wait indefinitely (best effort).
+
+Read-modify-write
+~~~~~~~~~~~~~~~~~
+
+A write entry inserted with ``full`` = 0 is a read-modify-write. States of a write entry:
+
+==========  ===================================================================================
+state       meaning and transition
+==========  ===================================================================================
+*need*      partial, no RMW read yet. The entry is not eligible for the pick. It may request
+            its RMW read once it is past its insertion stage and has no WAW dependency (every
+            older write of its granule has had its column command granted, so the DRAM read sees
+            their data).
+*wait*      its RMW read (source ``ELB_SRC_RMW``, address = the write's, ``buf_idx`` = the
+            write's slot) is in the read pool or in flight; not eligible. Entered in the cycle of
+            the RMW read's insertion (``rmw_arm_valid_o`` pulses with the slot).
+*merged*    ``rmw_done_valid_i`` named the entry's slot: ``full`` is set, the entry is an ordinary
+            full write from the next cycle (eligible by the normal rules; RAW forwarding from its
+            slot is allowed for reads inserted after this point).
+==========  ===================================================================================
+
+RMW read request: among the write entries in *need*, the lowest-numbered one is loaded into a
+request register (address, slot, entry) when the register is empty or its request was inserted in
+this cycle, and while fewer than ``ELB_RMW_MAX`` = 4 entries are in *wait*. The register holds the
+request until its insertion. The entry in the register is not chosen again.
+
+Lock. The write entry is the lock: it stays in the write pool, not eligible, from its insertion
+until its merged column command. Reads of the granule inserted meanwhile find it by the RAW rule
+and wait (it is not ``full``), or, once it is *merged*, may forward from the merged slot; writes
+of the granule inserted meanwhile wait for it by WAW. A port read is never forwarded from an
+unmerged slot. The lock is on the address, not the bank: refresh, precharge and other commands of
+the bank may come between the RMW read and the write.
+
+Dependencies of the RMW read: it has none (exempt from RAW, so it does not wait for its own write)
+and it is ``prio`` (like a read holding a write), so a drain run does not hold it back. A write of
+the granule inserted after it waits for its column command (WAR) and behind its write (WAW).
+
+Throughput. RMWs of different granules overlap: up to ``ELB_RMW_MAX`` = 4 RMW reads may be
+queued or in flight (and their merges pending) at once, in any banks; the merged writes then
+issue by the normal rules, so several partial writes are in *merged* state at once. Per RMW to an
+open row with idle queues, the core cycles from the write's insertion to its merged write's column
+grant are: insertion stage 1, request register 1, RMW read insertion 1 and its empty-bank
+candidate 1, bank request and command pick 2, read issue to data ``(col_phase + rddata_en) / R +
+tphy_rdlat`` (about 8 in ``vision_main``, model default), read-data align 1 and decode 1, merge 4,
+candidate of the merged write 3 (stage 1, stage 2, shown), pick 2: about 26 core cycles, so with 4
+in flight at most about one RMW per 6.5 core cycles to open rows. These figures are the design's
+estimate; no test measures them yet.
+
+Uncorrectable RMW read. The merge poisons the slot (``doc/units/ecc.rst``, "Poison");
+``rmw_done_ue_i`` counts it (``RMW_UE_CNT``); the write then issues normally and writes the poison
+pattern. B was posted at insertion; the ECC_UE fault and the error log record report the error.
+
+Scrub port
+~~~~~~~~~~
+
+``scrub_rd_valid_i`` / ``scrub_rd_addr_i`` / ``scrub_rd_ready_o``: valid/ready, valid held with a
+stable address until ready; one granule read of source ``ELB_SRC_SCRUB`` at the lowest priority
+(insertion slot rule above; class ``LOW``; never ``prio``). ``scrub_done_valid_o`` pulses for one
+cycle with ``scrub_done_ce_o`` / ``scrub_done_ue_o`` (the decoder's granule class; both 0 for a
+clean granule, never both 1) in the cycle the decoder's output shows a scrub fill, that is in the
+issue order of the scrub reads (the DFI returns reads in issue order). A scrub read that is CE is
+written back (below). The patrol scrubber (``elb_ecc_scrub``) connects here; at the top level its
+section ties ``scrub_rd_valid_i`` to 0 until it is built.
+
+Write-back requester
+~~~~~~~~~~~~~~~~~~~~
+
+``wb_valid_i`` / ``wb_addr_i`` / ``wb_slot_i`` / ``wb_ready_o`` from ``elb_ecc_wb``: a write of
+source ``ELB_SRC_WB`` with ``full`` = 1, ``port`` = 0, ``id`` = 0, ``buf_idx`` = the slot. It is
+inserted into the write pool in a cycle without a port write offered (``ins_wr_valid_i`` = 0),
+with the insertion-ready of the pool: ``wb_ready_o = wr_ready & !ins_wr_valid_i`` (the write-back
+has the lowest priority at the write insertion). Its insertion stage runs the WAW compare: if a
+valid older write with the same address is queued, the write-back is **dropped**: the entry is
+retired in its insertion stage (never eligible), ``wb_drop_o`` pulses with its slot, which the
+data buffers free, and ``WB_DROP_CNT`` counts it. Otherwise it is a normal full write
+(``WB_CNT`` counts it). A write inserted after it waits for it (WAW), so it never overwrites a
+newer write.
+
 Row-hit and same-source bits
 ----------------------------
 
@@ -669,8 +809,11 @@ At the end of each module (not in synthesis):
 * ``elb_txn_drain``: each bank shows at most one pool; never a run and the hold at once; the run
   counters are 0 outside a run.
 
-Not built
----------
+Registers of the internal requests
+----------------------------------
 
-* Internal read requests of read-modify-write and write-back of corrected data (ECC unit, later)
-  enter through the same pools when they are built.
+``RMW_CTRL.WB_EN`` (write-back enable), ``RMW_CTRL.WB_QUOTA`` (write slots of the write-back
+requester, in ``elb_dbuf``), ``RMW_STATUS`` (entries in *wait*, write-back pending), ``RMW_CNT``
+(merges completed), ``RMW_UE_CNT`` (of them poisoned), ``WB_CNT`` (write-backs inserted and not
+dropped), ``WB_DROP_CNT`` (write-backs dropped: at the insertion stage here, or in ``elb_ecc_wb``).
+Counters are 32 bits, saturating, cleared by ``CNT_CTRL.CLEAR``.
