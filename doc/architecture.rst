@@ -78,7 +78,8 @@ unit (``rtl/`` folder)  owns
 ``dfi``                 DFI command encoding into phases, CA parity, write-data path, rddata_en,
                         read-data aligner, in-flight read FIFO
 ``dbuf``                write data SRAM with slot allocator and quotas; per-port return buffers
-``ecc``                 SECDED encode and decode per beat with address folding
+``ecc``                 SECDED encode and decode per beat with address folding, read-modify-write
+                        merge, write-back of corrected data
 ``refresh``             per-rank refresh, ZQCS, DFI update windows (later)
 ``power``               power-down, self-refresh, DFI low power, Q-channel quiesce, quiesced state
 ``init``                DDR4 power-up, MR programming from registers, ZQCL; training (later)
@@ -370,9 +371,13 @@ Errors and fault classes
 fault class (``elb_fault_e``)     class  source and response
 ================================  =====  ====================================================
 ``ECC_CE``                        CE     single-bit error corrected on a read; data returned
-                                         corrected (write-back of corrected data: later)
+                                         corrected; the corrected granule is written back
+                                         (``doc/units/ecc.rst``, "Write-back of corrected
+                                         data")
 ``ECC_UE``                        UE     double-bit error, address-fold mismatch or poison;
-                                         SLVERR on the granule's R beats
+                                         SLVERR on the granule's R beats; in the read of a
+                                         read-modify-write the granule is written poisoned
+                                         (its B was posted before)
 ``RAM_PARITY``                    UE     parity error on a write SRAM or return-buffer word;
                                          SLVERR on the affected read
 ``RD_TIMEOUT``                    CE     a read not complete within ``rd_timeout``: SLVERR, its

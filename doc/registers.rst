@@ -197,6 +197,13 @@ Status, interrupts and faults
   with its DRAM address, beats in error, syndrome and class (``UE``); the log is then held, and a
   later error only sets ``OVERFLOW``, until software writes 1 to ``ECC_LOG_STATUS.VALID``, which
   clears ``VALID`` and ``OVERFLOW`` and re-arms the log. An error in the clearing cycle is captured.
+* Read-modify-write and write-back (offsets 0xC00 to 0xC14): partial writes always become
+  read-modify-writes; ``RMW_CTRL.WB_EN`` and ``WB_QUOTA`` govern only the write-back of corrected
+  data (``WB_QUOTA`` = 0 also turns it off). The slots of the write-back requester come from the
+  same write data SRAM as the ports' (``PORT_CFG.WR_QUOTA``): software keeps the sum of the quotas
+  that it wants guaranteed at or below the slots of the configuration. ``RMW_STATUS.WAIT`` is at
+  most 4 (the read-modify-write bound, ``doc/units/txn.rst``, "Read-modify-write"). The counters
+  clear with ``CNT_CTRL.CLEAR``.
 
 Counters
 --------

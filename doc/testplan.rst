@@ -176,7 +176,8 @@ test                       what it does and checks
                            acknowledge and within MIN..MAX, every PHY request acknowledged
                            within ``PHYUPD_RESP``, window count and ``UPD_CNT``
 ``refresh_rmw``            the race of a refresh deadline mid read-modify-write on one bank,
-                           with full-strobe writes only (read-modify-write not built):
+                           with full-strobe writes only (the test predates
+                           read-modify-write and has no partial write yet):
                            postponement 1, every port keeps one row of rank 0 busy with full
                            writes and reads; a REF at the limit, owed count never above it,
                            REFs between writes to the bank; data and timing checked
@@ -390,10 +391,8 @@ Known failures
 --------------
 
 ``dv/tests/known_fail.txt`` lists the tests of the CI list that fail now, each with its reason;
-the regression runs them and reports them as ``XFAIL`` without failing the list:
-
-* ``partial_write`` (both configurations): read-modify-write is not built, so a partial granule
-  write keeps check bits that do not cover the merged beat and its reads answer SLVERR.
+the regression runs them and reports them as ``XFAIL`` without failing the list. The README's
+known-issues list carries the same tests with their reasons.
 
 Coverage collection
 -------------------

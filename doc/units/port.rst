@@ -650,8 +650,8 @@ Known limitations
 -----------------
 
 * Narrow, unaligned and FIXED writes, and the two visits of a WRAP start granule, are partial
-  granule writes (``full`` = 0); until read-modify-write exists they are written with byte masks
-  and their check bits do not cover the merged word (see the ECC unit specification).
+  granule writes (``full`` = 0); each becomes a read-modify-write in the transaction scheduler
+  (``doc/units/txn.rst``, "Read-modify-write"), so it costs a DRAM read before its write.
 * Granules of one beat (single-beat bursts, the one-beat ends of unaligned INCR bursts) run at one
   beat per core cycle, the pool's insertion rate of one granule per cycle per direction.
 * A core reset alone loses the master's bursts in flight (no response).

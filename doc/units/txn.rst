@@ -597,6 +597,12 @@ is therefore delayed by at most one cycle per internal read; a scrub read never 
 which a port read was waiting, and takes no reserved high-priority entry. Under a steady port
 read load a scrub read may wait indefinitely (best effort).
 
+While some partial write has no RMW read yet (*need*, or waiting behind an older write of its
+granule), ``ins_rd_ready_o`` is also low when exactly one read entry is free: the last entry is
+kept for an RMW read. Without it, port reads that wait for an unmerged write (RAW) could fill the
+read pool and block the RMW read that the write needs (a deadlock). The rule depends on registers
+only.
+
 Read-modify-write
 ~~~~~~~~~~~~~~~~~
 

@@ -24,7 +24,9 @@ module elb_dbuf #(
     parameter type fwd_req_t = logic,
     localparam int unsigned SLOT_W = elb_pkg::wslot_w(CFG),
     localparam int unsigned PORT_W = elb_pkg::port_w(CFG),
-    localparam int unsigned ROB_W = elb_pkg::rob_idx_w(CFG)
+    localparam int unsigned ROB_W = elb_pkg::rob_idx_w(CFG),
+    localparam int unsigned GRAN_BITS = elb_pkg::gran_bits(CFG),
+    localparam int unsigned GRAN_BYTES = elb_pkg::gran_bytes(CFG)
 ) (
     // Clock and reset
     input  logic                                                    clk,
@@ -77,13 +79,35 @@ module elb_dbuf #(
     output logic              [              1:0]                   perr_src_o,
     // Parity injection (safety monitor): armed per RAM kind, made (one pulse per RAM write)
     input  logic              [              1:0]                   par_inv_arm_i,
-    output logic                                                    par_inv_done_o
+    output logic                                                    par_inv_done_o,
+    // Read-modify-write merge port (ECC merge pipeline): slot read, merged word write
+    input  logic                                                    mrd_valid_i,
+    input  logic              [       SLOT_W-1:0]                   mrd_slot_i,
+    output logic                                                    mrd_ready_o,
+    output logic                                                    mrd_data_valid_o,
+    output logic                                                    mrd_poison_o,
+    output logic              [   GRAN_BYTES-1:0]                   mrd_strb_o,
+    output logic              [    GRAN_BITS-1:0]                   mrd_data_o,
+    output logic                                                    mrd_perr_o,
+    input  logic                                                    mwr_valid_i,
+    input  logic              [       SLOT_W-1:0]                   mwr_slot_i,
+    input  logic                                                    mwr_poison_i,
+    input  logic              [   GRAN_BYTES-1:0]                   mwr_strb_i,
+    input  logic              [    GRAN_BITS-1:0]                   mwr_data_i,
+    // Internal write requester (write-back): slot, granule write, free of a dropped write-back
+    input  logic                                                    wb_slot_req_i,
+    output logic                                                    wb_slot_gnt_o,
+    output logic              [       SLOT_W-1:0]                   wb_slot_idx_o,
+    input  logic                                                    wb_wd_valid_i,
+    input  wd_t                                                     wb_wd_i,
+    output logic                                                    wb_wd_ready_o,
+    input  logic                                                    wb_free_valid_i,
+    input  logic              [       SLOT_W-1:0]                   wb_free_idx_i
 );
 
   localparam int unsigned NP = CFG.num_ports;
   localparam int unsigned NS = CFG.wr_pool;
   localparam int unsigned BUF_W = elb_pkg::buf_idx_w(CFG);
-  localparam int unsigned GRAN_BITS = elb_pkg::gran_bits(CFG);
   localparam int unsigned QUOTA_W = $bits(csr_i.port.wr_quota[0]);
   localparam int unsigned TM_W = $bits(csr_i.port.rd_timeout);
 
@@ -104,7 +128,11 @@ module elb_dbuf #(
   if ((NS < 2) || (CFG.rob_depth < 2)) begin : g_chk_depths
     $error("elb_dbuf: wr_pool and rob_depth must be >= 2");
   end
-  if ($bits(rd_fill_t) != int'(PORT_W + BUF_W + 2 + GRAN_BITS)) begin : g_chk_rd_fill_t
+  if ($bits(
+          rd_fill_t
+      ) != int'($bits(
+          elb_pkg::elb_src_e
+      ) + PORT_W + BUF_W + 2 + GRAN_BITS)) begin : g_chk_rd_fill_t
     $error("elb_dbuf: rd_fill_t width does not match the configuration");
   end
   if (elb_pkg::ELB_WRD_LAT != 2) begin : g_chk_wrd_lat
@@ -167,23 +195,49 @@ module elb_dbuf #(
     end
   end
 
+  // Slot requesters: the ports 0 .. NP-1 and the internal write requester NP (write-back).
+  localparam int unsigned NQ = NP + 1;
+  localparam int unsigned OWNER_W = elb_pkg::idx_w(NQ);
+
+  typedef logic [OWNER_W-1:0] owner_t;
+
   slot_t wslot_idx;
   logic [NS-1:0] slot_busy;
-  port_t [NS-1:0] slot_owner;
+  owner_t [NS-1:0] slot_owner;
+  logic [NQ-1:0][QUOTA_W-1:0] slot_quota;
+  logic [NQ-1:0] slot_req;
+  logic [NQ-1:0] slot_gnt;
+  logic [NQ-1:0] slot_free_valid;
+  slot_t [NQ-1:0] slot_free_idx;
+  logic [NQ-1:0] wd_valid_all;
+  wd_t [NQ-1:0] wd_all;
+  logic [NQ-1:0] wd_ready_all;
+
+  assign slot_quota = {csr_i.rmw.wb_quota, csr_i.port.wr_quota[NP-1:0]};
+  assign slot_req = {wb_slot_req_i, wslot_req_i};
+  assign wslot_gnt_o = slot_gnt[NP-1:0];
+  assign wb_slot_gnt_o = slot_gnt[NP];
+  assign wb_slot_idx_o = wslot_idx;
+  assign slot_free_valid = {wb_free_valid_i, wslot_free_valid_i};
+  assign slot_free_idx = {wb_free_idx_i, wslot_free_idx_i};
+  assign wd_valid_all = {wb_wd_valid_i, wd_valid_i};
+  assign wd_all = {wb_wd_i, wd_i};
+  assign wd_ready_o = wd_ready_all[NP-1:0];
+  assign wb_wd_ready_o = wd_ready_all[NP];
 
   elb_dbuf_wslot #(
-      .NP     (NP),
+      .NP     (NQ),
       .NS     (NS),
       .QUOTA_W(QUOTA_W)
   ) u_wslot (
       .clk              (clk),
       .rst_n            (rst_n),
-      .quota_i          (csr_i.port.wr_quota[NP-1:0]),
-      .req_i            (wslot_req_i),
-      .gnt_o            (wslot_gnt_o),
+      .quota_i          (slot_quota),
+      .req_i            (slot_req),
+      .gnt_o            (slot_gnt),
       .idx_o            (wslot_idx),
-      .port_free_valid_i(wslot_free_valid_i),
-      .port_free_idx_i  (wslot_free_idx_i),
+      .port_free_valid_i(slot_free_valid),
+      .port_free_idx_i  (slot_free_idx),
       .wr_free_valid_i  (wr_free_now),
       .wr_free_idx_i    (wslot_rel_idx_i),
       .late_free_valid_i(late_free),
@@ -214,13 +268,14 @@ module elb_dbuf #(
       .CFG      (CFG),
       .wd_t     (wd_t),
       .wrd_req_t(wrd_req_t),
-      .wrd_t    (wrd_t)
+      .wrd_t    (wrd_t),
+      .NWR      (NQ)
   ) u_wsram (
       .clk             (clk),
       .rst_n           (rst_n),
-      .wd_valid_i      (wd_valid_i),
-      .wd_i            (wd_i),
-      .wd_ready_o      (wd_ready_o),
+      .wd_valid_i      (wd_valid_all),
+      .wd_i            (wd_all),
+      .wd_ready_o      (wd_ready_all),
       .wrd_req_valid_i (wrd_req_valid_i),
       .wrd_req_i       (wrd_req_i),
       .wrd_valid_o     (wrd_valid_o),
@@ -231,6 +286,19 @@ module elb_dbuf #(
       .fwd_data_valid_o(fwd_data_valid),
       .fwd_data_o      (fwd_data),
       .fwd_err_o       (fwd_err),
+      .mrd_valid_i     (mrd_valid_i),
+      .mrd_slot_i      (mrd_slot_i),
+      .mrd_ready_o     (mrd_ready_o),
+      .mrd_data_valid_o(mrd_data_valid_o),
+      .mrd_poison_o    (mrd_poison_o),
+      .mrd_strb_o      (mrd_strb_o),
+      .mrd_data_o      (mrd_data_o),
+      .mrd_perr_o      (mrd_perr_o),
+      .mwr_valid_i     (mwr_valid_i),
+      .mwr_slot_i      (mwr_slot_i),
+      .mwr_poison_i    (mwr_poison_i),
+      .mwr_strb_i      (mwr_strb_i),
+      .mwr_data_i      (mwr_data_i),
       .perr_o          (wsram_perr),
       .par_inv_arm_i   (par_inv_arm_i[0]),
       .par_inv_done_o  (wsram_inv_done)
@@ -243,10 +311,15 @@ module elb_dbuf #(
   logic fwd_wr_err;
   logic [GRAN_BITS-1:0] fwd_wr_data;
 
-  // A fill writes its port's return buffer in this cycle; forwarded data waits for another.
+  // A fill of a port read writes its port's return buffer in this cycle; forwarded data waits
+  // for another. Fills of internal reads (read-modify-write, scrub) go to the ECC unit only.
+  logic fill_port;
+
+  assign fill_port = fill_valid_i && (fill_i.src == elb_pkg::ELB_SRC_PORT);
+
   always_comb begin
     for (int unsigned p = 0; p < NP; p++) begin
-      fill_hit[p] = fill_valid_i && (fill_i.port == port_t'(p));
+      fill_hit[p] = fill_port && (fill_i.port == port_t'(p));
     end
   end
 
@@ -374,12 +447,12 @@ module elb_dbuf #(
   always_comb begin
     wd_mask  = '0;
     released = '0;
-    for (int unsigned p = 0; p < NP; p++) begin
-      if (wd_valid_i[p] && wd_ready_o[p]) begin
-        wd_mask[wd_i[p].slot] = 1'b1;
+    for (int unsigned q = 0; q < NQ; q++) begin
+      if (wd_valid_all[q] && wd_ready_all[q]) begin
+        wd_mask[wd_all[q].slot] = 1'b1;
       end
-      if (wslot_free_valid_i[p]) begin
-        released[wslot_free_idx_i[p]] = 1'b1;
+      if (slot_free_valid[q]) begin
+        released[slot_free_idx[q]] = 1'b1;
       end
     end
     if (wr_free_now) begin
@@ -408,7 +481,7 @@ module elb_dbuf #(
     a_wd_own_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
       (wd_valid_i[p] && wd_ready_o[p]) |->
-        (slot_busy[wd_i[p].slot] && (slot_owner[wd_i[p].slot] == port_t'(p))))
+        (slot_busy[wd_i[p].slot] && (slot_owner[wd_i[p].slot] == owner_t'(p))))
     else $error("elb_dbuf: port %0d writes a slot it does not hold", p);
   end
 
@@ -432,12 +505,12 @@ module elb_dbuf #(
   else $error("elb_dbuf: forwarding reads a slot before its data is written");
 
   a_fill_port_range :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_valid_i |-> (32'(fill_i.port) < NP))
+  assert property (@(posedge clk) disable iff (!rst_n) fill_port |-> (32'(fill_i.port) < NP))
   else $error("elb_dbuf: fill for a port out of range");
 
   a_fill_idx_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fill_valid_i |-> (32'(fill_i.buf_idx) < CFG.rob_depth))
+    fill_port |-> (32'(fill_i.buf_idx) < CFG.rob_depth))
   else $error("elb_dbuf: fill for a return-buffer entry out of range");
 `endif
 

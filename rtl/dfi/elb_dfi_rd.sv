@@ -4,7 +4,8 @@
 //   buf_idx, addr) enters the in-flight FIFO in issue order. Returning data is taken from every
 //   phase with dfi_rddata_valid, one word (two beats, even beat in the lower half) per phase, in
 //   arrival order at any phase and with any gaps; every fourth word completes a burst, which
-//   leaves on dec_o with the FIFO head as its destination, and the head is popped. Words after
+//   leaves on dec_o with the FIFO head as its destination (source, port, buf_idx, addr), and the
+//   head is popped. Words after
 //   the completing one start the next burst in three hold registers (at most one burst completes
 //   per cycle: at most 3 held words plus R <= 4 new ones).
 //   Discard: a completing burst whose in-flight count (head included) is at most rd_discard_i
@@ -74,10 +75,10 @@ module elb_dfi_rd #(
     $error("elb_dfi_rd: a burst must be four DFI words and R at most four");
   end
   localparam int unsigned REQ_DEST_W = $bits(
-      {col_issue_i.req.port, col_issue_i.req.buf_idx, col_issue_i.req.addr}
+      {col_issue_i.req.src, col_issue_i.req.port, col_issue_i.req.buf_idx, col_issue_i.req.addr}
   );
   if (DEST_W != REQ_DEST_W) begin : g_chk_dest
-    $error("elb_dfi_rd: rd_raw_t is not {port, buf_idx, addr, data}");
+    $error("elb_dfi_rd: rd_raw_t is not {src, port, buf_idx, addr, data}");
   end
 
   // ------------------------------------------------------------------------------------------
@@ -125,9 +126,11 @@ module elb_dfi_rd #(
   logic if_pop;
   logic [$clog2(IF_DEPTH+1)-1:0] if_count;
 
-  // rd_raw_t is {port, buf_idx, addr, data} (elb_typedefs.svh): the destination is its upper
-  // part; a_dec_fields checks the layout on every output.
-  assign dest_in = {col_issue_i.req.port, col_issue_i.req.buf_idx, col_issue_i.req.addr};
+  // rd_raw_t is {src, port, buf_idx, addr, data} (elb_typedefs.svh): the destination is its
+  // upper part; a_dec_fields checks the layout on every output.
+  assign dest_in = {
+    col_issue_i.req.src, col_issue_i.req.port, col_issue_i.req.buf_idx, col_issue_i.req.addr
+  };
 
   elb_fifo_sync #(
       .T           (dest_t),
@@ -274,8 +277,8 @@ module elb_dfi_rd #(
   a_dec_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       dec_valid_o |-> (dec_o.data == dec_data_q)
-      && ({dec_o.port, dec_o.buf_idx, dec_o.addr} == dec_dest_q))
-  else $error("elb_dfi_rd: rd_raw_t layout differs from {port, buf_idx, addr, data}");
+      && ({dec_o.src, dec_o.port, dec_o.buf_idx, dec_o.addr} == dec_dest_q))
+  else $error("elb_dfi_rd: rd_raw_t layout differs from {src, port, buf_idx, addr, data}");
   a_held_range :
   assert property (@(posedge clk) disable iff (!rst_n) held_q < cnt_t'(BURST_WORDS))
   else $error("elb_dfi_rd: hold count out of range");

@@ -11,7 +11,8 @@
 //   csr.safety.inj_addr) has the bits of csr.safety.inj_data_mask / inj_check_mask inverted in
 //   beat csr.safety.inj_beat (inj_done_o with it). Boot self-test: elb_ecc_bist drives both
 //   inputs while it runs (the normal inputs are idle during initialization) and its bursts leave
-//   no output valid, fault or log record.
+//   no output valid, fault or log record. Read-modify-write merge (elb_ecc_rmw): the decoded
+//   line of an RMW read is merged with its write's slot through the data buffers' merge port.
 // Latency: enc_valid_i -> enc_valid_o ELB_ENC_LAT = 1 cycle; dec_valid_i -> dec_valid_o,
 //   flt_ce_o, flt_ue_o, ecc_log_o ELB_DEC_LAT = 1 cycle. One burst per cycle on each path.
 // Handshakes: none; both paths are fixed-latency pipelines without backpressure.
@@ -20,36 +21,78 @@ module elb_ecc #(
     parameter type wrd_t = logic,
     parameter type wrd_coded_t = logic,
     parameter type rd_raw_t = logic,
-    parameter type rd_fill_t = logic
+    parameter type rd_fill_t = logic,
+    parameter type col_issue_t = logic,
+    parameter type wd_t = logic,
+    parameter type dram_addr_t = logic,
+    localparam int unsigned SLOT_W = elb_pkg::wslot_w(CFG),
+    localparam int unsigned GRAN_BITS = elb_pkg::gran_bits(CFG),
+    localparam int unsigned GRAN_BYTES = elb_pkg::gran_bytes(CFG)
 ) (
     // Clock and reset
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
     // Registers
-    input  elb_pkg::elb_csr_t           csr_i,
+    input  elb_pkg::elb_csr_t                      csr_i,
     // Encode: write data SRAM -> DFI write path
-    input  logic                        enc_valid_i,
-    input  wrd_t                        enc_i,
-    output logic                        enc_valid_o,
-    output wrd_coded_t                  enc_o,
+    input  logic                                   enc_valid_i,
+    input  wrd_t                                   enc_i,
+    output logic                                   enc_valid_o,
+    output wrd_coded_t                             enc_o,
     // Decode: DFI read path -> return buffers
-    input  logic                        dec_valid_i,
-    input  rd_raw_t                     dec_i,
-    output logic                        dec_valid_o,
-    output rd_fill_t                    dec_o,
+    input  logic                                   dec_valid_i,
+    input  rd_raw_t                                dec_i,
+    output logic                                   dec_valid_o,
+    output rd_fill_t                               dec_o,
     // Faults
-    output elb_pkg::elb_ecc_log_t       ecc_log_o,
-    output logic                        flt_ce_o,
-    output logic                        flt_ue_o,
+    output elb_pkg::elb_ecc_log_t                  ecc_log_o,
+    output logic                                   flt_ce_o,
+    output logic                                   flt_ue_o,
     // Write-data error injection (safety monitor)
-    input  logic                        inj_arm_i,
-    output logic                        inj_done_o,
+    input  logic                                   inj_arm_i,
+    output logic                                   inj_done_o,
     // Boot self-test (init sequencer): start, result, fault pulse
-    input  logic                        bist_start_i,
-    output logic                        bist_done_o,
-    output logic                        bist_fail_o,
-    output logic                  [7:0] bist_step_o,
-    output logic                        flt_bist_o
+    input  logic                                   bist_start_i,
+    output logic                                   bist_done_o,
+    output logic                                   bist_fail_o,
+    output logic                  [           7:0] bist_step_o,
+    output logic                                   flt_bist_o,
+    // Read-modify-write merge: arming, slot read and write through the data buffers, done
+    input  logic                                   rmw_arm_valid_i,
+    input  logic                  [    SLOT_W-1:0] rmw_arm_slot_i,
+    output logic                                   mrd_valid_o,
+    output logic                  [    SLOT_W-1:0] mrd_slot_o,
+    input  logic                                   mrd_ready_i,
+    input  logic                                   mrd_data_valid_i,
+    input  logic                                   mrd_poison_i,
+    input  logic                  [GRAN_BYTES-1:0] mrd_strb_i,
+    input  logic                  [ GRAN_BITS-1:0] mrd_data_i,
+    input  logic                                   mrd_perr_i,
+    output logic                                   mwr_valid_o,
+    output logic                  [    SLOT_W-1:0] mwr_slot_o,
+    output logic                                   mwr_poison_o,
+    output logic                  [GRAN_BYTES-1:0] mwr_strb_o,
+    output logic                  [ GRAN_BITS-1:0] mwr_data_o,
+    output logic                                   rmw_done_valid_o,
+    output logic                  [    SLOT_W-1:0] rmw_done_slot_o,
+    output logic                                   rmw_done_ue_o,
+    // Write-back of corrected data: DFI read path events, slot and data write, offer
+    input  col_issue_t                             col_issue_i,
+    input  logic                                   rd_pop_i,
+    input  logic                                   rd_flush_i,
+    output logic                                   wb_slot_req_o,
+    input  logic                                   wb_slot_gnt_i,
+    input  logic                  [    SLOT_W-1:0] wb_slot_idx_i,
+    output logic                                   wb_wd_valid_o,
+    output wd_t                                    wb_wd_o,
+    input  logic                                   wb_wd_ready_i,
+    output logic                                   wb_valid_o,
+    output dram_addr_t                             wb_addr_o,
+    output logic                  [    SLOT_W-1:0] wb_slot_o,
+    output logic                                   wb_stale_o,
+    input  logic                                   wb_ready_i,
+    output logic                                   wb_lost_o,
+    output logic                                   wb_pend_o
 );
 
   // ------------------------------------------------------------------------------------------
@@ -61,8 +104,6 @@ module elb_ecc #(
   localparam int unsigned BEAT_W = elb_pkg::beat_w(CFG);
   localparam int unsigned LANES = elb_pkg::num_lanes(CFG);
   localparam int unsigned DLANES = DATA_W / 8;
-  localparam int unsigned GRAN_BITS = elb_pkg::gran_bits(CFG);
-  localparam int unsigned GRAN_BYTES = elb_pkg::gran_bytes(CFG);
   localparam int unsigned BURST_W = elb_pkg::burst_w(CFG);
   localparam int unsigned RANK_W = elb_pkg::rank_w(CFG);
   localparam int unsigned BG_W = elb_pkg::bg_w(CFG);
@@ -73,6 +114,7 @@ module elb_ecc #(
   localparam int unsigned PORT_W = elb_pkg::port_w(CFG);
   localparam int unsigned BUF_W = elb_pkg::buf_idx_w(CFG);
   localparam int unsigned LOG_ADDR_W = $bits(ecc_log_o.addr);
+  localparam int unsigned SRC_W = $bits(elb_pkg::elb_src_e);
 
   localparam elb_ecc_pkg::elb_ecc_frows_t FROWS = elb_ecc_pkg::fold_rows();
 
@@ -102,10 +144,10 @@ module elb_ecc #(
   if ($bits(wrd_coded_t) != int'(BURST_W / 8 + BURST_W)) begin : g_chk_wrd_coded_t
     $error("elb_ecc: wrd_coded_t width does not match the configuration");
   end
-  if ($bits(rd_raw_t) != int'(PORT_W + BUF_W + ADDR_W + BURST_W)) begin : g_chk_rd_raw_t
+  if ($bits(rd_raw_t) != int'(SRC_W + PORT_W + BUF_W + ADDR_W + BURST_W)) begin : g_chk_rd_raw_t
     $error("elb_ecc: rd_raw_t width does not match the configuration");
   end
-  if ($bits(rd_fill_t) != int'(PORT_W + BUF_W + 2 + GRAN_BITS)) begin : g_chk_rd_fill_t
+  if ($bits(rd_fill_t) != int'(SRC_W + PORT_W + BUF_W + 2 + GRAN_BITS)) begin : g_chk_rd_fill_t
     $error("elb_ecc: rd_fill_t width does not match the configuration");
   end
 
@@ -305,6 +347,7 @@ module elb_ecc #(
 
   always_comb begin
     dec_d = '0;
+    dec_d.src = dec_in.src;
     dec_d.port = dec_in.port;
     dec_d.buf_idx = dec_in.buf_idx;
     dec_d.ce = dec_ce;
@@ -353,10 +396,80 @@ module elb_ecc #(
   end
 
   // ------------------------------------------------------------------------------------------
+  // Read-modify-write merge of decoded RMW reads into their write's slot
+  // ------------------------------------------------------------------------------------------
+  elb_ecc_rmw #(
+      .CFG      (CFG),
+      .rd_fill_t(rd_fill_t)
+  ) u_rmw (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .arm_valid_i     (rmw_arm_valid_i),
+      .arm_slot_i      (rmw_arm_slot_i),
+      .fill_valid_i    (dec_valid_o),
+      .fill_i          (dec_o),
+      .mrd_valid_o     (mrd_valid_o),
+      .mrd_slot_o      (mrd_slot_o),
+      .mrd_ready_i     (mrd_ready_i),
+      .mrd_data_valid_i(mrd_data_valid_i),
+      .mrd_poison_i    (mrd_poison_i),
+      .mrd_strb_i      (mrd_strb_i),
+      .mrd_data_i      (mrd_data_i),
+      .mrd_perr_i      (mrd_perr_i),
+      .mwr_valid_o     (mwr_valid_o),
+      .mwr_slot_o      (mwr_slot_o),
+      .mwr_poison_o    (mwr_poison_o),
+      .mwr_strb_o      (mwr_strb_o),
+      .mwr_data_o      (mwr_data_o),
+      .done_valid_o    (rmw_done_valid_o),
+      .done_slot_o     (rmw_done_slot_o),
+      .done_ue_o       (rmw_done_ue_o)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Write-back capture of corrected port and scrub reads
+  // ------------------------------------------------------------------------------------------
+  elb_ecc_wb #(
+      .CFG        (CFG),
+      .rd_fill_t  (rd_fill_t),
+      .dram_addr_t(dram_addr_t),
+      .col_issue_t(col_issue_t),
+      .wd_t       (wd_t)
+  ) u_wb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .csr_i       (csr_i),
+      .col_issue_i (col_issue_i),
+      .rd_pop_i    (rd_pop_i),
+      .rd_flush_i  (rd_flush_i),
+      .dec_valid_i (dec_valid_i),
+      .dec_addr_i  (dec_i.addr),
+      .fill_valid_i(dec_valid_o),
+      .fill_i      (dec_o),
+      .slot_req_o  (wb_slot_req_o),
+      .slot_gnt_i  (wb_slot_gnt_i),
+      .slot_idx_i  (wb_slot_idx_i),
+      .wd_valid_o  (wb_wd_valid_o),
+      .wd_o        (wb_wd_o),
+      .wd_ready_i  (wb_wd_ready_i),
+      .wb_valid_o  (wb_valid_o),
+      .wb_addr_o   (wb_addr_o),
+      .wb_slot_o   (wb_slot_o),
+      .wb_stale_o  (wb_stale_o),
+      .wb_ready_i  (wb_ready_i),
+      .lost_o      (wb_lost_o),
+      .pend_o      (wb_pend_o)
+  );
+
+  // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
   logic [GRAN_BITS-1:0] dec_flip;
+
+  a_enc_full :
+  assert property (@(posedge clk) disable iff (!rst_n) (enc_valid_i && !enc_i.perr) |-> (&enc_i.strb))
+  else $error("elb_ecc: a granule with strobes not all set reaches the encoder");
   assign dec_flip = dec_corr_data ^ dec_raw_data;
 
   a_bist_alone :

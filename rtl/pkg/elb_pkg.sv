@@ -630,8 +630,21 @@ package elb_pkg;
   } elb_train_cfg_t;
 
   // ECC read-modify-write and write-back of corrected data (rtl/ecc, rtl/txn, rtl/dbuf).
+  // Source of a pool entry: port request or one of the internal requesters. Reads of an
+  // internal source never enter a port's return buffer.
+  typedef enum logic [1:0] {
+    ELB_SRC_PORT  = 2'd0,  // read or write of a port
+    ELB_SRC_RMW   = 2'd1,  // read of a read-modify-write (buf_idx: its write's slot)
+    ELB_SRC_SCRUB = 2'd2,  // patrol scrub read
+    ELB_SRC_WB    = 2'd3   // write-back of a corrected granule (write pool)
+  } elb_src_e;
+
+  // Read-modify-write reads queued or in flight whose merge has not completed, at most.
+  localparam int unsigned ELB_RMW_MAX = 4;
+
   typedef struct packed {
-    logic rsvd;  // no field yet
+    logic       wb_en;     // write back the corrected line of a correctable port or scrub read
+    logic [5:0] wb_quota;  // write data slots of the write-back requester
   } elb_rmw_cfg_t;
 
   // ECC patrol scrubber and error log (rtl/ecc, rtl/regs).
@@ -723,7 +736,12 @@ package elb_pkg;
   } elb_train_sts_t;
 
   typedef struct packed {
-    logic rsvd;  // no field yet
+    logic [6:0]  rmw_wait;     // write entries whose read-modify-write read is queued or in flight
+    logic        wb_pend;      // a corrected line is held for its write-back
+    logic [31:0] rmw_cnt;      // merges completed, saturating
+    logic [31:0] rmw_ue_cnt;   // merges of an uncorrectable read (slot poisoned), saturating
+    logic [31:0] wb_cnt;       // write-backs inserted into the write pool, saturating
+    logic [31:0] wb_drop_cnt;  // write-backs dropped, saturating
   } elb_rmw_sts_t;
 
   typedef struct packed {

@@ -47,6 +47,7 @@
     logic write; \
     logic hp; \
     logic more_hits; \
+    elb_pkg::elb_src_e src;  /* port request or internal requester */ \
     logic [ELB_PORT_W-1:0] port; \
     logic [ELB_BUF_W-1:0] buf_idx; \
     logic [ELB_ENTRY_W-1:0] entry; \
@@ -139,13 +140,16 @@
   } elb_wrd_coded_t; \
   /* Raw read burst: DFI read path -> ECC decoder, with its destination. */ \
   typedef struct packed { \
+    elb_pkg::elb_src_e src; \
     logic [ELB_PORT_W-1:0] port; \
     logic [ELB_BUF_W-1:0] buf_idx; \
     elb_dram_addr_t addr; \
     logic [ELB_BURST_W-1:0] data; \
   } elb_rd_raw_t; \
-  /* Corrected read granule: ECC decoder -> return buffer of its port (ELB_DEC_LAT). */ \
+  /* Corrected read granule: ECC decoder -> return buffer of its port, or the internal */ \
+  /* requester of src (ELB_DEC_LAT). */ \
   typedef struct packed { \
+    elb_pkg::elb_src_e src; \
     logic [ELB_PORT_W-1:0] port; \
     logic [ELB_BUF_W-1:0] buf_idx; \
     logic ce; \

@@ -7,7 +7,7 @@
 package elb_reg_pkg;
 
   localparam int unsigned ELB_REG_ADDR_W = 12;
-  localparam int unsigned ELB_REG_NUM = 383;
+  localparam int unsigned ELB_REG_NUM = 389;
 
   // ID at 0x000
   localparam int unsigned ELB_REG_ID_IDX = 0;
@@ -1048,6 +1048,40 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_STRIDE1 = 4;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_COUNT_W = 32;
+  // RMW_CTRL at 0xc00
+  localparam int unsigned ELB_REG_RMW_CTRL_IDX = 383;
+  localparam logic [11:0] ELB_REG_RMW_CTRL_OFFSET = 12'hC00;
+  localparam int unsigned ELB_REG_RMW_CTRL_WB_EN_LSB = 0;
+  localparam int unsigned ELB_REG_RMW_CTRL_WB_EN_W = 1;
+  localparam int unsigned ELB_REG_RMW_CTRL_WB_QUOTA_LSB = 8;
+  localparam int unsigned ELB_REG_RMW_CTRL_WB_QUOTA_W = 6;
+  // RMW_STATUS at 0xc04
+  localparam int unsigned ELB_REG_RMW_STATUS_IDX = 384;
+  localparam logic [11:0] ELB_REG_RMW_STATUS_OFFSET = 12'hC04;
+  localparam int unsigned ELB_REG_RMW_STATUS_WAIT_LSB = 0;
+  localparam int unsigned ELB_REG_RMW_STATUS_WAIT_W = 7;
+  localparam int unsigned ELB_REG_RMW_STATUS_WB_PEND_LSB = 8;
+  localparam int unsigned ELB_REG_RMW_STATUS_WB_PEND_W = 1;
+  // RMW_CNT at 0xc08
+  localparam int unsigned ELB_REG_RMW_CNT_IDX = 385;
+  localparam logic [11:0] ELB_REG_RMW_CNT_OFFSET = 12'hC08;
+  localparam int unsigned ELB_REG_RMW_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_RMW_CNT_COUNT_W = 32;
+  // RMW_UE_CNT at 0xc0c
+  localparam int unsigned ELB_REG_RMW_UE_CNT_IDX = 386;
+  localparam logic [11:0] ELB_REG_RMW_UE_CNT_OFFSET = 12'hC0C;
+  localparam int unsigned ELB_REG_RMW_UE_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_RMW_UE_CNT_COUNT_W = 32;
+  // WB_CNT at 0xc10
+  localparam int unsigned ELB_REG_WB_CNT_IDX = 387;
+  localparam logic [11:0] ELB_REG_WB_CNT_OFFSET = 12'hC10;
+  localparam int unsigned ELB_REG_WB_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_WB_CNT_COUNT_W = 32;
+  // WB_DROP_CNT at 0xc14
+  localparam int unsigned ELB_REG_WB_DROP_CNT_IDX = 388;
+  localparam logic [11:0] ELB_REG_WB_DROP_CNT_OFFSET = 12'hC14;
+  localparam int unsigned ELB_REG_WB_DROP_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_WB_DROP_CNT_COUNT_W = 32;
 
   // Byte offset of each register
   localparam logic [11:0] ELB_REG_OFFSET_TABLE [ELB_REG_NUM] = '{
@@ -1433,7 +1467,13 @@ package elb_reg_pkg;
       12'hBF0,  // 379 STAT_LAT_BIN[7][4]
       12'hBF4,  // 380 STAT_LAT_BIN[7][5]
       12'hBF8,  // 381 STAT_LAT_BIN[7][6]
-      12'hBFC   // 382 STAT_LAT_BIN[7][7]
+      12'hBFC,  // 382 STAT_LAT_BIN[7][7]
+      12'hC00,  // 383 RMW_CTRL
+      12'hC04,  // 384 RMW_STATUS
+      12'hC08,  // 385 RMW_CNT
+      12'hC0C,  // 386 RMW_UE_CNT
+      12'hC10,  // 387 WB_CNT
+      12'hC14   // 388 WB_DROP_CNT
   };
   // Reset value of the RW fields (W1C and WO fields reset to 0; RO are hardware values)
   localparam logic [31:0] ELB_REG_RESET_TABLE [ELB_REG_NUM] = '{
@@ -1819,7 +1859,13 @@ package elb_reg_pkg;
       32'h00000000,  // 379 STAT_LAT_BIN[7][4]
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
-      32'h00000000   // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 382 STAT_LAT_BIN[7][7]
+      32'h00000201,  // 383 RMW_CTRL
+      32'h00000000,  // 384 RMW_STATUS
+      32'h00000000,  // 385 RMW_CNT
+      32'h00000000,  // 386 RMW_UE_CNT
+      32'h00000000,  // 387 WB_CNT
+      32'h00000000   // 388 WB_DROP_CNT
   };
   // Bits of RW fields
   localparam logic [31:0] ELB_REG_RW_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2205,7 +2251,13 @@ package elb_reg_pkg;
       32'h00000000,  // 379 STAT_LAT_BIN[7][4]
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
-      32'h00000000   // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 382 STAT_LAT_BIN[7][7]
+      32'h00003F01,  // 383 RMW_CTRL
+      32'h00000000,  // 384 RMW_STATUS
+      32'h00000000,  // 385 RMW_CNT
+      32'h00000000,  // 386 RMW_UE_CNT
+      32'h00000000,  // 387 WB_CNT
+      32'h00000000   // 388 WB_DROP_CNT
   };
   // Bits of RO fields
   localparam logic [31:0] ELB_REG_RO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2591,7 +2643,13 @@ package elb_reg_pkg;
       32'hFFFFFFFF,  // 379 STAT_LAT_BIN[7][4]
       32'hFFFFFFFF,  // 380 STAT_LAT_BIN[7][5]
       32'hFFFFFFFF,  // 381 STAT_LAT_BIN[7][6]
-      32'hFFFFFFFF   // 382 STAT_LAT_BIN[7][7]
+      32'hFFFFFFFF,  // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 383 RMW_CTRL
+      32'h0000017F,  // 384 RMW_STATUS
+      32'hFFFFFFFF,  // 385 RMW_CNT
+      32'hFFFFFFFF,  // 386 RMW_UE_CNT
+      32'hFFFFFFFF,  // 387 WB_CNT
+      32'hFFFFFFFF   // 388 WB_DROP_CNT
   };
   // Bits of W1C fields
   localparam logic [31:0] ELB_REG_W1C_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2977,7 +3035,13 @@ package elb_reg_pkg;
       32'h00000000,  // 379 STAT_LAT_BIN[7][4]
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
-      32'h00000000   // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 383 RMW_CTRL
+      32'h00000000,  // 384 RMW_STATUS
+      32'h00000000,  // 385 RMW_CNT
+      32'h00000000,  // 386 RMW_UE_CNT
+      32'h00000000,  // 387 WB_CNT
+      32'h00000000   // 388 WB_DROP_CNT
   };
   // Bits of WO fields
   localparam logic [31:0] ELB_REG_WO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3363,7 +3427,13 @@ package elb_reg_pkg;
       32'h00000000,  // 379 STAT_LAT_BIN[7][4]
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
-      32'h00000000   // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 383 RMW_CTRL
+      32'h00000000,  // 384 RMW_STATUS
+      32'h00000000,  // 385 RMW_CNT
+      32'h00000000,  // 386 RMW_UE_CNT
+      32'h00000000,  // 387 WB_CNT
+      32'h00000000   // 388 WB_DROP_CNT
   };
   // Registers of the shadowed timing set
   localparam logic [0:0] ELB_REG_SHADOW_TABLE [ELB_REG_NUM] = '{
@@ -3749,7 +3819,13 @@ package elb_reg_pkg;
       1'h0,  // 379 STAT_LAT_BIN[7][4]
       1'h0,  // 380 STAT_LAT_BIN[7][5]
       1'h0,  // 381 STAT_LAT_BIN[7][6]
-      1'h0   // 382 STAT_LAT_BIN[7][7]
+      1'h0,  // 382 STAT_LAT_BIN[7][7]
+      1'h0,  // 383 RMW_CTRL
+      1'h0,  // 384 RMW_STATUS
+      1'h0,  // 385 RMW_CNT
+      1'h0,  // 386 RMW_UE_CNT
+      1'h0,  // 387 WB_CNT
+      1'h0   // 388 WB_DROP_CNT
   };
 
 endpackage : elb_reg_pkg

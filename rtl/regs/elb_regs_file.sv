@@ -376,6 +376,12 @@ module elb_regs_file
     // Training status
 
     // ECC read-modify-write and write-back status
+    hw_val[ELB_REG_RMW_STATUS_IDX][ELB_REG_RMW_STATUS_WAIT_LSB+:7] = sts_i.rmw.rmw_wait;
+    hw_val[ELB_REG_RMW_STATUS_IDX][ELB_REG_RMW_STATUS_WB_PEND_LSB] = sts_i.rmw.wb_pend;
+    hw_val[ELB_REG_RMW_CNT_IDX] = sts_i.rmw.rmw_cnt;
+    hw_val[ELB_REG_RMW_UE_CNT_IDX] = sts_i.rmw.rmw_ue_cnt;
+    hw_val[ELB_REG_WB_CNT_IDX] = sts_i.rmw.wb_cnt;
+    hw_val[ELB_REG_WB_DROP_CNT_IDX] = sts_i.rmw.wb_drop_cnt;
 
     // ECC scrubber and error log status
 
@@ -596,6 +602,8 @@ module elb_regs_file
     // Training sequencer
 
     // ECC read-modify-write and write-back
+    csr_o.rmw.wb_en = rw_val[ELB_REG_RMW_CTRL_IDX][ELB_REG_RMW_CTRL_WB_EN_LSB];
+    csr_o.rmw.wb_quota = rw_val[ELB_REG_RMW_CTRL_IDX][ELB_REG_RMW_CTRL_WB_QUOTA_LSB+:6];
 
     // ECC scrubber and error log
 

@@ -108,6 +108,7 @@ module elb_safety #(
     logic [ELB_BA_W-1:0] ba;
     logic [elb_pkg::ELB_DFI_ADDR_W-1:0] a;
     logic [ELB_GCOL_W-1:0] col;
+    elb_pkg::elb_src_e src;
     logic [ELB_PORT_W-1:0] port;
     logic [ELB_BUF_W-1:0] buf_idx;
   } entry_t;
@@ -165,6 +166,7 @@ module elb_safety #(
     col_e.ba = col_issue_i.req.addr.ba;
     col_e.a = elb_pkg::ELB_DFI_ADDR_W'(col_issue_i.req.addr.row);
     col_e.col = col_issue_i.req.addr.col;
+    col_e.src = col_issue_i.req.src;
     col_e.port = col_issue_i.req.port;
     col_e.buf_idx = col_issue_i.req.buf_idx;
   end
@@ -219,12 +221,14 @@ module elb_safety #(
       .entry_o     (rb_entry)
   );
 
-  // Releases: a write frees its data slot, a read lets its return-buffer entry deliver.
+  // Releases: a write frees its data slot, a port read lets its return-buffer entry deliver (an
+  // internal read has no return-buffer entry).
   logic rel_is_wr;
   logic rel_is_rd;
 
   assign rel_is_wr = rel_e.cmd inside {elb_pkg::ELB_CMD_WR, elb_pkg::ELB_CMD_WRA};
-  assign rel_is_rd = rel_e.cmd inside {elb_pkg::ELB_CMD_RD, elb_pkg::ELB_CMD_RDA};
+  assign rel_is_rd = (rel_e.cmd inside {elb_pkg::ELB_CMD_RD, elb_pkg::ELB_CMD_RDA})
+      && (rel_e.src == elb_pkg::ELB_SRC_PORT);
   assign wslot_rel_valid_o = rel_valid && rel_is_wr;
   assign wslot_rel_idx_o = ELB_WSLOT_W'(rel_e.buf_idx);
   assign rd_rel_valid_o = rel_valid && rel_is_rd;

@@ -430,6 +430,7 @@ module elb_safety_replay #(
         col_q.valid <= 1'b1;
         col_q.cmd <= is_wr(rb_entry_i.cmd) ? elb_pkg::ELB_CMD_WRA : elb_pkg::ELB_CMD_RDA;
         col_q.req.write <= is_wr(rb_entry_i.cmd);
+        col_q.req.src <= rb_entry_i.src;
         col_q.req.port <= rb_entry_i.port;
         col_q.req.buf_idx <= rb_entry_i.buf_idx;
         col_q.req.addr.rank <= e_rank;

@@ -216,6 +216,50 @@ module elb_ddrc #(
   logic txn_empty;
   elb_pkg::elb_sched_sts_t txn_sts;
 
+  // ECC read-modify-write and write-back: RMW arming and merge, merge port of the data buffers,
+  // write-back requester
+  logic rmw_arm_valid;
+  logic [ELB_WSLOT_W-1:0] rmw_arm_slot;
+  logic rmw_done_valid;
+  logic [ELB_WSLOT_W-1:0] rmw_done_slot;
+  logic rmw_done_ue;
+  logic mrd_valid;
+  logic [ELB_WSLOT_W-1:0] mrd_slot;
+  logic mrd_ready;
+  logic mrd_data_valid;
+  logic mrd_poison;
+  logic [ELB_GRAN_BYTES-1:0] mrd_strb;
+  logic [ELB_GRAN_BITS-1:0] mrd_data;
+  logic mrd_perr;
+  logic mwr_valid;
+  logic [ELB_WSLOT_W-1:0] mwr_slot;
+  logic mwr_poison;
+  logic [ELB_GRAN_BYTES-1:0] mwr_strb;
+  logic [ELB_GRAN_BITS-1:0] mwr_data;
+  logic wb_valid;
+  elb_dram_addr_t wb_addr;
+  logic [ELB_WSLOT_W-1:0] wb_slot;
+  logic wb_ready;
+  logic wb_drop_valid;
+  logic [ELB_WSLOT_W-1:0] wb_drop_slot;
+  logic wb_stale;
+  logic wb_lost;
+  logic wb_slot_req;
+  logic wb_slot_gnt;
+  logic [ELB_WSLOT_W-1:0] wb_slot_idx;
+  logic wb_wd_valid;
+  elb_wd_t wb_wd;
+  logic wb_wd_ready;
+  logic wb_pend;
+
+  // ECC patrol scrubber: scrub read port of the transaction scheduler
+  logic scrub_rd_valid;
+  elb_dram_addr_t scrub_rd_addr;
+  logic scrub_rd_ready;
+  logic scrub_done_valid;
+  logic scrub_done_ce;
+  logic scrub_done_ue;
+
   // Bank machines <-> command scheduler (index form)
   logic [NB-1:0] bank_req_valid;
   elb_bank_req_t [NB-1:0] bank_req;
@@ -365,7 +409,6 @@ module elb_ddrc #(
   assign sts.pwr = pwr_sts;
   assign sts.safety = safety_sts;
   assign sts.train = '0;
-  assign sts.rmw = '0;
   assign sts.scrub = '0;
 
   // Events and fault pulses gathered for the counters and fault status.
@@ -374,7 +417,8 @@ module elb_ddrc #(
     evt.rd_gran[NP-1:0] = evt_rd_gran;
     evt.wr_gran[NP-1:0] = '0;
     for (int unsigned p = 0; p < NP; p++) begin
-      if (col_issue.valid && col_issue.req.write && (col_issue.req.port == ELB_PORT_W'(p))) begin
+      if (col_issue.valid && col_issue.req.write && (col_issue.req.src == elb_pkg::ELB_SRC_PORT)
+          && (col_issue.req.port == ELB_PORT_W'(p))) begin
         evt.wr_gran[p] = 1'b1;
       end
     end
@@ -706,39 +750,64 @@ module elb_ddrc #(
       .col_issue_t(elb_col_issue_t),
       .row_issue_t(elb_row_issue_t),
       .fwd_req_t  (elb_fwd_req_t),
-      .dram_addr_t(elb_dram_addr_t)
+      .dram_addr_t(elb_dram_addr_t),
+      .rd_fill_t  (elb_rd_fill_t)
   ) u_txn_sched (
-      .clk             (core_clk),
-      .rst_n           (rst_n),
-      .csr_i           (csr),
-      .ins_rd_valid_i  (ins_rd_valid),
-      .ins_rd_i        (ins_rd),
-      .ins_rd_ready_o  (ins_rd_ready),
-      .ins_wr_valid_i  (ins_wr_valid),
-      .ins_wr_i        (ins_wr),
-      .ins_wr_ready_o  (ins_wr_ready),
-      .rd_free_o       (rd_free),
-      .cand_valid_o    (cand_valid),
-      .cand_o          (cand),
-      .bank_hit_o      (bank_hit),
-      .row_rd_i        (row_gnt),
-      .row_rd_o        (row_rd),
-      .col_rd_i        (col_gnt),
-      .col_rd_o        (col_rd),
-      .row_issue_i     (row_issue),
-      .col_issue_i     (col_issue),
-      .fwd_valid_o     (fwd_valid),
-      .fwd_o           (fwd),
-      .fwd_ready_i     (fwd_ready),
-      .snoop_valid_o   (snoop_valid),
-      .snoop_addr_o    (snoop_addr),
-      .drain_req_i     (ref_drain_req || pwr_drain_req),
-      .drain_o         (txn_drain),
-      .rank_pend_o     (rank_pend),
-      .empty_o         (txn_empty),
-      .cap_hit_o       (grp_cap_hit),
-      .sts_o           (txn_sts),
-      .flt_wr_timeout_o(flt_wr_timeout)
+      .clk               (core_clk),
+      .rst_n             (rst_n),
+      .csr_i             (csr),
+      .ins_rd_valid_i    (ins_rd_valid),
+      .ins_rd_i          (ins_rd),
+      .ins_rd_ready_o    (ins_rd_ready),
+      .ins_wr_valid_i    (ins_wr_valid),
+      .ins_wr_i          (ins_wr),
+      .ins_wr_ready_o    (ins_wr_ready),
+      .rd_free_o         (rd_free),
+      .cand_valid_o      (cand_valid),
+      .cand_o            (cand),
+      .bank_hit_o        (bank_hit),
+      .row_rd_i          (row_gnt),
+      .row_rd_o          (row_rd),
+      .col_rd_i          (col_gnt),
+      .col_rd_o          (col_rd),
+      .row_issue_i       (row_issue),
+      .col_issue_i       (col_issue),
+      .fwd_valid_o       (fwd_valid),
+      .fwd_o             (fwd),
+      .fwd_ready_i       (fwd_ready),
+      .snoop_valid_o     (snoop_valid),
+      .snoop_addr_o      (snoop_addr),
+      .drain_req_i       (ref_drain_req || pwr_drain_req),
+      .drain_o           (txn_drain),
+      .rank_pend_o       (rank_pend),
+      .empty_o           (txn_empty),
+      .cap_hit_o         (grp_cap_hit),
+      .sts_o             (txn_sts),
+      .flt_wr_timeout_o  (flt_wr_timeout),
+      .cnt_clr_i         (cnt_clr),
+      .scrub_rd_valid_i  (scrub_rd_valid),
+      .scrub_rd_addr_i   (scrub_rd_addr),
+      .scrub_rd_ready_o  (scrub_rd_ready),
+      .scrub_done_valid_o(scrub_done_valid),
+      .scrub_done_ce_o   (scrub_done_ce),
+      .scrub_done_ue_o   (scrub_done_ue),
+      .fill_valid_i      (fill_valid),
+      .fill_i            (fill),
+      .rmw_arm_valid_o   (rmw_arm_valid),
+      .rmw_arm_slot_o    (rmw_arm_slot),
+      .rmw_done_valid_i  (rmw_done_valid),
+      .rmw_done_slot_i   (rmw_done_slot),
+      .rmw_done_ue_i     (rmw_done_ue),
+      .wb_valid_i        (wb_valid),
+      .wb_addr_i         (wb_addr),
+      .wb_slot_i         (wb_slot),
+      .wb_stale_i        (wb_stale),
+      .wb_ready_o        (wb_ready),
+      .wb_drop_valid_o   (wb_drop_valid),
+      .wb_drop_slot_o    (wb_drop_slot),
+      .wb_lost_i         (wb_lost),
+      .wb_pend_i         (wb_pend),
+      .rmw_sts_o         (sts.rmw)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -905,7 +974,28 @@ module elb_ddrc #(
       .flt_perr_o        (flt_dbuf_perr),
       .perr_src_o        (dbuf_perr_src),
       .par_inv_arm_i     (par_inv_arm),
-      .par_inv_done_o    (par_inv_done)
+      .par_inv_done_o    (par_inv_done),
+      .mrd_valid_i       (mrd_valid),
+      .mrd_slot_i        (mrd_slot),
+      .mrd_ready_o       (mrd_ready),
+      .mrd_data_valid_o  (mrd_data_valid),
+      .mrd_poison_o      (mrd_poison),
+      .mrd_strb_o        (mrd_strb),
+      .mrd_data_o        (mrd_data),
+      .mrd_perr_o        (mrd_perr),
+      .mwr_valid_i       (mwr_valid),
+      .mwr_slot_i        (mwr_slot),
+      .mwr_poison_i      (mwr_poison),
+      .mwr_strb_i        (mwr_strb),
+      .mwr_data_i        (mwr_data),
+      .wb_slot_req_i     (wb_slot_req),
+      .wb_slot_gnt_o     (wb_slot_gnt),
+      .wb_slot_idx_o     (wb_slot_idx),
+      .wb_wd_valid_i     (wb_wd_valid),
+      .wb_wd_i           (wb_wd),
+      .wb_wd_ready_o     (wb_wd_ready),
+      .wb_free_valid_i   (wb_drop_valid),
+      .wb_free_idx_i     (wb_drop_slot)
   );
 
   elb_ecc #(
@@ -913,30 +1003,73 @@ module elb_ddrc #(
       .wrd_t      (elb_wrd_t),
       .wrd_coded_t(elb_wrd_coded_t),
       .rd_raw_t   (elb_rd_raw_t),
-      .rd_fill_t  (elb_rd_fill_t)
+      .rd_fill_t  (elb_rd_fill_t),
+      .col_issue_t(elb_col_issue_t),
+      .wd_t       (elb_wd_t),
+      .dram_addr_t(elb_dram_addr_t)
   ) u_ecc (
-      .clk         (core_clk),
-      .rst_n       (rst_n),
-      .csr_i       (csr),
-      .enc_valid_i (wrd_valid),
-      .enc_i       (wrd),
-      .enc_valid_o (enc_valid),
-      .enc_o       (enc),
-      .dec_valid_i (dec_in_valid),
-      .dec_i       (dec_in),
-      .dec_valid_o (fill_valid),
-      .dec_o       (fill),
-      .ecc_log_o   (ecc_log),
-      .flt_ce_o    (flt_ecc_ce),
-      .flt_ue_o    (flt_ecc_ue),
-      .inj_arm_i   (ecc_inj_arm),
-      .inj_done_o  (ecc_inj_done),
-      .bist_start_i(bist_start),
-      .bist_done_o (bist_done),
-      .bist_fail_o (bist_fail),
-      .bist_step_o (bist_step),
-      .flt_bist_o  (flt_bist)
+      .clk             (core_clk),
+      .rst_n           (rst_n),
+      .csr_i           (csr),
+      .enc_valid_i     (wrd_valid),
+      .enc_i           (wrd),
+      .enc_valid_o     (enc_valid),
+      .enc_o           (enc),
+      .dec_valid_i     (dec_in_valid),
+      .dec_i           (dec_in),
+      .dec_valid_o     (fill_valid),
+      .dec_o           (fill),
+      .ecc_log_o       (ecc_log),
+      .flt_ce_o        (flt_ecc_ce),
+      .flt_ue_o        (flt_ecc_ue),
+      .inj_arm_i       (ecc_inj_arm),
+      .inj_done_o      (ecc_inj_done),
+      .bist_start_i    (bist_start),
+      .bist_done_o     (bist_done),
+      .bist_fail_o     (bist_fail),
+      .bist_step_o     (bist_step),
+      .flt_bist_o      (flt_bist),
+      .rmw_arm_valid_i (rmw_arm_valid),
+      .rmw_arm_slot_i  (rmw_arm_slot),
+      .mrd_valid_o     (mrd_valid),
+      .mrd_slot_o      (mrd_slot),
+      .mrd_ready_i     (mrd_ready),
+      .mrd_data_valid_i(mrd_data_valid),
+      .mrd_poison_i    (mrd_poison),
+      .mrd_strb_i      (mrd_strb),
+      .mrd_data_i      (mrd_data),
+      .mrd_perr_i      (mrd_perr),
+      .mwr_valid_o     (mwr_valid),
+      .mwr_slot_o      (mwr_slot),
+      .mwr_poison_o    (mwr_poison),
+      .mwr_strb_o      (mwr_strb),
+      .mwr_data_o      (mwr_data),
+      .rmw_done_valid_o(rmw_done_valid),
+      .rmw_done_slot_o (rmw_done_slot),
+      .rmw_done_ue_o   (rmw_done_ue),
+      .col_issue_i     (col_issue_dfi),
+      .rd_pop_i        (rd_pop),
+      .rd_flush_i      (rd_flush),
+      .wb_slot_req_o   (wb_slot_req),
+      .wb_slot_gnt_i   (wb_slot_gnt),
+      .wb_slot_idx_i   (wb_slot_idx),
+      .wb_wd_valid_o   (wb_wd_valid),
+      .wb_wd_o         (wb_wd),
+      .wb_wd_ready_i   (wb_wd_ready),
+      .wb_valid_o      (wb_valid),
+      .wb_addr_o       (wb_addr),
+      .wb_slot_o       (wb_slot),
+      .wb_stale_o      (wb_stale),
+      .wb_ready_i      (wb_ready),
+      .wb_lost_o       (wb_lost),
+      .wb_pend_o       (wb_pend)
   );
+
+  // ------------------------------------------------------------------------------------------
+  // ECC patrol scrubber (elb_ecc_scrub): its read requests are tied inactive until it is built
+  // ------------------------------------------------------------------------------------------
+  assign scrub_rd_valid = 1'b0;
+  assign scrub_rd_addr  = '0;
 
   // ------------------------------------------------------------------------------------------
   // Safety monitor: fault reporting, CA parity replay (command mux in front of the DFI
@@ -1035,6 +1168,7 @@ module elb_ddrc #(
   // Inputs read only by a unit not built yet (init training: write-leveling response), and the
   // data buffers' parity summary (the safety monitor takes the per-RAM bits).
   logic unused_inputs;
-  assign unused_inputs = ^{dfi_wrlvl_resp, flt_dbuf_perr};
+  assign unused_inputs = ^{dfi_wrlvl_resp, flt_dbuf_perr, scrub_rd_ready, scrub_done_valid,
+                           scrub_done_ce, scrub_done_ue};
 
 endmodule : elb_ddrc

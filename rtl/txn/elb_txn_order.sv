@@ -11,6 +11,8 @@
 // Ordering: a read and a write inserted in the same cycle count as read first: the write's
 //   insertion stage includes the read, the read's excludes the write. Entries retired in the
 //   cycle of a compare are excluded (their column command has issued).
+// Internal reads (read-modify-write, scrub) make no RAW dependency and never forward; a
+//   write-back makes no WAR hold (its data equals the DRAM's, corrected).
 // Timing: one address compare per entry of the other pool per insertion; youngest select is an
 //   AND-OR over the write age matrix; the WAR hold is a decode-OR over the read pointers.
 module elb_txn_order #(
@@ -29,6 +31,7 @@ module elb_txn_order #(
     input  logic       [   RN-1:0]            rd_valid_i,
     input  logic       [   RN-1:0]            rd_alloc_i,
     input  logic       [   RN-1:0]            rd_new_i,
+    input  logic                              rd_new_intl_i,
     input  dram_addr_t                        rd_new_addr_i,
     input  dram_addr_t [   RN-1:0]            rd_addr_i,
     input  logic       [   RN-1:0]            rd_retire_i,
@@ -38,6 +41,7 @@ module elb_txn_order #(
     input  logic       [   WN-1:0]            wr_alloc_i,
     input  logic       [   WN-1:0]            wr_new_i,
     input  logic       [WR_IW-1:0]            wr_new_idx_i,
+    input  logic                              wr_new_wb_i,
     input  dram_addr_t                        wr_new_addr_i,
     input  dram_addr_t [   WN-1:0]            wr_addr_i,
     input  logic       [   WN-1:0]            wr_full_i,
@@ -53,6 +57,7 @@ module elb_txn_order #(
     output logic       [   RN-1:0][WR_IW-1:0] rd_dep_idx_o,
     output logic       [   RN-1:0]            rd_war_o,
     output logic       [   WN-1:0]            wr_waw_o,
+    output logic                              wr_new_waw_o,
     output logic       [   WN-1:0]            wr_hold_o,
     output logic       [   WN-1:0]            wr_urgent_o
 );
@@ -102,7 +107,7 @@ module elb_txn_order #(
   logic [WR_IW-1:0] raw_idx;
   logic rd_new_any;
 
-  assign rd_new_any = |rd_new_i;
+  assign rd_new_any = (|rd_new_i) && !rd_new_intl_i;
 
   always_comb begin
     for (int unsigned w = 0; w < WN; w++) begin
@@ -127,7 +132,7 @@ module elb_txn_order #(
 
   always_comb begin
     for (int unsigned r = 0; r < RN; r++) begin
-      war_set[r] = wr_new_any && rd_valid_i[r] && !rd_retire_i[r] && !rd_war_q[r]
+      war_set[r] = wr_new_any && !wr_new_wb_i && rd_valid_i[r] && !rd_retire_i[r] && !rd_war_q[r]
                 && (rd_addr_i[r] == wr_new_addr_i);
     end
     for (int unsigned w = 0; w < WN; w++) begin
@@ -245,6 +250,7 @@ module elb_txn_order #(
   assign rd_dep_idx_o = rd_dep_idx_q;
   assign rd_war_o = rd_war_q & rd_valid_i;
   assign wr_waw_o = wr_waw_q & wr_valid_i;
+  assign wr_new_waw_o = |waw_match;
   assign wr_hold_o = wr_hold;
   assign wr_urgent_o = wr_urg_q & wr_valid_i;
 

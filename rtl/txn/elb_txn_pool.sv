@@ -1,7 +1,8 @@
 // elb_txn_pool: one entry pool of the transaction scheduler (read pool or write pool).
 //
-// Function: N flop entries with address, port, AXI ID, buffer index, a flag (read: high class
-//   at insertion; write: all strobes set) and an insertion time stamp; valid bits; the lowest
+// Function: N flop entries with address, port, AXI ID, buffer index, source (port or internal
+//   requester), a flag (read: high class at insertion; write: all strobes set, or set later by
+//   flag_set_i when a read-modify-write merge completes) and an insertion time stamp; the lowest
 //   free entry and the free count as registers; the insertion stage (the cycle after the
 //   insertion, in which the entry's row-hit and same-source bits are looked up in the bank
 //   state and its address compared by elb_txn_order); row-hit bits maintained by issued-command
@@ -26,6 +27,7 @@ module elb_txn_pool #(
     parameter type req_t = logic,
     parameter type dram_addr_t = logic,
     parameter type row_issue_t = logic,
+    parameter type src_t = elb_pkg::elb_src_e,
     localparam int unsigned IDX_W = elb_pkg::idx_w(N),
     localparam int unsigned CNT_W = $clog2(N + 1),
     localparam int unsigned NB = elb_pkg::num_banks(CFG),
@@ -44,6 +46,7 @@ module elb_txn_pool #(
     input  req_t                                  ins_req_i,
     input  logic       [STAMP_W-1:0]              ins_stamp_i,
     input  logic                                  ins_nodep_i,
+    input  src_t                                  ins_src_i,
     output logic                                  ins_ready_o,
     output logic       [  IDX_W-1:0]              ins_idx_o,
     output logic       [      N-1:0]              alloc_o,
@@ -89,6 +92,8 @@ module elb_txn_pool #(
     output logic       [      N-1:0][   ID_W-1:0] id_o,
     output logic       [      N-1:0][  BUF_W-1:0] buf_o,
     output logic       [      N-1:0]              flag_o,
+    input  logic       [      N-1:0]              flag_set_i,
+    output src_t       [      N-1:0]              src_o,
     output logic       [      N-1:0][STAMP_W-1:0] stamp_o,
     output logic       [  CNT_W-1:0]              cnt_o,
     output logic       [  CNT_W-1:0]              free_cnt_o,
@@ -219,6 +224,7 @@ module elb_txn_pool #(
   logic [N-1:0][ID_W-1:0] id_q;
   logic [N-1:0][BUF_W-1:0] buf_q;
   vec_t flag_q;
+  src_t [N-1:0] src_q;
   logic [N-1:0][STAMP_W-1:0] stamp_q;
   logic ins_flag;
   logic [BANK_W-1:0] ins_bank;
@@ -236,7 +242,10 @@ module elb_txn_pool #(
         id_q[i]    <= ins_req_i.id;
         buf_q[i]   <= ins_req_i.buf_idx;
         flag_q[i]  <= ins_flag;
+        src_q[i]   <= ins_src_i;
         stamp_q[i] <= ins_stamp_i;
+      end else if (flag_set_i[i]) begin
+        flag_q[i] <= 1'b1;
       end
     end
   end
@@ -464,6 +473,7 @@ module elb_txn_pool #(
   assign id_o = id_q;
   assign buf_o = buf_q;
   assign flag_o = flag_q;
+  assign src_o = src_q;
   assign stamp_o = stamp_q;
   assign cnt_o = cnt_q;
   assign free_cnt_o = free_cnt_q;
@@ -489,6 +499,10 @@ module elb_txn_pool #(
   a_free_idx :
   assert property (@(posedge clk) disable iff (!rst_n) free_any_q |-> !valid_q[free_idx_q])
   else $error("elb_txn_pool: the free index names a valid entry");
+
+  a_flag_set_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (flag_set_i & ~valid_q) == '0)
+  else $error("elb_txn_pool: flag set on an entry that is not valid");
 
   a_retire_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (retire_i & ~valid_q) == '0)

@@ -6,7 +6,9 @@
 //   promotion, write-drain runs with run limits and urgent writes; per bank a registered
 //   candidate in index form (entry index and bits) with a next candidate that moves up in the
 //   column grant cycle; pool read ports for the granted row and column commands; forwarding
-//   requests, exclusive snoop, write timeout, status.
+//   requests, exclusive snoop, write timeout, status. Internal requests (elb_txn_rmw): partial
+//   writes become locked read-modify-writes with an internal read of their granule; scrub reads
+//   enter at the lowest priority; write-backs of corrected data enter the write pool.
 // Latency: an insertion in k is the candidate of an empty bank in k + 1 (fast path); otherwise
 //   the pick takes two stages after the insertion stage (candidate from k + 4). A column grant
 //   on col_rd_i in t retires its entry (free from t + 1) and the bank shows its next candidate
@@ -25,9 +27,11 @@ module elb_txn_sched #(
     parameter type row_issue_t = logic,
     parameter type fwd_req_t = logic,
     parameter type dram_addr_t = logic,
+    parameter type rd_fill_t = logic,
     localparam int unsigned NB = elb_pkg::num_banks(CFG),
     localparam int unsigned NR = CFG.num_ranks,
-    localparam int unsigned ENTRY_W = elb_pkg::entry_w(CFG)
+    localparam int unsigned ENTRY_W = elb_pkg::entry_w(CFG),
+    localparam int unsigned WS_W = elb_pkg::wslot_w(CFG)  // write slot index
 ) (
     // Clock and reset
     input  logic                                clk,
@@ -68,7 +72,32 @@ module elb_txn_sched #(
     output logic                                empty_o,
     output logic                                cap_hit_o,
     output elb_pkg::elb_sched_sts_t             sts_o,
-    output logic                                flt_wr_timeout_o
+    output logic                                flt_wr_timeout_o,
+    // Internal requests: counter clear, scrub port, decoded granules, RMW merge, write-back
+    input  logic                                cnt_clr_i,
+    input  logic                                scrub_rd_valid_i,
+    input  dram_addr_t                          scrub_rd_addr_i,
+    output logic                                scrub_rd_ready_o,
+    output logic                                scrub_done_valid_o,
+    output logic                                scrub_done_ce_o,
+    output logic                                scrub_done_ue_o,
+    input  logic                                fill_valid_i,
+    input  rd_fill_t                            fill_i,
+    output logic                                rmw_arm_valid_o,
+    output logic                    [ WS_W-1:0] rmw_arm_slot_o,
+    input  logic                                rmw_done_valid_i,
+    input  logic                    [ WS_W-1:0] rmw_done_slot_i,
+    input  logic                                rmw_done_ue_i,
+    input  logic                                wb_valid_i,
+    input  dram_addr_t                          wb_addr_i,
+    input  logic                    [ WS_W-1:0] wb_slot_i,
+    input  logic                                wb_stale_i,
+    output logic                                wb_ready_o,
+    output logic                                wb_drop_valid_o,
+    output logic                    [ WS_W-1:0] wb_drop_slot_o,
+    input  logic                                wb_lost_i,
+    input  logic                                wb_pend_i,
+    output elb_pkg::elb_rmw_sts_t               rmw_sts_o
 );
 
   // ------------------------------------------------------------------------------------------
@@ -141,10 +170,12 @@ module elb_txn_sched #(
   logic [WR_IW-1:0] col_wr_idx;
   logic [RN-1:0] rd_retire;
   logic [WN-1:0] wr_retire;
+  logic [WN-1:0] wr_retire_col;
   logic [1:0] rd_retire_n;
   logic [1:0] wr_retire_n;
   logic [RN-1:0] fwd_fire;
   logic [RN-1:0] fwd_busy;
+  logic [WN-1:0] wb_drop;
 
   always_comb begin
     col_col = col_rd_i.valid && ((col_rd_i.cmd == elb_pkg::ELB_CMD_RD)
@@ -158,10 +189,12 @@ module elb_txn_sched #(
       rd_retire[i] = (col_rd && (col_rd_idx == RD_IW'(i))) || fwd_fire[i];
     end
     for (int unsigned i = 0; i < WN; i++) begin
-      wr_retire[i] = col_wr && (col_wr_idx == WR_IW'(i));
+      wr_retire_col[i] = col_wr && (col_wr_idx == WR_IW'(i));
     end
+    // A write-back dropped in its insertion stage retires there.
+    wr_retire   = wr_retire_col | wb_drop;
     rd_retire_n = 2'(col_rd) + 2'(|fwd_fire);
-    wr_retire_n = 2'(col_wr);
+    wr_retire_n = 2'(col_wr) + 2'(|wb_drop);
   end
 
   // ------------------------------------------------------------------------------------------
@@ -262,9 +295,54 @@ module elb_txn_sched #(
 
   logic rd_fire;
   logic wr_fire;
+  logic port_rd_ready;
+  logic intl_fire;
+  req_t intl_req;
+  elb_pkg::elb_src_e intl_src;
+  logic rd_ins_valid;
+  req_t rd_ins_req;
+  elb_pkg::elb_src_e rd_ins_src;
+  logic wr_ins_valid;
+  req_t wr_ins_req;
+  elb_pkg::elb_src_e wr_ins_src;
+  req_t wb_req;
+  logic wr_port_fire;
+  logic wr_fast_ok;
+  logic wr_nodep_ins;
+  elb_pkg::elb_src_e [RN-1:0] rd_src;
+  elb_pkg::elb_src_e [WN-1:0] wr_src;
+  logic [WN-1:0] wr_full_set;
+  logic [WN-1:0] wr_block;
+  logic [WN-1:0] wr_wb;
+  logic [RN-1:0] rd_intl;
+  logic [RN-1:0] rd_rmw;
+  logic wr_new_waw;
 
-  assign rd_fire = ins_rd_valid_i && rd_ready;
-  assign wr_fire = ins_wr_valid_i && wr_ready;
+  // Read insertion: an internal read in the cycle reserved for it, else a port read. Write
+  // insertion: a port write, else a write-back.
+  assign rd_ins_valid = intl_fire || (ins_rd_valid_i && port_rd_ready);
+  assign rd_ins_req = intl_fire ? intl_req : ins_rd_i;
+  assign rd_ins_src = intl_fire ? intl_src : elb_pkg::ELB_SRC_PORT;
+  assign wr_ins_valid = ins_wr_valid_i || wb_valid_i;
+  assign wr_ins_req = ins_wr_valid_i ? ins_wr_i : wb_req;
+  assign wr_ins_src = ins_wr_valid_i ? elb_pkg::ELB_SRC_PORT : elb_pkg::ELB_SRC_WB;
+  assign rd_fire = rd_ins_valid && rd_ready;
+  assign wr_fire = wr_ins_valid && wr_ready;
+  assign wr_port_fire = ins_wr_valid_i && wr_ready;
+  // Only a full port write may take the empty-bank fast path: a partial write waits for its
+  // merge, and a write-back may be dropped in its insertion stage.
+  assign wr_fast_ok = ins_wr_valid_i && ins_wr_i.full;
+  assign wr_nodep_ins = wr_nodep && wr_fast_ok;
+
+  always_comb begin
+    for (int unsigned i = 0; i < RN; i++) begin
+      rd_intl[i] = (rd_src[i] != elb_pkg::ELB_SRC_PORT);
+      rd_rmw[i]  = (rd_src[i] == elb_pkg::ELB_SRC_RMW);
+    end
+    for (int unsigned i = 0; i < WN; i++) begin
+      wr_wb[i] = (wr_src[i] == elb_pkg::ELB_SRC_WB);
+    end
+  end
 
   elb_txn_pool #(
       .CFG        (CFG),
@@ -278,10 +356,11 @@ module elb_txn_sched #(
   ) u_rd_pool (
       .clk             (clk),
       .rst_n           (rst_n),
-      .ins_valid_i     (ins_rd_valid_i),
-      .ins_req_i       (ins_rd_i),
+      .ins_valid_i     (rd_ins_valid),
+      .ins_req_i       (rd_ins_req),
       .ins_stamp_i     (now_q[RD_STAMP_W-1:0]),
       .ins_nodep_i     (rd_nodep),
+      .ins_src_i       (rd_ins_src),
       .ins_ready_o     (rd_ready),
       .ins_idx_o       (rd_ins_idx),
       .alloc_o         (rd_alloc),
@@ -322,6 +401,8 @@ module elb_txn_sched #(
       .id_o            (rd_id),
       .buf_o           (rd_buf),
       .flag_o          (rd_flag),
+      .flag_set_i      ('0),
+      .src_o           (rd_src),
       .stamp_o         (rd_stamp),
       .cnt_o           (rd_cnt),
       .free_cnt_o      (rd_free_cnt),
@@ -344,10 +425,11 @@ module elb_txn_sched #(
   ) u_wr_pool (
       .clk             (clk),
       .rst_n           (rst_n),
-      .ins_valid_i     (ins_wr_valid_i),
-      .ins_req_i       (ins_wr_i),
+      .ins_valid_i     (wr_ins_valid),
+      .ins_req_i       (wr_ins_req),
       .ins_stamp_i     (now_q[WR_STAMP_W-1:0]),
-      .ins_nodep_i     (wr_nodep),
+      .ins_nodep_i     (wr_nodep_ins),
+      .ins_src_i       (wr_ins_src),
       .ins_ready_o     (wr_ready),
       .ins_idx_o       (wr_ins_idx),
       .alloc_o         (wr_alloc),
@@ -388,6 +470,8 @@ module elb_txn_sched #(
       .id_o            (wr_id),
       .buf_o           (wr_buf),
       .flag_o          (wr_full),
+      .flag_set_i      (wr_full_set),
+      .src_o           (wr_src),
       .stamp_o         (wr_stamp),
       .cnt_o           (wr_cnt),
       .free_cnt_o      (wr_free_cnt),
@@ -420,6 +504,7 @@ module elb_txn_sched #(
       .rd_valid_i       (rd_valid),
       .rd_alloc_i       (rd_alloc),
       .rd_new_i         (rd_new),
+      .rd_new_intl_i    (|(rd_new & rd_intl)),
       .rd_new_addr_i    (rd_new_addr),
       .rd_addr_i        (rd_addr),
       .rd_retire_i      (rd_retire),
@@ -428,10 +513,11 @@ module elb_txn_sched #(
       .wr_alloc_i       (wr_alloc),
       .wr_new_i         (wr_new),
       .wr_new_idx_i     (wr_new_idx),
+      .wr_new_wb_i      (|(wr_new & wr_wb)),
       .wr_new_addr_i    (wr_new_addr),
       .wr_addr_i        (wr_addr),
       .wr_full_i        (wr_full),
-      .wr_retire_i      (wr_retire),
+      .wr_retire_i      (wr_retire_col),
       .wr_older_i       (wr_older),
       .wr_retire_valid_i(col_wr),
       .wr_retire_idx_i  (col_wr_idx),
@@ -441,6 +527,7 @@ module elb_txn_sched #(
       .rd_dep_idx_o     (rd_dep_idx),
       .rd_war_o         (rd_war),
       .wr_waw_o         (wr_waw),
+      .wr_new_waw_o     (wr_new_waw),
       .wr_hold_o        (wr_hold),
       .wr_urgent_o      (wr_urgent)
   );
@@ -553,9 +640,11 @@ module elb_txn_sched #(
   // An entry in its insertion stage is eligible only when it was inserted into an empty bank.
   always_comb begin
     rd_elig = rd_valid & ~(rd_new &{RN{!rd_new_nodep}}) & ~rd_dep & ~fwd_busy & ~rd_retire;
-    wr_elig = wr_valid & ~(wr_new &{WN{!wr_new_nodep}}) & ~wr_waw & ~wr_hold & ~wr_retire;
-    rd_hp   = rd_valid & (rd_flag | rd_promoted);
-    rd_prio = rd_hp | rd_war;
+    wr_elig = wr_valid & ~(wr_new &{WN{!wr_new_nodep}}) & ~wr_waw & ~wr_hold & ~wr_retire
+        & ~wr_block;
+    rd_hp = rd_valid & (rd_flag | rd_promoted);
+    // A read-modify-write read holds its write: prio, like a read holding a write (WAR).
+    rd_prio = rd_hp | rd_war | (rd_valid & rd_rmw);
     wr_prio = wr_urgent | wr_aged;
     rd_same = rd_same_now;
     wr_same = wr_same_now;
@@ -718,9 +807,9 @@ module elb_txn_sched #(
       .clk           (clk),
       .rst_n         (rst_n),
       .rd_fire_i     (rd_fire),
-      .rd_req_i      (ins_rd_i),
+      .rd_req_i      (rd_ins_req),
       .rd_idx_i      (rd_ins_idx),
-      .wr_fire_i     (wr_fire),
+      .wr_fire_i     (wr_fire && wr_fast_ok),
       .wr_req_i      (ins_wr_i),
       .wr_idx_i      (wr_ins_idx),
       .rd_nodep_o    (rd_nodep),
@@ -799,6 +888,7 @@ module elb_txn_sched #(
     q.write = g_write;
     q.entry = g_entry;
     if (g_write) begin
+      q.src = wr_src[wi];
       q.hp = w_hp[wi];
       q.port = wr_port[wi];
       q.buf_idx = wr_buf[wi];
@@ -806,6 +896,7 @@ module elb_txn_sched #(
       q.addr = wr_addr[wi];
       hit = w_hit[wi];
     end else begin
+      q.src = rd_src[ri];
       q.hp = r_hp[ri];
       q.port = rd_port[ri];
       q.buf_idx = rd_buf[ri];
@@ -897,6 +988,68 @@ module elb_txn_sched #(
   );
 
   // ------------------------------------------------------------------------------------------
+  // Internal requests: read-modify-write, scrub reads, write-back
+  // ------------------------------------------------------------------------------------------
+  elb_txn_rmw #(
+      .CFG        (CFG),
+      .req_t      (req_t),
+      .dram_addr_t(dram_addr_t),
+      .rd_fill_t  (rd_fill_t)
+  ) u_rmw (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_i             (csr_i),
+      .cnt_clr_i         (cnt_clr_i),
+      .ins_rd_valid_i    (ins_rd_valid_i),
+      .rd_ready_i        (rd_ready),
+      .rd_free_i         (rd_free_cnt),
+      .port_rd_ready_o   (port_rd_ready),
+      .intl_fire_o       (intl_fire),
+      .intl_req_o        (intl_req),
+      .intl_src_o        (intl_src),
+      .wr_valid_i        (wr_valid),
+      .wr_alloc_i        (wr_alloc),
+      .wr_new_i          (wr_new),
+      .wr_full_i         (wr_full),
+      .wr_waw_i          (wr_waw),
+      .wr_wb_i           (wr_wb),
+      .wr_addr_i         (wr_addr),
+      .wr_buf_i          (wr_buf),
+      .wr_new_waw_i      (wr_new_waw),
+      .wr_block_o        (wr_block),
+      .wr_full_set_o     (wr_full_set),
+      .arm_valid_o       (rmw_arm_valid_o),
+      .arm_slot_o        (rmw_arm_slot_o),
+      .done_valid_i      (rmw_done_valid_i),
+      .done_slot_i       (rmw_done_slot_i),
+      .done_ue_i         (rmw_done_ue_i),
+      .scrub_rd_valid_i  (scrub_rd_valid_i),
+      .scrub_rd_addr_i   (scrub_rd_addr_i),
+      .scrub_rd_ready_o  (scrub_rd_ready_o),
+      .scrub_done_valid_o(scrub_done_valid_o),
+      .scrub_done_ce_o   (scrub_done_ce_o),
+      .scrub_done_ue_o   (scrub_done_ue_o),
+      .fill_valid_i      (fill_valid_i),
+      .fill_i            (fill_i),
+      .ins_wr_valid_i    (ins_wr_valid_i),
+      .wr_ready_i        (wr_ready),
+      .wb_valid_i        (wb_valid_i),
+      .wb_addr_i         (wb_addr_i),
+      .wb_slot_i         (wb_slot_i),
+      .wb_stale_i        (wb_stale_i),
+      .col_wr_i          (col_wr),
+      .col_wr_addr_i     (col_rd_o.addr),
+      .wb_ready_o        (wb_ready_o),
+      .wb_req_o          (wb_req),
+      .wb_drop_o         (wb_drop),
+      .wb_drop_valid_o   (wb_drop_valid_o),
+      .wb_drop_slot_o    (wb_drop_slot_o),
+      .wb_lost_i         (wb_lost_i),
+      .wb_pend_i         (wb_pend_i),
+      .sts_o             (rmw_sts_o)
+  );
+
+  // ------------------------------------------------------------------------------------------
   // Snoop, empty, pending ranks, fault, free count, status
   // ------------------------------------------------------------------------------------------
   logic snoop_valid_q;
@@ -920,10 +1073,10 @@ module elb_txn_sched #(
       end
     end
     if (rd_fire) begin
-      rank_pend_next = rank_pend_next | (NR'(1) << ins_rd_i.addr.rank);
+      rank_pend_next = rank_pend_next | (NR'(1) << rd_ins_req.addr.rank);
     end
     if (wr_fire) begin
-      rank_pend_next = rank_pend_next | (NR'(1) << ins_wr_i.addr.rank);
+      rank_pend_next = rank_pend_next | (NR'(1) << wr_ins_req.addr.rank);
     end
   end
 
@@ -934,7 +1087,7 @@ module elb_txn_sched #(
       flt_q <= 1'b0;
       rank_pend_q <= '0;
     end else begin
-      snoop_valid_q <= wr_fire;
+      snoop_valid_q <= wr_port_fire;
       empty_q <= !(|rd_valid_next) && !(|wr_valid_next);
       flt_q <= wr_timeout_fire;
       rank_pend_q <= rank_pend_next;
@@ -942,12 +1095,12 @@ module elb_txn_sched #(
   end
 
   always_ff @(posedge clk) begin
-    if (wr_fire) begin
+    if (wr_port_fire) begin
       snoop_addr_q <= ins_wr_i.addr;
     end
   end
 
-  assign ins_rd_ready_o = rd_ready;
+  assign ins_rd_ready_o = port_rd_ready;
   assign ins_wr_ready_o = wr_ready;
   assign rd_free_o = (ENTRY_W + 1)'(rd_free_cnt);
   assign snoop_valid_o = snoop_valid_q;
@@ -991,7 +1144,7 @@ module elb_txn_sched #(
   a_rd_free :
   assert property (@(posedge clk) disable iff (!rst_n) (32'(rd_free_o) == RN - $countones(
       rd_valid
-  )) && (ins_rd_ready_o == (rd_free_o != '0)))
+  )) && (rd_ready == (rd_free_o != '0)))
   else $error("elb_txn_sched: rd_free_o or ready does not match the read pool");
 
   a_empty :
@@ -1005,13 +1158,13 @@ module elb_txn_sched #(
 
   a_snoop :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wr_fire |=> (snoop_valid_o && (snoop_addr_o == $past(
+    wr_port_fire |=> (snoop_valid_o && (snoop_addr_o == $past(
       ins_wr_i.addr
   ))))
   else $error("elb_txn_sched: write insertion without its snoop pulse");
 
   a_snoop_only :
-  assert property (@(posedge clk) disable iff (!rst_n) !wr_fire |=> !snoop_valid_o)
+  assert property (@(posedge clk) disable iff (!rst_n) !wr_port_fire |=> !snoop_valid_o)
   else $error("elb_txn_sched: snoop pulse without a write insertion");
 
   a_fwd_stable :

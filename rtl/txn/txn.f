@@ -6,4 +6,5 @@ rtl/txn/elb_txn_bank_pick.sv
 rtl/txn/elb_txn_drain.sv
 rtl/txn/elb_txn_cand.sv
 rtl/txn/elb_txn_fwd.sv
+rtl/txn/elb_txn_rmw.sv
 rtl/txn/elb_txn_sched.sv

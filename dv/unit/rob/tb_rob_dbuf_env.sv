@@ -197,7 +197,30 @@ module tb_rob_dbuf_env
       .flt_perr_o        (perr),
       .perr_src_o        (),
       .par_inv_arm_i     (2'b00),
-      .par_inv_done_o    ()
+      .par_inv_done_o    (),
+      // No read-modify-write merge in this bench
+      .mrd_valid_i       (1'b0),
+      .mrd_slot_i        ('0),
+      .mrd_ready_o       (),
+      .mrd_data_valid_o  (),
+      .mrd_poison_o      (),
+      .mrd_strb_o        (),
+      .mrd_data_o        (),
+      .mrd_perr_o        (),
+      .mwr_valid_i       (1'b0),
+      .mwr_slot_i        ('0),
+      .mwr_poison_i      (1'b0),
+      .mwr_strb_i        ('0),
+      .mwr_data_i        ('0),
+      // No write-back requester in this bench
+      .wb_slot_req_i     (1'b0),
+      .wb_slot_gnt_o     (),
+      .wb_slot_idx_o     (),
+      .wb_wd_valid_i     (1'b0),
+      .wb_wd_i           ('0),
+      .wb_wd_ready_o     (),
+      .wb_free_valid_i   (1'b0),
+      .wb_free_idx_i     ('0)
   );
 
   initial begin
@@ -574,6 +597,7 @@ module tb_rob_dbuf_env
         int k;
         k = $urandom() % cand.size();
         fill_valid <= 1'b1;
+        fill.src <= elb_pkg::ELB_SRC_PORT;
         fill.port <= PORT_W'(cport[k]);
         fill.buf_idx <= BUF_W'(cand[k]);
         fill.ue <= (($urandom() % 100) < 4);

@@ -102,39 +102,64 @@ module tb_txn_sched_env #(
       .col_issue_t(elb_col_issue_t),
       .row_issue_t(elb_row_issue_t),
       .fwd_req_t  (elb_fwd_req_t),
-      .dram_addr_t(elb_dram_addr_t)
+      .dram_addr_t(elb_dram_addr_t),
+      .rd_fill_t  (elb_rd_fill_t)
   ) u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .csr_i           (csr),
-      .ins_rd_valid_i  (ins_rd_valid),
-      .ins_rd_i        (ins_rd),
-      .ins_rd_ready_o  (ins_rd_ready),
-      .ins_wr_valid_i  (ins_wr_valid),
-      .ins_wr_i        (ins_wr),
-      .ins_wr_ready_o  (ins_wr_ready),
-      .rd_free_o       (rd_free),
-      .cand_valid_o    (cand_valid),
-      .cand_o          (cand),
-      .bank_hit_o      (bank_hit),
-      .row_rd_i        (row_gnt),
-      .row_rd_o        (row_rd),
-      .col_rd_i        (col_gnt),
-      .col_rd_o        (col_rd),
-      .row_issue_i     (row_issue),
-      .col_issue_i     (col_issue),
-      .fwd_valid_o     (fwd_valid),
-      .fwd_o           (fwd),
-      .fwd_ready_i     (fwd_ready),
-      .snoop_valid_o   (snoop_valid),
-      .snoop_addr_o    (snoop_addr),
-      .drain_req_i     (drain_req),
-      .drain_o         (drain),
-      .rank_pend_o     (rank_pend),
-      .empty_o         (empty),
-      .cap_hit_o       (cap_hit),
-      .sts_o           (sts),
-      .flt_wr_timeout_o(flt_wr_timeout)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_i             (csr),
+      .ins_rd_valid_i    (ins_rd_valid),
+      .ins_rd_i          (ins_rd),
+      .ins_rd_ready_o    (ins_rd_ready),
+      .ins_wr_valid_i    (ins_wr_valid),
+      .ins_wr_i          (ins_wr),
+      .ins_wr_ready_o    (ins_wr_ready),
+      .rd_free_o         (rd_free),
+      .cand_valid_o      (cand_valid),
+      .cand_o            (cand),
+      .bank_hit_o        (bank_hit),
+      .row_rd_i          (row_gnt),
+      .row_rd_o          (row_rd),
+      .col_rd_i          (col_gnt),
+      .col_rd_o          (col_rd),
+      .row_issue_i       (row_issue),
+      .col_issue_i       (col_issue),
+      .fwd_valid_o       (fwd_valid),
+      .fwd_o             (fwd),
+      .fwd_ready_i       (fwd_ready),
+      .snoop_valid_o     (snoop_valid),
+      .snoop_addr_o      (snoop_addr),
+      .drain_req_i       (drain_req),
+      .drain_o           (drain),
+      .rank_pend_o       (rank_pend),
+      .empty_o           (empty),
+      .cap_hit_o         (cap_hit),
+      .sts_o             (sts),
+      .flt_wr_timeout_o  (flt_wr_timeout),
+      // Internal requests idle: no scrub read, no decoded granule, no write-back
+      .cnt_clr_i         (1'b0),
+      .scrub_rd_valid_i  (1'b0),
+      .scrub_rd_addr_i   ('0),
+      .scrub_rd_ready_o  (),
+      .scrub_done_valid_o(),
+      .scrub_done_ce_o   (),
+      .scrub_done_ue_o   (),
+      .fill_valid_i      (1'b0),
+      .fill_i            ('0),
+      .rmw_arm_valid_o   (),
+      .rmw_arm_slot_o    (),
+      .rmw_done_valid_i  (1'b0),
+      .rmw_done_slot_i   ('0),
+      .rmw_done_ue_i     (1'b0),
+      .wb_valid_i        (1'b0),
+      .wb_addr_i         ('0),
+      .wb_slot_i         ('0),
+      .wb_ready_o        (),
+      .wb_drop_valid_o   (),
+      .wb_drop_slot_o    (),
+      .wb_lost_i         (1'b0),
+      .wb_pend_i         (1'b0),
+      .rmw_sts_o         ()
   );
 
   tb_txn_sched_arb_model #(
@@ -309,7 +334,9 @@ module tb_txn_sched_env #(
     k = '0;
     k.rd_pct = 50;
     k.wr_pct = 35;
-    k.full_pct = 60;
+    // Every write is full: a partial write becomes a read-modify-write whose internal read and
+    // merge this bench does not model (the top-level partial_write test covers them).
+    k.full_pct = 100;
     k.hp_pct = 10;
     k.cls3_pct = 3;
     k.nrows = 3;
@@ -509,7 +536,7 @@ in %0d and %0d, %0d gaps other than 2 cycles",
     knobs.ncols = 2;
     knobs.rd_pct = 60;
     knobs.wr_pct = 50;
-    knobs.full_pct = 50;
+    knobs.full_pct = 100;
     csr = base_csr();
     run_phase("ordering, forwarding", PHASE_CYCLES, 1'b1);
 

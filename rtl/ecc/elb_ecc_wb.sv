@@ -1,0 +1,229 @@
+// elb_ecc_wb: write-back capture of corrected data (doc/units/ecc.rst, "Write-back of
+// corrected data").
+// Function: the corrected line and address of a port or scrub read whose granule is CE are held
+//   (one at a time, with RMW_CTRL.WB_EN set), when no write column command was issued between
+//   the read's column command and the capture (counted from the DFI read path's own events:
+//   reads issued, bursts completed, flush). The holder then requests a write slot from the data
+//   buffers' internal requester, writes the line into it with every strobe set, and offers the
+//   write-back to the transaction scheduler. A write column command to the held address before
+//   the slot is granted drops the line; after the grant it marks the write-back stale, and the
+//   transaction scheduler retires a stale write-back in its insertion stage (the slot is then
+//   freed by the drop).
+// Latency: fill in t -> slot request from t + 1 -> data write after the grant -> offer after the
+//   data write; each step waits for its handshake.
+// Handshakes: slot_req_o level / slot_gnt_i pulse; wd valid/ready; wb valid/ready (valid held,
+//   payload stable until ready). lost_o: one-cycle pulse per CE line not written back here.
+module elb_ecc_wb #(
+    parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,
+    parameter type rd_fill_t = logic,
+    parameter type dram_addr_t = logic,
+    parameter type col_issue_t = logic,
+    parameter type wd_t = logic,
+    localparam int unsigned SLOT_W = elb_pkg::wslot_w(CFG)
+) (
+    // Clock and reset
+    input  logic                           clk,
+    input  logic                           rst_n,
+    // Registers
+    input  elb_pkg::elb_csr_t              csr_i,
+    // DFI read path events: column commands to the DFI, completed bursts, flush
+    input  col_issue_t                     col_issue_i,
+    input  logic                           rd_pop_i,
+    input  logic                           rd_flush_i,
+    // Decoder input address (a cycle before the fill) and the decoded granule
+    input  logic                           dec_valid_i,
+    input  dram_addr_t                     dec_addr_i,
+    input  logic                           fill_valid_i,
+    input  rd_fill_t                       fill_i,
+    // Write slot of the internal requester and the data write into it
+    output logic                           slot_req_o,
+    input  logic                           slot_gnt_i,
+    input  logic              [SLOT_W-1:0] slot_idx_i,
+    output logic                           wd_valid_o,
+    output wd_t                            wd_o,
+    input  logic                           wd_ready_i,
+    // Write-back offer to the transaction scheduler
+    output logic                           wb_valid_o,
+    output dram_addr_t                     wb_addr_o,
+    output logic              [SLOT_W-1:0] wb_slot_o,
+    output logic                           wb_stale_o,
+    input  logic                           wb_ready_i,
+    // Lost write-backs (pulse) and a line held
+    output logic                           lost_o,
+    output logic                           pend_o
+);
+
+  localparam int unsigned IF_W = 7;  // reads in flight, up to the DFI read path's 32
+
+  typedef enum logic [1:0] {
+    ST_IDLE  = 2'd0,  // nothing held
+    ST_SLOT  = 2'd1,  // line held, slot requested
+    ST_DATA  = 2'd2,  // slot granted, line being written into it
+    ST_OFFER = 2'd3   // data in the slot, write-back offered to the write pool
+  } state_e;
+
+  // ------------------------------------------------------------------------------------------
+  // Write column commands after the read: counters mirrored from the DFI read path
+  // ------------------------------------------------------------------------------------------
+  // inflight_q: reads issued and not completed; since_wr_q: reads issued since the last write
+  // column command (saturating). A completing read was issued after the last write exactly when
+  // it is among the since_wr_q youngest reads in flight.
+  logic rd_issue;
+  logic wr_issue;
+  logic [IF_W-1:0] inflight_q;
+  logic [IF_W-1:0] since_wr_q;
+  logic clean_pop;
+  logic clean1_q;
+  logic clean2_q;
+  logic clean_fill;
+
+  assign rd_issue = col_issue_i.valid && ((col_issue_i.cmd == elb_pkg::ELB_CMD_RD)
+      || (col_issue_i.cmd == elb_pkg::ELB_CMD_RDA));
+  assign wr_issue = col_issue_i.valid && ((col_issue_i.cmd == elb_pkg::ELB_CMD_WR)
+      || (col_issue_i.cmd == elb_pkg::ELB_CMD_WRA));
+  assign clean_pop = (inflight_q <= since_wr_q) && !wr_issue;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+      since_wr_q <= '0;
+      clean1_q   <= 1'b0;
+      clean2_q   <= 1'b0;
+    end else begin
+      if (rd_flush_i) begin
+        inflight_q <= '0;
+      end else begin
+        inflight_q <= inflight_q + IF_W'(rd_issue) - IF_W'(rd_pop_i);
+      end
+      if (wr_issue) begin
+        since_wr_q <= '0;
+      end else if (rd_issue && (since_wr_q != '1)) begin
+        since_wr_q <= since_wr_q + IF_W'(1);
+      end
+      // The decoded granule of a burst completed in t is the fill of t + 2 (DFI output register,
+      // decoder register): a write issued in t + 1 or t + 2 also counts against it.
+      clean1_q <= rd_pop_i && clean_pop;
+      clean2_q <= clean1_q && !wr_issue;
+    end
+  end
+
+  assign clean_fill = clean2_q && !wr_issue;
+
+  // ------------------------------------------------------------------------------------------
+  // Holder
+  // ------------------------------------------------------------------------------------------
+  state_e state_q;
+  dram_addr_t dec_addr_q;
+  dram_addr_t addr_q;
+  logic [SLOT_W-1:0] slot_q;
+  logic [elb_pkg::gran_bits(CFG)-1:0] data_q;
+  logic stale_q;
+  logic ce_fill;
+  logic capture;
+  logic hit_wr;
+
+  assign ce_fill = fill_valid_i && fill_i.ce && ((fill_i.src == elb_pkg::ELB_SRC_PORT)
+      || (fill_i.src == elb_pkg::ELB_SRC_SCRUB));
+  assign capture = ce_fill && (state_q == ST_IDLE) && csr_i.rmw.wb_en
+      && (csr_i.rmw.wb_quota != '0) && clean_fill;
+  assign hit_wr = wr_issue && (col_issue_i.req.addr == addr_q);
+
+  always_ff @(posedge clk) begin
+    if (dec_valid_i) begin
+      dec_addr_q <= dec_addr_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      stale_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        ST_IDLE: begin
+          if (capture) begin
+            state_q <= ST_SLOT;
+          end
+        end
+        ST_SLOT: begin
+          if (slot_gnt_i) begin
+            state_q <= ST_DATA;
+          end else if (hit_wr) begin
+            state_q <= ST_IDLE;
+          end
+        end
+        ST_DATA: begin
+          if (wd_ready_i) begin
+            state_q <= ST_OFFER;
+          end
+        end
+        ST_OFFER: begin
+          if (wb_ready_i) begin
+            state_q <= ST_IDLE;
+          end
+        end
+        default: state_q <= ST_IDLE;
+      endcase
+      if (capture) begin
+        stale_q <= 1'b0;
+      end else if (hit_wr) begin
+        stale_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      addr_q <= dec_addr_q;
+      data_q <= fill_i.data;
+    end
+    if ((state_q == ST_SLOT) && slot_gnt_i) begin
+      slot_q <= slot_idx_i;
+    end
+  end
+
+  assign slot_req_o = (state_q == ST_SLOT) && !hit_wr;
+
+  always_comb begin
+    wd_o = '0;
+    wd_o.slot = slot_q;
+    wd_o.strb = '1;
+    wd_o.data = data_q;
+  end
+
+  assign wd_valid_o = (state_q == ST_DATA);
+  assign wb_valid_o = (state_q == ST_OFFER);
+  assign wb_addr_o = addr_q;
+  assign wb_slot_o = slot_q;
+  // A write of the granule issued up to the cycle of the offer's transfer makes it stale.
+  assign wb_stale_o = stale_q || hit_wr;
+
+  // A CE line not written back: holder busy or the read overtaken by a write, or dropped before
+  // its slot (with write-back on).
+  assign lost_o = (ce_fill && csr_i.rmw.wb_en && (csr_i.rmw.wb_quota != '0) && !capture)
+      || ((state_q == ST_SLOT) && !slot_gnt_i && hit_wr);
+  assign pend_o = (state_q != ST_IDLE);
+
+  // Register fields other than the write-back's; fill fields of the return buffers.
+  logic unused;
+  assign unused = ^{csr_i, fill_i, col_issue_i};
+
+`ifndef SYNTHESIS
+  a_inflight_range :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight_q <= IF_W'(32))
+  else $error("elb_ecc_wb: reads in flight above the DFI read path's depth");
+
+  a_pop_inflight :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_pop_i && !rd_flush_i) |-> (inflight_q != '0))
+  else $error("elb_ecc_wb: completed burst without a read in flight");
+
+  a_wd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) (wd_valid_o && !wd_ready_i) |=> wd_valid_o)
+  else $error("elb_ecc_wb: slot write withdrawn");
+
+  a_slot_gnt :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_gnt_i |-> slot_req_o)
+  else $error("elb_ecc_wb: slot granted without a request");
+`endif
+
+endmodule : elb_ecc_wb
