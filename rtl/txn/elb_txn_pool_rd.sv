@@ -24,40 +24,42 @@ module elb_txn_pool_rd #(
     localparam int unsigned TS_W = CFG.ts_w
 ) (
     // Grants in index form (registered in the command scheduler), and their pool reads
-    input  gnt_t                                row_rd_i,
-    output sched_req_t                          row_rd_o,
-    input  gnt_t                                col_rd_i,
-    output sched_req_t                          col_rd_o,
+    input  gnt_t                                       row_rd_i,
+    output sched_req_t                                 row_rd_o,
+    input  gnt_t                                       col_rd_i,
+    output sched_req_t                                 col_rd_o,
     // Read pool entries
-    input  logic       [    RN-1:0]             rd_hp_i,
-    input  logic       [    RN-1:0]             rd_hit_i,
-    input  logic       [    RN-1:0]             rd_same_now_i,
-    input  logic       [    RN-1:0]             rd_gnt_other_i,
-    input  logic       [    RN-1:0]             rd_fwd_i,
-    input  dram_addr_t [    RN-1:0]             rd_addr_i,
-    input  logic       [    RN-1:0][PORT_W-1:0] rd_port_i,
-    input  logic       [    RN-1:0][  ID_W-1:0] rd_id_i,
-    input  logic       [    RN-1:0][ BUF_W-1:0] rd_buf_i,
-    input  logic       [    RN-1:0][  TS_W-1:0] rd_ts_i,
+    input  logic              [    RN-1:0]             rd_hp_i,
+    input  logic              [    RN-1:0]             rd_hit_i,
+    input  logic              [    RN-1:0]             rd_same_now_i,
+    input  logic              [    RN-1:0]             rd_gnt_other_i,
+    input  logic              [    RN-1:0]             rd_fwd_i,
+    input  dram_addr_t        [    RN-1:0]             rd_addr_i,
+    input  logic              [    RN-1:0][PORT_W-1:0] rd_port_i,
+    input  logic              [    RN-1:0][  ID_W-1:0] rd_id_i,
+    input  logic              [    RN-1:0][ BUF_W-1:0] rd_buf_i,
+    input  logic              [    RN-1:0][  TS_W-1:0] rd_ts_i,
+    input  elb_pkg::elb_src_e [    RN-1:0]             rd_src_i,
     // Write pool entries
-    input  logic       [    WN-1:0]             wr_hp_i,
-    input  logic       [    WN-1:0]             wr_hit_i,
-    input  logic       [    WN-1:0]             wr_same_now_i,
-    input  logic       [    WN-1:0]             wr_gnt_other_i,
-    input  dram_addr_t [    WN-1:0]             wr_addr_i,
-    input  logic       [    WN-1:0][PORT_W-1:0] wr_port_i,
-    input  logic       [    WN-1:0][  ID_W-1:0] wr_id_i,
-    input  logic       [    WN-1:0][ BUF_W-1:0] wr_buf_i,
-    input  logic       [    WN-1:0][  TS_W-1:0] wr_ts_i,
+    input  logic              [    WN-1:0]             wr_hp_i,
+    input  logic              [    WN-1:0]             wr_hit_i,
+    input  logic              [    WN-1:0]             wr_same_now_i,
+    input  logic              [    WN-1:0]             wr_gnt_other_i,
+    input  dram_addr_t        [    WN-1:0]             wr_addr_i,
+    input  logic              [    WN-1:0][PORT_W-1:0] wr_port_i,
+    input  logic              [    WN-1:0][  ID_W-1:0] wr_id_i,
+    input  logic              [    WN-1:0][ BUF_W-1:0] wr_buf_i,
+    input  logic              [    WN-1:0][  TS_W-1:0] wr_ts_i,
+    input  elb_pkg::elb_src_e [    WN-1:0]             wr_src_i,
     // Queued row hits per bank: at least one, at least two
-    input  logic       [    NB-1:0]             hits_ge1_i,
-    input  logic       [    NB-1:0]             hits_ge2_i,
+    input  logic              [    NB-1:0]             hits_ge1_i,
+    input  logic              [    NB-1:0]             hits_ge2_i,
     // Granted column command's source and bits, for the grouping state
-    output logic       [PORT_W-1:0]             gnt_port_o,
-    output logic       [  ID_W-1:0]             gnt_id_o,
-    output logic                                gnt_same_o,
-    output logic                                gnt_hit_o,
-    output logic                                gnt_other_o
+    output logic              [PORT_W-1:0]             gnt_port_o,
+    output logic              [  ID_W-1:0]             gnt_id_o,
+    output logic                                       gnt_same_o,
+    output logic                                       gnt_hit_o,
+    output logic                                       gnt_other_o
 );
 
   localparam int unsigned RD_IW = elb_pkg::idx_w(RN);
@@ -77,6 +79,7 @@ module elb_txn_pool_rd #(
     q.write = g_write;
     q.entry = g_entry;
     if (g_write) begin
+      q.src = wr_src_i[wi];
       q.hp = wr_hp_i[wi];
       q.port = wr_port_i[wi];
       q.buf_idx = wr_buf_i[wi];
@@ -84,6 +87,7 @@ module elb_txn_pool_rd #(
       q.addr = wr_addr_i[wi];
       hit = wr_hit_i[wi];
     end else begin
+      q.src = rd_src_i[ri];
       q.hp = rd_hp_i[ri];
       q.port = rd_port_i[ri];
       q.buf_idx = rd_buf_i[ri];

@@ -1,7 +1,8 @@
 // elb_txn_status: exclusive snoop, empty, pending ranks, write-timeout pulse and status of the
 // transaction scheduler.
 //
-// Function: snoop_valid_o / snoop_addr_o for each write inserted (register); empty_o = no valid
+// Function: snoop_valid_o / snoop_addr_o for each port write inserted (register; a write-back
+//   clears no exclusive monitor); empty_o = no valid
 //   entry in either pool; rank_pend_o[r] = some valid entry targets rank r, both from the entry
 //   state of the next cycle (kept entries and this cycle's insertions); flt_wr_timeout_o one
 //   cycle after the write-timeout monitor flags an entry; sts_o (drain, used entries).
@@ -25,6 +26,7 @@ module elb_txn_status #(
     input  req_t                                 ins_rd_i,
     input  logic                                 wr_fire_i,
     input  req_t                                 ins_wr_i,
+    input  logic                                 snoop_fire_i,       // a port write is inserted
     // Pool state: valid, retired in this cycle, valid in the next cycle, addresses, counts
     input  logic                    [    RN-1:0] rd_valid_i,
     input  logic                    [    RN-1:0] rd_retire_i,
@@ -83,7 +85,7 @@ module elb_txn_status #(
       flt_q <= 1'b0;
       rank_pend_q <= '0;
     end else begin
-      snoop_valid_q <= wr_fire_i;
+      snoop_valid_q <= snoop_fire_i;
       empty_q <= !(|rd_valid_next_i) && !(|wr_valid_next_i);
       flt_q <= wr_timeout_fire_i;
       rank_pend_q <= rank_pend_next;
@@ -91,7 +93,7 @@ module elb_txn_status #(
   end
 
   always_ff @(posedge clk) begin
-    if (wr_fire_i) begin
+    if (snoop_fire_i) begin
       snoop_addr_q <= ins_wr_i.addr;
     end
   end

@@ -12,4 +12,5 @@ rtl/txn/elb_txn_fwd.sv
 rtl/txn/elb_txn_select.sv
 rtl/txn/elb_txn_pool_rd.sv
 rtl/txn/elb_txn_status.sv
+rtl/txn/elb_txn_rmw.sv
 rtl/txn/elb_txn_sched.sv
