@@ -27,7 +27,8 @@ Access rules
 
   * an offset that is not in the map, and
   * a write to a register all of whose fields are ``RO`` (``ID``, ``HW_CFG``, ``STATUS``,
-    ``FAULT_CLASS``, ``ECC_LOG_ADDR_*``, the counters, ``TRAIN_STATUS``).
+    ``FAULT_CLASS``, ``ECC_LOG_ADDR_*``, ``ECC_LAST_ADDR``, ``SCRUB_STATUS``, ``SCRUB_ADDR``, the
+    counters, ``TRAIN_STATUS``).
 
   A write to a register that has at least one writable field is accepted: its ``RO`` fields
   ignore the written bits, without error. Reads of any mapped register never raise an error.
@@ -186,17 +187,16 @@ Status, interrupts and faults
   ``fault_ue``, the others ``fault_ce``.
 * Outputs: ``fault_ce`` = any set ``FAULT_STATUS`` bit of a correctable class, ``fault_ue`` = any set
   bit of an uncorrectable class, ``irq`` = any bit set in both ``{FAULT_STATUS, IRQ_STATUS[2:0]}`` and
-  ``IRQ_ENABLE``. All three are registered and stay high until software clears the status (or the
+  ``IRQ_ENABLE``, or in both ``ECC_IRQ_STATUS`` and ``ECC_IRQ_ENABLE`` (error log, below), or
+  the interference monitor's boost level. All three are registered and stay high until software clears the status (or the
   enable, for ``irq``). Latency: a detector pulse in core cycle ``t`` shows on ``fault_ce`` /
   ``fault_ue`` at ``t + 3`` (input register, status register, output register of the safety
   monitor) and on ``irq`` at ``t + 4`` (the register block's output register), within the 8-cycle
   bound of the architecture.
 * Safety monitor registers (offsets 0x804 to 0x864: CA parity replay, DFI watchdogs, error
   injection, RAM parity, boot self-test): ``doc/units/safety.rst``, "Registers".
-* ECC log: the first ECC error (a pulse of ``ecc_log.valid`` from the ECC datapath) is captured
-  with its DRAM address, beats in error, syndrome and class (``UE``); the log is then held, and a
-  later error only sets ``OVERFLOW``, until software writes 1 to ``ECC_LOG_STATUS.VALID``, which
-  clears ``VALID`` and ``OVERFLOW`` and re-arms the log. An error in the clearing cycle is captured.
+* ECC error log and patrol scrubber (offsets 0x034 to 0x03C and 0xC40 to 0xCFF): below, "ECC
+  error log" and "Patrol scrubber"
 
 Counters
 --------
@@ -207,6 +207,64 @@ pulses of ``elb_pkg::elb_event_t``; they wrap at 2^32. Ports at or above ``HW_CF
 ``CNT_CTRL.CLEAR`` clears all counters, fault counters included (an event in the clearing cycle is
 lost). A row hit is a column command to a bank that has served a column command since its last
 ACT; a row miss is an ACT for a queued request (``doc/units/bank.rst``, ``row_hit_o``).
+
+ECC error log
+-------------
+
+The error log (``doc/units/ecc.rst``, "Error log") takes every ECC error the decoder reports, from
+port reads, scrub reads and internal reads alike, with its DRAM address, beats in error, the
+syndrome of the first beat in error and its class:
+
+=====  ================  =====================================================================
+code   class             decoded from the eight beat syndromes
+=====  ================  =====================================================================
+0      corrected (CE)    a single-bit error corrected in one or more beats, no uncorrectable
+                         beat
+1      uncorrectable     any other uncorrectable pattern (double-bit and multi-bit errors)
+2      address mismatch  every beat's syndrome is a nonzero element of the address-fold space:
+                         the data was read from a different row, column, bank or rank than it
+                         was written to, or its beats came in the wrong positions
+3      poison            every beat carries the poison pattern: the granule was written poisoned
+=====  ================  =====================================================================
+
+Classes 1 to 3 are the fault class ``ECC_UE``, class 0 is ``ECC_CE``.
+
+* First record: ``ECC_LOG_STATUS``, ``ECC_LOG_ADDR_LO`` / ``HI``. Captured while ``VALID`` = 0 and
+  then held; a later error sets ``OVERFLOW``; writing 1 to ``VALID`` clears ``VALID`` and
+  ``OVERFLOW`` and re-arms the record (an error in the clearing cycle is captured).
+* Last record: ``ECC_LAST_STATUS``, ``ECC_LAST_ADDR``. Every error replaces it; ``VALID`` says one
+  arrived since software last wrote 1 to it (an error in the clearing cycle wins).
+* Counts: ``ECC_CNT[c]`` per class, 32 bits, saturating, zeroed by ``ECC_LOG_CTRL.CLEAR`` and
+  ``CNT_CTRL.CLEAR``. ``ECC_CNT[0]`` counts the same events as ``FAULT_CNT[ECC_CE]``, and
+  ``ECC_CNT[1] + ECC_CNT[2] + ECC_CNT[3]`` the same as ``FAULT_CNT[ECC_UE]``.
+* Interrupts: ``ECC_IRQ_STATUS`` (W1C) has one bit per class, set by every error of the class, and
+  ``SCRUB_PASS``, set when the scrubber completes a pass; ``ECC_IRQ_ENABLE`` has the same bits.
+  A set bit with its enable raises ``irq`` three core cycles after the error record (four after
+  the decode stage's input), one cycle before the fault interrupt of ``FAULT_STATUS`` would.
+
+Addresses in the log, in ``INJ_ADDR`` and in the scrubber registers are packed DRAM granule
+addresses ``{rank, bg, ba, row, col}``, right-aligned, with ``col`` the granule column (DRAM column
+bits 9:3): ``vision_main`` bits 6:0 column, 22:7 row, 24:23 bank, 26:25 bank group, 27 rank;
+``dashcam_lite`` bits 6:0 column, 22:7 row, 24:23 bank, 25 bank group, 26 rank (always 0).
+
+Patrol scrubber
+---------------
+
+The scrubber (``doc/units/ecc.rst``, "Patrol scrubber") reads the granules from ``SCRUB_START`` to
+``SCRUB_END`` (packed addresses, granule column fastest) one every ``SCRUB_INTERVAL`` core cycles at
+the lowest read priority, at most two in flight, and wraps to ``SCRUB_START`` after ``SCRUB_END``
+or when the next granule lies in a rank that is not enabled. It runs while ``SCRUB_INTERVAL`` is
+nonzero, ``INIT_CFG.ECC_EN`` is set and the controller is initialized, and pauses while a quiesce
+or a timing apply is under way. Writing ``SCRUB_INTERVAL`` = 0 stops it; turned on again, it starts
+at ``SCRUB_START``. A corrected granule is written back with its corrected data by the
+write-back requester; an uncorrectable one is logged and reported as ``ECC_UE``. ``SCRUB_ADDR`` is
+the next granule, ``SCRUB_PASSES``, ``SCRUB_GRANULES``, ``SCRUB_CE`` and ``SCRUB_UE`` count
+completed passes, results, and corrected and uncorrectable results (saturating; zeroed by
+``SCRUB_CTRL.CLEAR`` and ``CNT_CTRL.CLEAR``). A scrub read's error is also counted once by
+``FAULT_CNT`` and ``ECC_CNT``, like any read's. To scrub the whole memory once per period ``T``
+(core cycles) of ``G`` granules, software programs ``SCRUB_INTERVAL = floor(T / G)``; for
+``vision_main`` (``2^28`` granules) once a day that is 128,000 (``SCRUB_START`` = 0, ``SCRUB_END`` =
+``0x0FFF_FFFF``).
 
 Transaction scheduler: grouping and drain runs
 ----------------------------------------------

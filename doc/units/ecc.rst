@@ -18,8 +18,11 @@ in the wrong position, decodes as uncorrectable. It has two fixed-latency pipeli
   return buffers (``elb_rd_fill_t``), ``ELB_DEC_LAT`` = 1 register stage, with the CE/UE fault
   pulses and the ECC log record.
 
-Read-modify-write, write-back of corrected data, the patrol scrubber and the error log with counts
-belong to this unit but come in a later revision (see "Not built yet").
+It also holds the patrol scrubber (``elb_ecc_scrub``), which walks a programmed range of granules
+with reads of the lowest priority, and the error log (``elb_ecc_log``), which keeps the first and
+the last error record, counts per error class and the unit's interrupts. Read-modify-write and
+write-back of corrected data belong to this unit but come in a later revision (see "Not built
+yet").
 
 Modules
 ~~~~~~~
@@ -38,6 +41,8 @@ module             function
                    error injection, the inputs of the boot self-test
 ``elb_ecc_bist``   ECC boot self-test sequencer: drives the encoder and decoder inputs of
                    ``elb_ecc`` with known patterns and injected errors, checks the results
+``elb_ecc_scrub``  patrol scrubber: address walk, read rate, reads in flight, pass and error counts
+``elb_ecc_log``    error log: first and last record, class counts, interrupt status and enable
 =================  ================================================================================
 
 Codes
@@ -277,10 +282,38 @@ field            value
 ``addr``         ``dec_i.addr`` packed ``{rank, bg, ba, row, col}``, right-aligned, zero-extended
 ``beat``         bit ``b`` set when beat ``b`` has a nonzero syndrome (CE or UE)
 ``syndrome``     the syndrome of the lowest-numbered beat with a nonzero syndrome
+``cls``          error class ``elb_pkg::elb_ecc_cls_e`` from the syndromes of all 8 beats (below)
 ===============  =========================================================================
 
-Outside the pulse cycle all fields of ``ecc_log_o`` are 0. The register block keeps the first
-record until software clears it. From the raw burst to the fault pulse the latency is one cycle.
+Error class (``cls``), decided in the decode stage from the eight beat syndromes ``s[b]``:
+
+===================  ==========================================================================
+class                condition
+===================  ==========================================================================
+``ECC_CLS_CE``       the granule is CE
+``ECC_CLS_POISON``   the granule is UE and every beat has ``s[b] == P`` (``FE``): the granule was
+                     written poisoned (or from a slot with a parity error) and read back at its
+                     own address without further error
+``ECC_CLS_ADDR``     the granule is UE, not poison, and every beat has a nonzero ``s[b]`` inside
+                     the fold space ``S``: the pattern of a read of the wrong row, column, bank
+                     or rank (the same fold-column sum in every beat) or of beats in the wrong
+                     positions (beat-index differences, inside ``S`` too)
+``ECC_CLS_UE``       any other UE granule (double or multiple data or check bit errors, mixed
+                     patterns)
+===================  ==========================================================================
+
+How far the classes can be told apart (the guarantees above): a pure address difference of odd
+weight or of weight two always gives ``ADDR``; one of even weight four or more gives ``ADDR``
+unless it aliases (then the read is clean and nothing is logged). An address difference together
+with a data error in some beat gives a syndrome outside ``S`` in that beat and is logged as
+``UE``. Random data (for instance a burst of a command the device ignored) has each beat syndrome
+in ``S \ {0}`` with probability 63/256, so it is classed ``ADDR`` with probability below
+``1.4e-5``; a double-bit error in one beat leaves the other beats clean and is never ``ADDR``.
+A poisoned granule read at a wrong address has ``P`` XOR a fold contribution in each beat, which
+lies in ``S``: it is classed ``ADDR``, not ``POISON``.
+
+Outside the pulse cycle all fields of ``ecc_log_o`` are 0. The error log (``elb_ecc_log``, below)
+keeps the records and counts. From the raw burst to the fault pulse the latency is one cycle.
 
 Pipeline, rates and timing
 --------------------------
@@ -330,9 +363,8 @@ Not built yet
 -------------
 
 Read-modify-write merge (a partial write reads its granule, merges the corrected line into its
-slot and writes it as a full write, with ``P`` if the read was UE), write-back of corrected data,
-the patrol scrubber and the error log with counts follow in a later revision; the interfaces above
-stay.
+slot and writes it as a full write, with ``P`` if the read was UE) and write-back of corrected data
+follow in a later revision; the interfaces above stay.
 
 Error injection and boot self-test
 ----------------------------------
@@ -350,3 +382,196 @@ Error injection and boot self-test
   one data bit, one check bit and two data bits of one beat inverted between encoder and decoder;
   the decoder's class is taken before ``csr.init.ecc_en``. ``bist_done_o``, ``bist_fail_o``,
   ``bist_step_o`` (first failing step) and ``flt_bist_o`` (one pulse at the first mismatch).
+
+Patrol scrubber (``elb_ecc_scrub``)
+-----------------------------------
+
+The scrubber reads every granule of a programmed range, one after the other, at a programmed
+rate, so that a single-bit error found in a granule no port reads is corrected (by the write-back
+of the corrected line) before a second error in the same beat makes it uncorrectable, and so that
+uncorrectable granules are found and logged early. Its reads go through the normal decode path:
+their errors raise ``ECC_CE`` / ``ECC_UE``, enter the error log and are counted there like any
+other read's; the scrubber keeps its own counts in addition.
+
+Ports
+~~~~~
+
+=========================  ====  =======================================================================
+port                       dir   function
+=========================  ====  =======================================================================
+``clk``, ``rst_n``         in    core clock, reset
+``csr_i``                  in    ``csr.scrub`` (interval, range, clear pulse), ``csr.init.ecc_en``,
+                                 ``csr.init.rank_en``
+``cnt_clr_i``              in    ``CNT_CTRL.CLEAR`` pulse: zeroes the counts, like ``SCRUB_CTRL.CLEAR``
+``hold_i``                 in    level: no new scrub read is offered (top: init not done or running, a
+                                 quiesce under way or accepted, a timing apply pending, safety stop)
+``flush_i``                in    pulse (top: the init start): forget the reads in flight, restart the
+                                 walk at ``SCRUB_START``
+``scrub_rd_valid_o``       out   a scrub read of one granule is offered (registered)
+``scrub_rd_ready_i``       in    the read pool takes it (the read is issued in this cycle)
+``scrub_rd_addr_o``        out   ``elb_dram_addr_t``: the granule (registered, stable while offered)
+``scrub_done_valid_i``     in    the decode result of the oldest scrub read in flight (issue order)
+``scrub_done_ce_i``        in    ... it was corrected (CE)
+``scrub_done_ue_i``        in    ... it was uncorrectable (UE, address mismatch or poison)
+``pass_o``                 out   pulse: a pass completed (to the error log's interrupt status)
+``sts_o``                  out   ``elb_scrub_walk_t``: state, current address, in-flight count, counts
+=========================  ====  =======================================================================
+
+``scrub_rd_valid_o`` / ``scrub_rd_ready_i`` is a valid/ready handshake: once offered, the read stays
+offered with a stable address until it is taken, whatever ``hold_i`` or the interval do meanwhile.
+``ready`` may depend on ``valid``. The read path behind the port (read pool entry at the lowest
+priority, the read, its decode) belongs to the read-modify-write and write-back plumbing; it
+returns exactly one ``scrub_done_valid_i`` per taken read, in the order the reads were taken,
+with at most one of ``ce`` and ``ue`` set, and never in the cycle of the read's own transfer.
+A corrected scrub read is written back by the write-back requester of that plumbing; the scrubber
+does not write.
+
+Address walk
+~~~~~~~~~~~~
+
+Addresses are packed DRAM granule addresses ``{rank, bg, ba, row, col}`` (``col`` the granule
+column), right-aligned, as in the error log and ``INJ_ADDR``; ``A`` bits wide (28 in
+``vision_main``, 27 in ``dashcam_lite``). The walk goes in increasing packed order, so the granule
+column runs fastest: 128 consecutive reads hit one open row, then the next row of the same bank
+follows, then the next bank.
+
+* The current address ``cur`` is the granule of the next read (offered or to be offered).
+* While the scrubber is off (``SCRUB_INTERVAL`` = 0 or ``csr.init.ecc_en`` = 0, and no read
+  offered), and at ``flush_i``, ``cur`` = ``SCRUB_START``. Turning the scrubber on starts a pass at
+  ``SCRUB_START``.
+* When a read is taken, ``cur`` becomes ``SCRUB_START`` if ``cur >= SCRUB_END`` (unsigned compare of
+  the ``A``-bit values) or if ``cur + 1`` lies in a rank that is not enabled
+  (``csr.init.rank_en``), else ``cur + 1``. The read taken with ``cur >= SCRUB_END`` or with the
+  wrap of the rank rule is the last of its pass.
+* ``SCRUB_START`` and ``SCRUB_END`` may be written while the scrubber runs: ``SCRUB_END`` acts from
+  the next taken read, ``SCRUB_START`` from the next wrap. Software keeps ``SCRUB_START <=
+  SCRUB_END``, both in enabled ranks and below the capacity (``MAP_CAPACITY``); a ``SCRUB_START``
+  above ``SCRUB_END`` gives passes of one granule; a ``SCRUB_START`` in a rank that is not enabled
+  offers no read (the scrubber waits, ``SCRUB_STATUS.ACTIVE`` stays 1). The whole capacity of
+  ``vision_main`` is ``SCRUB_START`` = 0, ``SCRUB_END`` = ``2^28 - 1``; of ``dashcam_lite`` (one
+  rank) 0 and ``2^26 - 1``.
+
+Rate and reads in flight
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``SCRUB_INTERVAL`` = ``N`` (core cycles, 24 bits): a read is offered at the earliest ``N`` cycles
+after the cycle in which the previous one was taken, so at most one granule per ``N`` cycles (with
+``N`` = 1 one per cycle). Time spent waiting for ``ready`` is not made up later: the next read
+counts its ``N`` cycles from the previous read's transfer. At most ``MAX_INFLIGHT`` = 2 scrub reads
+are in flight (taken, result not yet back); a read is offered only while fewer than 2 are in
+flight, so the scrubber never holds more than two read-pool entries. A full pass of ``G`` granules
+takes at least ``G * N`` cycles; for the whole ``vision_main`` capacity (``2^28`` granules) in
+24 hours at 400 MHz, ``N`` = 128,000 (one read per 320 us, under 0.001 % of the read slots).
+
+A new read is offered only while ``hold_i`` is low, the scrubber is on, fewer than two reads are in
+flight and the rank of ``cur`` is enabled. Each offered read waits in the read pool behind every
+port read (lowest priority), so traffic and refresh delay it, never the reverse. Scrub reads are
+queued requests like any other: a rank in power-down or self-refresh wakes for them, so a short
+interval keeps idle ranks awake.
+
+Counts and status
+~~~~~~~~~~~~~~~~~
+
+All counts are 32 bits, saturating at ``2^32 - 1``, zeroed by ``SCRUB_CTRL.CLEAR`` and by
+``CNT_CTRL.CLEAR`` (a result in the clearing cycle is lost), counted in the cycle of
+``scrub_done_valid_i``:
+
+=====================  ========================================================================
+count                  counts
+=====================  ========================================================================
+``SCRUB_GRANULES``     scrub read results (every granule read, clean or not)
+``SCRUB_CE``           scrub read results with ``ce``
+``SCRUB_UE``           scrub read results with ``ue``
+``SCRUB_PASSES``       results of the last read of a pass (a pass completed); also ``pass_o``
+=====================  ========================================================================
+
+``SCRUB_ADDR`` is ``cur``; ``SCRUB_STATUS`` shows ``ACTIVE`` (the scrubber is on), ``WAITING`` (a
+read is offered and not yet taken) and ``IN_FLIGHT`` (0 to 2).
+
+Counting of scrub errors: a scrub read's error is one ECC error of the decoder like any other, so
+it adds one to ``FAULT_CNT[ECC_CE]`` or ``FAULT_CNT[ECC_UE]`` (safety unit) and one to the error
+log's count of its class, and the scrubber adds one to ``SCRUB_CE`` or ``SCRUB_UE``. Each of these
+counters counts the error once; ``SCRUB_CE`` and ``SCRUB_UE`` are the part of the decoder's counts
+that scrub reads found. The write-back of a corrected line is a write and is not counted; a later
+scrub read of that granule finds it clean. A granule that stays uncorrectable is found and counted
+again on every pass (software sees it in ``ECC_LAST_ADDR`` each time).
+
+Reset, flush and elaboration checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst_n`` clears the offer, the in-flight FIFO, the interval counter and the counts; ``cur`` comes
+out of reset as ``SCRUB_START`` (the scrubber is off: ``SCRUB_INTERVAL`` resets to 0). ``flush_i``
+(the init start) empties the in-flight FIFO and restarts the walk: reads lost by a
+re-initialization never return a result. It also drops an offered read that was not taken
+(initialization needs the read pool idle, so none can be in the handshake then). Checked at
+elaboration: the width of ``dram_addr_t`` equals the configuration's packed address width, which
+is at most 32 bits (the width of ``SCRUB_START``).
+
+Timing
+~~~~~~
+
+One register stage for the offer and the address: the next address is ``cur + 1`` (a 28-bit
+increment) beside the compare with ``SCRUB_END`` and the rank check, then a 2:1 select into
+``cur``; the interval counter is a 24-bit decrement with a compare to zero. Each is well within
+one core cycle at the ASAP7 slow corner. No path from ``scrub_rd_ready_i`` reaches
+``scrub_rd_valid_o`` in the same cycle.
+
+Assertions
+~~~~~~~~~~
+
+Offered read held stable until taken; never more than two reads in flight; no result without a
+read in flight; ``ce`` and ``ue`` never together; no result in the cycle its read is taken when
+nothing else is in flight; the interval respected between two transfers.
+
+Error log (``elb_ecc_log``)
+---------------------------
+
+The error log takes every record of ``ecc_log_o`` (every CE or UE granule of the decoder: port
+reads, scrub reads and, once read-modify-write exists, its internal reads) and keeps:
+
+* the **first** record: captured when the log is empty, held until software writes 1 to
+  ``ECC_LOG_STATUS.VALID``; a record while it is held sets ``ECC_LOG_STATUS.OVERFLOW``; a record in
+  the clearing cycle is captured (the clear and the capture happen together) and does not set
+  ``OVERFLOW``. Registers ``ECC_LOG_STATUS`` (``VALID``, ``UE``, ``OVERFLOW``, ``CLASS``, ``BEATS``,
+  ``SYNDROME``), ``ECC_LOG_ADDR_LO`` / ``ECC_LOG_ADDR_HI``; ``UE`` = ``CLASS`` is not CE.
+* the **last** record: every record replaces it; ``ECC_LAST_STATUS.VALID`` (W1C) says that a record
+  arrived since the last clear (a record in the clearing cycle wins). Registers
+  ``ECC_LAST_STATUS`` (``VALID``, ``CLASS``, ``BEATS``, ``SYNDROME``) and ``ECC_LAST_ADDR``. The
+  record's fields stay readable after the clear.
+* **counts per class**: ``ECC_CNT[c]`` for ``c`` in ``elb_ecc_cls_e`` (0 CE, 1 UE, 2 address, 3
+  poison), 32 bits, saturating, zeroed by ``ECC_LOG_CTRL.CLEAR`` and by ``CNT_CTRL.CLEAR`` (a record
+  in the clearing cycle is lost). The classes are exclusive: ``ECC_CNT[0]`` equals the decoder's
+  CE events and the sum of the other three its UE events (``FAULT_CNT[ECC_CE]`` and
+  ``FAULT_CNT[ECC_UE]`` of the safety unit count the same events, so they agree while no counter
+  saturated and both were cleared together).
+* **interrupt status** ``ECC_IRQ_STATUS`` (W1C, a set in the clearing cycle wins): bit ``c`` (0 to
+  3) set by each record of class ``c``; bit 4 ``SCRUB_PASS`` set by ``pass_o`` of the scrubber.
+  ``ECC_IRQ_ENABLE`` has the same bits; the level ``irq`` = any bit set in both (registered) joins
+  the register block's ``irq`` output. This is a finer view next to the fault interrupt of the
+  safety unit (``FAULT_STATUS.ECC_CE`` / ``ECC_UE`` with ``IRQ_ENABLE.FAULT``), which stays the
+  interrupt with the architecture's fixed latency; software enables one or the other or both.
+
+Ports
+~~~~~
+
+====================  ====  ========================================================================
+port                  dir   function
+====================  ====  ========================================================================
+``clk``, ``rst_n``    in    core clock, reset
+``csr_i``             in    ``csr.scrub``: W1C pulses of the three status registers, clear pulse, enables
+``cnt_clr_i``         in    ``CNT_CTRL.CLEAR`` pulse
+``log_i``             in    ``ecc_log_o`` of ``elb_ecc``: one record per cycle at most (``valid``)
+``pass_i``            in    ``pass_o`` of the scrubber
+``sts_o``             out   ``elb_ecc_log_sts_t``: first record and overflow, last record and its valid,
+                            class counts, interrupt status, interrupt level
+====================  ====  ========================================================================
+
+Timing: a record in cycle ``t`` (``log_i.valid``, one cycle after the decode stage) is in the
+registers and the interrupt status at ``t + 1``, the interrupt level at ``t + 2`` and ``irq`` at
+``t + 3`` (the register block's output register). All state is reset (records, counts, status).
+
+Assertions
+~~~~~~~~~~
+
+The first record is held while valid and not cleared; the counts never decrease except at a clear;
+the interrupt level follows status and enable one cycle later.

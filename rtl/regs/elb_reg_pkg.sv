@@ -7,7 +7,7 @@
 package elb_reg_pkg;
 
   localparam int unsigned ELB_REG_ADDR_W = 12;
-  localparam int unsigned ELB_REG_NUM = 383;
+  localparam int unsigned ELB_REG_NUM = 402;
 
   // ID at 0x000
   localparam int unsigned ELB_REG_ID_IDX = 0;
@@ -135,6 +135,8 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_ECC_LOG_STATUS_UE_W = 1;
   localparam int unsigned ELB_REG_ECC_LOG_STATUS_OVERFLOW_LSB = 2;
   localparam int unsigned ELB_REG_ECC_LOG_STATUS_OVERFLOW_W = 1;
+  localparam int unsigned ELB_REG_ECC_LOG_STATUS_CLASS_LSB = 4;
+  localparam int unsigned ELB_REG_ECC_LOG_STATUS_CLASS_W = 2;
   localparam int unsigned ELB_REG_ECC_LOG_STATUS_BEATS_LSB = 8;
   localparam int unsigned ELB_REG_ECC_LOG_STATUS_BEATS_W = 8;
   localparam int unsigned ELB_REG_ECC_LOG_STATUS_SYNDROME_LSB = 16;
@@ -1048,6 +1050,114 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_STRIDE1 = 4;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_COUNT_W = 32;
+  // SCRUB_INTERVAL at 0xc40
+  localparam int unsigned ELB_REG_SCRUB_INTERVAL_IDX = 383;
+  localparam logic [11:0] ELB_REG_SCRUB_INTERVAL_OFFSET = 12'hC40;
+  localparam int unsigned ELB_REG_SCRUB_INTERVAL_VALUE_LSB = 0;
+  localparam int unsigned ELB_REG_SCRUB_INTERVAL_VALUE_W = 24;
+  // SCRUB_START at 0xc44
+  localparam int unsigned ELB_REG_SCRUB_START_IDX = 384;
+  localparam logic [11:0] ELB_REG_SCRUB_START_OFFSET = 12'hC44;
+  localparam int unsigned ELB_REG_SCRUB_START_ADDR_LSB = 0;
+  localparam int unsigned ELB_REG_SCRUB_START_ADDR_W = 32;
+  // SCRUB_END at 0xc48
+  localparam int unsigned ELB_REG_SCRUB_END_IDX = 385;
+  localparam logic [11:0] ELB_REG_SCRUB_END_OFFSET = 12'hC48;
+  localparam int unsigned ELB_REG_SCRUB_END_ADDR_LSB = 0;
+  localparam int unsigned ELB_REG_SCRUB_END_ADDR_W = 32;
+  // SCRUB_CTRL at 0xc4c
+  localparam int unsigned ELB_REG_SCRUB_CTRL_IDX = 386;
+  localparam logic [11:0] ELB_REG_SCRUB_CTRL_OFFSET = 12'hC4C;
+  localparam int unsigned ELB_REG_SCRUB_CTRL_CLEAR_LSB = 0;
+  localparam int unsigned ELB_REG_SCRUB_CTRL_CLEAR_W = 1;
+  // SCRUB_STATUS at 0xc50
+  localparam int unsigned ELB_REG_SCRUB_STATUS_IDX = 387;
+  localparam logic [11:0] ELB_REG_SCRUB_STATUS_OFFSET = 12'hC50;
+  localparam int unsigned ELB_REG_SCRUB_STATUS_ACTIVE_LSB = 0;
+  localparam int unsigned ELB_REG_SCRUB_STATUS_ACTIVE_W = 1;
+  localparam int unsigned ELB_REG_SCRUB_STATUS_WAITING_LSB = 1;
+  localparam int unsigned ELB_REG_SCRUB_STATUS_WAITING_W = 1;
+  localparam int unsigned ELB_REG_SCRUB_STATUS_IN_FLIGHT_LSB = 4;
+  localparam int unsigned ELB_REG_SCRUB_STATUS_IN_FLIGHT_W = 2;
+  // SCRUB_ADDR at 0xc54
+  localparam int unsigned ELB_REG_SCRUB_ADDR_IDX = 388;
+  localparam logic [11:0] ELB_REG_SCRUB_ADDR_OFFSET = 12'hC54;
+  localparam int unsigned ELB_REG_SCRUB_ADDR_ADDR_LSB = 0;
+  localparam int unsigned ELB_REG_SCRUB_ADDR_ADDR_W = 32;
+  // SCRUB_PASSES at 0xc58
+  localparam int unsigned ELB_REG_SCRUB_PASSES_IDX = 389;
+  localparam logic [11:0] ELB_REG_SCRUB_PASSES_OFFSET = 12'hC58;
+  localparam int unsigned ELB_REG_SCRUB_PASSES_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_SCRUB_PASSES_COUNT_W = 32;
+  // SCRUB_GRANULES at 0xc5c
+  localparam int unsigned ELB_REG_SCRUB_GRANULES_IDX = 390;
+  localparam logic [11:0] ELB_REG_SCRUB_GRANULES_OFFSET = 12'hC5C;
+  localparam int unsigned ELB_REG_SCRUB_GRANULES_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_SCRUB_GRANULES_COUNT_W = 32;
+  // SCRUB_CE at 0xc60
+  localparam int unsigned ELB_REG_SCRUB_CE_IDX = 391;
+  localparam logic [11:0] ELB_REG_SCRUB_CE_OFFSET = 12'hC60;
+  localparam int unsigned ELB_REG_SCRUB_CE_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_SCRUB_CE_COUNT_W = 32;
+  // SCRUB_UE at 0xc64
+  localparam int unsigned ELB_REG_SCRUB_UE_IDX = 392;
+  localparam logic [11:0] ELB_REG_SCRUB_UE_OFFSET = 12'hC64;
+  localparam int unsigned ELB_REG_SCRUB_UE_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_SCRUB_UE_COUNT_W = 32;
+  // ECC_IRQ_STATUS at 0xc80
+  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_IDX = 393;
+  localparam logic [11:0] ELB_REG_ECC_IRQ_STATUS_OFFSET = 12'hC80;
+  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_CE_LSB = 0;
+  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_CE_W = 1;
+  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_UE_LSB = 1;
+  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_UE_W = 1;
+  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_ADDR_LSB = 2;
+  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_ADDR_W = 1;
+  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_POISON_LSB = 3;
+  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_POISON_W = 1;
+  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_SCRUB_PASS_LSB = 4;
+  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_SCRUB_PASS_W = 1;
+  // ECC_IRQ_ENABLE at 0xc84
+  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_IDX = 394;
+  localparam logic [11:0] ELB_REG_ECC_IRQ_ENABLE_OFFSET = 12'hC84;
+  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_CE_LSB = 0;
+  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_CE_W = 1;
+  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_UE_LSB = 1;
+  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_UE_W = 1;
+  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_ADDR_LSB = 2;
+  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_ADDR_W = 1;
+  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_POISON_LSB = 3;
+  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_POISON_W = 1;
+  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_SCRUB_PASS_LSB = 4;
+  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_SCRUB_PASS_W = 1;
+  // ECC_LOG_CTRL at 0xc88
+  localparam int unsigned ELB_REG_ECC_LOG_CTRL_IDX = 395;
+  localparam logic [11:0] ELB_REG_ECC_LOG_CTRL_OFFSET = 12'hC88;
+  localparam int unsigned ELB_REG_ECC_LOG_CTRL_CLEAR_LSB = 0;
+  localparam int unsigned ELB_REG_ECC_LOG_CTRL_CLEAR_W = 1;
+  // ECC_CNT[4] at 0xc90
+  localparam int unsigned ELB_REG_ECC_CNT_IDX = 396;
+  localparam logic [11:0] ELB_REG_ECC_CNT_OFFSET = 12'hC90;
+  localparam int unsigned ELB_REG_ECC_CNT_N0 = 4;
+  localparam int unsigned ELB_REG_ECC_CNT_STRIDE0 = 4;
+  localparam int unsigned ELB_REG_ECC_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_ECC_CNT_COUNT_W = 32;
+  // ECC_LAST_STATUS at 0xca0
+  localparam int unsigned ELB_REG_ECC_LAST_STATUS_IDX = 400;
+  localparam logic [11:0] ELB_REG_ECC_LAST_STATUS_OFFSET = 12'hCA0;
+  localparam int unsigned ELB_REG_ECC_LAST_STATUS_VALID_LSB = 0;
+  localparam int unsigned ELB_REG_ECC_LAST_STATUS_VALID_W = 1;
+  localparam int unsigned ELB_REG_ECC_LAST_STATUS_CLASS_LSB = 4;
+  localparam int unsigned ELB_REG_ECC_LAST_STATUS_CLASS_W = 2;
+  localparam int unsigned ELB_REG_ECC_LAST_STATUS_BEATS_LSB = 8;
+  localparam int unsigned ELB_REG_ECC_LAST_STATUS_BEATS_W = 8;
+  localparam int unsigned ELB_REG_ECC_LAST_STATUS_SYNDROME_LSB = 16;
+  localparam int unsigned ELB_REG_ECC_LAST_STATUS_SYNDROME_W = 8;
+  // ECC_LAST_ADDR at 0xca4
+  localparam int unsigned ELB_REG_ECC_LAST_ADDR_IDX = 401;
+  localparam logic [11:0] ELB_REG_ECC_LAST_ADDR_OFFSET = 12'hCA4;
+  localparam int unsigned ELB_REG_ECC_LAST_ADDR_ADDR_LSB = 0;
+  localparam int unsigned ELB_REG_ECC_LAST_ADDR_ADDR_W = 32;
 
   // Byte offset of each register
   localparam logic [11:0] ELB_REG_OFFSET_TABLE [ELB_REG_NUM] = '{
@@ -1433,7 +1543,26 @@ package elb_reg_pkg;
       12'hBF0,  // 379 STAT_LAT_BIN[7][4]
       12'hBF4,  // 380 STAT_LAT_BIN[7][5]
       12'hBF8,  // 381 STAT_LAT_BIN[7][6]
-      12'hBFC   // 382 STAT_LAT_BIN[7][7]
+      12'hBFC,  // 382 STAT_LAT_BIN[7][7]
+      12'hC40,  // 383 SCRUB_INTERVAL
+      12'hC44,  // 384 SCRUB_START
+      12'hC48,  // 385 SCRUB_END
+      12'hC4C,  // 386 SCRUB_CTRL
+      12'hC50,  // 387 SCRUB_STATUS
+      12'hC54,  // 388 SCRUB_ADDR
+      12'hC58,  // 389 SCRUB_PASSES
+      12'hC5C,  // 390 SCRUB_GRANULES
+      12'hC60,  // 391 SCRUB_CE
+      12'hC64,  // 392 SCRUB_UE
+      12'hC80,  // 393 ECC_IRQ_STATUS
+      12'hC84,  // 394 ECC_IRQ_ENABLE
+      12'hC88,  // 395 ECC_LOG_CTRL
+      12'hC90,  // 396 ECC_CNT[0]
+      12'hC94,  // 397 ECC_CNT[1]
+      12'hC98,  // 398 ECC_CNT[2]
+      12'hC9C,  // 399 ECC_CNT[3]
+      12'hCA0,  // 400 ECC_LAST_STATUS
+      12'hCA4   // 401 ECC_LAST_ADDR
   };
   // Reset value of the RW fields (W1C and WO fields reset to 0; RO are hardware values)
   localparam logic [31:0] ELB_REG_RESET_TABLE [ELB_REG_NUM] = '{
@@ -1819,7 +1948,26 @@ package elb_reg_pkg;
       32'h00000000,  // 379 STAT_LAT_BIN[7][4]
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
-      32'h00000000   // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 383 SCRUB_INTERVAL
+      32'h00000000,  // 384 SCRUB_START
+      32'h00000000,  // 385 SCRUB_END
+      32'h00000000,  // 386 SCRUB_CTRL
+      32'h00000000,  // 387 SCRUB_STATUS
+      32'h00000000,  // 388 SCRUB_ADDR
+      32'h00000000,  // 389 SCRUB_PASSES
+      32'h00000000,  // 390 SCRUB_GRANULES
+      32'h00000000,  // 391 SCRUB_CE
+      32'h00000000,  // 392 SCRUB_UE
+      32'h00000000,  // 393 ECC_IRQ_STATUS
+      32'h00000000,  // 394 ECC_IRQ_ENABLE
+      32'h00000000,  // 395 ECC_LOG_CTRL
+      32'h00000000,  // 396 ECC_CNT[0]
+      32'h00000000,  // 397 ECC_CNT[1]
+      32'h00000000,  // 398 ECC_CNT[2]
+      32'h00000000,  // 399 ECC_CNT[3]
+      32'h00000000,  // 400 ECC_LAST_STATUS
+      32'h00000000   // 401 ECC_LAST_ADDR
   };
   // Bits of RW fields
   localparam logic [31:0] ELB_REG_RW_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2205,7 +2353,26 @@ package elb_reg_pkg;
       32'h00000000,  // 379 STAT_LAT_BIN[7][4]
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
-      32'h00000000   // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 382 STAT_LAT_BIN[7][7]
+      32'h00FFFFFF,  // 383 SCRUB_INTERVAL
+      32'hFFFFFFFF,  // 384 SCRUB_START
+      32'hFFFFFFFF,  // 385 SCRUB_END
+      32'h00000000,  // 386 SCRUB_CTRL
+      32'h00000000,  // 387 SCRUB_STATUS
+      32'h00000000,  // 388 SCRUB_ADDR
+      32'h00000000,  // 389 SCRUB_PASSES
+      32'h00000000,  // 390 SCRUB_GRANULES
+      32'h00000000,  // 391 SCRUB_CE
+      32'h00000000,  // 392 SCRUB_UE
+      32'h00000000,  // 393 ECC_IRQ_STATUS
+      32'h0000001F,  // 394 ECC_IRQ_ENABLE
+      32'h00000000,  // 395 ECC_LOG_CTRL
+      32'h00000000,  // 396 ECC_CNT[0]
+      32'h00000000,  // 397 ECC_CNT[1]
+      32'h00000000,  // 398 ECC_CNT[2]
+      32'h00000000,  // 399 ECC_CNT[3]
+      32'h00000000,  // 400 ECC_LAST_STATUS
+      32'h00000000   // 401 ECC_LAST_ADDR
   };
   // Bits of RO fields
   localparam logic [31:0] ELB_REG_RO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2220,7 +2387,7 @@ package elb_reg_pkg;
       32'h00000000,  //   8 FAULT_STATUS
       32'h00000000,  //   9 FAULT_INJECT
       32'h0000FFFF,  //  10 FAULT_CLASS
-      32'h00FFFF06,  //  11 ECC_LOG_STATUS
+      32'h00FFFF36,  //  11 ECC_LOG_STATUS
       32'hFFFFFFFF,  //  12 ECC_LOG_ADDR_LO
       32'h000000FF,  //  13 ECC_LOG_ADDR_HI
       32'hFFFFFFFF,  //  14 FAULT_CNT[0]
@@ -2591,7 +2758,26 @@ package elb_reg_pkg;
       32'hFFFFFFFF,  // 379 STAT_LAT_BIN[7][4]
       32'hFFFFFFFF,  // 380 STAT_LAT_BIN[7][5]
       32'hFFFFFFFF,  // 381 STAT_LAT_BIN[7][6]
-      32'hFFFFFFFF   // 382 STAT_LAT_BIN[7][7]
+      32'hFFFFFFFF,  // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 383 SCRUB_INTERVAL
+      32'h00000000,  // 384 SCRUB_START
+      32'h00000000,  // 385 SCRUB_END
+      32'h00000000,  // 386 SCRUB_CTRL
+      32'h00000033,  // 387 SCRUB_STATUS
+      32'hFFFFFFFF,  // 388 SCRUB_ADDR
+      32'hFFFFFFFF,  // 389 SCRUB_PASSES
+      32'hFFFFFFFF,  // 390 SCRUB_GRANULES
+      32'hFFFFFFFF,  // 391 SCRUB_CE
+      32'hFFFFFFFF,  // 392 SCRUB_UE
+      32'h00000000,  // 393 ECC_IRQ_STATUS
+      32'h00000000,  // 394 ECC_IRQ_ENABLE
+      32'h00000000,  // 395 ECC_LOG_CTRL
+      32'hFFFFFFFF,  // 396 ECC_CNT[0]
+      32'hFFFFFFFF,  // 397 ECC_CNT[1]
+      32'hFFFFFFFF,  // 398 ECC_CNT[2]
+      32'hFFFFFFFF,  // 399 ECC_CNT[3]
+      32'h00FFFF30,  // 400 ECC_LAST_STATUS
+      32'hFFFFFFFF   // 401 ECC_LAST_ADDR
   };
   // Bits of W1C fields
   localparam logic [31:0] ELB_REG_W1C_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2977,7 +3163,26 @@ package elb_reg_pkg;
       32'h00000000,  // 379 STAT_LAT_BIN[7][4]
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
-      32'h00000000   // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 383 SCRUB_INTERVAL
+      32'h00000000,  // 384 SCRUB_START
+      32'h00000000,  // 385 SCRUB_END
+      32'h00000000,  // 386 SCRUB_CTRL
+      32'h00000000,  // 387 SCRUB_STATUS
+      32'h00000000,  // 388 SCRUB_ADDR
+      32'h00000000,  // 389 SCRUB_PASSES
+      32'h00000000,  // 390 SCRUB_GRANULES
+      32'h00000000,  // 391 SCRUB_CE
+      32'h00000000,  // 392 SCRUB_UE
+      32'h0000001F,  // 393 ECC_IRQ_STATUS
+      32'h00000000,  // 394 ECC_IRQ_ENABLE
+      32'h00000000,  // 395 ECC_LOG_CTRL
+      32'h00000000,  // 396 ECC_CNT[0]
+      32'h00000000,  // 397 ECC_CNT[1]
+      32'h00000000,  // 398 ECC_CNT[2]
+      32'h00000000,  // 399 ECC_CNT[3]
+      32'h00000001,  // 400 ECC_LAST_STATUS
+      32'h00000000   // 401 ECC_LAST_ADDR
   };
   // Bits of WO fields
   localparam logic [31:0] ELB_REG_WO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3363,7 +3568,26 @@ package elb_reg_pkg;
       32'h00000000,  // 379 STAT_LAT_BIN[7][4]
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
-      32'h00000000   // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 383 SCRUB_INTERVAL
+      32'h00000000,  // 384 SCRUB_START
+      32'h00000000,  // 385 SCRUB_END
+      32'h00000001,  // 386 SCRUB_CTRL
+      32'h00000000,  // 387 SCRUB_STATUS
+      32'h00000000,  // 388 SCRUB_ADDR
+      32'h00000000,  // 389 SCRUB_PASSES
+      32'h00000000,  // 390 SCRUB_GRANULES
+      32'h00000000,  // 391 SCRUB_CE
+      32'h00000000,  // 392 SCRUB_UE
+      32'h00000000,  // 393 ECC_IRQ_STATUS
+      32'h00000000,  // 394 ECC_IRQ_ENABLE
+      32'h00000001,  // 395 ECC_LOG_CTRL
+      32'h00000000,  // 396 ECC_CNT[0]
+      32'h00000000,  // 397 ECC_CNT[1]
+      32'h00000000,  // 398 ECC_CNT[2]
+      32'h00000000,  // 399 ECC_CNT[3]
+      32'h00000000,  // 400 ECC_LAST_STATUS
+      32'h00000000   // 401 ECC_LAST_ADDR
   };
   // Registers of the shadowed timing set
   localparam logic [0:0] ELB_REG_SHADOW_TABLE [ELB_REG_NUM] = '{
@@ -3749,7 +3973,26 @@ package elb_reg_pkg;
       1'h0,  // 379 STAT_LAT_BIN[7][4]
       1'h0,  // 380 STAT_LAT_BIN[7][5]
       1'h0,  // 381 STAT_LAT_BIN[7][6]
-      1'h0   // 382 STAT_LAT_BIN[7][7]
+      1'h0,  // 382 STAT_LAT_BIN[7][7]
+      1'h0,  // 383 SCRUB_INTERVAL
+      1'h0,  // 384 SCRUB_START
+      1'h0,  // 385 SCRUB_END
+      1'h0,  // 386 SCRUB_CTRL
+      1'h0,  // 387 SCRUB_STATUS
+      1'h0,  // 388 SCRUB_ADDR
+      1'h0,  // 389 SCRUB_PASSES
+      1'h0,  // 390 SCRUB_GRANULES
+      1'h0,  // 391 SCRUB_CE
+      1'h0,  // 392 SCRUB_UE
+      1'h0,  // 393 ECC_IRQ_STATUS
+      1'h0,  // 394 ECC_IRQ_ENABLE
+      1'h0,  // 395 ECC_LOG_CTRL
+      1'h0,  // 396 ECC_CNT[0]
+      1'h0,  // 397 ECC_CNT[1]
+      1'h0,  // 398 ECC_CNT[2]
+      1'h0,  // 399 ECC_CNT[3]
+      1'h0,  // 400 ECC_LAST_STATUS
+      1'h0   // 401 ECC_LAST_ADDR
   };
 
 endpackage : elb_reg_pkg
