@@ -421,8 +421,13 @@ port                       dir   function
 offered with a stable address until it is taken, whatever ``hold_i`` or the interval do meanwhile.
 ``ready`` may depend on ``valid``. The read path behind the port (read pool entry at the lowest
 priority, the read, its decode) belongs to the read-modify-write and write-back plumbing; it
-returns exactly one ``scrub_done_valid_i`` per taken read, in the order the reads were taken,
-with at most one of ``ce`` and ``ue`` set, and never in the cycle of the read's own transfer.
+returns exactly one ``scrub_done_valid_i`` per taken read, with at most one of ``ce`` and ``ue``
+set, and never in the cycle of the read's own transfer. Results come in DRAM issue order, which is
+the order the reads were taken unless the transaction scheduler issues the two reads in flight the
+other way round (they are consecutive granules, so this takes two banks, or a row that port
+traffic opened for the second one). The counts do not depend on the order; the completion of a
+pass is marked by the in-flight FIFO at the first or second result of the pair, so
+``SCRUB_PASSES`` and ``pass_o`` may come one result early or late, never lost or doubled.
 A corrected scrub read is written back by the write-back requester of that plumbing; the scrubber
 does not write.
 

@@ -4,7 +4,7 @@ Register block (``rtl/regs/``)
 The register block is the APB4 slave of Elbe-DDRC. It bridges each APB access from ``pclk`` into
 the core-clock register file, holds every programmed value and drives them into the units as
 ``csr`` (``elb_pkg::elb_csr_t``), keeps the shadowed timing set and converts it into core cycles at
-apply time, and collects status, interrupts, statistics counters and the ECC error log. Fault
+apply time, and collects status, interrupts and statistics counters. Fault
 status, fault counters and the ``fault_ce`` / ``fault_ue`` outputs live in the safety monitor
 (``doc/units/safety.rst``); the register block shows them from ``sts.safety``, drives the W1C
 clear pulses and the interrupt enables into ``csr.safety``, and ORs the safety monitor's fault
@@ -28,7 +28,7 @@ Modules
    * - ``elb_regs_apply``
      - shadowed timing set: apply requests, the conversion engine, the commit, and the init start pulse
    * - ``elb_regs_status``
-     - interrupt status and ``irq_o``, statistics counters, ECC log
+     - interrupt status and ``irq_o``, event counters
 
 The constant tables (offsets, field positions, reset values, access masks) come from
 ``rtl/regs/elb_reg_pkg.sv``, generated from ``rtl/regs/elb_regmap.csv``; the RTL itself is hand
@@ -77,12 +77,10 @@ As connected in ``rtl/top/elb_ddrc.sv``:
    * - ``evt_i``
      - in
      - ``elb_pkg::elb_event_t`` one-cycle event and fault pulses
-   * - ``ecc_log_i``
-     - in
-     - ``elb_pkg::elb_ecc_log_t``; ``valid`` pulses with the ECC fault pulse
    * - ``irq_o``
      - out
-     - interrupt (level, registered): the enabled interrupt status, or ``sts_i.safety.fault_irq``
+     - interrupt (level, registered): the enabled interrupt status, or ``sts_i.safety.fault_irq``,
+       ``sts_i.scrub.log.irq`` (ECC error log) or ``sts_i.qos.irq``
 
 Clocks, resets and crossings
 ----------------------------
@@ -96,7 +94,7 @@ Clocks, resets and crossings
 * Reset: both resets are asserted together. If only ``presetn`` is asserted during an access, the
   access in flight is lost (the master sees the bridge reset); if only the core reset is asserted,
   the register file returns to its reset values and an access in flight may be answered with
-  reset-time data or lost. Every control and status flop, every counter, the ECC log and the
+  reset-time data or lost. Every control and status flop, every counter and the
   committed timing set are reset: nothing relies on an initial value.
 
 APB bridge
@@ -195,7 +193,8 @@ Status block (``elb_regs_status``)
 ----------------------------------
 
 * ``evt_i`` is registered first (one stage; the event sources are spread over the die).
-* Output, registered: ``irq_o = sts_i.safety.fault_irq | |(irq_sts & enable)``. A fault source
+* Output, registered: ``irq_o = sts_i.safety.fault_irq | sts_i.scrub.log.irq | sts_i.qos.irq |
+  |(irq_sts & enable)``. A fault source
   bit in cycle ``t`` reaches the safety monitor's fault interrupt at ``t + 3`` and ``irq_o`` at
   ``t + 4``: fixed, within the architecture's 8-cycle bound (fault status, counters and
   ``fault_ce`` / ``fault_ue``: ``doc/units/safety.rst``, "Fault reporting").
@@ -203,9 +202,11 @@ Status block (``elb_regs_status``)
   ``train_done_i``, ``APPLY_DONE`` from the apply engine; W1C with set priority.
 * Counters: per port read and write granules, row hit, row miss, wrapping; ``CFG.cnt_w`` bits (at most 32), read zero-extended; ports at or above ``CFG.num_ports``
   have no counter and read 0. ``CNT_CTRL.CLEAR`` zeroes all of them.
-* ECC log: captured on ``ecc_log_i.valid`` while empty (address, beats, syndrome, ``ue``), held until
-  software clears ``VALID``; an error while held sets ``OVERFLOW``; an error in the clearing cycle
-  is captured (the clear and the capture happen together).
+* ECC error log: kept in the ECC unit (``elb_ecc_log``, ``doc/units/ecc.rst``, "Error log"); the
+  register file shows it from ``sts.scrub.log`` (``ECC_LOG_*``, ``ECC_LAST_*``, ``ECC_CNT``,
+  ``ECC_IRQ_STATUS``) and drives its W1C and clear pulses into ``csr.scrub``, like the scrubber's
+  registers (``sts.scrub.walk``); the log's interrupt level ``sts.scrub.log.irq`` joins ``irq_o``
+  beside the safety monitor's.
 
 Statistics counters (``elb_regs_cnt``)
 --------------------------------------

@@ -3,3 +3,5 @@ rtl/ecc/elb_ecc_enc.sv
 rtl/ecc/elb_ecc_dec.sv
 rtl/ecc/elb_ecc_bist.sv
 rtl/ecc/elb_ecc.sv
+rtl/ecc/elb_ecc_scrub.sv
+rtl/ecc/elb_ecc_log.sv

@@ -6,12 +6,13 @@
 //   a poisoned slot or one read with a parity error gets the poison pattern in every beat.
 //   Decode path: 8 beats per cycle are checked, single errors corrected, CE/UE per granule with
 //   fault pulses and a log record. csr_i.init.ecc_en = 0 passes read data uncorrected with no
-//   fault; encoding does not depend on it. Error injection (safety monitor): with inj_arm_i the
-//   next coded burst (with csr.safety.inj_addr_match: the next whose granule address equals
-//   csr.safety.inj_addr) has the bits of csr.safety.inj_data_mask / inj_check_mask inverted in
-//   beat csr.safety.inj_beat (inj_done_o with it). Boot self-test: elb_ecc_bist drives both
-//   inputs while it runs (the normal inputs are idle during initialization) and its bursts leave
-//   no output valid, fault or log record.
+//   fault; encoding does not depend on it. The log record carries the error class (corrected,
+//   uncorrectable, address mismatch, poison) decided from all beat syndromes. Error injection
+//   (safety monitor): with inj_arm_i the next coded burst (with csr.safety.inj_addr_match: the
+//   next whose granule address equals csr.safety.inj_addr) has the bits of
+//   csr.safety.inj_data_mask / inj_check_mask inverted in beat csr.safety.inj_beat (inj_done_o
+//   with it). Boot self-test: elb_ecc_bist drives both inputs while it runs (the normal inputs
+//   are idle during initialization) and its bursts leave no output valid, fault or log record.
 // Latency: enc_valid_i -> enc_valid_o ELB_ENC_LAT = 1 cycle; dec_valid_i -> dec_valid_o,
 //   flt_ce_o, flt_ue_o, ecc_log_o ELB_DEC_LAT = 1 cycle. One burst per cycle on each path.
 // Handshakes: none; both paths are fixed-latency pipelines without backpressure.
@@ -303,6 +304,30 @@ module elb_ecc #(
     end
   end
 
+  // Error class from the syndromes of all beats (doc/units/ecc.rst, "Error class"): poison when
+  // every beat carries the poison pattern, address mismatch when every beat's syndrome is a
+  // nonzero element of the fold space (the syndrome of an address or beat-index difference).
+  logic [NBEAT-1:0] dec_beat_poison;
+  logic [NBEAT-1:0] dec_beat_fold;
+  elb_pkg::elb_ecc_cls_e dec_cls;
+
+  for (genvar b = 0; b < NBEAT; b++) begin : g_cls
+    assign dec_beat_poison[b] = (dec_syndrome[b] == elb_ecc_pkg::ELB_ECC_POISON);
+    assign dec_beat_fold[b]   = dec_beat_err[b] && elb_ecc_pkg::in_fold_space(dec_syndrome[b]);
+  end
+
+  always_comb begin
+    if (!dec_ue) begin
+      dec_cls = elb_pkg::ELB_ECC_CLS_CE;
+    end else if (&dec_beat_poison) begin
+      dec_cls = elb_pkg::ELB_ECC_CLS_POISON;
+    end else if (&dec_beat_fold) begin
+      dec_cls = elb_pkg::ELB_ECC_CLS_ADDR;
+    end else begin
+      dec_cls = elb_pkg::ELB_ECC_CLS_UE;
+    end
+  end
+
   always_comb begin
     dec_d = '0;
     dec_d.port = dec_in.port;
@@ -317,6 +342,7 @@ module elb_ecc #(
     if (dec_valid_i && (dec_ce || dec_ue)) begin
       log_d.valid = 1'b1;
       log_d.ue = dec_ue;
+      log_d.cls = dec_cls;
       log_d.addr = LOG_ADDR_W'(dec_in.addr);
       log_d.beat = dec_beat_err;
       log_d.syndrome = dec_first_syndrome;
@@ -399,6 +425,11 @@ module elb_ecc #(
   a_log_with_flt :
   assert property (@(posedge clk) disable iff (!rst_n) ecc_log_o.valid == (flt_ce_o || flt_ue_o))
   else $error("elb_ecc: log record not exactly with a fault pulse");
+
+  a_log_cls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ecc_log_o.valid |-> (ecc_log_o.ue == (ecc_log_o.cls != elb_pkg::ELB_ECC_CLS_CE)))
+  else $error("elb_ecc: log class disagrees with the UE flag");
 
   a_no_fault_when_off :
   assert property (@(posedge clk) disable iff (!rst_n)

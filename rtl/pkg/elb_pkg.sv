@@ -634,9 +634,44 @@ package elb_pkg;
     logic rsvd;  // no field yet
   } elb_rmw_cfg_t;
 
-  // ECC patrol scrubber and error log (rtl/ecc, rtl/regs).
+  // ECC patrol scrubber and error log (rtl/ecc). Scrub addresses are packed DRAM granule
+  // addresses {rank, bg, ba, row, gcol}, right-aligned, as in elb_ecc_log_t. The *_clr fields are
+  // one-cycle pulses of the register file (W1C bits and WO actions).
+  localparam int unsigned ELB_SCRUB_INT_W = 24;  // scrub interval, core cycles
+  localparam int unsigned ELB_SCRUB_ADDR_W = 32;  // packed granule address in the registers
+  localparam int unsigned ELB_SCRUB_INFLIGHT = 2;  // scrub reads in flight, at most
+  localparam int unsigned ELB_ECC_NUM_CLS = 4;  // error classes (elb_ecc_cls_e)
+  localparam int unsigned ELB_ECC_IRQ_W = 5;  // ECC_IRQ_STATUS: one bit per class, scrub pass
+  localparam int unsigned ELB_ECC_IRQ_PASS = 4;  // ECC_IRQ_STATUS bit of a completed scrub pass
+
+  // Class of a logged ECC error, decided from the syndromes of all beats (doc/units/ecc.rst).
+  typedef enum logic [1:0] {
+    ELB_ECC_CLS_CE     = 2'd0,  // corrected
+    ELB_ECC_CLS_UE     = 2'd1,  // other uncorrectable pattern
+    ELB_ECC_CLS_ADDR   = 2'd2,  // every beat's syndrome a nonzero fold-space element
+    ELB_ECC_CLS_POISON = 2'd3   // every beat's syndrome the poison pattern
+  } elb_ecc_cls_e;
+
+  // Record of one ECC error (the decoder's log output; first and last record of the log).
   typedef struct packed {
-    logic rsvd;  // no field yet
+    logic         valid;
+    logic         ue;
+    elb_ecc_cls_e cls;
+    logic [39:0]  addr;      // DRAM address packed as {rank, bg, ba, row, gcol}, right-aligned
+    logic [7:0]   beat;      // beats in error (bit per beat)
+    logic [7:0]   syndrome;  // syndrome of the first beat in error
+  } elb_ecc_log_t;
+
+  typedef struct packed {
+    logic [ELB_SCRUB_INT_W-1:0]  interval;    // core cycles from one read to the next, 0 = off
+    logic [ELB_SCRUB_ADDR_W-1:0] start_addr;  // first granule of the range
+    logic [ELB_SCRUB_ADDR_W-1:0] end_addr;    // last granule of the range
+    logic                        scrub_clr;   // SCRUB_CTRL.CLEAR: zero the scrub counts
+    logic [ELB_ECC_IRQ_W-1:0]    irq_en;      // ECC_IRQ_ENABLE
+    logic [ELB_ECC_IRQ_W-1:0]    irq_clr;     // ECC_IRQ_STATUS written with 1
+    logic                        first_clr;   // ECC_LOG_STATUS.VALID written with 1
+    logic                        last_clr;    // ECC_LAST_STATUS.VALID written with 1
+    logic                        cnt_clr;     // ECC_LOG_CTRL.CLEAR: zero the class counts
   } elb_scrub_cfg_t;
 
   typedef struct packed {
@@ -726,8 +761,31 @@ package elb_pkg;
     logic rsvd;  // no field yet
   } elb_rmw_sts_t;
 
+  // Patrol scrubber status (elb_ecc_scrub).
   typedef struct packed {
-    logic rsvd;  // no field yet
+    logic                                    active;     // on: interval nonzero, ECC enabled
+    logic                                    waiting;    // a read offered, not yet taken
+    logic [$clog2(ELB_SCRUB_INFLIGHT+1)-1:0] in_flight;  // reads taken, result not back
+    logic [ELB_SCRUB_ADDR_W-1:0]             addr;       // granule of the next read
+    logic [31:0]                             passes;     // passes completed, saturating
+    logic [31:0]                             granules;   // results returned, saturating
+    logic [31:0]                             ce;         // corrected results, saturating
+    logic [31:0]                             ue;         // uncorrectable results, saturating
+  } elb_scrub_walk_t;
+
+  // Error log status (elb_ecc_log).
+  typedef struct packed {
+    elb_ecc_log_t                     first;      // first record, held until cleared
+    logic                             first_ovf;  // a record arrived while it was held
+    elb_ecc_log_t                     last;       // last record (valid: one since the clear)
+    logic [ELB_ECC_NUM_CLS-1:0][31:0] cnt;        // records per class, saturating
+    logic [ELB_ECC_IRQ_W-1:0]         irq_sts;    // ECC_IRQ_STATUS
+    logic                             irq;        // interrupt level (registered)
+  } elb_ecc_log_sts_t;
+
+  typedef struct packed {
+    elb_scrub_walk_t  walk;
+    elb_ecc_log_sts_t log;
   } elb_scrub_sts_t;
 
   typedef struct packed {
@@ -771,14 +829,5 @@ package elb_pkg;
     logic [$clog2(ELB_MAX_BANKS)-1:0] st_row_bank;  // flat bank of st_act / st_pre
     logic [ELB_NUM_FAULTS-1:0] fault;  // detector pulses, indexed by elb_fault_e
   } elb_event_t;
-
-  // Fault detail captured beside the ECC status (address of the granule and the syndrome).
-  typedef struct packed {
-    logic        valid;
-    logic        ue;
-    logic [39:0] addr;      // DRAM address packed as {rank, bg, ba, row, gcol}, right-aligned
-    logic [7:0]  beat;      // beats in error (bit per beat)
-    logic [7:0]  syndrome;  // syndrome of the first beat in error
-  } elb_ecc_log_t;
 
 endpackage : elb_pkg

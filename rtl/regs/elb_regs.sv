@@ -2,7 +2,7 @@
 // Function: each APB access crosses into core_clk through elb_sync_reqack and is performed by
 //   elb_regs_file; the answer crosses back and ends the access (PREADY). elb_regs_apply owns the
 //   shadowed timing set and its conversion into core cycles (csr.tm, csr.dfi) and issues the init
-//   start; elb_regs_status holds the interrupt status and the ECC log and drives irq_o;
+//   start; elb_regs_status holds the interrupt status and drives irq_o;
 //   elb_regs_cnt keeps the statistics counters and their snapshots. Fault status, fault counters
 //   and fault_ce / fault_ue live in the safety monitor, which reports them in sts_i.safety.
 //   The register layout is in doc/registers.rst.
@@ -10,7 +10,7 @@
 //   core_clk 400 MHz (request crossing, 2 core cycles in the register file, response crossing,
 //   PREADY from the state register). The safety monitor's fault interrupt reaches irq_o
 //   one core cycle later (4 core cycles after the detector's pulse); the interference monitor's
-//   boost interrupt level joins it there.
+//   boost interrupt level and the ECC error log's interrupt level join it there.
 // Handshakes: APB4 (PREADY wait states, PSLVERR for an offset not in the map or a write to a
 //   register without a writable field; PSTRB honoured); one access in flight.
 // Resets: presetn (synchronized here) and rst_n are asserted together; see doc/units/regs.rst.
@@ -20,42 +20,41 @@ module elb_regs
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN
 ) (
     // APB4 slave (pclk domain)
-    input  logic                                pclk,
-    input  logic                                presetn,
-    input  logic         [  ELB_APB_ADDR_W-1:0] paddr,
-    input  logic                                psel,
-    input  logic                                penable,
-    input  logic                                pwrite,
-    input  logic         [  ELB_APB_DATA_W-1:0] pwdata,
-    input  logic         [ELB_APB_DATA_W/8-1:0] pstrb,
-    input  logic         [                 2:0] pprot,
-    output logic         [  ELB_APB_DATA_W-1:0] prdata,
-    output logic                                pready,
-    output logic                                pslverr,
+    input  logic                              pclk,
+    input  logic                              presetn,
+    input  logic       [  ELB_APB_ADDR_W-1:0] paddr,
+    input  logic                              psel,
+    input  logic                              penable,
+    input  logic                              pwrite,
+    input  logic       [  ELB_APB_DATA_W-1:0] pwdata,
+    input  logic       [ELB_APB_DATA_W/8-1:0] pstrb,
+    input  logic       [                 2:0] pprot,
+    output logic       [  ELB_APB_DATA_W-1:0] prdata,
+    output logic                              pready,
+    output logic                              pslverr,
     // Core clock, reset and scan mode
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                test_mode_i,
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              test_mode_i,
     // Programmed values into the units
-    output elb_csr_t                            csr_o,
+    output elb_csr_t                          csr_o,
     // Init sequencer
-    output logic                                init_start_o,
-    input  logic                                init_busy_i,
-    input  logic                                init_done_i,
-    input  logic                                train_done_i,
+    output logic                              init_start_o,
+    input  logic                              init_busy_i,
+    input  logic                              init_done_i,
+    input  logic                              train_done_i,
     // Quiesced state of the channel (power-state manager; a requested apply waits for it)
-    input  logic                                quiesced_i,
+    input  logic                              quiesced_i,
     // A timing apply waits for the quiesced state (the bank machines close idle banks)
-    output logic                                apply_pending_o,
-    // Events, fault pulses and the ECC error detail
-    input  elb_event_t                          evt_i,
-    input  elb_ecc_log_t                        ecc_log_i,
+    output logic                              apply_pending_o,
+    // Events and fault pulses
+    input  elb_event_t                        evt_i,
     // Unit status (read-only register values)
-    input  elb_sts_t                            sts_i,
+    input  elb_sts_t                          sts_i,
     // Counter clear (CNT_CTRL.CLEAR, one-cycle pulse) for counters kept in the units
-    output logic                                cnt_clr_o,
+    output logic                              cnt_clr_o,
     // Interrupt output
-    output logic                                irq_o
+    output logic                              irq_o
 );
 
   localparam int unsigned NSH = elb_reg_pkg::ELB_REG_DFI_CTRL_IDX -
@@ -193,7 +192,6 @@ module elb_regs
 
   assign cnt_clr_o = cnt_clr;
   logic [2:0] irq_clr;
-  logic ecc_clr;
   logic quiesced;
   logic apply_pending;
   logic applied;
@@ -203,8 +201,6 @@ module elb_regs
   logic [ELB_MAX_PORTS-1:0][31:0] wr_cnt;
   logic [31:0] hit_cnt;
   logic [31:0] miss_cnt;
-  elb_ecc_log_t ecc_log;
-  logic ecc_ovf;
 
   elb_regs_file #(
       .CFG(CFG)
@@ -229,7 +225,6 @@ module elb_regs
       .stat_snap_o    (stat_snap),
       .stat_snap_clr_o(stat_snap_clr),
       .irq_clr_o      (irq_clr),
-      .ecc_clr_o      (ecc_clr),
       .init_busy_i    (init_busy_i),
       .init_done_i    (init_done_i),
       .train_done_i   (train_done_i),
@@ -241,8 +236,6 @@ module elb_regs
       .wr_cnt_i       (wr_cnt),
       .hit_cnt_i      (hit_cnt),
       .miss_cnt_i     (miss_cnt),
-      .ecc_log_i      (ecc_log),
-      .ecc_ovf_i      (ecc_ovf),
       .stat_i         (stat),
       .sts_i          (sts_i)
   );
@@ -275,13 +268,11 @@ module elb_regs
       .clk         (clk),
       .rst_n       (rst_n),
       .evt_i       (evt_i),
-      .ecc_log_i   (ecc_log_i),
       .init_done_i (init_done_i),
       .train_done_i(train_done_i),
       .apply_done_i(apply_done),
-      .fault_irq_i (sts_i.safety.fault_irq || sts_i.qos.irq),
+      .fault_irq_i (sts_i.safety.fault_irq || sts_i.qos.irq || sts_i.scrub.log.irq),
       .irq_clr_i   (irq_clr),
-      .ecc_clr_i   (ecc_clr),
       .cnt_clr_i   (cnt_clr),
       .irq_en_i    (irq_en),
       .irq_sts_o   (irq_sts),
@@ -289,8 +280,6 @@ module elb_regs
       .wr_cnt_o    (wr_cnt),
       .hit_cnt_o   (hit_cnt),
       .miss_cnt_o  (miss_cnt),
-      .ecc_log_o   (ecc_log),
-      .ecc_ovf_o   (ecc_ovf),
       .irq_o       (irq_o)
   );
 

@@ -18,48 +18,45 @@ module elb_regs_file
     localparam int unsigned NSH = ELB_REG_DFI_CTRL_IDX - ELB_REG_T_RCD_IDX + 1
 ) (
     // Clock and reset
-    input  logic                                    clk,
-    input  logic                                    rst_n,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
     // Access from the APB crossing
-    input  logic                                    req_valid_i,
-    input  logic         [ELB_REG_ADDR_W-1:2]       req_addr_i,
-    input  logic                                    req_write_i,
-    input  logic         [              31:0]       req_wdata_i,
-    input  logic         [               3:0]       req_strb_i,
-    output logic                                    rsp_valid_o,
-    output logic         [              31:0]       rsp_rdata_o,
-    output logic                                    rsp_err_o,
+    input  logic                                 req_valid_i,
+    input  logic      [ELB_REG_ADDR_W-1:2]       req_addr_i,
+    input  logic                                 req_write_i,
+    input  logic      [              31:0]       req_wdata_i,
+    input  logic      [               3:0]       req_strb_i,
+    output logic                                 rsp_valid_o,
+    output logic      [              31:0]       rsp_rdata_o,
+    output logic                                 rsp_err_o,
     // Programmed values (csr_o.tm and csr_o.dfi are zero here)
-    output elb_csr_t                                csr_o,
-    output logic         [           NSH-1:0][31:0] shadow_o,
-    output logic         [               2:0]       irq_en_o,
+    output elb_csr_t                             csr_o,
+    output logic      [           NSH-1:0][31:0] shadow_o,
+    output logic      [               2:0]       irq_en_o,
     // Actions (one-cycle pulses)
-    output logic                                    shadow_wr_o,
-    output logic                                    apply_req_o,
-    output logic                                    init_req_o,
-    output logic                                    cnt_clr_o,
-    output logic                                    stat_snap_o,
-    output logic                                    stat_snap_clr_o,
-    output logic         [               2:0]       irq_clr_o,
-    output logic                                    ecc_clr_o,
+    output logic                                 shadow_wr_o,
+    output logic                                 apply_req_o,
+    output logic                                 init_req_o,
+    output logic                                 cnt_clr_o,
+    output logic                                 stat_snap_o,
+    output logic                                 stat_snap_clr_o,
+    output logic      [               2:0]       irq_clr_o,
     // Hardware values read back
-    input  logic                                    init_busy_i,
-    input  logic                                    init_done_i,
-    input  logic                                    train_done_i,
-    input  logic                                    quiesced_i,
-    input  logic                                    apply_pending_i,
-    input  logic                                    applied_i,
-    input  logic         [               2:0]       irq_sts_i,
-    input  logic         [ ELB_MAX_PORTS-1:0][31:0] rd_cnt_i,
-    input  logic         [ ELB_MAX_PORTS-1:0][31:0] wr_cnt_i,
-    input  logic         [              31:0]       hit_cnt_i,
-    input  logic         [              31:0]       miss_cnt_i,
-    input  elb_ecc_log_t                            ecc_log_i,
-    input  logic                                    ecc_ovf_i,
+    input  logic                                 init_busy_i,
+    input  logic                                 init_done_i,
+    input  logic                                 train_done_i,
+    input  logic                                 quiesced_i,
+    input  logic                                 apply_pending_i,
+    input  logic                                 applied_i,
+    input  logic      [               2:0]       irq_sts_i,
+    input  logic      [ ELB_MAX_PORTS-1:0][31:0] rd_cnt_i,
+    input  logic      [ ELB_MAX_PORTS-1:0][31:0] wr_cnt_i,
+    input  logic      [              31:0]       hit_cnt_i,
+    input  logic      [              31:0]       miss_cnt_i,
     // Statistics counter snapshots
-    input  elb_stat_t                               stat_i,
+    input  elb_stat_t                            stat_i,
     // Unit status (read-only register values; fault status and counters in sts_i.safety)
-    input  elb_sts_t                                sts_i
+    input  elb_sts_t                             sts_i
 );
 
   localparam int unsigned IDX_W = $clog2(ELB_REG_NUM);
@@ -190,8 +187,6 @@ module elb_regs_file
     stat_snap_clr_o = stat_snap_o && (bmask_q[ELB_REG_STAT_CTRL_CLEAR_ON_SNAP_LSB] ?
         wdata_q[ELB_REG_STAT_CTRL_CLEAR_ON_SNAP_LSB] :
         rw_val[ELB_REG_STAT_CTRL_IDX][ELB_REG_STAT_CTRL_CLEAR_ON_SNAP_LSB]);
-    ecc_clr_o = wr_go && (idx_q == IDX_W'(ELB_REG_ECC_LOG_STATUS_IDX)) &&
-                wbits[ELB_REG_ECC_LOG_STATUS_VALID_LSB];
     irq_clr_o = '0;
     if (wr_go && (idx_q == IDX_W'(ELB_REG_IRQ_STATUS_IDX))) begin
       irq_clr_o[0] = wbits[ELB_REG_IRQ_STATUS_INIT_DONE_LSB];
@@ -218,6 +213,35 @@ module elb_regs_file
     if (wr_go && (idx_q == IDX_W'(ELB_REG_PARITY_STATUS_IDX))) begin
       par_clr = wbits[ELB_REG_PARITY_STATUS_WSRAM_LSB+:ELB_PAR_RAMS];
     end
+  end
+
+  // W1C and WO pulses of the ECC scrubber and error log (into csr_o.scrub).
+  logic scrub_clr;
+  logic [ELB_ECC_IRQ_W-1:0] ecc_irq_clr;
+  logic ecc_first_clr;
+  logic ecc_last_clr;
+  logic ecc_cnt_clr;
+
+  always_comb begin
+    scrub_clr = wr_go && (idx_q == IDX_W'(ELB_REG_SCRUB_CTRL_IDX)) &&
+        wbits[ELB_REG_SCRUB_CTRL_CLEAR_LSB];
+    ecc_irq_clr = '0;
+    if (wr_go && (idx_q == IDX_W'(ELB_REG_ECC_IRQ_STATUS_IDX))) begin
+      ecc_irq_clr = wbits[ELB_REG_ECC_IRQ_STATUS_CE_LSB+:ELB_ECC_IRQ_W];
+    end
+    ecc_first_clr = wr_go && (idx_q == IDX_W'(ELB_REG_ECC_LOG_STATUS_IDX)) &&
+        wbits[ELB_REG_ECC_LOG_STATUS_VALID_LSB];
+    ecc_last_clr = wr_go && (idx_q == IDX_W'(ELB_REG_ECC_LAST_STATUS_IDX)) &&
+        wbits[ELB_REG_ECC_LAST_STATUS_VALID_LSB];
+    ecc_cnt_clr = wr_go && (idx_q == IDX_W'(ELB_REG_ECC_LOG_CTRL_IDX)) &&
+        wbits[ELB_REG_ECC_LOG_CTRL_CLEAR_LSB];
+  end
+
+  if (ELB_REG_ECC_CNT_N0 != ELB_ECC_NUM_CLS ||
+      ELB_REG_ECC_IRQ_STATUS_SCRUB_PASS_LSB != ELB_REG_ECC_IRQ_STATUS_CE_LSB + ELB_ECC_IRQ_PASS ||
+      ELB_REG_ECC_IRQ_ENABLE_SCRUB_PASS_LSB != ELB_REG_ECC_IRQ_ENABLE_CE_LSB + ELB_ECC_IRQ_PASS)
+  begin : g_chk_ecc_log
+    $error("elb_regs_file: ECC log registers do not match the elb_pkg classes");
   end
 
   // ------------------------------------------------------------------------------------------
@@ -259,14 +283,20 @@ module elb_regs_file
     hw_val[ELB_REG_IRQ_STATUS_IDX][ELB_REG_IRQ_STATUS_FAULT_LSB+:ELB_NUM_FAULTS] =
         sts_i.safety.fault_sts;
     hw_val[ELB_REG_FAULT_STATUS_IDX][ELB_NUM_FAULTS-1:0] = sts_i.safety.fault_sts;
-    // ECC log
-    hw_val[ELB_REG_ECC_LOG_STATUS_IDX][ELB_REG_ECC_LOG_STATUS_VALID_LSB] = ecc_log_i.valid;
-    hw_val[ELB_REG_ECC_LOG_STATUS_IDX][ELB_REG_ECC_LOG_STATUS_UE_LSB] = ecc_log_i.ue;
-    hw_val[ELB_REG_ECC_LOG_STATUS_IDX][ELB_REG_ECC_LOG_STATUS_OVERFLOW_LSB] = ecc_ovf_i;
-    hw_val[ELB_REG_ECC_LOG_STATUS_IDX][ELB_REG_ECC_LOG_STATUS_BEATS_LSB+:8] = ecc_log_i.beat;
-    hw_val[ELB_REG_ECC_LOG_STATUS_IDX][ELB_REG_ECC_LOG_STATUS_SYNDROME_LSB+:8] = ecc_log_i.syndrome;
-    hw_val[ELB_REG_ECC_LOG_ADDR_LO_IDX] = ecc_log_i.addr[31:0];
-    hw_val[ELB_REG_ECC_LOG_ADDR_HI_IDX][7:0] = ecc_log_i.addr[39:32];
+    // ECC log: first record (error log of the ECC unit, sts_i.scrub.log)
+    hw_val[ELB_REG_ECC_LOG_STATUS_IDX][ELB_REG_ECC_LOG_STATUS_VALID_LSB] =
+        sts_i.scrub.log.first.valid;
+    hw_val[ELB_REG_ECC_LOG_STATUS_IDX][ELB_REG_ECC_LOG_STATUS_UE_LSB] = sts_i.scrub.log.first.ue;
+    hw_val[ELB_REG_ECC_LOG_STATUS_IDX][ELB_REG_ECC_LOG_STATUS_OVERFLOW_LSB] =
+        sts_i.scrub.log.first_ovf;
+    hw_val[ELB_REG_ECC_LOG_STATUS_IDX][ELB_REG_ECC_LOG_STATUS_CLASS_LSB+:2] =
+        sts_i.scrub.log.first.cls;
+    hw_val[ELB_REG_ECC_LOG_STATUS_IDX][ELB_REG_ECC_LOG_STATUS_BEATS_LSB+:8] =
+        sts_i.scrub.log.first.beat;
+    hw_val[ELB_REG_ECC_LOG_STATUS_IDX][ELB_REG_ECC_LOG_STATUS_SYNDROME_LSB+:8] =
+        sts_i.scrub.log.first.syndrome;
+    hw_val[ELB_REG_ECC_LOG_ADDR_LO_IDX] = sts_i.scrub.log.first.addr[31:0];
+    hw_val[ELB_REG_ECC_LOG_ADDR_HI_IDX][7:0] = sts_i.scrub.log.first.addr[39:32];
     // Counters
     for (int unsigned c = 0; c < ELB_NUM_FAULTS; c++) begin
       hw_val[ELB_REG_FAULT_CNT_IDX+c] = sts_i.safety.fault_cnt[c];
@@ -378,7 +408,29 @@ module elb_regs_file
     // ECC read-modify-write and write-back status
 
     // ECC scrubber and error log status
-
+    hw_val[ELB_REG_SCRUB_STATUS_IDX][ELB_REG_SCRUB_STATUS_ACTIVE_LSB] = sts_i.scrub.walk.active;
+    hw_val[ELB_REG_SCRUB_STATUS_IDX][ELB_REG_SCRUB_STATUS_WAITING_LSB] = sts_i.scrub.walk.waiting;
+    hw_val[ELB_REG_SCRUB_STATUS_IDX][ELB_REG_SCRUB_STATUS_IN_FLIGHT_LSB+:2] =
+        2'(sts_i.scrub.walk.in_flight);
+    hw_val[ELB_REG_SCRUB_ADDR_IDX] = sts_i.scrub.walk.addr;
+    hw_val[ELB_REG_SCRUB_PASSES_IDX] = sts_i.scrub.walk.passes;
+    hw_val[ELB_REG_SCRUB_GRANULES_IDX] = sts_i.scrub.walk.granules;
+    hw_val[ELB_REG_SCRUB_CE_IDX] = sts_i.scrub.walk.ce;
+    hw_val[ELB_REG_SCRUB_UE_IDX] = sts_i.scrub.walk.ue;
+    hw_val[ELB_REG_ECC_IRQ_STATUS_IDX][ELB_REG_ECC_IRQ_STATUS_CE_LSB+:ELB_ECC_IRQ_W] =
+        sts_i.scrub.log.irq_sts;
+    for (int unsigned c = 0; c < ELB_ECC_NUM_CLS; c++) begin
+      hw_val[ELB_REG_ECC_CNT_IDX+c] = sts_i.scrub.log.cnt[c];
+    end
+    hw_val[ELB_REG_ECC_LAST_STATUS_IDX][ELB_REG_ECC_LAST_STATUS_VALID_LSB] =
+        sts_i.scrub.log.last.valid;
+    hw_val[ELB_REG_ECC_LAST_STATUS_IDX][ELB_REG_ECC_LAST_STATUS_CLASS_LSB+:2] =
+        sts_i.scrub.log.last.cls;
+    hw_val[ELB_REG_ECC_LAST_STATUS_IDX][ELB_REG_ECC_LAST_STATUS_BEATS_LSB+:8] =
+        sts_i.scrub.log.last.beat;
+    hw_val[ELB_REG_ECC_LAST_STATUS_IDX][ELB_REG_ECC_LAST_STATUS_SYNDROME_LSB+:8] =
+        sts_i.scrub.log.last.syndrome;
+    hw_val[ELB_REG_ECC_LAST_ADDR_IDX] = sts_i.scrub.log.last.addr[31:0];
   end
 
   // Status fields not shown in a register yet.
@@ -598,7 +650,17 @@ module elb_regs_file
     // ECC read-modify-write and write-back
 
     // ECC scrubber and error log
-
+    csr_o.scrub.interval =
+        rw_val[ELB_REG_SCRUB_INTERVAL_IDX][ELB_REG_SCRUB_INTERVAL_VALUE_LSB +: ELB_SCRUB_INT_W];
+    csr_o.scrub.start_addr = rw_val[ELB_REG_SCRUB_START_IDX];
+    csr_o.scrub.end_addr = rw_val[ELB_REG_SCRUB_END_IDX];
+    csr_o.scrub.irq_en =
+        rw_val[ELB_REG_ECC_IRQ_ENABLE_IDX][ELB_REG_ECC_IRQ_ENABLE_CE_LSB +: ELB_ECC_IRQ_W];
+    csr_o.scrub.scrub_clr = scrub_clr;
+    csr_o.scrub.irq_clr = ecc_irq_clr;
+    csr_o.scrub.first_clr = ecc_first_clr;
+    csr_o.scrub.last_clr = ecc_last_clr;
+    csr_o.scrub.cnt_clr = ecc_cnt_clr;
 
     // Error injection (safety unit)
     csr_o.fault_inject = rw_val[ELB_REG_FAULT_INJECT_IDX][ELB_REG_FAULT_INJECT_REQ_LSB+:16];

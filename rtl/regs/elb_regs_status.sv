@@ -1,9 +1,10 @@
-// elb_regs_status: interrupt status, statistics counters and the ECC error log.
-// Function: registers the event pulses of the units, counts statistics events (wrapping), keeps
-//   the first ECC error until cleared, sets the interrupt status on the rising edges of init-done
-//   and training-done and on an apply pulse, and drives irq_o from the enabled interrupt status
-//   and the safety monitor's fault interrupt. Fault status and fault counters live in the safety
-//   monitor (elb_safety).
+// elb_regs_status: interrupt status and the wrapping event counters.
+// Function: registers the event pulses of the units, counts events (wrapping), sets the
+//   interrupt status on the rising edges of init-done and training-done and on an apply pulse,
+//   and drives irq_o from the enabled interrupt status and the interrupt levels of the units
+//   (the safety monitor's fault interrupt, the error log's, the interference monitor's). Fault
+//   status and fault counters live in the safety monitor (elb_safety), the ECC error log in the
+//   ECC unit (elb_ecc_log).
 // Latency: fault_irq_i in cycle t -> irq_o at t+1 (output register).
 // Handshakes: none; all inputs are one-cycle pulses or levels, all outputs are registered.
 module elb_regs_status
@@ -12,31 +13,27 @@ module elb_regs_status
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN
 ) (
     // Clock and reset
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    // Events from the units and the ECC log
-    input  elb_event_t                             evt_i,
-    input  elb_ecc_log_t                           ecc_log_i,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    // Events from the units
+    input  elb_event_t                           evt_i,
     // Sequencer and apply status
-    input  logic                                   init_done_i,
-    input  logic                                   train_done_i,
-    input  logic                                   apply_done_i,
-    input  logic                                   fault_irq_i,
+    input  logic                                 init_done_i,
+    input  logic                                 train_done_i,
+    input  logic                                 apply_done_i,
+    input  logic                                 fault_irq_i,
     // Software actions (one-cycle pulses) and enables
-    input  logic         [              2:0]       irq_clr_i,
-    input  logic                                   ecc_clr_i,
-    input  logic                                   cnt_clr_i,
-    input  logic         [              2:0]       irq_en_i,
+    input  logic       [              2:0]       irq_clr_i,
+    input  logic                                 cnt_clr_i,
+    input  logic       [              2:0]       irq_en_i,
     // Values read back
-    output logic         [              2:0]       irq_sts_o,
-    output logic         [ELB_MAX_PORTS-1:0][31:0] rd_cnt_o,
-    output logic         [ELB_MAX_PORTS-1:0][31:0] wr_cnt_o,
-    output logic         [             31:0]       hit_cnt_o,
-    output logic         [             31:0]       miss_cnt_o,
-    output elb_ecc_log_t                           ecc_log_o,
-    output logic                                   ecc_ovf_o,
+    output logic       [              2:0]       irq_sts_o,
+    output logic       [ELB_MAX_PORTS-1:0][31:0] rd_cnt_o,
+    output logic       [ELB_MAX_PORTS-1:0][31:0] wr_cnt_o,
+    output logic       [             31:0]       hit_cnt_o,
+    output logic       [             31:0]       miss_cnt_o,
     // Interrupt output
-    output logic                                   irq_o
+    output logic                                 irq_o
 );
 
   localparam int unsigned CW = CFG.cnt_w;
@@ -146,39 +143,6 @@ module elb_regs_status
   assign hit_cnt_o  = 32'(hit_cnt_q);
   assign miss_cnt_o = 32'(miss_cnt_q);
 
-  // ------------------------------------------------------------------------------------------
-  // ECC log: the first error is held until software clears it; a clear and an error in the
-  // same cycle capture the new error.
-  // ------------------------------------------------------------------------------------------
-  elb_ecc_log_t log_q;
-  logic ovf_q;
-  logic log_free;
-
-  assign log_free = !log_q.valid || ecc_clr_i;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      log_q <= '0;
-    end else if (ecc_log_i.valid && log_free) begin
-      log_q <= ecc_log_i;
-    end else if (ecc_clr_i) begin
-      log_q.valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ovf_q <= 1'b0;
-    end else if (ecc_clr_i) begin
-      ovf_q <= 1'b0;
-    end else if (ecc_log_i.valid && log_q.valid) begin
-      ovf_q <= 1'b1;
-    end
-  end
-
-  assign ecc_log_o = log_q;
-  assign ecc_ovf_o = ovf_q;
-
   // The grouping-cap and statistics events are counted in elb_regs_cnt, fault pulses in the
   // safety monitor.
   logic unused_evt;
@@ -212,13 +176,6 @@ module elb_regs_status
   assert property (@(posedge clk) disable iff (!rst_n) fault_irq_i |=> irq_o)
   else $error("elb_regs_status: fault interrupt not on irq_o");
 
-  // The log is held while valid and not cleared.
-  logic log_held;
-  assign log_held = log_q.valid && !ecc_clr_i;
-
-  a_log_held :
-  assert property (@(posedge clk) disable iff (!rst_n) log_held |=> $stable(log_q))
-  else $error("elb_regs_status: ECC log changed while held");
 `endif
 
 endmodule : elb_regs_status

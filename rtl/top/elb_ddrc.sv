@@ -354,7 +354,6 @@ module elb_ddrc #(
       .quiesced_i     (pwr_quiesced),
       .apply_pending_o(apply_pending),
       .evt_i          (evt),
-      .ecc_log_i      (ecc_log),
       .sts_i          (sts),
       .cnt_clr_o      (cnt_clr),
       .irq_o          (irq)
@@ -366,7 +365,6 @@ module elb_ddrc #(
   assign sts.safety = safety_sts;
   assign sts.train = '0;
   assign sts.rmw = '0;
-  assign sts.scrub = '0;
 
   // Events and fault pulses gathered for the counters and fault status.
   always_comb begin
@@ -937,6 +935,67 @@ module elb_ddrc #(
       .bist_step_o (bist_step),
       .flt_bist_o  (flt_bist)
   );
+
+  // ------------------------------------------------------------------------------------------
+  // ECC patrol scrubber and error log
+  // ------------------------------------------------------------------------------------------
+  // The scrubber offers no new read until the controller is initialized, nor while a quiesce
+  // or a timing apply waits for the channel to drain, nor after a safety stop; an init start
+  // forgets its reads in flight. The read plumbing (lowest-priority read-pool port, decode
+  // results in issue order) is not built yet: the read port is held off and no result returns.
+  logic scrub_rd_valid;
+  logic scrub_rd_ready;
+  elb_dram_addr_t scrub_rd_addr;
+  logic scrub_done_valid;
+  logic scrub_done_ce;
+  logic scrub_done_ue;
+  logic scrub_hold;
+  logic scrub_pass;
+  elb_pkg::elb_scrub_walk_t scrub_walk_sts;
+  elb_pkg::elb_ecc_log_sts_t ecc_log_sts;
+
+  assign scrub_hold = !init_done || init_busy || pwr_accept_hold || apply_pending || safety_stop;
+  assign scrub_rd_ready = 1'b0;
+  assign scrub_done_valid = 1'b0;
+  assign scrub_done_ce = 1'b0;
+  assign scrub_done_ue = 1'b0;
+
+  elb_ecc_scrub #(
+      .CFG        (CFG),
+      .dram_addr_t(elb_dram_addr_t)
+  ) u_ecc_scrub (
+      .clk               (core_clk),
+      .rst_n             (rst_n),
+      .csr_i             (csr),
+      .cnt_clr_i         (cnt_clr),
+      .hold_i            (scrub_hold),
+      .flush_i           (init_start),
+      .scrub_rd_valid_o  (scrub_rd_valid),
+      .scrub_rd_ready_i  (scrub_rd_ready),
+      .scrub_rd_addr_o   (scrub_rd_addr),
+      .scrub_done_valid_i(scrub_done_valid),
+      .scrub_done_ce_i   (scrub_done_ce),
+      .scrub_done_ue_i   (scrub_done_ue),
+      .pass_o            (scrub_pass),
+      .sts_o             (scrub_walk_sts)
+  );
+
+  elb_ecc_log u_ecc_log (
+      .clk      (core_clk),
+      .rst_n    (rst_n),
+      .csr_i    (csr),
+      .cnt_clr_i(cnt_clr),
+      .log_i    (ecc_log),
+      .pass_i   (scrub_pass),
+      .sts_o    (ecc_log_sts)
+  );
+
+  assign sts.scrub.walk = scrub_walk_sts;
+  assign sts.scrub.log  = ecc_log_sts;
+
+  // Scrub read offer: no read port behind it in this revision.
+  logic unused_scrub;
+  assign unused_scrub = ^{scrub_rd_valid, scrub_rd_addr};
 
   // ------------------------------------------------------------------------------------------
   // Safety monitor: fault reporting, CA parity replay (command mux in front of the DFI
