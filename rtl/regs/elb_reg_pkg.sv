@@ -7,7 +7,7 @@
 package elb_reg_pkg;
 
   localparam int unsigned ELB_REG_ADDR_W = 12;
-  localparam int unsigned ELB_REG_NUM = 402;
+  localparam int unsigned ELB_REG_NUM = 408;
 
   // ID at 0x000
   localparam int unsigned ELB_REG_ID_IDX = 0;
@@ -1050,28 +1050,62 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_STRIDE1 = 4;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_COUNT_W = 32;
+  // RMW_CTRL at 0xc00
+  localparam int unsigned ELB_REG_RMW_CTRL_IDX = 383;
+  localparam logic [11:0] ELB_REG_RMW_CTRL_OFFSET = 12'hC00;
+  localparam int unsigned ELB_REG_RMW_CTRL_WB_EN_LSB = 0;
+  localparam int unsigned ELB_REG_RMW_CTRL_WB_EN_W = 1;
+  localparam int unsigned ELB_REG_RMW_CTRL_WB_QUOTA_LSB = 8;
+  localparam int unsigned ELB_REG_RMW_CTRL_WB_QUOTA_W = 6;
+  // RMW_STATUS at 0xc04
+  localparam int unsigned ELB_REG_RMW_STATUS_IDX = 384;
+  localparam logic [11:0] ELB_REG_RMW_STATUS_OFFSET = 12'hC04;
+  localparam int unsigned ELB_REG_RMW_STATUS_WAIT_LSB = 0;
+  localparam int unsigned ELB_REG_RMW_STATUS_WAIT_W = 7;
+  localparam int unsigned ELB_REG_RMW_STATUS_WB_PEND_LSB = 8;
+  localparam int unsigned ELB_REG_RMW_STATUS_WB_PEND_W = 1;
+  // RMW_CNT at 0xc08
+  localparam int unsigned ELB_REG_RMW_CNT_IDX = 385;
+  localparam logic [11:0] ELB_REG_RMW_CNT_OFFSET = 12'hC08;
+  localparam int unsigned ELB_REG_RMW_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_RMW_CNT_COUNT_W = 32;
+  // RMW_UE_CNT at 0xc0c
+  localparam int unsigned ELB_REG_RMW_UE_CNT_IDX = 386;
+  localparam logic [11:0] ELB_REG_RMW_UE_CNT_OFFSET = 12'hC0C;
+  localparam int unsigned ELB_REG_RMW_UE_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_RMW_UE_CNT_COUNT_W = 32;
+  // WB_CNT at 0xc10
+  localparam int unsigned ELB_REG_WB_CNT_IDX = 387;
+  localparam logic [11:0] ELB_REG_WB_CNT_OFFSET = 12'hC10;
+  localparam int unsigned ELB_REG_WB_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_WB_CNT_COUNT_W = 32;
+  // WB_DROP_CNT at 0xc14
+  localparam int unsigned ELB_REG_WB_DROP_CNT_IDX = 388;
+  localparam logic [11:0] ELB_REG_WB_DROP_CNT_OFFSET = 12'hC14;
+  localparam int unsigned ELB_REG_WB_DROP_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_WB_DROP_CNT_COUNT_W = 32;
   // SCRUB_INTERVAL at 0xc40
-  localparam int unsigned ELB_REG_SCRUB_INTERVAL_IDX = 383;
+  localparam int unsigned ELB_REG_SCRUB_INTERVAL_IDX = 389;
   localparam logic [11:0] ELB_REG_SCRUB_INTERVAL_OFFSET = 12'hC40;
   localparam int unsigned ELB_REG_SCRUB_INTERVAL_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_INTERVAL_VALUE_W = 24;
   // SCRUB_START at 0xc44
-  localparam int unsigned ELB_REG_SCRUB_START_IDX = 384;
+  localparam int unsigned ELB_REG_SCRUB_START_IDX = 390;
   localparam logic [11:0] ELB_REG_SCRUB_START_OFFSET = 12'hC44;
   localparam int unsigned ELB_REG_SCRUB_START_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_START_ADDR_W = 32;
   // SCRUB_END at 0xc48
-  localparam int unsigned ELB_REG_SCRUB_END_IDX = 385;
+  localparam int unsigned ELB_REG_SCRUB_END_IDX = 391;
   localparam logic [11:0] ELB_REG_SCRUB_END_OFFSET = 12'hC48;
   localparam int unsigned ELB_REG_SCRUB_END_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_END_ADDR_W = 32;
   // SCRUB_CTRL at 0xc4c
-  localparam int unsigned ELB_REG_SCRUB_CTRL_IDX = 386;
+  localparam int unsigned ELB_REG_SCRUB_CTRL_IDX = 392;
   localparam logic [11:0] ELB_REG_SCRUB_CTRL_OFFSET = 12'hC4C;
   localparam int unsigned ELB_REG_SCRUB_CTRL_CLEAR_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_CTRL_CLEAR_W = 1;
   // SCRUB_STATUS at 0xc50
-  localparam int unsigned ELB_REG_SCRUB_STATUS_IDX = 387;
+  localparam int unsigned ELB_REG_SCRUB_STATUS_IDX = 393;
   localparam logic [11:0] ELB_REG_SCRUB_STATUS_OFFSET = 12'hC50;
   localparam int unsigned ELB_REG_SCRUB_STATUS_ACTIVE_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_STATUS_ACTIVE_W = 1;
@@ -1080,32 +1114,32 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_SCRUB_STATUS_IN_FLIGHT_LSB = 4;
   localparam int unsigned ELB_REG_SCRUB_STATUS_IN_FLIGHT_W = 2;
   // SCRUB_ADDR at 0xc54
-  localparam int unsigned ELB_REG_SCRUB_ADDR_IDX = 388;
+  localparam int unsigned ELB_REG_SCRUB_ADDR_IDX = 394;
   localparam logic [11:0] ELB_REG_SCRUB_ADDR_OFFSET = 12'hC54;
   localparam int unsigned ELB_REG_SCRUB_ADDR_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_ADDR_ADDR_W = 32;
   // SCRUB_PASSES at 0xc58
-  localparam int unsigned ELB_REG_SCRUB_PASSES_IDX = 389;
+  localparam int unsigned ELB_REG_SCRUB_PASSES_IDX = 395;
   localparam logic [11:0] ELB_REG_SCRUB_PASSES_OFFSET = 12'hC58;
   localparam int unsigned ELB_REG_SCRUB_PASSES_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_PASSES_COUNT_W = 32;
   // SCRUB_GRANULES at 0xc5c
-  localparam int unsigned ELB_REG_SCRUB_GRANULES_IDX = 390;
+  localparam int unsigned ELB_REG_SCRUB_GRANULES_IDX = 396;
   localparam logic [11:0] ELB_REG_SCRUB_GRANULES_OFFSET = 12'hC5C;
   localparam int unsigned ELB_REG_SCRUB_GRANULES_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_GRANULES_COUNT_W = 32;
   // SCRUB_CE at 0xc60
-  localparam int unsigned ELB_REG_SCRUB_CE_IDX = 391;
+  localparam int unsigned ELB_REG_SCRUB_CE_IDX = 397;
   localparam logic [11:0] ELB_REG_SCRUB_CE_OFFSET = 12'hC60;
   localparam int unsigned ELB_REG_SCRUB_CE_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_CE_COUNT_W = 32;
   // SCRUB_UE at 0xc64
-  localparam int unsigned ELB_REG_SCRUB_UE_IDX = 392;
+  localparam int unsigned ELB_REG_SCRUB_UE_IDX = 398;
   localparam logic [11:0] ELB_REG_SCRUB_UE_OFFSET = 12'hC64;
   localparam int unsigned ELB_REG_SCRUB_UE_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_UE_COUNT_W = 32;
   // ECC_IRQ_STATUS at 0xc80
-  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_IDX = 393;
+  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_IDX = 399;
   localparam logic [11:0] ELB_REG_ECC_IRQ_STATUS_OFFSET = 12'hC80;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_CE_LSB = 0;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_CE_W = 1;
@@ -1118,7 +1152,7 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_SCRUB_PASS_LSB = 4;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_SCRUB_PASS_W = 1;
   // ECC_IRQ_ENABLE at 0xc84
-  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_IDX = 394;
+  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_IDX = 400;
   localparam logic [11:0] ELB_REG_ECC_IRQ_ENABLE_OFFSET = 12'hC84;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_CE_LSB = 0;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_CE_W = 1;
@@ -1131,19 +1165,19 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_SCRUB_PASS_LSB = 4;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_SCRUB_PASS_W = 1;
   // ECC_LOG_CTRL at 0xc88
-  localparam int unsigned ELB_REG_ECC_LOG_CTRL_IDX = 395;
+  localparam int unsigned ELB_REG_ECC_LOG_CTRL_IDX = 401;
   localparam logic [11:0] ELB_REG_ECC_LOG_CTRL_OFFSET = 12'hC88;
   localparam int unsigned ELB_REG_ECC_LOG_CTRL_CLEAR_LSB = 0;
   localparam int unsigned ELB_REG_ECC_LOG_CTRL_CLEAR_W = 1;
   // ECC_CNT[4] at 0xc90
-  localparam int unsigned ELB_REG_ECC_CNT_IDX = 396;
+  localparam int unsigned ELB_REG_ECC_CNT_IDX = 402;
   localparam logic [11:0] ELB_REG_ECC_CNT_OFFSET = 12'hC90;
   localparam int unsigned ELB_REG_ECC_CNT_N0 = 4;
   localparam int unsigned ELB_REG_ECC_CNT_STRIDE0 = 4;
   localparam int unsigned ELB_REG_ECC_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_ECC_CNT_COUNT_W = 32;
   // ECC_LAST_STATUS at 0xca0
-  localparam int unsigned ELB_REG_ECC_LAST_STATUS_IDX = 400;
+  localparam int unsigned ELB_REG_ECC_LAST_STATUS_IDX = 406;
   localparam logic [11:0] ELB_REG_ECC_LAST_STATUS_OFFSET = 12'hCA0;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_VALID_LSB = 0;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_VALID_W = 1;
@@ -1154,7 +1188,7 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_SYNDROME_LSB = 16;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_SYNDROME_W = 8;
   // ECC_LAST_ADDR at 0xca4
-  localparam int unsigned ELB_REG_ECC_LAST_ADDR_IDX = 401;
+  localparam int unsigned ELB_REG_ECC_LAST_ADDR_IDX = 407;
   localparam logic [11:0] ELB_REG_ECC_LAST_ADDR_OFFSET = 12'hCA4;
   localparam int unsigned ELB_REG_ECC_LAST_ADDR_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_ECC_LAST_ADDR_ADDR_W = 32;
@@ -1544,25 +1578,31 @@ package elb_reg_pkg;
       12'hBF4,  // 380 STAT_LAT_BIN[7][5]
       12'hBF8,  // 381 STAT_LAT_BIN[7][6]
       12'hBFC,  // 382 STAT_LAT_BIN[7][7]
-      12'hC40,  // 383 SCRUB_INTERVAL
-      12'hC44,  // 384 SCRUB_START
-      12'hC48,  // 385 SCRUB_END
-      12'hC4C,  // 386 SCRUB_CTRL
-      12'hC50,  // 387 SCRUB_STATUS
-      12'hC54,  // 388 SCRUB_ADDR
-      12'hC58,  // 389 SCRUB_PASSES
-      12'hC5C,  // 390 SCRUB_GRANULES
-      12'hC60,  // 391 SCRUB_CE
-      12'hC64,  // 392 SCRUB_UE
-      12'hC80,  // 393 ECC_IRQ_STATUS
-      12'hC84,  // 394 ECC_IRQ_ENABLE
-      12'hC88,  // 395 ECC_LOG_CTRL
-      12'hC90,  // 396 ECC_CNT[0]
-      12'hC94,  // 397 ECC_CNT[1]
-      12'hC98,  // 398 ECC_CNT[2]
-      12'hC9C,  // 399 ECC_CNT[3]
-      12'hCA0,  // 400 ECC_LAST_STATUS
-      12'hCA4   // 401 ECC_LAST_ADDR
+      12'hC00,  // 383 RMW_CTRL
+      12'hC04,  // 384 RMW_STATUS
+      12'hC08,  // 385 RMW_CNT
+      12'hC0C,  // 386 RMW_UE_CNT
+      12'hC10,  // 387 WB_CNT
+      12'hC14,  // 388 WB_DROP_CNT
+      12'hC40,  // 389 SCRUB_INTERVAL
+      12'hC44,  // 390 SCRUB_START
+      12'hC48,  // 391 SCRUB_END
+      12'hC4C,  // 392 SCRUB_CTRL
+      12'hC50,  // 393 SCRUB_STATUS
+      12'hC54,  // 394 SCRUB_ADDR
+      12'hC58,  // 395 SCRUB_PASSES
+      12'hC5C,  // 396 SCRUB_GRANULES
+      12'hC60,  // 397 SCRUB_CE
+      12'hC64,  // 398 SCRUB_UE
+      12'hC80,  // 399 ECC_IRQ_STATUS
+      12'hC84,  // 400 ECC_IRQ_ENABLE
+      12'hC88,  // 401 ECC_LOG_CTRL
+      12'hC90,  // 402 ECC_CNT[0]
+      12'hC94,  // 403 ECC_CNT[1]
+      12'hC98,  // 404 ECC_CNT[2]
+      12'hC9C,  // 405 ECC_CNT[3]
+      12'hCA0,  // 406 ECC_LAST_STATUS
+      12'hCA4   // 407 ECC_LAST_ADDR
   };
   // Reset value of the RW fields (W1C and WO fields reset to 0; RO are hardware values)
   localparam logic [31:0] ELB_REG_RESET_TABLE [ELB_REG_NUM] = '{
@@ -1949,25 +1989,31 @@ package elb_reg_pkg;
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
       32'h00000000,  // 382 STAT_LAT_BIN[7][7]
-      32'h00000000,  // 383 SCRUB_INTERVAL
-      32'h00000000,  // 384 SCRUB_START
-      32'h00000000,  // 385 SCRUB_END
-      32'h00000000,  // 386 SCRUB_CTRL
-      32'h00000000,  // 387 SCRUB_STATUS
-      32'h00000000,  // 388 SCRUB_ADDR
-      32'h00000000,  // 389 SCRUB_PASSES
-      32'h00000000,  // 390 SCRUB_GRANULES
-      32'h00000000,  // 391 SCRUB_CE
-      32'h00000000,  // 392 SCRUB_UE
-      32'h00000000,  // 393 ECC_IRQ_STATUS
-      32'h00000000,  // 394 ECC_IRQ_ENABLE
-      32'h00000000,  // 395 ECC_LOG_CTRL
-      32'h00000000,  // 396 ECC_CNT[0]
-      32'h00000000,  // 397 ECC_CNT[1]
-      32'h00000000,  // 398 ECC_CNT[2]
-      32'h00000000,  // 399 ECC_CNT[3]
-      32'h00000000,  // 400 ECC_LAST_STATUS
-      32'h00000000   // 401 ECC_LAST_ADDR
+      32'h00000201,  // 383 RMW_CTRL
+      32'h00000000,  // 384 RMW_STATUS
+      32'h00000000,  // 385 RMW_CNT
+      32'h00000000,  // 386 RMW_UE_CNT
+      32'h00000000,  // 387 WB_CNT
+      32'h00000000,  // 388 WB_DROP_CNT
+      32'h00000000,  // 389 SCRUB_INTERVAL
+      32'h00000000,  // 390 SCRUB_START
+      32'h00000000,  // 391 SCRUB_END
+      32'h00000000,  // 392 SCRUB_CTRL
+      32'h00000000,  // 393 SCRUB_STATUS
+      32'h00000000,  // 394 SCRUB_ADDR
+      32'h00000000,  // 395 SCRUB_PASSES
+      32'h00000000,  // 396 SCRUB_GRANULES
+      32'h00000000,  // 397 SCRUB_CE
+      32'h00000000,  // 398 SCRUB_UE
+      32'h00000000,  // 399 ECC_IRQ_STATUS
+      32'h00000000,  // 400 ECC_IRQ_ENABLE
+      32'h00000000,  // 401 ECC_LOG_CTRL
+      32'h00000000,  // 402 ECC_CNT[0]
+      32'h00000000,  // 403 ECC_CNT[1]
+      32'h00000000,  // 404 ECC_CNT[2]
+      32'h00000000,  // 405 ECC_CNT[3]
+      32'h00000000,  // 406 ECC_LAST_STATUS
+      32'h00000000   // 407 ECC_LAST_ADDR
   };
   // Bits of RW fields
   localparam logic [31:0] ELB_REG_RW_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2354,25 +2400,31 @@ package elb_reg_pkg;
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
       32'h00000000,  // 382 STAT_LAT_BIN[7][7]
-      32'h00FFFFFF,  // 383 SCRUB_INTERVAL
-      32'hFFFFFFFF,  // 384 SCRUB_START
-      32'hFFFFFFFF,  // 385 SCRUB_END
-      32'h00000000,  // 386 SCRUB_CTRL
-      32'h00000000,  // 387 SCRUB_STATUS
-      32'h00000000,  // 388 SCRUB_ADDR
-      32'h00000000,  // 389 SCRUB_PASSES
-      32'h00000000,  // 390 SCRUB_GRANULES
-      32'h00000000,  // 391 SCRUB_CE
-      32'h00000000,  // 392 SCRUB_UE
-      32'h00000000,  // 393 ECC_IRQ_STATUS
-      32'h0000001F,  // 394 ECC_IRQ_ENABLE
-      32'h00000000,  // 395 ECC_LOG_CTRL
-      32'h00000000,  // 396 ECC_CNT[0]
-      32'h00000000,  // 397 ECC_CNT[1]
-      32'h00000000,  // 398 ECC_CNT[2]
-      32'h00000000,  // 399 ECC_CNT[3]
-      32'h00000000,  // 400 ECC_LAST_STATUS
-      32'h00000000   // 401 ECC_LAST_ADDR
+      32'h00003F01,  // 383 RMW_CTRL
+      32'h00000000,  // 384 RMW_STATUS
+      32'h00000000,  // 385 RMW_CNT
+      32'h00000000,  // 386 RMW_UE_CNT
+      32'h00000000,  // 387 WB_CNT
+      32'h00000000,  // 388 WB_DROP_CNT
+      32'h00FFFFFF,  // 389 SCRUB_INTERVAL
+      32'hFFFFFFFF,  // 390 SCRUB_START
+      32'hFFFFFFFF,  // 391 SCRUB_END
+      32'h00000000,  // 392 SCRUB_CTRL
+      32'h00000000,  // 393 SCRUB_STATUS
+      32'h00000000,  // 394 SCRUB_ADDR
+      32'h00000000,  // 395 SCRUB_PASSES
+      32'h00000000,  // 396 SCRUB_GRANULES
+      32'h00000000,  // 397 SCRUB_CE
+      32'h00000000,  // 398 SCRUB_UE
+      32'h00000000,  // 399 ECC_IRQ_STATUS
+      32'h0000001F,  // 400 ECC_IRQ_ENABLE
+      32'h00000000,  // 401 ECC_LOG_CTRL
+      32'h00000000,  // 402 ECC_CNT[0]
+      32'h00000000,  // 403 ECC_CNT[1]
+      32'h00000000,  // 404 ECC_CNT[2]
+      32'h00000000,  // 405 ECC_CNT[3]
+      32'h00000000,  // 406 ECC_LAST_STATUS
+      32'h00000000   // 407 ECC_LAST_ADDR
   };
   // Bits of RO fields
   localparam logic [31:0] ELB_REG_RO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2759,25 +2811,31 @@ package elb_reg_pkg;
       32'hFFFFFFFF,  // 380 STAT_LAT_BIN[7][5]
       32'hFFFFFFFF,  // 381 STAT_LAT_BIN[7][6]
       32'hFFFFFFFF,  // 382 STAT_LAT_BIN[7][7]
-      32'h00000000,  // 383 SCRUB_INTERVAL
-      32'h00000000,  // 384 SCRUB_START
-      32'h00000000,  // 385 SCRUB_END
-      32'h00000000,  // 386 SCRUB_CTRL
-      32'h00000033,  // 387 SCRUB_STATUS
-      32'hFFFFFFFF,  // 388 SCRUB_ADDR
-      32'hFFFFFFFF,  // 389 SCRUB_PASSES
-      32'hFFFFFFFF,  // 390 SCRUB_GRANULES
-      32'hFFFFFFFF,  // 391 SCRUB_CE
-      32'hFFFFFFFF,  // 392 SCRUB_UE
-      32'h00000000,  // 393 ECC_IRQ_STATUS
-      32'h00000000,  // 394 ECC_IRQ_ENABLE
-      32'h00000000,  // 395 ECC_LOG_CTRL
-      32'hFFFFFFFF,  // 396 ECC_CNT[0]
-      32'hFFFFFFFF,  // 397 ECC_CNT[1]
-      32'hFFFFFFFF,  // 398 ECC_CNT[2]
-      32'hFFFFFFFF,  // 399 ECC_CNT[3]
-      32'h00FFFF30,  // 400 ECC_LAST_STATUS
-      32'hFFFFFFFF   // 401 ECC_LAST_ADDR
+      32'h00000000,  // 383 RMW_CTRL
+      32'h0000017F,  // 384 RMW_STATUS
+      32'hFFFFFFFF,  // 385 RMW_CNT
+      32'hFFFFFFFF,  // 386 RMW_UE_CNT
+      32'hFFFFFFFF,  // 387 WB_CNT
+      32'hFFFFFFFF,  // 388 WB_DROP_CNT
+      32'h00000000,  // 389 SCRUB_INTERVAL
+      32'h00000000,  // 390 SCRUB_START
+      32'h00000000,  // 391 SCRUB_END
+      32'h00000000,  // 392 SCRUB_CTRL
+      32'h00000033,  // 393 SCRUB_STATUS
+      32'hFFFFFFFF,  // 394 SCRUB_ADDR
+      32'hFFFFFFFF,  // 395 SCRUB_PASSES
+      32'hFFFFFFFF,  // 396 SCRUB_GRANULES
+      32'hFFFFFFFF,  // 397 SCRUB_CE
+      32'hFFFFFFFF,  // 398 SCRUB_UE
+      32'h00000000,  // 399 ECC_IRQ_STATUS
+      32'h00000000,  // 400 ECC_IRQ_ENABLE
+      32'h00000000,  // 401 ECC_LOG_CTRL
+      32'hFFFFFFFF,  // 402 ECC_CNT[0]
+      32'hFFFFFFFF,  // 403 ECC_CNT[1]
+      32'hFFFFFFFF,  // 404 ECC_CNT[2]
+      32'hFFFFFFFF,  // 405 ECC_CNT[3]
+      32'h00FFFF30,  // 406 ECC_LAST_STATUS
+      32'hFFFFFFFF   // 407 ECC_LAST_ADDR
   };
   // Bits of W1C fields
   localparam logic [31:0] ELB_REG_W1C_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3164,25 +3222,31 @@ package elb_reg_pkg;
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
       32'h00000000,  // 382 STAT_LAT_BIN[7][7]
-      32'h00000000,  // 383 SCRUB_INTERVAL
-      32'h00000000,  // 384 SCRUB_START
-      32'h00000000,  // 385 SCRUB_END
-      32'h00000000,  // 386 SCRUB_CTRL
-      32'h00000000,  // 387 SCRUB_STATUS
-      32'h00000000,  // 388 SCRUB_ADDR
-      32'h00000000,  // 389 SCRUB_PASSES
-      32'h00000000,  // 390 SCRUB_GRANULES
-      32'h00000000,  // 391 SCRUB_CE
-      32'h00000000,  // 392 SCRUB_UE
-      32'h0000001F,  // 393 ECC_IRQ_STATUS
-      32'h00000000,  // 394 ECC_IRQ_ENABLE
-      32'h00000000,  // 395 ECC_LOG_CTRL
-      32'h00000000,  // 396 ECC_CNT[0]
-      32'h00000000,  // 397 ECC_CNT[1]
-      32'h00000000,  // 398 ECC_CNT[2]
-      32'h00000000,  // 399 ECC_CNT[3]
-      32'h00000001,  // 400 ECC_LAST_STATUS
-      32'h00000000   // 401 ECC_LAST_ADDR
+      32'h00000000,  // 383 RMW_CTRL
+      32'h00000000,  // 384 RMW_STATUS
+      32'h00000000,  // 385 RMW_CNT
+      32'h00000000,  // 386 RMW_UE_CNT
+      32'h00000000,  // 387 WB_CNT
+      32'h00000000,  // 388 WB_DROP_CNT
+      32'h00000000,  // 389 SCRUB_INTERVAL
+      32'h00000000,  // 390 SCRUB_START
+      32'h00000000,  // 391 SCRUB_END
+      32'h00000000,  // 392 SCRUB_CTRL
+      32'h00000000,  // 393 SCRUB_STATUS
+      32'h00000000,  // 394 SCRUB_ADDR
+      32'h00000000,  // 395 SCRUB_PASSES
+      32'h00000000,  // 396 SCRUB_GRANULES
+      32'h00000000,  // 397 SCRUB_CE
+      32'h00000000,  // 398 SCRUB_UE
+      32'h0000001F,  // 399 ECC_IRQ_STATUS
+      32'h00000000,  // 400 ECC_IRQ_ENABLE
+      32'h00000000,  // 401 ECC_LOG_CTRL
+      32'h00000000,  // 402 ECC_CNT[0]
+      32'h00000000,  // 403 ECC_CNT[1]
+      32'h00000000,  // 404 ECC_CNT[2]
+      32'h00000000,  // 405 ECC_CNT[3]
+      32'h00000001,  // 406 ECC_LAST_STATUS
+      32'h00000000   // 407 ECC_LAST_ADDR
   };
   // Bits of WO fields
   localparam logic [31:0] ELB_REG_WO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3569,25 +3633,31 @@ package elb_reg_pkg;
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
       32'h00000000,  // 382 STAT_LAT_BIN[7][7]
-      32'h00000000,  // 383 SCRUB_INTERVAL
-      32'h00000000,  // 384 SCRUB_START
-      32'h00000000,  // 385 SCRUB_END
-      32'h00000001,  // 386 SCRUB_CTRL
-      32'h00000000,  // 387 SCRUB_STATUS
-      32'h00000000,  // 388 SCRUB_ADDR
-      32'h00000000,  // 389 SCRUB_PASSES
-      32'h00000000,  // 390 SCRUB_GRANULES
-      32'h00000000,  // 391 SCRUB_CE
-      32'h00000000,  // 392 SCRUB_UE
-      32'h00000000,  // 393 ECC_IRQ_STATUS
-      32'h00000000,  // 394 ECC_IRQ_ENABLE
-      32'h00000001,  // 395 ECC_LOG_CTRL
-      32'h00000000,  // 396 ECC_CNT[0]
-      32'h00000000,  // 397 ECC_CNT[1]
-      32'h00000000,  // 398 ECC_CNT[2]
-      32'h00000000,  // 399 ECC_CNT[3]
-      32'h00000000,  // 400 ECC_LAST_STATUS
-      32'h00000000   // 401 ECC_LAST_ADDR
+      32'h00000000,  // 383 RMW_CTRL
+      32'h00000000,  // 384 RMW_STATUS
+      32'h00000000,  // 385 RMW_CNT
+      32'h00000000,  // 386 RMW_UE_CNT
+      32'h00000000,  // 387 WB_CNT
+      32'h00000000,  // 388 WB_DROP_CNT
+      32'h00000000,  // 389 SCRUB_INTERVAL
+      32'h00000000,  // 390 SCRUB_START
+      32'h00000000,  // 391 SCRUB_END
+      32'h00000001,  // 392 SCRUB_CTRL
+      32'h00000000,  // 393 SCRUB_STATUS
+      32'h00000000,  // 394 SCRUB_ADDR
+      32'h00000000,  // 395 SCRUB_PASSES
+      32'h00000000,  // 396 SCRUB_GRANULES
+      32'h00000000,  // 397 SCRUB_CE
+      32'h00000000,  // 398 SCRUB_UE
+      32'h00000000,  // 399 ECC_IRQ_STATUS
+      32'h00000000,  // 400 ECC_IRQ_ENABLE
+      32'h00000001,  // 401 ECC_LOG_CTRL
+      32'h00000000,  // 402 ECC_CNT[0]
+      32'h00000000,  // 403 ECC_CNT[1]
+      32'h00000000,  // 404 ECC_CNT[2]
+      32'h00000000,  // 405 ECC_CNT[3]
+      32'h00000000,  // 406 ECC_LAST_STATUS
+      32'h00000000   // 407 ECC_LAST_ADDR
   };
   // Registers of the shadowed timing set
   localparam logic [0:0] ELB_REG_SHADOW_TABLE [ELB_REG_NUM] = '{
@@ -3974,25 +4044,31 @@ package elb_reg_pkg;
       1'h0,  // 380 STAT_LAT_BIN[7][5]
       1'h0,  // 381 STAT_LAT_BIN[7][6]
       1'h0,  // 382 STAT_LAT_BIN[7][7]
-      1'h0,  // 383 SCRUB_INTERVAL
-      1'h0,  // 384 SCRUB_START
-      1'h0,  // 385 SCRUB_END
-      1'h0,  // 386 SCRUB_CTRL
-      1'h0,  // 387 SCRUB_STATUS
-      1'h0,  // 388 SCRUB_ADDR
-      1'h0,  // 389 SCRUB_PASSES
-      1'h0,  // 390 SCRUB_GRANULES
-      1'h0,  // 391 SCRUB_CE
-      1'h0,  // 392 SCRUB_UE
-      1'h0,  // 393 ECC_IRQ_STATUS
-      1'h0,  // 394 ECC_IRQ_ENABLE
-      1'h0,  // 395 ECC_LOG_CTRL
-      1'h0,  // 396 ECC_CNT[0]
-      1'h0,  // 397 ECC_CNT[1]
-      1'h0,  // 398 ECC_CNT[2]
-      1'h0,  // 399 ECC_CNT[3]
-      1'h0,  // 400 ECC_LAST_STATUS
-      1'h0   // 401 ECC_LAST_ADDR
+      1'h0,  // 383 RMW_CTRL
+      1'h0,  // 384 RMW_STATUS
+      1'h0,  // 385 RMW_CNT
+      1'h0,  // 386 RMW_UE_CNT
+      1'h0,  // 387 WB_CNT
+      1'h0,  // 388 WB_DROP_CNT
+      1'h0,  // 389 SCRUB_INTERVAL
+      1'h0,  // 390 SCRUB_START
+      1'h0,  // 391 SCRUB_END
+      1'h0,  // 392 SCRUB_CTRL
+      1'h0,  // 393 SCRUB_STATUS
+      1'h0,  // 394 SCRUB_ADDR
+      1'h0,  // 395 SCRUB_PASSES
+      1'h0,  // 396 SCRUB_GRANULES
+      1'h0,  // 397 SCRUB_CE
+      1'h0,  // 398 SCRUB_UE
+      1'h0,  // 399 ECC_IRQ_STATUS
+      1'h0,  // 400 ECC_IRQ_ENABLE
+      1'h0,  // 401 ECC_LOG_CTRL
+      1'h0,  // 402 ECC_CNT[0]
+      1'h0,  // 403 ECC_CNT[1]
+      1'h0,  // 404 ECC_CNT[2]
+      1'h0,  // 405 ECC_CNT[3]
+      1'h0,  // 406 ECC_LAST_STATUS
+      1'h0   // 407 ECC_LAST_ADDR
   };
 
 endpackage : elb_reg_pkg
