@@ -310,6 +310,38 @@ module elb_tb_mem #(
     rk[rank].flip(bg, ba, row, col, beat, bit_idx);
   endfunction
 
+  // ---- Stored code words, for the ECC tests ----
+  // Beat `beat` (its position in the BL8 burst of a column access at `col`, DRAM column bits)
+  // as the device stores it: data bits low, check bits above them; written = 0 for a beat no
+  // write has stored since RESET_n (the value is then the model's fixed unwritten pattern).
+  function automatic elb_ddr4_beat_t peek_beat(int rank, int bg, int ba, int row, int col, int beat,
+                                               output bit written);
+    longint key;
+    ensure_init();
+    written = 1'b0;
+    if (rank < 0 || rank >= int'(NR) || beat < 0 || beat > 7) begin
+      rep.usage($sformatf("peek_beat: rank %0d, beat %0d out of range", rank, beat));
+      return '0;
+    end
+    key = elb_ddr4_key(rank, bg, ba, row, col, elb_ddr4_burst_loc(col & 7, beat, rk[rank].bt));
+    written = rk[rank].mem.exists(key);
+    return rk[rank].load(key);
+  endfunction
+
+  // XORs mask into the stored beat (several bit errors planted in one clock, so that no access
+  // sees a part of them); bits above the beat width are ignored.
+  function automatic void xor_beat(int rank, int bg, int ba, int row, int col, int beat,
+                                   elb_ddr4_beat_t mask);
+    longint key;
+    ensure_init();
+    if (rank < 0 || rank >= int'(NR) || beat < 0 || beat > 7) begin
+      rep.usage($sformatf("xor_beat: rank %0d, beat %0d out of range", rank, beat));
+      return;
+    end
+    key = elb_ddr4_key(rank, bg, ba, row, col, elb_ddr4_burst_loc(col & 7, beat, rk[rank].bt));
+    rk[rank].mem[key] = rk[rank].load(key) ^ (mask & rk[rank].beat_mask());
+  endfunction
+
   function automatic void report();
     ensure_init();
     $display("[mem] %s: DFI 1:%0d, %0d rank(s); PHY rdlat %0d cycles, rd phase %0d,", CFG_NAME,

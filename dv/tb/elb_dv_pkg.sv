@@ -45,6 +45,7 @@ package elb_dv_pkg;
   `include "elb_ref_wrec.svh"
   `include "elb_ref_gran.svh"
   `include "elb_ref_model.svh"
+  `include "elb_ref_secded.svh"
   `include "elb_cov_axi.svh"
   `include "elb_cov_dfi.svh"
   `include "elb_cov_fault.svh"
@@ -113,6 +114,9 @@ package elb_dv_pkg;
   `include "elb_test_fault_inject_data.svh"
   `include "elb_test_counters.svh"
   `include "elb_test_odt.svh"
+  // ECC read-modify-write and scrubber
+  `include "elb_test_ecc_base.svh"
+  `include "elb_test_ecc_writeback.svh"
   // Test selection by name (+TEST=<name>); null for an unknown name.
   function automatic elb_test_base create_test(string name, elb_tb_env env);
     elb_test_smoke t_smoke;
@@ -150,6 +154,8 @@ package elb_dv_pkg;
     // Port arbiter QoS
     elb_test_min_bw t_mbw;
     elb_test_interference t_intf;
+    // ECC read-modify-write and scrubber
+    elb_test_ecc_writeback t_ewb;
     case (name)
       "refresh": begin
         t_ref = new(env);
@@ -285,6 +291,11 @@ package elb_dv_pkg;
       "interference": begin
         t_intf = new(env);
         return t_intf;
+      end
+      // ECC read-modify-write and scrubber
+      "ecc_writeback": begin
+        t_ewb = new(env);
+        return t_ewb;
       end
       default: return null;
     endcase

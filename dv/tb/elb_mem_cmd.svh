@@ -4,7 +4,8 @@
 // tests: inject a CA parity error on a command kind, set the PHY's init-complete delay).
 // The testbench top executes it on the next core clock edge by calling the model's function and
 // sets done; MEM_GET_MR returns the value in args[2] (-1 for a rank the model does not have);
-// MEM_GET_ODT returns in args[r] the ODT-high phases of rank r the model has checked.
+// MEM_GET_ODT returns in args[r] the ODT-high phases of rank r the model has checked; for the ECC
+// tests MEM_PEEK_GRAN reads a granule's stored code words and MEM_XOR_GRAN plants bit errors.
 class elb_mem_cmd;
   typedef enum int {
     MEM_SET_CHECK,
@@ -16,13 +17,18 @@ class elb_mem_cmd;
     MEM_INJECT_PARITY_CMD,  // name = command kind, args[0] = n-th command of that kind
     MEM_SET_TIMING,  // reload the model's timing set from the configuration (after a PL change)
     MEM_SET_INIT_DELAY,  // args[0] = cycles from dfi_init_start to dfi_init_complete
-    MEM_GET_ODT
+    MEM_GET_ODT,
+    // ECC read-modify-write and scrubber tests: args[0..4] = rank, bg, ba, row, DRAM column
+    MEM_PEEK_GRAN,  // beats[] = the 8 stored beats, written[b] = beat b was ever written
+    MEM_XOR_GRAN  // XORs beats[] into the 8 stored beats in one clock (planted bit errors)
   } kind_e;
   kind_e kind;
   string name;
   bit on;
   int args[7];
   elb_tb_timing_pkg::elb_tb_timing_t tm;  // MEM_SET_TIMING: the checker's new timing set
+  bit [71:0] beats[8];  // MEM_PEEK_GRAN result, MEM_XOR_GRAN masks (check bits above data)
+  bit [7:0] written;  // MEM_PEEK_GRAN: beats stored since RESET_n
   bit done;
 
   function new(kind_e k);
@@ -30,6 +36,8 @@ class elb_mem_cmd;
     name = "";
     on   = 0;
     foreach (args[i]) args[i] = 0;
+    foreach (beats[i]) beats[i] = '0;
+    written = '0;
     done = 0;
   endfunction
 endclass

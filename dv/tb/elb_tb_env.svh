@@ -411,6 +411,90 @@ class elb_tb_env;
     $display("%s: %0d passed, %0d failed", test_name, sb.n_pass, fails);
     return fails;
   endfunction
+  // ---- ECC read-modify-write and scrubber tests ----
+  // Stored code words of a granule in the memory model and the testbench's own SECDED code
+  // (elb_ref_secded) to classify them: tests assert on what DRAM holds, not only on responses.
+  elb_ref_secded secded_h;
+
+  function elb_ref_secded secded();
+    if (secded_h == null)
+      secded_h = new(
+          cfg.hw.dq_data_w,
+          elb_pkg::rank_w(
+              cfg.hw
+          ) + elb_pkg::bg_w(
+              cfg.hw
+          ) + elb_pkg::ba_w(
+              cfg.hw
+          ) + cfg.hw.row_w + cfg.gcol_w
+      );
+    return secded_h;
+  endfunction
+
+  // Packed DRAM address {rank, bg, ba, row, col} of the granule of system address a, as the
+  // ECC fold and the error log use it.
+  function bit [63:0] pack_addr(bit [63:0] a);
+    int unsigned rank, bg, ba, row, gcol;
+    bit [63:0] p;
+    int unsigned sh;
+    cfg.dram_addr(a, rank, bg, ba, row, gcol);
+    p  = 64'(gcol);
+    sh = cfg.gcol_w;
+    p |= 64'(row) << sh;
+    sh += cfg.hw.row_w;
+    p |= 64'(ba) << sh;
+    sh += elb_pkg::ba_w(cfg.hw);
+    p |= 64'(bg) << sh;
+    sh += elb_pkg::bg_w(cfg.hw);
+    p |= 64'(rank) << sh;
+    return p;
+  endfunction
+
+  function void gran_cmd_args(elb_mem_cmd c, bit [63:0] a);
+    int unsigned rank, bg, ba, row, gcol;
+    cfg.dram_addr(a, rank, bg, ba, row, gcol);
+    c.args[0] = rank;
+    c.args[1] = bg;
+    c.args[2] = ba;
+    c.args[3] = row;
+    c.args[4] = gcol * 8;
+  endfunction
+
+  // The 8 stored beats of the granule of system address a (check bits above the data bits) and
+  // which of them were ever written.
+  task peek_gran(bit [63:0] a, output bit [71:0] beats[8], output bit [7:0] written);
+    elb_mem_cmd c = new(elb_mem_cmd::MEM_PEEK_GRAN);
+    gran_cmd_args(c, a);
+    mem(c);
+    beats   = c.beats;
+    written = c.written;
+  endtask
+
+  // Plants bit errors: XORs mask[b] into stored beat b of the granule, all beats in one clock.
+  task xor_gran(bit [63:0] a, bit [71:0] mask[8]);
+    elb_mem_cmd c = new(elb_mem_cmd::MEM_XOR_GRAN);
+    gran_cmd_args(c, a);
+    c.beats = mask;
+    mem(c);
+  endtask
+
+  // Class of the stored granule by the testbench's SECDED (what the decoder would make of it),
+  // the corrected data bytes of the granule (byte i of beat b at b * W/8 + i) and which beats
+  // were ever written.
+  task stored_class(bit [63:0] a, output elb_ref_secded::gran_dec_t r, output bit [7:0] bytes[],
+                    output bit [7:0] written);
+    bit [71:0] v[8];
+    bit [63:0] d[8];
+    int unsigned nb;
+    peek_gran(a, v, written);
+    r = secded().decode_gran(v, pack_addr(a), d);
+    nb = cfg.hw.dq_data_w / 8;
+    bytes = new[8 * nb];
+    for (int unsigned b = 0; b < 8; b++) begin
+      for (int unsigned i = 0; i < nb; i++) bytes[b*nb+i] = d[b][8*i+:8];
+    end
+  endtask
+
   // ---- Port arbiter QoS ----
   // Arbiter transfer log (qos_log_on): every read (dir 0) and write (dir 1) the port arbiter
   // transfers into the pools, in arbitration order (a read before a write of the same cycle),

@@ -475,6 +475,20 @@ module elb_tb_top #(
           elb_mem_cmd::MEM_INJECT_PARITY_CMD: u_mem.inject_ca_parity_cmd(c.name, c.args[0]);
           elb_mem_cmd::MEM_SET_INIT_DELAY: u_mem.set_phy_init_delay(c.args[0]);
           elb_mem_cmd::MEM_GET_ODT: for (int r = 0; r < int'(NR); r++) c.args[r] = u_mem.n_odt[r];
+          // ECC read-modify-write and scrubber tests
+          elb_mem_cmd::MEM_PEEK_GRAN:
+          for (int b = 0; b < 8; b++) begin
+            bit wr;
+            c.beats[b] =
+                72'(u_mem.peek_beat(c.args[0], c.args[1], c.args[2], c.args[3], c.args[4], b, wr));
+            c.written[b] = wr;
+          end
+          elb_mem_cmd::MEM_XOR_GRAN:
+          for (int b = 0; b < 8; b++) begin
+            if (c.beats[b] != 0)
+              u_mem.xor_beat(c.args[0], c.args[1], c.args[2], c.args[3], c.args[4], b,
+                             elb_ddr4_pkg::elb_ddr4_beat_t'(c.beats[b]));
+          end
           default: ;
         endcase
         c.done = 1;

@@ -1,0 +1,83 @@
+// elb_test_ecc_writeback: write-back of corrected data. A window of granules is filled with
+// full writes; their stored code words must be clean by the testbench's own SECDED (the
+// encoder and address fold against the code definition). Then:
+// A. a single-bit error (data or check bit, random beat) is planted in each of eight granules,
+//    which ports then read: each read is corrected (OKAY, data checked by the scoreboard, ECC_CE
+//    and the log's first record with its address, beat and syndrome), and once traffic has
+//    stopped every stored code word is clean again and holds the model's data;
+// B. in eight more granules a single-bit error is planted and the granule is read by one port
+//    while another port (or another ID) writes new full data to it right behind the read: the
+//    newer write must win, so the stored word is clean and holds the new data whatever the
+//    order in which the write-back and the write met.
+// The DRAM WR commands beyond the port writes of each part are printed.
+class elb_test_ecc_writeback extends elb_test_ecc_base;
+  function new(elb_tb_env e);
+    super.new(e, "ecc_writeback");
+  endfunction
+
+  virtual task run();
+    bit [63:0] base;
+    int unsigned gb, np, n, wr0, wb;
+    int unsigned beat0, bit0;
+    gb = env.cfg.gran_bytes;
+    np = env.cfg.num_ports;
+    n  = 8;
+    bring_up();
+    base = 64'h0006_0000;
+    env.fill(0, base, 2 * n * gb);
+    settle();
+    for (int unsigned i = 0; i < 2 * n; i++) check_stored_clean(gaddr(base, i), "after the fill");
+    clear_log();
+    check_fault(elb_pkg::ELB_FLT_ECC_CE, 0, "after the fill");
+
+    // A: corrected reads write the corrected line back.
+    beat0 = 0;
+    bit0  = 0;
+    for (int unsigned i = 0; i < n; i++) begin
+      int unsigned beat, b;
+      beat = $urandom_range(7);
+      b = rand_bit(i % 2 == 1);
+      if (i == 0) begin
+        beat0 = beat;
+        bit0  = b;
+      end
+      plant(gaddr(base, i), beat, '{b});
+    end
+    wr0 = env.perf.cnt_now[3];
+    for (int unsigned i = 0; i < n; i++) begin
+      env.axi[i%np].push(burst(i % np, 0, gaddr(base, i), gb, 8'(i)));
+      if (i == 0) finish();  // the first error alone, for the log
+      if (i == 0) check_log(gaddr(base, 0), 0, 8'd1 << beat0, single_syndrome(bit0), "A, first");
+    end
+    settle();
+    wb = env.perf.cnt_now[3] - wr0;
+    note($sformatf(
+         "A: %0d DRAM writes after %0d corrected reads (one write-back each expected)", wb, n));
+    check(wb >= n, $sformatf("A: %0d DRAM writes for %0d corrected reads", wb, n));
+    for (int unsigned i = 0; i < n; i++) check_stored_clean(gaddr(base, i), "A, after the read");
+    check_fault(elb_pkg::ELB_FLT_ECC_CE, 1, "A");
+    clear_log();
+
+    // B: a newer write to the granule wins over the write-back.
+    for (int unsigned i = n; i < 2 * n; i++)
+      plant(gaddr(base, i), $urandom_range(7), '{rand_bit($urandom_range(1))});
+    wr0 = env.perf.cnt_now[3];
+    for (int unsigned i = n; i < 2 * n; i++) begin
+      int unsigned pr, pw;
+      pr = i % np;
+      pw = (i + 1) % np;
+      env.axi[pr].push(burst(pr, 0, gaddr(base, i), gb, 8'(2 * i)));
+      env.axi[pw].push(burst(pw, 1, gaddr(base, i), gb, 8'(2 * i + 1)));
+      env.wait_core($urandom_range(40));
+    end
+    settle();
+    wb = env.perf.cnt_now[3] - wr0;
+    note($sformatf("B: %0d DRAM writes for %0d port writes racing %0d corrected reads", wb, n, n));
+    for (int unsigned i = n; i < 2 * n; i++) check_stored_clean(gaddr(base, i), "B, newer write");
+    // Read everything back through the ports: the scoreboard checks the data.
+    for (int unsigned i = 0; i < 2 * n; i++)
+      env.axi[i%np].push(burst(i % np, 0, gaddr(base, i), gb));
+    finish();
+    check_fault(elb_pkg::ELB_FLT_ECC_UE, 0, "end");
+  endtask
+endclass
