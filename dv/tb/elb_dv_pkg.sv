@@ -50,6 +50,7 @@ package elb_dv_pkg;
   `include "elb_cov_dfi.svh"
   `include "elb_cov_fault.svh"
   `include "elb_cov_ctl.svh"
+  `include "elb_cov_ecc.svh"
   `include "elb_perf_mon.svh"
   `include "elb_excl_resv.svh"
   `include "elb_scoreboard.svh"
@@ -117,6 +118,8 @@ package elb_dv_pkg;
   // ECC read-modify-write and scrubber
   `include "elb_test_ecc_base.svh"
   `include "elb_test_ecc_writeback.svh"
+  `include "elb_test_rmw_ue.svh"
+  `include "elb_test_rmw_mix.svh"
   // Test selection by name (+TEST=<name>); null for an unknown name.
   function automatic elb_test_base create_test(string name, elb_tb_env env);
     elb_test_smoke t_smoke;
@@ -156,6 +159,8 @@ package elb_dv_pkg;
     elb_test_interference t_intf;
     // ECC read-modify-write and scrubber
     elb_test_ecc_writeback t_ewb;
+    elb_test_rmw_ue t_rue;
+    elb_test_rmw_mix t_rmx;
     case (name)
       "refresh": begin
         t_ref = new(env);
@@ -296,6 +301,14 @@ package elb_dv_pkg;
       "ecc_writeback": begin
         t_ewb = new(env);
         return t_ewb;
+      end
+      "rmw_ue": begin
+        t_rue = new(env);
+        return t_rue;
+      end
+      "rmw_mix": begin
+        t_rmx = new(env);
+        return t_rmx;
       end
       default: return null;
     endcase

@@ -416,6 +416,45 @@ class elb_tb_env;
   // (elb_ref_secded) to classify them: tests assert on what DRAM holds, not only on responses.
   elb_ref_secded secded_h;
 
+  // Write-pool insertions of port writes and issued column commands (core cycle, granule key
+  // gkey, write), logged by the testbench top while rmw_log_on is set.
+  bit rmw_log_on;
+  longint unsigned wins_cycle[$];
+  longint wins_key[$];
+  bit wins_full[$];
+  longint unsigned col_cycle[$];
+  longint col_key[$];
+  bit col_write[$];
+  elb_cov_ecc cov_ecc = new();
+
+  function void log_wr_ins(longint unsigned cycle, longint key, bit full);
+    wins_cycle.push_back(cycle);
+    wins_key.push_back(key);
+    wins_full.push_back(full);
+  endfunction
+
+  function void log_col(longint unsigned cycle, bit write, longint key);
+    col_cycle.push_back(cycle);
+    col_key.push_back(key);
+    col_write.push_back(write);
+  endfunction
+
+  function void rmw_log_reset();
+    wins_cycle.delete();
+    wins_key.delete();
+    wins_full.delete();
+    col_cycle.delete();
+    col_key.delete();
+    col_write.delete();
+  endfunction
+
+  // Granule key (gkey) of a system address under the programmed map.
+  function longint sys_gkey(bit [63:0] a);
+    int unsigned rank, bg, ba, row, gcol;
+    cfg.dram_addr(a, rank, bg, ba, row, gcol);
+    return gkey(rank, bg, ba, row, gcol);
+  endfunction
+
   function elb_ref_secded secded();
     if (secded_h == null)
       secded_h = new(

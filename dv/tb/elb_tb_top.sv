@@ -712,6 +712,35 @@ module elb_tb_top #(
     end
   end
 
+  // ------------------------------------------------------------------------------------------
+  // ECC read-modify-write and scrubber tests: write-pool insertions of port writes (partial or
+  // full) and issued column commands, with their granule keys (env.rmw_log_on); coverage
+  // of partial and full write granules
+  // ------------------------------------------------------------------------------------------
+  always @(posedge cif.core_clk) begin
+    if (env != null && cif.core_rst_n) begin
+      if (u_dut.ins_wr_valid === 1'b1 && u_dut.ins_wr_ready === 1'b1) begin
+        env.cov_ecc.sample_wr(u_dut.ins_wr.full);
+        if (env.rmw_log_on)
+          env.log_wr_ins(cif.core_cycle, elb_tb_env::gkey(
+                         int'(u_dut.ins_wr.addr.rank),
+                         int'(u_dut.ins_wr.addr.bg),
+                         int'(u_dut.ins_wr.addr.ba),
+                         int'(u_dut.ins_wr.addr.row),
+                         int'(u_dut.ins_wr.addr.col)
+                         ), u_dut.ins_wr.full);
+      end
+      if (env.rmw_log_on && u_dut.col_issue.valid === 1'b1)
+        env.log_col(cif.core_cycle, u_dut.col_issue.req.write, elb_tb_env::gkey(
+                    int'(u_dut.col_issue.req.addr.rank),
+                    int'(u_dut.col_issue.req.addr.bg),
+                    int'(u_dut.col_issue.req.addr.ba),
+                    int'(u_dut.col_issue.req.addr.row),
+                    int'(u_dut.col_issue.req.addr.col)
+                    ));
+    end
+  end
+
   // Cycle watchdog: a test that has not ended after +WATCHDOG core cycles fails.
   always @(posedge cif.core_clk) begin
     if (env != null && cif.core_cycle > watchdog) begin

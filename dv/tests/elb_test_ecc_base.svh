@@ -163,6 +163,34 @@ class elb_test_ecc_base extends elb_test_base;
     if (st[cls]) env.fw.wr(elb_reg_pkg::ELB_REG_FAULT_STATUS_OFFSET, 32'(1) << cls);
   endtask
 
+  // A write of port p that covers granule ga only in part: full-bus beats from a random beat of
+  // the granule to its end or before, random strobes, at least one byte written and at least
+  // one byte of the granule not written (a read-modify-write).
+  function elb_axi_txn partial_write(int unsigned p, bit [63:0] ga, bit [7:0] id);
+    elb_axi_txn t;
+    int unsigned bus, bpg, s, n, nset, nall;
+    bus = env.cfg.bus_bytes;
+    bpg = env.cfg.gran_bytes / bus;
+    s = $urandom_range(bpg - 1);
+    n = $urandom_range(bpg - s, 1);
+    t = burst(p, 1, ga + 64'(s * bus), n * bus, id);
+    nset = 0;
+    for (int unsigned k = 0; k < n; k++) begin
+      case ($urandom_range(
+          3
+      ))
+        0: t.strb[k] = '0;
+        1: t.strb[k] = dv_strb_t'((64'(1) << bus) - 1);
+        default: t.strb[k] = dv_strb_t'({$urandom(), $urandom()}) & dv_strb_t'((64'(1) << bus) - 1);
+      endcase
+      nset += $countones(t.strb[k]);
+    end
+    nall = env.cfg.gran_bytes;
+    if (nset == 0) t.strb[0][$urandom_range(bus-1)] = 1'b1;
+    if (nset == nall) t.strb[$urandom_range(n-1)][$urandom_range(bus-1)] = 1'b0;
+    return t;
+  endfunction
+
   // Granule addresses [base, base + n granules) of a filled window.
   function bit [63:0] gaddr(bit [63:0] base, int unsigned i);
     return base + 64'(i) * 64'(env.cfg.gran_bytes);
