@@ -221,6 +221,34 @@ test                       what it does and checks
                            rank in every phase (rule ``odt_pattern``, also on in every other
                            test with the firmware's default pattern) and the test asserts that
                            every rank's ODT was driven
+``ecc_writeback``          write-back of corrected data: full writes stored clean by the
+                           testbench's own SECDED; a single-bit error planted in eight granules
+                           that ports read (OKAY, data, ECC_CE, the log's address, beat and
+                           syndrome against the testbench's code) leaves every stored word
+                           clean with the model's data; with a full write of another port
+                           racing each corrected read, the stored word holds the newer data
+``rmw_ue``                 the race of an uncorrectable read inside a read-modify-write: a
+                           double-bit error planted before a partial write, or right after the
+                           partial write entered the write pool and before its read reached
+                           DRAM: the stored word is uncorrectable on every beat with the poison
+                           pattern (never clean), B OKAY (posted), ECC_UE and the log's
+                           record; a poisoned granule stays poisoned under a further partial
+                           write; a single-bit error under a partial write merges clean; every
+                           read-back of a poisoned granule answers SLVERR on every beat
+``rmw_mix``                every port: random partial writes, full writes and reads on 16
+                           granules of four banks under R/B backpressure and W gaps, every beat
+                           checked against the model's merge, every stored word clean at the
+                           end; prints the partial and full write granules, the latency of one
+                           read-modify-write (insertion to the merged write's grant) and the
+                           rate of 32 to open rows, against the specification's 26 cycles and
+                           one per 6.5 cycles (asserted in ``vision_main``)
+``scrub``                  patrol scrubber over 64 granules of one row, every 16 cycles, while
+                           every port runs checked random traffic elsewhere: eight single-bit
+                           errors corrected in DRAM within the first pass (stored words clean),
+                           the double-bit granule still uncorrectable, logged (first record) and
+                           faulted; after the second pass SCRUB_CE is still 8, SCRUB_UE one per
+                           pass over the granule, SCRUB_GRANULES and ECC_CNT against them,
+                           ECC_IRQ_STATUS.SCRUB_PASS set; a full write repairs the granule
 ``min_bw``                 port 0 streams reads at LOW QoS with a read regulator (window 1024,
                            rate ``1024 / (4 * NP)``, depth 4, read reserve an eighth of the
                            pool) while every other port floods random reads at NORMAL; from

@@ -120,6 +120,7 @@ package elb_dv_pkg;
   `include "elb_test_ecc_writeback.svh"
   `include "elb_test_rmw_ue.svh"
   `include "elb_test_rmw_mix.svh"
+  `include "elb_test_scrub.svh"
   // Test selection by name (+TEST=<name>); null for an unknown name.
   function automatic elb_test_base create_test(string name, elb_tb_env env);
     elb_test_smoke t_smoke;
@@ -161,6 +162,7 @@ package elb_dv_pkg;
     elb_test_ecc_writeback t_ewb;
     elb_test_rmw_ue t_rue;
     elb_test_rmw_mix t_rmx;
+    elb_test_scrub t_scr;
     case (name)
       "refresh": begin
         t_ref = new(env);
@@ -309,6 +311,10 @@ package elb_dv_pkg;
       "rmw_mix": begin
         t_rmx = new(env);
         return t_rmx;
+      end
+      "scrub": begin
+        t_scr = new(env);
+        return t_scr;
       end
       default: return null;
     endcase

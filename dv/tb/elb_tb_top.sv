@@ -715,7 +715,7 @@ module elb_tb_top #(
   // ------------------------------------------------------------------------------------------
   // ECC read-modify-write and scrubber tests: write-pool insertions of port writes (partial or
   // full) and issued column commands, with their granule keys (env.rmw_log_on); coverage
-  // of partial and full write granules
+  // of partial and full write granules and of the scrubber's completed passes
   // ------------------------------------------------------------------------------------------
   always @(posedge cif.core_clk) begin
     if (env != null && cif.core_rst_n) begin
@@ -730,6 +730,7 @@ module elb_tb_top #(
                          int'(u_dut.ins_wr.addr.col)
                          ), u_dut.ins_wr.full);
       end
+      if (u_dut.scrub_pass === 1'b1) env.cov_ecc.sample_wrap();
       if (env.rmw_log_on && u_dut.col_issue.valid === 1'b1)
         env.log_col(cif.core_cycle, u_dut.col_issue.req.write, elb_tb_env::gkey(
                     int'(u_dut.col_issue.req.addr.rank),

@@ -117,9 +117,9 @@ class elb_test_ecc_base extends elb_test_base;
     return c.hd[b];
   endfunction
 
-  // ---- ECC log registers (ECC_LOG_STATUS, ECC_LOG_ADDR_LO / HI) ----
+  // ---- ECC log registers (first record: ECC_LOG_STATUS, ECC_LOG_ADDR_LO / HI) ----
   task read_log(output bit valid, output bit ue, output bit ovf, output bit [7:0] beats,
-                output bit [7:0] syn, output bit [39:0] addr);
+                output bit [7:0] syn, output bit [39:0] addr, output bit [1:0] cls);
     bit [31:0] st, lo, hi;
     env.fw.rd(elb_reg_pkg::ELB_REG_ECC_LOG_STATUS_OFFSET, st);
     env.fw.rd(elb_reg_pkg::ELB_REG_ECC_LOG_ADDR_LO_OFFSET, lo);
@@ -129,6 +129,7 @@ class elb_test_ecc_base extends elb_test_base;
     ovf = st[elb_reg_pkg::ELB_REG_ECC_LOG_STATUS_OVERFLOW_LSB];
     beats = st[elb_reg_pkg::ELB_REG_ECC_LOG_STATUS_BEATS_LSB+:8];
     syn = st[elb_reg_pkg::ELB_REG_ECC_LOG_STATUS_SYNDROME_LSB+:8];
+    cls = st[elb_reg_pkg::ELB_REG_ECC_LOG_STATUS_CLASS_LSB+:2];
     addr = {hi[7:0], lo};
   endtask
 
@@ -137,12 +138,14 @@ class elb_test_ecc_base extends elb_test_base;
               32'(1) << elb_reg_pkg::ELB_REG_ECC_LOG_STATUS_VALID_LSB);
   endtask
 
-  // The log holds the error of granule ga (class, beat mask, syndrome); then it is cleared.
+  // The log's first record holds the error of granule ga (UE flag, beat mask, syndrome, and the
+  // class: corrected, or uncorrectable for a double-bit error); then it is cleared.
   task check_log(bit [63:0] ga, bit exp_ue, bit [7:0] exp_beats, bit [7:0] exp_syn, string what);
     bit valid, ue, ovf;
     bit [7:0] beats, syn;
     bit [39:0] addr;
-    read_log(valid, ue, ovf, beats, syn, addr);
+    bit [ 1:0] cls;
+    read_log(valid, ue, ovf, beats, syn, addr, cls);
     check(valid, $sformatf("%s: ECC log not valid", what));
     check(valid && 64'(addr) == env.pack_addr(ga), $sformatf(
           "%s: ECC log address %0h, expected %0h (granule %0h)", what, addr, env.pack_addr(ga), ga
@@ -152,6 +155,8 @@ class elb_test_ecc_base extends elb_test_base;
           "%s: ECC log beats %08b, expected %08b", what, beats, exp_beats));
     check(valid && syn == exp_syn, $sformatf(
           "%s: ECC log syndrome %02h, expected %02h", what, syn, exp_syn));
+    check(valid && cls == (exp_ue ? 2'd1 : 2'd0), $sformatf(
+          "%s: ECC log class %0d, expected %0d (%s)", what, cls, exp_ue, exp_ue ? "UE" : "CE"));
     clear_log();
   endtask
 

@@ -2,9 +2,12 @@
 // full writes; their stored code words must be clean by the testbench's own SECDED (the
 // encoder and address fold against the code definition). Then:
 // A. a single-bit error (data or check bit, random beat) is planted in each of eight granules,
-//    which ports then read: each read is corrected (OKAY, data checked by the scoreboard, ECC_CE
-//    and the log's first record with its address, beat and syndrome), and once traffic has
-//    stopped every stored code word is clean again and holds the model's data;
+//    which ports then read one at a time: each read is corrected (OKAY, data checked by the
+//    scoreboard, ECC_CE and the log's first record with its address, beat and syndrome), one
+//    DRAM write follows each, and every stored code word is clean again with the model's data;
+//    then the same with the reads back to back from every port, where the specification lets a
+//    corrected line that finds the write-back holder busy go unwritten: each stored word is
+//    clean or still holds only its single-bit error, and a read alone then cleans it;
 // B. in eight more granules a single-bit error is planted and the granule is read by one port
 //    while another port (or another ID) writes new full data to it right behind the read: the
 //    newer write must win, so the stored word is clean and holds the new data whatever the
@@ -30,7 +33,7 @@ class elb_test_ecc_writeback extends elb_test_ecc_base;
     clear_log();
     check_fault(elb_pkg::ELB_FLT_ECC_CE, 0, "after the fill");
 
-    // A: corrected reads write the corrected line back.
+    // A: corrected reads, one at a time, write the corrected line back.
     beat0 = 0;
     bit0  = 0;
     for (int unsigned i = 0; i < n; i++) begin
@@ -46,16 +49,48 @@ class elb_test_ecc_writeback extends elb_test_ecc_base;
     wr0 = env.perf.cnt_now[3];
     for (int unsigned i = 0; i < n; i++) begin
       env.axi[i%np].push(burst(i % np, 0, gaddr(base, i), gb, 8'(i)));
-      if (i == 0) finish();  // the first error alone, for the log
+      settle();
       if (i == 0) check_log(gaddr(base, 0), 0, 8'd1 << beat0, single_syndrome(bit0), "A, first");
+      check_stored_clean(gaddr(base, i), "A, after the corrected read");
     end
-    settle();
     wb = env.perf.cnt_now[3] - wr0;
     note($sformatf(
          "A: %0d DRAM writes after %0d corrected reads (one write-back each expected)", wb, n));
-    check(wb >= n, $sformatf("A: %0d DRAM writes for %0d corrected reads", wb, n));
-    for (int unsigned i = 0; i < n; i++) check_stored_clean(gaddr(base, i), "A, after the read");
+    check(wb == n, $sformatf("A: %0d DRAM writes for %0d corrected reads", wb, n));
     check_fault(elb_pkg::ELB_FLT_ECC_CE, 1, "A");
+    clear_log();
+
+    // A2: corrected reads back to back from every port. A corrected line that finds the
+    // write-back holder busy is not written back (the specification's drop rule), so each
+    // stored word is either clean or still holds exactly its planted single-bit error; reads
+    // one at a time then clean the rest.
+    for (int unsigned i = 0; i < n; i++)
+      plant(gaddr(base, i), $urandom_range(7), '{rand_bit($urandom_range(1))});
+    for (int unsigned i = 0; i < n; i++)
+      env.axi[i%np].push(burst(i % np, 0, gaddr(base, i), gb, 8'(i)));
+    settle();
+    begin
+      int unsigned n_clean;
+      n_clean = 0;
+      for (int unsigned i = 0; i < n; i++) begin
+        elb_ref_secded::gran_dec_t r;
+        bit [7:0] bytes[];
+        bit [7:0] wr;
+        string d;
+        env.stored_class(gaddr(base, i), r, bytes, wr);
+        d = data_diff(gaddr(base, i), bytes);
+        check(d == "" && !r.ue && $countones(r.nz) <= 1, $sformatf(
+              "A2: granule %0h: %s %s", gaddr(base, i), env.secded().dec_str(r), d));
+        if (r.nz == 0) n_clean++;
+      end
+      note($sformatf("A2: %0d of %0d back-to-back corrected reads written back", n_clean, n));
+    end
+    for (int unsigned i = 0; i < n; i++) begin
+      env.axi[0].push(burst(0, 0, gaddr(base, i), gb, 8'(i)));
+      settle();
+      check_stored_clean(gaddr(base, i), "A2, after a read alone");
+    end
+    check_fault(elb_pkg::ELB_FLT_ECC_CE, 1, "A2");
     clear_log();
 
     // B: a newer write to the granule wins over the write-back.

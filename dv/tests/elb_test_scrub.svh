@@ -1,0 +1,154 @@
+// elb_test_scrub: the patrol scrubber. A scrub range of 64 granules (granule columns 0 to 63 of
+// one row, the walk's packed order) is filled with full writes; single-bit errors are planted
+// in eight of its granules (random beats, data and check bits; one in each group of eight, at
+// least four apart) and a double-bit error in its first granule. The scrubber then runs over
+// the range, one read every 64 core cycles, while every port keeps random traffic running in
+// another window (checked by the scoreboard; no port reads the scrub range). After the first
+// pass (SCRUB_PASSES >= 1) and the write-backs, every stored code word of the range is clean
+// and holds the model's data, except the double-bit one, which is still uncorrectable and was
+// logged (first record: its address, beat, syndrome, class UE) and faulted (ECC_UE); ECC_CE is
+// set. After a second pass the scrubber is stopped: SCRUB_CE is still 8 (the corrected granules
+// read clean the second time), SCRUB_UE one per pass that reached the double-bit granule,
+// SCRUB_GRANULES at least 64 per pass, ECC_CNT of class CE 8 and of class UE equal to SCRUB_UE,
+// ECC_IRQ_STATUS.SCRUB_PASS set; then the double-bit granule is overwritten by a full write and
+// reads back clean.
+class elb_test_scrub extends elb_test_ecc_base;
+  int unsigned interval = 64;
+
+  function new(elb_tb_env e);
+    super.new(e, "scrub");
+  endfunction
+
+  task rd_reg(bit [11:0] a, output bit [31:0] v);
+    env.fw.rd(a, v);
+  endtask
+
+  // Waits until SCRUB_PASSES reaches n; fails after max_cycles.
+  task wait_passes(int unsigned n, int unsigned max_cycles);
+    bit [31:0] v;
+    int unsigned k;
+    k = 0;
+    v = 0;
+    while (k < max_cycles) begin
+      rd_reg(elb_reg_pkg::ELB_REG_SCRUB_PASSES_OFFSET, v);
+      if (v >= n) break;
+      env.wait_core(100);
+      k += 100;
+    end
+    check(v >= n, $sformatf("SCRUB_PASSES %0d after %0d core cycles, expected %0d", v, k, n));
+  endtask
+
+  virtual task run();
+    bit [63:0] g[$];
+    bit [63:0] base;
+    elb_traffic_random tg[DV_MAX_PORTS];
+    int unsigned np, gb, n_ce, beat_ue;
+    int unsigned b1, b2;
+    bit [31:0] passes, grans, ce, ue, cnt_ce, cnt_ue, irq;
+    bit [7:0] syn_ue;
+    bit ce_at[int unsigned];
+    np = env.cfg.num_ports;
+    gb = env.cfg.gran_bytes;
+    bring_up();
+    // Traffic window (other rows), filled first.
+    base = 64'h0020_0000;
+    env.fill(0, base, 16 * 1024);
+    for (int unsigned c = 0; c < 64; c++) g.push_back(sys_addr(0, 1, 1, 7, c));
+    foreach (g[i]) env.axi[i%np].push(burst(i % np, 1, g[i], gb, 8'(i)));
+    settle();
+    foreach (g[i]) check_stored_clean(g[i], "after the fill");
+    clear_log();
+    check_fault(elb_pkg::ELB_FLT_ECC_CE, 0, "after the fill");
+    check_fault(elb_pkg::ELB_FLT_ECC_UE, 0, "after the fill");
+
+    // Errors: a double-bit error in the first granule, single-bit errors in eight others.
+    beat_ue = $urandom_range(7);
+    b1 = rand_bit(0);
+    do b2 = rand_bit($urandom_range(1)); while (b2 == b1);
+    syn_ue = single_syndrome(b1) ^ single_syndrome(b2);
+    plant(g[0], beat_ue, '{b1, b2});
+    // One single-bit error in each group of eight granules, at least four granules apart, so
+    // that the write-back of one is done before the scrubber reads the next (a corrected line
+    // that finds the write-back holder busy is not written back).
+    n_ce = 8;
+    for (int unsigned k = 0; k < n_ce; k++) begin
+      int unsigned i;
+      i = 8 * k + $urandom_range(5, 1);
+      ce_at[i] = 1;
+      plant(g[i], $urandom_range(7), '{rand_bit($urandom_range(1))});
+    end
+
+    // Scrubber over the range, traffic elsewhere on every port.
+    env.fw.wr(elb_reg_pkg::ELB_REG_SCRUB_CTRL_OFFSET, 32'h1);
+    env.fw.wr(elb_reg_pkg::ELB_REG_ECC_LOG_CTRL_OFFSET, 32'h1);
+    env.fw.wr(elb_reg_pkg::ELB_REG_ECC_IRQ_STATUS_OFFSET, 32'h1F);
+    env.fw.wr(elb_reg_pkg::ELB_REG_SCRUB_START_OFFSET, 32'(env.pack_addr(g[0])));
+    env.fw.wr(elb_reg_pkg::ELB_REG_SCRUB_END_OFFSET, 32'(env.pack_addr(g[63])));
+    env.fw.wr(elb_reg_pkg::ELB_REG_SCRUB_INTERVAL_OFFSET, interval);
+    for (int unsigned p = 0; p < np; p++) begin
+      tg[p] = new(env.cfg, p, "random", base, 16 * 1024);
+      tg[p].rd_pct = 60;
+      tg[p].max_beats = 16;
+      env.axi[p].set_backpressure(50 + $urandom_range(50), 50 + $urandom_range(50), 100);
+    end
+    for (int unsigned p = 0; p < np; p++) begin
+      automatic int unsigned pp = p;
+      fork
+        env.feed(pp, tg[pp], 4);
+      join_none
+    end
+    wait_passes(1, 8 * interval * 64 + 20000);
+    env.wait_core(500);  // the last write-backs of the pass
+    for (int unsigned i = 1; i < 64; i++) check_stored_clean(g[i], "after the first pass");
+    begin
+      elb_ref_secded::gran_dec_t r;
+      bit [7:0] bytes[];
+      bit [7:0] wr;
+      env.stored_class(g[0], r, bytes, wr);
+      check(r.ue && r.ue_b == (8'd1 << beat_ue), $sformatf(
+            "double-bit granule after the first pass: %s", env.secded().dec_str(r)));
+    end
+    check_log(g[0], 1, 8'd1 << beat_ue, syn_ue, "scrub, first record");
+    check_fault(elb_pkg::ELB_FLT_ECC_UE, 1, "first pass");
+    check_fault(elb_pkg::ELB_FLT_ECC_CE, 1, "first pass");
+    wait_passes(2, 8 * interval * 64 + 20000);
+    env.fw.wr(elb_reg_pkg::ELB_REG_SCRUB_INTERVAL_OFFSET, 0);
+    for (int unsigned p = 0; p < np; p++) env.feed_stop[p] = 1;
+    wait fork;
+    settle();
+    rd_reg(elb_reg_pkg::ELB_REG_SCRUB_PASSES_OFFSET, passes);
+    rd_reg(elb_reg_pkg::ELB_REG_SCRUB_GRANULES_OFFSET, grans);
+    rd_reg(elb_reg_pkg::ELB_REG_SCRUB_CE_OFFSET, ce);
+    rd_reg(elb_reg_pkg::ELB_REG_SCRUB_UE_OFFSET, ue);
+    rd_reg(elb_reg_pkg::ELB_REG_ECC_CNT_OFFSET, cnt_ce);
+    rd_reg(elb_reg_pkg::ELB_REG_ECC_CNT_OFFSET + 12'(elb_reg_pkg::ELB_REG_ECC_CNT_STRIDE0), cnt_ue);
+    rd_reg(elb_reg_pkg::ELB_REG_ECC_IRQ_STATUS_OFFSET, irq);
+    note($sformatf(
+         "scrubber: %0d passes, %0d granules, %0d CE, %0d UE; log counts CE %0d, UE %0d",
+         passes,
+         grans,
+         ce,
+         ue,
+         cnt_ce,
+         cnt_ue
+         ));
+    check(passes >= 2, $sformatf("SCRUB_PASSES %0d, expected at least 2", passes));
+    check(grans >= 64 * passes && grans <= 64 * passes + 2, $sformatf(
+          "SCRUB_GRANULES %0d for %0d passes of 64 granules", grans, passes));
+    check(ce == n_ce, $sformatf(
+          "SCRUB_CE %0d, expected %0d (corrected in the first pass only)", ce, n_ce));
+    check(ue == passes || ue == passes + 1, $sformatf(
+          "SCRUB_UE %0d for %0d passes over one uncorrectable granule", ue, passes));
+    check(cnt_ce == n_ce, $sformatf("ECC_CNT[CE] %0d, expected %0d", cnt_ce, n_ce));
+    check(cnt_ue == ue, $sformatf("ECC_CNT[UE] %0d, SCRUB_UE %0d", cnt_ue, ue));
+    check(irq[elb_reg_pkg::ELB_REG_ECC_IRQ_STATUS_SCRUB_PASS_LSB],
+          "ECC_IRQ_STATUS.SCRUB_PASS not set");
+    for (int unsigned i = 1; i < 64; i++) check_stored_clean(g[i], "after the second pass");
+    // The uncorrectable granule is repaired by a full write.
+    env.axi[0].push(burst(0, 1, g[0], gb, 8'h7));
+    settle();
+    check_stored_clean(g[0], "after the repair");
+    foreach (g[i]) env.axi[i%np].push(burst(i % np, 0, g[i], gb));
+    finish();
+  endtask
+endclass
