@@ -2,6 +2,8 @@ rtl/ecc/elb_ecc_pkg.sv
 rtl/ecc/elb_ecc_enc.sv
 rtl/ecc/elb_ecc_dec.sv
 rtl/ecc/elb_ecc_bist.sv
+rtl/ecc/elb_ecc_rmw.sv
+rtl/ecc/elb_ecc_wb.sv
 rtl/ecc/elb_ecc.sv
 rtl/ecc/elb_ecc_scrub.sv
 rtl/ecc/elb_ecc_log.sv
