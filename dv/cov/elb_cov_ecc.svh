@@ -1,14 +1,14 @@
 // elb_cov_ecc: functional coverage of ECC read-modify-write, write-back and the patrol
 // scrubber, sampled by the testbench top at the DUT's unit boundaries: every write granule
-// inserted into the write pool (partial or full strobes), every read-modify-write merge (old
-// line clean, corrected or uncorrectable: the last must be written poisoned), every corrected
-// line offered for write-back (written or dropped for a newer write), and the scrubber's pass
-// wraps. Plain crosses only.
+// inserted into the write pool (partial or full strobes), every read-modify-write merge (merged,
+// or poisoned after an uncorrectable read: it must be written with the poison pattern), every
+// corrected
+// line and its fate (inserted into the write pool, dropped at the insertion for a newer write,
+// not captured because the holder was busy), and the scrubber's pass wraps. Plain crosses only.
 class elb_cov_ecc;
   bit full;
-  int unsigned merge;  // 0 clean, 1 corrected, 2 uncorrectable
-  bit wb_drop;
-  bit wb_scrub;  // the corrected read came from the scrubber
+  int unsigned merge;  // 0 merged clean, 1 poisoned (uncorrectable read or slot parity error)
+  int unsigned wb;  // 0 inserted, 1 dropped at insertion, 2 not captured (holder busy)
   int unsigned wraps;
 
   covergroup cg_rmw_wr;
@@ -16,13 +16,11 @@ class elb_cov_ecc;
   endgroup
 
   covergroup cg_rmw_merge;
-    cp_merge: coverpoint merge {bins clean = {0}; bins corrected = {1}; bins ue_in_rmw = {2};}
+    cp_merge: coverpoint merge {bins merged = {0}; bins ue_in_rmw = {1};}
   endgroup
 
   covergroup cg_wb;
-    cp_drop: coverpoint wb_drop {bins written = {0}; bins dropped = {1};}
-    cp_src: coverpoint wb_scrub {bins port = {0}; bins scrub = {1};}
-    x_src_drop: cross cp_src, cp_drop;
+    cp_wb: coverpoint wb {bins inserted = {0}; bins dropped = {1}; bins not_captured = {2};}
   endgroup
 
   covergroup cg_scrub;
@@ -42,14 +40,13 @@ class elb_cov_ecc;
     cg_rmw_wr.sample();
   endfunction
 
-  function void sample_merge(bit ce, bit ue);
-    merge = ue ? 2 : (ce ? 1 : 0);
+  function void sample_merge(bit ue);
+    merge = ue ? 1 : 0;
     cg_rmw_merge.sample();
   endfunction
 
-  function void sample_wb(bit scrub, bit drop);
-    wb_scrub = scrub;
-    wb_drop  = drop;
+  function void sample_wb(int unsigned what);
+    wb = what;
     cg_wb.sample();
   endfunction
 

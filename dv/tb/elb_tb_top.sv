@@ -715,7 +715,8 @@ module elb_tb_top #(
   // ------------------------------------------------------------------------------------------
   // ECC read-modify-write and scrubber tests: write-pool insertions of port writes (partial or
   // full) and issued column commands, with their granule keys (env.rmw_log_on); coverage
-  // of partial and full write granules and of the scrubber's completed passes
+  // of partial and full write granules, read-modify-write merges, write-backs and the
+  // scrubber's completed passes
   // ------------------------------------------------------------------------------------------
   always @(posedge cif.core_clk) begin
     if (env != null && cif.core_rst_n) begin
@@ -731,6 +732,10 @@ module elb_tb_top #(
                          ), u_dut.ins_wr.full);
       end
       if (u_dut.scrub_pass === 1'b1) env.cov_ecc.sample_wrap();
+      if (u_dut.rmw_done_valid === 1'b1) env.cov_ecc.sample_merge(u_dut.rmw_done_ue);
+      if (u_dut.wb_valid === 1'b1 && u_dut.wb_ready === 1'b1) env.cov_ecc.sample_wb(0);
+      if (u_dut.wb_drop_valid === 1'b1) env.cov_ecc.sample_wb(1);
+      if (u_dut.wb_lost === 1'b1) env.cov_ecc.sample_wb(2);
       if (env.rmw_log_on && u_dut.col_issue.valid === 1'b1)
         env.log_col(cif.core_cycle, u_dut.col_issue.req.write, elb_tb_env::gkey(
                     int'(u_dut.col_issue.req.addr.rank),

@@ -96,10 +96,11 @@ module tb_ecc_rmw_env
     );
   end
 
+  assign mwr.slot = '0;
+
   elb_ecc_rmw #(
       .CFG      (CFG),
-      .rd_fill_t(elb_rd_fill_t),
-      .wd_t     (elb_wd_t)
+      .rd_fill_t(elb_rd_fill_t)
   ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -111,11 +112,15 @@ module tb_ecc_rmw_env
       .mrd_slot_o      (mrd_slot),
       .mrd_ready_i     (mrd_ready),
       .mrd_data_valid_i(mrd_data_valid),
-      .mrd_word_i      (mrd_word),
+      .mrd_poison_i    (mrd_word.poison),
+      .mrd_strb_i      (mrd_word.strb),
+      .mrd_data_i      (mrd_word.data),
       .mrd_perr_i      (mrd_perr),
       .mwr_valid_o     (mwr_valid),
       .mwr_slot_o      (mwr_slot),
-      .mwr_o           (mwr),
+      .mwr_poison_o    (mwr.poison),
+      .mwr_strb_o      (mwr.strb),
+      .mwr_data_o      (mwr.data),
       .done_valid_o    (done_valid),
       .done_slot_o     (done_slot),
       .done_ue_o       (done_ue)

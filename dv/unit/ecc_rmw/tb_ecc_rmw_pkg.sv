@@ -22,7 +22,7 @@ package tb_ecc_rmw_pkg;
     // Expected (from the testbench's decode of raw)
     bit [7:0] exp_data[];
     bit exp_poison;
-    bit exp_ue;  // done_ue: the read was UE or the slot read had a parity error
+    bit exp_ue;  // done_ue: the merged slot is poisoned
     bit line_ue;
     bit line_ce;
     longint t_fill;  // cycle of the fill that armed the merge (-1 before)
@@ -45,7 +45,10 @@ package tb_ecc_rmw_pkg;
         end
       end
       exp_poison = new_poison | perr | line_ue;
-      exp_ue = line_ue | perr;
+      // The specification defines done_ue as "the slot is poisoned" (merge port table and the
+      // transaction scheduler's rmw_done_ue_i); its list of causes names the UE read and the
+      // parity error, and the slot's own poison flag poisons the merged word as well.
+      exp_ue = exp_poison;
     endfunction
   endclass
 endpackage : tb_ecc_rmw_pkg
