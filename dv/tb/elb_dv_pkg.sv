@@ -45,10 +45,12 @@ package elb_dv_pkg;
   `include "elb_ref_wrec.svh"
   `include "elb_ref_gran.svh"
   `include "elb_ref_model.svh"
+  `include "elb_ref_secded.svh"
   `include "elb_cov_axi.svh"
   `include "elb_cov_dfi.svh"
   `include "elb_cov_fault.svh"
   `include "elb_cov_ctl.svh"
+  `include "elb_cov_ecc.svh"
   `include "elb_perf_mon.svh"
   `include "elb_excl_resv.svh"
   `include "elb_scoreboard.svh"
@@ -113,6 +115,12 @@ package elb_dv_pkg;
   `include "elb_test_fault_inject_data.svh"
   `include "elb_test_counters.svh"
   `include "elb_test_odt.svh"
+  // ECC read-modify-write and scrubber
+  `include "elb_test_ecc_base.svh"
+  `include "elb_test_ecc_writeback.svh"
+  `include "elb_test_rmw_ue.svh"
+  `include "elb_test_rmw_mix.svh"
+  `include "elb_test_scrub.svh"
   // Test selection by name (+TEST=<name>); null for an unknown name.
   function automatic elb_test_base create_test(string name, elb_tb_env env);
     elb_test_smoke t_smoke;
@@ -150,6 +158,11 @@ package elb_dv_pkg;
     // Port arbiter QoS
     elb_test_min_bw t_mbw;
     elb_test_interference t_intf;
+    // ECC read-modify-write and scrubber
+    elb_test_ecc_writeback t_ewb;
+    elb_test_rmw_ue t_rue;
+    elb_test_rmw_mix t_rmx;
+    elb_test_scrub t_scr;
     case (name)
       "refresh": begin
         t_ref = new(env);
@@ -285,6 +298,23 @@ package elb_dv_pkg;
       "interference": begin
         t_intf = new(env);
         return t_intf;
+      end
+      // ECC read-modify-write and scrubber
+      "ecc_writeback": begin
+        t_ewb = new(env);
+        return t_ewb;
+      end
+      "rmw_ue": begin
+        t_rue = new(env);
+        return t_rue;
+      end
+      "rmw_mix": begin
+        t_rmx = new(env);
+        return t_rmx;
+      end
+      "scrub": begin
+        t_scr = new(env);
+        return t_scr;
       end
       default: return null;
     endcase

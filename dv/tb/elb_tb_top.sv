@@ -475,6 +475,20 @@ module elb_tb_top #(
           elb_mem_cmd::MEM_INJECT_PARITY_CMD: u_mem.inject_ca_parity_cmd(c.name, c.args[0]);
           elb_mem_cmd::MEM_SET_INIT_DELAY: u_mem.set_phy_init_delay(c.args[0]);
           elb_mem_cmd::MEM_GET_ODT: for (int r = 0; r < int'(NR); r++) c.args[r] = u_mem.n_odt[r];
+          // ECC read-modify-write and scrubber tests
+          elb_mem_cmd::MEM_PEEK_GRAN:
+          for (int b = 0; b < 8; b++) begin
+            bit wr;
+            c.beats[b] =
+                72'(u_mem.peek_beat(c.args[0], c.args[1], c.args[2], c.args[3], c.args[4], b, wr));
+            c.written[b] = wr;
+          end
+          elb_mem_cmd::MEM_XOR_GRAN:
+          for (int b = 0; b < 8; b++) begin
+            if (c.beats[b] != 0)
+              u_mem.xor_beat(c.args[0], c.args[1], c.args[2], c.args[3], c.args[4], b,
+                             elb_ddr4_pkg::elb_ddr4_beat_t'(c.beats[b]));
+          end
           default: ;
         endcase
         c.done = 1;
@@ -695,6 +709,41 @@ module elb_tb_top #(
     if (env != null) begin
       u_mem.set_odt(env.cfg.odt_wr_map, env.cfg.odt_rd_map, env.cfg.odt_wr_delay,
                     env.cfg.odt_wr_len, env.cfg.odt_rd_delay, env.cfg.odt_rd_len);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // ECC read-modify-write and scrubber tests: write-pool insertions of port writes (partial or
+  // full) and issued column commands, with their granule keys (env.rmw_log_on); coverage
+  // of partial and full write granules, read-modify-write merges, write-backs and the
+  // scrubber's completed passes
+  // ------------------------------------------------------------------------------------------
+  always @(posedge cif.core_clk) begin
+    if (env != null && cif.core_rst_n) begin
+      if (u_dut.ins_wr_valid === 1'b1 && u_dut.ins_wr_ready === 1'b1) begin
+        env.cov_ecc.sample_wr(u_dut.ins_wr.full);
+        if (env.rmw_log_on)
+          env.log_wr_ins(cif.core_cycle, elb_tb_env::gkey(
+                         int'(u_dut.ins_wr.addr.rank),
+                         int'(u_dut.ins_wr.addr.bg),
+                         int'(u_dut.ins_wr.addr.ba),
+                         int'(u_dut.ins_wr.addr.row),
+                         int'(u_dut.ins_wr.addr.col)
+                         ), u_dut.ins_wr.full);
+      end
+      if (u_dut.scrub_pass === 1'b1) env.cov_ecc.sample_wrap();
+      if (u_dut.rmw_done_valid === 1'b1) env.cov_ecc.sample_merge(u_dut.rmw_done_ue);
+      if (u_dut.wb_valid === 1'b1 && u_dut.wb_ready === 1'b1) env.cov_ecc.sample_wb(0);
+      if (u_dut.wb_drop_valid === 1'b1) env.cov_ecc.sample_wb(1);
+      if (u_dut.wb_lost === 1'b1) env.cov_ecc.sample_wb(2);
+      if (env.rmw_log_on && u_dut.col_issue.valid === 1'b1)
+        env.log_col(cif.core_cycle, u_dut.col_issue.req.write, elb_tb_env::gkey(
+                    int'(u_dut.col_issue.req.addr.rank),
+                    int'(u_dut.col_issue.req.addr.bg),
+                    int'(u_dut.col_issue.req.addr.ba),
+                    int'(u_dut.col_issue.req.addr.row),
+                    int'(u_dut.col_issue.req.addr.col)
+                    ));
     end
   end
 
