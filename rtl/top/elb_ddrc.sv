@@ -398,7 +398,6 @@ module elb_ddrc #(
       .quiesced_i     (pwr_quiesced),
       .apply_pending_o(apply_pending),
       .evt_i          (evt),
-      .ecc_log_i      (ecc_log),
       .sts_i          (sts),
       .cnt_clr_o      (cnt_clr),
       .irq_o          (irq)
@@ -409,7 +408,6 @@ module elb_ddrc #(
   assign sts.pwr = pwr_sts;
   assign sts.safety = safety_sts;
   assign sts.train = '0;
-  assign sts.scrub = '0;
 
   // Events and fault pulses gathered for the counters and fault status.
   always_comb begin
@@ -1066,10 +1064,51 @@ module elb_ddrc #(
   );
 
   // ------------------------------------------------------------------------------------------
-  // ECC patrol scrubber (elb_ecc_scrub): its read requests are tied inactive until it is built
+  // ECC patrol scrubber and error log
   // ------------------------------------------------------------------------------------------
-  assign scrub_rd_valid = 1'b0;
-  assign scrub_rd_addr  = '0;
+  // The scrubber offers no new read until the controller is initialized, nor while a quiesce
+  // or a timing apply waits for the channel to drain, nor after a safety stop; an init start
+  // forgets its reads in flight. Its reads go through the scrub port of the transaction
+  // scheduler (lowest-priority read-pool insertion, decode results in issue order).
+  logic scrub_hold;
+  logic scrub_pass;
+  elb_pkg::elb_scrub_walk_t scrub_walk_sts;
+  elb_pkg::elb_ecc_log_sts_t ecc_log_sts;
+
+  assign scrub_hold = !init_done || init_busy || pwr_accept_hold || apply_pending || safety_stop;
+
+  elb_ecc_scrub #(
+      .CFG        (CFG),
+      .dram_addr_t(elb_dram_addr_t)
+  ) u_ecc_scrub (
+      .clk               (core_clk),
+      .rst_n             (rst_n),
+      .csr_i             (csr),
+      .cnt_clr_i         (cnt_clr),
+      .hold_i            (scrub_hold),
+      .flush_i           (init_start),
+      .scrub_rd_valid_o  (scrub_rd_valid),
+      .scrub_rd_ready_i  (scrub_rd_ready),
+      .scrub_rd_addr_o   (scrub_rd_addr),
+      .scrub_done_valid_i(scrub_done_valid),
+      .scrub_done_ce_i   (scrub_done_ce),
+      .scrub_done_ue_i   (scrub_done_ue),
+      .pass_o            (scrub_pass),
+      .sts_o             (scrub_walk_sts)
+  );
+
+  elb_ecc_log u_ecc_log (
+      .clk      (core_clk),
+      .rst_n    (rst_n),
+      .csr_i    (csr),
+      .cnt_clr_i(cnt_clr),
+      .log_i    (ecc_log),
+      .pass_i   (scrub_pass),
+      .sts_o    (ecc_log_sts)
+  );
+
+  assign sts.scrub.walk = scrub_walk_sts;
+  assign sts.scrub.log  = ecc_log_sts;
 
   // ------------------------------------------------------------------------------------------
   // Safety monitor: fault reporting, CA parity replay (command mux in front of the DFI
@@ -1168,7 +1207,6 @@ module elb_ddrc #(
   // Inputs read only by a unit not built yet (init training: write-leveling response), and the
   // data buffers' parity summary (the safety monitor takes the per-RAM bits).
   logic unused_inputs;
-  assign unused_inputs = ^{dfi_wrlvl_resp, flt_dbuf_perr, scrub_rd_ready, scrub_done_valid,
-                           scrub_done_ce, scrub_done_ue};
+  assign unused_inputs = ^{dfi_wrlvl_resp, flt_dbuf_perr};
 
 endmodule : elb_ddrc
