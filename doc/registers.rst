@@ -176,8 +176,9 @@ Status, interrupts and faults
 * ``FAULT_STATUS`` (W1C): one bit per fault class ``elb_pkg::elb_fault_e``, kept in the safety
   monitor and set by any detector bit of the class; a detector bit in the same cycle as the clear
   wins (the bit stays set).
-* ``FAULT_STATUS.INIT`` is set by the init sequencer when ``dfi_init_complete``, or the grant of one
-  of its MRS or ZQCL commands, is missing for ``INIT_TIMEOUT.VALUE`` core cycles (0 = no timeout);
+* ``FAULT_STATUS.INIT`` is set by the init sequencer when ``dfi_init_complete``, the grant of one
+  of its MRS, ZQCL or training commands, or the data of a training MPR read, is missing for
+  ``INIT_TIMEOUT.VALUE`` core cycles (0 = no timeout), and when a training step fails on a lane;
   the sequencer then stops in its error state until the next ``INIT_CTRL.START``
   (``doc/units/init.rst``).
 * ``FAULT_CNT[c]``: number of events of class ``c``, saturating at 2^32 - 1; several detectors of
@@ -251,14 +252,23 @@ snapshot registers, which hold until the next snapshot. The latency buckets use 
 reached its maximum since the last clear; a saturated counter stays at the maximum.
 ``sw/elb_ddrc_drv.c`` has ``elb_ddrc_stat_read()``, which takes a snapshot and reads the set.
 
-Fields of units not built yet
------------------------------
+Training
+--------
 
-These registers exist, are decoded and read as written (RW storage), but nothing uses them yet:
-
-* ``TRAIN_CTRL``, ``TRAIN_TAP[l]`` (training stages of the init unit; the top drives the PHY delay
-  taps to 0) and ``TRAIN_STATUS`` (reads 0); ``INIT_CFG.SKIP_TRAINING`` (training-done follows
-  init-done either way).
+The init sequencer trains after ZQCL and the ECC boot self-test (``doc/units/init.rst``,
+"Training sequencer"), unless ``INIT_CFG.SKIP_TRAINING`` = 1 (the reset value is 0) or
+``TRAIN_CTRL`` enables no step. ``TRAIN_TAP[l]`` holds the three delay taps of byte lane ``l``
+(lanes at or above ``HW_CFG`` lanes are not driven) that the PHY uses: software writes them
+(RW storage, read as written) as the programmed values or override, and a training step that
+passes on every lane loads its field of every lane with the trained value, so that the register
+then reads the trained taps. A skipped or disabled step leaves its fields as programmed; a later
+software write overrides a trained value at once. Software therefore programs ``TRAIN_TAP``
+before ``INIT_CTRL.START`` only for the steps it skips. ``TRAIN_STATUS`` gives the step and,
+after a fault, the failing lanes of each step and a timeout flag (cleared at the next training
+start); a fault also sets ``FAULT_STATUS.INIT``, ends the sequence in its error state and keeps
+``STATUS.INIT_DONE`` and ``STATUS.TRAIN_DONE`` low (``IRQ_STATUS.TRAIN_DONE`` is set only when
+every enabled step has passed). ``TRAIN_EYE[l]`` shows the edges of lane ``l``'s read eye and
+``TRAIN_CYCLES`` the length of the last training run in core cycles.
 
 Power states
 ------------
@@ -356,7 +366,8 @@ The driver ``sw/elb_ddrc_drv.c`` follows this order (the only one supported):
    reset value (2^22 - 1 core cycles) does not suit; the driver keeps it.
 2. Write ``INIT_CTRL.START`` = 1: the timing set is applied, then the power-up sequence runs
    (``doc/units/init.rst``): DFI initialization, RESET_n and CKE, MRS to MR3, MR6, MR5, MR4, MR2, MR1
-   and MR0 of each rank, ZQCL, the ECC boot self-test (``BIST_CTRL.EN``).
+   and MR0 of each rank, ZQCL, the ECC boot self-test (``BIST_CTRL.EN``), and the training steps
+   of ``TRAIN_CTRL`` (unless ``INIT_CFG.SKIP_TRAINING``).
 3. Wait for the interrupt and check ``IRQ_STATUS.TRAIN_DONE`` (and that ``FAULT_STATUS.INIT`` and
    ``FAULT_STATUS.BIST`` are 0: a failed self-test holds init done low); clear it.
 4. Write ``PORT_EN``.

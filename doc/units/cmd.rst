@@ -86,8 +86,10 @@ port                         dir  meaning
   used.
 * Maintenance requests are valid/ready: ``maint_valid_i[s]`` and ``maint_i[s]`` are held stable
   until ``maint_ready_o[s]`` (assertions ``a_maint_hold``, ``a_maint_stable``). ``cs`` is nonzero.
-  Accepted maintenance commands: ACT, PRE, PREA, REF, MRS, ZQCL, ZQCS, SRE, SRX, PDE, PDX. A request
-  for any other command (NOP, a column command) is never granted (assertion ``a_maint_cmd_known``).
+  Accepted maintenance commands: ACT, PRE, PREA, REF, MRS, ZQCL, ZQCS, SRE, SRX, PDE, PDX, and RD
+  from the init port only (the MPR read of training, one rank in ``cs``). A request for any other
+  command (NOP, RDA, WR, WRA, RD from another port) is never granted (assertion
+  ``a_maint_cmd_known``).
 * ``maint_ready_o`` does not depend combinationally on ``maint_ready_o`` of another unit; no input
   may depend combinationally on a grant output (``row_rd_i`` and ``col_rd_i`` depend on the
   registered grants only).
@@ -103,7 +105,9 @@ Issued commands
   0 for PRE (A10 = 0).
 * maintenance command of source ``s``: ``cmd``; ``maint`` = 1; ``cs``, ``bg``, ``ba`` and ``a`` of
   the request, except that A10 is forced to 1 for PREA and ZQCL and to 0 for PRE and ZQCS;
-  ``bank`` = the flat index of (lowest rank in ``cs``, ``bg``, ``ba``).
+  ``bank`` = the flat index of (lowest rank in ``cs``, ``bg``, ``ba``). A maintenance RD (MPR
+  read) stays in this form on ``row_issue_o`` (``cmd`` = RD, ``maint`` = 1, ``a`` = column
+  address); the DFI interface puts it on the column phase (``doc/units/dfi.rst``).
 
 ``col_issue_o`` one cycle after ``col_gnt_o``: ``cmd`` of the grant and ``req`` = ``col_rd_i``. In
 all other cycles ``valid`` = 0 and the other fields are undefined.
@@ -191,6 +195,13 @@ State conditions:
   cycle ``t - 1`` (the grant registers show none).
 * REF, MRS, ZQCL, ZQCS, SRE and PDE are granted only when every rank in ``cs`` is idle (PDE is
   precharge power-down only).
+* A maintenance RD (MPR read of training) is granted like REF (its rank idle: every bank
+  precharged, as MPR mode requires, no command in the cycle before; no blocking timer; ``mod``
+  after the last MRS; no power-down or self-refresh) and also needs the column timer of SRX
+  (``xsdll``). tRCD does not apply (no ACT in MPR mode). It loads no column counter: its source
+  requests the next MPR read, and the MRS after the last one, only after the read burst is back,
+  which is longer than every column distance. Its grant blocks the column grant of every rank
+  in its cycle, so that the DFI interface never has two column commands in one cycle.
 * PREA is granted only when, for every bank of the rank, ACT -> PREA ``ras`` from the bank's last
   ACT, and RD -> PREA ``rtp`` and WR -> PREA ``wtp`` from each column command since that ACT, have
   elapsed, and no ACT or column command to the rank was granted in the cycle before. RDA and WRA

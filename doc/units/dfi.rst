@@ -46,6 +46,8 @@ port                        dir  meaning
                                  the request
 ``dec_valid_o``, ``dec_o``  out  one pulse per read burst with ``port``, ``buf_idx``, ``addr``
                                  and the raw 8-beat burst, to the ECC decoder
+``train_valid_o``           out  one pulse per completed MPR read burst (data on ``dec_o.data``),
+                                 to the training sequencer
 ``idle_o``                  out  no read in flight and no write data pending
 ``dfi_*``                   out  command, write and read-enable signals of the DFI interface
 ``dfi_rddata*``             in   read data and its per-phase valid
@@ -90,6 +92,7 @@ ZQCL     ~cs          1      1 1 0                issue        A10 = 1
 ZQCS     ~cs          1      1 1 0                issue        A10 = 0
 RD, RDA  ~rank        1      1 0 1                ``req``      A12 = 1 (BL8), A10 = 1 for RDA,
                                                                A9..A3 = ``req.addr.col``
+MPR RD   ~cs          1      1 0 1                issue        A12 = 1, A9..A3 = ``a[9:3]``
 WR, WRA  ~rank        1      1 0 0                ``req``      as RD, A10 = 1 for WRA
 PDE      all 1 (DES)  1      1 1 1                0            0; CKE low from this phase
 PDX      all 1 (DES)  1      1 1 1                0            0; CKE high from this phase
@@ -97,7 +100,12 @@ SRX      all 1 (DES)  1      1 1 1                0            0; CKE high from 
 =======  ===========  =====  ===================  ===========  ====================================
 
 ``~cs`` is the complement of ``row_issue_i.cs`` (several ranks for all-rank commands); ``~rank`` is
-the complement of the one-hot of ``col_issue_i.req.addr.rank``. The column address is the granule
+the complement of the one-hot of ``col_issue_i.req.addr.rank``. The MPR RD is a maintenance RD
+of the init sequencer on ``row_issue_i`` (``maint`` = 1, ``cmd`` = RD): ``elb_dfi_if`` turns it
+into a column command of this cycle (rank = lowest rank of ``cs``, ``bg``, ``ba``, column from
+``a[9:3]``) on the column phase, where the command scheduler guarantees no other column command
+in that cycle (assertion ``a_mpr_col_excl``); the row phase carries DES. Its read enable,
+in-flight entry and ODT are those of an RD. The column address is the granule
 column on A9..A3 with A2..A0 = 0 (BL8 starts at a burst boundary). ACT: with ``act_n`` low the
 RAS_n, CAS_n and WE_n pins carry row bits A16, A15, A14. A NOP or unknown ``cmd`` gives DES.
 
@@ -177,6 +185,11 @@ Read path
   at ``data[b*beat_w +: beat_w]``); the head is popped. Depth: 1 cycle, which with the decoder's
   ``ELB_DEC_LAT`` = 1 gives the 2 cycles of the budget stage "read-data align and ECC correct".
 * A valid word while no read is in flight is dropped (assertion ``a_rd_spurious``).
+* Training reads: the in-flight entry of an MPR RD carries a ``train`` bit. Its completed burst
+  leaves on ``train_valid_o`` (one pulse, the same cycle and data register as ``dec_o.data``) to
+  the init unit's training sequencer, with ``dec_valid_o`` and ``pop_o`` low: it never reaches the
+  ECC decoder or a return buffer, and the safety monitor's replay buffer, which holds no MPR
+  reads, does not count it.
 
 Idle
 ----
@@ -212,7 +225,8 @@ Known limits
 
 * ``free`` is always 1: the slot is released when its data is read. The CA-parity replay (safety
   unit) will need the slot kept until the command leaves the alert window.
-* ODT follows RD and WR commands only: no ODT is driven for MRS, MPR or training accesses, and the
+* ODT follows RD and WR commands only (an MPR read counts as RD): no ODT is driven for MRS or
+  write leveling, and the
   DRAM's own ODT rules in power-down and self-refresh are left to the mode-register settings.
 * A read burst that the PHY never returns stalls the in-flight FIFO; the DFI handshake watchdog of
   the safety unit is meant to catch it.

@@ -3,11 +3,23 @@ Init sequencer (``rtl/init/``)
 
 ``elb_init`` brings the DDR4 devices up after ``INIT_CTRL.START``: DFI initialization, the RESET_n
 and CKE sequence with the programmed waits, mode-register programming of every populated rank in
-the DDR4 order from the registers only, and ZQ long calibration. Training stages (write leveling,
-read gate, read data eye) come in a later revision of this unit; their registers exist
-(``doc/registers.rst``). Until then ``train_done_o`` follows ``done_o``. After ZQCL the unit runs
-the ECC boot self-test of ``elb_ecc`` (``BIST_CTRL.EN``, ``doc/units/safety.rst``, "ECC boot
-self-test").
+the DDR4 order from the registers only, and ZQ long calibration. After ZQCL the unit runs the ECC
+boot self-test of ``elb_ecc`` (``BIST_CTRL.EN``, ``doc/units/safety.rst``, "ECC boot self-test"),
+then the three training steps of ``elb_init_train`` (write leveling, read gate, read data eye;
+section "Training sequencer"), unless ``INIT_CFG.SKIP_TRAINING`` = 1 or ``TRAIN_CTRL`` enables no
+step. ``done_o`` and ``train_done_o`` rise together once every enabled step has passed on every
+lane (or training is skipped); a training fault ends in ``ERROR``.
+
+=======================  ======================================================================
+module                   function
+=======================  ======================================================================
+``elb_init``             power-up sequence, MRS, ZQCL, self-test and training hand-over, the
+                         maintenance port, timeouts
+``elb_init_train``       training sequencer: the three sweeps, MR values of the training mode
+                         changes, MPR reads, tap outputs, status, tap write-back
+``elb_init_train_lane``  per-lane evaluator: MPR pattern compare, 0-to-1 edge search, first
+                         passing window and its centre
+=======================  ======================================================================
 
 .. contents::
    :local:
@@ -41,7 +53,8 @@ As connected in ``rtl/top/elb_ddrc.sv`` (all in ``core_clk``):
      - sequence finished (level until the next start)
    * - ``train_done_o``
      - out
-     - training finished: equal to ``done_o`` (training not built)
+     - training finished: every enabled step passed on every lane, or training skipped; rises
+       and falls with ``done_o`` (``done_o`` waits for training)
    * - ``dfi_init_start_o``
      - out
      - DFI ``dfi_init_start``
@@ -71,7 +84,23 @@ As connected in ``rtl/top/elb_ddrc.sv`` (all in ``core_clk``):
      - self-test finished (level until the next start), mismatch found
    * - ``flt_init_o``
      - out
-     - one-cycle fault pulse (class ``ELB_FLT_INIT``)
+     - one-cycle fault pulse (class ``ELB_FLT_INIT``): a timeout, or a training fault
+   * - ``dfi_wrlvl_en_o[NL]``, ``dfi_wrlvl_strobe_o[NL]``, ``dfi_wrlvl_resp_i[NL]``,
+       ``dfi_rdlvl_gate_en_o[NL]``, ``dfi_rdlvl_en_o[NL]``
+     - out / in
+     - DFI training signals of section "Training interface" (from ``elb_init_train``)
+   * - ``phy_wrlvl_delay_o[NL]``, ``phy_rdgate_delay_o[NL]``, ``phy_rdeye_delay_o[NL]``
+     - out
+     - per-lane delay taps (``ELB_TAP_W`` = 7 bits, registered): the sweep value during its
+       step, else the tap in use, ``csr.train.tap[l]`` (``TRAIN_TAP[l]``)
+   * - ``train_rd_valid_i``, ``train_rd_data_i``
+     - in
+     - a completed MPR read burst from the DFI read path (one-cycle pulse, the raw 8-beat burst,
+       beat ``b`` at ``data[b*beat_w +: beat_w]``); it never reaches the ECC decoder
+   * - ``sts_o``
+     - out
+     - ``elb_train_sts_t``: training step, per-lane faults of each step, timeout, eye edges,
+       training time, and the tap write-back (``tap_wr``, ``tap``) into ``TRAIN_TAP``
 
 Sequence
 --------
@@ -103,18 +132,24 @@ Sequence
      - timeout per command
    * - ``ZQCL``
      - per populated rank: ``cmd`` = ZQCL, ``cs`` = that rank, ``a[10]`` = 1; then ``BIST`` when
-       ``csr.safety.bist_en``, else ``DONE``
+       ``csr.safety.bist_en``, else ``TRAIN`` when training runs, else ``DONE``
      - timeout per command
    * - ``BIST``
      - ``bist_start_o`` pulse on entry; waits for ``bist_done_i`` (ignored in the cycle of the
-       start pulse); ``DONE``, or ``ERROR`` with ``bist_fail_i`` (no ``flt_init_o``: the self-test
-       pulses ``BIST`` itself)
+       start pulse); ``TRAIN`` when training runs, else ``DONE``; or ``ERROR`` with
+       ``bist_fail_i`` (no ``flt_init_o``: the self-test pulses ``BIST`` itself)
      - 64 cycles
+   * - ``TRAIN``
+     - training runs when ``csr.init.skip_training`` = 0 and ``csr.train`` enables a step; start
+       pulse to ``elb_init_train`` on entry, its maintenance requests on this unit's port;
+       ``DONE`` when it passes, ``ERROR`` (``flt_init_o``) on a training fault or timeout
+     - per wait (section "Training sequencer")
    * - ``DONE``
      - ``done_o`` = 1, ``maint_stop_o`` = 0
      -  
    * - ``ERROR``
-     - after a timeout or a failed self-test: ``busy_o`` = 0, ``done_o`` = 0, ``maint_stop_o`` kept
+     - after a timeout, a failed self-test or a training fault: ``busy_o`` = 0, ``done_o`` = 0,
+       ``maint_stop_o`` kept
      -  
 
 Waits count core cycles: ``csr.init.reset_cycles`` (tINIT1, RESET_n low), ``csr.init.cke_cycles``
@@ -155,7 +190,10 @@ block) get CKE, MRS and ZQCL. With no rank enabled the sequence goes from ``XPR`
 ``DONE``.
 
 ``maint_stop_o`` is all ones from reset and from every start until ``DONE``, and in ``ERROR``; so no
-traffic reaches the DRAM before it is initialized.
+traffic reaches the DRAM before it is initialized, and none during training. The refresh unit
+and the power-state manager act only while ``done_o`` is high, so training runs without refresh
+(its length, section "Training sequencer", is far below the DDR4 limit of nine tREFI without a
+refresh).
 
 Errors and timeouts
 -------------------
@@ -169,6 +207,11 @@ Errors and timeouts
      - ``flt_init_o`` pulse, ``ERROR``
    * - a maintenance command not granted in time
      - ``flt_init_o`` pulse, ``ERROR`` (command dropped, ``maint_valid_o`` falls)
+   * - training: an MRS or MPR read not granted in time, or the MPR read data not back in time
+     - ``flt_init_o`` pulse, ``ERROR``; ``TRAIN_STATUS.TIMEOUT`` = 1 and ``STEP`` = ``FAIL``
+   * - training: a lane fails a step
+     - the step's exit MRS still issues, later steps are skipped; ``flt_init_o`` pulse,
+       ``ERROR``; ``TRAIN_STATUS`` shows the lanes of the step, ``STEP`` = ``FAIL``
    * - ``start_i`` while busy
      - ignored (the register block also drops it)
    * - ``start_i`` in ``DONE`` or ``ERROR``
@@ -266,6 +309,160 @@ its complement otherwise. Outside training a lane whose taps are off (write tap 
 of ``W``, gate tap below ``G``, eye tap farther than ``H`` from ``E``) corrupts the data it carries.
 Training must land within one tap of ``W``, ``G`` and ``E`` on every lane.
 
+Training sequencer
+------------------
+
+``elb_init_train`` carries out the steps of section "Training interface" on the first enabled
+rank (``rank_i``, one-hot, from ``elb_init``), one step after the other, every lane swept in
+parallel with one tap value; the per-lane evaluators ``elb_init_train_lane`` judge each tap of
+each lane. It starts on ``start_i`` (one cycle, in ``elb_init``'s ``TRAIN`` state) and ends with
+``pass_o`` or ``fail_o`` (levels until the next start).
+
+States
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - action
+     - leaves
+   * - ``IDLE``
+     - taps from ``csr.train.tap``, training signals low
+     - ``start_i``: ``WL_ON`` when ``TRAIN_CTRL.WRLVL_EN``, else ``MPR_ON`` when ``RDGATE_EN`` or
+       ``RDEYE_EN``, else ``PASS``
+   * - ``WL_ON``
+     - MRS MR1 = ``MR[rank][1]`` with A7 = 1, A12 = 0
+     - grant: ``WL_WAIT``; timeout: ``FAIL``
+   * - ``WL_WAIT``
+     - ``dfi_wrlvl_en`` = all ones from here to the last ``WL_RESP``; waits ``T_WLMRD_CYC`` =
+       ceil(40 / R) + 2 cycles (tWLMRD = 40 nCK from the MRS at the pins to the first DQS
+       pulse, plus the 2 cycles from grant to pins)
+     - ``WL_TAP`` with tap 0
+   * - ``WL_TAP``
+     - ``phy_wrlvl_delay[l]`` = tap on every lane from the cycle of entry; waits ``T_SETTLE`` +
+       1 = 5 cycles
+     - ``WL_STROBE``
+   * - ``WL_STROBE``
+     - ``dfi_wrlvl_strobe`` = all ones for this one cycle
+     - ``WL_RESP``
+   * - ``WL_RESP``
+     - waits until ``T_WLRESP`` = 16 cycles after the strobe; in that cycle every lane samples
+       ``dfi_wrlvl_resp[l]``
+     - tap 127: ``WL_OFF``; else ``WL_TAP`` with tap + 1
+   * - ``WL_OFF``
+     - ``dfi_wrlvl_en`` low; MRS MR1 = ``MR[rank][1]``
+     - grant: ``WL_END``; timeout: ``FAIL``
+   * - ``WL_END``
+     - one cycle: every lane passed: ``tap_wr`` of the write taps (``TRAIN_TAP[l].WRLVL`` = the
+       result); else the failing lanes into ``WRLVL_ERR``
+     - fault: ``FAIL``; else ``MPR_ON`` when ``RDGATE_EN`` or ``RDEYE_EN``, else ``PASS``
+   * - ``MPR_ON``
+     - MRS MR3 = ``MR[rank][3]`` with A2 = 1, A1:A0 = 00, A12:A11 = 00
+     - grant: ``RD_TAP`` with tap 0 of the gate step (``RDGATE_EN``) or of the eye step;
+       timeout: ``FAIL``
+   * - ``RD_TAP``
+     - gate step: ``dfi_rdlvl_gate_en`` all ones, ``phy_rdgate_delay[l]`` = tap; eye step:
+       ``dfi_rdlvl_en`` all ones, ``phy_rdeye_delay[l]`` = tap; waits 5 cycles
+     - ``RD_REQ``
+   * - ``RD_REQ``
+     - maintenance request ``cmd`` = RD, ``cs`` = rank, ``bg`` = 0, ``ba`` = 0 (MPR0), ``a`` = 0
+       (column 0)
+     - grant: ``RD_DATA``; timeout: ``FAIL``
+   * - ``RD_DATA``
+     - waits for ``train_rd_valid_i``; in that cycle every lane compares its bytes with the MPR
+       pattern
+     - tap 127: ``RD_END``; else ``RD_TAP`` with tap + 1; timeout: ``FAIL``
+   * - ``RD_END``
+     - one cycle, training enables low: all lanes passed: ``tap_wr`` of the step's taps; else
+       its failing lanes into ``RDGATE_ERR`` / ``RDEYE_ERR``
+     - gate step passed and ``RDEYE_EN``: ``RD_TAP`` of the eye step with tap 0; else ``MPR_OFF``
+   * - ``MPR_OFF``
+     - MRS MR3 = ``MR[rank][3]``
+     - grant: ``FAIL`` when a step failed, else ``PASS``; timeout: ``FAIL``
+   * - ``PASS``
+     - ``pass_o`` = 1
+     - ``start_i``
+   * - ``FAIL``
+     - ``fail_o`` = 1
+     - ``start_i``
+
+Mode-register values. No MR bit is produced here except the documented mode bits: the training
+MRS values are ``csr.init.mr[rank][1]`` with A7 (write leveling) set and A12 (Qoff) cleared, and
+``csr.init.mr[rank][3]`` with A2 (MPR operation) set and A1:A0 (MPR page), A12:A11 (MPR read
+format) cleared; the exit MRS send the register values unchanged. ``{bg, ba}`` carry the MR
+number as in ``MRS``. The command scheduler holds the first command after each MRS for tMOD (the
+MPR reads included) and successive MRS for tMRD (``doc/units/cmd.rst``).
+
+MPR read. The maintenance RD is the new maintenance command of the command scheduler
+(``doc/units/cmd.rst``, "Maintenance constraints"): granted like REF (rank idle, tMOD after the
+MRS), issued on the column phase of DFI, and its burst comes back from the DFI read path
+(``doc/units/dfi.rst``, "Read path", training reads) on ``train_rd_valid_i``, not to the ECC
+decoder or a port. The next MPR read is requested only after the burst of the previous one is
+back, so reads are far apart (no tCCD, and the exit MRS follows the last burst). A lane passes a
+read when all of its 8 beats carry the MPR pattern: byte 0x00 in beats 0, 2, 4, 6 and 0xFF in
+beats 1, 3, 5, 7 (the check byte lane alike).
+
+Evaluation per lane (``elb_init_train_lane``), cleared at the start of each sweep:
+
+* write leveling and read gate (edge): ``prev`` = the previous tap's sample (none before tap 0);
+  the result is the first tap with sample 1 whose previous sample is 0; no such tap: fault;
+* read eye (window): the first passing tap opens the window (``first``), each following passing
+  tap extends it (``last``), the first failing tap after it closes it; later windows are
+  ignored; result ``(first + last) >> 1``; no passing tap: fault. ``TRAIN_EYE[l]`` shows
+  ``first`` and ``last`` of the last eye sweep.
+
+Results. A step that passes on every lane writes its results into its field of ``TRAIN_TAP[l]``
+(``sts_o.tap_wr`` one-hot per step, ``sts_o.tap[l]``: the register block loads the field in the
+next cycle, ahead of a software write in the same cycle), so ``TRAIN_TAP[l]`` reads the trained
+taps and the taps in use are always ``TRAIN_TAP[l]``. Outside its sweep every tap output is
+``csr.train.tap[l]``: with ``INIT_CFG.SKIP_TRAINING`` = 1, or a step disabled in ``TRAIN_CTRL``,
+the programmed values are used unchanged (software programs them as an override, before the
+start); software may also write ``TRAIN_TAP`` after training to override a trained value. A step
+that fails writes nothing. The read steps run with the write tap just trained.
+
+Status (``TRAIN_STATUS``): ``STEP`` = 0 idle (never run since reset, or skipped at the last
+start), 1 write leveling, 2 read gate, 3 read eye, 4 pass, 5 fail; ``WRLVL_ERR``, ``RDGATE_ERR``,
+``RDEYE_ERR``: per lane, the lanes that failed the step; ``TIMEOUT``: a training wait timed out.
+All are cleared at ``start_i``. ``TRAIN_CYCLES`` holds the core cycles from ``start_i`` to
+``pass_o`` or ``fail_o`` of the last run.
+
+Timeouts. The waits for an MRS grant, an MPR read grant and the MPR read data each time out after
+``csr.init.timeout_cycles`` (``INIT_TIMEOUT.VALUE``, 0 = off) exactly like the other init waits:
+the counter is loaded on entering the waiting state and expires when still waiting ``VALUE``
+cycles later. The write-leveling response has no handshake (fixed ``T_WLRESP``).
+
+Sweep length and training time. Each sweep covers taps 0 to 127 (2^``ELB_TAP_W``), always all
+of them. In core cycles, with ``R`` the DFI ratio and ``D`` the MPR read round trip from the
+grant of the maintenance RD to ``train_rd_valid_i`` (command scheduler 2 cycles to the pins, the
+DFI read latency ``ceil((col_phase + rddata_en) / R)`` plus the PHY's ``tphy_rdlat`` and the
+burst spread, and 1 cycle of the read path's output register):
+
+* write leveling: ``128 * (5 + 1 + 16)`` = 2,816, plus ``T_WLMRD_CYC`` + 1 and two MRS grants;
+* read gate and read eye: ``2 * 128 * (5 + 1 + D + 1)`` when every MPR read is granted at once,
+  plus two MRS grants and tMOD before the first read;
+* total for ``D`` = 11 (``vision_main`` with the reset DFI latencies and a PHY read latency of 2
+  core cycles): about 2,830 + 4,860 = 7,700 core cycles (19 us); the unit testbench prints the
+  figure it measures. Nine tREFI (the DDR4 limit of postponed refreshes) are 35 us at tREFI =
+  3.9 us.
+
+Implementation
+~~~~~~~~~~~~~~
+
+One state register, a 7-bit tap counter shared by the sweeps, a step flag (gate or eye), a
+6-bit wait counter, a 24-bit timeout counter with the init unit's reload rule, and a 24-bit
+cycle counter; per lane an evaluator with a 7-bit result, ``first``, ``last`` and three flags.
+The MPR compare is one 8-bit equality per beat and lane on the registered burst of the read
+path. All outputs are registered except ``maint_o`` (decoded from the state and stable while
+requested); the tap outputs and training enables are registered from the next state, so a tap
+changes on the pins in the cycle its state is entered. ``elb_init`` multiplexes the sequencer's
+requests onto its maintenance port in ``TRAIN``.
+
+Assertions: maintenance request held and stable until granted, ``cs`` one-hot; ``start_i`` only
+in ``IDLE``, ``PASS`` or ``FAIL``; ``dfi_wrlvl_strobe`` only with ``dfi_wrlvl_en``; at most one of
+the three training enables high; ``train_rd_valid_i`` only in ``RD_DATA``; ``tap_wr`` at most one
+step; ``pass_o`` and ``fail_o`` never together.
+
 Second start
 ------------
 
@@ -306,5 +503,6 @@ cycle.
 
 Assertions: the maintenance request is held with a stable payload until granted; ``maint_o.cs`` is
 one-hot; ``start_i`` is a pulse; ``flt_init_o`` is a pulse; ``done_o`` and ``busy_o`` are never both high;
-``dfi_init_start_o`` is low outside ``DFI_INIT``; ``ERROR`` is entered only on an expired timeout; a
-wait started with ``csr.init.timeout_cycles`` = 0 never times out.
+``dfi_init_start_o`` is low outside ``DFI_INIT``; ``ERROR`` is entered only on an expired timeout, a
+failed self-test or the training sequencer's fail; a wait started with ``csr.init.timeout_cycles``
+= 0 never times out.

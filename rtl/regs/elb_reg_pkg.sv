@@ -7,7 +7,7 @@
 package elb_reg_pkg;
 
   localparam int unsigned ELB_REG_ADDR_W = 12;
-  localparam int unsigned ELB_REG_NUM = 383;
+  localparam int unsigned ELB_REG_NUM = 393;
 
   // ID at 0x000
   localparam int unsigned ELB_REG_ID_IDX = 0;
@@ -417,8 +417,16 @@ package elb_reg_pkg;
   // TRAIN_STATUS at 0x2c4
   localparam int unsigned ELB_REG_TRAIN_STATUS_IDX = 103;
   localparam logic [11:0] ELB_REG_TRAIN_STATUS_OFFSET = 12'h2C4;
-  localparam int unsigned ELB_REG_TRAIN_STATUS_ERROR_LANES_LSB = 0;
-  localparam int unsigned ELB_REG_TRAIN_STATUS_ERROR_LANES_W = 9;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_WRLVL_ERR_LSB = 0;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_WRLVL_ERR_W = 9;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_RDGATE_ERR_LSB = 9;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_RDGATE_ERR_W = 9;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_RDEYE_ERR_LSB = 18;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_RDEYE_ERR_W = 9;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_TIMEOUT_LSB = 27;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_TIMEOUT_W = 1;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_STEP_LSB = 28;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_STEP_W = 3;
   // TRAIN_TAP[9] at 0x2d0
   localparam int unsigned ELB_REG_TRAIN_TAP_IDX = 104;
   localparam logic [11:0] ELB_REG_TRAIN_TAP_OFFSET = 12'h2D0;
@@ -1048,6 +1056,20 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_STRIDE1 = 4;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_COUNT_W = 32;
+  // TRAIN_EYE[9] at 0xd00
+  localparam int unsigned ELB_REG_TRAIN_EYE_IDX = 383;
+  localparam logic [11:0] ELB_REG_TRAIN_EYE_OFFSET = 12'hD00;
+  localparam int unsigned ELB_REG_TRAIN_EYE_N0 = 9;
+  localparam int unsigned ELB_REG_TRAIN_EYE_STRIDE0 = 4;
+  localparam int unsigned ELB_REG_TRAIN_EYE_FIRST_LSB = 0;
+  localparam int unsigned ELB_REG_TRAIN_EYE_FIRST_W = 7;
+  localparam int unsigned ELB_REG_TRAIN_EYE_LAST_LSB = 8;
+  localparam int unsigned ELB_REG_TRAIN_EYE_LAST_W = 7;
+  // TRAIN_CYCLES at 0xd40
+  localparam int unsigned ELB_REG_TRAIN_CYCLES_IDX = 392;
+  localparam logic [11:0] ELB_REG_TRAIN_CYCLES_OFFSET = 12'hD40;
+  localparam int unsigned ELB_REG_TRAIN_CYCLES_VALUE_LSB = 0;
+  localparam int unsigned ELB_REG_TRAIN_CYCLES_VALUE_W = 24;
 
   // Byte offset of each register
   localparam logic [11:0] ELB_REG_OFFSET_TABLE [ELB_REG_NUM] = '{
@@ -1433,7 +1455,17 @@ package elb_reg_pkg;
       12'hBF0,  // 379 STAT_LAT_BIN[7][4]
       12'hBF4,  // 380 STAT_LAT_BIN[7][5]
       12'hBF8,  // 381 STAT_LAT_BIN[7][6]
-      12'hBFC   // 382 STAT_LAT_BIN[7][7]
+      12'hBFC,  // 382 STAT_LAT_BIN[7][7]
+      12'hD00,  // 383 TRAIN_EYE[0]
+      12'hD04,  // 384 TRAIN_EYE[1]
+      12'hD08,  // 385 TRAIN_EYE[2]
+      12'hD0C,  // 386 TRAIN_EYE[3]
+      12'hD10,  // 387 TRAIN_EYE[4]
+      12'hD14,  // 388 TRAIN_EYE[5]
+      12'hD18,  // 389 TRAIN_EYE[6]
+      12'hD1C,  // 390 TRAIN_EYE[7]
+      12'hD20,  // 391 TRAIN_EYE[8]
+      12'hD40   // 392 TRAIN_CYCLES
   };
   // Reset value of the RW fields (W1C and WO fields reset to 0; RO are hardware values)
   localparam logic [31:0] ELB_REG_RESET_TABLE [ELB_REG_NUM] = '{
@@ -1819,7 +1851,17 @@ package elb_reg_pkg;
       32'h00000000,  // 379 STAT_LAT_BIN[7][4]
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
-      32'h00000000   // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 383 TRAIN_EYE[0]
+      32'h00000000,  // 384 TRAIN_EYE[1]
+      32'h00000000,  // 385 TRAIN_EYE[2]
+      32'h00000000,  // 386 TRAIN_EYE[3]
+      32'h00000000,  // 387 TRAIN_EYE[4]
+      32'h00000000,  // 388 TRAIN_EYE[5]
+      32'h00000000,  // 389 TRAIN_EYE[6]
+      32'h00000000,  // 390 TRAIN_EYE[7]
+      32'h00000000,  // 391 TRAIN_EYE[8]
+      32'h00000000   // 392 TRAIN_CYCLES
   };
   // Bits of RW fields
   localparam logic [31:0] ELB_REG_RW_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2205,7 +2247,17 @@ package elb_reg_pkg;
       32'h00000000,  // 379 STAT_LAT_BIN[7][4]
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
-      32'h00000000   // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 383 TRAIN_EYE[0]
+      32'h00000000,  // 384 TRAIN_EYE[1]
+      32'h00000000,  // 385 TRAIN_EYE[2]
+      32'h00000000,  // 386 TRAIN_EYE[3]
+      32'h00000000,  // 387 TRAIN_EYE[4]
+      32'h00000000,  // 388 TRAIN_EYE[5]
+      32'h00000000,  // 389 TRAIN_EYE[6]
+      32'h00000000,  // 390 TRAIN_EYE[7]
+      32'h00000000,  // 391 TRAIN_EYE[8]
+      32'h00000000   // 392 TRAIN_CYCLES
   };
   // Bits of RO fields
   localparam logic [31:0] ELB_REG_RO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2312,7 +2364,7 @@ package elb_reg_pkg;
       32'h00000000,  // 100 INIT_CFG
       32'h00000000,  // 101 INIT_TIMEOUT
       32'h00000000,  // 102 TRAIN_CTRL
-      32'h000001FF,  // 103 TRAIN_STATUS
+      32'h7FFFFFFF,  // 103 TRAIN_STATUS
       32'h00000000,  // 104 TRAIN_TAP[0]
       32'h00000000,  // 105 TRAIN_TAP[1]
       32'h00000000,  // 106 TRAIN_TAP[2]
@@ -2591,7 +2643,17 @@ package elb_reg_pkg;
       32'hFFFFFFFF,  // 379 STAT_LAT_BIN[7][4]
       32'hFFFFFFFF,  // 380 STAT_LAT_BIN[7][5]
       32'hFFFFFFFF,  // 381 STAT_LAT_BIN[7][6]
-      32'hFFFFFFFF   // 382 STAT_LAT_BIN[7][7]
+      32'hFFFFFFFF,  // 382 STAT_LAT_BIN[7][7]
+      32'h00007F7F,  // 383 TRAIN_EYE[0]
+      32'h00007F7F,  // 384 TRAIN_EYE[1]
+      32'h00007F7F,  // 385 TRAIN_EYE[2]
+      32'h00007F7F,  // 386 TRAIN_EYE[3]
+      32'h00007F7F,  // 387 TRAIN_EYE[4]
+      32'h00007F7F,  // 388 TRAIN_EYE[5]
+      32'h00007F7F,  // 389 TRAIN_EYE[6]
+      32'h00007F7F,  // 390 TRAIN_EYE[7]
+      32'h00007F7F,  // 391 TRAIN_EYE[8]
+      32'h00FFFFFF   // 392 TRAIN_CYCLES
   };
   // Bits of W1C fields
   localparam logic [31:0] ELB_REG_W1C_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2977,7 +3039,17 @@ package elb_reg_pkg;
       32'h00000000,  // 379 STAT_LAT_BIN[7][4]
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
-      32'h00000000   // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 383 TRAIN_EYE[0]
+      32'h00000000,  // 384 TRAIN_EYE[1]
+      32'h00000000,  // 385 TRAIN_EYE[2]
+      32'h00000000,  // 386 TRAIN_EYE[3]
+      32'h00000000,  // 387 TRAIN_EYE[4]
+      32'h00000000,  // 388 TRAIN_EYE[5]
+      32'h00000000,  // 389 TRAIN_EYE[6]
+      32'h00000000,  // 390 TRAIN_EYE[7]
+      32'h00000000,  // 391 TRAIN_EYE[8]
+      32'h00000000   // 392 TRAIN_CYCLES
   };
   // Bits of WO fields
   localparam logic [31:0] ELB_REG_WO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3363,7 +3435,17 @@ package elb_reg_pkg;
       32'h00000000,  // 379 STAT_LAT_BIN[7][4]
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
-      32'h00000000   // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 383 TRAIN_EYE[0]
+      32'h00000000,  // 384 TRAIN_EYE[1]
+      32'h00000000,  // 385 TRAIN_EYE[2]
+      32'h00000000,  // 386 TRAIN_EYE[3]
+      32'h00000000,  // 387 TRAIN_EYE[4]
+      32'h00000000,  // 388 TRAIN_EYE[5]
+      32'h00000000,  // 389 TRAIN_EYE[6]
+      32'h00000000,  // 390 TRAIN_EYE[7]
+      32'h00000000,  // 391 TRAIN_EYE[8]
+      32'h00000000   // 392 TRAIN_CYCLES
   };
   // Registers of the shadowed timing set
   localparam logic [0:0] ELB_REG_SHADOW_TABLE [ELB_REG_NUM] = '{
@@ -3749,7 +3831,17 @@ package elb_reg_pkg;
       1'h0,  // 379 STAT_LAT_BIN[7][4]
       1'h0,  // 380 STAT_LAT_BIN[7][5]
       1'h0,  // 381 STAT_LAT_BIN[7][6]
-      1'h0   // 382 STAT_LAT_BIN[7][7]
+      1'h0,  // 382 STAT_LAT_BIN[7][7]
+      1'h0,  // 383 TRAIN_EYE[0]
+      1'h0,  // 384 TRAIN_EYE[1]
+      1'h0,  // 385 TRAIN_EYE[2]
+      1'h0,  // 386 TRAIN_EYE[3]
+      1'h0,  // 387 TRAIN_EYE[4]
+      1'h0,  // 388 TRAIN_EYE[5]
+      1'h0,  // 389 TRAIN_EYE[6]
+      1'h0,  // 390 TRAIN_EYE[7]
+      1'h0,  // 391 TRAIN_EYE[8]
+      1'h0   // 392 TRAIN_CYCLES
   };
 
 endpackage : elb_reg_pkg
