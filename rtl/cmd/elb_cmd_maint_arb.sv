@@ -4,7 +4,9 @@
 //   and the rank's tRRD/tFAW); the lowest-index legal source is granted (work-conserving fixed
 //   priority, elb_pkg::elb_maint_src_e order). The granted command is given in issue form: A10
 //   forced to 1 for PREA and ZQCL and to 0 for PRE and ZQCS, bank = flat index of (lowest rank in
-//   cs, bg, ba). stop_o is the OR of the per-source issue stops.
+//   cs, bg, ba). stop_o is the OR of the per-source issue stops. A maintenance RD (the init
+//   port's MPR read, one rank) is legal like REF plus the rank's column timer, and its grant
+//   blocks the column grant of every rank (gnt_cs_o all ones).
 // Latency: combinational; the legality inputs come from flops, the requests are held
 //   valid/ready requests of their sources.
 // Handshakes: maint_valid_i / maint_i / maint_ready_o valid/ready; maint_ready_o one-hot or zero.
@@ -32,9 +34,10 @@ module elb_cmd_maint_arb #(
     input  logic       [NR-1:0]          ok_prea_i,
     input  logic       [NR-1:0]          ok_pdx_i,
     input  logic       [NR-1:0]          ok_srx_i,
+    input  logic       [NR-1:0]          ok_mpr_rd_i,
     // Granted command
     output logic                         gnt_any_o,
-    output logic       [NR-1:0]          gnt_cs_o,
+    output logic       [NR-1:0]          gnt_cs_o,       // ranks without a column grant this cycle
     output row_issue_t                   gnt_cmd_o,
     // Ranks stopped by any source
     output logic       [NR-1:0]          stop_o
@@ -73,6 +76,14 @@ module elb_cmd_maint_arb #(
         elb_pkg::ELB_CMD_PREA, elb_pkg::ELB_CMD_PRE: ok = ok_prea_i;
         elb_pkg::ELB_CMD_PDX: ok = ok_pdx_i;
         elb_pkg::ELB_CMD_SRX: ok = ok_srx_i;
+        elb_pkg::ELB_CMD_RD: begin
+          // MPR read of training: the init port only, one rank.
+          ok = ok_mpr_rd_i;
+          if ((s != int'(elb_pkg::ELB_MAINT_INIT))
+              || ((maint_i[s].cs & (maint_i[s].cs - NR'(1'b1))) != '0)) begin
+            ok = '0;
+          end
+        end
         elb_pkg::ELB_CMD_ACT: begin
           // A maintenance ACT (replay) needs one rank, its bank idle and tRRD/tFAW.
           for (int unsigned r = 0; r < NR; r++) begin
@@ -97,7 +108,8 @@ module elb_cmd_maint_arb #(
   always_comb begin
     gnt_cs_o = '0;
     for (int unsigned s = 0; s < NM; s++) begin
-      if (maint_gnt[s]) gnt_cs_o |= maint_i[s].cs;
+      // An MPR read issues on the column phase: no column command of any rank beside it.
+      if (maint_gnt[s]) gnt_cs_o |= (maint_i[s].cmd == elb_pkg::ELB_CMD_RD) ? '1 : maint_i[s].cs;
     end
     stop_o = '0;
     for (int unsigned s = 0; s < NM; s++) begin

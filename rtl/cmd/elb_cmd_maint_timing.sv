@@ -36,6 +36,7 @@ module elb_cmd_maint_timing #(
     // Maintenance command classes legal per rank
     output logic              [NR-1:0] ok_mrs_o,        // MRS
     output logic              [NR-1:0] ok_idle_cmd_o,   // REF, ZQCL, ZQCS
+    output logic              [NR-1:0] ok_mpr_rd_o,     // maintenance RD (MPR read)
     output logic              [NR-1:0] ok_lp_entry_o,   // SRE, PDE
     output logic              [NR-1:0] ok_prea_o,       // PREA, maintenance PRE
     output logic              [NR-1:0] ok_pdx_o,        // PDX
@@ -384,6 +385,8 @@ module elb_cmd_maint_timing #(
       rank_col_ok_o[r] = rank_row_ok_o[r] && col_zero_q[r];
       ok_mrs_o[r] = base_ok[r] && mrd_zero_q[r] && !pd_q[r] && !sr_q[r] && rank_idle[r];
       ok_idle_cmd_o[r] = rank_row_ok_o[r] && rank_idle[r];
+      // MPR mode: banks precharged, no tRCD; tMOD and the SRX column timer apply.
+      ok_mpr_rd_o[r] = rank_col_ok_o[r] && rank_idle[r];
       ok_lp_entry_o[r] = rank_row_ok_o[r] && rank_idle[r] && cke_zero_q[r];
       ok_prea_o[r] = rank_row_ok_o[r] && rank_prea[r];
       ok_pdx_o[r] = base_ok[r] && pd_q[r] && cke_zero_q[r];

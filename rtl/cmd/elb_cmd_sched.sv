@@ -159,6 +159,7 @@ module elb_cmd_sched #(
   logic [NR-1:0] rank_col_ok;
   logic [NR-1:0] ok_mrs;
   logic [NR-1:0] ok_idle_cmd;
+  logic [NR-1:0] ok_mpr_rd;
   logic [NR-1:0] ok_lp_entry;
   logic [NR-1:0] ok_prea;
   logic [NR-1:0] ok_pdx;
@@ -194,6 +195,7 @@ module elb_cmd_sched #(
       .rank_col_ok_o (rank_col_ok),
       .ok_mrs_o      (ok_mrs),
       .ok_idle_cmd_o (ok_idle_cmd),
+      .ok_mpr_rd_o   (ok_mpr_rd),
       .ok_lp_entry_o (ok_lp_entry),
       .ok_prea_o     (ok_prea),
       .ok_pdx_o      (ok_pdx),
@@ -230,6 +232,7 @@ module elb_cmd_sched #(
       .bank_idle_i  (bank_idle),
       .ok_mrs_i     (ok_mrs),
       .ok_idle_cmd_i(ok_idle_cmd),
+      .ok_mpr_rd_i  (ok_mpr_rd),
       .ok_lp_entry_i(ok_lp_entry),
       .ok_prea_i    (ok_prea),
       .ok_pdx_i     (ok_pdx),
@@ -668,7 +671,8 @@ module elb_cmd_sched #(
         maint_valid_i[s] |-> (maint_i[s].cs != '0) && (maint_i[s].cmd inside {
         elb_pkg::ELB_CMD_ACT, elb_pkg::ELB_CMD_PRE, elb_pkg::ELB_CMD_PREA, elb_pkg::ELB_CMD_REF,
         elb_pkg::ELB_CMD_MRS, elb_pkg::ELB_CMD_ZQCL, elb_pkg::ELB_CMD_ZQCS, elb_pkg::ELB_CMD_SRE,
-        elb_pkg::ELB_CMD_SRX, elb_pkg::ELB_CMD_PDE, elb_pkg::ELB_CMD_PDX}))
+        elb_pkg::ELB_CMD_SRX, elb_pkg::ELB_CMD_PDE, elb_pkg::ELB_CMD_PDX}
+        || ((maint_i[s].cmd == elb_pkg::ELB_CMD_RD) && (s == int'(elb_pkg::ELB_MAINT_INIT)))))
     else $error("elb_cmd_sched: maintenance port %0d requests an unsupported command", s);
   end
 

@@ -4,6 +4,8 @@
 //   elb_dfi_wr places dfi_wrdata_en and the write data at the programmed latencies, fetching the
 //   data from elb_dbuf through the ECC encoder early enough; elb_dfi_rd raises dfi_rddata_en,
 //   realigns returning bursts and gives each its destination from the in-flight read FIFO.
+//   A maintenance RD on row_issue_i (the init unit's MPR read) becomes this cycle's column
+//   command on CFG.col_phase, and its burst leaves on train_valid_o instead of dec_valid_o.
 // Latency: command path 0 cycles (the command scheduler's issue registers are the DFI command
 //   output register): grant in t, pins in t+1. Read path: dec_valid_o one cycle after a burst's
 //   last word. Write data: col_phase + wrlat + wrdata nCK after the WR's cycle start, at least
@@ -53,6 +55,8 @@ module elb_dfi_if #(
     // Read data: raw burst with destination to the ECC decoder
     output logic                                     dec_valid_o,
     output rd_raw_t                                  dec_o,
+    // MPR read burst to the training sequencer (data on dec_o.data)
+    output logic                                     train_valid_o,
     // Status
     output logic                                     idle_o,
     // DFI command interface, per phase
@@ -86,6 +90,34 @@ module elb_dfi_if #(
   end
 
   // ------------------------------------------------------------------------------------------
+  // MPR read of training: a maintenance RD of the row slot, issued as a column command
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned RANK_W = elb_pkg::rank_w(CFG);
+  localparam int unsigned GCOL_W = elb_pkg::gcol_w(CFG);
+  localparam int unsigned A_COL = 3;  // granule column on A9..A3
+
+  logic mpr_rd;
+  col_issue_t col_cmd;  // the column command of this cycle: bank machine or MPR read
+
+  assign mpr_rd = row_issue_i.valid && row_issue_i.maint
+               && (row_issue_i.cmd == elb_pkg::ELB_CMD_RD);
+
+  always_comb begin
+    col_cmd = col_issue_i;
+    if (mpr_rd) begin
+      col_cmd = '0;
+      col_cmd.valid = 1'b1;
+      col_cmd.cmd = elb_pkg::ELB_CMD_RD;
+      for (int r = NR - 1; r >= 0; r--) begin
+        if (row_issue_i.cs[r]) col_cmd.req.addr.rank = RANK_W'(r);
+      end
+      col_cmd.req.addr.bg  = row_issue_i.bg;
+      col_cmd.req.addr.ba  = row_issue_i.ba;
+      col_cmd.req.addr.col = row_issue_i.a[A_COL+:GCOL_W];
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
   // Command phases
   // ------------------------------------------------------------------------------------------
   logic cmd_busy;
@@ -101,7 +133,7 @@ module elb_dfi_if #(
       .rst_n        (rst_n),
       .csr_i        (csr_i),
       .row_issue_i  (row_issue_i),
-      .col_issue_i  (col_issue_i),
+      .col_issue_i  (col_cmd),
       .ctl_reset_n_i(ctl_reset_n_i),
       .ctl_cke_i    (ctl_cke_i),
       .par_inv_i    (par_inv_i),
@@ -154,7 +186,8 @@ module elb_dfi_if #(
       .clk             (clk),
       .rst_n           (rst_n),
       .csr_i           (csr_i),
-      .col_issue_i     (col_issue_i),
+      .col_issue_i     (col_cmd),
+      .train_i         (mpr_rd),
       .rd_discard_i    (rd_discard_i),
       .rd_flush_i      (rd_flush_i),
       .pop_o           (rd_pop_o),
@@ -163,13 +196,14 @@ module elb_dfi_if #(
       .dfi_rddata_valid(dfi_rddata_valid),
       .dec_valid_o     (dec_valid_o),
       .dec_o           (dec_o),
+      .train_valid_o   (train_valid_o),
       .busy_o          (rd_busy)
   );
 
   // ------------------------------------------------------------------------------------------
   // Idle
   // ------------------------------------------------------------------------------------------
-  assign idle_o = !cmd_busy && !wr_busy && !rd_busy && !col_issue_i.valid;
+  assign idle_o = !cmd_busy && !wr_busy && !rd_busy && !col_cmd.valid;
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -197,6 +231,13 @@ module elb_dfi_if #(
   a_wrdata_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) (dfi_wrdata_mask != '0) |-> !idle_o)
   else $error("elb_dfi_if: write mask driven while idle");
+  // The command scheduler grants no column command with a maintenance RD.
+  a_mpr_col_excl :
+  assert property (@(posedge clk) disable iff (!rst_n) mpr_rd |-> !col_issue_i.valid)
+  else $error("elb_dfi_if: MPR read and column command in one cycle");
+  a_mpr_one_rank :
+  assert property (@(posedge clk) disable iff (!rst_n) mpr_rd |-> $onehot(row_issue_i.cs))
+  else $error("elb_dfi_if: MPR read to no rank or several ranks");
 `endif
 
 endmodule : elb_dfi_if

@@ -12,7 +12,9 @@
 //   safety monitor discards the data of reads inside a CA parity alert window). pop_o pulses for
 //   every completed burst, discarded or not. rd_flush_i (a read declared lost by the safety
 //   monitor's watchdog) empties the in-flight FIFO and the hold registers; words arriving
-//   meanwhile are dropped.
+//   meanwhile are dropped. Training reads (train_i with the command: the init unit's MPR
+//   reads) carry a tag in the FIFO; their burst leaves on train_valid_o (data on dec_o.data)
+//   without dec_valid_o and without pop_o.
 // Latency: dec_valid_o one cycle after the cycle of the burst's fourth word (one pulse).
 // Handshakes: none (no backpressure on dec_o). A word while no read is in flight is dropped
 //   (assertion). Supported: col_phase + rddata_en <= 60; 32 reads in flight.
@@ -32,6 +34,7 @@ module elb_dfi_rd #(
     input  elb_pkg::elb_csr_t                       csr_i,
     // Issued column command
     input  col_issue_t                              col_issue_i,
+    input  logic                                    train_i,
     // Reads in flight to discard (the youngest rd_discard_i), completed bursts
     input  logic              [    5:0]             rd_discard_i,
     input  logic                                    rd_flush_i,
@@ -43,6 +46,8 @@ module elb_dfi_rd #(
     // Raw burst with its destination, to the ECC decoder
     output logic                                    dec_valid_o,
     output rd_raw_t                                 dec_o,
+    // Training read burst (data on dec_o.data)
+    output logic                                    train_valid_o,
     // Read in flight (for the idle indication)
     output logic                                    busy_o
 );
@@ -61,6 +66,11 @@ module elb_dfi_rd #(
   localparam int unsigned POS_W = 10;
 
   typedef logic [DEST_W-1:0] dest_t;
+  // In-flight entry: the destination and the training tag.
+  typedef struct packed {
+    logic  train;
+    dest_t dest;
+  } inflight_t;
   typedef logic [CNT_W-1:0] cnt_t;
   typedef logic [DFI_DW-1:0] word_t;
 
@@ -118,7 +128,8 @@ module elb_dfi_rd #(
   // ------------------------------------------------------------------------------------------
   // In-flight FIFO: destinations in issue order
   // ------------------------------------------------------------------------------------------
-  dest_t dest_in;
+  inflight_t if_in;
+  inflight_t if_head;
   dest_t dest_head;
   logic if_in_ready;
   logic if_valid;
@@ -127,10 +138,12 @@ module elb_dfi_rd #(
 
   // rd_raw_t is {port, buf_idx, addr, data} (elb_typedefs.svh): the destination is its upper
   // part; a_dec_fields checks the layout on every output.
-  assign dest_in = {col_issue_i.req.port, col_issue_i.req.buf_idx, col_issue_i.req.addr};
+  assign if_in.dest  = {col_issue_i.req.port, col_issue_i.req.buf_idx, col_issue_i.req.addr};
+  assign if_in.train = train_i;
+  assign dest_head   = if_head.dest;
 
   elb_fifo_sync #(
-      .T           (dest_t),
+      .T           (inflight_t),
       .DEPTH       (IF_DEPTH),
       .FALL_THROUGH(1'b0)
   ) u_inflight_fifo (
@@ -139,10 +152,10 @@ module elb_dfi_rd #(
       .flush_i    (rd_flush_i),
       .in_valid_i (rd_issue),
       .in_ready_o (if_in_ready),
-      .in_data_i  (dest_in),
+      .in_data_i  (if_in),
       .out_valid_o(if_valid),
       .out_ready_i(if_pop),
-      .out_data_o (dest_head),
+      .out_data_o (if_head),
       .count_o    (if_count)
   );
 
@@ -220,6 +233,7 @@ module elb_dfi_rd #(
   // Output register
   // ------------------------------------------------------------------------------------------
   logic dec_valid_q;
+  logic train_valid_q;
   dest_t dec_dest_q;
   logic [BURST_W-1:0] dec_data_q;
 
@@ -227,13 +241,16 @@ module elb_dfi_rd #(
 
   assign if_pop  = done && if_valid;
   assign discard = (7'(if_count) <= 7'(rd_discard_i));
-  assign pop_o   = if_pop;
+  // A training burst is not in the safety monitor's count of bursts (pop_o).
+  assign pop_o   = if_pop && !if_head.train;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dec_valid_q <= 1'b0;
+      dec_valid_q   <= 1'b0;
+      train_valid_q <= 1'b0;
     end else begin
-      dec_valid_q <= if_pop && !discard;
+      dec_valid_q   <= if_pop && !discard && !if_head.train;
+      train_valid_q <= if_pop && if_head.train;
     end
   end
 
@@ -245,8 +262,9 @@ module elb_dfi_rd #(
   end
 
   assign dec_valid_o = dec_valid_q;
+  assign train_valid_o = train_valid_q;
   assign dec_o = rd_raw_t'({dec_dest_q, dec_data_q});
-  assign busy_o = if_valid || (held_q != '0) || dec_valid_q || en_busy;
+  assign busy_o = if_valid || (held_q != '0) || dec_valid_q || train_valid_q || en_busy;
 
   // Fields of the inputs that the read path does not use.
   logic unused_inputs;
@@ -276,6 +294,9 @@ module elb_dfi_rd #(
       dec_valid_o |-> (dec_o.data == dec_data_q)
       && ({dec_o.port, dec_o.buf_idx, dec_o.addr} == dec_dest_q))
   else $error("elb_dfi_rd: rd_raw_t layout differs from {port, buf_idx, addr, data}");
+  a_train_is_read :
+  assert property (@(posedge clk) disable iff (!rst_n) train_i |-> rd_issue)
+  else $error("elb_dfi_rd: training tag without a read");
   a_held_range :
   assert property (@(posedge clk) disable iff (!rst_n) held_q < cnt_t'(BURST_WORDS))
   else $error("elb_dfi_rd: hold count out of range");

@@ -1,54 +1,71 @@
-// elb_init: DDR4 power-up sequencer: DFI initialization, reset, CKE, MR programming, ZQCL.
+// elb_init: DDR4 power-up and training sequencer: DFI init, reset, CKE, MRS, ZQCL, training.
 // Function: on start_i: DFI initialization (dfi_init_start held until dfi_init_complete),
 //   RESET_n low for csr.init.reset_cycles, RESET_n high for csr.init.cke_cycles, CKE high for the
 //   populated ranks, tXPR (csr.tm.xpr), then per populated rank MRS to MR3, MR6, MR5, MR4, MR2,
-//   MR1, MR0 with the values of csr.init.mr only, then ZQCL per rank, then (csr.safety.bist_en)
-//   the ECC boot self-test of elb_ecc (bist_start_o, wait for bist_done_i; a failure ends in the
-//   ERROR state, done_o stays low), then done_o. The command
-//   scheduler enforces tMRD, tMOD and tZQinit after these maintenance commands. maint_stop_o holds
-//   every rank stopped until done. This module runs no training stage: train_done_o follows
-//   done_o.
+//   MR1, MR0 with the values of csr.init.mr only, ZQCL per rank, (csr.safety.bist_en) the ECC boot
+//   self-test of elb_ecc, then (csr.init.skip_training = 0, a step enabled) the training steps
+//   of elb_init_train on the first populated rank, then done_o and train_done_o together. The
+//   command scheduler enforces tMRD, tMOD and tZQinit after these maintenance commands.
+//   maint_stop_o holds every rank stopped until done.
 // Latency: start_i -> dfi_init_start_o 1 cycle; each wait of N cycles lasts N + 1 cycles; each
-//   MRS or ZQCL takes the cycle of its grant; done_o rises the cycle after the last ZQCL grant.
+//   MRS or ZQCL takes the cycle of its grant; done_o rises the cycle after the last ZQCL grant,
+//   the self-test's done or the training sequencer's pass.
 // Handshakes: maint_valid_o / maint_ready_i valid/ready, payload stable until the grant.
 // Errors: dfi_init_complete or a grant missing for csr.init.timeout_cycles core cycles (0: no
-//   timeout): flt_init_o pulse, ERROR state. A failed self-test: ERROR state (its fault is the
-//   self-test's own, BIST). Each timed wait uses the value at its start.
-//   A start in DONE or ERROR re-runs everything (traffic must be stopped: RESET_n goes low); its
-//   DFI handshake waits for dfi_init_complete to fall and rise again.
+//   timeout), or a training fault or timeout: flt_init_o pulse, ERROR state. A failed self-test:
+//   ERROR (its fault is the self-test's own, BIST). A start in DONE or ERROR re-runs everything
+//   (traffic must be stopped: RESET_n goes low); its DFI handshake waits for dfi_init_complete
+//   to fall and rise again.
 module elb_init
   import elb_pkg::*;
 #(
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,
     parameter type maint_req_t = logic,
-    localparam int unsigned NR = CFG.num_ranks
+    localparam int unsigned NR = CFG.num_ranks,
+    localparam int unsigned NL = elb_pkg::num_lanes(CFG),
+    localparam int unsigned TAP_W = elb_pkg::ELB_TAP_W,
+    localparam int unsigned BURST_W = elb_pkg::burst_w(CFG)
 ) (
     // Clock and reset
-    input  logic                clk,
-    input  logic                rst_n,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
     // Programmed values and control
-    input  elb_csr_t            csr_i,
-    input  logic                start_i,
-    output logic                busy_o,
-    output logic                done_o,
-    output logic                train_done_o,
+    input  elb_csr_t                                csr_i,
+    input  logic                                    start_i,
+    output logic                                    busy_o,
+    output logic                                    done_o,
+    output logic                                    train_done_o,
     // DFI status interface
-    output logic                dfi_init_start_o,
-    input  logic                dfi_init_complete_i,
+    output logic                                    dfi_init_start_o,
+    input  logic                                    dfi_init_complete_i,
     // DRAM reset and clock enable levels (to the DFI interface)
-    output logic                ctl_reset_n_o,
-    output logic       [NR-1:0] ctl_cke_o,
+    output logic                                    ctl_reset_n_o,
+    output logic           [     NR-1:0]            ctl_cke_o,
     // Maintenance port of the command scheduler
-    output logic                maint_valid_o,
-    output maint_req_t          maint_o,
-    input  logic                maint_ready_i,
-    output logic       [NR-1:0] maint_stop_o,
+    output logic                                    maint_valid_o,
+    output maint_req_t                              maint_o,
+    input  logic                                    maint_ready_i,
+    output logic           [     NR-1:0]            maint_stop_o,
     // ECC boot self-test (elb_ecc)
-    output logic                bist_start_o,
-    input  logic                bist_done_i,
-    input  logic                bist_fail_i,
+    output logic                                    bist_start_o,
+    input  logic                                    bist_done_i,
+    input  logic                                    bist_fail_i,
     // Fault pulse (ELB_FLT_INIT)
-    output logic                flt_init_o
+    output logic                                    flt_init_o,
+    // DFI training interface (subset) and PHY delay taps per lane
+    output logic           [     NL-1:0]            dfi_wrlvl_en_o,
+    output logic           [     NL-1:0]            dfi_wrlvl_strobe_o,
+    input  logic           [     NL-1:0]            dfi_wrlvl_resp_i,
+    output logic           [     NL-1:0]            dfi_rdlvl_gate_en_o,
+    output logic           [     NL-1:0]            dfi_rdlvl_en_o,
+    output logic           [     NL-1:0][TAP_W-1:0] phy_wrlvl_delay_o,
+    output logic           [     NL-1:0][TAP_W-1:0] phy_rdgate_delay_o,
+    output logic           [     NL-1:0][TAP_W-1:0] phy_rdeye_delay_o,
+    // MPR read bursts from the DFI read path
+    input  logic                                    train_rd_valid_i,
+    input  logic           [BURST_W-1:0]            train_rd_data_i,
+    // Training status and tap write-back (register block)
+    output elb_train_sts_t                          train_sts_o
 );
 
   localparam int unsigned WAIT_W = 24;
@@ -87,6 +104,7 @@ module elb_init
     ST_MRS,
     ST_ZQCL,
     ST_BIST,
+    ST_TRAIN,
     ST_DONE,
     ST_ERROR
   } state_e;
@@ -109,11 +127,19 @@ module elb_init
   logic entering;
   logic dfi_start_q;
   logic wait_fall_q;  // re-run: dfi_init_complete of the previous run not yet seen low
+  logic train_run;  // training follows ZQCL and the self-test
+  logic train_start_q;
+  logic train_pass;
+  logic train_fail;
+  state_e after_zq;  // the state after the last ZQCL and the self-test
 
-  assign rank_en   = csr_i.init.rank_en[NR-1:0];
+  assign rank_en = csr_i.init.rank_en[NR-1:0];
   assign wait_zero = (wait_q == '0);
-  assign timeout   = to_on_q && (to_q == '0);
-  assign granted   = maint_valid_o && maint_ready_i;
+  assign timeout = to_on_q && (to_q == '0);
+  assign granted = maint_valid_o && maint_ready_i;
+  assign train_run = !csr_i.init.skip_training
+                  && (csr_i.train.wrlvl_en || csr_i.train.rdgate_en || csr_i.train.rdeye_en);
+  assign after_zq = train_run ? ST_TRAIN : ST_DONE;
 
   // First populated rank, and the next populated rank after rank_q (rank_last: none left).
   always_comb begin
@@ -180,7 +206,7 @@ module elb_init
       end
       ST_ZQCL: begin
         if (granted && rank_last) begin
-          state_d = csr_i.safety.bist_en ? ST_BIST : ST_DONE;
+          state_d = csr_i.safety.bist_en ? ST_BIST : after_zq;
         end else if (!granted && timeout) begin
           state_d = ST_ERROR;
         end
@@ -188,7 +214,16 @@ module elb_init
       ST_BIST: begin
         // The done level of an earlier run is ignored in the cycle of the start pulse.
         if (bist_done_i && !bist_start_o) begin
-          state_d = bist_fail_i ? ST_ERROR : ST_DONE;
+          state_d = bist_fail_i ? ST_ERROR : after_zq;
+        end
+      end
+      ST_TRAIN: begin
+        // The sequencer's pass or fail level of an earlier run is ignored with the start pulse;
+        // its own timeouts end in its fail.
+        if (train_pass && !train_start_q) begin
+          state_d = ST_DONE;
+        end else if (train_fail && !train_start_q) begin
+          state_d = ST_ERROR;
         end
       end
       default: state_d = ST_ERROR;
@@ -304,7 +339,7 @@ module elb_init
           ctl_reset_n_o <= 1'b1;
           ctl_cke_o <= '0;
         end
-        ST_XPR, ST_MRS, ST_ZQCL, ST_BIST, ST_DONE: begin
+        ST_XPR, ST_MRS, ST_ZQCL, ST_BIST, ST_TRAIN, ST_DONE: begin
           ctl_reset_n_o <= 1'b1;
           ctl_cke_o <= rank_en;
         end
@@ -323,27 +358,68 @@ module elb_init
       maint_stop_o <= '1;
       flt_init_o <= 1'b0;
       bist_start_o <= 1'b0;
+      train_start_q <= 1'b0;
     end else begin
       busy_o <= !((state_d == ST_IDLE) || (state_d == ST_DONE) || (state_d == ST_ERROR));
       done_o <= (state_d == ST_DONE);
       maint_stop_o <= (state_d == ST_DONE) ? '0 : '1;
       flt_init_o <= entering && (state_d == ST_ERROR) && (state_q != ST_BIST);
       bist_start_o <= entering && (state_d == ST_BIST);
+      train_start_q <= entering && (state_d == ST_TRAIN);
     end
   end
 
+  // DONE follows every enabled training step passing (or training skipped), so training-done is
+  // the done level itself.
   assign train_done_o = done_o;
+
+  // ------------------------------------------------------------------------------------------
+  // Training sequencer: its requests use this unit's maintenance port in TRAIN
+  // ------------------------------------------------------------------------------------------
+  logic train_valid;
+  maint_req_t train_req;
+
+  elb_init_train #(
+      .CFG        (CFG),
+      .maint_req_t(maint_req_t)
+  ) u_train (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .csr_i              (csr_i),
+      .clear_i            (start_i && !busy_o),
+      .start_i            (train_start_q),
+      .rank_i             (NR'(1) << rank_first),
+      .pass_o             (train_pass),
+      .fail_o             (train_fail),
+      .maint_valid_o      (train_valid),
+      .maint_o            (train_req),
+      .maint_ready_i      (maint_ready_i && (state_q == ST_TRAIN)),
+      .dfi_wrlvl_en_o     (dfi_wrlvl_en_o),
+      .dfi_wrlvl_strobe_o (dfi_wrlvl_strobe_o),
+      .dfi_wrlvl_resp_i   (dfi_wrlvl_resp_i),
+      .dfi_rdlvl_gate_en_o(dfi_rdlvl_gate_en_o),
+      .dfi_rdlvl_en_o     (dfi_rdlvl_en_o),
+      .phy_wrlvl_delay_o  (phy_wrlvl_delay_o),
+      .phy_rdgate_delay_o (phy_rdgate_delay_o),
+      .phy_rdeye_delay_o  (phy_rdeye_delay_o),
+      .train_rd_valid_i   (train_rd_valid_i),
+      .train_rd_data_i    (train_rd_data_i),
+      .sts_o              (train_sts_o)
+  );
 
   // Maintenance request, decoded from registered state: stable while waiting for the grant.
   logic [MR_IDX_W-1:0] mr_num;
 
   assign mr_num = mr_order(pos_q);
-  assign maint_valid_o = (state_q == ST_MRS) || (state_q == ST_ZQCL);
+  assign maint_valid_o = (state_q == ST_MRS) || (state_q == ST_ZQCL)
+                      || ((state_q == ST_TRAIN) && train_valid);
 
   always_comb begin
     maint_o = '0;
     maint_o.cs = NR'(1) << rank_q;
-    if (state_q == ST_ZQCL) begin
+    if (state_q == ST_TRAIN) begin
+      maint_o = train_req;
+    end else if (state_q == ST_ZQCL) begin
       maint_o.cmd = ELB_CMD_ZQCL;
       maint_o.a[ZQCL_A10] = 1'b1;
     end else begin
@@ -355,15 +431,16 @@ module elb_init
     end
   end
 
-  // csr_i carries every programmed value; this unit reads csr.init, csr.tm.xpr and
-  // csr.safety.bist_en only.
+  // csr_i carries every programmed value; this unit reads csr.init, csr.tm.xpr,
+  // csr.safety.bist_en and csr.train only.
   logic unused_inputs;
   assign unused_inputs = ^csr_i;
 
 `ifndef SYNTHESIS
   // Request waiting for its grant (a timeout withdraws it).
   logic maint_wait;
-  assign maint_wait = maint_valid_o && !maint_ready_i && !timeout;
+  // In TRAIN the training sequencer holds its own requests (its assertions).
+  assign maint_wait = maint_valid_o && !maint_ready_i && !timeout && (state_q != ST_TRAIN);
 
   a_maint_hold :
   assert property (@(posedge clk) disable iff (!rst_n) maint_wait |=> maint_valid_o)
@@ -391,11 +468,16 @@ module elb_init
   assert property (@(posedge clk) disable iff (!rst_n)
     dfi_init_start_o |-> (state_q == ST_DFI_INIT))
   else $error("elb_init: dfi_init_start outside the DFI initialization");
-  // The only ways into ERROR are an expired timeout and a failed self-test.
+  // The only ways into ERROR are an expired timeout, a failed self-test and a training fail.
   a_error_on_timeout :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (entering && (state_d == ST_ERROR)) |-> (timeout || (state_q == ST_BIST && bist_fail_i)))
-  else $error("elb_init: ERROR entered without an expired timeout or a failed self-test");
+    (entering && (state_d == ST_ERROR)) |-> (timeout || (state_q == ST_BIST && bist_fail_i)
+                                             || (state_q == ST_TRAIN && train_fail)))
+  else $error("elb_init: ERROR entered without a timeout, a failed self-test or training fail");
+  // Training requests reach the port only in TRAIN.
+  a_train_req_state :
+  assert property (@(posedge clk) disable iff (!rst_n) train_valid |-> (state_q == ST_TRAIN))
+  else $error("elb_init: training request outside the training state");
   // A timeout of 0 never expires.
   a_timeout_off :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,1 +1,3 @@
+rtl/init/elb_init_train_lane.sv
+rtl/init/elb_init_train.sv
 rtl/init/elb_init.sv

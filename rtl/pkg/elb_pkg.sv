@@ -624,9 +624,36 @@ package elb_pkg;
     logic [ELB_MAX_PORTS-1:0][ELB_PORT_STATS-1:0][31:0] port;  // elb_port_stat_e order
   } elb_stat_t;
 
-  // Training sequencer (rtl/init).
+  // Training sequencer (rtl/init): steps, TRAIN_STATUS.STEP, per-lane taps (TRAIN_TAP[l]).
+  localparam int unsigned ELB_TRAIN_STEPS = 3;
+  localparam int unsigned ELB_TRAIN_CYC_W = 24;  // TRAIN_CYCLES
+
+  typedef enum logic [1:0] {
+    ELB_TRAIN_WRLVL  = 2'd0,  // write leveling
+    ELB_TRAIN_RDGATE = 2'd1,  // read gate
+    ELB_TRAIN_RDEYE  = 2'd2   // read data eye
+  } elb_train_step_e;
+
+  typedef enum logic [2:0] {
+    ELB_TSTEP_IDLE   = 3'd0,  // not run since the last init start (or skipped)
+    ELB_TSTEP_WRLVL  = 3'd1,
+    ELB_TSTEP_RDGATE = 3'd2,
+    ELB_TSTEP_RDEYE  = 3'd3,
+    ELB_TSTEP_PASS   = 3'd4,
+    ELB_TSTEP_FAIL   = 3'd5
+  } elb_train_state_e;
+
   typedef struct packed {
-    logic rsvd;  // no field yet
+    logic [ELB_TAP_W-1:0] rdeye;
+    logic [ELB_TAP_W-1:0] rdgate;
+    logic [ELB_TAP_W-1:0] wrlvl;
+  } elb_train_tap_t;
+
+  typedef struct packed {
+    logic                               wrlvl_en;   // TRAIN_CTRL
+    logic                               rdgate_en;
+    logic                               rdeye_en;
+    elb_train_tap_t [ELB_MAX_LANES-1:0] tap;        // TRAIN_TAP[l]: the taps in use
   } elb_train_cfg_t;
 
   // ECC read-modify-write and write-back of corrected data (rtl/ecc, rtl/txn, rtl/dbuf).
@@ -719,7 +746,16 @@ package elb_pkg;
   } elb_safety_sts_t;
 
   typedef struct packed {
-    logic rsvd;  // no field yet
+    elb_train_state_e                        step;        // TRAIN_STATUS.STEP
+    logic [ELB_MAX_LANES-1:0]                wrlvl_err;   // lanes that failed each step
+    logic [ELB_MAX_LANES-1:0]                rdgate_err;
+    logic [ELB_MAX_LANES-1:0]                rdeye_err;
+    logic                                    timeout;     // a training wait timed out
+    logic [ELB_MAX_LANES-1:0][ELB_TAP_W-1:0] eye_first;   // TRAIN_EYE[l]
+    logic [ELB_MAX_LANES-1:0][ELB_TAP_W-1:0] eye_last;
+    logic [ELB_TRAIN_CYC_W-1:0]              cycles;      // TRAIN_CYCLES
+    logic [ELB_TRAIN_STEPS-1:0]              tap_wr;      // load TRAIN_TAP field (pulse, step)
+    logic [ELB_MAX_LANES-1:0][ELB_TAP_W-1:0] tap;         // the trained values loaded
   } elb_train_sts_t;
 
   typedef struct packed {

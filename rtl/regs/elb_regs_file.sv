@@ -91,6 +91,10 @@ module elb_regs_file
       ELB_REG_STAT_RANK_HIT_N0 != ELB_MAX_RANKS) begin : g_chk_arrays
     $error("elb_regs_file: register arrays do not match the elb_pkg bounds");
   end
+  if (ELB_REG_TRAIN_TAP_N0 != ELB_MAX_LANES || ELB_REG_TRAIN_EYE_N0 != ELB_MAX_LANES ||
+      ELB_REG_TRAIN_TAP_WRLVL_W != ELB_TAP_W) begin : g_chk_train
+    $error("elb_regs_file: training registers do not match the elb_pkg lane and tap bounds");
+  end
   if (CFG.cnt_w < 1 || CFG.cnt_w > 32) begin : g_chk_cnt
     $error("elb_regs_file: cnt_w must be 1 to 32");
   end
@@ -157,16 +161,46 @@ module elb_regs_file
   // RW storage: one word per register, flops only where the RW mask is set (the other bits have
   // a constant next value equal to their reset value and are removed by synthesis).
   logic [31:0] rw_val[ELB_REG_NUM];
+  // Hardware loads into RW storage (the trained taps into TRAIN_TAP), ahead of a software write
+  // in the same cycle: bits under hw_ld_mask take hw_ld_val.
+  logic [31:0] hw_ld_mask[ELB_REG_NUM];
+  logic [31:0] hw_ld_val[ELB_REG_NUM];
+
+  always_comb begin
+    for (int unsigned i = 0; i < ELB_REG_NUM; i++) begin
+      hw_ld_mask[i] = '0;
+      hw_ld_val[i]  = '0;
+    end
+    // Lanes of the configuration only (the others keep what software wrote).
+    for (int unsigned l = 0; l < num_lanes(CFG); l++) begin
+      hw_ld_mask[ELB_REG_TRAIN_TAP_IDX+l][ELB_REG_TRAIN_TAP_WRLVL_LSB+:ELB_TAP_W] =
+          {ELB_TAP_W{sts_i.train.tap_wr[ELB_TRAIN_WRLVL]}};
+      hw_ld_mask[ELB_REG_TRAIN_TAP_IDX+l][ELB_REG_TRAIN_TAP_RDGATE_LSB+:ELB_TAP_W] =
+          {ELB_TAP_W{sts_i.train.tap_wr[ELB_TRAIN_RDGATE]}};
+      hw_ld_mask[ELB_REG_TRAIN_TAP_IDX+l][ELB_REG_TRAIN_TAP_RDEYE_LSB+:ELB_TAP_W] =
+          {ELB_TAP_W{sts_i.train.tap_wr[ELB_TRAIN_RDEYE]}};
+      hw_ld_val[ELB_REG_TRAIN_TAP_IDX+l][ELB_REG_TRAIN_TAP_WRLVL_LSB+:ELB_TAP_W] =
+          sts_i.train.tap[l];
+      hw_ld_val[ELB_REG_TRAIN_TAP_IDX+l][ELB_REG_TRAIN_TAP_RDGATE_LSB+:ELB_TAP_W] =
+          sts_i.train.tap[l];
+      hw_ld_val[ELB_REG_TRAIN_TAP_IDX+l][ELB_REG_TRAIN_TAP_RDEYE_LSB+:ELB_TAP_W] =
+          sts_i.train.tap[l];
+    end
+  end
 
   for (genvar i = 0; i < ELB_REG_NUM; i++) begin : g_rw
     localparam logic [31:0] RW_M = ELB_REG_RW_MASK_TABLE[i];
     if (RW_M != 32'h0) begin : g_store
       logic [31:0] q;
+      logic [31:0] q_sw;
+      logic sw_wr;
+      assign sw_wr = wr_go && (idx_q == IDX_W'(i));
+      assign q_sw  = sw_wr ? (((q & ~(bmask_q & RW_M)) | (wbits & RW_M)) & RW_M) : q;
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           q <= ELB_REG_RESET_TABLE[i] & RW_M;
-        end else if (wr_go && (idx_q == IDX_W'(i))) begin
-          q <= ((q & ~(bmask_q & RW_M)) | (wbits & RW_M)) & RW_M;
+        end else if (sw_wr || (hw_ld_mask[i] != '0)) begin
+          q <= ((q_sw & ~hw_ld_mask[i]) | (hw_ld_val[i] & hw_ld_mask[i])) & RW_M;
         end
       end
       assign rw_val[i] = q;
@@ -374,6 +408,22 @@ module elb_regs_file
     hw_val[ELB_REG_BIST_STATUS_IDX][ELB_REG_BIST_STATUS_FAIL_STEP_LSB+:8] = sts_i.safety.bist_step;
 
     // Training status
+    hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_WRLVL_ERR_LSB+:ELB_MAX_LANES] =
+        sts_i.train.wrlvl_err;
+    hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_RDGATE_ERR_LSB+:ELB_MAX_LANES] =
+        sts_i.train.rdgate_err;
+    hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_RDEYE_ERR_LSB+:ELB_MAX_LANES] =
+        sts_i.train.rdeye_err;
+    hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_TIMEOUT_LSB] = sts_i.train.timeout;
+    hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_STEP_LSB+:3] = sts_i.train.step;
+    for (int unsigned l = 0; l < ELB_REG_TRAIN_EYE_N0; l++) begin
+      hw_val[ELB_REG_TRAIN_EYE_IDX+l][ELB_REG_TRAIN_EYE_FIRST_LSB+:ELB_TAP_W] =
+          sts_i.train.eye_first[l];
+      hw_val[ELB_REG_TRAIN_EYE_IDX+l][ELB_REG_TRAIN_EYE_LAST_LSB+:ELB_TAP_W] =
+          sts_i.train.eye_last[l];
+    end
+    hw_val[ELB_REG_TRAIN_CYCLES_IDX][ELB_REG_TRAIN_CYCLES_VALUE_LSB+:ELB_TRAIN_CYC_W] =
+        sts_i.train.cycles;
 
     // ECC read-modify-write and write-back status
 
@@ -594,6 +644,17 @@ module elb_regs_file
     end
 
     // Training sequencer
+    csr_o.train.wrlvl_en  = rw_val[ELB_REG_TRAIN_CTRL_IDX][ELB_REG_TRAIN_CTRL_WRLVL_EN_LSB];
+    csr_o.train.rdgate_en = rw_val[ELB_REG_TRAIN_CTRL_IDX][ELB_REG_TRAIN_CTRL_RDGATE_EN_LSB];
+    csr_o.train.rdeye_en  = rw_val[ELB_REG_TRAIN_CTRL_IDX][ELB_REG_TRAIN_CTRL_RDEYE_EN_LSB];
+    for (int unsigned l = 0; l < ELB_REG_TRAIN_TAP_N0; l++) begin
+      csr_o.train.tap[l].wrlvl =
+          rw_val[ELB_REG_TRAIN_TAP_IDX+l][ELB_REG_TRAIN_TAP_WRLVL_LSB +: ELB_TAP_W];
+      csr_o.train.tap[l].rdgate =
+          rw_val[ELB_REG_TRAIN_TAP_IDX+l][ELB_REG_TRAIN_TAP_RDGATE_LSB +: ELB_TAP_W];
+      csr_o.train.tap[l].rdeye =
+          rw_val[ELB_REG_TRAIN_TAP_IDX+l][ELB_REG_TRAIN_TAP_RDEYE_LSB +: ELB_TAP_W];
+    end
 
     // ECC read-modify-write and write-back
 

@@ -1,5 +1,5 @@
 // elb_ddrc: Elbe-DDRC top level. Connects the units by name; holds no logic beyond reset
-// synchronization of core_clk and the inactive drive of outputs whose units are not built yet.
+// synchronization of core_clk.
 // Clock domains: aclk[p] per AXI port, core_clk (also the DFI clock), pclk (APB).
 // Each domain's reset is asserted asynchronously and released synchronously inside the unit that
 // owns the domain (core_clk here, aclk in elb_port, pclk in elb_regs).
@@ -254,7 +254,9 @@ module elb_ddrc #(
   elb_rd_fill_t fill;
   logic dfi_idle;
 
-  // Init sequencer
+  // Init sequencer and its training steps
+  elb_pkg::elb_train_sts_t train_sts;
+  logic train_rd_valid;  // an MPR read burst (data on dec_in.data)
   logic init_start;
   logic init_busy;
   logic init_done;
@@ -364,7 +366,7 @@ module elb_ddrc #(
   assign sts.sched = txn_sts;
   assign sts.pwr = pwr_sts;
   assign sts.safety = safety_sts;
-  assign sts.train = '0;
+  assign sts.train = train_sts;
   assign sts.rmw = '0;
   assign sts.scrub = '0;
 
@@ -407,7 +409,8 @@ module elb_ddrc #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Init sequencer (power-up part; training stages follow in a later unit revision)
+  // Init sequencer: power-up, MRS, ZQCL, ECC self-test, training (write leveling, read gate,
+  // read data eye against the PHY's delay taps)
   // ------------------------------------------------------------------------------------------
   elb_init #(
       .CFG        (CFG),
@@ -431,7 +434,18 @@ module elb_ddrc #(
       .bist_start_o       (bist_start),
       .bist_done_i        (bist_done),
       .bist_fail_i        (bist_fail),
-      .flt_init_o         (flt_init)
+      .flt_init_o         (flt_init),
+      .dfi_wrlvl_en_o     (dfi_wrlvl_en),
+      .dfi_wrlvl_strobe_o (dfi_wrlvl_strobe),
+      .dfi_wrlvl_resp_i   (dfi_wrlvl_resp),
+      .dfi_rdlvl_gate_en_o(dfi_rdlvl_gate_en),
+      .dfi_rdlvl_en_o     (dfi_rdlvl_en),
+      .phy_wrlvl_delay_o  (phy_wrlvl_delay),
+      .phy_rdgate_delay_o (phy_rdgate_delay),
+      .phy_rdeye_delay_o  (phy_rdeye_delay),
+      .train_rd_valid_i   (train_rd_valid),
+      .train_rd_data_i    (dec_in.data),
+      .train_sts_o        (train_sts)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -834,6 +848,7 @@ module elb_ddrc #(
       .enc_i           (enc),
       .dec_valid_o     (dec_in_valid),
       .dec_o           (dec_in),
+      .train_valid_o   (train_rd_valid),
       .idle_o          (dfi_idle),
       .dfi_address     (dfi_address),
       .dfi_bank        (dfi_bank),
@@ -1020,21 +1035,8 @@ module elb_ddrc #(
       .sts_o              (safety_sts)
   );
 
-  // ------------------------------------------------------------------------------------------
-  // Outputs of units not built yet, driven inactive (listed in the README's known issues)
-  // ------------------------------------------------------------------------------------------
-  // Training stages of the init unit: leveling and read training off, delay taps at zero.
-  assign dfi_wrlvl_en = '0;
-  assign dfi_wrlvl_strobe = '0;
-  assign dfi_rdlvl_gate_en = '0;
-  assign dfi_rdlvl_en = '0;
-  assign phy_wrlvl_delay = '0;
-  assign phy_rdgate_delay = '0;
-  assign phy_rdeye_delay = '0;
-
-  // Inputs read only by a unit not built yet (init training: write-leveling response), and the
-  // data buffers' parity summary (the safety monitor takes the per-RAM bits).
+  // The data buffers' parity summary is not read (the safety monitor takes the per-RAM bits).
   logic unused_inputs;
-  assign unused_inputs = ^{dfi_wrlvl_resp, flt_dbuf_perr};
+  assign unused_inputs = ^{flt_dbuf_perr};
 
 endmodule : elb_ddrc

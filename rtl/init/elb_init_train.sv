@@ -1,0 +1,604 @@
+// elb_init_train: training sequencer of the init unit (doc/units/init.rst, "Training interface"
+//   and "Training sequencer").
+// Function: on start_i, on the rank rank_i: write leveling (MRS MR1 with A7 set and A12 clear,
+//   dfi_wrlvl_en, per tap: tap out, T_SETTLE, dfi_wrlvl_strobe, response sampled T_WLRESP later;
+//   MRS MR1), read gate and read data eye in MPR mode (MRS MR3 with A2 set, page 0, serial
+//   format; per tap: tap out, T_SETTLE, one maintenance RD, its burst compared per lane; MRS
+//   MR3), each step enabled by csr.train, taps 0 to 127, all lanes in parallel. A step that
+//   passes on every lane loads its TRAIN_TAP field (sts_o.tap_wr, sts_o.tap); a lane that fails
+//   or a timeout ends in FAIL (the open mode is closed by its exit MRS first, after a lane fault).
+//   Outside its sweep each tap output is csr.train.tap. clear_i (init start) returns to IDLE.
+// Latency: a wait of N lasts N + 1 cycles; per write-leveling tap 22 cycles; per read tap
+//   5 + 1 + D + 1 cycles with D the MPR read round trip from the grant to train_rd_valid_i.
+// Handshakes: maint_valid_o / maint_ready_i valid/ready, payload stable until the grant;
+//   train_rd_valid_i one pulse per MPR read, expected only in RD_DATA.
+// Errors: an MRS or RD grant or the read data missing for csr.init.timeout_cycles (0: off):
+//   FAIL with sts_o.timeout.
+module elb_init_train
+  import elb_pkg::*;
+#(
+    parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,
+    parameter type maint_req_t = logic,
+    localparam int unsigned NR = CFG.num_ranks,
+    localparam int unsigned NL = elb_pkg::num_lanes(CFG),
+    localparam int unsigned BURST_W = elb_pkg::burst_w(CFG),
+    localparam int unsigned TAP_W = elb_pkg::ELB_TAP_W
+) (
+    // Clock and reset
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    // Programmed values and control
+    input  elb_csr_t                                csr_i,
+    input  logic                                    clear_i,
+    input  logic                                    start_i,
+    input  logic           [     NR-1:0]            rank_i,
+    output logic                                    pass_o,
+    output logic                                    fail_o,
+    // Maintenance requests (through the init unit's port)
+    output logic                                    maint_valid_o,
+    output maint_req_t                              maint_o,
+    input  logic                                    maint_ready_i,
+    // DFI training interface (subset)
+    output logic           [     NL-1:0]            dfi_wrlvl_en_o,
+    output logic           [     NL-1:0]            dfi_wrlvl_strobe_o,
+    input  logic           [     NL-1:0]            dfi_wrlvl_resp_i,
+    output logic           [     NL-1:0]            dfi_rdlvl_gate_en_o,
+    output logic           [     NL-1:0]            dfi_rdlvl_en_o,
+    // PHY delay taps per lane
+    output logic           [     NL-1:0][TAP_W-1:0] phy_wrlvl_delay_o,
+    output logic           [     NL-1:0][TAP_W-1:0] phy_rdgate_delay_o,
+    output logic           [     NL-1:0][TAP_W-1:0] phy_rdeye_delay_o,
+    // MPR read bursts from the DFI read path
+    input  logic                                    train_rd_valid_i,
+    input  logic           [BURST_W-1:0]            train_rd_data_i,
+    // Status and tap write-back
+    output elb_train_sts_t                          sts_o
+);
+
+  localparam int unsigned BEAT_W = elb_pkg::beat_w(CFG);
+  localparam int unsigned NBEAT = ELB_BURST_LEN;
+  localparam int unsigned WAIT_W = 6;
+  localparam int unsigned TO_W = $bits(csr_i.init.timeout_cycles);
+  localparam int unsigned RANK_W = idx_w(NR);
+  localparam int unsigned BG_W = bg_w(CFG);
+  localparam int unsigned BA_W = ba_w(CFG);
+  // Contract with the PHY: a changed tap is used within T_SETTLE cycles; the write-leveling
+  // response is valid T_WLRESP cycles after the strobe.
+  localparam int unsigned T_SETTLE = 4;
+  localparam int unsigned T_WLRESP = 16;
+  // tWLMRD (40 nCK) from the MRS at the pins to the first DQS pulse, plus grant to pins.
+  localparam int unsigned T_WLMRD_CYC = (40 + CFG.dfi_ratio - 1) / CFG.dfi_ratio + 2;
+  // MR numbers and the mode bits of the training MRS values.
+  localparam int unsigned MR1 = 1;
+  localparam int unsigned MR3 = 3;
+  localparam logic [ELB_MR_W-1:0] MR1_WL = ELB_MR_W'(1) << 7;  // A7: write leveling
+  localparam logic [ELB_MR_W-1:0] MR1_QOFF = ELB_MR_W'(1) << 12;  // A12: output disable
+  localparam logic [ELB_MR_W-1:0] MR3_MPR = ELB_MR_W'(1) << 2;  // A2: MPR operation
+  localparam logic [ELB_MR_W-1:0] MR3_PAGE_FMT = ELB_MR_W'('h1803);  // A12:A11, A1:A0
+  localparam logic [TAP_W-1:0] TAP_LAST = '1;
+
+  if (!elb_cfg_ok(CFG)) begin : g_chk_cfg
+    $error("elb_init_train: configuration outside the supported bounds");
+  end
+  if (NL > ELB_MAX_LANES || BEAT_W != 8 * NL) begin : g_chk_lanes
+    $error("elb_init_train: a beat must be NL byte lanes, at most ELB_MAX_LANES");
+  end
+  if (T_WLMRD_CYC >= (1 << WAIT_W) || T_WLRESP >= (1 << WAIT_W)) begin : g_chk_wait
+    $error("elb_init_train: wait counter too narrow");
+  end
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_WL_ON,     // MRS MR1: write-leveling mode on
+    ST_WL_WAIT,   // tWLMRD before the first strobe
+    ST_WL_TAP,    // write tap out, settle
+    ST_WL_STROBE,
+    ST_WL_RESP,   // T_WLRESP after the strobe, sample
+    ST_WL_OFF,    // MRS MR1: register value
+    ST_WL_END,    // evaluate, write back
+    ST_MPR_ON,    // MRS MR3: MPR mode on
+    ST_RD_TAP,    // gate or eye tap out, settle
+    ST_RD_REQ,    // maintenance RD (MPR read)
+    ST_RD_DATA,   // wait for the burst, sample
+    ST_RD_END,    // evaluate, write back
+    ST_MPR_OFF,   // MRS MR3: register value
+    ST_PASS,
+    ST_FAIL
+  } state_e;
+
+  state_e state_q;
+  state_e state_d;
+  logic entering;
+  logic granted;
+  logic waiting;  // a state that times out
+  logic timeout;
+  logic [WAIT_W-1:0] wait_q;
+  logic wait_zero;
+  logic [TO_W-1:0] to_q;
+  logic to_on_q;
+  logic [TAP_W-1:0] tap_q;
+  logic tap_last;
+  logic eye_q;  // the read sweep is the eye step (else the gate step)
+  logic fault_q;  // a step failed on a lane
+  logic [NR-1:0] rank_q;
+  logic [RANK_W-1:0] rank_idx;
+  logic rd_steps;  // gate or eye enabled
+  logic [NL-1:0] lane_ok;
+  logic lanes_ok;
+
+  assign granted = maint_valid_o && maint_ready_i;
+  assign wait_zero = (wait_q == '0);
+  assign tap_last = (tap_q == TAP_LAST);
+  assign rd_steps = csr_i.train.rdgate_en || csr_i.train.rdeye_en;
+  assign lanes_ok = &lane_ok;
+  assign waiting = state_q inside {ST_WL_ON, ST_WL_OFF, ST_MPR_ON, ST_MPR_OFF, ST_RD_REQ,
+                                   ST_RD_DATA};
+  assign timeout = waiting && to_on_q && (to_q == '0);
+
+  // ------------------------------------------------------------------------------------------
+  // Next state
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      ST_IDLE, ST_PASS, ST_FAIL: begin
+        if (start_i) begin
+          if (csr_i.train.wrlvl_en) state_d = ST_WL_ON;
+          else if (rd_steps) state_d = ST_MPR_ON;
+          else state_d = ST_PASS;
+        end
+      end
+      ST_WL_ON: begin
+        if (granted) state_d = ST_WL_WAIT;
+        else if (timeout) state_d = ST_FAIL;
+      end
+      ST_WL_WAIT, ST_WL_TAP: begin
+        if (wait_zero) state_d = (state_q == ST_WL_WAIT) ? ST_WL_TAP : ST_WL_STROBE;
+      end
+      ST_WL_STROBE: state_d = ST_WL_RESP;
+      ST_WL_RESP: begin
+        if (wait_zero) state_d = tap_last ? ST_WL_OFF : ST_WL_TAP;
+      end
+      ST_WL_OFF: begin
+        if (granted) state_d = ST_WL_END;
+        else if (timeout) state_d = ST_FAIL;
+      end
+      ST_WL_END: begin
+        if (!lanes_ok) state_d = ST_FAIL;
+        else if (rd_steps) state_d = ST_MPR_ON;
+        else state_d = ST_PASS;
+      end
+      ST_MPR_ON: begin
+        if (granted) state_d = ST_RD_TAP;
+        else if (timeout) state_d = ST_FAIL;
+      end
+      ST_RD_TAP: begin
+        if (wait_zero) state_d = ST_RD_REQ;
+      end
+      ST_RD_REQ: begin
+        if (granted) state_d = ST_RD_DATA;
+        else if (timeout) state_d = ST_FAIL;
+      end
+      ST_RD_DATA: begin
+        if (train_rd_valid_i) state_d = tap_last ? ST_RD_END : ST_RD_TAP;
+        else if (timeout) state_d = ST_FAIL;
+      end
+      ST_RD_END: begin
+        // After the gate step the eye step follows in MPR mode; a fault closes MPR mode first.
+        if (!eye_q && lanes_ok && csr_i.train.rdeye_en) state_d = ST_RD_TAP;
+        else state_d = ST_MPR_OFF;
+      end
+      ST_MPR_OFF: begin
+        if (granted) state_d = fault_q ? ST_FAIL : ST_PASS;
+        else if (timeout) state_d = ST_FAIL;
+      end
+      default: state_d = ST_FAIL;
+    endcase
+    // An init start abandons any sweep (the init unit resets the DRAM).
+    if (clear_i) state_d = ST_IDLE;
+  end
+
+  assign entering = (state_d != state_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Counters: wait, timeout, tap, step and rank
+  // ------------------------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else if (entering) begin
+      case (state_d)
+        ST_WL_WAIT: wait_q <= WAIT_W'(T_WLMRD_CYC);
+        ST_WL_TAP, ST_RD_TAP: wait_q <= WAIT_W'(T_SETTLE);
+        ST_WL_RESP: wait_q <= WAIT_W'(T_WLRESP - 1);
+        default: wait_q <= '0;
+      endcase
+    end else if (!wait_zero) begin
+      wait_q <= wait_q - 1'b1;
+    end
+  end
+
+  // Reloaded with every state change and every grant; expires at zero with the flag set.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      to_q <= '0;
+      to_on_q <= 1'b0;
+    end else if (entering || granted) begin
+      to_q <= csr_i.init.timeout_cycles;
+      to_on_q <= (csr_i.init.timeout_cycles != '0);
+    end else if (to_q != '0) begin
+      to_q <= to_q - 1'b1;
+    end
+  end
+
+  // The tap advances when a sample is taken; every sweep starts at tap 0.
+  logic smp;
+  logic sweep_start;
+
+  assign smp = ((state_q == ST_WL_RESP) && wait_zero)
+            || ((state_q == ST_RD_DATA) && train_rd_valid_i);
+  assign sweep_start = entering && (((state_d == ST_WL_TAP) && (state_q == ST_WL_WAIT))
+                                 || ((state_d == ST_RD_TAP) && (state_q != ST_RD_DATA)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_q <= '0;
+    end else if (sweep_start) begin
+      tap_q <= '0;
+    end else if (smp && !tap_last) begin
+      tap_q <= tap_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eye_q   <= 1'b0;
+      fault_q <= 1'b0;
+      rank_q  <= '0;
+    end else if (start_i && (state_q inside {ST_IDLE, ST_PASS, ST_FAIL}) && !clear_i) begin
+      // A start straight into MPR_ON (write leveling off) takes the read step there.
+      eye_q   <= !csr_i.train.wrlvl_en && !csr_i.train.rdgate_en;
+      fault_q <= 1'b0;
+      rank_q  <= rank_i;
+    end else begin
+      if (entering && (state_d == ST_MPR_ON)) eye_q <= !csr_i.train.rdgate_en;
+      if ((state_q == ST_RD_END) && (state_d == ST_RD_TAP)) eye_q <= 1'b1;
+      if (((state_q == ST_WL_END) || (state_q == ST_RD_END)) && !lanes_ok) fault_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    rank_idx = '0;
+    for (int r = NR - 1; r >= 0; r--) begin
+      if (rank_q[r]) rank_idx = RANK_W'(r);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Per-lane evaluators
+  // ------------------------------------------------------------------------------------------
+  logic rd_sweep;  // the sample is an MPR read
+  logic [NL-1:0][TAP_W-1:0] lane_res;
+  logic [NL-1:0][TAP_W-1:0] lane_first;
+  logic [NL-1:0][TAP_W-1:0] lane_last;
+
+  assign rd_sweep = (state_q == ST_RD_DATA);
+
+  for (genvar l = 0; l < NL; l++) begin : g_lane
+    logic [NBEAT-1:0][7:0] bytes;
+
+    for (genvar k = 0; k < NBEAT; k++) begin : g_beat
+      assign bytes[k] = train_rd_data_i[k*BEAT_W+8*l+:8];
+    end
+
+    elb_init_train_lane #(
+        .TAP_W(TAP_W)
+    ) u_lane (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .clr_i  (sweep_start),
+        .win_i  (eye_q),
+        .rd_i   (rd_sweep),
+        .smp_i  (smp),
+        .tap_i  (tap_q),
+        .resp_i (dfi_wrlvl_resp_i[l]),
+        .bytes_i(bytes),
+        .ok_o   (lane_ok[l]),
+        .res_o  (lane_res[l]),
+        .first_o(lane_first[l]),
+        .last_o (lane_last[l])
+    );
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Status and tap write-back
+  // ------------------------------------------------------------------------------------------
+  logic step_end;  // WL_END or RD_END: the lane results of the step are final
+  elb_train_step_e step_now;
+  logic [ELB_TRAIN_STEPS-1:0] tap_wr_q;
+  logic [NL-1:0][TAP_W-1:0] tap_val_q;
+  logic [ELB_MAX_LANES-1:0] wrlvl_err_q;
+  logic [ELB_MAX_LANES-1:0] rdgate_err_q;
+  logic [ELB_MAX_LANES-1:0] rdeye_err_q;
+  logic timeout_q;
+  elb_train_state_e step_q;
+  logic [ELB_TRAIN_CYC_W-1:0] cyc_q;
+  logic run;
+
+  assign step_end = (state_q == ST_WL_END) || (state_q == ST_RD_END);
+  assign step_now = (state_q == ST_WL_END) ? ELB_TRAIN_WRLVL :
+                    (eye_q ? ELB_TRAIN_RDEYE : ELB_TRAIN_RDGATE);
+  assign run = !(state_q inside {ST_IDLE, ST_PASS, ST_FAIL});
+
+  logic [ELB_TRAIN_STEPS-1:0] wr_now;  // a step passes in this cycle
+
+  always_comb begin
+    wr_now = '0;
+    if (step_end && lanes_ok) wr_now[step_now] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_wr_q <= '0;
+    end else begin
+      tap_wr_q <= wr_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_end) tap_val_q <= lane_res;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrlvl_err_q <= '0;
+      rdgate_err_q <= '0;
+      rdeye_err_q <= '0;
+      timeout_q <= 1'b0;
+    end else if (clear_i || (start_i && !run)) begin
+      wrlvl_err_q <= '0;
+      rdgate_err_q <= '0;
+      rdeye_err_q <= '0;
+      timeout_q <= 1'b0;
+    end else begin
+      if (step_end) begin
+        case (step_now)
+          ELB_TRAIN_WRLVL: wrlvl_err_q[NL-1:0] <= ~lane_ok;
+          ELB_TRAIN_RDGATE: rdgate_err_q[NL-1:0] <= ~lane_ok;
+          default: rdeye_err_q[NL-1:0] <= ~lane_ok;
+        endcase
+      end
+      if (timeout && entering) timeout_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= ELB_TSTEP_IDLE;
+    end else begin
+      case (state_d)
+        ST_IDLE: step_q <= ELB_TSTEP_IDLE;
+        ST_WL_ON, ST_WL_WAIT, ST_WL_TAP, ST_WL_STROBE, ST_WL_RESP, ST_WL_OFF, ST_WL_END:
+        step_q <= ELB_TSTEP_WRLVL;
+        ST_PASS: step_q <= ELB_TSTEP_PASS;
+        ST_FAIL: step_q <= ELB_TSTEP_FAIL;
+        default: begin
+          // MPR_ON selects the first read step itself; the eye flag follows a cycle later.
+          if (state_d == ST_MPR_ON && state_q != ST_MPR_ON) begin
+            step_q <= csr_i.train.rdgate_en ? ELB_TSTEP_RDGATE : ELB_TSTEP_RDEYE;
+          end else if (state_q == ST_RD_END && state_d == ST_RD_TAP) begin
+            step_q <= ELB_TSTEP_RDEYE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Core cycles from the start to PASS or FAIL, saturating.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cyc_q <= '0;
+    end else if (clear_i) begin
+      cyc_q <= '0;
+    end else if (start_i && !run) begin
+      cyc_q <= ELB_TRAIN_CYC_W'(1);
+    end else if (run && (cyc_q != '1)) begin
+      cyc_q <= cyc_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    sts_o = '0;
+    sts_o.step = step_q;
+    sts_o.wrlvl_err = wrlvl_err_q;
+    sts_o.rdgate_err = rdgate_err_q;
+    sts_o.rdeye_err = rdeye_err_q;
+    sts_o.timeout = timeout_q;
+    sts_o.cycles = cyc_q;
+    sts_o.tap_wr = tap_wr_q;
+    for (int unsigned l = 0; l < NL; l++) begin
+      sts_o.eye_first[l] = lane_first[l];
+      sts_o.eye_last[l] = lane_last[l];
+      sts_o.tap[l] = tap_val_q[l];
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Outputs: taps and training enables, registered from the next state
+  // ------------------------------------------------------------------------------------------
+  logic [TAP_W-1:0] tap_d;
+  logic eye_d;
+  logic wl_en_d;
+  logic gate_en_d;
+  logic eye_en_d;
+  logic wl_tap_d;  // the sweep drives the tap (until its step ends)
+  logic gate_tap_d;
+  logic eye_tap_d;
+
+  // The eye flag as it will be in the next cycle (set on the transitions above).
+  assign eye_d = ((state_q == ST_RD_END) && (state_d == ST_RD_TAP)) ? 1'b1 :
+                 (entering && (state_d == ST_MPR_ON)) ? !csr_i.train.rdgate_en : eye_q;
+  assign tap_d = sweep_start ? '0 : ((smp && !tap_last) ? tap_q + 1'b1 : tap_q);
+  assign wl_en_d = state_d inside {ST_WL_WAIT, ST_WL_TAP, ST_WL_STROBE, ST_WL_RESP};
+  assign gate_en_d = (state_d inside {ST_RD_TAP, ST_RD_REQ, ST_RD_DATA}) && !eye_d;
+  assign eye_en_d = (state_d inside {ST_RD_TAP, ST_RD_REQ, ST_RD_DATA}) && eye_d;
+  assign wl_tap_d = state_d inside {ST_WL_TAP, ST_WL_STROBE, ST_WL_RESP, ST_WL_OFF, ST_WL_END};
+  assign gate_tap_d = (state_d inside {ST_RD_TAP, ST_RD_REQ, ST_RD_DATA, ST_RD_END}) && !eye_d;
+  assign eye_tap_d = (state_d inside {ST_RD_TAP, ST_RD_REQ, ST_RD_DATA, ST_RD_END}) && eye_d;
+
+  // A sweep holds its last tap until its step ends; a passing step then drives its results at
+  // once (the register block shows them two cycles later), so the tap goes from the sweep to
+  // the trained value without an intermediate value.
+  function automatic logic [TAP_W-1:0] tap_out(input logic sweep, input logic [TAP_W-1:0] t,
+                                               input logic wr_now_i, input logic [TAP_W-1:0] res,
+                                               input logic wr_q, input logic [TAP_W-1:0] res_q,
+                                               input logic [TAP_W-1:0] reg_val);
+    if (sweep) return t;
+    if (wr_now_i) return res;
+    if (wr_q) return res_q;
+    return reg_val;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phy_wrlvl_delay_o  <= '0;
+      phy_rdgate_delay_o <= '0;
+      phy_rdeye_delay_o  <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NL; l++) begin
+        phy_wrlvl_delay_o[l] <= tap_out(
+            wl_tap_d,
+            tap_d,
+            wr_now[ELB_TRAIN_WRLVL],
+            lane_res[l],
+            tap_wr_q[ELB_TRAIN_WRLVL],
+            tap_val_q[l],
+            csr_i.train.tap[l].wrlvl
+        );
+        phy_rdgate_delay_o[l] <= tap_out(
+            gate_tap_d,
+            tap_d,
+            wr_now[ELB_TRAIN_RDGATE],
+            lane_res[l],
+            tap_wr_q[ELB_TRAIN_RDGATE],
+            tap_val_q[l],
+            csr_i.train.tap[l].rdgate
+        );
+        phy_rdeye_delay_o[l] <= tap_out(
+            eye_tap_d,
+            tap_d,
+            wr_now[ELB_TRAIN_RDEYE],
+            lane_res[l],
+            tap_wr_q[ELB_TRAIN_RDEYE],
+            tap_val_q[l],
+            csr_i.train.tap[l].rdeye
+        );
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dfi_wrlvl_en_o <= '0;
+      dfi_wrlvl_strobe_o <= '0;
+      dfi_rdlvl_gate_en_o <= '0;
+      dfi_rdlvl_en_o <= '0;
+      pass_o <= 1'b0;
+      fail_o <= 1'b0;
+    end else begin
+      dfi_wrlvl_en_o <= {NL{wl_en_d}};
+      dfi_wrlvl_strobe_o <= {NL{state_d == ST_WL_STROBE}};
+      dfi_rdlvl_gate_en_o <= {NL{gate_en_d}};
+      dfi_rdlvl_en_o <= {NL{eye_en_d}};
+      pass_o <= (state_d == ST_PASS);
+      fail_o <= (state_d == ST_FAIL);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Maintenance request, decoded from registered state: stable while waiting for the grant
+  // ------------------------------------------------------------------------------------------
+  logic [ELB_MR_W-1:0] mr1_val;
+  logic [ELB_MR_W-1:0] mr3_val;
+
+  assign mr1_val = csr_i.init.mr[rank_idx][MR1];
+  assign mr3_val = csr_i.init.mr[rank_idx][MR3];
+  assign maint_valid_o = state_q inside {ST_WL_ON, ST_WL_OFF, ST_MPR_ON, ST_MPR_OFF, ST_RD_REQ};
+
+  always_comb begin
+    maint_o = '0;
+    maint_o.cs = rank_q;
+    maint_o.cmd = ELB_CMD_MRS;
+    // MR number on {BG0, BA1, BA0}, as in the power-up MRS.
+    maint_o.ba = BA_W'(MR1);
+    maint_o.bg = BG_W'(0);
+    case (state_q)
+      ST_WL_ON:  maint_o.a = (mr1_val | MR1_WL) & ~MR1_QOFF;
+      ST_WL_OFF: maint_o.a = mr1_val;
+      ST_MPR_ON: begin
+        maint_o.ba = BA_W'(MR3);
+        maint_o.a  = (mr3_val | MR3_MPR) & ~MR3_PAGE_FMT;
+      end
+      ST_MPR_OFF: begin
+        maint_o.ba = BA_W'(MR3);
+        maint_o.a  = mr3_val;
+      end
+      default: begin
+        // MPR read of MPR0 (BA1:BA0 = 00), column 0.
+        maint_o.cmd = ELB_CMD_RD;
+        maint_o.ba  = '0;
+        maint_o.a   = '0;
+      end
+    endcase
+  end
+
+  // csr_i carries every programmed value; this unit reads csr.train, csr.init.mr and
+  // csr.init.timeout_cycles only.
+  logic unused_inputs;
+  assign unused_inputs = ^csr_i;
+
+`ifndef SYNTHESIS
+  logic maint_wait;
+  assign maint_wait = maint_valid_o && !maint_ready_i && !timeout && !clear_i;
+
+  a_maint_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_wait |=> maint_valid_o)
+  else $error("elb_init_train: maintenance request dropped before its grant");
+  a_maint_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_wait |=> $stable(maint_o))
+  else $error("elb_init_train: maintenance request changed before its grant");
+  a_cs_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_valid_o |-> $onehot(maint_o.cs))
+  else $error("elb_init_train: maintenance request to no rank or several ranks");
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start_i |-> !run)
+  else $error("elb_init_train: start while training runs");
+  a_strobe_en :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dfi_wrlvl_strobe_o != '0) |-> (dfi_wrlvl_en_o == '1))
+  else $error("elb_init_train: write-leveling strobe outside write-leveling mode");
+  a_one_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {dfi_wrlvl_en_o[0], dfi_rdlvl_gate_en_o[0], dfi_rdlvl_en_o[0]}
+  ))
+  else $error("elb_init_train: two training modes at once");
+  a_rd_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) train_rd_valid_i |-> rd_sweep)
+  else $error("elb_init_train: MPR read data without a read outstanding");
+  a_tap_wr_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tap_wr_q))
+  else $error("elb_init_train: tap write-back of two steps at once");
+  a_pass_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pass_o && fail_o))
+  else $error("elb_init_train: pass and fail together");
+`endif
+
+endmodule : elb_init_train
