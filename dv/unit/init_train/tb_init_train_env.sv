@@ -1,0 +1,583 @@
+// tb_init_train_env: one configuration of the init unit's training test (doc/units/init.rst,
+// "Training interface" and "Training sequencer"). DUT: elb_init with its training sequencer,
+// against tb_init_train_phy. A register model of TRAIN_TAP takes the sequencer's write-back
+// (sts.tap_wr, sts.tap) as the register block does (doc/registers.rst, "Training").
+// Expected trained taps come from the contract's PHY behaviour, scanned here tap by tap: write
+// leveling and read gate the first tap whose response is 1 after a 0, read eye the centre of the
+// first passing window; each must also land within one tap of W, G and E.
+// Runs: pass with random lanes and MR values; each step failing on one lane; a lost MPR read and
+// a withheld MRS (timeouts); training skipped; steps disabled; a second start. Checks MR values
+// of every training MRS, command counts, status, fault pulse, done levels, taps and time.
+`include "elb_typedefs.svh"
+
+module tb_init_train_env #(
+    parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_DASHCAM_LITE,
+    parameter string NAME = "dashcam_lite",
+    parameter int unsigned HALF_PERIOD = 1250
+) (
+    output logic        done_o,
+    output int unsigned n_check_o,
+    output int unsigned n_fail_o
+);
+  import elb_pkg::*;
+
+  `ELB_TYPEDEFS(CFG)
+
+  localparam int unsigned NL = num_lanes(CFG);
+  localparam int unsigned NR = CFG.num_ranks;
+  localparam int unsigned TAPW = ELB_TAP_W;
+  localparam int unsigned NTAP = 1 << TAPW;
+  localparam int unsigned BURST_W = burst_w(CFG);
+  localparam int NONE = -1;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #(HALF_PERIOD) clk = ~clk;
+
+  // ------------------------------------------------------------------------------------------
+  // Programmed values and the TRAIN_TAP register model
+  // ------------------------------------------------------------------------------------------
+  elb_csr_t csr_base;  // set by the runs
+  elb_csr_t csr;
+  elb_train_tap_t [ELB_MAX_LANES-1:0] tap_reg;
+  elb_train_tap_t [ELB_MAX_LANES-1:0] tap_sw;  // a software write of TRAIN_TAP
+  logic tap_sw_wr = 1'b0;
+  elb_train_sts_t sts;
+
+  always @(posedge clk) begin
+    if (!rst_n) tap_reg <= '0;
+    else if (tap_sw_wr) tap_reg <= tap_sw;
+    for (int unsigned l = 0; l < NL; l++) begin
+      if (!rst_n) continue;
+      if (sts.tap_wr[ELB_TRAIN_WRLVL]) tap_reg[l].wrlvl <= sts.tap[l];
+      if (sts.tap_wr[ELB_TRAIN_RDGATE]) tap_reg[l].rdgate <= sts.tap[l];
+      if (sts.tap_wr[ELB_TRAIN_RDEYE]) tap_reg[l].rdeye <= sts.tap[l];
+    end
+  end
+
+  always_comb begin
+    csr = csr_base;
+    csr.train.tap = tap_reg;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // DUT and model
+  // ------------------------------------------------------------------------------------------
+  logic start = 1'b0;
+  logic busy;
+  logic done;
+  logic train_done;
+  logic dfi_init_start;
+  logic dfi_init_complete;
+  logic ctl_reset_n;
+  logic [NR-1:0] ctl_cke;
+  logic maint_valid;
+  elb_maint_req_t maint;
+  logic maint_ready;
+  logic [NR-1:0] maint_stop;
+  logic bist_start;
+  logic flt_init;
+  logic [NL-1:0] wrlvl_en;
+  logic [NL-1:0] wrlvl_strobe;
+  logic [NL-1:0] wrlvl_resp;
+  logic [NL-1:0] gate_en;
+  logic [NL-1:0] eye_en;
+  logic [NL-1:0][TAPW-1:0] wl_tap;
+  logic [NL-1:0][TAPW-1:0] gate_tap;
+  logic [NL-1:0][TAPW-1:0] eye_tap;
+  logic rd_valid;
+  logic [BURST_W-1:0] rd_data;
+
+  elb_init #(
+      .CFG        (CFG),
+      .maint_req_t(elb_maint_req_t)
+  ) u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .csr_i              (csr),
+      .start_i            (start),
+      .busy_o             (busy),
+      .done_o             (done),
+      .train_done_o       (train_done),
+      .dfi_init_start_o   (dfi_init_start),
+      .dfi_init_complete_i(dfi_init_complete),
+      .ctl_reset_n_o      (ctl_reset_n),
+      .ctl_cke_o          (ctl_cke),
+      .maint_valid_o      (maint_valid),
+      .maint_o            (maint),
+      .maint_ready_i      (maint_ready),
+      .maint_stop_o       (maint_stop),
+      .bist_start_o       (bist_start),
+      .bist_done_i        (1'b0),
+      .bist_fail_i        (1'b0),
+      .flt_init_o         (flt_init),
+      .dfi_wrlvl_en_o     (wrlvl_en),
+      .dfi_wrlvl_strobe_o (wrlvl_strobe),
+      .dfi_wrlvl_resp_i   (wrlvl_resp),
+      .dfi_rdlvl_gate_en_o(gate_en),
+      .dfi_rdlvl_en_o     (eye_en),
+      .phy_wrlvl_delay_o  (wl_tap),
+      .phy_rdgate_delay_o (gate_tap),
+      .phy_rdeye_delay_o  (eye_tap),
+      .train_rd_valid_i   (rd_valid),
+      .train_rd_data_i    (rd_data),
+      .train_sts_o        (sts)
+  );
+
+  tb_init_train_phy #(
+      .CFG        (CFG),
+      .maint_req_t(elb_maint_req_t)
+  ) u_phy (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .maint_valid      (maint_valid),
+      .maint            (maint),
+      .maint_ready      (maint_ready),
+      .dfi_init_start   (dfi_init_start),
+      .dfi_init_complete(dfi_init_complete),
+      .dfi_wrlvl_en     (wrlvl_en),
+      .dfi_wrlvl_strobe (wrlvl_strobe),
+      .dfi_wrlvl_resp   (wrlvl_resp),
+      .dfi_rdlvl_gate_en(gate_en),
+      .dfi_rdlvl_en     (eye_en),
+      .phy_wrlvl_delay  (wl_tap),
+      .phy_rdgate_delay (gate_tap),
+      .phy_rdeye_delay  (eye_tap),
+      .train_rd_valid   (rd_valid),
+      .train_rd_data    (rd_data)
+  );
+
+  // Fault pulses and training-time bounds seen during a run.
+  int unsigned n_flt;
+  longint t_start;
+  longint t_end;
+
+  always @(posedge clk) begin
+    if (rst_n && flt_init) n_flt++;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Checks
+  // ------------------------------------------------------------------------------------------
+  int unsigned n_check;
+  int unsigned n_fail;
+
+  function automatic void check(input bit ok, input string msg);
+    n_check++;
+    if (!ok) begin
+      n_fail++;
+      $display("[%0t] %s: FAIL %s", $time, NAME, msg);
+    end
+  endfunction
+
+  // Contract responses of one lane at tap t, and the results they define.
+  function automatic bit wl_resp(input int l, input int t);
+    return t >= u_phy.lane_w[l];
+  endfunction
+  function automatic bit gate_pass(input int l, input int t);
+    return t >= u_phy.lane_g[l];
+  endfunction
+  function automatic bit eye_pass(input int l, input int t);
+    return (t - u_phy.lane_e[l] <= u_phy.lane_h[l]) && (u_phy.lane_e[l] - t <= u_phy.lane_h[l]);
+  endfunction
+
+  function automatic int exp_edge(input int l, input bit gate);
+    for (int t = 1; t < int'(NTAP); t++) begin
+      bit p0;
+      bit p1;
+      p0 = gate ? gate_pass(l, t - 1) : wl_resp(l, t - 1);
+      p1 = gate ? gate_pass(l, t) : wl_resp(l, t);
+      if (!p0 && p1) return t;
+    end
+    return NONE;
+  endfunction
+
+  function automatic int exp_eye(input int l);
+    int first;
+    int last;
+    first = NONE;
+    last  = NONE;
+    for (int t = 0; t < int'(NTAP); t++) begin
+      if (eye_pass(l, t)) begin
+        if (first == NONE) first = t;
+        if (last == t - 1 || last == NONE) last = t;
+      end else if (first != NONE) begin
+        break;
+      end
+    end
+    return (first == NONE) ? NONE : (first + last) / 2;
+  endfunction
+
+  function automatic int iabs(input int v);
+    return (v < 0) ? -v : v;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Set-up
+  // ------------------------------------------------------------------------------------------
+  int unsigned rank_tr;  // the trained rank: the first enabled one
+
+  task automatic program_base();
+    csr_base = '0;
+    csr_base.init.reset_cycles = 24'd20;
+    csr_base.init.cke_cycles = 24'd10;
+    csr_base.init.timeout_cycles = 24'd400;
+    csr_base.tm.xpr = 16'd8;
+    csr_base.init.rank_en = '0;
+    for (int unsigned r = 0; r < NR; r++) csr_base.init.rank_en[r] = 1'b1;
+    // vision_main: sometimes rank 1 alone, so the trained rank is not always rank 0.
+    if (NR > 1 && $urandom_range(3, 0) == 0) csr_base.init.rank_en[0] = 1'b0;
+    rank_tr = csr_base.init.rank_en[0] ? 0 : 1;
+    for (int unsigned r = 0; r < ELB_MAX_RANKS; r++) begin
+      for (int unsigned n = 0; n < ELB_MR_COUNT; n++) begin
+        csr_base.init.mr[r][n] = ELB_MR_W'($urandom());
+      end
+    end
+    csr_base.train.wrlvl_en  = 1'b1;
+    csr_base.train.rdgate_en = 1'b1;
+    csr_base.train.rdeye_en  = 1'b1;
+    csr_base.safety.bist_en  = 1'b0;
+  endtask
+
+  task automatic program_lanes();
+    program_base();
+    for (int l = 0; l < int'(NL); l++) begin
+      u_phy.lane_w[l] = $urandom_range(120, 1);
+      u_phy.lane_g[l] = $urandom_range(120, 1);
+      u_phy.lane_h[l] = $urandom_range(20, 3);
+      u_phy.lane_e[l] = $urandom_range(127 - u_phy.lane_h[l], u_phy.lane_h[l]);
+    end
+    u_phy.gnt_delay_max = $urandom_range(3, 0);
+    u_phy.rd_lat = $urandom_range(14, 6);
+    u_phy.drop_read = 0;
+    u_phy.withhold_mr = 8;
+    u_phy.withhold_mpr_rd = 1'b0;
+  endtask
+
+  task automatic write_taps();
+    for (int unsigned l = 0; l < ELB_MAX_LANES; l++) begin
+      tap_sw[l].wrlvl  = TAPW'($urandom());
+      tap_sw[l].rdgate = TAPW'($urandom());
+      tap_sw[l].rdeye  = TAPW'($urandom());
+    end
+    @(negedge clk);
+    tap_sw_wr = 1'b1;
+    @(negedge clk);
+    tap_sw_wr = 1'b0;
+  endtask
+
+  // Starts the sequence and waits for done or the error state; ok = 0 on the time limit.
+  task automatic run_init(output bit finished);
+    int unsigned lim;
+    u_phy.clear_run();
+    n_flt = 0;
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    t_start = u_phy.cyc;
+    lim = 0;
+    t_end = 0;
+    finished = 1'b0;
+    while (lim < 200000) begin
+      @(negedge clk);
+      lim++;
+      if (done || !busy) begin
+        finished = 1'b1;
+        break;
+      end
+    end
+    t_end = u_phy.cyc;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Training commands: the log entries after the last ZQCL.
+  function automatic int first_train_cmd();
+    int idx;
+    idx = 0;
+    foreach (u_phy.log_q[i]) begin
+      if (u_phy.log_q[i].cmd == ELB_CMD_ZQCL) idx = i + 1;
+    end
+    return idx;
+  endfunction
+
+  function automatic bit is_mrs(input int i, input int unsigned mr, input logic [ELB_MR_W-1:0] val);
+    if (i >= u_phy.log_q.size()) return 1'b0;
+    return (u_phy.log_q[i].cmd == ELB_CMD_MRS) && (u_phy.log_q[i].mr == mr)
+        && (u_phy.log_q[i].a == ELB_DFI_ADDR_W'(val))
+        && (u_phy.log_q[i].cs == (NR'(1) << rank_tr));
+  endfunction
+
+  // Checks the training command stream of a run: which steps ran, how far (reads issued), and
+  // the MR values of the mode changes.
+  task automatic check_cmds(input string run, input bit wl, input bit rd, input int n_rd,
+                            input bit wl_exit, input bit mpr_exit);
+    logic [ELB_MR_W-1:0] mr1;
+    logic [ELB_MR_W-1:0] mr3;
+    int i;
+    int reads;
+    mr1 = csr_base.init.mr[rank_tr][1];
+    mr3 = csr_base.init.mr[rank_tr][3];
+    i   = first_train_cmd();
+    if (wl) begin
+      check(is_mrs(i, 1, (mr1 | ELB_MR_W'('h80)) & ~ELB_MR_W'('h1000)), {
+            run, ": write-leveling entry MRS MR1 (A7 set, A12 clear)"});
+      i++;
+      if (wl_exit) begin
+        check(is_mrs(i, 1, mr1), {run, ": write-leveling exit MRS MR1 = register value"});
+        i++;
+      end
+    end
+    if (rd) begin
+      check(is_mrs(i, 3, (mr3 | ELB_MR_W'('h4)) & ~ELB_MR_W'('h1803)), {
+            run, ": MPR entry MRS MR3 (A2 set, page 0, serial format)"});
+      i++;
+      reads = 0;
+      while (i < u_phy.log_q.size() && u_phy.log_q[i].cmd == ELB_CMD_RD) begin
+        reads++;
+        i++;
+      end
+      check(reads == n_rd, $sformatf("%s: %0d MPR reads, expected %0d", run, reads, n_rd));
+      if (mpr_exit) begin
+        check(is_mrs(i, 3, mr3), {run, ": MPR exit MRS MR3 = register value"});
+        i++;
+      end
+    end
+    check(i == u_phy.log_q.size(), $sformatf(
+          "%s: %0d commands after the training ones", run, u_phy.log_q.size() - i));
+  endtask
+
+  // Final taps against the contract (exp_* and within one tap of W, G, E) or the programmed
+  // values for a step that did not pass.
+  task automatic check_taps(input string run, input bit wl_tr, input bit gate_tr, input bit eye_tr,
+                            input elb_train_tap_t [ELB_MAX_LANES-1:0] prog);
+    for (int l = 0; l < int'(NL); l++) begin
+      int e;
+      if (wl_tr) begin
+        e = exp_edge(l, 1'b0);
+        check(int'(wl_tap[l]) == e && iabs(int'(wl_tap[l]) - u_phy.lane_w[l]) <= 1, $sformatf(
+              "%s lane %0d: write tap %0d, expected %0d (W %0d)",
+              run,
+              l,
+              wl_tap[l],
+              e,
+              u_phy.lane_w[l]
+              ));
+      end else begin
+        check(wl_tap[l] == prog[l].wrlvl, $sformatf(
+              "%s lane %0d: write tap %0d, programmed %0d", run, l, wl_tap[l], prog[l].wrlvl));
+      end
+      if (gate_tr) begin
+        e = exp_edge(l, 1'b1);
+        check(int'(gate_tap[l]) == e && iabs(int'(gate_tap[l]) - u_phy.lane_g[l]) <= 1, $sformatf(
+              "%s lane %0d: gate tap %0d, expected %0d (G %0d)",
+              run,
+              l,
+              gate_tap[l],
+              e,
+              u_phy.lane_g[l]
+              ));
+      end else begin
+        check(gate_tap[l] == prog[l].rdgate, $sformatf(
+              "%s lane %0d: gate tap %0d, programmed %0d", run, l, gate_tap[l], prog[l].rdgate));
+      end
+      if (eye_tr) begin
+        e = exp_eye(l);
+        check(
+            int'(eye_tap[l]) == e && iabs(int'(eye_tap[l]) - u_phy.lane_e[l]) <= 1, $sformatf(
+            "%s lane %0d: eye tap %0d, expected %0d (E %0d)", run, l, eye_tap[l], e, u_phy.lane_e[l]
+            ));
+        check(
+            int'(sts.eye_first[l]) == u_phy.lane_e[l] - u_phy.lane_h[l] &&
+              int'(sts.eye_last[l]) == u_phy.lane_e[l] + u_phy.lane_h[l],
+            $sformatf(
+            "%s lane %0d: eye edges %0d..%0d, expected %0d..%0d",
+            run,
+            l,
+            sts.eye_first[l],
+            sts.eye_last[l],
+            u_phy.lane_e[l] - u_phy.lane_h[l],
+            u_phy.lane_e[l] + u_phy.lane_h[l]
+            ));
+      end else begin
+        check(eye_tap[l] == prog[l].rdeye, $sformatf(
+              "%s lane %0d: eye tap %0d, programmed %0d", run, l, eye_tap[l], prog[l].rdeye));
+      end
+      // The taps in use are the register's (the write-back landed).
+      check(
+          wl_tap[l] == tap_reg[l].wrlvl && gate_tap[l] == tap_reg[l].rdgate &&
+            eye_tap[l] == tap_reg[l].rdeye,
+          $sformatf("%s lane %0d: tap outputs differ from TRAIN_TAP", run, l));
+    end
+  endtask
+
+  task automatic check_end(input string run, input bit pass, input elb_train_state_e step,
+                           input logic [ELB_MAX_LANES-1:0] wl_err,
+                           input logic [ELB_MAX_LANES-1:0] gate_err,
+                           input logic [ELB_MAX_LANES-1:0] eye_err, input bit tmo);
+    check(done == pass && train_done == pass, $sformatf(
+          "%s: done %0d, train_done %0d, expected %0d", run, done, train_done, pass));
+    check(!busy, {run, ": still busy"});
+    check(n_flt == (pass ? 0 : 1), $sformatf("%s: %0d fault pulses", run, n_flt));
+    check(maint_stop == (pass ? '0 : '1), {run, ": maintenance stop level"});
+    check(sts.step == step, $sformatf("%s: TRAIN_STATUS.STEP %0d, expected %0d", run, sts.step, step
+          ));
+    check(sts.wrlvl_err == wl_err && sts.rdgate_err == gate_err && sts.rdeye_err == eye_err,
+          $sformatf(
+          "%s: lane faults %03h %03h %03h, expected %03h %03h %03h",
+          run,
+          sts.wrlvl_err,
+          sts.rdgate_err,
+          sts.rdeye_err,
+          wl_err,
+          gate_err,
+          eye_err
+          ));
+    check(sts.timeout == tmo, $sformatf("%s: TRAIN_STATUS.TIMEOUT %0d", run, sts.timeout));
+    check(wrlvl_en == '0 && gate_en == '0 && eye_en == '0, {run, ": training enables left on"});
+    check(u_phy.n_err == 0, $sformatf("%s: %0d model errors", run, u_phy.n_err));
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Runs
+  // ------------------------------------------------------------------------------------------
+  task automatic run_pass(input string run);
+    bit fin;
+    elb_train_tap_t [ELB_MAX_LANES-1:0] prog;
+    longint t_train;
+    program_lanes();
+    write_taps();
+    prog = tap_reg;
+    run_init(fin);
+    check(fin, {run, ": sequence did not end"});
+    check_end(run, 1'b1, ELB_TSTEP_PASS, '0, '0, '0, 1'b0);
+    check_cmds(run, 1'b1, 1'b1, 2 * NTAP, 1'b1, 1'b1);
+    check(u_phy.n_strobe == NTAP, $sformatf("%s: %0d strobes", run, u_phy.n_strobe));
+    check_taps(run, 1'b1, 1'b1, 1'b1, prog);
+    // Training time: from the first training command to done, against TRAIN_CYCLES.
+    t_train = t_end - u_phy.log_q[first_train_cmd()].cyc;
+    check(longint'(sts.cycles) >= t_train - 8 && longint'(sts.cycles) <= t_train + 8, $sformatf(
+          "%s: TRAIN_CYCLES %0d, measured %0d", run, sts.cycles, t_train));
+    $display("%s: %s: training %0d core cycles (read round trip %0d), sequence %0d", NAME, run,
+             sts.cycles, u_phy.rd_lat + 1, t_end - t_start);
+  endtask
+
+  task automatic run_lane_fault(input string run, input int step);
+    bit fin;
+    int l;
+    logic [ELB_MAX_LANES-1:0] bit_l;
+    elb_train_tap_t [ELB_MAX_LANES-1:0] prog;
+    program_lanes();
+    write_taps();
+    prog = tap_reg;
+    l = $urandom_range(NL - 1, 0);
+    bit_l = ELB_MAX_LANES'(1) << l;
+    case (step)
+      0: u_phy.lane_w[l] = 0;  // responds 1 at every tap: no 0-to-1 transition
+      1: u_phy.lane_g[l] = 0;  // passes at every tap: no failing tap before a passing one
+      default: u_phy.lane_e[l] = 1000;  // never passes
+    endcase
+    run_init(fin);
+    check(fin, {run, ": sequence did not end"});
+    case (step)
+      0: begin
+        check_end(run, 1'b0, ELB_TSTEP_FAIL, bit_l, '0, '0, 1'b0);
+        check_cmds(run, 1'b1, 1'b0, 0, 1'b1, 1'b0);
+        check_taps(run, 1'b0, 1'b0, 1'b0, prog);
+      end
+      1: begin
+        check_end(run, 1'b0, ELB_TSTEP_FAIL, '0, bit_l, '0, 1'b0);
+        check_cmds(run, 1'b1, 1'b1, NTAP, 1'b1, 1'b1);
+        check_taps(run, 1'b1, 1'b0, 1'b0, prog);
+      end
+      default: begin
+        check_end(run, 1'b0, ELB_TSTEP_FAIL, '0, '0, bit_l, 1'b0);
+        check_cmds(run, 1'b1, 1'b1, 2 * NTAP, 1'b1, 1'b1);
+        check_taps(run, 1'b1, 1'b1, 1'b0, prog);
+      end
+    endcase
+  endtask
+
+  task automatic run_timeout(input string run, input bit lost_read);
+    bit fin;
+    int n;
+    program_lanes();
+    if (lost_read) begin
+      n = $urandom_range(2 * NTAP, 1);
+      u_phy.drop_read = n;
+    end else begin
+      u_phy.withhold_mr = 3;  // the MPR entry MRS is never granted
+    end
+    run_init(fin);
+    check(fin, {run, ": sequence did not end"});
+    check_end(run, 1'b0, ELB_TSTEP_FAIL, '0, '0, '0, 1'b1);
+    if (lost_read) begin
+      check(u_phy.n_read == n, $sformatf("%s: %0d reads after losing read %0d", run, u_phy.n_read, n
+            ));
+    end else begin
+      check(u_phy.n_read == 0, $sformatf("%s: %0d reads without MPR mode", run, u_phy.n_read));
+    end
+  endtask
+
+  task automatic run_skip(input string run, input bit skip, input bit wl, input bit gate,
+                          input bit eye);
+    bit fin;
+    elb_train_tap_t [ELB_MAX_LANES-1:0] prog;
+    int n_rd;
+    program_lanes();
+    write_taps();
+    prog = tap_reg;
+    csr_base.init.skip_training = skip;
+    csr_base.train.wrlvl_en = wl;
+    csr_base.train.rdgate_en = gate;
+    csr_base.train.rdeye_en = eye;
+    run_init(fin);
+    check(fin, {run, ": sequence did not end"});
+    if (skip || !(wl || gate || eye)) begin
+      check_end(run, 1'b1, ELB_TSTEP_IDLE, '0, '0, '0, 1'b0);
+      check(first_train_cmd() == u_phy.log_q.size(), {run, ": training commands issued"});
+      check_taps(run, 1'b0, 1'b0, 1'b0, prog);
+    end else begin
+      n_rd = (gate ? NTAP : 0) + (eye ? NTAP : 0);
+      check_end(run, 1'b1, ELB_TSTEP_PASS, '0, '0, '0, 1'b0);
+      check_cmds(run, wl, gate || eye, n_rd, 1'b1, 1'b1);
+      check_taps(run, wl, gate, eye, prog);
+    end
+    csr_base.init.skip_training = 1'b0;
+    csr_base.train.wrlvl_en = 1'b1;
+    csr_base.train.rdgate_en = 1'b1;
+    csr_base.train.rdeye_en = 1'b1;
+  endtask
+
+  initial begin
+    done_o  = 1'b0;
+    n_check = 0;
+    n_fail  = 0;
+    program_base();
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+    check(sts.step == ELB_TSTEP_IDLE && wl_tap == '0 && gate_tap == '0 && eye_tap == '0, $sformatf(
+          "after reset: step %0d (idle), taps %0h %0h %0h (0)", sts.step, wl_tap, gate_tap, eye_tap
+          ));
+    run_pass("pass");
+    run_lane_fault("wrlvl fault", 0);
+    run_lane_fault("rdgate fault", 1);
+    run_lane_fault("rdeye fault", 2);
+    run_timeout("lost MPR read", 1'b1);
+    run_timeout("withheld MRS", 1'b0);
+    run_skip("skip", 1'b1, 1'b1, 1'b1, 1'b1);
+    run_skip("no step enabled", 1'b0, 1'b0, 1'b0, 1'b0);
+    run_skip("write leveling off", 1'b0, 1'b0, 1'b1, 1'b1);
+    run_skip("read gate off", 1'b0, 1'b1, 1'b0, 1'b1);
+    run_skip("read eye only", 1'b0, 1'b0, 1'b0, 1'b1);
+    run_pass("second pass");
+    $display("%s: %0d checks, %0d failed", NAME, n_check, n_fail);
+    done_o = 1'b1;
+  end
+
+  assign n_check_o = n_check;
+  assign n_fail_o  = n_fail;
+
+endmodule : tb_init_train_env
