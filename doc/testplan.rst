@@ -238,7 +238,30 @@ test                       what it does and checks
                            column issue from the DFI event log; per window ``GAP`` and ``BOOST``
                            follow their definition; the boost engages above the threshold;
                            port 0's row-hit rate with and without the boost printed
+``training``               write leveling, read gate and read data-eye training against the
+                           PHY model's per-lane true delays drawn from the seed: every lane's
+                           trained taps (``TRAIN_TAP``) within one tap of the true ``W``,
+                           ``G``, ``E``; every step ran far enough to find its results (the
+                           model's counts of strobes in write-leveling mode, gate-mode and
+                           eye-mode MPR reads); MR1 and MR3 back at their programmed values;
+                           random traffic on every port with the lane-tap check on, no burst
+                           corrupted by a tap. A second start with one lane out of range in
+                           one step (seeded: lane, step, and which side): ``TRAIN_STATUS``
+                           names exactly that lane, ``FAULT_STATUS.INIT`` set, no
+                           training-done interrupt or status. A third start with the lane
+                           restored trains again and traffic checks (a known failure until
+                           the training stages are built)
 =========================  ===================================================================
+
+Every test trains: the firmware model enables every training step (``TRAIN_CTRL``), waits for
+the training-done interrupt, checks ``TRAIN_STATUS`` and ``FAULT_STATUS.INIT``, and, when the
+controller has training built (``+DV_TRAINING=1``), checks every lane's trained taps against the
+PHY model's true delays, which are drawn per run from ``+SEED``; with ``+DV_TRAINING=1`` the PHY
+model corrupts the data of a lane whose taps are off, so a wrong tap fails the scoreboard.
+The memory model also checks every MRS value against the MR registers as written over APB
+(rule ``mr_program``: only the documented training mode bits may differ). The lane delays and
+the debug option ``+PHY_TAPS_ZERO`` (zero delays, training skipped) are described with the
+memory model (``dv/models/README.rst``).
 
 The performance tests (``stream_rd``, ``idle_read_latency``, ``cam_mix``, ``display_latency``)
 measure over eight tREFI and a half, print the window with its REF and ACT counts, and fail when
@@ -287,7 +310,10 @@ Power-down, self-refresh, quiesce        power_down, quiesce,         device mod
                                          sr_r_backpressure            power-state rules
 CA parity replay (ALERT_n)               planned:                     memory model injection
                                          ``ca_parity_replay``
-Training (write leveling, gate, eye)     planned (training stages)
+Training (write leveling, gate, eye)     training, every test         PHY model training counts,
+                                                                      rules ``wrlvl_strobe``,
+                                                                      ``rdlvl_mpr``,
+                                                                      ``mr_program``
 Scrubber, error log, write-back          planned (ECC, later part)
 QoS classes, display worst latency       display_latency, cam_mix     figure printed against
 with five ports saturating               (display at top QoS)         250 core cycles

@@ -2,8 +2,13 @@
 //   1. timing registers (nCK), DFI latencies and mode-register values (computed from the timing
 //      set by elb_mr_calc), with the address map, scheduler and port settings;
 //   2. start initialization (INIT_CTRL.START, which also applies the shadowed timing set);
-//   3. wait for the training-done interrupt (irq pin, IRQ_STATUS.TRAIN_DONE), clear it;
+//   3. wait for the training-done interrupt (irq pin, IRQ_STATUS.TRAIN_DONE), clear it, and
+//      check the training result: TRAIN_STATUS without a failed lane, FAULT_STATUS.INIT clear,
+//      and with training built the trained taps (TRAIN_TAP) within one tap of the PHY model's
+//      true lane delays;
 //   4. enable the ports (PORT_EN).
+// Training runs in every bring-up (TRAIN_CTRL: all steps, INIT_CFG.SKIP_TRAINING = 0), except
+// with the debug option +PHY_TAPS_ZERO.
 // Register offsets and fields come from the register map package elb_reg_pkg. Every access that
 // answers PSLVERR is an error.
 class elb_fw;
@@ -191,10 +196,83 @@ class elb_fw;
     wr(elb_reg_pkg::ELB_REG_INIT_CKE_CYCLES_OFFSET, cfg.init_cke_cycles);
     wr(elb_reg_pkg::ELB_REG_INIT_CFG_OFFSET,
        (32'((1 << cfg.hw.num_ranks) - 1) << elb_reg_pkg::ELB_REG_INIT_CFG_RANK_EN_LSB) |
-       (32'(1) << elb_reg_pkg::ELB_REG_INIT_CFG_SKIP_TRAINING_LSB) |
+       (32'(cfg.taps_zero) << elb_reg_pkg::ELB_REG_INIT_CFG_SKIP_TRAINING_LSB) |
        (32'(cfg.ecc_en) << elb_reg_pkg::ELB_REG_INIT_CFG_ECC_EN_LSB));
+    wr(elb_reg_pkg::ELB_REG_TRAIN_CTRL_OFFSET,
+       (32'(1) << elb_reg_pkg::ELB_REG_TRAIN_CTRL_WRLVL_EN_LSB) |
+       (32'(1) << elb_reg_pkg::ELB_REG_TRAIN_CTRL_RDGATE_EN_LSB) |
+       (32'(1) << elb_reg_pkg::ELB_REG_TRAIN_CTRL_RDEYE_EN_LSB));
     wr(elb_reg_pkg::ELB_REG_IRQ_ENABLE_OFFSET,
        32'(1) << elb_reg_pkg::ELB_REG_IRQ_ENABLE_TRAIN_DONE_LSB);
+  endtask
+
+  // ---- Training ----
+  // Trained taps of byte lane l from TRAIN_TAP[l].
+  static function int field(bit [31:0] v, int unsigned lsb, int unsigned w);
+    return int'((v >> lsb) & ((32'(1) << w) - 1));
+  endfunction
+
+  task read_taps(int unsigned l, output int wl, output int gate, output int eye);
+    bit [31:0] v;
+    rd(12'(elb_reg_pkg::ELB_REG_TRAIN_TAP_OFFSET + l * elb_reg_pkg::ELB_REG_TRAIN_TAP_STRIDE0), v);
+    wl = field(v, elb_reg_pkg::ELB_REG_TRAIN_TAP_WRLVL_LSB, elb_reg_pkg::ELB_REG_TRAIN_TAP_WRLVL_W);
+    gate = field(v, elb_reg_pkg::ELB_REG_TRAIN_TAP_RDGATE_LSB,
+                 elb_reg_pkg::ELB_REG_TRAIN_TAP_RDGATE_W);
+    eye =
+        field(v, elb_reg_pkg::ELB_REG_TRAIN_TAP_RDEYE_LSB, elb_reg_pkg::ELB_REG_TRAIN_TAP_RDEYE_W);
+  endtask
+
+  static function bit within_one(int a, int b);
+    return (a - b <= 1) && (b - a <= 1);
+  endfunction
+
+  // Every lane's trained taps within one tap of the PHY model's true W, G and E; returns the
+  // number of lanes checked (each lane one error line when off).
+  task check_taps(output int unsigned n_ok);
+    n_ok = 0;
+    for (int unsigned l = 0; l < elb_pkg::num_lanes(cfg.hw); l++) begin
+      int wl, gate, eye;
+      read_taps(l, wl, gate, eye);
+      if (within_one(
+              wl, cfg.lane_w[l]
+          ) && within_one(
+              gate, cfg.lane_g[l]
+          ) && within_one(
+              eye, cfg.lane_e[l]
+          ))
+        n_ok++;
+      else
+        error($sformatf(
+              "lane %0d trained taps write %0d, gate %0d, eye %0d; true W %0d, G %0d, E %0d",
+              l,
+              wl,
+              gate,
+              eye,
+              cfg.lane_w[l],
+              cfg.lane_g[l],
+              cfg.lane_e[l]
+              ));
+    end
+  endtask
+
+  // After training-done: no lane failed, no init fault, and with training built the taps.
+  task check_training();
+    bit [31:0] st;
+    int unsigned n_ok;
+    rd(elb_reg_pkg::ELB_REG_TRAIN_STATUS_OFFSET, st);
+    if (field(
+            st,
+            elb_reg_pkg::ELB_REG_TRAIN_STATUS_ERROR_LANES_LSB,
+            elb_reg_pkg::ELB_REG_TRAIN_STATUS_ERROR_LANES_W
+        ) != 0)
+      error($sformatf("TRAIN_STATUS %08h after training done: a lane failed", st));
+    rd(elb_reg_pkg::ELB_REG_FAULT_STATUS_OFFSET, st);
+    if (st[elb_reg_pkg::ELB_REG_FAULT_STATUS_INIT_LSB])
+      error($sformatf("FAULT_STATUS %08h after training done: INIT set", st));
+    if (!cfg.train_built) return;
+    check_taps(n_ok);
+    $display("[fw] trained taps of %0d of %0d lanes within one tap of the true delays", n_ok,
+             elb_pkg::num_lanes(cfg.hw));
   endtask
 
   // Waits for the irq pin with TRAIN_DONE pending, then clears it. ok = 0 on a time-out.
@@ -226,6 +304,7 @@ class elb_fw;
       error($sformatf("STATUS %08h after training done: INIT_DONE or TRAIN_DONE clear", st));
     repeat (16) @(posedge vif.core_clk);
     if (vif.irq) error("irq still high after IRQ_STATUS.TRAIN_DONE was cleared");
+    check_training();
     ok = 1;
   endtask
 

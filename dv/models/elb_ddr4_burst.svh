@@ -8,6 +8,7 @@ class elb_ddr4_burst;
   bit write;
   bit dq;  // the burst uses DQ (not an MPR write or a write in a special mode)
   bit execute;  // the device executes it (0: ignored, data discarded or arbitrary)
+  bit mpr;  // an MPR access (MR3 A2): the data is the MPR pattern, not stored data
   longint pos;  // DFI position of the command
   int lat;  // RL or WL (nCK)
   int unsigned bg;
@@ -25,6 +26,7 @@ class elb_ddr4_burst;
     word_missing = 1'b0;
     dq = 1'b1;
     execute = 1'b1;
+    mpr = 1'b0;
     foreach (data[i]) begin
       data[i] = '0;
       mask[i] = '0;

@@ -1,6 +1,7 @@
 // elb_ddr4_pkg: classes of the DDR4 device model used by elb_tb_mem (testbench only): the rule
 // table and reporting, the column burst, the shared data bus, the per-rank timing checker and
-// the per-rank device. The class files are included from dv/models/ (+incdir+dv/models).
+// the per-rank device, and the PHY's per-lane delay model. The class files are included from
+// dv/models/ (+incdir+dv/models).
 package elb_ddr4_pkg;
   `include "elb_ddr4_types.svh"
   `include "elb_ddr4_report.svh"
@@ -8,4 +9,5 @@ package elb_ddr4_pkg;
   `include "elb_ddr4_bus.svh"
   `include "elb_ddr4_timing.svh"
   `include "elb_ddr4_rank.svh"
+  `include "elb_phy_lanes.svh"
 endpackage : elb_ddr4_pkg

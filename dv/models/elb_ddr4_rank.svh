@@ -49,6 +49,7 @@ class elb_ddr4_rank;
   bit bt;
   bit dll_en;
   bit wl_mode;
+  longint t_mr1;  // nCK of the last MRS to MR1 (write-leveling entry: tWLMRD from it)
   bit mpr_on;
   int mpr_page;
   int mpr_fmt;
@@ -142,6 +143,7 @@ class elb_ddr4_rank;
     bt = 1'b0;
     dll_en = 1'b1;
     wl_mode = 1'b0;
+    t_mr1 = ELB_DDR4_NEVER;
     mpr_on = 1'b0;
     mpr_page = 0;
     mpr_fmt = 0;
@@ -631,8 +633,10 @@ class elb_ddr4_rank;
         if (c.cmd == ELB_DDR4_REF) need_mr();
         tc.check(c);
         tc.update(c);
-        if (c.cmd == ELB_DDR4_MRS)
+        if (c.cmd == ELB_DDR4_MRS) begin
           write_mr(int'({c.bg[0], c.ba[1:0]}), {c.a[17], 3'b000, c.a[13:0]});
+          if ({c.bg[0], c.ba[1:0]} == 3'd1) t_mr1 = c.t;
+        end
       end
       ELB_DDR4_RD, ELB_DDR4_RDA, ELB_DDR4_WR, ELB_DDR4_WRA: return column(c);
       default: begin
@@ -668,8 +672,12 @@ class elb_ddr4_rank;
         tc.update(c);
       end
       bu = new_burst(c, 1'b1);
+      bu.mpr = 1'b1;
       last_exec = 1'b1;
       if (bu.write) begin
+        // The controller never writes MPR page 0 (training reads the default pattern).
+        rep.flag("mpr_mode", $sformatf("rank %0d: %s (MPR write) in MPR mode (MR3 A2)", id, cmd_str
+                 ));
         bu.dq = 1'b0;
         if (mpr_page == 0) mpr_reg[c.ba&3] = c.a[7:0];
         else

@@ -12,6 +12,9 @@
 // 2 cycles for 4 cycles; dfi_phyupd_req only from request_phyupd(); dfi_lp_ack 4 cycles after a
 // low-power request. CA parity is checked once MR5 enables it; a parity error (wrong or injected)
 // drives dfi_alert_n low cmd_delay + PL + tPAR_ALERT_ON after the command for tPAR_ALERT_PW.
+// Training: per-lane true delays (set_lane_delay) answer write leveling, gate and eye training;
+// with set_tap_check(1) a lane whose taps are off corrupts its data; MRS values are checked
+// against the programmed registers (set_mr_prog) but for the training mode bits.
 // Violations print "ELB_TB_ERROR: <rule>: <details>"; +MEM_REFRESH_CHECK_OFF turns the rule
 // refresh_interval off for the run. Rules, functions and what is modelled: dv/models/README.rst.
 module elb_tb_mem #(
@@ -76,8 +79,10 @@ module elb_tb_mem #(
   localparam int unsigned DFI_DW = elb_pkg::dfi_data_w(CFG);
   localparam int unsigned DFI_MW = elb_pkg::dfi_mask_w(CFG);
   localparam int unsigned TAP_W = elb_pkg::ELB_TAP_W;
-  // Write leveling: taps per DRAM clock of the delay line (the tap field spans two clocks).
-  localparam int unsigned TAPS_PER_CK = 64;
+  // Write leveling: the response is valid T_WLRESP core cycles after the strobe; the DRAM
+  // needs tWLMRD after the MRS that enters write-leveling mode.
+  localparam int unsigned T_WLRESP = 16;
+  localparam int unsigned T_WLMRD = 40;
 
   typedef logic [DFI_DW-1:0] word_t;
   typedef logic [DFI_MW-1:0] wmask_t;
@@ -113,16 +118,12 @@ module elb_tb_mem #(
   int unsigned phyupd_resp = 1024;  // bound on dfi_phyupd_ack after dfi_phyupd_req, core cycles
   bit lp_accept = 1'b1;
   int unsigned lp_ack_delay = 4;
-  int unsigned wrlvl_resp_delay = 4;
   int alert_extra = -1;  // nCK beyond PL to ALERT_n low; -1: ceil(6 ns / tCK)
   int alert_pw = -1;  // ALERT_n low time, nCK; -1: by speed (elb_ddr4_alert_pw)
-  bit eye_en = 1'b0;
   bit refresh_check_off = 1'b0;  // +MEM_REFRESH_CHECK_OFF
-  int unsigned eye_lo[NL];
-  int unsigned eye_hi[NL];
-  int unsigned gate_lo[NL];
-  int unsigned gate_hi[NL];
-  int unsigned wl_skew[NL];
+  elb_phy_lanes lanes;  // true delays and tap delay lines per byte lane
+  logic [17:0] mr_prog[NR][7];  // programmed MR register values (set_mr_prog)
+  bit mr_prog_set[NR][7];
 
   // ------------------------------------------------------------------------------------------
   // Model state
@@ -160,6 +161,15 @@ module elb_tb_mem #(
   bit clk_off_bad_q[NR];
   int unsigned wl_cnt[NL];
   bit wl_val[NL];
+  bit rd_mpr[longint];  // read words that come from an MPR read, by rddata_en position
+  // Training statistics
+  int unsigned n_wl_strobe = 0;  // write-leveling strobes (all lanes of a cycle count once)
+  int unsigned n_wl_mode_strobe = 0;  // ... with a rank in write-leveling mode
+  int unsigned n_mpr_rd = 0;  // read words of MPR reads
+  int unsigned n_gate_rd = 0;  // read words with a lane in gate-training mode
+  int unsigned n_eye_rd = 0;  // read words with a lane in eye-training mode
+  int unsigned n_tap_corrupt_wr = 0;  // write bursts stored corrupted by a lane's write tap
+  int unsigned n_tap_corrupt_rd = 0;  // read words returned corrupted by a lane's read taps
   int unsigned n_rd_words = 0;
   int unsigned n_wr_bursts = 0;
   int unsigned n_ret_collide = 0;
@@ -211,16 +221,13 @@ module elb_tb_mem #(
       cke_prev[r] = 1'b0;
       clk_off_bad_q[r] = 1'b0;
     end
+    // True lane delays 0 with a window over every tap until set_lane_delay.
+    lanes = new(NL);
     for (int unsigned l = 0; l < NL; l++) begin
-      // Default eye and gate windows (only used when the eye model is on), write-leveling skew.
-      eye_lo[l]  = 40;
-      eye_hi[l]  = 88;
-      gate_lo[l] = 24;
-      gate_hi[l] = 104;
-      wl_skew[l] = (7 * l + 5) % TAPS_PER_CK;
-      wl_cnt[l]  = 0;
-      wl_val[l]  = 1'b0;
+      wl_cnt[l] = 0;
+      wl_val[l] = 1'b0;
     end
+    foreach (mr_prog_set[r, n]) mr_prog_set[r][n] = 1'b0;
     apply_timing();
     // The named option +MEM_REFRESH_CHECK_OFF turns the refresh-interval rule off for the whole
     // run (for tests against a controller without its refresh unit).
@@ -330,6 +337,12 @@ module elb_tb_mem #(
              n_inject, n_inject_lost);
     $display("[mem] read words %0d, write bursts %0d, return collisions %0d, read overlaps %0d",
              n_rd_words, n_wr_bursts, n_ret_collide, n_rd_overlap);
+    $display("[mem] training: %0d write-leveling strobes (%0d in write-leveling mode), %s %0d, %s",
+             n_wl_strobe, n_wl_mode_strobe, "MPR read words", n_mpr_rd,
+             $sformatf("gate-mode words %0d, eye-mode words %0d", n_gate_rd, n_eye_rd));
+    $display("[mem] lane taps %s: %0d write bursts and %0d read words corrupted by lane taps",
+             lanes.tap_check ? "checked" : "not checked", n_tap_corrupt_wr, n_tap_corrupt_rd);
+    for (int unsigned l = 0; l < NL; l++) $display("[mem]   %s", lanes.sprint(l));
     if (!rep.is_on("refresh_interval")) begin
       $display(
           "[mem] refresh interval check (tREFI postponement, pull-in) OFF: rule refresh_interval");
@@ -408,29 +421,31 @@ module elb_tb_mem #(
     apply_timing();
   endfunction
 
-  function automatic void set_eye_model(bit on);
-    eye_en = on;
+  // True delays of byte lane l in taps: write delay, gate delay, eye centre, half-eye.
+  function automatic void set_lane_delay(int unsigned lane, int wd, int gd, int ec, int he);
+    ensure_init();
+    if (lane >= NL) rep.usage($sformatf("set_lane_delay: lane %0d of %0d", lane, NL));
+    lanes.set(lane, wd, gd, ec, he);
   endfunction
 
-  function automatic void set_lane_eye(int unsigned lane, int unsigned lo, int unsigned hi);
+  // Data corruption by lanes whose taps are off (outside training).
+  function automatic void set_tap_check(bit on);
     ensure_init();
-    if (lane < NL) begin
-      eye_lo[lane] = lo;
-      eye_hi[lane] = hi;
-    end
+    lanes.tap_check = on;
   endfunction
 
-  function automatic void set_lane_gate(int unsigned lane, int unsigned lo, int unsigned hi);
+  // Programmed value of MR n of a rank (register MR[rank][n]): rule mr_program.
+  function automatic void set_mr_prog(int unsigned rank, int unsigned n, logic [17:0] v);
     ensure_init();
-    if (lane < NL) begin
-      gate_lo[lane] = lo;
-      gate_hi[lane] = hi;
-    end
+    if (rank >= NR || n >= 7) return;
+    mr_prog[rank][n] = v;
+    mr_prog_set[rank][n] = 1'b1;
   endfunction
 
-  function automatic void set_lane_wl_skew(int unsigned lane, int unsigned skew);
+  // Forgets the programmed values (a controller reset returns the registers to reset values).
+  function automatic void clear_mr_prog();
     ensure_init();
-    if (lane < NL) wl_skew[lane] = skew % TAPS_PER_CK;
+    foreach (mr_prog_set[r, n]) mr_prog_set[r][n] = 1'b0;
   endfunction
 
   function automatic void set_print_limit(int unsigned n);
@@ -494,28 +509,83 @@ module elb_tb_mem #(
   endfunction
 
   // ------------------------------------------------------------------------------------------
-  // Read return: per-lane eye and gate model
+  // Per-lane delay model (elb_phy_lanes): read words, write bursts, MR values in training
   // ------------------------------------------------------------------------------------------
-  function automatic word_t eye_corrupt(word_t w);
+  function automatic word_t lane_read(word_t w, bit mpr);
+    bit train;
+    bit bad;
+    bit gate_any;
+    bit eye_any;
+    train = 1'b0;
+    bad = 1'b0;
+    gate_any = 1'b0;
+    eye_any = 1'b0;
     for (int unsigned l = 0; l < NL; l++) begin
-      if (phy_rdeye_delay[l] < TAP_W'(eye_lo[l]) || phy_rdeye_delay[l] > TAP_W'(eye_hi[l]) ||
-          phy_rdgate_delay[l] < TAP_W'(gate_lo[l]) || phy_rdgate_delay[l] > TAP_W'(gate_hi[l]))
-      begin
-        for (int unsigned b = 0; b < 2; b++) begin
-          logic [7:0] x;
-          x = 8'($urandom_range(1, 255));
-          w[b*BEAT_W+l*8+:8] = w[b*BEAT_W+l*8+:8] ^ x;
-        end
+      train |= dfi_rdlvl_gate_en[l] || dfi_rdlvl_en[l];
+      gate_any |= dfi_rdlvl_gate_en[l];
+      eye_any |= dfi_rdlvl_en[l];
+      for (int unsigned b = 0; b < 2; b++) begin
+        w[b*BEAT_W+l*8+:8] =
+            lanes.read_byte(l, w[b*BEAT_W+l*8+:8], dfi_rdlvl_gate_en[l], dfi_rdlvl_en[l], bad);
       end
+    end
+    if (mpr) n_mpr_rd++;
+    if (gate_any) n_gate_rd++;
+    if (eye_any) n_eye_rd++;
+    if (bad) n_tap_corrupt_rd++;
+    if (train && !mpr) begin
+      rep.flag("rdlvl_mpr", $sformatf(
+               "read word at cycle %0d in gate or eye training mode (gate %b, eye %b) not from MPR",
+               cyc,
+               dfi_rdlvl_gate_en,
+               dfi_rdlvl_en
+               ));
     end
     return w;
   endfunction
 
-  function automatic bit wrlvl_sample(int unsigned l);
-    int unsigned ph;
-    ph = (int'(phy_wrlvl_delay[l]) + wl_skew[l]) % TAPS_PER_CK;
-    // DQS edge inside the high half of CK samples 1.
-    return ph < TAPS_PER_CK / 2;
+  // A write burst's data as the lanes deliver it to the devices.
+  function automatic void lane_write(elb_ddr4_burst b);
+    logic [elb_pkg::ELB_MAX_LANES-1:0] bad;
+    bad = lanes.write_bad();
+    if (bad == '0 || !b.execute) return;
+    n_tap_corrupt_wr++;
+    for (int unsigned i = 0; i < ELB_DDR4_BURST_BEATS; i++)
+    for (int unsigned l = 0; l < NL; l++) if (bad[l]) b.data[i][l*8+:8] = ~b.data[i][l*8+:8];
+  endfunction
+
+  // An MRS to rank r: the value must be the programmed one but for the training mode bits (MR1
+  // A7 with A12 clear: write leveling; MR3 A2 with A1:A0 and A12:A11 clear: MPR page 0, serial).
+  // A16..A14 are command pins and not compared.
+  function automatic void check_mr(int unsigned r, int unsigned n, logic [17:0] v, longint pos);
+    logic [17:0] exp;
+    logic [17:0] cmp;
+    string what;
+    if (n >= 7 || !mr_prog_set[r][n]) return;
+    exp  = mr_prog[r][n];
+    what = "the programmed value";
+    if (n == 1 && v[7] && !exp[7]) begin
+      exp[7] = 1'b1;
+      exp[12] = 1'b0;
+      what = "the programmed value with A7 (write leveling) set and A12 (Qoff) clear";
+    end else if (n == 3 && v[2] && !exp[2]) begin
+      exp[2] = 1'b1;
+      exp[1:0] = 2'b00;
+      exp[12:11] = 2'b00;
+      what = "the programmed value with A2 (MPR) set, A1:A0 and A12:A11 clear";
+    end
+    cmp = 18'h23FFF;
+    if ((v & cmp) != (exp & cmp)) begin
+      rep.flag("mr_program", $sformatf(
+               "rank %0d: MRS MR%0d = %05h at nCK %0d, expected %05h (%s)",
+               r,
+               n,
+               v & cmp,
+               pos,
+               exp & cmp,
+               what
+               ));
+    end
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -539,8 +609,12 @@ module elb_tb_mem #(
         k = b.pos + longint'(b.lat) - longint'(rden_gap) + longint'(w);
         // Two bursts on one position (a same-rank timing fault, flagged by the checker): the
         // earlier burst keeps the position.
-        if (rd_at.exists(k)) n_rd_overlap++;
-        else rd_at[k] = {b.data[2*w+1][BEAT_W-1:0], b.data[2*w][BEAT_W-1:0]};
+        if (rd_at.exists(k)) begin
+          n_rd_overlap++;
+        end else begin
+          rd_at[k] = {b.data[2*w+1][BEAT_W-1:0], b.data[2*w][BEAT_W-1:0]};
+          if (b.mpr) rd_mpr[k] = 1'b1;
+        end
         expect_at(exp_rden, k);
         if (b.execute) dq_map[b.pos+longint'(b.lat)+longint'(w)] = 1'b1;
       end
@@ -578,6 +652,7 @@ module elb_tb_mem #(
         b.mask[2*b.words+1] = lane_mask_t'(m[2*NL-1:NL]);
         b.words++;
         if (b.words == 4) begin
+          lane_write(b);
           rk[b.rank].commit(b);
           n_wr_bursts++;
           wr_q.delete(i);
@@ -708,6 +783,8 @@ module elb_tb_mem #(
       elb_ddr4_cmd_t cr;
       elb_ddr4_burst b;
       cr = c;
+      if (dc == ELB_DDR4_MRS && !dfi_cs_n[p][r] && rst_n)
+        check_mr(r, {c.bg[0], c.ba[1:0]}, {c.a[17], 3'b000, c.a[13:0]}, pos);
       // The pins sampled at the very first clock edge under reset are the controller's flops
       // before any edge: from a random initial state an asynchronous reset that starts low has
       // no falling edge in simulation, so those flops take their reset value only at this edge
@@ -779,7 +856,7 @@ module elb_tb_mem #(
       longint rpos;
       if (rd_at.exists(pos)) w = rd_at[pos];
       else w = rand_word();
-      if (eye_en) w = eye_corrupt(w);
+      w = lane_read(w, rd_mpr.exists(pos));
       rpos = pos + longint'(NPH * phy_rdlat) + longint'(rd_phase);
       if (ret.exists(rpos)) n_ret_collide++;
       ret[rpos] = w;
@@ -796,6 +873,7 @@ module elb_tb_mem #(
     dq_mask.delete();
     wr_q.delete();
     rd_at.delete();
+    rd_mpr.delete();
     ret.delete();
     init_start_q = 1'b0;
     init_cnt = 0;
@@ -883,19 +961,51 @@ module elb_tb_mem #(
       end
       clk_off_bad_q[r] = bad;
     end
-    // Write leveling: a strobe on a lane returns the sampled CK level wrlvl_resp_delay later,
-    // from a rank in write-leveling mode (MR1 A7).
+    do_wrlvl();
+  endfunction
+
+  // Write leveling: a strobe on a lane samples the lane's write tap against its true delay, in
+  // a rank in write-leveling mode (MR1 A7 = 1, A12 = 0, tWLMRD after its MRS). The response is
+  // the complement of the sample from the strobe on and the sample from T_WLRESP core cycles
+  // after the strobe, until the next strobe.
+  function automatic void do_wrlvl();
+    bit mode_ok;
+    longint t_now;
+    if (dfi_wrlvl_strobe & ~dfi_wrlvl_en) begin
+      rep.flag("wrlvl_strobe", $sformatf(
+               "dfi_wrlvl_strobe %b without dfi_wrlvl_en %b at cycle %0d",
+               dfi_wrlvl_strobe,
+               dfi_wrlvl_en,
+               cyc
+               ));
+    end
+    mode_ok = 1'b0;
+    if (|(dfi_wrlvl_strobe & dfi_wrlvl_en)) begin
+      string why;
+      t_now = cyc * longint'(NPH) + longint'(cmd_delay);
+      why   = "no rank in write-leveling mode (MR1 A7)";
+      for (int unsigned r = 0; r < NR; r++) begin
+        if (!rk[r].wl_mode) continue;
+        if (rk[r].mr[1][12]) why = $sformatf("rank %0d: MR1 A12 (Qoff) set", r);
+        else if (t_now - rk[r].t_mr1 < longint'(T_WLMRD))
+          why = $sformatf(
+              "rank %0d: %0d nCK after its MRS, tWLMRD %0d", r, t_now - rk[r].t_mr1, T_WLMRD
+          );
+        else mode_ok = 1'b1;
+      end
+      n_wl_strobe++;
+      if (mode_ok) n_wl_mode_strobe++;
+      else rep.flag("wrlvl_strobe", $sformatf("write-leveling strobe at cycle %0d: %s", cyc, why));
+    end
     for (int unsigned l = 0; l < NL; l++) begin
       if (!dfi_wrlvl_en[l]) begin
         wl_cnt[l] = 0;
         nx_wrlvl_resp[l] = 1'b0;
       end else begin
         if (dfi_wrlvl_strobe[l]) begin
-          bit any_wl;
-          any_wl = 1'b0;
-          for (int unsigned r = 0; r < NR; r++) any_wl |= rk[r].wl_mode;
-          wl_val[l] = any_wl && wrlvl_sample(l);
-          wl_cnt[l] = (wrlvl_resp_delay == 0) ? 1 : wrlvl_resp_delay;
+          wl_val[l] = mode_ok && lanes.wl_sample(l);
+          nx_wrlvl_resp[l] = !wl_val[l];
+          wl_cnt[l] = T_WLRESP;
         end
         if (wl_cnt[l] != 0) begin
           wl_cnt[l]--;
@@ -930,6 +1040,7 @@ module elb_tb_mem #(
     while (dq_map.first(k) != 0 && k < base) dq_map.delete(k);
     while (ret.first(k) != 0 && k < base) ret.delete(k);
     while (rd_at.first(k) != 0 && k < base) rd_at.delete(k);
+    while (rd_mpr.first(k) != 0 && k < base) rd_mpr.delete(k);
   endfunction
 
   // The model evaluates the DFI inputs of the cycle that ends at this edge (blocking updates of
@@ -940,6 +1051,8 @@ module elb_tb_mem #(
     if (!rst_n) phy_reset();
     for (int unsigned p = 0; p < NPH; p++) do_phase(p);
     if (rst_n) do_handshakes();
+    for (int unsigned l = 0; l < NL; l++)
+    lanes.clock(l, int'(phy_wrlvl_delay[l]), int'(phy_rdgate_delay[l]), int'(phy_rdeye_delay[l]));
     next_outputs();
     rddata_q <= nx_rddata;
     rddata_valid_q <= nx_rddata_valid;
@@ -1021,10 +1134,9 @@ module elb_tb_mem #(
     end
   end
 
-  // Unused inputs: the low-power wake-up code and the read training enables are accepted and
-  // not modelled (the read training relies on MPR reads and the eye model).
+  // Unused inputs: the low-power wake-up code is accepted and not modelled.
   logic unused_inputs;
-  assign unused_inputs = ^{dfi_lp_wakeup, dfi_rdlvl_gate_en, dfi_rdlvl_en};
+  assign unused_inputs = ^{dfi_lp_wakeup};
 
   // DFI protocol assertions (dv/sva/elb_sva_dfi.sv) on the same signals.
   elb_sva_dfi #(.CFG(CFG)) u_sva_dfi (.*);

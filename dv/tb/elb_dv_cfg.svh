@@ -72,6 +72,20 @@ class elb_dv_cfg;
   int unsigned init_reset_cycles = 32;
   int unsigned init_cke_cycles = 64;
 
+  // ---- Training ----
+  // True delays of the PHY model per byte lane (write delay, gate delay, eye centre, half-eye,
+  // in taps), drawn per run from the seed by lane_setup() and given to the model by the
+  // testbench top whenever lane_dirty is set. train_built: the controller under test has
+  // training built (+DV_TRAINING): the model's tap check is on and the firmware model checks the
+  // trained taps. taps_zero (+PHY_TAPS_ZERO, debug only): zero delays, training skipped.
+  int lane_w[elb_pkg::ELB_MAX_LANES];
+  int lane_g[elb_pkg::ELB_MAX_LANES];
+  int lane_e[elb_pkg::ELB_MAX_LANES];
+  int lane_h[elb_pkg::ELB_MAX_LANES];
+  bit lane_dirty = 1;
+  bit train_built = 0;
+  bit taps_zero = 0;
+
   function new(string cfg_name);
     name = cfg_name;
     hw = elb_pkg::elb_cfg_by_name(cfg_name);
@@ -252,6 +266,86 @@ class elb_dv_cfg;
   // Timing conversions for printing and latency targets.
   function real nck_to_core(int nck);
     return real'(nck) / real'(hw.dfi_ratio);
+  endfunction
+
+  // ---- Training ----
+  // A value of the run's lane generator: a hash of the seed and an index (not $urandom, so
+  // that the tests' random streams stay where they were).
+  static function int unsigned lane_hash(int unsigned seed, int unsigned k);
+    bit [31:0] x;
+    x = seed * 32'h9E37_79B1 + (k + 1) * 32'h85EB_CA77;
+    x = x ^ (x >> 15);
+    x = x * 32'h2C1B_3C6D;
+    x = x ^ (x >> 12);
+    x = x * 32'h297A_2D39;
+    x = x ^ (x >> 15);
+    return x;
+  endfunction
+
+  static function int lane_pick(int unsigned seed, int unsigned k, int lo, int hi);
+    return lo + int'(lane_hash(seed, k) % 32'(hi - lo + 1));
+  endfunction
+
+  // +<name>=<v>[,<v>...]: one value for every lane, or one per lane from lane 0.
+  function void lane_plusarg(string name, ref int v[elb_pkg::ELB_MAX_LANES]);
+    string s;
+    int vals[$];
+    int cur;
+    bit have;
+    if (!$value$plusargs({name, "=%s"}, s)) return;
+    cur  = 0;
+    have = 0;
+    for (int i = 0; i < s.len(); i++) begin
+      if (s[i] == ",") begin
+        vals.push_back(cur);
+        cur  = 0;
+        have = 0;
+      end else if (s[i] >= "0" && s[i] <= "9") begin
+        cur  = cur * 10 + int'(s[i] - "0");
+        have = 1;
+      end else begin
+        $display("ELB_TB_ERROR: cfg: +%s=%s: not a list of numbers", name, s);
+        return;
+      end
+    end
+    if (have) vals.push_back(cur);
+    for (int unsigned l = 0; l < elb_pkg::num_lanes(hw); l++) begin
+      if (vals.size() == 1) v[l] = vals[0];
+      else if (l < vals.size()) v[l] = vals[l];
+    end
+    $display("[cfg] +%s=%s", name, s);
+  endfunction
+
+  // True lane delays of the run: W and G in 4..120, H in 6..16, E in H + 1 .. 126 - H, so that
+  // every step has its transition or window inside the 128 taps; then the plusargs.
+  function void lane_setup(int unsigned seed);
+    int v;
+    if ($value$plusargs("DV_TRAINING=%d", v)) train_built = (v != 0);
+    taps_zero = $test$plusargs("PHY_TAPS_ZERO");
+    for (int unsigned l = 0; l < elb_pkg::ELB_MAX_LANES; l++) begin
+      lane_w[l] = lane_pick(seed, 4 * l, 4, 120);
+      lane_g[l] = lane_pick(seed, 4 * l + 1, 4, 120);
+      lane_h[l] = lane_pick(seed, 4 * l + 2, 6, 16);
+      lane_e[l] = lane_pick(seed, 4 * l + 3, lane_h[l] + 1, 126 - lane_h[l]);
+      if (taps_zero) begin
+        lane_w[l] = 0;
+        lane_g[l] = 0;
+        lane_e[l] = 0;
+      end
+    end
+    lane_plusarg("PHY_W", lane_w);
+    lane_plusarg("PHY_G", lane_g);
+    lane_plusarg("PHY_E", lane_e);
+    lane_plusarg("PHY_H", lane_h);
+    lane_dirty = 1;
+    $display("[cfg] training %s; lane taps %s%s", str_if(train_built, "built (+DV_TRAINING=1)",
+                                                         "not built (+DV_TRAINING=0)"), str_if(
+             train_built, "checked by the PHY model", "not checked"), str_if(
+             taps_zero, "; +PHY_TAPS_ZERO: zero delays, training skipped (debug only)", ""));
+    for (int unsigned l = 0; l < elb_pkg::num_lanes(hw); l++)
+    $display(
+        "[cfg] lane %0d: W %0d, G %0d, E %0d, H %0d", l, lane_w[l], lane_g[l], lane_e[l], lane_h[l]
+    );
   endfunction
 
   function string sprint();

@@ -4,7 +4,10 @@
 // tests: inject a CA parity error on a command kind, set the PHY's init-complete delay).
 // The testbench top executes it on the next core clock edge by calling the model's function and
 // sets done; MEM_GET_MR returns the value in args[2] (-1 for a rank the model does not have);
-// MEM_GET_ODT returns in args[r] the ODT-high phases of rank r the model has checked.
+// MEM_GET_ODT returns in args[r] the ODT-high phases of rank r the model has checked;
+// MEM_GET_TRAIN returns the write-leveling strobes, those in write-leveling mode, MPR read
+// words, gate-mode and eye-mode read words, and write bursts and read words corrupted by lane
+// taps, in args[0] to args[6].
 class elb_mem_cmd;
   typedef enum int {
     MEM_SET_CHECK,
@@ -16,7 +19,9 @@ class elb_mem_cmd;
     MEM_INJECT_PARITY_CMD,  // name = command kind, args[0] = n-th command of that kind
     MEM_SET_TIMING,  // reload the model's timing set from the configuration (after a PL change)
     MEM_SET_INIT_DELAY,  // args[0] = cycles from dfi_init_start to dfi_init_complete
-    MEM_GET_ODT
+    MEM_GET_ODT,
+    // Training
+    MEM_GET_TRAIN  // args[0..6] = the PHY model's training and lane-tap counts (below)
   } kind_e;
   kind_e kind;
   string name;

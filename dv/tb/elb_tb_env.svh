@@ -78,6 +78,8 @@ class elb_tb_env;
       n_pde[i] = 0;
       n_sre[i] = 0;
     end
+    // ---- Training: the run's lane delays ----
+    cfg.lane_setup(s);
     model = new(cfg);
     sb = new(cfg, model);
     perf = new(cfg);
@@ -167,6 +169,14 @@ class elb_tb_env;
     elb_mem_cmd c = new(elb_mem_cmd::MEM_SET_INIT_DELAY);
     c.args[0] = int'(cycles);
     mem(c);
+  endtask
+
+  // ---- Training ----
+  // The PHY model's training and lane-tap counts (elb_mem_cmd::MEM_GET_TRAIN).
+  task get_train_counts(output int cnt[7]);
+    elb_mem_cmd c = new(elb_mem_cmd::MEM_GET_TRAIN);
+    mem(c);
+    cnt = c.args;
   endtask
 
   // Reloads the memory model's timing set from cfg.tm (after a test changes the CA parity

@@ -475,6 +475,17 @@ module elb_tb_top #(
           elb_mem_cmd::MEM_INJECT_PARITY_CMD: u_mem.inject_ca_parity_cmd(c.name, c.args[0]);
           elb_mem_cmd::MEM_SET_INIT_DELAY: u_mem.set_phy_init_delay(c.args[0]);
           elb_mem_cmd::MEM_GET_ODT: for (int r = 0; r < int'(NR); r++) c.args[r] = u_mem.n_odt[r];
+          // Training
+          elb_mem_cmd::MEM_GET_TRAIN:
+          c.args = '{
+              int'(u_mem.n_wl_strobe),
+              int'(u_mem.n_wl_mode_strobe),
+              int'(u_mem.n_mpr_rd),
+              int'(u_mem.n_gate_rd),
+              int'(u_mem.n_eye_rd),
+              int'(u_mem.n_tap_corrupt_wr),
+              int'(u_mem.n_tap_corrupt_rd)
+          };
           default: ;
         endcase
         c.done = 1;
@@ -695,6 +706,60 @@ module elb_tb_top #(
     if (env != null) begin
       u_mem.set_odt(env.cfg.odt_wr_map, env.cfg.odt_rd_map, env.cfg.odt_wr_delay,
                     env.cfg.odt_wr_len, env.cfg.odt_rd_delay, env.cfg.odt_rd_len);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Training: the run's true lane delays and the tap check into the PHY model (again whenever
+  // a test changes them), and the MR register values the controller holds, for the model's MR
+  // check: the register reset values at a core reset, then every APB write to MR[rank][n]
+  // that completes without PSLVERR, merged by PSTRB (snooped on the APB pins).
+  // ------------------------------------------------------------------------------------------
+  logic [NR-1:0][6:0][17:0] mr_shadow;
+
+  function automatic int unsigned mr_reg_idx(int unsigned r, int unsigned n);
+    return elb_reg_pkg::ELB_REG_MR_IDX + r * elb_reg_pkg::ELB_REG_MR_N1 + n;
+  endfunction
+
+  always @(posedge cif.core_clk) begin
+    if (env != null && env.cfg.lane_dirty) begin
+      for (int unsigned l = 0; l < NL; l++)
+      u_mem.set_lane_delay(l, env.cfg.lane_w[l], env.cfg.lane_g[l], env.cfg.lane_e[l],
+                           env.cfg.lane_h[l]);
+      u_mem.set_tap_check(env.cfg.train_built);
+      env.cfg.lane_dirty = 0;
+    end
+  end
+
+  always @(posedge cif.pclk or negedge cif.core_rst_n) begin
+    if (!cif.core_rst_n) begin
+      for (int unsigned r = 0; r < NR; r++) begin
+        for (int unsigned n = 0; n < 7; n++) begin
+          if (elb_reg_pkg::ELB_REG_OFFSET_TABLE[mr_reg_idx(
+                  r, n
+              )] != 12'(elb_reg_pkg::ELB_REG_MR_OFFSET + r * elb_reg_pkg::ELB_REG_MR_STRIDE0 +
+                        n * elb_reg_pkg::ELB_REG_MR_STRIDE1))
+            $fatal(1, "register table: MR[%0d][%0d] not at its index", r, n);
+          mr_shadow[r][n] = elb_reg_pkg::ELB_REG_RESET_TABLE[mr_reg_idx(r, n)][17:0];
+          u_mem.set_mr_prog(r, n, mr_shadow[r][n]);
+        end
+      end
+    end else if (psel && penable && pready && pwrite && !pslverr &&
+        paddr >= elb_reg_pkg::ELB_REG_MR_OFFSET &&
+        paddr < 12'(elb_reg_pkg::ELB_REG_MR_OFFSET + NR * elb_reg_pkg::ELB_REG_MR_STRIDE0)) begin
+      int unsigned r;
+      int unsigned n;
+      r = int'(paddr - elb_reg_pkg::ELB_REG_MR_OFFSET) / elb_reg_pkg::ELB_REG_MR_STRIDE0;
+      n = (int'(paddr - elb_reg_pkg::ELB_REG_MR_OFFSET) % elb_reg_pkg::ELB_REG_MR_STRIDE0) /
+          elb_reg_pkg::ELB_REG_MR_STRIDE1;
+      if (n < 7) begin
+        for (int unsigned b = 0; b < 3; b++) begin
+          if (!pstrb[b]) continue;
+          if (b < 2) mr_shadow[r][n][b*8+:8] = pwdata[b*8+:8];
+          else mr_shadow[r][n][17:16] = pwdata[17:16];
+        end
+        u_mem.set_mr_prog(r, n, mr_shadow[r][n]);
+      end
     end
   end
 

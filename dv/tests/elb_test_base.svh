@@ -35,6 +35,29 @@ class elb_test_base;
     if (!ok) env.error("bring-up failed");
   endtask
 
+  // Before a second INIT_CTRL.START (init unit specification, "Second start"): ports off, the
+  // closed page policy so that idle banks are precharged, and STATUS.QUIESCED = 1 (polled every
+  // 50 cycles, at most 100 times). The DRAM content is lost at the start: the reference model
+  // forgets it. Firmware restores its scheduler settings after the init (program_sched).
+  task quiesce_for_init();
+    bit [31:0] v;
+    int unsigned k;
+    env.fw.enable_ports(8'h0);
+    env.fw.wr(elb_reg_pkg::ELB_REG_SCHED_CTRL_OFFSET,
+              (32'(1) << elb_reg_pkg::ELB_REG_SCHED_CTRL_PAGE_POLICY_LSB) |
+              (32'(1) << elb_reg_pkg::ELB_REG_SCHED_CTRL_FWD_EN_LSB));
+    k = 0;
+    do begin
+      env.wait_core(50);
+      env.fw.rd(elb_reg_pkg::ELB_REG_STATUS_OFFSET, v);
+      k++;
+    end while (!v[elb_reg_pkg::ELB_REG_STATUS_QUIESCED_LSB] && k < 100);
+    if (!v[elb_reg_pkg::ELB_REG_STATUS_QUIESCED_LSB])
+      env.error($sformatf("STATUS %08h: channel not quiesced before the second start", v));
+    else env.sb.n_pass++;
+    env.model.clear();
+  endtask
+
   // Single INCR burst of full-bus beats (write data random).
   function elb_axi_txn burst(int unsigned p, bit write, bit [63:0] addr, int unsigned bytes,
                              bit [7:0] id = 0);

@@ -268,21 +268,9 @@ class elb_test_init_mr extends elb_test_base;
     traffic(64'h0060_0000);
     // A second start with other MR values (init unit specification, "Second start"): ports off,
     // channel quiesced (closed page policy, so that idle banks are precharged), DRAM content lost.
-    env.fw.enable_ports(8'h0);
-    env.fw.wr(elb_reg_pkg::ELB_REG_SCHED_CTRL_OFFSET, 32'h110);
-    begin
-      int unsigned k;
-      k = 0;
-      do begin
-        env.wait_core(50);
-        env.fw.rd(elb_reg_pkg::ELB_REG_STATUS_OFFSET, v);
-        k++;
-      end while (!v[3] && k < 100);
-      check(v[3], $sformatf("STATUS %08h: channel not quiesced before the second start", v));
-    end
+    quiesce_for_init();
     pick_mr();
     program_mr();
-    env.model.clear();
     run_init();
     check_sequence(1);
     env.dfi_log_on = 0;

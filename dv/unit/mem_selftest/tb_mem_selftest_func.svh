@@ -168,6 +168,8 @@ task automatic fc_mpr();
   p += s.cur.mod;
   a = '0;
   a[7:0] = 8'b1100_1010;
+  // The controller never writes MPR: the model flags the write and still executes it.
+  u_mem.expect_violation("mpr_mode", 1);
   s.put(p, s.rk_mask(0), 1'b1, 1'b1, 1'b0, 1'b0, 0, 1, a);
   p += s.cur.mod;
   s.c_rd(p, 0, 0, 1, 'h00, 1'b0);
@@ -178,62 +180,72 @@ task automatic fc_mpr();
   s.check_returns(i0, "MPR page 0 serial, parallel, write and read back");
 endtask
 
-// Write leveling: MR1 A7 on; a strobe on a lane returns the CK level its delay tap samples
-// (lane l is skewed by (7 l + 5) mod 64 taps; (tap + skew) mod 64 below 32 samples 1).
+// Write leveling: MR1 A7 on; lane l has true write delay W = 20 + 2 l. A strobe samples the
+// lane's write tap (used 4 cycles after it is driven) against W: tap 10 answers 0 on every
+// lane, tap 40 answers 1; the response carries the complement of the sample until 16 cycles
+// after the strobe.
 task automatic fc_write_leveling();
   longint b;
   logic [17:0] m1;
   logic [NL-1:0] r1;
   logic [NL-1:0] r2;
-  logic [NL-1:0] e1;
-  logic [NL-1:0] e2;
+  logic [NL-1:0] early;
   powerup(base_tm(), b);
+  for (int unsigned l = 0; l < NL; l++) u_mem.set_lane_delay(l, 20 + 2 * l, 0, 64, 63);
   m1 = s.mr_value(1, s.cur);
   m1[7] = 1'b1;
   s.c_mrs(b, s.all_ranks(), 1, m1);
-  wait_pos(b + s.cur.mod + 16);
-  for (int unsigned l = 0; l < NL; l++) begin
-    phy_wrlvl_delay[l] <= TAPW'(10);
-    e1[l] = ((10 + (7 * l + 5) % 64) % 64) < 32;
-  end
+  wait_pos(b + s.cur.mod + 48);
+  for (int unsigned l = 0; l < NL; l++) phy_wrlvl_delay[l] <= TAPW'(10);
   dfi_wrlvl_en <= '1;
-  @(posedge clk);
+  repeat (5) @(posedge clk);
   dfi_wrlvl_strobe <= '1;
   @(posedge clk);
   dfi_wrlvl_strobe <= '0;
-  repeat (8) @(posedge clk);
+  repeat (17) @(posedge clk);
   r1 = dfi_wrlvl_resp;
-  for (int unsigned l = 0; l < NL; l++) begin
-    phy_wrlvl_delay[l] <= TAPW'(40);
-    e2[l] = ((40 + (7 * l + 5) % 64) % 64) < 32;
-  end
-  @(posedge clk);
+  for (int unsigned l = 0; l < NL; l++) phy_wrlvl_delay[l] <= TAPW'(40);
+  repeat (5) @(posedge clk);
   dfi_wrlvl_strobe <= '1;
   @(posedge clk);
   dfi_wrlvl_strobe <= '0;
   repeat (8) @(posedge clk);
+  early = dfi_wrlvl_resp;
+  repeat (9) @(posedge clk);
   r2 = dfi_wrlvl_resp;
   dfi_wrlvl_en <= '0;
   phy_wrlvl_delay <= '0;
-  s.check(r1 === e1 && r2 === e2, $sformatf(
-          "write leveling responses %b, %b, expected %b, %b", r1, r2, e1, e2));
+  s.check(r1 === '0 && r2 === '1 && early === '0, $sformatf(
+          "write leveling responses %b, %b (8 cycles after the strobe %b), expected 0, 1, 0",
+          r1,
+          r2,
+          early
+          ));
   s.c_mrs(s.fut(), s.all_ranks(), 1, s.mr_value(1, s.cur));
   wait_pos(s.last_pos + s.cur.mod);
+  for (int unsigned l = 0; l < NL; l++) u_mem.set_lane_delay(l, 0, 0, 0, 127);
 endtask
 
-// Read eye and gate: with taps inside every lane's window the data is intact; a lane whose
-// eye or gate tap is outside returns corrupted bytes, the other lanes stay intact.
+// Lane delays outside training (tap check on): lane l has W = 0, G = 24, E = 64, H = 24. With
+// every tap inside its window the data is intact; a lane whose eye tap is too far from E or
+// whose gate tap is below G returns every byte XOR A5h, the other lanes stay intact; a
+// write through a lane whose write tap is two taps off W is stored complemented on that lane.
+// In gate and eye training mode an MPR read returns the pattern, or zeros (gate below G) and
+// the complement (eye outside) on the lanes off.
 task automatic fc_eye();
   longint b;
   longint p;
   int i0;
   word_t d[4];
+  word_t x[4];
   wmask_t m[4];
   int bad_eye;
   int bad_gate;
   int bad_other;
+  logic [17:0] m3;
   powerup(base_tm(), b);
-  u_mem.set_eye_model(1'b1);
+  for (int unsigned l = 0; l < NL; l++) u_mem.set_lane_delay(l, 0, 24, 64, 24);
+  u_mem.set_tap_check(1'b1);
   for (int unsigned l = 0; l < NL; l++) begin
     phy_rdeye_delay[l]  <= TAPW'(64);
     phy_rdgate_delay[l] <= TAPW'(64);
@@ -250,12 +262,12 @@ task automatic fc_eye();
   s.c_rd(p, 0, 0, 0, 'h20, 1'b0);
   s.expect_rd(p, d);
   wait_pos(s.last_pos + 8 * R);
-  s.check_returns(i0, "eye model: every tap inside its window");
-  // Lane 1 eye tap below its window (40..88), lane 0 gate tap above its window (24..104).
+  s.check_returns(i0, "lane delays: every tap inside its window");
+  // Lane 1 eye tap 20 (|20 - 64| > 24), lane 0 gate tap 10 (below 24).
   phy_rdeye_delay[1]  <= TAPW'(20);
-  phy_rdgate_delay[0] <= TAPW'(120);
+  phy_rdgate_delay[0] <= TAPW'(10);
   i0 = s.got_w.size();
-  p  = s.fut() + 4;
+  p  = s.fut() + 4 * R;
   s.c_rd(p, 0, 0, 0, 'h20, 1'b0);
   wait_pos(s.last_pos + 8 * R);
   bad_eye   = 0;
@@ -265,20 +277,82 @@ task automatic fc_eye();
     for (int unsigned hb = 0; hb < 2; hb++) begin
       for (int unsigned l = 0; l < NL; l++) begin
         bit diff;
-        diff = s.got_w[i0+w][hb*BEAT_W+l*8+:8] !== d[w][hb*BEAT_W+l*8+:8];
-        if (l == 1) bad_eye += int'(diff);
-        else if (l == 0) bad_gate += int'(diff);
-        else bad_other += int'(diff);
+        diff = s.got_w[i0+w][hb*BEAT_W+l*8+:8] !== (d[w][hb*BEAT_W+l*8+:8] ^ 8'hA5);
+        if (l == 1) bad_eye += int'(!diff);
+        else if (l == 0) bad_gate += int'(!diff);
+        else bad_other += int'(s.got_w[i0+w][hb*BEAT_W+l*8+:8] !== d[w][hb*BEAT_W+l*8+:8]);
       end
     end
   end
   s.check(bad_eye == 8 && bad_gate == 8 && bad_other == 0, $sformatf(
-          "eye model: lane 1 eye out %0d of 8 bytes bad, lane 0 gate out %0d of 8, others %0d",
+          "lane delays: lane 1 (eye off) %0d of 8 bytes XOR A5h, %s %0d, %s %0d",
           bad_eye,
+          "lane 0 (gate off)",
           bad_gate,
+          "other lanes' bytes changed",
           bad_other
           ));
-  u_mem.set_eye_model(1'b0);
+  // Write with lane 2's write tap at W + 2: stored complemented on lane 2 only.
+  phy_rdeye_delay[1]  <= TAPW'(64);
+  phy_rdgate_delay[0] <= TAPW'(64);
+  phy_wrlvl_delay[2]  <= TAPW'(2);
+  foreach (x[i]) begin
+    x[i] = d[i];
+    for (int unsigned hb = 0; hb < 2; hb++) x[i][hb*BEAT_W+2*8+:8] = ~d[i][hb*BEAT_W+2*8+:8];
+  end
+  repeat (8) @(posedge clk);
+  p = s.fut() + 4 * R;
+  s.c_wr_data(p, 0, 0, 0, 'h28, 1'b0, d, m);
+  wait_pos(p + s.cur.cwl + 8 + 4 * R);
+  phy_wrlvl_delay[2] <= TAPW'(0);
+  repeat (8) @(posedge clk);
+  p  = s.fut() + 4 * R;
+  i0 = s.got_w.size();
+  s.c_rd(p, 0, 0, 0, 'h28, 1'b0);
+  s.expect_rd(p, x);
+  wait_pos(s.last_pos + 8 * R);
+  s.check_returns(i0, "lane delays: a write through a write tap two off W");
+  // MPR reads in gate and in eye training mode, lane 0 gate tap 10, lane 1 eye tap 20.
+  s.c_pre(s.fut(), 0, 0, 0);
+  m3 = s.mr_value(3, s.cur);
+  m3[2] = 1'b1;
+  p = s.fut() + s.cur.rp;
+  s.c_mrs(p, s.rk_mask(0), 3, m3);
+  p += s.cur.mod;
+  wait_pos(p - 8 * R);
+  phy_rdgate_delay[0] <= TAPW'(10);
+  phy_rdeye_delay[1]  <= TAPW'(20);
+  dfi_rdlvl_gate_en   <= '1;
+  repeat (8) @(posedge clk);
+  s.mpr_words(8'b0101_0101, 1'b0, d);
+  foreach (x[i]) begin
+    x[i] = d[i];
+    for (int unsigned hb = 0; hb < 2; hb++) x[i][hb*BEAT_W+:8] = 8'h00;
+  end
+  i0 = s.got_w.size();
+  p  = s.fut() + 4 * R;
+  s.c_rd(p, 0, 0, 0, 'h00, 1'b0);
+  s.expect_rd(p, x);
+  wait_pos(s.last_pos + 8 * R);
+  s.check_returns(i0, "gate training mode: lane 0 below G returns zeros");
+  dfi_rdlvl_gate_en <= '0;
+  dfi_rdlvl_en <= '1;
+  repeat (8) @(posedge clk);
+  foreach (x[i]) begin
+    x[i] = d[i];
+    for (int unsigned hb = 0; hb < 2; hb++) x[i][hb*BEAT_W+8+:8] = ~d[i][hb*BEAT_W+8+:8];
+  end
+  i0 = s.got_w.size();
+  p  = s.fut() + 4 * R;
+  s.c_rd(p, 0, 0, 0, 'h00, 1'b0);
+  s.expect_rd(p, x);
+  wait_pos(s.last_pos + 8 * R);
+  s.check_returns(i0, "eye training mode: lane 1 outside the eye returns the complement");
+  dfi_rdlvl_en <= '0;
+  s.c_mrs(s.fut() + s.rl + 8, s.rk_mask(0), 3, s.mr_value(3, s.cur));
+  wait_pos(s.last_pos + s.cur.mod);
+  u_mem.set_tap_check(1'b0);
+  for (int unsigned l = 0; l < NL; l++) u_mem.set_lane_delay(l, 0, 0, 0, 127);
   phy_rdeye_delay  <= '0;
   phy_rdgate_delay <= '0;
 endtask
