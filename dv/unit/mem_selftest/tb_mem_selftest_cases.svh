@@ -492,7 +492,7 @@ task automatic sc_mpr_mode(bit v);
   s.c_mrs(b + s.cur.mod + s.rl + 16, s.rk_mask(0), 3, s.mr_value(3, s.cur));
 endtask
 
-// MPR write to MPR read: tWR_MPRR = tMOD + AL + PL.
+// MPR write to MPR read: tWR_MPRR = tMOD + AL + PL (the write is also planted as mpr_mode).
 task automatic sc_twr_mprr(bit v);
   longint b;
   logic [17:0] m3;
@@ -503,6 +503,8 @@ task automatic sc_twr_mprr(bit v);
   s.c_mrs(b, s.rk_mask(0), 3, m3);
   a = '0;
   a[7:0] = 8'h5a;
+  // The MPR write itself is flagged (rule mpr_mode: the controller never writes MPR).
+  u_mem.expect_violation("mpr_mode", 1);
   s.put(b + s.cur.mod, s.rk_mask(0), 1'b1, 1'b1, 1'b0, 1'b0, 0, 0, a);
   s.c_rd(b + 2 * s.cur.mod + s.cur.al + s.cur.pl - v, 0, 0, 0, 'h00, 1'b0);
   s.c_mrs(b + 2 * s.cur.mod + s.rl + 16, s.rk_mask(0), 3, s.mr_value(3, s.cur));

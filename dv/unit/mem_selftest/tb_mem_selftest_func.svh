@@ -357,6 +357,66 @@ task automatic fc_eye();
   phy_rdgate_delay <= '0;
 endtask
 
+// MR values against the programmed registers (rule mr_program): MR2 as programmed, MR1 with
+// A7 set and A12 clear, MR3 with A2 set and page 0 serial pass; MR2 with another value, MR1
+// with A7 and A12 set, and MR3 with A2 set and page 1 are flagged.
+task automatic fc_mr_program();
+  longint b;
+  longint p;
+  logic [17:0] v;
+  powerup(base_tm(), b);
+  for (int n = 0; n < 7; n++) u_mem.set_mr_prog(0, n, s.mr_value(n, s.cur));
+  p = b;
+  s.c_mrs(p, s.rk_mask(0), 2, s.mr_value(2, s.cur));
+  p += s.cur.mod;
+  v = s.mr_value(1, s.cur);
+  v[7] = 1'b1;
+  v[12] = 1'b0;
+  s.c_mrs(p, s.rk_mask(0), 1, v);
+  p += s.cur.mod;
+  s.c_mrs(p, s.rk_mask(0), 1, s.mr_value(1, s.cur));
+  p += s.cur.mod;
+  v = s.mr_value(3, s.cur);
+  v[2] = 1'b1;
+  v[12:11] = 2'b00;
+  v[1:0] = 2'b00;
+  s.c_mrs(p, s.rk_mask(0), 3, v);
+  p += s.cur.mod;
+  s.c_mrs(p, s.rk_mask(0), 3, s.mr_value(3, s.cur));
+  wait_pos(p + s.cur.mod);
+  s.check(u_mem.rule_count("mr_program") == 0, $sformatf(
+          "mr_program: %0d violations for programmed and training values",
+          u_mem.rule_count(
+              "mr_program"
+          )
+          ));
+  u_mem.expect_violation("mr_program", 3);
+  p = s.fut();
+  v = s.mr_value(2, s.cur);
+  v[0] = ~v[0];
+  s.c_mrs(p, s.rk_mask(0), 2, v);
+  p += s.cur.mod;
+  v = s.mr_value(1, s.cur);
+  v[7] = 1'b1;
+  v[12] = 1'b1;
+  s.c_mrs(p, s.rk_mask(0), 1, v);
+  p += s.cur.mod;
+  s.c_mrs(p, s.rk_mask(0), 1, s.mr_value(1, s.cur));
+  p += s.cur.mod;
+  v = s.mr_value(3, s.cur);
+  v[2] = 1'b1;
+  v[1:0] = 2'b01;
+  s.c_mrs(p, s.rk_mask(0), 3, v);
+  p += s.cur.mod;
+  s.c_mrs(p, s.rk_mask(0), 3, s.mr_value(3, s.cur));
+  s.c_mrs(p + s.cur.mrd, s.rk_mask(0), 2, s.mr_value(2, s.cur));
+  wait_pos(p + s.cur.mrd + s.cur.mod);
+  s.check(u_mem.planted_count("mr_program") == 3 && u_mem.planted_pending("mr_program") == 0,
+          $sformatf(
+          "mr_program: %0d of 3 wrong MR values flagged", u_mem.planted_count("mr_program")));
+  u_mem.clear_mr_prog();
+endtask
+
 // CA parity with the PL of the speed bin and a PHY command delay cd: an error injected on the
 // second ACT; that ACT and the one in the alert window are ignored; ALERT_n is low from the
 // errant command + cd + PL + tPAR_ALERT_ON for tPAR_ALERT_PW; all banks are precharged after

@@ -198,6 +198,7 @@ task automatic run_all();
   fc_mpr();
   fc_write_leveling();
   fc_eye();
+  fc_mr_program();
   fc_ca_parity(0, 1'b0);
   fc_ca_parity(3, 1'b0);
   fc_ca_parity(0, 1'b1);
