@@ -264,8 +264,8 @@ passes on every lane loads its field of every lane with the trained value, so th
 then reads the trained taps. A skipped or disabled step leaves its fields as programmed; a later
 software write overrides a trained value at once. Software therefore programs ``TRAIN_TAP``
 before ``INIT_CTRL.START`` only for the steps it skips. ``TRAIN_STATUS`` gives the step and,
-after a fault, the failing lanes of each step and a timeout flag (cleared at the next training
-start); a fault also sets ``FAULT_STATUS.INIT``, ends the sequence in its error state and keeps
+after a fault, the failing lanes (``ERROR_LANES``) with the step they failed (``*_FAIL``) or a
+timeout flag (cleared at the next start); a fault also sets ``FAULT_STATUS.INIT``, ends the sequence in its error state and keeps
 ``STATUS.INIT_DONE`` and ``STATUS.TRAIN_DONE`` low (``IRQ_STATUS.TRAIN_DONE`` is set only when
 every enabled step has passed). ``TRAIN_EYE[l]`` shows the edges of lane ``l``'s read eye and
 ``TRAIN_CYCLES`` the length of the last training run in core cycles.

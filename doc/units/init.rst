@@ -355,7 +355,7 @@ States
      - grant: ``WL_END``; timeout: ``FAIL``
    * - ``WL_END``
      - one cycle: every lane passed: ``tap_wr`` of the write taps (``TRAIN_TAP[l].WRLVL`` = the
-       result); else the failing lanes into ``WRLVL_ERR``
+       result); else the failing lanes into ``ERROR_LANES`` with ``WRLVL_FAIL``
      - fault: ``FAIL``; else ``MPR_ON`` when ``RDGATE_EN`` or ``RDEYE_EN``, else ``PASS``
    * - ``MPR_ON``
      - MRS MR3 = ``MR[rank][3]`` with A2 = 1, A1:A0 = 00, A12:A11 = 00
@@ -375,7 +375,7 @@ States
      - tap 127: ``RD_END``; else ``RD_TAP`` with tap + 1; timeout: ``FAIL``
    * - ``RD_END``
      - one cycle, training enables low: all lanes passed: ``tap_wr`` of the step's taps; else
-       its failing lanes into ``RDGATE_ERR`` / ``RDEYE_ERR``
+       its failing lanes into ``ERROR_LANES`` with ``RDGATE_FAIL`` / ``RDEYE_FAIL``
      - gate step passed and ``RDEYE_EN``: ``RD_TAP`` of the eye step with tap 0; else ``MPR_OFF``
    * - ``MPR_OFF``
      - MRS MR3 = ``MR[rank][3]``
@@ -421,10 +421,11 @@ the programmed values are used unchanged (software programs them as an override,
 start); software may also write ``TRAIN_TAP`` after training to override a trained value. A step
 that fails writes nothing. The read steps run with the write tap just trained.
 
-Status (``TRAIN_STATUS``): ``STEP`` = 0 idle (never run since reset, or skipped at the last
-start), 1 write leveling, 2 read gate, 3 read eye, 4 pass, 5 fail; ``WRLVL_ERR``, ``RDGATE_ERR``,
-``RDEYE_ERR``: per lane, the lanes that failed the step; ``TIMEOUT``: a training wait timed out.
-All are cleared at ``start_i``. ``TRAIN_CYCLES`` holds the core cycles from ``start_i`` to
+Status (``TRAIN_STATUS``): ``STEP`` = 0 idle (never run since the last init start, or skipped),
+1 write leveling, 2 read gate, 3 read eye, 4 pass, 5 fail; ``ERROR_LANES``: per lane, the lanes
+that failed, in the step named by ``WRLVL_FAIL``, ``RDGATE_FAIL`` or ``RDEYE_FAIL`` (training
+stops at the first failing step, so one step's lanes are recorded); ``TIMEOUT``: a training
+wait timed out. All are cleared at every init start and at ``start_i``. ``TRAIN_CYCLES`` holds the core cycles from ``start_i`` to
 ``pass_o`` or ``fail_o`` of the last run.
 
 Timeouts. The waits for an MRS grant, an MPR read grant and the MPR read data each time out after

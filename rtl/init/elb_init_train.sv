@@ -325,9 +325,8 @@ module elb_init_train
   elb_train_step_e step_now;
   logic [ELB_TRAIN_STEPS-1:0] tap_wr_q;
   logic [NL-1:0][TAP_W-1:0] tap_val_q;
-  logic [ELB_MAX_LANES-1:0] wrlvl_err_q;
-  logic [ELB_MAX_LANES-1:0] rdgate_err_q;
-  logic [ELB_MAX_LANES-1:0] rdeye_err_q;
+  logic [ELB_MAX_LANES-1:0] err_lanes_q;
+  logic [ELB_TRAIN_STEPS-1:0] err_step_q;
   logic timeout_q;
   elb_train_state_e step_q;
   logic [ELB_TRAIN_CYC_W-1:0] cyc_q;
@@ -359,22 +358,18 @@ module elb_init_train
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wrlvl_err_q <= '0;
-      rdgate_err_q <= '0;
-      rdeye_err_q <= '0;
-      timeout_q <= 1'b0;
+      err_lanes_q <= '0;
+      err_step_q  <= '0;
+      timeout_q   <= 1'b0;
     end else if (clear_i || (start_i && !run)) begin
-      wrlvl_err_q <= '0;
-      rdgate_err_q <= '0;
-      rdeye_err_q <= '0;
-      timeout_q <= 1'b0;
+      err_lanes_q <= '0;
+      err_step_q  <= '0;
+      timeout_q   <= 1'b0;
     end else begin
-      if (step_end) begin
-        case (step_now)
-          ELB_TRAIN_WRLVL: wrlvl_err_q[NL-1:0] <= ~lane_ok;
-          ELB_TRAIN_RDGATE: rdgate_err_q[NL-1:0] <= ~lane_ok;
-          default: rdeye_err_q[NL-1:0] <= ~lane_ok;
-        endcase
+      // The first failing step ends the sweeps, so one step's lanes are recorded.
+      if (step_end && !lanes_ok) begin
+        err_lanes_q[NL-1:0]  <= ~lane_ok;
+        err_step_q[step_now] <= 1'b1;
       end
       if (timeout && entering) timeout_q <= 1'b1;
     end
@@ -418,9 +413,8 @@ module elb_init_train
   always_comb begin
     sts_o = '0;
     sts_o.step = step_q;
-    sts_o.wrlvl_err = wrlvl_err_q;
-    sts_o.rdgate_err = rdgate_err_q;
-    sts_o.rdeye_err = rdeye_err_q;
+    sts_o.err_lanes = err_lanes_q;
+    sts_o.err_step = err_step_q;
     sts_o.timeout = timeout_q;
     sts_o.cycles = cyc_q;
     sts_o.tap_wr = tap_wr_q;

@@ -746,16 +746,15 @@ package elb_pkg;
   } elb_safety_sts_t;
 
   typedef struct packed {
-    elb_train_state_e                        step;        // TRAIN_STATUS.STEP
-    logic [ELB_MAX_LANES-1:0]                wrlvl_err;   // lanes that failed each step
-    logic [ELB_MAX_LANES-1:0]                rdgate_err;
-    logic [ELB_MAX_LANES-1:0]                rdeye_err;
-    logic                                    timeout;     // a training wait timed out
-    logic [ELB_MAX_LANES-1:0][ELB_TAP_W-1:0] eye_first;   // TRAIN_EYE[l]
+    elb_train_state_e                        step;       // TRAIN_STATUS.STEP
+    logic [ELB_MAX_LANES-1:0]                err_lanes;  // lanes that failed err_step
+    logic [ELB_TRAIN_STEPS-1:0]              err_step;   // the failing step (elb_train_step_e)
+    logic                                    timeout;    // a training wait timed out
+    logic [ELB_MAX_LANES-1:0][ELB_TAP_W-1:0] eye_first;  // TRAIN_EYE[l]
     logic [ELB_MAX_LANES-1:0][ELB_TAP_W-1:0] eye_last;
-    logic [ELB_TRAIN_CYC_W-1:0]              cycles;      // TRAIN_CYCLES
-    logic [ELB_TRAIN_STEPS-1:0]              tap_wr;      // load TRAIN_TAP field (pulse, step)
-    logic [ELB_MAX_LANES-1:0][ELB_TAP_W-1:0] tap;         // the trained values loaded
+    logic [ELB_TRAIN_CYC_W-1:0]              cycles;     // TRAIN_CYCLES
+    logic [ELB_TRAIN_STEPS-1:0]              tap_wr;     // load TRAIN_TAP field (pulse, step)
+    logic [ELB_MAX_LANES-1:0][ELB_TAP_W-1:0] tap;        // the trained values loaded
   } elb_train_sts_t;
 
   typedef struct packed {

@@ -417,13 +417,15 @@ package elb_reg_pkg;
   // TRAIN_STATUS at 0x2c4
   localparam int unsigned ELB_REG_TRAIN_STATUS_IDX = 103;
   localparam logic [11:0] ELB_REG_TRAIN_STATUS_OFFSET = 12'h2C4;
-  localparam int unsigned ELB_REG_TRAIN_STATUS_WRLVL_ERR_LSB = 0;
-  localparam int unsigned ELB_REG_TRAIN_STATUS_WRLVL_ERR_W = 9;
-  localparam int unsigned ELB_REG_TRAIN_STATUS_RDGATE_ERR_LSB = 9;
-  localparam int unsigned ELB_REG_TRAIN_STATUS_RDGATE_ERR_W = 9;
-  localparam int unsigned ELB_REG_TRAIN_STATUS_RDEYE_ERR_LSB = 18;
-  localparam int unsigned ELB_REG_TRAIN_STATUS_RDEYE_ERR_W = 9;
-  localparam int unsigned ELB_REG_TRAIN_STATUS_TIMEOUT_LSB = 27;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_ERROR_LANES_LSB = 0;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_ERROR_LANES_W = 9;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_WRLVL_FAIL_LSB = 9;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_WRLVL_FAIL_W = 1;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_RDGATE_FAIL_LSB = 10;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_RDGATE_FAIL_W = 1;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_RDEYE_FAIL_LSB = 11;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_RDEYE_FAIL_W = 1;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_TIMEOUT_LSB = 12;
   localparam int unsigned ELB_REG_TRAIN_STATUS_TIMEOUT_W = 1;
   localparam int unsigned ELB_REG_TRAIN_STATUS_STEP_LSB = 28;
   localparam int unsigned ELB_REG_TRAIN_STATUS_STEP_W = 3;
@@ -2364,7 +2366,7 @@ package elb_reg_pkg;
       32'h00000000,  // 100 INIT_CFG
       32'h00000000,  // 101 INIT_TIMEOUT
       32'h00000000,  // 102 TRAIN_CTRL
-      32'h7FFFFFFF,  // 103 TRAIN_STATUS
+      32'h70001FFF,  // 103 TRAIN_STATUS
       32'h00000000,  // 104 TRAIN_TAP[0]
       32'h00000000,  // 105 TRAIN_TAP[1]
       32'h00000000,  // 106 TRAIN_TAP[2]

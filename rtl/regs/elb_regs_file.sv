@@ -408,12 +408,14 @@ module elb_regs_file
     hw_val[ELB_REG_BIST_STATUS_IDX][ELB_REG_BIST_STATUS_FAIL_STEP_LSB+:8] = sts_i.safety.bist_step;
 
     // Training status
-    hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_WRLVL_ERR_LSB+:ELB_MAX_LANES] =
-        sts_i.train.wrlvl_err;
-    hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_RDGATE_ERR_LSB+:ELB_MAX_LANES] =
-        sts_i.train.rdgate_err;
-    hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_RDEYE_ERR_LSB+:ELB_MAX_LANES] =
-        sts_i.train.rdeye_err;
+    hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_ERROR_LANES_LSB+:ELB_MAX_LANES] =
+        sts_i.train.err_lanes;
+    hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_WRLVL_FAIL_LSB] =
+        sts_i.train.err_step[ELB_TRAIN_WRLVL];
+    hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_RDGATE_FAIL_LSB] =
+        sts_i.train.err_step[ELB_TRAIN_RDGATE];
+    hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_RDEYE_FAIL_LSB] =
+        sts_i.train.err_step[ELB_TRAIN_RDEYE];
     hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_TIMEOUT_LSB] = sts_i.train.timeout;
     hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_STEP_LSB+:3] = sts_i.train.step;
     for (int unsigned l = 0; l < ELB_REG_TRAIN_EYE_N0; l++) begin

@@ -423,17 +423,18 @@ module tb_init_train_env #(
     check(maint_stop == (pass ? '0 : '1), {run, ": maintenance stop level"});
     check(sts.step == step, $sformatf("%s: TRAIN_STATUS.STEP %0d, expected %0d", run, sts.step, step
           ));
-    check(sts.wrlvl_err == wl_err && sts.rdgate_err == gate_err && sts.rdeye_err == eye_err,
-          $sformatf(
-          "%s: lane faults %03h %03h %03h, expected %03h %03h %03h",
-          run,
-          sts.wrlvl_err,
-          sts.rdgate_err,
-          sts.rdeye_err,
-          wl_err,
-          gate_err,
-          eye_err
-          ));
+    check(
+        sts.err_lanes == (wl_err | gate_err | eye_err) && sts.err_step == {
+          eye_err != '0, gate_err != '0, wl_err != '0},
+        $sformatf(
+        "%s: lane faults %03h in steps %03b, expected %03h %03h %03h",
+        run,
+        sts.err_lanes,
+        sts.err_step,
+        wl_err,
+        gate_err,
+        eye_err
+        ));
     check(sts.timeout == tmo, $sformatf("%s: TRAIN_STATUS.TIMEOUT %0d", run, sts.timeout));
     check(wrlvl_en == '0 && gate_en == '0 && eye_en == '0, {run, ": training enables left on"});
     check(u_phy.n_err == 0, $sformatf("%s: %0d model errors", run, u_phy.n_err));
