@@ -249,8 +249,7 @@ test                       what it does and checks
                            one step (seeded: lane, step, and which side): ``TRAIN_STATUS``
                            names exactly that lane, ``FAULT_STATUS.INIT`` set, no
                            training-done interrupt or status. A third start with the lane
-                           restored trains again and traffic checks (a known failure until
-                           the training stages are built)
+                           restored trains again and traffic checks
 =========================  ===================================================================
 
 Every test trains: the firmware model enables every training step (``TRAIN_CTRL``), waits for
@@ -410,6 +409,14 @@ testbench         what it checks
 ``safety_flt``    fault reporting of the safety monitor against a cycle model: status W1C with
                   set priority, counters adding every source bit of a class and saturating,
                   counter clear, fault_ce / fault_ue / interrupt three cycles after a source bit
+``init_train``    init sequencer with its training steps, both configurations, against a PHY
+                  lane model written from the training contract (seeded ``W``, ``G``, ``E``,
+                  ``H``, taps used four cycles after a change, response and MPR read timing,
+                  random grant delays): trained taps against taps computed from the contract
+                  and within one tap of ``W``, ``G``, ``E``; the MR value of every training MRS;
+                  strobe and MPR read counts; a lane failing each step, a lost MPR read and a
+                  withheld MRS (``TRAIN_STATUS``, fault pulse, error state); training skipped,
+                  steps disabled (programmed taps kept); a second start; ``TRAIN_CYCLES``
 ================  ==========================================================================
 
 Known failures

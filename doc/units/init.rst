@@ -19,6 +19,8 @@ module                   function
                          changes, MPR reads, tap outputs, status, tap write-back
 ``elb_init_train_lane``  per-lane evaluator: MPR pattern compare, 0-to-1 edge search, first
                          passing window and its centre
+``elb_init_tmo``         timeout counter of a timed wait (``INIT_TIMEOUT``), one in
+                         ``elb_init`` and one in ``elb_init_train``
 =======================  ======================================================================
 
 .. contents::
@@ -443,16 +445,18 @@ burst spread, and 1 cycle of the read path's output register):
 * read gate and read eye: ``2 * 128 * (5 + 1 + D + 1)`` when every MPR read is granted at once,
   plus two MRS grants and tMOD before the first read;
 * total for ``D`` = 11 (``vision_main`` with the reset DFI latencies and a PHY read latency of 2
-  core cycles): about 2,830 + 4,860 = 7,700 core cycles (19 us); the unit testbench prints the
-  figure it measures. Nine tREFI (the DDR4 limit of postponed refreshes) are 35 us at tREFI =
-  3.9 us.
+  core cycles): about 2,830 + 4,860 = 7,700 core cycles (19 us). Nine tREFI (the DDR4 limit of
+  postponed refreshes) are 35 us at tREFI = 3.9 us.
+* measured (``TRAIN_CYCLES``, ``make utest UTEST=init_train SEED=1``, whose maintenance-port
+  model grants at once or after up to 3 cycles and applies no tMOD): 7,705 core cycles in
+  ``vision_main`` with ``D`` = 12, 7,456 in ``dashcam_lite`` with ``D`` = 10.
 
 Implementation
 ~~~~~~~~~~~~~~
 
 One state register, a 7-bit tap counter shared by the sweeps, a step flag (gate or eye), a
-6-bit wait counter, a 24-bit timeout counter with the init unit's reload rule, and a 24-bit
-cycle counter; per lane an evaluator with a 7-bit result, ``first``, ``last`` and three flags.
+6-bit wait counter, a timeout counter (``elb_init_tmo``, the init unit's reload rule), and a
+24-bit cycle counter; per lane an evaluator with a 7-bit result, ``first``, ``last`` and three flags.
 The MPR compare is one 8-bit equality per beat and lane on the registered burst of the read
 path. All outputs are registered except ``maint_o`` (decoded from the state and stable while
 requested); the tap outputs and training enables are registered from the next state, so a tap
@@ -495,11 +499,12 @@ Implementation
 --------------
 
 One state register (enum), a rank index, an MR-order index, one 24-bit down counter shared by the
-waits, and a 24-bit timeout down counter with an enable flag, loaded from
+waits, and a 24-bit timeout down counter with an enable flag (``elb_init_tmo``), loaded from
 ``csr.init.timeout_cycles`` at every state change and every grant (the timeout is the counter at
 zero with the flag set; a zero-detect, no magnitude compare); next-state, counter and output logic
-in separate blocks. All outputs are registered except ``maint_o``, which is decoded from the registered state, rank and MR index
-(and is stable while ``maint_valid_o`` is high). Latency from ``start_i`` to ``dfi_init_start_o``: 1
+in separate blocks. All outputs are registered except ``maint_o``, which is decoded from the
+registered state, rank and MR index, or is the training sequencer's request in ``TRAIN`` (and is
+stable while ``maint_valid_o`` is high). Latency from ``start_i`` to ``dfi_init_start_o``: 1
 cycle.
 
 Assertions: the maintenance request is held with a stable payload until granted; ``maint_o.cs`` is

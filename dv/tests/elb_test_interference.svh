@@ -143,6 +143,7 @@ class elb_test_interference extends elb_test_base;
     int unsigned shadow[longint];
     longint unsigned open_row[longint];
     int unsigned n_cas[longint];
+    bit mpr_on[int unsigned];  // per rank: in MPR mode (training reads)
     longint unsigned gap_sum;
     int unsigned gap_n, thr, n_boost, n_cross;
     np = env.cfg.num_ports;
@@ -226,7 +227,7 @@ class elb_test_interference extends elb_test_base;
       if (shadow.exists(sk) && shadow[sk] == row && ph < N_PH) m_alone[ph][p]++;
       shadow[sk] = row;
     end
-    // shared hits from the DFI event log
+    // shared hits from the DFI event log; the MPR reads of training (MR3 A2 set) read no row
     foreach (env.dfi_ev[i]) begin
       elb_dfi_ev e;
       longint bank, brow;
@@ -244,8 +245,10 @@ class elb_test_interference extends elb_test_base;
           foreach (open_row[b]) if ((b >>> 8) == longint'(e.rank)) closed.push_back(b);
           foreach (closed[j]) open_row.delete(closed[j]);
         end
+        elb_dfi_ev::EV_MRS: if (e.bg == 0 && e.ba == 3) mpr_on[e.rank] = e.addr[2];
         elb_dfi_ev::EV_RD, elb_dfi_ev::EV_RDA, elb_dfi_ev::EV_WR, elb_dfi_ev::EV_WRA: begin
           ph = phase_of(e.cycle);
+          if (mpr_on.exists(e.rank) && mpr_on[e.rank]) continue;
           if (!open_row.exists(bank)) begin
             env.error($sformatf("DFI column command to a closed bank: %s", e.sprint()));
             continue;

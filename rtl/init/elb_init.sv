@@ -112,8 +112,6 @@ module elb_init
   state_e state_q;
   state_e state_d;
   logic [WAIT_W-1:0] wait_q;
-  logic [TO_W-1:0] to_q;
-  logic to_on_q;
   logic [RANK_W-1:0] rank_q;
   logic [MR_IDX_W-1:0] pos_q;
   logic [NR-1:0] rank_en;
@@ -135,7 +133,6 @@ module elb_init
 
   assign rank_en = csr_i.init.rank_en[NR-1:0];
   assign wait_zero = (wait_q == '0);
-  assign timeout = to_on_q && (to_q == '0);
   assign granted = maint_valid_o && maint_ready_i;
   assign train_run = !csr_i.init.skip_training
                   && (csr_i.train.wrlvl_en || csr_i.train.rdgate_en || csr_i.train.rdeye_en);
@@ -259,19 +256,16 @@ module elb_init
   end
 
   // Timeout counter: reloaded from csr.init.timeout_cycles with every state and every granted
-  // command, then counts down; it expires at zero, that many cycles after the reload. A reload with 0 turns
-  // the timeout off until the next reload, so a change of the register never cuts a wait short.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      to_q <= '0;
-      to_on_q <= 1'b0;
-    end else if (entering || granted) begin
-      to_q <= csr_i.init.timeout_cycles;
-      to_on_q <= (csr_i.init.timeout_cycles != '0);
-    end else if (to_q != '0) begin
-      to_q <= to_q - 1'b1;
-    end
-  end
+  // command; it expires that many cycles after the reload (0: off until the next reload).
+  elb_init_tmo #(
+      .W(TO_W)
+  ) u_tmo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .reload_i (entering || granted),
+      .value_i  (csr_i.init.timeout_cycles),
+      .expired_o(timeout)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Rank and MR position: MRS walks the seven positions of one rank, then the next rank; ZQCL

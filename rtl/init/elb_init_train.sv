@@ -114,8 +114,7 @@ module elb_init_train
   logic timeout;
   logic [WAIT_W-1:0] wait_q;
   logic wait_zero;
-  logic [TO_W-1:0] to_q;
-  logic to_on_q;
+  logic expired;
   logic [TAP_W-1:0] tap_q;
   logic tap_last;
   logic eye_q;  // the read sweep is the eye step (else the gate step)
@@ -133,7 +132,7 @@ module elb_init_train
   assign lanes_ok = &lane_ok;
   assign waiting = state_q inside {ST_WL_ON, ST_WL_OFF, ST_MPR_ON, ST_MPR_OFF, ST_RD_REQ,
                                    ST_RD_DATA};
-  assign timeout = waiting && to_on_q && (to_q == '0);
+  assign timeout = waiting && expired;
 
   // ------------------------------------------------------------------------------------------
   // Next state
@@ -226,18 +225,16 @@ module elb_init_train
     end
   end
 
-  // Reloaded with every state change and every grant; expires at zero with the flag set.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      to_q <= '0;
-      to_on_q <= 1'b0;
-    end else if (entering || granted) begin
-      to_q <= csr_i.init.timeout_cycles;
-      to_on_q <= (csr_i.init.timeout_cycles != '0);
-    end else if (to_q != '0) begin
-      to_q <= to_q - 1'b1;
-    end
-  end
+  // Timeout: reloaded with every state change and every grant, as the init unit's own waits.
+  elb_init_tmo #(
+      .W(TO_W)
+  ) u_tmo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .reload_i (entering || granted),
+      .value_i  (csr_i.init.timeout_cycles),
+      .expired_o(expired)
+  );
 
   // The tap advances when a sample is taken; every sweep starts at tap 0.
   logic smp;

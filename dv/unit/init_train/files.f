@@ -1,5 +1,6 @@
 +incdir+rtl/pkg
 rtl/pkg/elb_pkg.sv
+rtl/init/elb_init_tmo.sv
 rtl/init/elb_init_train_lane.sv
 rtl/init/elb_init_train.sv
 rtl/init/elb_init.sv
