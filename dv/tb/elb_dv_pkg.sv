@@ -121,6 +121,8 @@ package elb_dv_pkg;
   `include "elb_test_rmw_ue.svh"
   `include "elb_test_rmw_mix.svh"
   `include "elb_test_scrub.svh"
+  // Training
+  `include "elb_test_training.svh"
   // Test selection by name (+TEST=<name>); null for an unknown name.
   function automatic elb_test_base create_test(string name, elb_tb_env env);
     elb_test_smoke t_smoke;
@@ -163,6 +165,8 @@ package elb_dv_pkg;
     elb_test_rmw_ue t_rue;
     elb_test_rmw_mix t_rmx;
     elb_test_scrub t_scr;
+    // Training
+    elb_test_training t_trn;
     case (name)
       "refresh": begin
         t_ref = new(env);
@@ -315,6 +319,10 @@ package elb_dv_pkg;
       "scrub": begin
         t_scr = new(env);
         return t_scr;
+      // Training
+      "training": begin
+        t_trn = new(env);
+        return t_trn;
       end
       default: return null;
     endcase

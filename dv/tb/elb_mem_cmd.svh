@@ -6,6 +6,10 @@
 // sets done; MEM_GET_MR returns the value in args[2] (-1 for a rank the model does not have);
 // MEM_GET_ODT returns in args[r] the ODT-high phases of rank r the model has checked; for the ECC
 // tests MEM_PEEK_GRAN reads a granule's stored code words and MEM_XOR_GRAN plants bit errors.
+// MEM_GET_ODT returns in args[r] the ODT-high phases of rank r the model has checked;
+// MEM_GET_TRAIN returns the write-leveling strobes, those in write-leveling mode, MPR read
+// words, gate-mode and eye-mode read words, and write bursts and read words corrupted by lane
+// taps, in args[0] to args[6].
 class elb_mem_cmd;
   typedef enum int {
     MEM_SET_CHECK,
@@ -21,6 +25,8 @@ class elb_mem_cmd;
     // ECC read-modify-write and scrubber tests: args[0..4] = rank, bg, ba, row, DRAM column
     MEM_PEEK_GRAN,  // beats[] = the 8 stored beats, written[b] = beat b was ever written
     MEM_XOR_GRAN  // XORs beats[] into the 8 stored beats in one clock (planted bit errors)
+    // Training
+    MEM_GET_TRAIN  // args[0..6] = the PHY model's training and lane-tap counts (below)
   } kind_e;
   kind_e kind;
   string name;

@@ -7,7 +7,7 @@
 package elb_reg_pkg;
 
   localparam int unsigned ELB_REG_ADDR_W = 12;
-  localparam int unsigned ELB_REG_NUM = 408;
+  localparam int unsigned ELB_REG_NUM = 418;
 
   // ID at 0x000
   localparam int unsigned ELB_REG_ID_IDX = 0;
@@ -421,6 +421,16 @@ package elb_reg_pkg;
   localparam logic [11:0] ELB_REG_TRAIN_STATUS_OFFSET = 12'h2C4;
   localparam int unsigned ELB_REG_TRAIN_STATUS_ERROR_LANES_LSB = 0;
   localparam int unsigned ELB_REG_TRAIN_STATUS_ERROR_LANES_W = 9;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_WRLVL_FAIL_LSB = 9;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_WRLVL_FAIL_W = 1;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_RDGATE_FAIL_LSB = 10;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_RDGATE_FAIL_W = 1;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_RDEYE_FAIL_LSB = 11;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_RDEYE_FAIL_W = 1;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_TIMEOUT_LSB = 12;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_TIMEOUT_W = 1;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_STEP_LSB = 28;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_STEP_W = 3;
   // TRAIN_TAP[9] at 0x2d0
   localparam int unsigned ELB_REG_TRAIN_TAP_IDX = 104;
   localparam logic [11:0] ELB_REG_TRAIN_TAP_OFFSET = 12'h2D0;
@@ -1050,62 +1060,76 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_STRIDE1 = 4;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_COUNT_W = 32;
+  // TRAIN_EYE[9] at 0xd00
+  localparam int unsigned ELB_REG_TRAIN_EYE_IDX = 383;
+  localparam logic [11:0] ELB_REG_TRAIN_EYE_OFFSET = 12'hD00;
+  localparam int unsigned ELB_REG_TRAIN_EYE_N0 = 9;
+  localparam int unsigned ELB_REG_TRAIN_EYE_STRIDE0 = 4;
+  localparam int unsigned ELB_REG_TRAIN_EYE_FIRST_LSB = 0;
+  localparam int unsigned ELB_REG_TRAIN_EYE_FIRST_W = 7;
+  localparam int unsigned ELB_REG_TRAIN_EYE_LAST_LSB = 8;
+  localparam int unsigned ELB_REG_TRAIN_EYE_LAST_W = 7;
+  // TRAIN_CYCLES at 0xd40
+  localparam int unsigned ELB_REG_TRAIN_CYCLES_IDX = 392;
+  localparam logic [11:0] ELB_REG_TRAIN_CYCLES_OFFSET = 12'hD40;
+  localparam int unsigned ELB_REG_TRAIN_CYCLES_VALUE_LSB = 0;
+  localparam int unsigned ELB_REG_TRAIN_CYCLES_VALUE_W = 24;
   // RMW_CTRL at 0xc00
-  localparam int unsigned ELB_REG_RMW_CTRL_IDX = 383;
+  localparam int unsigned ELB_REG_RMW_CTRL_IDX = 393;
   localparam logic [11:0] ELB_REG_RMW_CTRL_OFFSET = 12'hC00;
   localparam int unsigned ELB_REG_RMW_CTRL_WB_EN_LSB = 0;
   localparam int unsigned ELB_REG_RMW_CTRL_WB_EN_W = 1;
   localparam int unsigned ELB_REG_RMW_CTRL_WB_QUOTA_LSB = 8;
   localparam int unsigned ELB_REG_RMW_CTRL_WB_QUOTA_W = 6;
   // RMW_STATUS at 0xc04
-  localparam int unsigned ELB_REG_RMW_STATUS_IDX = 384;
+  localparam int unsigned ELB_REG_RMW_STATUS_IDX = 394;
   localparam logic [11:0] ELB_REG_RMW_STATUS_OFFSET = 12'hC04;
   localparam int unsigned ELB_REG_RMW_STATUS_WAIT_LSB = 0;
   localparam int unsigned ELB_REG_RMW_STATUS_WAIT_W = 7;
   localparam int unsigned ELB_REG_RMW_STATUS_WB_PEND_LSB = 8;
   localparam int unsigned ELB_REG_RMW_STATUS_WB_PEND_W = 1;
   // RMW_CNT at 0xc08
-  localparam int unsigned ELB_REG_RMW_CNT_IDX = 385;
+  localparam int unsigned ELB_REG_RMW_CNT_IDX = 395;
   localparam logic [11:0] ELB_REG_RMW_CNT_OFFSET = 12'hC08;
   localparam int unsigned ELB_REG_RMW_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_RMW_CNT_COUNT_W = 32;
   // RMW_UE_CNT at 0xc0c
-  localparam int unsigned ELB_REG_RMW_UE_CNT_IDX = 386;
+  localparam int unsigned ELB_REG_RMW_UE_CNT_IDX = 396;
   localparam logic [11:0] ELB_REG_RMW_UE_CNT_OFFSET = 12'hC0C;
   localparam int unsigned ELB_REG_RMW_UE_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_RMW_UE_CNT_COUNT_W = 32;
   // WB_CNT at 0xc10
-  localparam int unsigned ELB_REG_WB_CNT_IDX = 387;
+  localparam int unsigned ELB_REG_WB_CNT_IDX = 397;
   localparam logic [11:0] ELB_REG_WB_CNT_OFFSET = 12'hC10;
   localparam int unsigned ELB_REG_WB_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_WB_CNT_COUNT_W = 32;
   // WB_DROP_CNT at 0xc14
-  localparam int unsigned ELB_REG_WB_DROP_CNT_IDX = 388;
+  localparam int unsigned ELB_REG_WB_DROP_CNT_IDX = 398;
   localparam logic [11:0] ELB_REG_WB_DROP_CNT_OFFSET = 12'hC14;
   localparam int unsigned ELB_REG_WB_DROP_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_WB_DROP_CNT_COUNT_W = 32;
   // SCRUB_INTERVAL at 0xc40
-  localparam int unsigned ELB_REG_SCRUB_INTERVAL_IDX = 389;
+  localparam int unsigned ELB_REG_SCRUB_INTERVAL_IDX = 399;
   localparam logic [11:0] ELB_REG_SCRUB_INTERVAL_OFFSET = 12'hC40;
   localparam int unsigned ELB_REG_SCRUB_INTERVAL_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_INTERVAL_VALUE_W = 24;
   // SCRUB_START at 0xc44
-  localparam int unsigned ELB_REG_SCRUB_START_IDX = 390;
+  localparam int unsigned ELB_REG_SCRUB_START_IDX = 400;
   localparam logic [11:0] ELB_REG_SCRUB_START_OFFSET = 12'hC44;
   localparam int unsigned ELB_REG_SCRUB_START_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_START_ADDR_W = 32;
   // SCRUB_END at 0xc48
-  localparam int unsigned ELB_REG_SCRUB_END_IDX = 391;
+  localparam int unsigned ELB_REG_SCRUB_END_IDX = 401;
   localparam logic [11:0] ELB_REG_SCRUB_END_OFFSET = 12'hC48;
   localparam int unsigned ELB_REG_SCRUB_END_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_END_ADDR_W = 32;
   // SCRUB_CTRL at 0xc4c
-  localparam int unsigned ELB_REG_SCRUB_CTRL_IDX = 392;
+  localparam int unsigned ELB_REG_SCRUB_CTRL_IDX = 402;
   localparam logic [11:0] ELB_REG_SCRUB_CTRL_OFFSET = 12'hC4C;
   localparam int unsigned ELB_REG_SCRUB_CTRL_CLEAR_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_CTRL_CLEAR_W = 1;
   // SCRUB_STATUS at 0xc50
-  localparam int unsigned ELB_REG_SCRUB_STATUS_IDX = 393;
+  localparam int unsigned ELB_REG_SCRUB_STATUS_IDX = 403;
   localparam logic [11:0] ELB_REG_SCRUB_STATUS_OFFSET = 12'hC50;
   localparam int unsigned ELB_REG_SCRUB_STATUS_ACTIVE_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_STATUS_ACTIVE_W = 1;
@@ -1114,32 +1138,32 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_SCRUB_STATUS_IN_FLIGHT_LSB = 4;
   localparam int unsigned ELB_REG_SCRUB_STATUS_IN_FLIGHT_W = 2;
   // SCRUB_ADDR at 0xc54
-  localparam int unsigned ELB_REG_SCRUB_ADDR_IDX = 394;
+  localparam int unsigned ELB_REG_SCRUB_ADDR_IDX = 404;
   localparam logic [11:0] ELB_REG_SCRUB_ADDR_OFFSET = 12'hC54;
   localparam int unsigned ELB_REG_SCRUB_ADDR_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_ADDR_ADDR_W = 32;
   // SCRUB_PASSES at 0xc58
-  localparam int unsigned ELB_REG_SCRUB_PASSES_IDX = 395;
+  localparam int unsigned ELB_REG_SCRUB_PASSES_IDX = 405;
   localparam logic [11:0] ELB_REG_SCRUB_PASSES_OFFSET = 12'hC58;
   localparam int unsigned ELB_REG_SCRUB_PASSES_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_PASSES_COUNT_W = 32;
   // SCRUB_GRANULES at 0xc5c
-  localparam int unsigned ELB_REG_SCRUB_GRANULES_IDX = 396;
+  localparam int unsigned ELB_REG_SCRUB_GRANULES_IDX = 406;
   localparam logic [11:0] ELB_REG_SCRUB_GRANULES_OFFSET = 12'hC5C;
   localparam int unsigned ELB_REG_SCRUB_GRANULES_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_GRANULES_COUNT_W = 32;
   // SCRUB_CE at 0xc60
-  localparam int unsigned ELB_REG_SCRUB_CE_IDX = 397;
+  localparam int unsigned ELB_REG_SCRUB_CE_IDX = 407;
   localparam logic [11:0] ELB_REG_SCRUB_CE_OFFSET = 12'hC60;
   localparam int unsigned ELB_REG_SCRUB_CE_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_CE_COUNT_W = 32;
   // SCRUB_UE at 0xc64
-  localparam int unsigned ELB_REG_SCRUB_UE_IDX = 398;
+  localparam int unsigned ELB_REG_SCRUB_UE_IDX = 408;
   localparam logic [11:0] ELB_REG_SCRUB_UE_OFFSET = 12'hC64;
   localparam int unsigned ELB_REG_SCRUB_UE_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_UE_COUNT_W = 32;
   // ECC_IRQ_STATUS at 0xc80
-  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_IDX = 399;
+  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_IDX = 409;
   localparam logic [11:0] ELB_REG_ECC_IRQ_STATUS_OFFSET = 12'hC80;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_CE_LSB = 0;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_CE_W = 1;
@@ -1152,7 +1176,7 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_SCRUB_PASS_LSB = 4;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_SCRUB_PASS_W = 1;
   // ECC_IRQ_ENABLE at 0xc84
-  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_IDX = 400;
+  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_IDX = 410;
   localparam logic [11:0] ELB_REG_ECC_IRQ_ENABLE_OFFSET = 12'hC84;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_CE_LSB = 0;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_CE_W = 1;
@@ -1165,19 +1189,19 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_SCRUB_PASS_LSB = 4;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_SCRUB_PASS_W = 1;
   // ECC_LOG_CTRL at 0xc88
-  localparam int unsigned ELB_REG_ECC_LOG_CTRL_IDX = 401;
+  localparam int unsigned ELB_REG_ECC_LOG_CTRL_IDX = 411;
   localparam logic [11:0] ELB_REG_ECC_LOG_CTRL_OFFSET = 12'hC88;
   localparam int unsigned ELB_REG_ECC_LOG_CTRL_CLEAR_LSB = 0;
   localparam int unsigned ELB_REG_ECC_LOG_CTRL_CLEAR_W = 1;
   // ECC_CNT[4] at 0xc90
-  localparam int unsigned ELB_REG_ECC_CNT_IDX = 402;
+  localparam int unsigned ELB_REG_ECC_CNT_IDX = 412;
   localparam logic [11:0] ELB_REG_ECC_CNT_OFFSET = 12'hC90;
   localparam int unsigned ELB_REG_ECC_CNT_N0 = 4;
   localparam int unsigned ELB_REG_ECC_CNT_STRIDE0 = 4;
   localparam int unsigned ELB_REG_ECC_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_ECC_CNT_COUNT_W = 32;
   // ECC_LAST_STATUS at 0xca0
-  localparam int unsigned ELB_REG_ECC_LAST_STATUS_IDX = 406;
+  localparam int unsigned ELB_REG_ECC_LAST_STATUS_IDX = 416;
   localparam logic [11:0] ELB_REG_ECC_LAST_STATUS_OFFSET = 12'hCA0;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_VALID_LSB = 0;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_VALID_W = 1;
@@ -1188,7 +1212,7 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_SYNDROME_LSB = 16;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_SYNDROME_W = 8;
   // ECC_LAST_ADDR at 0xca4
-  localparam int unsigned ELB_REG_ECC_LAST_ADDR_IDX = 407;
+  localparam int unsigned ELB_REG_ECC_LAST_ADDR_IDX = 417;
   localparam logic [11:0] ELB_REG_ECC_LAST_ADDR_OFFSET = 12'hCA4;
   localparam int unsigned ELB_REG_ECC_LAST_ADDR_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_ECC_LAST_ADDR_ADDR_W = 32;
@@ -1578,31 +1602,41 @@ package elb_reg_pkg;
       12'hBF4,  // 380 STAT_LAT_BIN[7][5]
       12'hBF8,  // 381 STAT_LAT_BIN[7][6]
       12'hBFC,  // 382 STAT_LAT_BIN[7][7]
-      12'hC00,  // 383 RMW_CTRL
-      12'hC04,  // 384 RMW_STATUS
-      12'hC08,  // 385 RMW_CNT
-      12'hC0C,  // 386 RMW_UE_CNT
-      12'hC10,  // 387 WB_CNT
-      12'hC14,  // 388 WB_DROP_CNT
-      12'hC40,  // 389 SCRUB_INTERVAL
-      12'hC44,  // 390 SCRUB_START
-      12'hC48,  // 391 SCRUB_END
-      12'hC4C,  // 392 SCRUB_CTRL
-      12'hC50,  // 393 SCRUB_STATUS
-      12'hC54,  // 394 SCRUB_ADDR
-      12'hC58,  // 395 SCRUB_PASSES
-      12'hC5C,  // 396 SCRUB_GRANULES
-      12'hC60,  // 397 SCRUB_CE
-      12'hC64,  // 398 SCRUB_UE
-      12'hC80,  // 399 ECC_IRQ_STATUS
-      12'hC84,  // 400 ECC_IRQ_ENABLE
-      12'hC88,  // 401 ECC_LOG_CTRL
-      12'hC90,  // 402 ECC_CNT[0]
-      12'hC94,  // 403 ECC_CNT[1]
-      12'hC98,  // 404 ECC_CNT[2]
-      12'hC9C,  // 405 ECC_CNT[3]
-      12'hCA0,  // 406 ECC_LAST_STATUS
-      12'hCA4   // 407 ECC_LAST_ADDR
+      12'hD00,  // 383 TRAIN_EYE[0]
+      12'hD04,  // 384 TRAIN_EYE[1]
+      12'hD08,  // 385 TRAIN_EYE[2]
+      12'hD0C,  // 386 TRAIN_EYE[3]
+      12'hD10,  // 387 TRAIN_EYE[4]
+      12'hD14,  // 388 TRAIN_EYE[5]
+      12'hD18,  // 389 TRAIN_EYE[6]
+      12'hD1C,  // 390 TRAIN_EYE[7]
+      12'hD20,  // 391 TRAIN_EYE[8]
+      12'hD40,  // 392 TRAIN_CYCLES
+      12'hC00,  // 393 RMW_CTRL
+      12'hC04,  // 394 RMW_STATUS
+      12'hC08,  // 395 RMW_CNT
+      12'hC0C,  // 396 RMW_UE_CNT
+      12'hC10,  // 397 WB_CNT
+      12'hC14,  // 398 WB_DROP_CNT
+      12'hC40,  // 399 SCRUB_INTERVAL
+      12'hC44,  // 400 SCRUB_START
+      12'hC48,  // 401 SCRUB_END
+      12'hC4C,  // 402 SCRUB_CTRL
+      12'hC50,  // 403 SCRUB_STATUS
+      12'hC54,  // 404 SCRUB_ADDR
+      12'hC58,  // 405 SCRUB_PASSES
+      12'hC5C,  // 406 SCRUB_GRANULES
+      12'hC60,  // 407 SCRUB_CE
+      12'hC64,  // 408 SCRUB_UE
+      12'hC80,  // 409 ECC_IRQ_STATUS
+      12'hC84,  // 410 ECC_IRQ_ENABLE
+      12'hC88,  // 411 ECC_LOG_CTRL
+      12'hC90,  // 412 ECC_CNT[0]
+      12'hC94,  // 413 ECC_CNT[1]
+      12'hC98,  // 414 ECC_CNT[2]
+      12'hC9C,  // 415 ECC_CNT[3]
+      12'hCA0,  // 416 ECC_LAST_STATUS
+      12'hCA4   // 417 ECC_LAST_ADDR
   };
   // Reset value of the RW fields (W1C and WO fields reset to 0; RO are hardware values)
   localparam logic [31:0] ELB_REG_RESET_TABLE [ELB_REG_NUM] = '{
@@ -1989,31 +2023,41 @@ package elb_reg_pkg;
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
       32'h00000000,  // 382 STAT_LAT_BIN[7][7]
-      32'h00000201,  // 383 RMW_CTRL
-      32'h00000000,  // 384 RMW_STATUS
-      32'h00000000,  // 385 RMW_CNT
-      32'h00000000,  // 386 RMW_UE_CNT
-      32'h00000000,  // 387 WB_CNT
-      32'h00000000,  // 388 WB_DROP_CNT
-      32'h00000000,  // 389 SCRUB_INTERVAL
-      32'h00000000,  // 390 SCRUB_START
-      32'h00000000,  // 391 SCRUB_END
-      32'h00000000,  // 392 SCRUB_CTRL
-      32'h00000000,  // 393 SCRUB_STATUS
-      32'h00000000,  // 394 SCRUB_ADDR
-      32'h00000000,  // 395 SCRUB_PASSES
-      32'h00000000,  // 396 SCRUB_GRANULES
-      32'h00000000,  // 397 SCRUB_CE
-      32'h00000000,  // 398 SCRUB_UE
-      32'h00000000,  // 399 ECC_IRQ_STATUS
-      32'h00000000,  // 400 ECC_IRQ_ENABLE
-      32'h00000000,  // 401 ECC_LOG_CTRL
-      32'h00000000,  // 402 ECC_CNT[0]
-      32'h00000000,  // 403 ECC_CNT[1]
-      32'h00000000,  // 404 ECC_CNT[2]
-      32'h00000000,  // 405 ECC_CNT[3]
-      32'h00000000,  // 406 ECC_LAST_STATUS
-      32'h00000000   // 407 ECC_LAST_ADDR
+      32'h00000000,  // 383 TRAIN_EYE[0]
+      32'h00000000,  // 384 TRAIN_EYE[1]
+      32'h00000000,  // 385 TRAIN_EYE[2]
+      32'h00000000,  // 386 TRAIN_EYE[3]
+      32'h00000000,  // 387 TRAIN_EYE[4]
+      32'h00000000,  // 388 TRAIN_EYE[5]
+      32'h00000000,  // 389 TRAIN_EYE[6]
+      32'h00000000,  // 390 TRAIN_EYE[7]
+      32'h00000000,  // 391 TRAIN_EYE[8]
+      32'h00000000,  // 392 TRAIN_CYCLES
+      32'h00000201,  // 393 RMW_CTRL
+      32'h00000000,  // 394 RMW_STATUS
+      32'h00000000,  // 395 RMW_CNT
+      32'h00000000,  // 396 RMW_UE_CNT
+      32'h00000000,  // 397 WB_CNT
+      32'h00000000,  // 398 WB_DROP_CNT
+      32'h00000000,  // 399 SCRUB_INTERVAL
+      32'h00000000,  // 400 SCRUB_START
+      32'h00000000,  // 401 SCRUB_END
+      32'h00000000,  // 402 SCRUB_CTRL
+      32'h00000000,  // 403 SCRUB_STATUS
+      32'h00000000,  // 404 SCRUB_ADDR
+      32'h00000000,  // 405 SCRUB_PASSES
+      32'h00000000,  // 406 SCRUB_GRANULES
+      32'h00000000,  // 407 SCRUB_CE
+      32'h00000000,  // 408 SCRUB_UE
+      32'h00000000,  // 409 ECC_IRQ_STATUS
+      32'h00000000,  // 410 ECC_IRQ_ENABLE
+      32'h00000000,  // 411 ECC_LOG_CTRL
+      32'h00000000,  // 412 ECC_CNT[0]
+      32'h00000000,  // 413 ECC_CNT[1]
+      32'h00000000,  // 414 ECC_CNT[2]
+      32'h00000000,  // 415 ECC_CNT[3]
+      32'h00000000,  // 416 ECC_LAST_STATUS
+      32'h00000000   // 417 ECC_LAST_ADDR
   };
   // Bits of RW fields
   localparam logic [31:0] ELB_REG_RW_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2400,31 +2444,41 @@ package elb_reg_pkg;
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
       32'h00000000,  // 382 STAT_LAT_BIN[7][7]
-      32'h00003F01,  // 383 RMW_CTRL
-      32'h00000000,  // 384 RMW_STATUS
-      32'h00000000,  // 385 RMW_CNT
-      32'h00000000,  // 386 RMW_UE_CNT
-      32'h00000000,  // 387 WB_CNT
-      32'h00000000,  // 388 WB_DROP_CNT
-      32'h00FFFFFF,  // 389 SCRUB_INTERVAL
-      32'hFFFFFFFF,  // 390 SCRUB_START
-      32'hFFFFFFFF,  // 391 SCRUB_END
-      32'h00000000,  // 392 SCRUB_CTRL
-      32'h00000000,  // 393 SCRUB_STATUS
-      32'h00000000,  // 394 SCRUB_ADDR
-      32'h00000000,  // 395 SCRUB_PASSES
-      32'h00000000,  // 396 SCRUB_GRANULES
-      32'h00000000,  // 397 SCRUB_CE
-      32'h00000000,  // 398 SCRUB_UE
-      32'h00000000,  // 399 ECC_IRQ_STATUS
-      32'h0000001F,  // 400 ECC_IRQ_ENABLE
-      32'h00000000,  // 401 ECC_LOG_CTRL
-      32'h00000000,  // 402 ECC_CNT[0]
-      32'h00000000,  // 403 ECC_CNT[1]
-      32'h00000000,  // 404 ECC_CNT[2]
-      32'h00000000,  // 405 ECC_CNT[3]
-      32'h00000000,  // 406 ECC_LAST_STATUS
-      32'h00000000   // 407 ECC_LAST_ADDR
+      32'h00000000,  // 383 TRAIN_EYE[0]
+      32'h00000000,  // 384 TRAIN_EYE[1]
+      32'h00000000,  // 385 TRAIN_EYE[2]
+      32'h00000000,  // 386 TRAIN_EYE[3]
+      32'h00000000,  // 387 TRAIN_EYE[4]
+      32'h00000000,  // 388 TRAIN_EYE[5]
+      32'h00000000,  // 389 TRAIN_EYE[6]
+      32'h00000000,  // 390 TRAIN_EYE[7]
+      32'h00000000,  // 391 TRAIN_EYE[8]
+      32'h00000000,  // 392 TRAIN_CYCLES
+      32'h00003F01,  // 393 RMW_CTRL
+      32'h00000000,  // 394 RMW_STATUS
+      32'h00000000,  // 395 RMW_CNT
+      32'h00000000,  // 396 RMW_UE_CNT
+      32'h00000000,  // 397 WB_CNT
+      32'h00000000,  // 398 WB_DROP_CNT
+      32'h00FFFFFF,  // 399 SCRUB_INTERVAL
+      32'hFFFFFFFF,  // 400 SCRUB_START
+      32'hFFFFFFFF,  // 401 SCRUB_END
+      32'h00000000,  // 402 SCRUB_CTRL
+      32'h00000000,  // 403 SCRUB_STATUS
+      32'h00000000,  // 404 SCRUB_ADDR
+      32'h00000000,  // 405 SCRUB_PASSES
+      32'h00000000,  // 406 SCRUB_GRANULES
+      32'h00000000,  // 407 SCRUB_CE
+      32'h00000000,  // 408 SCRUB_UE
+      32'h00000000,  // 409 ECC_IRQ_STATUS
+      32'h0000001F,  // 410 ECC_IRQ_ENABLE
+      32'h00000000,  // 411 ECC_LOG_CTRL
+      32'h00000000,  // 412 ECC_CNT[0]
+      32'h00000000,  // 413 ECC_CNT[1]
+      32'h00000000,  // 414 ECC_CNT[2]
+      32'h00000000,  // 415 ECC_CNT[3]
+      32'h00000000,  // 416 ECC_LAST_STATUS
+      32'h00000000   // 417 ECC_LAST_ADDR
   };
   // Bits of RO fields
   localparam logic [31:0] ELB_REG_RO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2531,7 +2585,7 @@ package elb_reg_pkg;
       32'h00000000,  // 100 INIT_CFG
       32'h00000000,  // 101 INIT_TIMEOUT
       32'h00000000,  // 102 TRAIN_CTRL
-      32'h000001FF,  // 103 TRAIN_STATUS
+      32'h70001FFF,  // 103 TRAIN_STATUS
       32'h00000000,  // 104 TRAIN_TAP[0]
       32'h00000000,  // 105 TRAIN_TAP[1]
       32'h00000000,  // 106 TRAIN_TAP[2]
@@ -2811,31 +2865,41 @@ package elb_reg_pkg;
       32'hFFFFFFFF,  // 380 STAT_LAT_BIN[7][5]
       32'hFFFFFFFF,  // 381 STAT_LAT_BIN[7][6]
       32'hFFFFFFFF,  // 382 STAT_LAT_BIN[7][7]
-      32'h00000000,  // 383 RMW_CTRL
-      32'h0000017F,  // 384 RMW_STATUS
-      32'hFFFFFFFF,  // 385 RMW_CNT
-      32'hFFFFFFFF,  // 386 RMW_UE_CNT
-      32'hFFFFFFFF,  // 387 WB_CNT
-      32'hFFFFFFFF,  // 388 WB_DROP_CNT
-      32'h00000000,  // 389 SCRUB_INTERVAL
-      32'h00000000,  // 390 SCRUB_START
-      32'h00000000,  // 391 SCRUB_END
-      32'h00000000,  // 392 SCRUB_CTRL
-      32'h00000033,  // 393 SCRUB_STATUS
-      32'hFFFFFFFF,  // 394 SCRUB_ADDR
-      32'hFFFFFFFF,  // 395 SCRUB_PASSES
-      32'hFFFFFFFF,  // 396 SCRUB_GRANULES
-      32'hFFFFFFFF,  // 397 SCRUB_CE
-      32'hFFFFFFFF,  // 398 SCRUB_UE
-      32'h00000000,  // 399 ECC_IRQ_STATUS
-      32'h00000000,  // 400 ECC_IRQ_ENABLE
-      32'h00000000,  // 401 ECC_LOG_CTRL
-      32'hFFFFFFFF,  // 402 ECC_CNT[0]
-      32'hFFFFFFFF,  // 403 ECC_CNT[1]
-      32'hFFFFFFFF,  // 404 ECC_CNT[2]
-      32'hFFFFFFFF,  // 405 ECC_CNT[3]
-      32'h00FFFF30,  // 406 ECC_LAST_STATUS
-      32'hFFFFFFFF   // 407 ECC_LAST_ADDR
+      32'h00007F7F,  // 383 TRAIN_EYE[0]
+      32'h00007F7F,  // 384 TRAIN_EYE[1]
+      32'h00007F7F,  // 385 TRAIN_EYE[2]
+      32'h00007F7F,  // 386 TRAIN_EYE[3]
+      32'h00007F7F,  // 387 TRAIN_EYE[4]
+      32'h00007F7F,  // 388 TRAIN_EYE[5]
+      32'h00007F7F,  // 389 TRAIN_EYE[6]
+      32'h00007F7F,  // 390 TRAIN_EYE[7]
+      32'h00007F7F,  // 391 TRAIN_EYE[8]
+      32'h00FFFFFF,  // 392 TRAIN_CYCLES
+      32'h00000000,  // 393 RMW_CTRL
+      32'h0000017F,  // 394 RMW_STATUS
+      32'hFFFFFFFF,  // 395 RMW_CNT
+      32'hFFFFFFFF,  // 396 RMW_UE_CNT
+      32'hFFFFFFFF,  // 397 WB_CNT
+      32'hFFFFFFFF,  // 398 WB_DROP_CNT
+      32'h00000000,  // 399 SCRUB_INTERVAL
+      32'h00000000,  // 400 SCRUB_START
+      32'h00000000,  // 401 SCRUB_END
+      32'h00000000,  // 402 SCRUB_CTRL
+      32'h00000033,  // 403 SCRUB_STATUS
+      32'hFFFFFFFF,  // 404 SCRUB_ADDR
+      32'hFFFFFFFF,  // 405 SCRUB_PASSES
+      32'hFFFFFFFF,  // 406 SCRUB_GRANULES
+      32'hFFFFFFFF,  // 407 SCRUB_CE
+      32'hFFFFFFFF,  // 408 SCRUB_UE
+      32'h00000000,  // 409 ECC_IRQ_STATUS
+      32'h00000000,  // 410 ECC_IRQ_ENABLE
+      32'h00000000,  // 411 ECC_LOG_CTRL
+      32'hFFFFFFFF,  // 412 ECC_CNT[0]
+      32'hFFFFFFFF,  // 413 ECC_CNT[1]
+      32'hFFFFFFFF,  // 414 ECC_CNT[2]
+      32'hFFFFFFFF,  // 415 ECC_CNT[3]
+      32'h00FFFF30,  // 416 ECC_LAST_STATUS
+      32'hFFFFFFFF   // 417 ECC_LAST_ADDR
   };
   // Bits of W1C fields
   localparam logic [31:0] ELB_REG_W1C_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3222,31 +3286,41 @@ package elb_reg_pkg;
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
       32'h00000000,  // 382 STAT_LAT_BIN[7][7]
-      32'h00000000,  // 383 RMW_CTRL
-      32'h00000000,  // 384 RMW_STATUS
-      32'h00000000,  // 385 RMW_CNT
-      32'h00000000,  // 386 RMW_UE_CNT
-      32'h00000000,  // 387 WB_CNT
-      32'h00000000,  // 388 WB_DROP_CNT
-      32'h00000000,  // 389 SCRUB_INTERVAL
-      32'h00000000,  // 390 SCRUB_START
-      32'h00000000,  // 391 SCRUB_END
-      32'h00000000,  // 392 SCRUB_CTRL
-      32'h00000000,  // 393 SCRUB_STATUS
-      32'h00000000,  // 394 SCRUB_ADDR
-      32'h00000000,  // 395 SCRUB_PASSES
-      32'h00000000,  // 396 SCRUB_GRANULES
-      32'h00000000,  // 397 SCRUB_CE
-      32'h00000000,  // 398 SCRUB_UE
-      32'h0000001F,  // 399 ECC_IRQ_STATUS
-      32'h00000000,  // 400 ECC_IRQ_ENABLE
-      32'h00000000,  // 401 ECC_LOG_CTRL
-      32'h00000000,  // 402 ECC_CNT[0]
-      32'h00000000,  // 403 ECC_CNT[1]
-      32'h00000000,  // 404 ECC_CNT[2]
-      32'h00000000,  // 405 ECC_CNT[3]
-      32'h00000001,  // 406 ECC_LAST_STATUS
-      32'h00000000   // 407 ECC_LAST_ADDR
+      32'h00000000,  // 383 TRAIN_EYE[0]
+      32'h00000000,  // 384 TRAIN_EYE[1]
+      32'h00000000,  // 385 TRAIN_EYE[2]
+      32'h00000000,  // 386 TRAIN_EYE[3]
+      32'h00000000,  // 387 TRAIN_EYE[4]
+      32'h00000000,  // 388 TRAIN_EYE[5]
+      32'h00000000,  // 389 TRAIN_EYE[6]
+      32'h00000000,  // 390 TRAIN_EYE[7]
+      32'h00000000,  // 391 TRAIN_EYE[8]
+      32'h00000000,  // 392 TRAIN_CYCLES
+      32'h00000000,  // 393 RMW_CTRL
+      32'h00000000,  // 394 RMW_STATUS
+      32'h00000000,  // 395 RMW_CNT
+      32'h00000000,  // 396 RMW_UE_CNT
+      32'h00000000,  // 397 WB_CNT
+      32'h00000000,  // 398 WB_DROP_CNT
+      32'h00000000,  // 399 SCRUB_INTERVAL
+      32'h00000000,  // 400 SCRUB_START
+      32'h00000000,  // 401 SCRUB_END
+      32'h00000000,  // 402 SCRUB_CTRL
+      32'h00000000,  // 403 SCRUB_STATUS
+      32'h00000000,  // 404 SCRUB_ADDR
+      32'h00000000,  // 405 SCRUB_PASSES
+      32'h00000000,  // 406 SCRUB_GRANULES
+      32'h00000000,  // 407 SCRUB_CE
+      32'h00000000,  // 408 SCRUB_UE
+      32'h0000001F,  // 409 ECC_IRQ_STATUS
+      32'h00000000,  // 410 ECC_IRQ_ENABLE
+      32'h00000000,  // 411 ECC_LOG_CTRL
+      32'h00000000,  // 412 ECC_CNT[0]
+      32'h00000000,  // 413 ECC_CNT[1]
+      32'h00000000,  // 414 ECC_CNT[2]
+      32'h00000000,  // 415 ECC_CNT[3]
+      32'h00000001,  // 416 ECC_LAST_STATUS
+      32'h00000000   // 417 ECC_LAST_ADDR
   };
   // Bits of WO fields
   localparam logic [31:0] ELB_REG_WO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3633,31 +3707,41 @@ package elb_reg_pkg;
       32'h00000000,  // 380 STAT_LAT_BIN[7][5]
       32'h00000000,  // 381 STAT_LAT_BIN[7][6]
       32'h00000000,  // 382 STAT_LAT_BIN[7][7]
-      32'h00000000,  // 383 RMW_CTRL
-      32'h00000000,  // 384 RMW_STATUS
-      32'h00000000,  // 385 RMW_CNT
-      32'h00000000,  // 386 RMW_UE_CNT
-      32'h00000000,  // 387 WB_CNT
-      32'h00000000,  // 388 WB_DROP_CNT
-      32'h00000000,  // 389 SCRUB_INTERVAL
-      32'h00000000,  // 390 SCRUB_START
-      32'h00000000,  // 391 SCRUB_END
-      32'h00000001,  // 392 SCRUB_CTRL
-      32'h00000000,  // 393 SCRUB_STATUS
-      32'h00000000,  // 394 SCRUB_ADDR
-      32'h00000000,  // 395 SCRUB_PASSES
-      32'h00000000,  // 396 SCRUB_GRANULES
-      32'h00000000,  // 397 SCRUB_CE
-      32'h00000000,  // 398 SCRUB_UE
-      32'h00000000,  // 399 ECC_IRQ_STATUS
-      32'h00000000,  // 400 ECC_IRQ_ENABLE
-      32'h00000001,  // 401 ECC_LOG_CTRL
-      32'h00000000,  // 402 ECC_CNT[0]
-      32'h00000000,  // 403 ECC_CNT[1]
-      32'h00000000,  // 404 ECC_CNT[2]
-      32'h00000000,  // 405 ECC_CNT[3]
-      32'h00000000,  // 406 ECC_LAST_STATUS
-      32'h00000000   // 407 ECC_LAST_ADDR
+      32'h00000000,  // 383 TRAIN_EYE[0]
+      32'h00000000,  // 384 TRAIN_EYE[1]
+      32'h00000000,  // 385 TRAIN_EYE[2]
+      32'h00000000,  // 386 TRAIN_EYE[3]
+      32'h00000000,  // 387 TRAIN_EYE[4]
+      32'h00000000,  // 388 TRAIN_EYE[5]
+      32'h00000000,  // 389 TRAIN_EYE[6]
+      32'h00000000,  // 390 TRAIN_EYE[7]
+      32'h00000000,  // 391 TRAIN_EYE[8]
+      32'h00000000,  // 392 TRAIN_CYCLES
+      32'h00000000,  // 393 RMW_CTRL
+      32'h00000000,  // 394 RMW_STATUS
+      32'h00000000,  // 395 RMW_CNT
+      32'h00000000,  // 396 RMW_UE_CNT
+      32'h00000000,  // 397 WB_CNT
+      32'h00000000,  // 398 WB_DROP_CNT
+      32'h00000000,  // 399 SCRUB_INTERVAL
+      32'h00000000,  // 400 SCRUB_START
+      32'h00000000,  // 401 SCRUB_END
+      32'h00000001,  // 402 SCRUB_CTRL
+      32'h00000000,  // 403 SCRUB_STATUS
+      32'h00000000,  // 404 SCRUB_ADDR
+      32'h00000000,  // 405 SCRUB_PASSES
+      32'h00000000,  // 406 SCRUB_GRANULES
+      32'h00000000,  // 407 SCRUB_CE
+      32'h00000000,  // 408 SCRUB_UE
+      32'h00000000,  // 409 ECC_IRQ_STATUS
+      32'h00000000,  // 410 ECC_IRQ_ENABLE
+      32'h00000001,  // 411 ECC_LOG_CTRL
+      32'h00000000,  // 412 ECC_CNT[0]
+      32'h00000000,  // 413 ECC_CNT[1]
+      32'h00000000,  // 414 ECC_CNT[2]
+      32'h00000000,  // 415 ECC_CNT[3]
+      32'h00000000,  // 416 ECC_LAST_STATUS
+      32'h00000000   // 417 ECC_LAST_ADDR
   };
   // Registers of the shadowed timing set
   localparam logic [0:0] ELB_REG_SHADOW_TABLE [ELB_REG_NUM] = '{
@@ -4044,31 +4128,41 @@ package elb_reg_pkg;
       1'h0,  // 380 STAT_LAT_BIN[7][5]
       1'h0,  // 381 STAT_LAT_BIN[7][6]
       1'h0,  // 382 STAT_LAT_BIN[7][7]
-      1'h0,  // 383 RMW_CTRL
-      1'h0,  // 384 RMW_STATUS
-      1'h0,  // 385 RMW_CNT
-      1'h0,  // 386 RMW_UE_CNT
-      1'h0,  // 387 WB_CNT
-      1'h0,  // 388 WB_DROP_CNT
-      1'h0,  // 389 SCRUB_INTERVAL
-      1'h0,  // 390 SCRUB_START
-      1'h0,  // 391 SCRUB_END
-      1'h0,  // 392 SCRUB_CTRL
-      1'h0,  // 393 SCRUB_STATUS
-      1'h0,  // 394 SCRUB_ADDR
-      1'h0,  // 395 SCRUB_PASSES
-      1'h0,  // 396 SCRUB_GRANULES
-      1'h0,  // 397 SCRUB_CE
-      1'h0,  // 398 SCRUB_UE
-      1'h0,  // 399 ECC_IRQ_STATUS
-      1'h0,  // 400 ECC_IRQ_ENABLE
-      1'h0,  // 401 ECC_LOG_CTRL
-      1'h0,  // 402 ECC_CNT[0]
-      1'h0,  // 403 ECC_CNT[1]
-      1'h0,  // 404 ECC_CNT[2]
-      1'h0,  // 405 ECC_CNT[3]
-      1'h0,  // 406 ECC_LAST_STATUS
-      1'h0   // 407 ECC_LAST_ADDR
+      1'h0,  // 383 TRAIN_EYE[0]
+      1'h0,  // 384 TRAIN_EYE[1]
+      1'h0,  // 385 TRAIN_EYE[2]
+      1'h0,  // 386 TRAIN_EYE[3]
+      1'h0,  // 387 TRAIN_EYE[4]
+      1'h0,  // 388 TRAIN_EYE[5]
+      1'h0,  // 389 TRAIN_EYE[6]
+      1'h0,  // 390 TRAIN_EYE[7]
+      1'h0,  // 391 TRAIN_EYE[8]
+      1'h0,  // 392 TRAIN_CYCLES
+      1'h0,  // 393 RMW_CTRL
+      1'h0,  // 394 RMW_STATUS
+      1'h0,  // 395 RMW_CNT
+      1'h0,  // 396 RMW_UE_CNT
+      1'h0,  // 397 WB_CNT
+      1'h0,  // 398 WB_DROP_CNT
+      1'h0,  // 399 SCRUB_INTERVAL
+      1'h0,  // 400 SCRUB_START
+      1'h0,  // 401 SCRUB_END
+      1'h0,  // 402 SCRUB_CTRL
+      1'h0,  // 403 SCRUB_STATUS
+      1'h0,  // 404 SCRUB_ADDR
+      1'h0,  // 405 SCRUB_PASSES
+      1'h0,  // 406 SCRUB_GRANULES
+      1'h0,  // 407 SCRUB_CE
+      1'h0,  // 408 SCRUB_UE
+      1'h0,  // 409 ECC_IRQ_STATUS
+      1'h0,  // 410 ECC_IRQ_ENABLE
+      1'h0,  // 411 ECC_LOG_CTRL
+      1'h0,  // 412 ECC_CNT[0]
+      1'h0,  // 413 ECC_CNT[1]
+      1'h0,  // 414 ECC_CNT[2]
+      1'h0,  // 415 ECC_CNT[3]
+      1'h0,  // 416 ECC_LAST_STATUS
+      1'h0   // 417 ECC_LAST_ADDR
   };
 
 endpackage : elb_reg_pkg
