@@ -160,10 +160,15 @@ carries the five AXI channels of each port between ``aclk`` and ``core_clk``.
 :Parameters: ``T``; ``DEPTH`` (default 8, a power of 2, at least 4); ``SYNC_STAGES`` (default 2,
    at least 2); ``PARITY_W`` (default 0: no parity).
 :Ports: ``wr_clk``, ``wr_rst_n``, ``wr_valid_i``, ``wr_ready_o``, ``wr_data_i``; ``rd_clk``,
-   ``rd_rst_n``, ``rd_valid_o``, ``rd_ready_i``, ``rd_data_o``, ``rd_perr_o``. With ``PARITY_W``
+   ``rd_rst_n``, ``rd_valid_o``, ``rd_ready_i``, ``rd_data_o``, ``rd_perr_o``, ``wr_par_inv_i``,
+   ``rd_par_inv_i``. With ``PARITY_W``
    above 0 each entry stores even parity over interleaved bit groups, computed in ``wr_clk``;
    ``rd_perr_o`` is high while ``rd_valid_o`` shows an entry whose parity is wrong (the owner
-   counts it at the transfer). Both sides are valid/ready;
+   counts and marks it at the transfer). Error injection (safety monitor), each in its own
+   domain: ``wr_par_inv_i`` with a write stores that entry's parity with bit 0 inverted;
+   ``rd_par_inv_i`` inverts bit 0 of the check of the shown entry, so ``rd_perr_o`` is high
+   while it is shown (the owner holds ``rd_par_inv_i`` until the entry's transfer). Both are
+   ignored with ``PARITY_W`` = 0. Both sides are valid/ready;
    ``rd_data_o`` shows the oldest entry while ``rd_valid_o`` is high (no read request needed).
    ``wr_ready_o`` and ``rd_valid_o`` come from flops and a pointer compare only.
    ``test_mode_i`` (scan, static in functional operation): 1 passes ``wr_rst_n & rd_rst_n``

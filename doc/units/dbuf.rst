@@ -227,7 +227,9 @@ Ordering rules (what a test may rely on)
 6. ``idx`` is not reserved again before the transfer that frees it (and, for an expired entry,
    before its release).
 7. A DFI read's data leaves only after its release; with CA parity off the release comes in the
-   cycle of the fill, so an idle buffer still bypasses.
+   cycle of the fill, so an idle buffer still bypasses. While the safety monitor's return-buffer
+   parity injection is armed (``par_inv_arm_i``) no fill bypasses: the fill is stored, so the
+   injection is made on it and its pick reads the word with the parity error.
 
 Read timeout
 ~~~~~~~~~~~~

@@ -122,7 +122,11 @@ signal                   dir    type                meaning
 ``flt_perr_o``           out    logic               parity error of an AXI async FIFO entry at its
                                                     transfer (``core_clk`` pulse; B and R errors
                                                     cross from ``aclk``, errors within 3 ``aclk``
-                                                    cycles of each other count once); reported only
+                                                    cycles of each other count once); the entry is
+                                                    marked (below, "Async FIFO parity")
+``afifo_inv_arm_i``      in     logic [4:0]         parity injection armed per async FIFO (0 AW,
+                                                    1 W, 2 AR, 3 B, 4 R; safety monitor)
+``afifo_inv_done_o``     out    logic               the injection was made (core side of the FIFO)
 =======================  =====  ==================  ================================================
 
 The ``st_*`` outputs feed the statistics counters of the register block (``doc/units/regs.rst``,
@@ -492,6 +496,28 @@ bits: ``csr.port.port_en[PORT_IDX]`` and ``accept_hold_i`` into ``aclk`` through
 ``port_idle_o`` and ``port_busy_o`` from ``aclk`` flops into ``core_clk`` through ``elb_sync_bit``
 (2 flops); resets as below.
 
+Async FIFO parity
+~~~~~~~~~~~~~~~~~
+
+Every entry of the five FIFOs carries 2 parity bits (``elb_fifo_async`` ``PARITY_W`` = 2). An
+entry whose parity is wrong at its read-side transfer is counted on ``flt_perr_o`` and marked, so
+that the port does no DRAM access with it and answers an error (safety monitor specification,
+"RAM parity"):
+
+* AR: the burst carries ``perr`` through the split and is answered as a decode error (SLVERR on
+  every R beat, data 0, no DRAM access); ``flt_decerr_o`` is not counted for it.
+* AW: the burst carries ``perr`` through the split and is answered as a decode error (W beats
+  taken, slots freed, nothing written, BRESP SLVERR); ``flt_decerr_o`` is not counted for it.
+* W: the granule the entry's beats belong to is written into its slot with ``poison`` = 1 (DRAM
+  gets the poison check pattern), and the burst's BRESP is SLVERR.
+* B: ``s_axi_bresp`` is SLVERR while the entry is shown. R: ``s_axi_rresp`` is SLVERR on the
+  entry's beats.
+
+Injection (``afifo_inv_arm_i[c]``, from the safety monitor, in ``core_clk``): for AW, W and AR the
+next entry read on the core side has its check inverted (``rd_par_inv_i``), for B and R the next
+entry written on the core side has its stored parity inverted (``wr_par_inv_i``);
+``afifo_inv_done_o`` pulses at that transfer.
+
 Outstanding bursts (``aclk``): a counter of AW handshakes not yet answered by a B handshake and one
 of AR handshakes not yet answered by the R handshake with RLAST (9 bits each; the FIFOs, the
 burst tables and the response FIFOs bound them far below that). The idle flop is set when the
@@ -547,6 +573,10 @@ read of an address at or above the capacity          SLVERR on every beat of the
 write of an address at or above the capacity         W beats taken, slot freed, nothing written;
                                                      BRESP SLVERR; ``flt_decerr_o`` once per burst
 granule returned with ``err``                        SLVERR on the beats of that granule
+AW or AR entry with a parity error (async FIFO)      as a decode error of the whole burst;
+                                                     ``flt_perr_o``, no ``flt_decerr_o``
+W entry with a parity error                          granule written poisoned, BRESP SLVERR
+B or R entry with a parity error                     BRESP or RRESP of the entry SLVERR
 exclusive read, supported, ``excl_en``               EXOKAY, reservation set
 exclusive read, unsupported, or ``excl_en`` = 0      OKAY, normal read
 exclusive write, reservation held at the transfer    EXOKAY, written

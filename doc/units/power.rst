@@ -106,10 +106,6 @@ Interfaces
    * - ``sts_o``
      - out
      - ``sts.pwr`` (``elb_pwr_sts_t``): states and counters, read in the ``PWR_*`` registers
-   * - ``flt_dfi_timeout_o``
-     - out
-     - one-cycle pulse: ``dfi_lp_ack`` did not fall within ``PWR_LP.WAKE_MAX`` after the request
-       fell (fault class ``DFI_TIMEOUT``)
 
 CKE: the DFI interface drives ``dfi_cke[r]`` from ``ctl_cke`` of the init unit and from the power
 commands on the row slot: CKE falls with PDE and SRE to rank ``r`` and rises with PDX and SRX
@@ -243,8 +239,9 @@ the PHY, so it runs only while every populated rank is in ``SR`` with its clock 
      - ``LP_EXIT`` when a rank wants to wake
    * - ``LP_EXIT``
      - requests low
-     - ``LP_OFF`` once ``dfi_lp_ack`` is low; ``flt_dfi_timeout_o`` pulses once if that takes more
-       than ``PWR_LP.WAKE_MAX`` cycles (the exit keeps waiting)
+     - ``LP_OFF`` once ``dfi_lp_ack`` is low (the exit keeps waiting however long it takes; the
+       safety monitor's ``LP`` watchdog reports an acknowledge still high ``PWR_LP.WAKE_MAX``
+       cycles after the requests fell)
    * - ``LP_DECLINED``
      - requests low
      - ``LP_OFF`` when a rank leaves ``SR``
@@ -326,7 +323,7 @@ Errors
    * - ``qreq_n`` rises during ``Q_DRAIN``
      - ``Q_EXIT``
    * - ``dfi_lp_ack`` not falling within ``WAKE_MAX``
-     - ``flt_dfi_timeout_o`` pulse, the exit waits for it
+     - ``DFI_TIMEOUT`` from the safety monitor's ``LP`` watchdog, the exit waits for it
    * - PHY does not acknowledge within ``RESP``
      - requests withdrawn, the rank stays in self-refresh with its clock stopped
    * - demand during an entry

@@ -20,8 +20,8 @@ module                    function
                           a time), the stop and block outputs, the status
 ``elb_refresh_rank``      one per rank: tREFI interval timer, owed count, ZQCS timer, urgency,
                           pull-in and deadline flags, the three event counters
-``elb_refresh_upd``       DFI controller-update interval and handshake, PHY update handshake, their
-                          timeouts and the fault pulse
+``elb_refresh_upd``       DFI controller-update interval and handshake, PHY update handshake (their
+                          timeouts are the safety monitor's watchdogs)
 ========================  ==========================================================================
 
 Interfaces
@@ -94,9 +94,6 @@ Ports of ``elb_refresh`` (``core_clk``), with the nets of ``rtl/top/elb_ddrc.sv`
    * - ``dfi_phyupd_req``, ``dfi_phyupd_type``, ``dfi_phyupd_ack``
      - in / in / out
      - DFI PHY update
-   * - ``flt_dfi_timeout_o``
-     - out
-     - one-cycle pulse: a DFI update handshake missed its programmed bound
    * - ``flt_ref_deadline_o``
      - out
      - one-cycle pulse: an interval expired while the owed count was at the limit
@@ -122,8 +119,10 @@ field                         use
 ``CTRLUPD_TIME.MIN``,         tctrlupd_min and tctrlupd_max: the request is held at least MIN
 ``CTRLUPD_TIME.MAX``          cycles and falls at MAX at the latest
 ``PHYUPD_RESP``               tphyupd_resp: bound from ``dfi_phyupd_req`` to ``dfi_phyupd_ack``
+                              (read by the safety monitor's ``PHYUPD`` watchdog only)
 ``PHYUPD_MAX[t]``             tphyupd_type\ *t*: bound on a PHY update of type *t* (request
-                              held after the acknowledge), 0 = no bound
+                              held after the acknowledge), 0 = no bound (read by the safety
+                              monitor's ``PHYUPD_HOLD`` watchdog only)
 ``REF_CNT[r]``,               REFs issued to rank ``r``, refreshes postponed (an interval expired
 ``REF_POSTPONE_CNT[r]``,      while a refresh was already owed), refreshes pulled in (issued with
 ``REF_PULLIN_CNT[r]``         nothing owed); 32 bits, saturating, cleared by ``CNT_CTRL``
@@ -239,8 +238,10 @@ the sequencer lets the updater run:
 3. ``dfi_ctrlupd_req`` rises and is held for at least ``CTRLUPD_TIME.MIN`` cycles, and beyond that
    while ``dfi_ctrlupd_ack`` is high; it falls when both are over, or at ``CTRLUPD_TIME.MAX``
    cycles at the latest.
-4. If ``dfi_ctrlupd_ack`` is still high at ``CTRLUPD_TIME.MAX``: ``flt_dfi_timeout_o`` pulse; the
-   request falls and the stop is kept until the acknowledge falls.
+4. If ``dfi_ctrlupd_ack`` is still high at ``CTRLUPD_TIME.MAX``: the request falls and the stop
+   is kept until the acknowledge falls. The fault is the safety monitor's ``CTRLUPD`` watchdog
+   (safety monitor specification, "DFI handshake watchdogs"), which watches the same pins with
+   the same ``CTRLUPD_TIME.MAX``; this unit reports no timeout of its own.
 5. The stop falls; the interval counter restarts at the end of the window.
 
 PHY update requests
@@ -249,12 +250,10 @@ PHY update requests
 When ``dfi_phyupd_req`` is high (type in ``dfi_phyupd_type``) and the sequencer lets the updater
 run: the same steps 1 and 2 as above, then ``dfi_phyupd_ack`` rises and is held while
 ``dfi_phyupd_req`` is high; when the request falls the acknowledge falls in the next cycle and the
-stop is released. Bounds and faults:
-
-* ``dfi_phyupd_ack`` not raised within ``PHYUPD_RESP`` cycles of the request: one
-  ``flt_dfi_timeout_o`` pulse; the acknowledge follows as soon as the channel is idle.
-* ``dfi_phyupd_req`` held longer than ``PHYUPD_MAX[type]`` (nonzero) after the acknowledge: one
-  ``flt_dfi_timeout_o`` pulse; the acknowledge is still held until the request falls.
+stop is released. An acknowledge later than ``PHYUPD_RESP`` still follows as soon as the channel is
+idle, and a request held longer than ``PHYUPD_MAX[type]`` is still acknowledged until it falls;
+both are faults of the safety monitor's ``PHYUPD`` and ``PHYUPD_HOLD`` watchdogs (safety monitor
+specification, "DFI handshake watchdogs"), not of this unit.
 
 Refresh intervals keep counting during an update; owed refreshes are issued after it. The
 response bound includes an operation of the sequencer already past ``FLUSH`` (its PREA, tRP and the
@@ -283,7 +282,8 @@ Maintenance request held with a stable payload until granted; ``cs`` one-hot, po
 self-refresh; REF and ZQCS only from ``CMD``; ``o`` within -8..+15; ``maint_stop_o[r]`` high while
 a request for rank ``r`` is raised; ``dfi_ctrlupd_req`` held while ``dfi_ctrlupd_ack`` is high
 (until the maximum); ``dfi_phyupd_ack`` only while ``dfi_phyupd_req`` was high in the cycle before;
-every rank stopped while ``dfi_ctrlupd_req`` or ``dfi_phyupd_ack`` is high; fault outputs one cycle.
+every rank stopped while ``dfi_ctrlupd_req`` or ``dfi_phyupd_ack`` is high; the deadline fault
+output one cycle.
 
 What was run
 ------------

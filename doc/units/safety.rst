@@ -50,6 +50,13 @@ The latency from a source bit to ``fault_ce`` / ``fault_ue`` is 3 core cycles an
 core cycles, the same for every class, within the architecture's bound of 8. The outputs are
 levels: they stay high until software clears the status bits.
 
+Each detector's own *detection bound* is the number of core cycles from a cause that a test can
+see (at the DFI or AXI pins, or a register write) to the detector's source bit; the fault outputs
+follow 3 cycles later and ``irq`` 4 cycles later, so a test checks ``fault_ce`` / ``fault_ue``
+against *bound + 3*. Cycle ``t`` below is the core cycle of the cause (for a DFI signal, the cycle
+it is on the DFI pins; for an AXI handshake, the first core-clock edge after the ``aclk`` edge of
+the handshake).
+
 .. list-table::
    :header-rows: 1
 
@@ -57,70 +64,94 @@ levels: they stay high until software clears the status bits.
      - kind
      - detector (unit): condition
      - sources
-     - detection bound
+     - detection bound (core cycles, source bit from the cause)
    * - ``ECC_CE``
      - CE
      - decoder (ecc): single-bit error corrected
      - 1
-     - in the decode stage of the granule
+     - ``t + 2``, ``t`` the cycle of the burst's last ``dfi_rddata_valid`` word (DFI read path
+       1, decoder 1)
    * - ``ECC_UE``
      - UE
      - decoder (ecc): double-bit or address error, poison pattern
      - 1
-     - same
+     - same as ``ECC_CE``
    * - ``RAM_PARITY``
      - UE
-     - RAM wrappers' parity on read: write data SRAM, return buffers, replay buffer
+     - RAM parity on read: write data SRAM, return buffers, replay buffer, AXI async FIFOs
+       (section "RAM parity")
      - 1 per RAM kind
-     - the cycle after the word is read
+     - write data SRAM: at the latest the cycle of the granule's first write-data word on the
+       DFI (``dfi_wrdata_en``; the word is read 3 cycles before it); return buffer: ``t + 5``,
+       ``t`` the cycle of the burst's last ``dfi_rddata_valid`` word, when the entry is the head
+       of its AXI ID, released (CA parity off) and the port's R path has room, else 2 cycles after
+       the entry's pick; replay buffer: the cycle after the entry leaves the window or is read by
+       the replay; AXI async FIFO: ``t + 4`` for AW, AR and W, ``t`` the AXI handshake that
+       wrote the entry, when the port's core side takes the entry at once, else 1 cycle after the
+       core-side transfer; B and R: ``t + 4``, ``t`` the AXI handshake of the entry's B or first
+       R beat
    * - ``RD_TIMEOUT``
      - CE
      - return buffer (dbuf): read older than ``RD_TIMEOUT``
      - 1 per port
-     - at the programmed age
+     - ``RD_TIMEOUT`` cycles after the granule's return-buffer reservation, which is at most 6
+       cycles after the AR handshake for the first granule of a burst on a port with free
+       return-buffer entries
    * - ``WR_TIMEOUT``
      - UE
      - write pool (txn): write entry older than ``WR_TIMEOUT``
      - 1
-     - within 1 cycle of the programmed age
+     - ``WR_TIMEOUT + 1`` cycles after the entry's pool insertion at the latest; the insertion
+       comes after the granule's last W handshake and before the burst's B handshake
    * - ``CA_PAR_CE``
      - CE
      - safety: a replay after ALERT_n completed
      - 1
-     - at the end of the replay
+     - at the end of the replay: the sequence's duration (section "Replay duration") from
+       ``dfi_alert_n`` falling
    * - ``CA_PAR_UE``
      - UE
      - safety: ALERT_n during the last permitted replay, ALERT_n low longer than
        ``ALERT_TIMEOUT``, ALERT_n with ``REPLAY_CTRL.EN`` = 0, or reads declared lost by the
-       ``DFI_TMO_RD`` watchdog (once the DFI interface is idle)
+       ``RDDATA`` watchdog
      - 1
-     - once the DFI interface is idle after that event (the drain of the reads and writes in
-       flight)
+     - once the DFI interface is idle after that event: from the event (the alert in the unit's
+       input register, the timeout, the watchdog pulse), the drain of the reads and writes in
+       flight, at most ``ceil((AL + CL + PL) / ratio) + phy_rdlat + 6`` cycles with the PHY
+       returning data, plus the uncorrectable release of the buffer (one entry per cycle)
    * - ``DFI_TIMEOUT``
      - UE
-     - safety: a DFI handshake missed its programmed bound (below)
-     - 1 per handshake
-     - at the bound
+     - safety: a DFI handshake missed its bound (section "DFI handshake watchdogs")
+     - 1 per watchdog
+     - per watchdog, in that section
    * - ``REF_DEADLINE``
      - UE
-     - refresh unit: ``ref_deadline_i[r]`` (rank ``r`` past its refresh deadline)
-     - 1 per rank
-     - the refresh unit's
+     - refresh unit: a rank's refresh interval expired while its owed count was at the
+       postponement limit (``flt_ref_deadline_o``)
+     - 1
+     - the ``P + 1``-th interval expiry without a REF to the rank, ``t + 1`` from that expiry;
+       at the DFI: at most ``(P + 1) * tREFI + tREFI / 2`` (stagger) core cycles plus 1 after
+       the last REF to the rank on the DFI (or after ``init_done``), ``P`` =
+       ``max(1, REF_CTRL.POSTPONE)``
    * - ``BIST``
      - UE
-     - ECC boot self-test mismatch
+     - ECC boot self-test (init): a mismatch of the expected syndrome class
      - 1
-     - at the failing step
+     - in the cycle the failing step is checked: ``4 * (s + 1)`` cycles after the self-test's
+       start for step ``s`` (16 steps, 64 cycles in all); the init sequencer starts it once the
+       ZQCL of init has completed (tZQinit after the ZQCL on the DFI)
    * - ``DECERR``
      - CE
      - port: AXI address beyond the capacity
      - 1 per port
-     - at the address map stage
+     - at the address map stage: at most 6 cycles after the AR handshake, or after the AW
+       handshake and the first W beat of the granule
    * - ``INIT``
      - UE
      - init: DFI init complete or a maintenance grant missing within ``INIT_TIMEOUT``
      - 1
-     - at the timeout
+     - ``INIT_TIMEOUT`` cycles after entering the wait (``dfi_init_start`` rising, or the
+       previous grant), plus 2
 
 Classes 12 to 15 have no source.
 
@@ -242,6 +273,31 @@ On ``dfi_alert_n`` low on any phase (seen in the unit's input register in cycle 
 ``REPLAY_CTRL.EN`` = 0 (reset 1) turns the replay off: an alert then goes straight to the
 uncorrectable handling of step 7.
 
+Replay duration
+~~~~~~~~~~~~~~~
+
+The detection bound of ``CA_PAR_CE`` is the duration of one sequence without a restart, from
+``dfi_alert_n`` falling at the DFI to the ``CA_PAR_CE`` source bit, for ``n`` replayed entries
+(``REPLAY_STATUS.LAST_LEN``), every term in core cycles (``csr.tm`` values, ``ratio`` the DFI
+ratio, a maintenance grant counted with 2 cycles):
+
+* ALERT_n low for tPAR_ALERT_PW, plus 2 (input register, stop), then the drain of the DFI
+  interface ``D = ceil((AL + CL + PL) / ratio) + phy_rdlat + 4``;
+* PREA: ``2 + tm.rp + 3``; MR5 writes: ``2 + tm.mod + 3`` per populated rank;
+* per entry: ``tm.rcd + 1 + gap_col + 2`` (a column entry; a REF or MRS entry is shorter:
+  ``tm.rfc + 2``, ``tm.mod + tm.mrd + 2``, which a bound over column entries covers only when
+  ``gap_col`` is not smaller);
+* resume: ``W + 3 + D``, then one release per entry (``n``);
+* one foreign maintenance command (section "Contracts with other units"): a request of another
+  source shown to the command scheduler before the alert may still be granted during the
+  sequence, and the source's later requests are held until the resume, so at most one comes in.
+  It lengthens the sequence by at most ``3 + tf + tm.rp + tm.mod + 6``, ``tf`` its own time:
+  ``tm.rfc`` for REF, ``tm.zqcs`` for ZQCS, ``tm.rp`` for PRE or PREA, ``tm.mod`` for MRS (the 3
+  are its grant-to-issue distance of 2 and the cycle it is seen in). A bound that holds whatever
+  the refresh unit does takes ``tf = max(tm.rfc, tm.zqcs)``.
+
+``fault_ce`` follows the source bit 3 cycles later.
+
 Read data inside the window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -286,28 +342,60 @@ Contracts with other units
   (rule ``ca_parity``): a test of it expects those flags.
 * After the uncorrectable stop, requests still queued in the pools (not yet issued) wait until
   software re-initializes; only the commands of the replay buffer are answered (reads SLVERR).
-* Refresh unit: ``ref_deadline[r]`` one-cycle pulse when rank ``r`` passes its deadline ('0 until
-  the refresh unit lands).
+* Refresh unit: ``flt_ref_deadline_o`` one-cycle pulse when a rank passes its deadline (source
+  bit 0 of ``REF_DEADLINE``, set in the top level).
 * Power unit: ``safety_stop`` is a level; a quiesce request is denied while it is high.
 
 Watchdogs and handshake timeouts
 --------------------------------
 
-``elb_safety_wdog`` watches the DFI pins, each with a programmable bound in core cycles (0 turns
-it off); exceeding a bound pulses ``DFI_TIMEOUT`` once per occurrence and sets its bit in
-``WDOG_STATUS`` (W1C):
+DFI handshake watchdogs
+~~~~~~~~~~~~~~~~~~~~~~~
 
-=============  ===========================================================  =========================
-bit            condition                                                    bound register
-=============  ===========================================================  =========================
-``INIT``       ``dfi_init_start`` high and ``dfi_init_complete`` low        ``DFI_TMO_INIT``
-``CTRLUPD``    ``dfi_ctrlupd_req`` high and ``dfi_ctrlupd_ack`` low         ``DFI_TMO_UPD.CTRLUPD``
-``PHYUPD``     ``dfi_phyupd_req`` high and ``dfi_phyupd_ack`` low           ``DFI_TMO_UPD.PHYUPD``
-``LP``         ``dfi_lp_ctrl_req`` or ``dfi_lp_data_req`` high and          ``DFI_TMO_LP``
-               ``dfi_lp_ack`` low
-``RDDATA``     read words expected (rddata_en words minus rddata_valid      ``DFI_TMO_RD``
-               words) and no ``dfi_rddata_valid`` for the bound
-=============  ===========================================================  =========================
+Every timed condition of a DFI handshake has exactly one detector, a watchdog of
+``elb_safety_wdog`` at the DFI pins, independent of the unit that drives the handshake (the
+refresh unit runs the update handshakes and the power-state manager the low-power handshake;
+neither reports a timeout of its own). Each watchdog counts the consecutive core cycles in which
+its condition holds on the pins; when the condition has held for its bound ``B`` (``B`` = 0 turns
+the watchdog off) it pulses its ``DFI_TIMEOUT`` source bit once and sets its bit in
+``WDOG_STATUS`` (W1C), and it fires again only after the condition has ended. Detection bound:
+the pins are registered, so the source bit is high in cycle ``t0 + B``, ``t0`` the first cycle
+of the condition on the pins; ``fault_ue`` follows in ``t0 + B + 3``.
+
+=================  ==================================================  ============================
+bit (source)       condition on the DFI pins                           bound ``B``
+=================  ==================================================  ============================
+``INIT`` (0)       ``dfi_init_start`` high and ``dfi_init_complete``   ``DFI_TMO_INIT``
+                   low
+``CTRLUPD`` (1)    ``dfi_ctrlupd_ack`` high in the ``B``-th cycle of   ``CTRLUPD_TIME.MAX``
+                   a controller-update handshake or later (the
+                   handshake runs from the first cycle of
+                   ``dfi_ctrlupd_req`` while the request or the
+                   acknowledge is high): the PHY did not end its
+                   update before tctrlupd_max
+``PHYUPD`` (2)     ``dfi_phyupd_req`` high and ``dfi_phyupd_ack`` low  ``PHYUPD_RESP``
+                   (tphyupd_resp)
+``LP`` (3)         ``dfi_lp_ack`` high while ``dfi_lp_ctrl_req`` and   ``PWR_LP.WAKE_MAX``
+                   ``dfi_lp_data_req`` are low (the PHY did not leave
+                   low power after the requests fell)
+``RDDATA`` (4)     read words expected (rddata_en words minus          ``DFI_TMO_RD``
+                   rddata_valid words) and no ``dfi_rddata_valid``
+``PHYUPD_HOLD``    ``dfi_phyupd_req`` and ``dfi_phyupd_ack`` both      ``PHYUPD_MAX[type]``,
+(5)                high (the PHY update lasts longer than its type     ``type`` the registered
+                   allows)                                             ``dfi_phyupd_type``
+=================  ==================================================  ============================
+
+For ``CTRLUPD`` the count is of the handshake, not of the condition: the source bit is high in
+``t0 + B``, ``t0`` the first cycle of ``dfi_ctrlupd_req``, when the acknowledge is high in cycle
+``t0 + B - 1``; an acknowledge that rises later still fires one cycle after it is seen.
+
+Conditions that are not faults and have no watchdog: ``dfi_ctrlupd_req`` without
+``dfi_ctrlupd_ack`` (the DFI lets the PHY ignore a controller update; the refresh unit ends the
+request at ``CTRLUPD_TIME.MAX``), and a low-power request without ``dfi_lp_ack`` (the PHY
+declines; the power-state manager withdraws the request after ``PWR_LP.RESP``). The bounds of
+the update and low-power handshakes are the DFI timing parameters, programmed once in the
+refresh and power-state registers, which also drive those units' handshakes; the safety
+registers hold only the bounds of the init and read-data watchdogs.
 
 An ``RDDATA`` timeout declares the reads in flight lost: the alert sequencer stops issue, flushes
 the DFI read path (``rd_flush``: in-flight FIFO and hold registers emptied, the watchdog's count of
@@ -317,7 +405,10 @@ expected words cleared), and once the DFI interface is idle takes the uncorrecta
 
 Age watchdogs: reads, from return-buffer reservation, by ``RD_TIMEOUT`` in the return buffer
 (SLVERR, late data dropped); writes, from pool insertion, by ``WR_TIMEOUT`` in the write pool
-(fault only, B was posted). Refresh deadline: reported from the refresh unit's ``ref_deadline``.
+(fault only, B was posted). Refresh deadline: the refresh unit's ``flt_ref_deadline_o`` pulse
+(an interval expired while the rank's owed count was at the postponement limit, so the DDR4 limit
+of postponed refreshes is broken), not its ``ref_deadline_o`` level, which is high at the limit
+itself and is legal.
 
 Error injection
 ---------------
@@ -333,11 +424,26 @@ armed one-shot injection is still pending and counts injections made.
   one bit for a correctable and two for an uncorrectable error.
 * ``CA_PAR_CE``: ``dfi_parity_in`` is inverted on the next ``INJ_CTRL.CA_COUNT`` commands (at least
   one) on the DFI.
-* ``RAM_PARITY``: the stored parity of the next write into the RAM kind ``INJ_CTRL.RAM_SEL``
-  (0 write data SRAM, 1 return buffers: the lowest port written in the cycle, 2 replay buffer: the
-  first command entering; 3 selects none and the injection stays pending) has its bit 0 inverted (``par_inv_i`` of ``elb_ram_1r1w``), so the read
-  of that word reports ``RAM_PARITY``: the write path poisons the granule, a return-buffer word
-  answers SLVERR, a replay-buffer entry is reported when it leaves or is replayed.
+* ``RAM_PARITY``: the stored parity of the next write into the RAM kind ``INJ_CTRL.RAM_SEL`` has
+  its bit 0 inverted (``par_inv_i`` of ``elb_ram_1r1w``), so the read of that word reports
+  ``RAM_PARITY``:
+
+  - 0, write data SRAM: the next W granule written into it; the write path poisons the granule;
+  - 1, return buffers: the next read fill of the lowest port filled in the cycle; while this
+    injection is armed a fill does not bypass the RAM (section "Read return buffers" of the data
+    buffer specification), so the next fill is the one hit even on an idle port; that
+    granule answers SLVERR;
+  - 2, replay buffer: the first command entering; the entry is reported when it leaves or is
+    replayed;
+  - 3, AXI async FIFOs: the next entry of the FIFO ``INJ_CTRL.AFIFO_CH`` (0 AW, 1 W, 2 AR, 3 B,
+    4 R; 5 to 7 select none and the injection stays pending) of port ``INJ_CTRL.AFIFO_PORT``
+    (a port number at or above the configured ports selects none) taken on its ``core_clk``
+    side: for AW, W and AR (read in ``core_clk``) the next entry read has its parity check
+    inverted in bit 0 (``rd_par_inv_i`` of ``elb_fifo_async``), for B and R (written in
+    ``core_clk``) the next entry written has its stored parity bit 0 inverted
+    (``wr_par_inv_i``); the entry is then marked as the section "RAM parity" states.
+
+  The injection needs no crossing: every kind is made in ``core_clk``.
 * In one-shot mode the write-data and RAM parity injections show as pending in ``INJ_STATUS`` until
   made; the CA parity injection while commands are still to be inverted. ``INJ_STATUS.COUNT``
   counts every inversion made (each CA command, each burst, each RAM word).
@@ -350,8 +456,27 @@ read data; the owner forwards the flag as a ``RAM_PARITY`` source and marks the 
 (SLVERR for read data, poison for write data). Sources: bit 0 the write data SRAM, bit 1 the return
 buffers (``elb_dbuf`` ``perr_src_o``), bit 2 the replay buffer (4 interleaved parity bits per entry
 in its flops, checked when an entry leaves and when the replay reads it), bit 3 the AXI async FIFOs
-of the port front ends (2 parity bits per entry, ``flt_perr_o`` of each ``elb_port``; the entry is
-passed on as read, the error only reported). ``PARITY_STATUS`` (W1C) has one bit per kind.
+of the port front ends (2 parity bits per entry, ``flt_perr_o`` of each ``elb_port``).
+``PARITY_STATUS`` (W1C) has one bit per kind.
+
+AXI async FIFOs. The parity of an entry is checked on the read side while the entry is shown, and
+an entry with a parity error is marked at its transfer; its fields cannot be trusted, so the port
+does no DRAM access with it and answers an error:
+
+* W (two beats per entry): the granule the beats belong to is written with the poison flag (the
+  write data SRAM slot's poison bit), so DRAM holds the poison check pattern and every read of it
+  answers SLVERR; B of the burst is OKAY (posted), the fault reports the loss.
+* AW: the burst is answered as a decode error: its W beats are taken and dropped, no DRAM access,
+  SLVERR on B. AR: the burst is answered as a decode error: SLVERR on every R beat, data 0, no
+  DRAM access. Such a burst counts as ``RAM_PARITY``, not as ``DECERR``. A corrupted ID or length
+  goes into that answer as read; the fault output tells the SoC that the answer cannot be
+  trusted.
+* B: ``BRESP`` of that response is SLVERR. R (one or two beats per entry): ``RRESP`` of the
+  entry's beats is SLVERR.
+
+One ``flt_perr_o`` pulse per port and cycle for AW, W and AR (core side); B and R are read in
+``aclk`` and reach ``core_clk`` through a pulse synchronizer, errors within 3 ``aclk`` cycles of
+one another counting once.
 
 ECC boot self-test
 ------------------
@@ -365,7 +490,9 @@ Registers (offsets 0x800 to 0x8FF, and the fault rows)
 ------------------------------------------------------
 
 ``FAULT_STATUS``, ``FAULT_CNT[16]``, ``FAULT_CLASS``, ``FAULT_INJECT`` and ``IRQ_ENABLE.FAULT`` keep
-their offsets; their values now come from or go to the safety unit. Offset 0x800 stays unused.
+their offsets; their values now come from or go to the safety unit. Offsets 0x800, 0x818 and
+0x81C are unused (the update and low-power watchdogs take their bounds from ``CTRLUPD_TIME.MAX``,
+``PHYUPD_RESP``, ``PHYUPD_MAX[t]`` and ``PWR_LP.WAKE_MAX``).
 
 ==============  ======  =============================================================================
 register        offset  fields
@@ -378,12 +505,11 @@ REPLAY_STATUS   0x810   ACTIVE (0, RO), STOPPED (1, RO: ``safety_stop``), ATTEMP
                         started for the last alert), LAST_LEN (15:8, RO: entries of the last
                         replay), OCCUPANCY (23:16, RO)
 DFI_TMO_INIT    0x814   VALUE (23:0, RW, 0)
-DFI_TMO_UPD     0x818   CTRLUPD (15:0, RW, 0), PHYUPD (31:16, RW, 0)
-DFI_TMO_LP      0x81C   VALUE (15:0, RW, 0)
 DFI_TMO_RD      0x820   VALUE (7:0, RW, 0)
-WDOG_STATUS     0x824   INIT (0), CTRLUPD (1), PHYUPD (2), LP (3), RDDATA (4): W1C
+WDOG_STATUS     0x824   INIT (0), CTRLUPD (1), PHYUPD (2), LP (3), RDDATA (4), PHYUPD_HOLD (5):
+                        W1C
 INJ_CTRL        0x830   STICKY (0), ADDR_MATCH (1), BEAT (6:4), RAM_SEL (9:8), CA_COUNT (23:16,
-                        reset 1)
+                        reset 1), AFIFO_CH (26:24), AFIFO_PORT (30:28)
 INJ_DATA_MASK   0x834   MASK (31:0, reset 1): data bits 31..0 of the beat
 INJ_CHECK_MASK  0x838   MASK (7:0): check bits of the beat
 INJ_ADDR        0x83C   ADDR (31:0): granule address ``{rank, bg, ba, row, col}``, right-aligned
@@ -402,8 +528,9 @@ Interfaces
 discarded or not); ``dfi_idle_i``; ``dfi_alert_n_i``; the maintenance port
 ``maint_valid_o`` / ``maint_o`` / ``maint_ready_i`` / ``maint_stop_o[NR]``; ``rd_discard_o`` to the
 DFI read path; ``wslot_rel_valid_o`` / ``wslot_rel_idx_o`` and ``rd_rel_valid_o`` / ``rd_rel_o``
-to ``elb_dbuf``; ``par_inv_o`` to the DFI command phases; the DFI handshake pins (inputs only);
-``ref_deadline_i[NR]``; ``init_start_i``; ``safety_stop_o``; ``fault_ce_o``, ``fault_ue_o``;
+to ``elb_dbuf``; ``par_inv_o`` to the DFI command phases; the DFI handshake pins (inputs only,
+``dfi_phyupd_type`` among them); ``afifo_inv_arm_o[NP][5]`` (AXI async FIFO parity injection
+armed, per port and channel) and ``afifo_inv_done_i`` (made); ``init_start_i``; ``safety_stop_o``; ``fault_ce_o``, ``fault_ue_o``;
 ``sts_o`` (``elb_safety_sts_t``: fault status and counters for the register block, the fault
 interrupt, replay, watchdog, injection, parity and self-test status).
 
@@ -431,7 +558,10 @@ self-test status, one write-data injection (one corrected error on the read-back
 data SRAM parity injection. The replay tests named in the test plan are written from this page
 by others and were not run here.
 
-Not built: marking the data of an AXI async FIFO entry with a parity error (it is reported only);
-parity injection into those FIFOs; the refresh deadline is taken from the refresh unit (``ref_deadline``, '0 until it lands), not computed here. Not run: the lost-read
-path (the PHY model returns data for every rddata_en), and the maintenance gate with another
-source requesting during a replay (no refresh or power unit in this revision).
+Changed in this revision (specification first; what was built and run is stated in the commit
+messages and the project's known-issues list): one detector per DFI handshake condition, all in
+``elb_safety_wdog`` (the refresh unit's and the power-state manager's own timeout pulses removed,
+``DFI_TMO_UPD`` and ``DFI_TMO_LP`` removed, ``PHYUPD_HOLD`` added); the refresh deadline taken from
+the refresh unit's pulse; the marking of AXI async FIFO entries with a parity error and their
+injection; the return-buffer injection without bypass; the detection bounds in core cycles.
+Not run: the lost-read path (the PHY model returns data for every rddata_en).
