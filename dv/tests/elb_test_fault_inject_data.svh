@@ -3,8 +3,8 @@
 // counter, the class output, the interrupt, the detector's status register and the cycles from
 // the cause to the output against the bound: a one-bit and a two-bit ECC injection into a
 // written granule (read corrected with ECC_CE, read SLVERR with ECC_UE), a parity injection into
-// the write data SRAM (the write's data poisoned, RAM_PARITY) and into a return buffer (that read
-// SLVERR, RAM_PARITY).
+// the write data SRAM (the write's data poisoned, RAM_PARITY; its read-back ECC_UE) and into a
+// return buffer (that read of written data SLVERR, RAM_PARITY, the injection no longer pending).
 class elb_test_fault_inject_data extends elb_test_safety_base;
   function new(elb_tb_env e);
     super.new(e, "fault_inject_data");
@@ -80,13 +80,22 @@ class elb_test_fault_inject_data extends elb_test_safety_base;
     r = burst(0, 0, a, env.cfg.gran_bytes, 8'h2);
     env.axi[0].push(r);
     finish();
+    // The poisoned granule reads as ECC_UE ("Fault reporting": poison pattern); the class output
+    // is a level, so the status is cleared before the next case expects fault_ue to rise.
+    env.wait_core(8);
+    fault_status(st);
+    if (!st[elb_pkg::ELB_FLT_ECC_UE])
+      env.error($sformatf("poisoned granule read: FAULT_STATUS %08h without ECC_UE", st));
+    else env.sb.n_pass++;
+    clear_faults(32'(1) << elb_pkg::ELB_FLT_ECC_UE);
     env.axi[0].push(burst(0, 1, a, env.cfg.gran_bytes, 8'h3));
     finish();
   endtask
 
   // Parity injection into a return buffer: the next read fill is read back with a parity error
-  // and that read answers SLVERR. The granule is one no write has covered, so the scoreboard does
-  // not check it; its response is checked here.
+  // and that read answers SLVERR. The granule holds written data with clean check bits, so the
+  // parity error is the read's only error (an unwritten granule would decode as ECC_UE as well);
+  // the reference model expects SLVERR for it until it is written again.
   task rob_parity_case(bit [63:0] a);
     int unsigned cnt0;
     int unsigned n0;
@@ -96,10 +105,12 @@ class elb_test_fault_inject_data extends elb_test_safety_base;
     wr_reg(REG_INJ_CTRL, 32'(1) << 8);  // RAM_SEL 1: return buffers
     wr_reg(elb_reg_pkg::ELB_REG_FAULT_INJECT_OFFSET, 32'(1) << elb_pkg::ELB_FLT_RAM_PARITY);
     n0 = env.fault_ue_rise_q.size();
-    r  = burst(0, 0, a, env.cfg.gran_bytes, 8'h1);
-    env.allow_unknown_beats += r.beats();
+    env.model.corrupt(env.model.gran_of(a), 2, now_ps());
+    r = burst(0, 0, a, env.cfg.gran_bytes, 8'h1);
     env.axi[0].push(r);
     finish();
+    rd_reg(REG_INJ_STATUS, st);
+    if (st[2]) env.error($sformatf("INJ_STATUS %08h: RAM parity injection still pending", st));
     wr_reg(elb_reg_pkg::ELB_REG_FAULT_INJECT_OFFSET, 0);
     if (r.rresp[0] != RESP_SLVERR)
       env.error($sformatf("return-buffer parity: read answered %0d, expected SLVERR", r.rresp[0]));
@@ -110,6 +121,11 @@ class elb_test_fault_inject_data extends elb_test_safety_base;
     rd_reg(REG_PARITY_STATUS, st);
     if (!st[1]) env.error($sformatf("PARITY_STATUS %08h: ROB not set", st));
     wr_reg(REG_PARITY_STATUS, 32'h7);
+    // written again: good data for every later read
+    env.axi[0].push(burst(0, 1, a, env.cfg.gran_bytes, 8'h2));
+    finish();
+    env.axi[0].push(burst(0, 0, a, env.cfg.gran_bytes, 8'h3));
+    finish();
   endtask
 
   virtual task run();
@@ -123,7 +139,7 @@ class elb_test_fault_inject_data extends elb_test_safety_base;
     ecc_case(base + 64'(4 * gb), 1);
     ecc_case(base + 64'(8 * gb), 2);
     wsram_parity_case(base + 64'(12 * gb));
-    rob_parity_case(base + 64'h10_0000);
+    rob_parity_case(base + 64'(16 * gb));
     note($sformatf("%0d fault cases", n_case));
   endtask
 endclass

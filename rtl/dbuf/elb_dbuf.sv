@@ -281,8 +281,8 @@ module elb_dbuf #(
   logic [NP-1:0] rob_inv_arm;
   logic [NP-1:0] rob_inv_done;
 
-  // A one-shot parity injection goes to one return buffer: the lowest port written in the cycle
-  // (if that write is bypassed, no RAM word is written and the injection waits).
+  // A one-shot parity injection goes to one return buffer: the lowest port filled in the cycle
+  // (the armed buffer stores that fill instead of bypassing it).
   always_comb begin
     logic taken;
     taken = 1'b0;

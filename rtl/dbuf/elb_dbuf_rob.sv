@@ -2,8 +2,8 @@
 //
 // Function: entries are reserved per granule (lowest free index) and chained per AXI ID; data
 //   (a fill from the ECC decoder or forwarded write data) is bypassed to the output when its
-//   entry is the head of its ID and the output is idle, else stored in the RAM (elb_ram_1r1w,
-//   8 parity bits). Heads with stored data, and heads that timed out, are picked round-robin,
+//   entry is the head of its ID, the output is idle and no parity injection is armed, else
+//   stored in the RAM (elb_ram_1r1w, 8 parity bits). Heads with stored data, and heads that timed out, are picked round-robin,
 //   read and put into a 2-entry output FIFO; a pick hands the head to the next entry of the ID.
 //   Data of a DFI read is held until the safety monitor releases the read (rel_valid_i: its
 //   command has left the CA parity alert window, after its last fill); a second fill before the
@@ -160,8 +160,11 @@ module elb_dbuf_rob #(
   logic [N-1:0] rel_now;
 
   assign out_full = (32'(out_count) >= OUT_DEPTH);
+  // An armed parity injection takes the RAM path, so that it is made on this fill even when the
+  // buffer is idle (a bypassed fill writes no RAM word).
   assign bypass = wr_valid_i && !expired_q[wr_idx_i] && head_q[wr_idx_i] &&
-      !issued_q[wr_idx_i] && !pick_valid_q && !out_full && (rel_now[wr_idx_i] || wr_rel_i);
+      !issued_q[wr_idx_i] && !pick_valid_q && !out_full && (rel_now[wr_idx_i] || wr_rel_i) &&
+      !par_inv_arm_i;
   assign store = wr_valid_i && !expired_q[wr_idx_i] && !bypass;
 
   always_comb begin
