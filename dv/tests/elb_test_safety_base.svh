@@ -9,8 +9,6 @@ class elb_test_safety_base extends elb_test_base;
   localparam bit [11:0] REG_ALERT_TIMEOUT = elb_reg_pkg::ELB_REG_ALERT_TIMEOUT_OFFSET;
   localparam bit [11:0] REG_REPLAY_STATUS = elb_reg_pkg::ELB_REG_REPLAY_STATUS_OFFSET;
   localparam bit [11:0] REG_DFI_TMO_INIT = elb_reg_pkg::ELB_REG_DFI_TMO_INIT_OFFSET;
-  localparam bit [11:0] REG_DFI_TMO_UPD = elb_reg_pkg::ELB_REG_DFI_TMO_UPD_OFFSET;
-  localparam bit [11:0] REG_DFI_TMO_LP = elb_reg_pkg::ELB_REG_DFI_TMO_LP_OFFSET;
   localparam bit [11:0] REG_DFI_TMO_RD = elb_reg_pkg::ELB_REG_DFI_TMO_RD_OFFSET;
   localparam bit [11:0] REG_WDOG_STATUS = elb_reg_pkg::ELB_REG_WDOG_STATUS_OFFSET;
   localparam bit [11:0] REG_INJ_CTRL = elb_reg_pkg::ELB_REG_INJ_CTRL_OFFSET;
@@ -83,10 +81,11 @@ class elb_test_safety_base extends elb_test_base;
   endfunction
 
   // Longest time from ALERT_n falling at the DFI to fault_ce for a replay of len column
-  // entries, step by step as "Replay sequence" gives them: ALERT_n low and the stop, an idle
+  // entries, step by step as "Replay duration" gives them: ALERT_n low and the stop, an idle
   // DFI, PREA and tRP + 3, MRS of MR5 and tMOD + 3 per rank, tRCD + 1 and gap_col + 2 per entry,
-  // W + 3 and an idle DFI, one release per entry, then the fault pipeline. A maintenance grant
-  // is counted with 2 cycles.
+  // W + 3 and an idle DFI, one release per entry, the one foreign maintenance command a
+  // sequence may take in (a refresh request shown before the alert), then the fault pipeline.
+  // A maintenance grant is counted with 2 cycles.
   function int unsigned replay_bound(int unsigned len);
     elb_tb_timing_pkg::elb_tb_timing_t t;
     int unsigned drain;
@@ -99,7 +98,16 @@ class elb_test_safety_base extends elb_test_base;
     b += len * (cyc(t.rcd) + 1 + gap_col() + 2);
     b += alert_window + 3 + drain;
     b += len + FAULT_OUT_LAT;
+    b += foreign_wait();
     return b;
+  endfunction
+
+  // "Replay duration": a foreign maintenance command granted during the sequence lengthens it
+  // by at most 3 + tf + tRP + tMOD + 6, tf = max(tRFC, tZQCS) whatever the refresh unit sends.
+  function int unsigned foreign_wait();
+    elb_tb_timing_pkg::elb_tb_timing_t t;
+    t = env.cfg.tm;
+    return 3 + max2(cyc(t.rfc), cyc(t.zqcs)) + cyc(t.rp) + cyc(t.mod) + 6;
   endfunction
 
   function longint unsigned cyc_of_ps(longint unsigned t);
