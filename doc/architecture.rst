@@ -373,8 +373,9 @@ fault class (``elb_fault_e``)     class  source and response
                                          corrected (write-back of corrected data: later)
 ``ECC_UE``                        UE     double-bit error, address-fold mismatch or poison;
                                          SLVERR on the granule's R beats
-``RAM_PARITY``                    UE     parity error on a write SRAM or return-buffer word;
-                                         SLVERR on the affected read
+``RAM_PARITY``                    UE     parity error on a write SRAM, return-buffer, replay
+                                         buffer or AXI async FIFO word; the affected data marked
+                                         (poison on write data, SLVERR on the read or B)
 ``RD_TIMEOUT``                    CE     a read not complete within ``rd_timeout``: SLVERR, its
                                          late data dropped
 ``WR_TIMEOUT``                    UE     a write older than ``wr_timeout`` in the pool (B was
@@ -382,7 +383,8 @@ fault class (``elb_fault_e``)     class  source and response
 ``CA_PAR_CE`` / ``CA_PAR_UE``     CE/UE  CA parity error, replay succeeded / limit exceeded
                                          (safety unit; UE also for a lost read)
 ``DFI_TIMEOUT``                   UE     a DFI handshake (init, update, low power, read data)
-                                         exceeded its bound (safety unit watchdogs)
+                                         exceeded its bound (safety unit watchdogs, one per
+                                         condition)
 ``REF_DEADLINE``                  UE     refresh deadline missed (refresh unit's report)
 ``BIST``                          UE     ECC boot self-test failed; init done stays low
 ``DECERR``                        CE     AXI access at or above the programmed capacity: SLVERR on

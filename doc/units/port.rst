@@ -509,7 +509,8 @@ that the port does no DRAM access with it and answers an error (safety monitor s
 * AW: the burst carries ``perr`` through the split and is answered as a decode error (W beats
   taken, slots freed, nothing written, BRESP SLVERR); ``flt_decerr_o`` is not counted for it.
 * W: the granule the entry's beats belong to is written into its slot with ``poison`` = 1 (DRAM
-  gets the poison check pattern), and the burst's BRESP is SLVERR.
+  gets the poison check pattern), the burst's other granules as usual, and its BRESP is
+  SLVERR.
 * B: ``s_axi_bresp`` is SLVERR while the entry is shown. R: ``s_axi_rresp`` is SLVERR on the
   entry's beats.
 

@@ -81,22 +81,19 @@ Ports of ``elb_refresh`` (``core_clk``), with the nets of ``rtl/top/elb_ddrc.sv`
      - a refresh or ZQCS is owed for the rank, an operation of this unit is in progress for it, or
        an update window is opening or open: the power manager wakes the rank from power-down and
        does not enter a power state on it
-   * - ``ref_deadline_o[NR]``
-     - out
-     - level: the rank's owed count is at the postponement limit and its refresh is not yet
-       issued (for the safety monitor)
    * - ``dfi_idle_i``
      - in
      - ``dfi_idle`` of the DFI interface: no data in flight, no column command issued
    * - ``dfi_ctrlupd_req``, ``dfi_ctrlupd_ack``
      - out / in
      - DFI controller update
-   * - ``dfi_phyupd_req``, ``dfi_phyupd_type``, ``dfi_phyupd_ack``
-     - in / in / out
-     - DFI PHY update
+   * - ``dfi_phyupd_req``, ``dfi_phyupd_ack``
+     - in / out
+     - DFI PHY update (the request's type is read by the safety monitor's watchdog only)
    * - ``flt_ref_deadline_o``
      - out
-     - one-cycle pulse: an interval expired while the owed count was at the limit
+     - one-cycle pulse: an interval expired while the owed count was at the limit (fault class
+       ``REF_DEADLINE`` of the safety monitor)
    * - ``sts_o``
      - out
      - ``sts.refresh`` (``elb_ref_sts_t``): counters, owed counts, flags
@@ -144,7 +141,8 @@ subtracts 1. With ``P`` = max(1, ``csr.maint.ref_postpone``) and ``I`` = ``csr.m
 * **urgent** refresh: ``o`` >= ``P``, or the first refresh after self-refresh exit.
 * **pull-in** allowed: ``o`` <= 0, ``o`` > -``I``, the rank idle (``rank_idle_i``) and the pools empty
   (``txn_empty_i``) without a break for ``REF_PULLIN_IDLE`` cycles.
-* ``ref_deadline_o[r]`` = ``o`` >= ``P`` (the refresh at the limit is not yet issued).
+* Deadline flag (``REF_STATUS``) of rank ``r`` = ``o`` >= ``P`` (the refresh at the limit is not
+  yet issued; legal, no fault).
 * An expiry while ``o`` >= ``P`` (the owed count would pass the limit; with ``P`` = 8 the DDR4 rule
   of at most 8 postponed refreshes is broken) pulses ``flt_ref_deadline_o`` (fault class
   ``ELB_FLT_REF_DEADLINE``) and counts as postponed; ``o`` saturates at +15.

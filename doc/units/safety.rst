@@ -465,14 +465,14 @@ does no DRAM access with it and answers an error:
 
 * W (two beats per entry): the granule the beats belong to is written with the poison flag (the
   write data SRAM slot's poison bit), so DRAM holds the poison check pattern and every read of it
-  answers SLVERR; B of the burst is OKAY (posted), the fault reports the loss.
+  answers SLVERR; the burst's other granules are written as usual, and its B answers SLVERR.
 * AW: the burst is answered as a decode error: its W beats are taken and dropped, no DRAM access,
   SLVERR on B. AR: the burst is answered as a decode error: SLVERR on every R beat, data 0, no
   DRAM access. Such a burst counts as ``RAM_PARITY``, not as ``DECERR``. A corrupted ID or length
   goes into that answer as read; the fault output tells the SoC that the answer cannot be
   trusted.
-* B: ``BRESP`` of that response is SLVERR. R (one or two beats per entry): ``RRESP`` of the
-  entry's beats is SLVERR.
+* B: ``BRESP`` of that response is SLVERR (the write itself was made). R (one or two beats per
+  entry): ``RRESP`` of the entry's beats is SLVERR.
 
 One ``flt_perr_o`` pulse per port and cycle for AW, W and AR (core side); B and R are read in
 ``aclk`` and reach ``core_clk`` through a pulse synchronizer, errors within 3 ``aclk`` cycles of

@@ -1,26 +1,21 @@
 // elb_fifo_async: asynchronous FIFO, Gray-coded pointers, flop storage, first-word fall-through.
-//
 // Function: wr_data_i is written on wr_valid_i & wr_ready_o (wr_clk); the oldest entry is shown
-//   on rd_data_o while rd_valid_o, and leaves on rd_valid_o & rd_ready_i (rd_clk). Each pointer
-//   crosses as Gray code through SYNC_STAGES-flop synchronizers; storage is read only at entries
-//   that the Gray pointer has declared written, so only single-bit changes cross unsettled.
-// Statistics: rd_arrived_o counts the entries that became visible to the read side at the last
-//   rd_clk edge (their arrival in the read domain).
-// Latency: an entry written at a wr_clk edge shows on rd_valid_o after SYNC_STAGES to
-//   SYNC_STAGES+1 rd_clk edges (3 rd_clk cycles at most with SYNC_STAGES = 2); a read frees its
-//   entry for the writer after SYNC_STAGES to SYNC_STAGES+1 wr_clk edges. Full throughput, one
-//   entry per cycle on each side, needs DEPTH >= 2 * (SYNC_STAGES + 2) at equal clock rates.
-// Handshakes: valid/ready on both sides; wr_ready_o and rd_valid_o come from flops and a
-//   pointer compare only, never from the other handshake input.
-// Parity: PARITY_W > 0 stores even parity over interleaved bit groups of each entry (computed in
-//   wr_clk) and checks the shown entry in rd_clk: rd_perr_o is high while rd_valid_o shows an
-//   entry whose parity is wrong (the owner counts it at the transfer). PARITY_W = 0: none.
-// Reset: a reset on either side resets both sides: each side's pointers are reset by the AND of
-//   both resets, asserted asynchronously and released through elb_rst_sync in its own domain.
-//   Entries in the FIFO at that moment are lost; the side that was not reset sees wr_ready_o
-//   low, or rd_valid_o drop without a transfer, until both sides are out of reset. Transfers
-//   accepted after both releases are delivered complete and in order. test_mode_i = 1 (scan)
-//   passes the AND of both resets straight through both reset synchronizers.
+//   on rd_data_o while rd_valid_o, and leaves on rd_valid_o & rd_ready_i (rd_clk). Pointers cross
+//   as Gray code through SYNC_STAGES-flop synchronizers; storage is read only at entries the Gray
+//   pointer has declared written. rd_arrived_o counts the entries that became visible to the
+//   read side at the last rd_clk edge.
+// Latency: a written entry shows on rd_valid_o after SYNC_STAGES to SYNC_STAGES+1 rd_clk edges;
+//   a read frees its entry for the writer after as many wr_clk edges. Full throughput needs
+//   DEPTH >= 2 * (SYNC_STAGES + 2) at equal clock rates.
+// Handshakes: valid/ready on both sides; wr_ready_o and rd_valid_o come from flops and a pointer
+//   compare only.
+// Parity: PARITY_W > 0 stores even parity over interleaved bit groups (computed in wr_clk);
+//   rd_perr_o is high while rd_valid_o shows an entry whose parity is wrong. Injection:
+//   wr_par_inv_i inverts bit 0 of a written entry's parity, rd_par_inv_i bit 0 of the check of
+//   the shown entry.
+// Reset: either side's reset resets both sides (AND of both, released through elb_rst_sync in
+//   each domain); entries in the FIFO are lost, and transfers accepted after both releases are
+//   delivered complete and in order. test_mode_i = 1 (scan) bypasses the reset synchronizers.
 module elb_fifo_async #(
     parameter type         T           = logic [7:0],
     parameter int unsigned DEPTH       = 8,
@@ -43,8 +38,10 @@ module elb_fifo_async #(
     output logic [$clog2(DEPTH):0] rd_arrived_o,
     // Scan: bypass of the reset synchronizers (static in functional operation)
     input  logic                   test_mode_i,
-    // Parity error of the entry shown on the read side
-    output logic                   rd_perr_o
+    // Parity error of the entry shown on the read side; error injection on each side
+    output logic                   rd_perr_o,
+    input  logic                   wr_par_inv_i,
+    input  logic                   rd_par_inv_i
 );
 
   // Parameter checks
@@ -198,12 +195,15 @@ module elb_fifo_async #(
 
     always_ff @(posedge wr_clk) begin
       if (wr_push) begin
-        par_q[wr_bin_q[ADDR_W-1:0]] <= wr_par;
+        par_q[wr_bin_q[ADDR_W-1:0]] <= wr_par ^ PARITY_W'(wr_par_inv_i);
       end
     end
 
-    assign rd_perr_o = rd_valid_o && (rd_par != par_q[rd_bin_q[ADDR_W-1:0]]);
+    assign rd_perr_o = rd_valid_o &&
+        ((rd_par ^ PARITY_W'(rd_par_inv_i)) != par_q[rd_bin_q[ADDR_W-1:0]]);
   end else begin : g_no_parity
+    logic unused_par_inv;
+    assign unused_par_inv = wr_par_inv_i ^ rd_par_inv_i;
     assign rd_perr_o = 1'b0;
   end
 

@@ -537,16 +537,17 @@ package elb_pkg;
   // Safety monitor: fault reporting, CA parity replay, DFI watchdogs, error injection
   // (rtl/safety). fault_clr and the *_clr fields are one-cycle W1C pulses of the register file.
   localparam int unsigned ELB_FLT_SRC = 8;  // detector bits per fault class (flt_src of elb_safety)
-  localparam int unsigned ELB_WDOG_NUM = 5;  // DFI handshake watchdogs (elb_wdog_e)
+  localparam int unsigned ELB_WDOG_NUM = 6;  // DFI handshake watchdogs (elb_wdog_e)
   localparam int unsigned ELB_PAR_RAMS = 4;  // RAM kinds with a parity status bit (elb_par_ram_e)
 
-  // DFI handshake watchdogs: bit of WDOG_STATUS.
+  // DFI handshake watchdogs: bit of WDOG_STATUS and DFI_TIMEOUT source.
   typedef enum logic [2:0] {
-    ELB_WDOG_INIT    = 3'd0,  // dfi_init_complete after dfi_init_start
-    ELB_WDOG_CTRLUPD = 3'd1,  // dfi_ctrlupd_ack after dfi_ctrlupd_req
-    ELB_WDOG_PHYUPD  = 3'd2,  // dfi_phyupd_ack after dfi_phyupd_req
-    ELB_WDOG_LP      = 3'd3,  // dfi_lp_ack after a low-power request
-    ELB_WDOG_RDDATA  = 3'd4   // dfi_rddata_valid while read words are expected
+    ELB_WDOG_INIT        = 3'd0,  // dfi_init_complete after dfi_init_start
+    ELB_WDOG_CTRLUPD     = 3'd1,  // dfi_ctrlupd_ack fallen before tctrlupd_max
+    ELB_WDOG_PHYUPD      = 3'd2,  // dfi_phyupd_ack within tphyupd_resp of dfi_phyupd_req
+    ELB_WDOG_LP          = 3'd3,  // dfi_lp_ack fallen after the low-power requests fell
+    ELB_WDOG_RDDATA      = 3'd4,  // dfi_rddata_valid while read words are expected
+    ELB_WDOG_PHYUPD_HOLD = 3'd5   // dfi_phyupd_req fallen within tphyupd_type of its ack
   } elb_wdog_e;
 
   // RAM kinds for parity status and parity injection (INJ_CTRL.RAM_SEL).
@@ -554,8 +555,18 @@ package elb_pkg;
     ELB_PAR_WSRAM = 2'd0,  // write data SRAM
     ELB_PAR_ROB   = 2'd1,  // read return buffers
     ELB_PAR_RBUF  = 2'd2,  // replay buffer
-    ELB_PAR_AFIFO = 2'd3   // AXI async FIFOs of the port front ends (status only, no injection)
+    ELB_PAR_AFIFO = 2'd3   // AXI async FIFOs of the port front ends
   } elb_par_ram_e;
+
+  // AXI async FIFOs of a port, for the parity injection (INJ_CTRL.AFIFO_CH).
+  localparam int unsigned ELB_AFIFO_NUM = 5;
+  typedef enum logic [2:0] {
+    ELB_AFIFO_AW = 3'd0,
+    ELB_AFIFO_W  = 3'd1,
+    ELB_AFIFO_AR = 3'd2,
+    ELB_AFIFO_B  = 3'd3,
+    ELB_AFIFO_R  = 3'd4
+  } elb_afifo_e;
 
   typedef struct packed {
     logic                      replay_en;       // replay on ALERT_n
@@ -563,14 +574,13 @@ package elb_pkg;
     logic [7:0]                alert_window;    // issue -> ALERT_n seen, core cycles
     logic [15:0]               alert_timeout;   // longest ALERT_n low time, core cycles
     logic [23:0]               tmo_init;        // DFI watchdog bounds, core cycles, 0 = off
-    logic [15:0]               tmo_ctrlupd;
-    logic [15:0]               tmo_phyupd;
-    logic [15:0]               tmo_lp;
     logic [7:0]                tmo_rd;
     logic                      inj_sticky;      // injection on every event while enabled
     logic                      inj_addr_match;  // write-data injection only at inj_addr
     logic [2:0]                inj_beat;        // beat of the write-data injection
     logic [1:0]                inj_ram_sel;     // elb_par_ram_e of the parity injection
+    logic [2:0]                inj_afifo_ch;    // elb_afifo_e of an async FIFO injection
+    logic [2:0]                inj_afifo_port;  // port of an async FIFO injection
     logic [7:0]                inj_ca_count;    // commands with inverted CA parity (0 acts as 1)
     logic [31:0]               inj_data_mask;   // data bits 31..0 of the beat to invert
     logic [7:0]                inj_check_mask;  // check bits of the beat to invert

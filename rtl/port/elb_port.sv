@@ -110,8 +110,11 @@ module elb_port #(
     input  logic                          accept_hold_i,
     output logic                          port_idle_o,
     output logic                          port_busy_o,
-    // Parity error of an AXI async FIFO entry (core_clk, one-cycle pulse)
+    // Parity error of an AXI async FIFO entry (core_clk, one-cycle pulse); parity injection
+    // armed per FIFO (elb_pkg::elb_afifo_e) and made
     output logic                          flt_perr_o,
+    input  logic              [      4:0] afifo_inv_arm_i,
+    output logic                          afifo_inv_done_o,
     // Statistics events, one cycle each (doc/units/port.rst, "Interfaces"): AR arrivals in
     // core_clk, flush, first read granule reserved / decode error, granule to the arbiter and its
     // AXI bytes
@@ -173,6 +176,7 @@ module elb_port #(
     logic          excl;      // supported exclusive access
     logic          excl_bad;  // exclusive access requested but not supported
     logic [3:0]    len4;      // AxLEN[3:0], for the exclusive match
+    logic          perr;      // the AW or AR FIFO entry had a parity error: a decode error
   } gpl_t;
 
   typedef struct packed {
@@ -191,6 +195,7 @@ module elb_port #(
     logic [WS_W-1:0] slot;
     logic            full;  // every strobe of the granule set
     logic            drop;  // not to be written (unsupported exclusive write, flush)
+    logic            werr;  // a W FIFO entry of the granule had a parity error (poisoned)
   } wpl_t;
 
   typedef struct packed {
@@ -271,6 +276,9 @@ module elb_port #(
   logic ar_valid;
   logic ar_ready;
   ax_t ar;
+  logic aw_perr;
+  logic ar_perr;
+  logic w_perr;
   logic w_valid;
   logic w_ready;
   wpair_t w;
@@ -347,7 +355,12 @@ module elb_port #(
       .r_valid_i    (r_valid),
       .r_i          (r),
       .r_ready_o    (r_ready),
+      .aw_perr_o    (aw_perr),
+      .ar_perr_o    (ar_perr),
+      .w_perr_o     (w_perr),
       .perr_o       (flt_perr_o),
+      .inv_arm_i    (afifo_inv_arm_i),
+      .inv_done_o   (afifo_inv_done_o),
       .ar_arrived_o (st_ar_o)
   );
 
@@ -376,6 +389,7 @@ module elb_port #(
       .in_valid_i (ar_valid),
       .in_ready_o (ar_ready),
       .in_i       (ar),
+      .in_perr_i  (ar_perr),
       .out_valid_o(rsplit_valid),
       .out_ready_i(rsplit_ready),
       .out_o      (rsplit),
@@ -408,7 +422,10 @@ module elb_port #(
   logic derr_push;
   logic excl_set;
   logic rd_decerr;
+  logic rd_noaccess;  // decode error or AR parity error: answered here, no DRAM access
   logic rresp_idle;
+
+  assign rd_noaccess = rmap_decerr || rmap_pl.perr;
 
   elb_port_rd_issue #(
       .CFG        (CFG),
@@ -423,7 +440,7 @@ module elb_port #(
       .in_valid_i       (rmap_valid),
       .in_ready_o       (rmap_ready),
       .in_addr_i        (rmap_addr),
-      .in_decerr_i      (rmap_decerr),
+      .in_decerr_i      (rd_noaccess),
       .in_i             (rmap_pl),
       .rob_alloc_valid_o(rob_alloc_valid_o),
       .rob_alloc_id_o   (rob_alloc_id_o),
@@ -469,7 +486,7 @@ module elb_port #(
   // Statistics events: bytes of a granule are its beats times the beat size.
   assign st_flush_o = flush;
   assign st_alloc_first_o = tbl_we && rmap_pl.first;
-  assign st_derr_first_o = rmap_valid && rmap_ready && rmap_decerr && rmap_pl.first;
+  assign st_derr_first_o = rmap_valid && rmap_ready && rd_noaccess && rmap_pl.first;
   assign st_rd_o = rd_req_valid_o && rd_req_ready_i;
   assign st_rd_bytes_o = 8'(rmap_pl.bmap.nbeats) << rmap_pl.bmap.size;
 
@@ -502,6 +519,7 @@ module elb_port #(
       .in_valid_i (aw_valid),
       .in_ready_o (aw_ready),
       .in_i       (aw),
+      .in_perr_i  (aw_perr),
       .out_valid_o(wsplit_valid),
       .out_ready_i(wsplit_ready),
       .out_o      (wsplit),
@@ -527,6 +545,7 @@ module elb_port #(
       .wslot_idx_i(wslot_idx_i),
       .w_valid_i  (w_valid),
       .w_i        (w),
+      .w_perr_i   (w_perr),
       .w_ready_o  (w_ready),
       .wd_valid_o (wd_valid_o),
       .wd_o       (wd_o),
@@ -564,6 +583,9 @@ module elb_port #(
 
   assign unused_excl_chk = ^excl_chk;
   logic wr_decerr;
+  logic wr_noaccess;  // decode error or AW parity error: W beats dropped, B SLVERR
+
+  assign wr_noaccess = wmap_decerr || wmap_pl.g.perr;
 
   elb_port_wr_issue #(
       .CFG        (CFG),
@@ -579,7 +601,7 @@ module elb_port #(
       .in_valid_i        (wmap_valid),
       .in_ready_o        (wmap_ready),
       .in_addr_i         (wmap_addr),
-      .in_decerr_i       (wmap_decerr),
+      .in_decerr_i       (wr_noaccess),
       .in_i              (wmap_pl),
       .chk_addr_o        (excl_chk_addr),
       .chk_o             (excl_chk),
@@ -634,12 +656,14 @@ module elb_port #(
 
   // ------------------------------------------------------------------------------------------
   // Decode-error fault: one pulse per burst; a read and a write burst in the same cycle give
-  // two pulses in consecutive cycles.
+  // two pulses in consecutive cycles. A burst answered for a parity error is reported as
+  // RAM_PARITY (flt_perr_o), not here.
   // ------------------------------------------------------------------------------------------
   logic [1:0] flt_pend_q;
   logic [2:0] flt_total;
 
-  assign flt_total = 3'(flt_pend_q) + 3'(rd_decerr) + 3'(wr_decerr);
+  assign flt_total = 3'(flt_pend_q) + 3'(rd_decerr && !rmap_pl.perr) +
+      3'(wr_decerr && !wmap_pl.g.perr);
   assign st_wr_o = wr_req_valid_o && wr_req_ready_i;
   assign st_wr_bytes_o = 8'(wmap_pl.g.bmap.nbeats) << wmap_pl.g.bmap.size;
 

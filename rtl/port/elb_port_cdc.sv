@@ -1,11 +1,9 @@
 // elb_port_cdc: clock-domain crossing of one port: the five AXI channel async FIFOs, W beat
 // packing and R beat unpacking in aclk, and the port's reset and flush control.
-// Function: AW, AR (one request per entry) and W (two beats per entry) cross into core_clk,
-//   B and R (two beats per entry) cross into aclk, each through an elb_fifo_async of
-//   CFG.axi_fifo_depth entries. awready/arready also need csr port_en and no accept_hold_i
-//   (both synchronized into aclk). Outstanding AW and AR bursts are counted in aclk; the idle
-//   (hold in effect, none outstanding) and busy (some outstanding or a valid high) flops cross
-//   back into core_clk as port_idle_o and port_busy_o.
+// Function: AW, AR (one request per entry) and W (two beats per entry) cross into core_clk, B
+//   and R (two beats per entry) into aclk, each through an elb_fifo_async of axi_fifo_depth
+//   entries. awready/arready also need port_en and no accept_hold_i (synchronized into aclk).
+//   Idle and busy flops (aclk, from the outstanding-burst counts) cross as port_idle_o/busy_o.
 // Reset and flush: hold_q (core_clk) is set asynchronously by rst_n or by any aresetn pulse and
 //   cleared when the core side is drained (drained_i) during flush_o. !hold_q is the core-side
 //   reset of the FIFOs; the aclk side is reset by aresetn & !hold_q, so while hold_q is set the
@@ -14,8 +12,9 @@
 //   test_mode_i = 1 bypasses the derived resets (scan).
 // Parity: every FIFO entry carries FIFO_PAR_W parity bits (elb_fifo_async); a wrong entry at its
 //   transfer raises perr_o (core_clk, one pulse): directly for AW, AR and W, through a pulse
-//   synchronizer for B and R (read in aclk; errors within PERR_HOLD aclk cycles of one another
-//   count once). The data is passed on as read (reported, not marked).
+//   synchronizer for B and R (errors within PERR_HOLD aclk cycles count once). AW, AR and W
+//   errors go with the shown entry to the core side (*_perr_o), B and R ones answer SLVERR.
+//   Injection (inv_arm_i, core_clk): the next core-side transfer of the chosen FIFO.
 // Latency: AW/AR/W in core_clk 2 to 3 core edges after the aclk handshake, B and R on the AXI
 //   side 2 to 3 aclk edges after the core-side write. Handshakes: valid/ready (fall-through).
 module elb_port_cdc #(
@@ -94,8 +93,15 @@ module elb_port_cdc #(
     input  logic            r_valid_i,
     input  rpair_t          r_i,
     output logic            r_ready_o,
-    // Parity error of an async FIFO entry (core_clk, one-cycle pulse)
+    // Parity error of the entry shown on AW, AR and W (with its valid), and of any entry at its
+    // transfer (core_clk, one-cycle pulse)
+    output logic            aw_perr_o,
+    output logic            ar_perr_o,
+    output logic            w_perr_o,
     output logic            perr_o,
+    // Parity injection armed per FIFO (elb_pkg::elb_afifo_e), made at the core-side transfer
+    input  logic   [   4:0] inv_arm_i,
+    output logic            inv_done_o,
     // Statistics: AR entries that arrived in core_clk at the last edge
     output logic   [AC-1:0] ar_arrived_o
 );
@@ -253,7 +259,9 @@ module elb_port_cdc #(
       .rd_data_o   (aw_o),
       .rd_arrived_o(aw_arrived),
       .test_mode_i (test_mode_i),
-      .rd_perr_o   (aw_perr)
+      .rd_perr_o   (aw_perr),
+      .wr_par_inv_i(1'b0),
+      .rd_par_inv_i(inv_arm_i[elb_pkg::ELB_AFIFO_AW])
   );
 
   elb_fifo_async #(
@@ -274,7 +282,9 @@ module elb_port_cdc #(
       .rd_data_o   (ar_o),
       .rd_arrived_o(ar_arrived_o),
       .test_mode_i (test_mode_i),
-      .rd_perr_o   (ar_perr)
+      .rd_perr_o   (ar_perr),
+      .wr_par_inv_i(1'b0),
+      .rd_par_inv_i(inv_arm_i[elb_pkg::ELB_AFIFO_AR])
   );
 
   // ------------------------------------------------------------------------------------------
@@ -318,7 +328,9 @@ module elb_port_cdc #(
       .rd_data_o   (w_o),
       .rd_arrived_o(w_arrived),
       .test_mode_i (test_mode_i),
-      .rd_perr_o   (w_perr)
+      .rd_perr_o   (w_perr),
+      .wr_par_inv_i(1'b0),
+      .rd_par_inv_i(inv_arm_i[elb_pkg::ELB_AFIFO_W])
   );
 
   // ------------------------------------------------------------------------------------------
@@ -344,11 +356,14 @@ module elb_port_cdc #(
       .rd_data_o   (b_head),
       .rd_arrived_o(b_arrived),
       .test_mode_i (test_mode_i),
-      .rd_perr_o   (b_perr)
+      .rd_perr_o   (b_perr),
+      .wr_par_inv_i(inv_arm_i[elb_pkg::ELB_AFIFO_B]),
+      .rd_par_inv_i(1'b0)
   );
 
+  // A response whose entry has a parity error answers SLVERR (its ID is taken as read).
   assign s_axi_bid   = b_head.id;
-  assign s_axi_bresp = b_head.resp;
+  assign s_axi_bresp = b_perr ? elb_pkg::ELB_RESP_SLVERR : b_head.resp;
 
   // ------------------------------------------------------------------------------------------
   // R: one or two beats of one granule per entry
@@ -356,6 +371,7 @@ module elb_port_cdc #(
   logic   r_pop_valid;
   logic   r_pop_ready;
   rpair_t r_head;
+  rpair_t r_head_mark;
 
   elb_fifo_async #(
       .T          (rpair_t),
@@ -375,8 +391,16 @@ module elb_port_cdc #(
       .rd_data_o   (r_head),
       .rd_arrived_o(r_arrived),
       .test_mode_i (test_mode_i),
-      .rd_perr_o   (r_perr)
+      .rd_perr_o   (r_perr),
+      .wr_par_inv_i(inv_arm_i[elb_pkg::ELB_AFIFO_R]),
+      .rd_par_inv_i(1'b0)
   );
+
+  // Both beats of an entry with a parity error answer SLVERR.
+  always_comb begin
+    r_head_mark = r_head;
+    if (r_perr) r_head_mark.resp = elb_pkg::ELB_RESP_SLVERR;
+  end
 
   elb_port_r_unpack #(
       .CFG    (CFG),
@@ -385,7 +409,7 @@ module elb_port_cdc #(
       .aclk        (aclk),
       .rst_n       (aclk_rst_n),
       .pop_valid_i (r_pop_valid),
-      .pop_i       (r_head),
+      .pop_i       (r_head_mark),
       .pop_ready_o (r_pop_ready),
       .s_axi_rid   (s_axi_rid),
       .s_axi_rdata (s_axi_rdata),
@@ -501,6 +525,16 @@ module elb_port_cdc #(
   );
 
   assign perr_o = perr_core_q || perr_from_a;
+  assign aw_perr_o = aw_perr;
+  assign ar_perr_o = ar_perr;
+  assign w_perr_o = w_perr;
+
+  // Injection made: the armed FIFO's next transfer on the core side (one FIFO is armed at most).
+  assign inv_done_o = (inv_arm_i[elb_pkg::ELB_AFIFO_AW] && aw_valid_o && aw_ready_i) ||
+      (inv_arm_i[elb_pkg::ELB_AFIFO_W] && w_valid_o && w_ready_i) ||
+      (inv_arm_i[elb_pkg::ELB_AFIFO_AR] && ar_valid_o && ar_ready_i) ||
+      (inv_arm_i[elb_pkg::ELB_AFIFO_B] && b_valid_i && b_ready_o) ||
+      (inv_arm_i[elb_pkg::ELB_AFIFO_R] && r_valid_i && r_ready_o);
 
 `ifndef SYNTHESIS
   // The outstanding-burst counters never wrap.

@@ -1,7 +1,8 @@
 // elb_port_split: walks an AXI burst granule by granule (one instance for AR, one for AW).
 // Function: from an AXI request (ax_t) it offers one granule record (gran_t) per core cycle:
 //   granule-aligned system address, ID, QoS, beat map {offs, size, wmask, nbeats}, first/last,
-//   exclusive flags and AxLEN[3:0]. INCR walks granules upwards inside the 4 KB page; WRAP of
+//   exclusive flags, AxLEN[3:0], perr (the request's FIFO entry had a parity error). INCR walks
+//   granules upwards inside the 4 KB page; WRAP of
 //   2/4/8/16 beats is one granule (wrap inside it) or an INCR walk wrapping at the wrap
 //   boundary; WRAP of another length is INCR; FIXED gives one granule per GB beats at most,
 //   all beats at the start offset (wmask 0).
@@ -28,6 +29,8 @@ module elb_port_split #(
     input  logic  in_valid_i,
     output logic  in_ready_o,
     input  ax_t   in_i,
+    // The request's FIFO entry has a parity error: every granule carries perr
+    input  logic  in_perr_i,
     // Granule records
     output logic  out_valid_o,
     input  logic  out_ready_i,
@@ -155,6 +158,7 @@ module elb_port_split #(
   logic [PG_W-1:0] cmask_q;
   logic excl_q;
   logic excl_bad_q;
+  logic perr_q;
   logic [AW-1:GOW] gaddr_q;  // granule address of the offered granule
   logic [GOW-1:0] offs_q;
   logic [REM_W-1:0] rem_q;
@@ -230,6 +234,7 @@ module elb_port_split #(
     out_o.pl.excl = busy_q ? excl_q : h_excl;
     out_o.pl.excl_bad = busy_q ? excl_bad_q : h_excl_bad;
     out_o.pl.len4 = busy_q ? len4_q : in_i.len[3:0];
+    out_o.pl.perr = busy_q ? perr_q : in_perr_i;
   end
 
   assign out_valid_o = busy_q || in_valid_i;
@@ -283,6 +288,7 @@ module elb_port_split #(
       cmask_q <= h_cmask;
       excl_q <= h_excl;
       excl_bad_q <= h_excl_bad;
+      perr_q <= in_perr_i;
     end
   end
 

@@ -6,7 +6,8 @@
 //   record enters the done FIFO, the input of the write address map.
 //   Per cycle the W FIFO head gives one or two beats: both go into the current granule, or the
 //   second starts the next descriptor when the first completes the current one (if that
-//   descriptor is present and has more than one beat); otherwise the second beat waits.
+//   descriptor is present and has more than one beat); otherwise the second beat waits. A
+//   granule that takes a beat of a W FIFO entry with a parity error is written poisoned.
 // Latency: descriptor FIFO 1 cycle; a granule completed in cycle t is offered on wd_o in t + 1;
 //   its record is on out_o in the cycle of the wd transfer (done FIFO fall-through).
 // Handshakes: valid/ready; wslot_req_o = a record waits and no spare slot (independent of
@@ -38,6 +39,7 @@ module elb_port_wdata #(
     // W beat pairs from the W FIFO
     input  logic              w_valid_i,
     input  wpair_t            w_i,
+    input  logic              w_perr_i,     // the W FIFO head has a parity error
     output logic              w_ready_o,
     // Write-data SRAM
     output logic              wd_valid_o,
@@ -157,6 +159,7 @@ module elb_port_wdata #(
   logic [NBW-1:0] cnt_q;  // beats of the current granule taken
   logic [GOW-1:0] addr_q;  // offset of the current granule's next beat
   gacc_t acc_q;
+  logic werr_q;  // a beat of the current granule came from a W FIFO entry with a parity error
   logic half_q;  // the first beat of the W FIFO head entry is already taken
 
   // Output register (wd) and its record
@@ -303,15 +306,18 @@ module elb_port_wdata #(
           acc_q  <= mn;
           cnt_q  <= NBW'(1);
           addr_q <= an1;
+          werr_q <= w_perr_i;
         end else begin
           acc_q  <= acc_clear;
           cnt_q  <= '0;
           addr_q <= nxt.g.pl.bmap.offs;
+          werr_q <= 1'b0;
         end
       end else if (hv) begin
         acc_q  <= e1_v ? m01 : m0;
         cnt_q  <= e1_v ? cnt2 : cnt1;
         addr_q <= e1_v ? a2 : a1;
+        werr_q <= werr_q || w_perr_i;
       end
     end
   end
@@ -320,10 +326,13 @@ module elb_port_wdata #(
   // Completed granule: wd output register and done FIFO
   // ------------------------------------------------------------------------------------------
   gacc_t done_acc;
+  logic  done_werr;
   logic  close_go;
 
-  assign done_acc = close_a ? m01 : (close_b ? m0 : acc_q);
-  assign close_go = close && step_ok;
+  assign done_acc  = close_a ? m01 : (close_b ? m0 : acc_q);
+  // Parity error of a beat in the completed granule, those of this cycle included.
+  assign done_werr = werr_q || ((close_a || close_b) && w_perr_i);
+  assign close_go  = close && step_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,7 +351,7 @@ module elb_port_wdata #(
   always_comb begin
     wd_d = '0;
     wd_d.slot = cur_q.slot;
-    wd_d.poison = 1'b0;
+    wd_d.poison = done_werr;
     wd_d.strb = done_acc.strb;
     wd_d.data = done_acc.data;
     rec_d = '0;
@@ -351,6 +360,7 @@ module elb_port_wdata #(
     rec_d.pl.slot = cur_q.slot;
     rec_d.pl.full = &done_acc.strb;
     rec_d.pl.drop = cur_q.g.pl.excl_bad || flush_i;
+    rec_d.pl.werr = done_werr;
   end
 
   always_ff @(posedge clk) begin

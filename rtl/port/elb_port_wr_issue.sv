@@ -203,7 +203,8 @@ module elb_port_wr_issue #(
   end
 
   // Burst response
-  assign slverr = slverr_q || cur_decerr;
+  // A decode error, or a W parity error in a granule (written poisoned), fails the whole burst.
+  assign slverr = slverr_q || cur_decerr || cur.werr;
 
   always_comb begin
     b_new = '0;

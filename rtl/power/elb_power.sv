@@ -58,12 +58,10 @@ module elb_power
     input  logic                  qreq_n,
     output logic                  qaccept_n,
     output logic                  qdeny,
-    output logic                  qactive,
-    // Fault pulse (ELB_FLT_DFI_TIMEOUT)
-    output logic                  flt_dfi_timeout_o
+    output logic                  qactive
 );
 
-  localparam int unsigned LP_CNT_W = 9;  // above the 8-bit RESP and WAKE_MAX bounds
+  localparam int unsigned LP_CNT_W = 9;  // above the 8-bit RESP bound
 
   if (!elb_cfg_ok(CFG)) begin : g_chk_cfg
     $error("elb_power: configuration outside the supported bounds");
@@ -190,7 +188,6 @@ module elb_power
   logic lp_req_q;
   logic [3:0] lp_wakeup_q;
   logic lp_leave;
-  logic lp_flt_q;
 
   assign lp_leave = any_wake || !csr_i.pwr.lp_en;
   assign lp_clk_ok = ((lp_state_q == ELB_LP_OFF) || (lp_state_q == ELB_LP_DECLINED)) && !dfi_lp_ack;
@@ -237,7 +234,6 @@ module elb_power
       lp_cnt_q <= '0;
       lp_req_q <= 1'b0;
       lp_wakeup_q <= '0;
-      lp_flt_q <= 1'b0;
     end else begin
       lp_state_q <= lp_state_d;
       if (lp_cnt_clr) begin
@@ -249,16 +245,12 @@ module elb_power
       if ((lp_state_q == ELB_LP_OFF) && (lp_state_d == ELB_LP_REQ)) begin
         lp_wakeup_q <= csr_i.pwr.lp_wakeup;
       end
-      // The acknowledge still high WAKE_MAX cycles after the requests fell: one pulse.
-      lp_flt_q <= (lp_state_q == ELB_LP_EXIT) && dfi_lp_ack
-               && (lp_cnt_q == LP_CNT_W'(csr_i.pwr.lp_wake_max));
     end
   end
 
   assign dfi_lp_ctrl_req = lp_req_q;
   assign dfi_lp_data_req = lp_req_q;
-  assign dfi_lp_wakeup = lp_wakeup_q;
-  assign flt_dfi_timeout_o = lp_flt_q;
+  assign dfi_lp_wakeup   = lp_wakeup_q;
 
   // ------------------------------------------------------------------------------------------
   // Q-channel

@@ -45,15 +45,13 @@ module elb_refresh
     // Power-state manager
     input  logic         [NR-1:0] rank_sr_i,
     output logic         [NR-1:0] ref_due_o,
-    // Safety monitor
-    output logic         [NR-1:0] ref_deadline_o,
-    output logic                  flt_dfi_timeout_o,
+    // Safety monitor: a rank passed its refresh deadline (the DFI update timeouts are the safety
+    // monitor's own watchdogs)
     output logic                  flt_ref_deadline_o,
     // DFI update interface
     output logic                  dfi_ctrlupd_req,
     input  logic                  dfi_ctrlupd_ack,
     input  logic                  dfi_phyupd_req,
-    input  logic         [   1:0] dfi_phyupd_type,
     output logic                  dfi_phyupd_ack,
     // Status
     output elb_ref_sts_t          sts_o
@@ -174,8 +172,6 @@ module elb_refresh
       .ctrlupd_interval_i(csr_i.maint.ctrlupd_interval),
       .ctrlupd_min_i     (csr_i.maint.ctrlupd_min),
       .ctrlupd_max_i     (csr_i.maint.ctrlupd_max),
-      .phyupd_resp_i     (csr_i.maint.phyupd_resp),
-      .phyupd_max_i      (csr_i.maint.phyupd_max),
       .want_o            (upd_want),
       .phy_o             (upd_phy),
       .go_i              (upd_go),
@@ -185,9 +181,7 @@ module elb_refresh
       .dfi_ctrlupd_req   (dfi_ctrlupd_req),
       .dfi_ctrlupd_ack   (dfi_ctrlupd_ack),
       .dfi_phyupd_req    (dfi_phyupd_req),
-      .dfi_phyupd_type   (dfi_phyupd_type),
       .dfi_phyupd_ack    (dfi_phyupd_ack),
-      .flt_timeout_o     (flt_dfi_timeout_o),
       .ctrlupd_cnt_o     (ctrlupd_cnt),
       .phyupd_cnt_o      (phyupd_cnt)
   );
@@ -413,7 +407,6 @@ module elb_refresh
   end
 
   assign drain_req_o = (state_q == S_FLUSH);
-  assign ref_deadline_o = deadline;
   assign flt_ref_deadline_o = |flt_deadline;
 
   assign maint_valid_o = init_done_i &&

@@ -7,42 +7,37 @@
 //   most ctrlupd_max cycles, or dfi_phyupd_ack is held while dfi_phyupd_req is high.
 // Latency: dfi_ctrlupd_req and dfi_phyupd_ack are registers (state decode); the acknowledge
 //   rises the cycle after quiet_i is seen and falls the cycle after dfi_phyupd_req falls.
-// Errors (one flt_timeout_o pulse each): ack still high at ctrlupd_max (the request falls, the
-//   stop stays until the ack falls); no dfi_phyupd_ack within phyupd_resp cycles of the
-//   request; dfi_phyupd_req held longer than phyupd_max[type] (nonzero) after the acknowledge.
+// Errors: an ack still high at ctrlupd_max: the request falls, the stop stays until the ack
+//   falls. The handshake timeouts are reported by the safety monitor's watchdogs at the pins.
 // A PHY request withdrawn before its acknowledge, or run_i falling (a new initialization),
 //   ends the update before its handshake.
 module elb_refresh_upd
   import elb_pkg::*;
 (
     // Clock and reset
-    input  logic                                  clk,
-    input  logic                                  rst_n,
+    input  logic        clk,
+    input  logic        rst_n,
     // Control and programmed values
-    input  logic                                  run_i,               // init done
-    input  logic                                  cnt_clr_i,
-    input  logic [                    23:0]       ctrlupd_interval_i,
-    input  logic [                    15:0]       ctrlupd_min_i,
-    input  logic [                    15:0]       ctrlupd_max_i,
-    input  logic [                    15:0]       phyupd_resp_i,
-    input  logic [ELB_NUM_PHYUPD_TYPES-1:0][15:0] phyupd_max_i,
+    input  logic        run_i,               // init done
+    input  logic        cnt_clr_i,
+    input  logic [23:0] ctrlupd_interval_i,
+    input  logic [15:0] ctrlupd_min_i,
+    input  logic [15:0] ctrlupd_max_i,
     // Sequencer handshake
-    output logic                                  want_o,
-    output logic                                  phy_o,
-    input  logic                                  go_i,
-    output logic                                  active_o,
-    output logic                                  closing_o,           // waiting for quiet_i
-    input  logic                                  quiet_i,
+    output logic        want_o,
+    output logic        phy_o,
+    input  logic        go_i,
+    output logic        active_o,
+    output logic        closing_o,           // waiting for quiet_i
+    input  logic        quiet_i,
     // DFI update interface
-    output logic                                  dfi_ctrlupd_req,
-    input  logic                                  dfi_ctrlupd_ack,
-    input  logic                                  dfi_phyupd_req,
-    input  logic [                     1:0]       dfi_phyupd_type,
-    output logic                                  dfi_phyupd_ack,
-    // Fault pulse and counters
-    output logic                                  flt_timeout_o,
-    output logic [                    15:0]       ctrlupd_cnt_o,
-    output logic [                    15:0]       phyupd_cnt_o
+    output logic        dfi_ctrlupd_req,
+    input  logic        dfi_ctrlupd_ack,
+    input  logic        dfi_phyupd_req,
+    output logic        dfi_phyupd_ack,
+    // Counters
+    output logic [15:0] ctrlupd_cnt_o,
+    output logic [15:0] phyupd_cnt_o
 );
 
   typedef enum logic [2:0] {
@@ -167,54 +162,6 @@ module elb_refresh_upd
   assign dfi_phyupd_ack = (state_q == U_PHY);
 
   // ------------------------------------------------------------------------------------------
-  // PHY update bounds
-  // ------------------------------------------------------------------------------------------
-  logic [15:0] resp_q;
-  logic resp_flagged_q;
-  logic hold_flagged_q;
-  logic phy_late;
-  logic phy_long;
-  logic [15:0] hold_max;
-
-  assign hold_max = phyupd_max_i[dfi_phyupd_type];
-  assign phy_late = dfi_phyupd_req && !dfi_phyupd_ack && !resp_flagged_q &&
-                    (phyupd_resp_i != '0) && (resp_q >= phyupd_resp_i);
-  assign phy_long = (state_q == U_PHY) && dfi_phyupd_req && !hold_flagged_q &&
-                    (hold_max != '0) && (win_q > hold_max);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      resp_q <= '0;
-      resp_flagged_q <= 1'b0;
-      hold_flagged_q <= 1'b0;
-    end else begin
-      if (!dfi_phyupd_req || dfi_phyupd_ack) begin
-        resp_q <= '0;
-      end else if (resp_q != '1) begin
-        resp_q <= resp_q + 1'b1;
-      end
-      if (!dfi_phyupd_req) begin
-        resp_flagged_q <= 1'b0;
-      end else if (phy_late) begin
-        resp_flagged_q <= 1'b1;
-      end
-      if (state_q != U_PHY) begin
-        hold_flagged_q <= 1'b0;
-      end else if (phy_long) begin
-        hold_flagged_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flt_timeout_o <= 1'b0;
-    end else begin
-      flt_timeout_o <= ctrl_late || phy_late || phy_long;
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
   // Counters (saturating)
   // ------------------------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
@@ -246,9 +193,6 @@ module elb_refresh_upd
   a_go_idle :
   assert property (@(posedge clk) disable iff (!rst_n) go_i |-> want_o)
   else $error("elb_refresh_upd: started without a request");
-  a_flt_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) flt_timeout_o |=> !flt_timeout_o)
-  else $error("elb_refresh_upd: timeout pulse longer than one cycle");
 `endif
 
 endmodule : elb_refresh_upd

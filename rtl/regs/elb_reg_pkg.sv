@@ -7,7 +7,7 @@
 package elb_reg_pkg;
 
   localparam int unsigned ELB_REG_ADDR_W = 12;
-  localparam int unsigned ELB_REG_NUM = 383;
+  localparam int unsigned ELB_REG_NUM = 381;
 
   // ID at 0x000
   localparam int unsigned ELB_REG_ID_IDX = 0;
@@ -843,25 +843,13 @@ package elb_reg_pkg;
   localparam logic [11:0] ELB_REG_DFI_TMO_INIT_OFFSET = 12'h814;
   localparam int unsigned ELB_REG_DFI_TMO_INIT_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_DFI_TMO_INIT_VALUE_W = 24;
-  // DFI_TMO_UPD at 0x818
-  localparam int unsigned ELB_REG_DFI_TMO_UPD_IDX = 235;
-  localparam logic [11:0] ELB_REG_DFI_TMO_UPD_OFFSET = 12'h818;
-  localparam int unsigned ELB_REG_DFI_TMO_UPD_CTRLUPD_LSB = 0;
-  localparam int unsigned ELB_REG_DFI_TMO_UPD_CTRLUPD_W = 16;
-  localparam int unsigned ELB_REG_DFI_TMO_UPD_PHYUPD_LSB = 16;
-  localparam int unsigned ELB_REG_DFI_TMO_UPD_PHYUPD_W = 16;
-  // DFI_TMO_LP at 0x81c
-  localparam int unsigned ELB_REG_DFI_TMO_LP_IDX = 236;
-  localparam logic [11:0] ELB_REG_DFI_TMO_LP_OFFSET = 12'h81C;
-  localparam int unsigned ELB_REG_DFI_TMO_LP_VALUE_LSB = 0;
-  localparam int unsigned ELB_REG_DFI_TMO_LP_VALUE_W = 16;
   // DFI_TMO_RD at 0x820
-  localparam int unsigned ELB_REG_DFI_TMO_RD_IDX = 237;
+  localparam int unsigned ELB_REG_DFI_TMO_RD_IDX = 235;
   localparam logic [11:0] ELB_REG_DFI_TMO_RD_OFFSET = 12'h820;
   localparam int unsigned ELB_REG_DFI_TMO_RD_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_DFI_TMO_RD_VALUE_W = 8;
   // WDOG_STATUS at 0x824
-  localparam int unsigned ELB_REG_WDOG_STATUS_IDX = 238;
+  localparam int unsigned ELB_REG_WDOG_STATUS_IDX = 236;
   localparam logic [11:0] ELB_REG_WDOG_STATUS_OFFSET = 12'h824;
   localparam int unsigned ELB_REG_WDOG_STATUS_INIT_LSB = 0;
   localparam int unsigned ELB_REG_WDOG_STATUS_INIT_W = 1;
@@ -873,8 +861,10 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_WDOG_STATUS_LP_W = 1;
   localparam int unsigned ELB_REG_WDOG_STATUS_RDDATA_LSB = 4;
   localparam int unsigned ELB_REG_WDOG_STATUS_RDDATA_W = 1;
+  localparam int unsigned ELB_REG_WDOG_STATUS_PHYUPD_HOLD_LSB = 5;
+  localparam int unsigned ELB_REG_WDOG_STATUS_PHYUPD_HOLD_W = 1;
   // INJ_CTRL at 0x830
-  localparam int unsigned ELB_REG_INJ_CTRL_IDX = 239;
+  localparam int unsigned ELB_REG_INJ_CTRL_IDX = 237;
   localparam logic [11:0] ELB_REG_INJ_CTRL_OFFSET = 12'h830;
   localparam int unsigned ELB_REG_INJ_CTRL_STICKY_LSB = 0;
   localparam int unsigned ELB_REG_INJ_CTRL_STICKY_W = 1;
@@ -886,23 +876,27 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_INJ_CTRL_RAM_SEL_W = 2;
   localparam int unsigned ELB_REG_INJ_CTRL_CA_COUNT_LSB = 16;
   localparam int unsigned ELB_REG_INJ_CTRL_CA_COUNT_W = 8;
+  localparam int unsigned ELB_REG_INJ_CTRL_AFIFO_CH_LSB = 24;
+  localparam int unsigned ELB_REG_INJ_CTRL_AFIFO_CH_W = 3;
+  localparam int unsigned ELB_REG_INJ_CTRL_AFIFO_PORT_LSB = 28;
+  localparam int unsigned ELB_REG_INJ_CTRL_AFIFO_PORT_W = 3;
   // INJ_DATA_MASK at 0x834
-  localparam int unsigned ELB_REG_INJ_DATA_MASK_IDX = 240;
+  localparam int unsigned ELB_REG_INJ_DATA_MASK_IDX = 238;
   localparam logic [11:0] ELB_REG_INJ_DATA_MASK_OFFSET = 12'h834;
   localparam int unsigned ELB_REG_INJ_DATA_MASK_MASK_LSB = 0;
   localparam int unsigned ELB_REG_INJ_DATA_MASK_MASK_W = 32;
   // INJ_CHECK_MASK at 0x838
-  localparam int unsigned ELB_REG_INJ_CHECK_MASK_IDX = 241;
+  localparam int unsigned ELB_REG_INJ_CHECK_MASK_IDX = 239;
   localparam logic [11:0] ELB_REG_INJ_CHECK_MASK_OFFSET = 12'h838;
   localparam int unsigned ELB_REG_INJ_CHECK_MASK_MASK_LSB = 0;
   localparam int unsigned ELB_REG_INJ_CHECK_MASK_MASK_W = 8;
   // INJ_ADDR at 0x83c
-  localparam int unsigned ELB_REG_INJ_ADDR_IDX = 242;
+  localparam int unsigned ELB_REG_INJ_ADDR_IDX = 240;
   localparam logic [11:0] ELB_REG_INJ_ADDR_OFFSET = 12'h83C;
   localparam int unsigned ELB_REG_INJ_ADDR_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_INJ_ADDR_ADDR_W = 32;
   // INJ_STATUS at 0x840
-  localparam int unsigned ELB_REG_INJ_STATUS_IDX = 243;
+  localparam int unsigned ELB_REG_INJ_STATUS_IDX = 241;
   localparam logic [11:0] ELB_REG_INJ_STATUS_OFFSET = 12'h840;
   localparam int unsigned ELB_REG_INJ_STATUS_ECC_PEND_LSB = 0;
   localparam int unsigned ELB_REG_INJ_STATUS_ECC_PEND_W = 1;
@@ -913,7 +907,7 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_INJ_STATUS_COUNT_LSB = 8;
   localparam int unsigned ELB_REG_INJ_STATUS_COUNT_W = 8;
   // PARITY_STATUS at 0x850
-  localparam int unsigned ELB_REG_PARITY_STATUS_IDX = 244;
+  localparam int unsigned ELB_REG_PARITY_STATUS_IDX = 242;
   localparam logic [11:0] ELB_REG_PARITY_STATUS_OFFSET = 12'h850;
   localparam int unsigned ELB_REG_PARITY_STATUS_WSRAM_LSB = 0;
   localparam int unsigned ELB_REG_PARITY_STATUS_WSRAM_W = 1;
@@ -924,12 +918,12 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_PARITY_STATUS_AFIFO_LSB = 3;
   localparam int unsigned ELB_REG_PARITY_STATUS_AFIFO_W = 1;
   // BIST_CTRL at 0x860
-  localparam int unsigned ELB_REG_BIST_CTRL_IDX = 245;
+  localparam int unsigned ELB_REG_BIST_CTRL_IDX = 243;
   localparam logic [11:0] ELB_REG_BIST_CTRL_OFFSET = 12'h860;
   localparam int unsigned ELB_REG_BIST_CTRL_EN_LSB = 0;
   localparam int unsigned ELB_REG_BIST_CTRL_EN_W = 1;
   // BIST_STATUS at 0x864
-  localparam int unsigned ELB_REG_BIST_STATUS_IDX = 246;
+  localparam int unsigned ELB_REG_BIST_STATUS_IDX = 244;
   localparam logic [11:0] ELB_REG_BIST_STATUS_OFFSET = 12'h864;
   localparam int unsigned ELB_REG_BIST_STATUS_DONE_LSB = 0;
   localparam int unsigned ELB_REG_BIST_STATUS_DONE_W = 1;
@@ -938,14 +932,14 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_BIST_STATUS_FAIL_STEP_LSB = 8;
   localparam int unsigned ELB_REG_BIST_STATUS_FAIL_STEP_W = 8;
   // STAT_CTRL at 0x900
-  localparam int unsigned ELB_REG_STAT_CTRL_IDX = 247;
+  localparam int unsigned ELB_REG_STAT_CTRL_IDX = 245;
   localparam logic [11:0] ELB_REG_STAT_CTRL_OFFSET = 12'h900;
   localparam int unsigned ELB_REG_STAT_CTRL_SNAP_LSB = 0;
   localparam int unsigned ELB_REG_STAT_CTRL_SNAP_W = 1;
   localparam int unsigned ELB_REG_STAT_CTRL_CLEAR_ON_SNAP_LSB = 8;
   localparam int unsigned ELB_REG_STAT_CTRL_CLEAR_ON_SNAP_W = 1;
   // STAT_SAT at 0x904
-  localparam int unsigned ELB_REG_STAT_SAT_IDX = 248;
+  localparam int unsigned ELB_REG_STAT_SAT_IDX = 246;
   localparam logic [11:0] ELB_REG_STAT_SAT_OFFSET = 12'h904;
   localparam int unsigned ELB_REG_STAT_SAT_PORT_BW_LSB = 0;
   localparam int unsigned ELB_REG_STAT_SAT_PORT_BW_W = 8;
@@ -958,89 +952,89 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_STAT_SAT_GRP_CAP_LSB = 28;
   localparam int unsigned ELB_REG_STAT_SAT_GRP_CAP_W = 1;
   // STAT_GRP_CAP at 0x908
-  localparam int unsigned ELB_REG_STAT_GRP_CAP_IDX = 249;
+  localparam int unsigned ELB_REG_STAT_GRP_CAP_IDX = 247;
   localparam logic [11:0] ELB_REG_STAT_GRP_CAP_OFFSET = 12'h908;
   localparam int unsigned ELB_REG_STAT_GRP_CAP_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_GRP_CAP_COUNT_W = 32;
   // STAT_LAT_EDGE[7] at 0x910
-  localparam int unsigned ELB_REG_STAT_LAT_EDGE_IDX = 250;
+  localparam int unsigned ELB_REG_STAT_LAT_EDGE_IDX = 248;
   localparam logic [11:0] ELB_REG_STAT_LAT_EDGE_OFFSET = 12'h910;
   localparam int unsigned ELB_REG_STAT_LAT_EDGE_N0 = 7;
   localparam int unsigned ELB_REG_STAT_LAT_EDGE_STRIDE0 = 4;
   localparam int unsigned ELB_REG_STAT_LAT_EDGE_EDGE_LSB = 0;
   localparam int unsigned ELB_REG_STAT_LAT_EDGE_EDGE_W = 16;
   // STAT_RANK_HIT[2] at 0x940
-  localparam int unsigned ELB_REG_STAT_RANK_HIT_IDX = 257;
+  localparam int unsigned ELB_REG_STAT_RANK_HIT_IDX = 255;
   localparam logic [11:0] ELB_REG_STAT_RANK_HIT_OFFSET = 12'h940;
   localparam int unsigned ELB_REG_STAT_RANK_HIT_N0 = 2;
   localparam int unsigned ELB_REG_STAT_RANK_HIT_STRIDE0 = 16;
   localparam int unsigned ELB_REG_STAT_RANK_HIT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_RANK_HIT_COUNT_W = 32;
   // STAT_RANK_MISS[2] at 0x944
-  localparam int unsigned ELB_REG_STAT_RANK_MISS_IDX = 259;
+  localparam int unsigned ELB_REG_STAT_RANK_MISS_IDX = 257;
   localparam logic [11:0] ELB_REG_STAT_RANK_MISS_OFFSET = 12'h944;
   localparam int unsigned ELB_REG_STAT_RANK_MISS_N0 = 2;
   localparam int unsigned ELB_REG_STAT_RANK_MISS_STRIDE0 = 16;
   localparam int unsigned ELB_REG_STAT_RANK_MISS_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_RANK_MISS_COUNT_W = 32;
   // STAT_RANK_CONFLICT[2] at 0x948
-  localparam int unsigned ELB_REG_STAT_RANK_CONFLICT_IDX = 261;
+  localparam int unsigned ELB_REG_STAT_RANK_CONFLICT_IDX = 259;
   localparam logic [11:0] ELB_REG_STAT_RANK_CONFLICT_OFFSET = 12'h948;
   localparam int unsigned ELB_REG_STAT_RANK_CONFLICT_N0 = 2;
   localparam int unsigned ELB_REG_STAT_RANK_CONFLICT_STRIDE0 = 16;
   localparam int unsigned ELB_REG_STAT_RANK_CONFLICT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_RANK_CONFLICT_COUNT_W = 32;
   // STAT_RD_GRAN[8] at 0xa00
-  localparam int unsigned ELB_REG_STAT_RD_GRAN_IDX = 263;
+  localparam int unsigned ELB_REG_STAT_RD_GRAN_IDX = 261;
   localparam logic [11:0] ELB_REG_STAT_RD_GRAN_OFFSET = 12'hA00;
   localparam int unsigned ELB_REG_STAT_RD_GRAN_N0 = 8;
   localparam int unsigned ELB_REG_STAT_RD_GRAN_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_RD_GRAN_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_RD_GRAN_COUNT_W = 32;
   // STAT_RD_BYTES[8] at 0xa04
-  localparam int unsigned ELB_REG_STAT_RD_BYTES_IDX = 271;
+  localparam int unsigned ELB_REG_STAT_RD_BYTES_IDX = 269;
   localparam logic [11:0] ELB_REG_STAT_RD_BYTES_OFFSET = 12'hA04;
   localparam int unsigned ELB_REG_STAT_RD_BYTES_N0 = 8;
   localparam int unsigned ELB_REG_STAT_RD_BYTES_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_RD_BYTES_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_RD_BYTES_COUNT_W = 32;
   // STAT_WR_GRAN[8] at 0xa08
-  localparam int unsigned ELB_REG_STAT_WR_GRAN_IDX = 279;
+  localparam int unsigned ELB_REG_STAT_WR_GRAN_IDX = 277;
   localparam logic [11:0] ELB_REG_STAT_WR_GRAN_OFFSET = 12'hA08;
   localparam int unsigned ELB_REG_STAT_WR_GRAN_N0 = 8;
   localparam int unsigned ELB_REG_STAT_WR_GRAN_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_WR_GRAN_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_WR_GRAN_COUNT_W = 32;
   // STAT_WR_BYTES[8] at 0xa0c
-  localparam int unsigned ELB_REG_STAT_WR_BYTES_IDX = 287;
+  localparam int unsigned ELB_REG_STAT_WR_BYTES_IDX = 285;
   localparam logic [11:0] ELB_REG_STAT_WR_BYTES_OFFSET = 12'hA0C;
   localparam int unsigned ELB_REG_STAT_WR_BYTES_N0 = 8;
   localparam int unsigned ELB_REG_STAT_WR_BYTES_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_WR_BYTES_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_WR_BYTES_COUNT_W = 32;
   // STAT_ROW_HIT[8] at 0xa10
-  localparam int unsigned ELB_REG_STAT_ROW_HIT_IDX = 295;
+  localparam int unsigned ELB_REG_STAT_ROW_HIT_IDX = 293;
   localparam logic [11:0] ELB_REG_STAT_ROW_HIT_OFFSET = 12'hA10;
   localparam int unsigned ELB_REG_STAT_ROW_HIT_N0 = 8;
   localparam int unsigned ELB_REG_STAT_ROW_HIT_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_ROW_HIT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_ROW_HIT_COUNT_W = 32;
   // STAT_ROW_MISS[8] at 0xa14
-  localparam int unsigned ELB_REG_STAT_ROW_MISS_IDX = 303;
+  localparam int unsigned ELB_REG_STAT_ROW_MISS_IDX = 301;
   localparam logic [11:0] ELB_REG_STAT_ROW_MISS_OFFSET = 12'hA14;
   localparam int unsigned ELB_REG_STAT_ROW_MISS_N0 = 8;
   localparam int unsigned ELB_REG_STAT_ROW_MISS_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_ROW_MISS_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_ROW_MISS_COUNT_W = 32;
   // STAT_ROW_CONFLICT[8] at 0xa18
-  localparam int unsigned ELB_REG_STAT_ROW_CONFLICT_IDX = 311;
+  localparam int unsigned ELB_REG_STAT_ROW_CONFLICT_IDX = 309;
   localparam logic [11:0] ELB_REG_STAT_ROW_CONFLICT_OFFSET = 12'hA18;
   localparam int unsigned ELB_REG_STAT_ROW_CONFLICT_N0 = 8;
   localparam int unsigned ELB_REG_STAT_ROW_CONFLICT_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_ROW_CONFLICT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_ROW_CONFLICT_COUNT_W = 32;
   // STAT_LAT_BIN[8][8] at 0xa20
-  localparam int unsigned ELB_REG_STAT_LAT_BIN_IDX = 319;
+  localparam int unsigned ELB_REG_STAT_LAT_BIN_IDX = 317;
   localparam logic [11:0] ELB_REG_STAT_LAT_BIN_OFFSET = 12'hA20;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_N0 = 8;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_STRIDE0 = 64;
@@ -1286,154 +1280,152 @@ package elb_reg_pkg;
       12'h80C,  // 232 ALERT_TIMEOUT
       12'h810,  // 233 REPLAY_STATUS
       12'h814,  // 234 DFI_TMO_INIT
-      12'h818,  // 235 DFI_TMO_UPD
-      12'h81C,  // 236 DFI_TMO_LP
-      12'h820,  // 237 DFI_TMO_RD
-      12'h824,  // 238 WDOG_STATUS
-      12'h830,  // 239 INJ_CTRL
-      12'h834,  // 240 INJ_DATA_MASK
-      12'h838,  // 241 INJ_CHECK_MASK
-      12'h83C,  // 242 INJ_ADDR
-      12'h840,  // 243 INJ_STATUS
-      12'h850,  // 244 PARITY_STATUS
-      12'h860,  // 245 BIST_CTRL
-      12'h864,  // 246 BIST_STATUS
-      12'h900,  // 247 STAT_CTRL
-      12'h904,  // 248 STAT_SAT
-      12'h908,  // 249 STAT_GRP_CAP
-      12'h910,  // 250 STAT_LAT_EDGE[0]
-      12'h914,  // 251 STAT_LAT_EDGE[1]
-      12'h918,  // 252 STAT_LAT_EDGE[2]
-      12'h91C,  // 253 STAT_LAT_EDGE[3]
-      12'h920,  // 254 STAT_LAT_EDGE[4]
-      12'h924,  // 255 STAT_LAT_EDGE[5]
-      12'h928,  // 256 STAT_LAT_EDGE[6]
-      12'h940,  // 257 STAT_RANK_HIT[0]
-      12'h950,  // 258 STAT_RANK_HIT[1]
-      12'h944,  // 259 STAT_RANK_MISS[0]
-      12'h954,  // 260 STAT_RANK_MISS[1]
-      12'h948,  // 261 STAT_RANK_CONFLICT[0]
-      12'h958,  // 262 STAT_RANK_CONFLICT[1]
-      12'hA00,  // 263 STAT_RD_GRAN[0]
-      12'hA40,  // 264 STAT_RD_GRAN[1]
-      12'hA80,  // 265 STAT_RD_GRAN[2]
-      12'hAC0,  // 266 STAT_RD_GRAN[3]
-      12'hB00,  // 267 STAT_RD_GRAN[4]
-      12'hB40,  // 268 STAT_RD_GRAN[5]
-      12'hB80,  // 269 STAT_RD_GRAN[6]
-      12'hBC0,  // 270 STAT_RD_GRAN[7]
-      12'hA04,  // 271 STAT_RD_BYTES[0]
-      12'hA44,  // 272 STAT_RD_BYTES[1]
-      12'hA84,  // 273 STAT_RD_BYTES[2]
-      12'hAC4,  // 274 STAT_RD_BYTES[3]
-      12'hB04,  // 275 STAT_RD_BYTES[4]
-      12'hB44,  // 276 STAT_RD_BYTES[5]
-      12'hB84,  // 277 STAT_RD_BYTES[6]
-      12'hBC4,  // 278 STAT_RD_BYTES[7]
-      12'hA08,  // 279 STAT_WR_GRAN[0]
-      12'hA48,  // 280 STAT_WR_GRAN[1]
-      12'hA88,  // 281 STAT_WR_GRAN[2]
-      12'hAC8,  // 282 STAT_WR_GRAN[3]
-      12'hB08,  // 283 STAT_WR_GRAN[4]
-      12'hB48,  // 284 STAT_WR_GRAN[5]
-      12'hB88,  // 285 STAT_WR_GRAN[6]
-      12'hBC8,  // 286 STAT_WR_GRAN[7]
-      12'hA0C,  // 287 STAT_WR_BYTES[0]
-      12'hA4C,  // 288 STAT_WR_BYTES[1]
-      12'hA8C,  // 289 STAT_WR_BYTES[2]
-      12'hACC,  // 290 STAT_WR_BYTES[3]
-      12'hB0C,  // 291 STAT_WR_BYTES[4]
-      12'hB4C,  // 292 STAT_WR_BYTES[5]
-      12'hB8C,  // 293 STAT_WR_BYTES[6]
-      12'hBCC,  // 294 STAT_WR_BYTES[7]
-      12'hA10,  // 295 STAT_ROW_HIT[0]
-      12'hA50,  // 296 STAT_ROW_HIT[1]
-      12'hA90,  // 297 STAT_ROW_HIT[2]
-      12'hAD0,  // 298 STAT_ROW_HIT[3]
-      12'hB10,  // 299 STAT_ROW_HIT[4]
-      12'hB50,  // 300 STAT_ROW_HIT[5]
-      12'hB90,  // 301 STAT_ROW_HIT[6]
-      12'hBD0,  // 302 STAT_ROW_HIT[7]
-      12'hA14,  // 303 STAT_ROW_MISS[0]
-      12'hA54,  // 304 STAT_ROW_MISS[1]
-      12'hA94,  // 305 STAT_ROW_MISS[2]
-      12'hAD4,  // 306 STAT_ROW_MISS[3]
-      12'hB14,  // 307 STAT_ROW_MISS[4]
-      12'hB54,  // 308 STAT_ROW_MISS[5]
-      12'hB94,  // 309 STAT_ROW_MISS[6]
-      12'hBD4,  // 310 STAT_ROW_MISS[7]
-      12'hA18,  // 311 STAT_ROW_CONFLICT[0]
-      12'hA58,  // 312 STAT_ROW_CONFLICT[1]
-      12'hA98,  // 313 STAT_ROW_CONFLICT[2]
-      12'hAD8,  // 314 STAT_ROW_CONFLICT[3]
-      12'hB18,  // 315 STAT_ROW_CONFLICT[4]
-      12'hB58,  // 316 STAT_ROW_CONFLICT[5]
-      12'hB98,  // 317 STAT_ROW_CONFLICT[6]
-      12'hBD8,  // 318 STAT_ROW_CONFLICT[7]
-      12'hA20,  // 319 STAT_LAT_BIN[0][0]
-      12'hA24,  // 320 STAT_LAT_BIN[0][1]
-      12'hA28,  // 321 STAT_LAT_BIN[0][2]
-      12'hA2C,  // 322 STAT_LAT_BIN[0][3]
-      12'hA30,  // 323 STAT_LAT_BIN[0][4]
-      12'hA34,  // 324 STAT_LAT_BIN[0][5]
-      12'hA38,  // 325 STAT_LAT_BIN[0][6]
-      12'hA3C,  // 326 STAT_LAT_BIN[0][7]
-      12'hA60,  // 327 STAT_LAT_BIN[1][0]
-      12'hA64,  // 328 STAT_LAT_BIN[1][1]
-      12'hA68,  // 329 STAT_LAT_BIN[1][2]
-      12'hA6C,  // 330 STAT_LAT_BIN[1][3]
-      12'hA70,  // 331 STAT_LAT_BIN[1][4]
-      12'hA74,  // 332 STAT_LAT_BIN[1][5]
-      12'hA78,  // 333 STAT_LAT_BIN[1][6]
-      12'hA7C,  // 334 STAT_LAT_BIN[1][7]
-      12'hAA0,  // 335 STAT_LAT_BIN[2][0]
-      12'hAA4,  // 336 STAT_LAT_BIN[2][1]
-      12'hAA8,  // 337 STAT_LAT_BIN[2][2]
-      12'hAAC,  // 338 STAT_LAT_BIN[2][3]
-      12'hAB0,  // 339 STAT_LAT_BIN[2][4]
-      12'hAB4,  // 340 STAT_LAT_BIN[2][5]
-      12'hAB8,  // 341 STAT_LAT_BIN[2][6]
-      12'hABC,  // 342 STAT_LAT_BIN[2][7]
-      12'hAE0,  // 343 STAT_LAT_BIN[3][0]
-      12'hAE4,  // 344 STAT_LAT_BIN[3][1]
-      12'hAE8,  // 345 STAT_LAT_BIN[3][2]
-      12'hAEC,  // 346 STAT_LAT_BIN[3][3]
-      12'hAF0,  // 347 STAT_LAT_BIN[3][4]
-      12'hAF4,  // 348 STAT_LAT_BIN[3][5]
-      12'hAF8,  // 349 STAT_LAT_BIN[3][6]
-      12'hAFC,  // 350 STAT_LAT_BIN[3][7]
-      12'hB20,  // 351 STAT_LAT_BIN[4][0]
-      12'hB24,  // 352 STAT_LAT_BIN[4][1]
-      12'hB28,  // 353 STAT_LAT_BIN[4][2]
-      12'hB2C,  // 354 STAT_LAT_BIN[4][3]
-      12'hB30,  // 355 STAT_LAT_BIN[4][4]
-      12'hB34,  // 356 STAT_LAT_BIN[4][5]
-      12'hB38,  // 357 STAT_LAT_BIN[4][6]
-      12'hB3C,  // 358 STAT_LAT_BIN[4][7]
-      12'hB60,  // 359 STAT_LAT_BIN[5][0]
-      12'hB64,  // 360 STAT_LAT_BIN[5][1]
-      12'hB68,  // 361 STAT_LAT_BIN[5][2]
-      12'hB6C,  // 362 STAT_LAT_BIN[5][3]
-      12'hB70,  // 363 STAT_LAT_BIN[5][4]
-      12'hB74,  // 364 STAT_LAT_BIN[5][5]
-      12'hB78,  // 365 STAT_LAT_BIN[5][6]
-      12'hB7C,  // 366 STAT_LAT_BIN[5][7]
-      12'hBA0,  // 367 STAT_LAT_BIN[6][0]
-      12'hBA4,  // 368 STAT_LAT_BIN[6][1]
-      12'hBA8,  // 369 STAT_LAT_BIN[6][2]
-      12'hBAC,  // 370 STAT_LAT_BIN[6][3]
-      12'hBB0,  // 371 STAT_LAT_BIN[6][4]
-      12'hBB4,  // 372 STAT_LAT_BIN[6][5]
-      12'hBB8,  // 373 STAT_LAT_BIN[6][6]
-      12'hBBC,  // 374 STAT_LAT_BIN[6][7]
-      12'hBE0,  // 375 STAT_LAT_BIN[7][0]
-      12'hBE4,  // 376 STAT_LAT_BIN[7][1]
-      12'hBE8,  // 377 STAT_LAT_BIN[7][2]
-      12'hBEC,  // 378 STAT_LAT_BIN[7][3]
-      12'hBF0,  // 379 STAT_LAT_BIN[7][4]
-      12'hBF4,  // 380 STAT_LAT_BIN[7][5]
-      12'hBF8,  // 381 STAT_LAT_BIN[7][6]
-      12'hBFC   // 382 STAT_LAT_BIN[7][7]
+      12'h820,  // 235 DFI_TMO_RD
+      12'h824,  // 236 WDOG_STATUS
+      12'h830,  // 237 INJ_CTRL
+      12'h834,  // 238 INJ_DATA_MASK
+      12'h838,  // 239 INJ_CHECK_MASK
+      12'h83C,  // 240 INJ_ADDR
+      12'h840,  // 241 INJ_STATUS
+      12'h850,  // 242 PARITY_STATUS
+      12'h860,  // 243 BIST_CTRL
+      12'h864,  // 244 BIST_STATUS
+      12'h900,  // 245 STAT_CTRL
+      12'h904,  // 246 STAT_SAT
+      12'h908,  // 247 STAT_GRP_CAP
+      12'h910,  // 248 STAT_LAT_EDGE[0]
+      12'h914,  // 249 STAT_LAT_EDGE[1]
+      12'h918,  // 250 STAT_LAT_EDGE[2]
+      12'h91C,  // 251 STAT_LAT_EDGE[3]
+      12'h920,  // 252 STAT_LAT_EDGE[4]
+      12'h924,  // 253 STAT_LAT_EDGE[5]
+      12'h928,  // 254 STAT_LAT_EDGE[6]
+      12'h940,  // 255 STAT_RANK_HIT[0]
+      12'h950,  // 256 STAT_RANK_HIT[1]
+      12'h944,  // 257 STAT_RANK_MISS[0]
+      12'h954,  // 258 STAT_RANK_MISS[1]
+      12'h948,  // 259 STAT_RANK_CONFLICT[0]
+      12'h958,  // 260 STAT_RANK_CONFLICT[1]
+      12'hA00,  // 261 STAT_RD_GRAN[0]
+      12'hA40,  // 262 STAT_RD_GRAN[1]
+      12'hA80,  // 263 STAT_RD_GRAN[2]
+      12'hAC0,  // 264 STAT_RD_GRAN[3]
+      12'hB00,  // 265 STAT_RD_GRAN[4]
+      12'hB40,  // 266 STAT_RD_GRAN[5]
+      12'hB80,  // 267 STAT_RD_GRAN[6]
+      12'hBC0,  // 268 STAT_RD_GRAN[7]
+      12'hA04,  // 269 STAT_RD_BYTES[0]
+      12'hA44,  // 270 STAT_RD_BYTES[1]
+      12'hA84,  // 271 STAT_RD_BYTES[2]
+      12'hAC4,  // 272 STAT_RD_BYTES[3]
+      12'hB04,  // 273 STAT_RD_BYTES[4]
+      12'hB44,  // 274 STAT_RD_BYTES[5]
+      12'hB84,  // 275 STAT_RD_BYTES[6]
+      12'hBC4,  // 276 STAT_RD_BYTES[7]
+      12'hA08,  // 277 STAT_WR_GRAN[0]
+      12'hA48,  // 278 STAT_WR_GRAN[1]
+      12'hA88,  // 279 STAT_WR_GRAN[2]
+      12'hAC8,  // 280 STAT_WR_GRAN[3]
+      12'hB08,  // 281 STAT_WR_GRAN[4]
+      12'hB48,  // 282 STAT_WR_GRAN[5]
+      12'hB88,  // 283 STAT_WR_GRAN[6]
+      12'hBC8,  // 284 STAT_WR_GRAN[7]
+      12'hA0C,  // 285 STAT_WR_BYTES[0]
+      12'hA4C,  // 286 STAT_WR_BYTES[1]
+      12'hA8C,  // 287 STAT_WR_BYTES[2]
+      12'hACC,  // 288 STAT_WR_BYTES[3]
+      12'hB0C,  // 289 STAT_WR_BYTES[4]
+      12'hB4C,  // 290 STAT_WR_BYTES[5]
+      12'hB8C,  // 291 STAT_WR_BYTES[6]
+      12'hBCC,  // 292 STAT_WR_BYTES[7]
+      12'hA10,  // 293 STAT_ROW_HIT[0]
+      12'hA50,  // 294 STAT_ROW_HIT[1]
+      12'hA90,  // 295 STAT_ROW_HIT[2]
+      12'hAD0,  // 296 STAT_ROW_HIT[3]
+      12'hB10,  // 297 STAT_ROW_HIT[4]
+      12'hB50,  // 298 STAT_ROW_HIT[5]
+      12'hB90,  // 299 STAT_ROW_HIT[6]
+      12'hBD0,  // 300 STAT_ROW_HIT[7]
+      12'hA14,  // 301 STAT_ROW_MISS[0]
+      12'hA54,  // 302 STAT_ROW_MISS[1]
+      12'hA94,  // 303 STAT_ROW_MISS[2]
+      12'hAD4,  // 304 STAT_ROW_MISS[3]
+      12'hB14,  // 305 STAT_ROW_MISS[4]
+      12'hB54,  // 306 STAT_ROW_MISS[5]
+      12'hB94,  // 307 STAT_ROW_MISS[6]
+      12'hBD4,  // 308 STAT_ROW_MISS[7]
+      12'hA18,  // 309 STAT_ROW_CONFLICT[0]
+      12'hA58,  // 310 STAT_ROW_CONFLICT[1]
+      12'hA98,  // 311 STAT_ROW_CONFLICT[2]
+      12'hAD8,  // 312 STAT_ROW_CONFLICT[3]
+      12'hB18,  // 313 STAT_ROW_CONFLICT[4]
+      12'hB58,  // 314 STAT_ROW_CONFLICT[5]
+      12'hB98,  // 315 STAT_ROW_CONFLICT[6]
+      12'hBD8,  // 316 STAT_ROW_CONFLICT[7]
+      12'hA20,  // 317 STAT_LAT_BIN[0][0]
+      12'hA24,  // 318 STAT_LAT_BIN[0][1]
+      12'hA28,  // 319 STAT_LAT_BIN[0][2]
+      12'hA2C,  // 320 STAT_LAT_BIN[0][3]
+      12'hA30,  // 321 STAT_LAT_BIN[0][4]
+      12'hA34,  // 322 STAT_LAT_BIN[0][5]
+      12'hA38,  // 323 STAT_LAT_BIN[0][6]
+      12'hA3C,  // 324 STAT_LAT_BIN[0][7]
+      12'hA60,  // 325 STAT_LAT_BIN[1][0]
+      12'hA64,  // 326 STAT_LAT_BIN[1][1]
+      12'hA68,  // 327 STAT_LAT_BIN[1][2]
+      12'hA6C,  // 328 STAT_LAT_BIN[1][3]
+      12'hA70,  // 329 STAT_LAT_BIN[1][4]
+      12'hA74,  // 330 STAT_LAT_BIN[1][5]
+      12'hA78,  // 331 STAT_LAT_BIN[1][6]
+      12'hA7C,  // 332 STAT_LAT_BIN[1][7]
+      12'hAA0,  // 333 STAT_LAT_BIN[2][0]
+      12'hAA4,  // 334 STAT_LAT_BIN[2][1]
+      12'hAA8,  // 335 STAT_LAT_BIN[2][2]
+      12'hAAC,  // 336 STAT_LAT_BIN[2][3]
+      12'hAB0,  // 337 STAT_LAT_BIN[2][4]
+      12'hAB4,  // 338 STAT_LAT_BIN[2][5]
+      12'hAB8,  // 339 STAT_LAT_BIN[2][6]
+      12'hABC,  // 340 STAT_LAT_BIN[2][7]
+      12'hAE0,  // 341 STAT_LAT_BIN[3][0]
+      12'hAE4,  // 342 STAT_LAT_BIN[3][1]
+      12'hAE8,  // 343 STAT_LAT_BIN[3][2]
+      12'hAEC,  // 344 STAT_LAT_BIN[3][3]
+      12'hAF0,  // 345 STAT_LAT_BIN[3][4]
+      12'hAF4,  // 346 STAT_LAT_BIN[3][5]
+      12'hAF8,  // 347 STAT_LAT_BIN[3][6]
+      12'hAFC,  // 348 STAT_LAT_BIN[3][7]
+      12'hB20,  // 349 STAT_LAT_BIN[4][0]
+      12'hB24,  // 350 STAT_LAT_BIN[4][1]
+      12'hB28,  // 351 STAT_LAT_BIN[4][2]
+      12'hB2C,  // 352 STAT_LAT_BIN[4][3]
+      12'hB30,  // 353 STAT_LAT_BIN[4][4]
+      12'hB34,  // 354 STAT_LAT_BIN[4][5]
+      12'hB38,  // 355 STAT_LAT_BIN[4][6]
+      12'hB3C,  // 356 STAT_LAT_BIN[4][7]
+      12'hB60,  // 357 STAT_LAT_BIN[5][0]
+      12'hB64,  // 358 STAT_LAT_BIN[5][1]
+      12'hB68,  // 359 STAT_LAT_BIN[5][2]
+      12'hB6C,  // 360 STAT_LAT_BIN[5][3]
+      12'hB70,  // 361 STAT_LAT_BIN[5][4]
+      12'hB74,  // 362 STAT_LAT_BIN[5][5]
+      12'hB78,  // 363 STAT_LAT_BIN[5][6]
+      12'hB7C,  // 364 STAT_LAT_BIN[5][7]
+      12'hBA0,  // 365 STAT_LAT_BIN[6][0]
+      12'hBA4,  // 366 STAT_LAT_BIN[6][1]
+      12'hBA8,  // 367 STAT_LAT_BIN[6][2]
+      12'hBAC,  // 368 STAT_LAT_BIN[6][3]
+      12'hBB0,  // 369 STAT_LAT_BIN[6][4]
+      12'hBB4,  // 370 STAT_LAT_BIN[6][5]
+      12'hBB8,  // 371 STAT_LAT_BIN[6][6]
+      12'hBBC,  // 372 STAT_LAT_BIN[6][7]
+      12'hBE0,  // 373 STAT_LAT_BIN[7][0]
+      12'hBE4,  // 374 STAT_LAT_BIN[7][1]
+      12'hBE8,  // 375 STAT_LAT_BIN[7][2]
+      12'hBEC,  // 376 STAT_LAT_BIN[7][3]
+      12'hBF0,  // 377 STAT_LAT_BIN[7][4]
+      12'hBF4,  // 378 STAT_LAT_BIN[7][5]
+      12'hBF8,  // 379 STAT_LAT_BIN[7][6]
+      12'hBFC   // 380 STAT_LAT_BIN[7][7]
   };
   // Reset value of the RW fields (W1C and WO fields reset to 0; RO are hardware values)
   localparam logic [31:0] ELB_REG_RESET_TABLE [ELB_REG_NUM] = '{
@@ -1672,154 +1664,152 @@ package elb_reg_pkg;
       32'h00000400,  // 232 ALERT_TIMEOUT
       32'h00000000,  // 233 REPLAY_STATUS
       32'h00000000,  // 234 DFI_TMO_INIT
-      32'h00000000,  // 235 DFI_TMO_UPD
-      32'h00000000,  // 236 DFI_TMO_LP
-      32'h00000000,  // 237 DFI_TMO_RD
-      32'h00000000,  // 238 WDOG_STATUS
-      32'h00010000,  // 239 INJ_CTRL
-      32'h00000001,  // 240 INJ_DATA_MASK
-      32'h00000000,  // 241 INJ_CHECK_MASK
-      32'h00000000,  // 242 INJ_ADDR
-      32'h00000000,  // 243 INJ_STATUS
-      32'h00000000,  // 244 PARITY_STATUS
-      32'h00000001,  // 245 BIST_CTRL
-      32'h00000000,  // 246 BIST_STATUS
-      32'h00000000,  // 247 STAT_CTRL
-      32'h00000000,  // 248 STAT_SAT
-      32'h00000000,  // 249 STAT_GRP_CAP
-      32'h00000020,  // 250 STAT_LAT_EDGE[0]
-      32'h00000030,  // 251 STAT_LAT_EDGE[1]
-      32'h00000040,  // 252 STAT_LAT_EDGE[2]
-      32'h00000060,  // 253 STAT_LAT_EDGE[3]
-      32'h00000080,  // 254 STAT_LAT_EDGE[4]
-      32'h000000C0,  // 255 STAT_LAT_EDGE[5]
-      32'h00000100,  // 256 STAT_LAT_EDGE[6]
-      32'h00000000,  // 257 STAT_RANK_HIT[0]
-      32'h00000000,  // 258 STAT_RANK_HIT[1]
-      32'h00000000,  // 259 STAT_RANK_MISS[0]
-      32'h00000000,  // 260 STAT_RANK_MISS[1]
-      32'h00000000,  // 261 STAT_RANK_CONFLICT[0]
-      32'h00000000,  // 262 STAT_RANK_CONFLICT[1]
-      32'h00000000,  // 263 STAT_RD_GRAN[0]
-      32'h00000000,  // 264 STAT_RD_GRAN[1]
-      32'h00000000,  // 265 STAT_RD_GRAN[2]
-      32'h00000000,  // 266 STAT_RD_GRAN[3]
-      32'h00000000,  // 267 STAT_RD_GRAN[4]
-      32'h00000000,  // 268 STAT_RD_GRAN[5]
-      32'h00000000,  // 269 STAT_RD_GRAN[6]
-      32'h00000000,  // 270 STAT_RD_GRAN[7]
-      32'h00000000,  // 271 STAT_RD_BYTES[0]
-      32'h00000000,  // 272 STAT_RD_BYTES[1]
-      32'h00000000,  // 273 STAT_RD_BYTES[2]
-      32'h00000000,  // 274 STAT_RD_BYTES[3]
-      32'h00000000,  // 275 STAT_RD_BYTES[4]
-      32'h00000000,  // 276 STAT_RD_BYTES[5]
-      32'h00000000,  // 277 STAT_RD_BYTES[6]
-      32'h00000000,  // 278 STAT_RD_BYTES[7]
-      32'h00000000,  // 279 STAT_WR_GRAN[0]
-      32'h00000000,  // 280 STAT_WR_GRAN[1]
-      32'h00000000,  // 281 STAT_WR_GRAN[2]
-      32'h00000000,  // 282 STAT_WR_GRAN[3]
-      32'h00000000,  // 283 STAT_WR_GRAN[4]
-      32'h00000000,  // 284 STAT_WR_GRAN[5]
-      32'h00000000,  // 285 STAT_WR_GRAN[6]
-      32'h00000000,  // 286 STAT_WR_GRAN[7]
-      32'h00000000,  // 287 STAT_WR_BYTES[0]
-      32'h00000000,  // 288 STAT_WR_BYTES[1]
-      32'h00000000,  // 289 STAT_WR_BYTES[2]
-      32'h00000000,  // 290 STAT_WR_BYTES[3]
-      32'h00000000,  // 291 STAT_WR_BYTES[4]
-      32'h00000000,  // 292 STAT_WR_BYTES[5]
-      32'h00000000,  // 293 STAT_WR_BYTES[6]
-      32'h00000000,  // 294 STAT_WR_BYTES[7]
-      32'h00000000,  // 295 STAT_ROW_HIT[0]
-      32'h00000000,  // 296 STAT_ROW_HIT[1]
-      32'h00000000,  // 297 STAT_ROW_HIT[2]
-      32'h00000000,  // 298 STAT_ROW_HIT[3]
-      32'h00000000,  // 299 STAT_ROW_HIT[4]
-      32'h00000000,  // 300 STAT_ROW_HIT[5]
-      32'h00000000,  // 301 STAT_ROW_HIT[6]
-      32'h00000000,  // 302 STAT_ROW_HIT[7]
-      32'h00000000,  // 303 STAT_ROW_MISS[0]
-      32'h00000000,  // 304 STAT_ROW_MISS[1]
-      32'h00000000,  // 305 STAT_ROW_MISS[2]
-      32'h00000000,  // 306 STAT_ROW_MISS[3]
-      32'h00000000,  // 307 STAT_ROW_MISS[4]
-      32'h00000000,  // 308 STAT_ROW_MISS[5]
-      32'h00000000,  // 309 STAT_ROW_MISS[6]
-      32'h00000000,  // 310 STAT_ROW_MISS[7]
-      32'h00000000,  // 311 STAT_ROW_CONFLICT[0]
-      32'h00000000,  // 312 STAT_ROW_CONFLICT[1]
-      32'h00000000,  // 313 STAT_ROW_CONFLICT[2]
-      32'h00000000,  // 314 STAT_ROW_CONFLICT[3]
-      32'h00000000,  // 315 STAT_ROW_CONFLICT[4]
-      32'h00000000,  // 316 STAT_ROW_CONFLICT[5]
-      32'h00000000,  // 317 STAT_ROW_CONFLICT[6]
-      32'h00000000,  // 318 STAT_ROW_CONFLICT[7]
-      32'h00000000,  // 319 STAT_LAT_BIN[0][0]
-      32'h00000000,  // 320 STAT_LAT_BIN[0][1]
-      32'h00000000,  // 321 STAT_LAT_BIN[0][2]
-      32'h00000000,  // 322 STAT_LAT_BIN[0][3]
-      32'h00000000,  // 323 STAT_LAT_BIN[0][4]
-      32'h00000000,  // 324 STAT_LAT_BIN[0][5]
-      32'h00000000,  // 325 STAT_LAT_BIN[0][6]
-      32'h00000000,  // 326 STAT_LAT_BIN[0][7]
-      32'h00000000,  // 327 STAT_LAT_BIN[1][0]
-      32'h00000000,  // 328 STAT_LAT_BIN[1][1]
-      32'h00000000,  // 329 STAT_LAT_BIN[1][2]
-      32'h00000000,  // 330 STAT_LAT_BIN[1][3]
-      32'h00000000,  // 331 STAT_LAT_BIN[1][4]
-      32'h00000000,  // 332 STAT_LAT_BIN[1][5]
-      32'h00000000,  // 333 STAT_LAT_BIN[1][6]
-      32'h00000000,  // 334 STAT_LAT_BIN[1][7]
-      32'h00000000,  // 335 STAT_LAT_BIN[2][0]
-      32'h00000000,  // 336 STAT_LAT_BIN[2][1]
-      32'h00000000,  // 337 STAT_LAT_BIN[2][2]
-      32'h00000000,  // 338 STAT_LAT_BIN[2][3]
-      32'h00000000,  // 339 STAT_LAT_BIN[2][4]
-      32'h00000000,  // 340 STAT_LAT_BIN[2][5]
-      32'h00000000,  // 341 STAT_LAT_BIN[2][6]
-      32'h00000000,  // 342 STAT_LAT_BIN[2][7]
-      32'h00000000,  // 343 STAT_LAT_BIN[3][0]
-      32'h00000000,  // 344 STAT_LAT_BIN[3][1]
-      32'h00000000,  // 345 STAT_LAT_BIN[3][2]
-      32'h00000000,  // 346 STAT_LAT_BIN[3][3]
-      32'h00000000,  // 347 STAT_LAT_BIN[3][4]
-      32'h00000000,  // 348 STAT_LAT_BIN[3][5]
-      32'h00000000,  // 349 STAT_LAT_BIN[3][6]
-      32'h00000000,  // 350 STAT_LAT_BIN[3][7]
-      32'h00000000,  // 351 STAT_LAT_BIN[4][0]
-      32'h00000000,  // 352 STAT_LAT_BIN[4][1]
-      32'h00000000,  // 353 STAT_LAT_BIN[4][2]
-      32'h00000000,  // 354 STAT_LAT_BIN[4][3]
-      32'h00000000,  // 355 STAT_LAT_BIN[4][4]
-      32'h00000000,  // 356 STAT_LAT_BIN[4][5]
-      32'h00000000,  // 357 STAT_LAT_BIN[4][6]
-      32'h00000000,  // 358 STAT_LAT_BIN[4][7]
-      32'h00000000,  // 359 STAT_LAT_BIN[5][0]
-      32'h00000000,  // 360 STAT_LAT_BIN[5][1]
-      32'h00000000,  // 361 STAT_LAT_BIN[5][2]
-      32'h00000000,  // 362 STAT_LAT_BIN[5][3]
-      32'h00000000,  // 363 STAT_LAT_BIN[5][4]
-      32'h00000000,  // 364 STAT_LAT_BIN[5][5]
-      32'h00000000,  // 365 STAT_LAT_BIN[5][6]
-      32'h00000000,  // 366 STAT_LAT_BIN[5][7]
-      32'h00000000,  // 367 STAT_LAT_BIN[6][0]
-      32'h00000000,  // 368 STAT_LAT_BIN[6][1]
-      32'h00000000,  // 369 STAT_LAT_BIN[6][2]
-      32'h00000000,  // 370 STAT_LAT_BIN[6][3]
-      32'h00000000,  // 371 STAT_LAT_BIN[6][4]
-      32'h00000000,  // 372 STAT_LAT_BIN[6][5]
-      32'h00000000,  // 373 STAT_LAT_BIN[6][6]
-      32'h00000000,  // 374 STAT_LAT_BIN[6][7]
-      32'h00000000,  // 375 STAT_LAT_BIN[7][0]
-      32'h00000000,  // 376 STAT_LAT_BIN[7][1]
-      32'h00000000,  // 377 STAT_LAT_BIN[7][2]
-      32'h00000000,  // 378 STAT_LAT_BIN[7][3]
-      32'h00000000,  // 379 STAT_LAT_BIN[7][4]
-      32'h00000000,  // 380 STAT_LAT_BIN[7][5]
-      32'h00000000,  // 381 STAT_LAT_BIN[7][6]
-      32'h00000000   // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 235 DFI_TMO_RD
+      32'h00000000,  // 236 WDOG_STATUS
+      32'h00010000,  // 237 INJ_CTRL
+      32'h00000001,  // 238 INJ_DATA_MASK
+      32'h00000000,  // 239 INJ_CHECK_MASK
+      32'h00000000,  // 240 INJ_ADDR
+      32'h00000000,  // 241 INJ_STATUS
+      32'h00000000,  // 242 PARITY_STATUS
+      32'h00000001,  // 243 BIST_CTRL
+      32'h00000000,  // 244 BIST_STATUS
+      32'h00000000,  // 245 STAT_CTRL
+      32'h00000000,  // 246 STAT_SAT
+      32'h00000000,  // 247 STAT_GRP_CAP
+      32'h00000020,  // 248 STAT_LAT_EDGE[0]
+      32'h00000030,  // 249 STAT_LAT_EDGE[1]
+      32'h00000040,  // 250 STAT_LAT_EDGE[2]
+      32'h00000060,  // 251 STAT_LAT_EDGE[3]
+      32'h00000080,  // 252 STAT_LAT_EDGE[4]
+      32'h000000C0,  // 253 STAT_LAT_EDGE[5]
+      32'h00000100,  // 254 STAT_LAT_EDGE[6]
+      32'h00000000,  // 255 STAT_RANK_HIT[0]
+      32'h00000000,  // 256 STAT_RANK_HIT[1]
+      32'h00000000,  // 257 STAT_RANK_MISS[0]
+      32'h00000000,  // 258 STAT_RANK_MISS[1]
+      32'h00000000,  // 259 STAT_RANK_CONFLICT[0]
+      32'h00000000,  // 260 STAT_RANK_CONFLICT[1]
+      32'h00000000,  // 261 STAT_RD_GRAN[0]
+      32'h00000000,  // 262 STAT_RD_GRAN[1]
+      32'h00000000,  // 263 STAT_RD_GRAN[2]
+      32'h00000000,  // 264 STAT_RD_GRAN[3]
+      32'h00000000,  // 265 STAT_RD_GRAN[4]
+      32'h00000000,  // 266 STAT_RD_GRAN[5]
+      32'h00000000,  // 267 STAT_RD_GRAN[6]
+      32'h00000000,  // 268 STAT_RD_GRAN[7]
+      32'h00000000,  // 269 STAT_RD_BYTES[0]
+      32'h00000000,  // 270 STAT_RD_BYTES[1]
+      32'h00000000,  // 271 STAT_RD_BYTES[2]
+      32'h00000000,  // 272 STAT_RD_BYTES[3]
+      32'h00000000,  // 273 STAT_RD_BYTES[4]
+      32'h00000000,  // 274 STAT_RD_BYTES[5]
+      32'h00000000,  // 275 STAT_RD_BYTES[6]
+      32'h00000000,  // 276 STAT_RD_BYTES[7]
+      32'h00000000,  // 277 STAT_WR_GRAN[0]
+      32'h00000000,  // 278 STAT_WR_GRAN[1]
+      32'h00000000,  // 279 STAT_WR_GRAN[2]
+      32'h00000000,  // 280 STAT_WR_GRAN[3]
+      32'h00000000,  // 281 STAT_WR_GRAN[4]
+      32'h00000000,  // 282 STAT_WR_GRAN[5]
+      32'h00000000,  // 283 STAT_WR_GRAN[6]
+      32'h00000000,  // 284 STAT_WR_GRAN[7]
+      32'h00000000,  // 285 STAT_WR_BYTES[0]
+      32'h00000000,  // 286 STAT_WR_BYTES[1]
+      32'h00000000,  // 287 STAT_WR_BYTES[2]
+      32'h00000000,  // 288 STAT_WR_BYTES[3]
+      32'h00000000,  // 289 STAT_WR_BYTES[4]
+      32'h00000000,  // 290 STAT_WR_BYTES[5]
+      32'h00000000,  // 291 STAT_WR_BYTES[6]
+      32'h00000000,  // 292 STAT_WR_BYTES[7]
+      32'h00000000,  // 293 STAT_ROW_HIT[0]
+      32'h00000000,  // 294 STAT_ROW_HIT[1]
+      32'h00000000,  // 295 STAT_ROW_HIT[2]
+      32'h00000000,  // 296 STAT_ROW_HIT[3]
+      32'h00000000,  // 297 STAT_ROW_HIT[4]
+      32'h00000000,  // 298 STAT_ROW_HIT[5]
+      32'h00000000,  // 299 STAT_ROW_HIT[6]
+      32'h00000000,  // 300 STAT_ROW_HIT[7]
+      32'h00000000,  // 301 STAT_ROW_MISS[0]
+      32'h00000000,  // 302 STAT_ROW_MISS[1]
+      32'h00000000,  // 303 STAT_ROW_MISS[2]
+      32'h00000000,  // 304 STAT_ROW_MISS[3]
+      32'h00000000,  // 305 STAT_ROW_MISS[4]
+      32'h00000000,  // 306 STAT_ROW_MISS[5]
+      32'h00000000,  // 307 STAT_ROW_MISS[6]
+      32'h00000000,  // 308 STAT_ROW_MISS[7]
+      32'h00000000,  // 309 STAT_ROW_CONFLICT[0]
+      32'h00000000,  // 310 STAT_ROW_CONFLICT[1]
+      32'h00000000,  // 311 STAT_ROW_CONFLICT[2]
+      32'h00000000,  // 312 STAT_ROW_CONFLICT[3]
+      32'h00000000,  // 313 STAT_ROW_CONFLICT[4]
+      32'h00000000,  // 314 STAT_ROW_CONFLICT[5]
+      32'h00000000,  // 315 STAT_ROW_CONFLICT[6]
+      32'h00000000,  // 316 STAT_ROW_CONFLICT[7]
+      32'h00000000,  // 317 STAT_LAT_BIN[0][0]
+      32'h00000000,  // 318 STAT_LAT_BIN[0][1]
+      32'h00000000,  // 319 STAT_LAT_BIN[0][2]
+      32'h00000000,  // 320 STAT_LAT_BIN[0][3]
+      32'h00000000,  // 321 STAT_LAT_BIN[0][4]
+      32'h00000000,  // 322 STAT_LAT_BIN[0][5]
+      32'h00000000,  // 323 STAT_LAT_BIN[0][6]
+      32'h00000000,  // 324 STAT_LAT_BIN[0][7]
+      32'h00000000,  // 325 STAT_LAT_BIN[1][0]
+      32'h00000000,  // 326 STAT_LAT_BIN[1][1]
+      32'h00000000,  // 327 STAT_LAT_BIN[1][2]
+      32'h00000000,  // 328 STAT_LAT_BIN[1][3]
+      32'h00000000,  // 329 STAT_LAT_BIN[1][4]
+      32'h00000000,  // 330 STAT_LAT_BIN[1][5]
+      32'h00000000,  // 331 STAT_LAT_BIN[1][6]
+      32'h00000000,  // 332 STAT_LAT_BIN[1][7]
+      32'h00000000,  // 333 STAT_LAT_BIN[2][0]
+      32'h00000000,  // 334 STAT_LAT_BIN[2][1]
+      32'h00000000,  // 335 STAT_LAT_BIN[2][2]
+      32'h00000000,  // 336 STAT_LAT_BIN[2][3]
+      32'h00000000,  // 337 STAT_LAT_BIN[2][4]
+      32'h00000000,  // 338 STAT_LAT_BIN[2][5]
+      32'h00000000,  // 339 STAT_LAT_BIN[2][6]
+      32'h00000000,  // 340 STAT_LAT_BIN[2][7]
+      32'h00000000,  // 341 STAT_LAT_BIN[3][0]
+      32'h00000000,  // 342 STAT_LAT_BIN[3][1]
+      32'h00000000,  // 343 STAT_LAT_BIN[3][2]
+      32'h00000000,  // 344 STAT_LAT_BIN[3][3]
+      32'h00000000,  // 345 STAT_LAT_BIN[3][4]
+      32'h00000000,  // 346 STAT_LAT_BIN[3][5]
+      32'h00000000,  // 347 STAT_LAT_BIN[3][6]
+      32'h00000000,  // 348 STAT_LAT_BIN[3][7]
+      32'h00000000,  // 349 STAT_LAT_BIN[4][0]
+      32'h00000000,  // 350 STAT_LAT_BIN[4][1]
+      32'h00000000,  // 351 STAT_LAT_BIN[4][2]
+      32'h00000000,  // 352 STAT_LAT_BIN[4][3]
+      32'h00000000,  // 353 STAT_LAT_BIN[4][4]
+      32'h00000000,  // 354 STAT_LAT_BIN[4][5]
+      32'h00000000,  // 355 STAT_LAT_BIN[4][6]
+      32'h00000000,  // 356 STAT_LAT_BIN[4][7]
+      32'h00000000,  // 357 STAT_LAT_BIN[5][0]
+      32'h00000000,  // 358 STAT_LAT_BIN[5][1]
+      32'h00000000,  // 359 STAT_LAT_BIN[5][2]
+      32'h00000000,  // 360 STAT_LAT_BIN[5][3]
+      32'h00000000,  // 361 STAT_LAT_BIN[5][4]
+      32'h00000000,  // 362 STAT_LAT_BIN[5][5]
+      32'h00000000,  // 363 STAT_LAT_BIN[5][6]
+      32'h00000000,  // 364 STAT_LAT_BIN[5][7]
+      32'h00000000,  // 365 STAT_LAT_BIN[6][0]
+      32'h00000000,  // 366 STAT_LAT_BIN[6][1]
+      32'h00000000,  // 367 STAT_LAT_BIN[6][2]
+      32'h00000000,  // 368 STAT_LAT_BIN[6][3]
+      32'h00000000,  // 369 STAT_LAT_BIN[6][4]
+      32'h00000000,  // 370 STAT_LAT_BIN[6][5]
+      32'h00000000,  // 371 STAT_LAT_BIN[6][6]
+      32'h00000000,  // 372 STAT_LAT_BIN[6][7]
+      32'h00000000,  // 373 STAT_LAT_BIN[7][0]
+      32'h00000000,  // 374 STAT_LAT_BIN[7][1]
+      32'h00000000,  // 375 STAT_LAT_BIN[7][2]
+      32'h00000000,  // 376 STAT_LAT_BIN[7][3]
+      32'h00000000,  // 377 STAT_LAT_BIN[7][4]
+      32'h00000000,  // 378 STAT_LAT_BIN[7][5]
+      32'h00000000,  // 379 STAT_LAT_BIN[7][6]
+      32'h00000000   // 380 STAT_LAT_BIN[7][7]
   };
   // Bits of RW fields
   localparam logic [31:0] ELB_REG_RW_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2058,154 +2048,152 @@ package elb_reg_pkg;
       32'h0000FFFF,  // 232 ALERT_TIMEOUT
       32'h00000000,  // 233 REPLAY_STATUS
       32'h00FFFFFF,  // 234 DFI_TMO_INIT
-      32'hFFFFFFFF,  // 235 DFI_TMO_UPD
-      32'h0000FFFF,  // 236 DFI_TMO_LP
-      32'h000000FF,  // 237 DFI_TMO_RD
-      32'h00000000,  // 238 WDOG_STATUS
-      32'h00FF0373,  // 239 INJ_CTRL
-      32'hFFFFFFFF,  // 240 INJ_DATA_MASK
-      32'h000000FF,  // 241 INJ_CHECK_MASK
-      32'hFFFFFFFF,  // 242 INJ_ADDR
-      32'h00000000,  // 243 INJ_STATUS
-      32'h00000000,  // 244 PARITY_STATUS
-      32'h00000001,  // 245 BIST_CTRL
-      32'h00000000,  // 246 BIST_STATUS
-      32'h00000100,  // 247 STAT_CTRL
-      32'h00000000,  // 248 STAT_SAT
-      32'h00000000,  // 249 STAT_GRP_CAP
-      32'h0000FFFF,  // 250 STAT_LAT_EDGE[0]
-      32'h0000FFFF,  // 251 STAT_LAT_EDGE[1]
-      32'h0000FFFF,  // 252 STAT_LAT_EDGE[2]
-      32'h0000FFFF,  // 253 STAT_LAT_EDGE[3]
-      32'h0000FFFF,  // 254 STAT_LAT_EDGE[4]
-      32'h0000FFFF,  // 255 STAT_LAT_EDGE[5]
-      32'h0000FFFF,  // 256 STAT_LAT_EDGE[6]
-      32'h00000000,  // 257 STAT_RANK_HIT[0]
-      32'h00000000,  // 258 STAT_RANK_HIT[1]
-      32'h00000000,  // 259 STAT_RANK_MISS[0]
-      32'h00000000,  // 260 STAT_RANK_MISS[1]
-      32'h00000000,  // 261 STAT_RANK_CONFLICT[0]
-      32'h00000000,  // 262 STAT_RANK_CONFLICT[1]
-      32'h00000000,  // 263 STAT_RD_GRAN[0]
-      32'h00000000,  // 264 STAT_RD_GRAN[1]
-      32'h00000000,  // 265 STAT_RD_GRAN[2]
-      32'h00000000,  // 266 STAT_RD_GRAN[3]
-      32'h00000000,  // 267 STAT_RD_GRAN[4]
-      32'h00000000,  // 268 STAT_RD_GRAN[5]
-      32'h00000000,  // 269 STAT_RD_GRAN[6]
-      32'h00000000,  // 270 STAT_RD_GRAN[7]
-      32'h00000000,  // 271 STAT_RD_BYTES[0]
-      32'h00000000,  // 272 STAT_RD_BYTES[1]
-      32'h00000000,  // 273 STAT_RD_BYTES[2]
-      32'h00000000,  // 274 STAT_RD_BYTES[3]
-      32'h00000000,  // 275 STAT_RD_BYTES[4]
-      32'h00000000,  // 276 STAT_RD_BYTES[5]
-      32'h00000000,  // 277 STAT_RD_BYTES[6]
-      32'h00000000,  // 278 STAT_RD_BYTES[7]
-      32'h00000000,  // 279 STAT_WR_GRAN[0]
-      32'h00000000,  // 280 STAT_WR_GRAN[1]
-      32'h00000000,  // 281 STAT_WR_GRAN[2]
-      32'h00000000,  // 282 STAT_WR_GRAN[3]
-      32'h00000000,  // 283 STAT_WR_GRAN[4]
-      32'h00000000,  // 284 STAT_WR_GRAN[5]
-      32'h00000000,  // 285 STAT_WR_GRAN[6]
-      32'h00000000,  // 286 STAT_WR_GRAN[7]
-      32'h00000000,  // 287 STAT_WR_BYTES[0]
-      32'h00000000,  // 288 STAT_WR_BYTES[1]
-      32'h00000000,  // 289 STAT_WR_BYTES[2]
-      32'h00000000,  // 290 STAT_WR_BYTES[3]
-      32'h00000000,  // 291 STAT_WR_BYTES[4]
-      32'h00000000,  // 292 STAT_WR_BYTES[5]
-      32'h00000000,  // 293 STAT_WR_BYTES[6]
-      32'h00000000,  // 294 STAT_WR_BYTES[7]
-      32'h00000000,  // 295 STAT_ROW_HIT[0]
-      32'h00000000,  // 296 STAT_ROW_HIT[1]
-      32'h00000000,  // 297 STAT_ROW_HIT[2]
-      32'h00000000,  // 298 STAT_ROW_HIT[3]
-      32'h00000000,  // 299 STAT_ROW_HIT[4]
-      32'h00000000,  // 300 STAT_ROW_HIT[5]
-      32'h00000000,  // 301 STAT_ROW_HIT[6]
-      32'h00000000,  // 302 STAT_ROW_HIT[7]
-      32'h00000000,  // 303 STAT_ROW_MISS[0]
-      32'h00000000,  // 304 STAT_ROW_MISS[1]
-      32'h00000000,  // 305 STAT_ROW_MISS[2]
-      32'h00000000,  // 306 STAT_ROW_MISS[3]
-      32'h00000000,  // 307 STAT_ROW_MISS[4]
-      32'h00000000,  // 308 STAT_ROW_MISS[5]
-      32'h00000000,  // 309 STAT_ROW_MISS[6]
-      32'h00000000,  // 310 STAT_ROW_MISS[7]
-      32'h00000000,  // 311 STAT_ROW_CONFLICT[0]
-      32'h00000000,  // 312 STAT_ROW_CONFLICT[1]
-      32'h00000000,  // 313 STAT_ROW_CONFLICT[2]
-      32'h00000000,  // 314 STAT_ROW_CONFLICT[3]
-      32'h00000000,  // 315 STAT_ROW_CONFLICT[4]
-      32'h00000000,  // 316 STAT_ROW_CONFLICT[5]
-      32'h00000000,  // 317 STAT_ROW_CONFLICT[6]
-      32'h00000000,  // 318 STAT_ROW_CONFLICT[7]
-      32'h00000000,  // 319 STAT_LAT_BIN[0][0]
-      32'h00000000,  // 320 STAT_LAT_BIN[0][1]
-      32'h00000000,  // 321 STAT_LAT_BIN[0][2]
-      32'h00000000,  // 322 STAT_LAT_BIN[0][3]
-      32'h00000000,  // 323 STAT_LAT_BIN[0][4]
-      32'h00000000,  // 324 STAT_LAT_BIN[0][5]
-      32'h00000000,  // 325 STAT_LAT_BIN[0][6]
-      32'h00000000,  // 326 STAT_LAT_BIN[0][7]
-      32'h00000000,  // 327 STAT_LAT_BIN[1][0]
-      32'h00000000,  // 328 STAT_LAT_BIN[1][1]
-      32'h00000000,  // 329 STAT_LAT_BIN[1][2]
-      32'h00000000,  // 330 STAT_LAT_BIN[1][3]
-      32'h00000000,  // 331 STAT_LAT_BIN[1][4]
-      32'h00000000,  // 332 STAT_LAT_BIN[1][5]
-      32'h00000000,  // 333 STAT_LAT_BIN[1][6]
-      32'h00000000,  // 334 STAT_LAT_BIN[1][7]
-      32'h00000000,  // 335 STAT_LAT_BIN[2][0]
-      32'h00000000,  // 336 STAT_LAT_BIN[2][1]
-      32'h00000000,  // 337 STAT_LAT_BIN[2][2]
-      32'h00000000,  // 338 STAT_LAT_BIN[2][3]
-      32'h00000000,  // 339 STAT_LAT_BIN[2][4]
-      32'h00000000,  // 340 STAT_LAT_BIN[2][5]
-      32'h00000000,  // 341 STAT_LAT_BIN[2][6]
-      32'h00000000,  // 342 STAT_LAT_BIN[2][7]
-      32'h00000000,  // 343 STAT_LAT_BIN[3][0]
-      32'h00000000,  // 344 STAT_LAT_BIN[3][1]
-      32'h00000000,  // 345 STAT_LAT_BIN[3][2]
-      32'h00000000,  // 346 STAT_LAT_BIN[3][3]
-      32'h00000000,  // 347 STAT_LAT_BIN[3][4]
-      32'h00000000,  // 348 STAT_LAT_BIN[3][5]
-      32'h00000000,  // 349 STAT_LAT_BIN[3][6]
-      32'h00000000,  // 350 STAT_LAT_BIN[3][7]
-      32'h00000000,  // 351 STAT_LAT_BIN[4][0]
-      32'h00000000,  // 352 STAT_LAT_BIN[4][1]
-      32'h00000000,  // 353 STAT_LAT_BIN[4][2]
-      32'h00000000,  // 354 STAT_LAT_BIN[4][3]
-      32'h00000000,  // 355 STAT_LAT_BIN[4][4]
-      32'h00000000,  // 356 STAT_LAT_BIN[4][5]
-      32'h00000000,  // 357 STAT_LAT_BIN[4][6]
-      32'h00000000,  // 358 STAT_LAT_BIN[4][7]
-      32'h00000000,  // 359 STAT_LAT_BIN[5][0]
-      32'h00000000,  // 360 STAT_LAT_BIN[5][1]
-      32'h00000000,  // 361 STAT_LAT_BIN[5][2]
-      32'h00000000,  // 362 STAT_LAT_BIN[5][3]
-      32'h00000000,  // 363 STAT_LAT_BIN[5][4]
-      32'h00000000,  // 364 STAT_LAT_BIN[5][5]
-      32'h00000000,  // 365 STAT_LAT_BIN[5][6]
-      32'h00000000,  // 366 STAT_LAT_BIN[5][7]
-      32'h00000000,  // 367 STAT_LAT_BIN[6][0]
-      32'h00000000,  // 368 STAT_LAT_BIN[6][1]
-      32'h00000000,  // 369 STAT_LAT_BIN[6][2]
-      32'h00000000,  // 370 STAT_LAT_BIN[6][3]
-      32'h00000000,  // 371 STAT_LAT_BIN[6][4]
-      32'h00000000,  // 372 STAT_LAT_BIN[6][5]
-      32'h00000000,  // 373 STAT_LAT_BIN[6][6]
-      32'h00000000,  // 374 STAT_LAT_BIN[6][7]
-      32'h00000000,  // 375 STAT_LAT_BIN[7][0]
-      32'h00000000,  // 376 STAT_LAT_BIN[7][1]
-      32'h00000000,  // 377 STAT_LAT_BIN[7][2]
-      32'h00000000,  // 378 STAT_LAT_BIN[7][3]
-      32'h00000000,  // 379 STAT_LAT_BIN[7][4]
-      32'h00000000,  // 380 STAT_LAT_BIN[7][5]
-      32'h00000000,  // 381 STAT_LAT_BIN[7][6]
-      32'h00000000   // 382 STAT_LAT_BIN[7][7]
+      32'h000000FF,  // 235 DFI_TMO_RD
+      32'h00000000,  // 236 WDOG_STATUS
+      32'h77FF0373,  // 237 INJ_CTRL
+      32'hFFFFFFFF,  // 238 INJ_DATA_MASK
+      32'h000000FF,  // 239 INJ_CHECK_MASK
+      32'hFFFFFFFF,  // 240 INJ_ADDR
+      32'h00000000,  // 241 INJ_STATUS
+      32'h00000000,  // 242 PARITY_STATUS
+      32'h00000001,  // 243 BIST_CTRL
+      32'h00000000,  // 244 BIST_STATUS
+      32'h00000100,  // 245 STAT_CTRL
+      32'h00000000,  // 246 STAT_SAT
+      32'h00000000,  // 247 STAT_GRP_CAP
+      32'h0000FFFF,  // 248 STAT_LAT_EDGE[0]
+      32'h0000FFFF,  // 249 STAT_LAT_EDGE[1]
+      32'h0000FFFF,  // 250 STAT_LAT_EDGE[2]
+      32'h0000FFFF,  // 251 STAT_LAT_EDGE[3]
+      32'h0000FFFF,  // 252 STAT_LAT_EDGE[4]
+      32'h0000FFFF,  // 253 STAT_LAT_EDGE[5]
+      32'h0000FFFF,  // 254 STAT_LAT_EDGE[6]
+      32'h00000000,  // 255 STAT_RANK_HIT[0]
+      32'h00000000,  // 256 STAT_RANK_HIT[1]
+      32'h00000000,  // 257 STAT_RANK_MISS[0]
+      32'h00000000,  // 258 STAT_RANK_MISS[1]
+      32'h00000000,  // 259 STAT_RANK_CONFLICT[0]
+      32'h00000000,  // 260 STAT_RANK_CONFLICT[1]
+      32'h00000000,  // 261 STAT_RD_GRAN[0]
+      32'h00000000,  // 262 STAT_RD_GRAN[1]
+      32'h00000000,  // 263 STAT_RD_GRAN[2]
+      32'h00000000,  // 264 STAT_RD_GRAN[3]
+      32'h00000000,  // 265 STAT_RD_GRAN[4]
+      32'h00000000,  // 266 STAT_RD_GRAN[5]
+      32'h00000000,  // 267 STAT_RD_GRAN[6]
+      32'h00000000,  // 268 STAT_RD_GRAN[7]
+      32'h00000000,  // 269 STAT_RD_BYTES[0]
+      32'h00000000,  // 270 STAT_RD_BYTES[1]
+      32'h00000000,  // 271 STAT_RD_BYTES[2]
+      32'h00000000,  // 272 STAT_RD_BYTES[3]
+      32'h00000000,  // 273 STAT_RD_BYTES[4]
+      32'h00000000,  // 274 STAT_RD_BYTES[5]
+      32'h00000000,  // 275 STAT_RD_BYTES[6]
+      32'h00000000,  // 276 STAT_RD_BYTES[7]
+      32'h00000000,  // 277 STAT_WR_GRAN[0]
+      32'h00000000,  // 278 STAT_WR_GRAN[1]
+      32'h00000000,  // 279 STAT_WR_GRAN[2]
+      32'h00000000,  // 280 STAT_WR_GRAN[3]
+      32'h00000000,  // 281 STAT_WR_GRAN[4]
+      32'h00000000,  // 282 STAT_WR_GRAN[5]
+      32'h00000000,  // 283 STAT_WR_GRAN[6]
+      32'h00000000,  // 284 STAT_WR_GRAN[7]
+      32'h00000000,  // 285 STAT_WR_BYTES[0]
+      32'h00000000,  // 286 STAT_WR_BYTES[1]
+      32'h00000000,  // 287 STAT_WR_BYTES[2]
+      32'h00000000,  // 288 STAT_WR_BYTES[3]
+      32'h00000000,  // 289 STAT_WR_BYTES[4]
+      32'h00000000,  // 290 STAT_WR_BYTES[5]
+      32'h00000000,  // 291 STAT_WR_BYTES[6]
+      32'h00000000,  // 292 STAT_WR_BYTES[7]
+      32'h00000000,  // 293 STAT_ROW_HIT[0]
+      32'h00000000,  // 294 STAT_ROW_HIT[1]
+      32'h00000000,  // 295 STAT_ROW_HIT[2]
+      32'h00000000,  // 296 STAT_ROW_HIT[3]
+      32'h00000000,  // 297 STAT_ROW_HIT[4]
+      32'h00000000,  // 298 STAT_ROW_HIT[5]
+      32'h00000000,  // 299 STAT_ROW_HIT[6]
+      32'h00000000,  // 300 STAT_ROW_HIT[7]
+      32'h00000000,  // 301 STAT_ROW_MISS[0]
+      32'h00000000,  // 302 STAT_ROW_MISS[1]
+      32'h00000000,  // 303 STAT_ROW_MISS[2]
+      32'h00000000,  // 304 STAT_ROW_MISS[3]
+      32'h00000000,  // 305 STAT_ROW_MISS[4]
+      32'h00000000,  // 306 STAT_ROW_MISS[5]
+      32'h00000000,  // 307 STAT_ROW_MISS[6]
+      32'h00000000,  // 308 STAT_ROW_MISS[7]
+      32'h00000000,  // 309 STAT_ROW_CONFLICT[0]
+      32'h00000000,  // 310 STAT_ROW_CONFLICT[1]
+      32'h00000000,  // 311 STAT_ROW_CONFLICT[2]
+      32'h00000000,  // 312 STAT_ROW_CONFLICT[3]
+      32'h00000000,  // 313 STAT_ROW_CONFLICT[4]
+      32'h00000000,  // 314 STAT_ROW_CONFLICT[5]
+      32'h00000000,  // 315 STAT_ROW_CONFLICT[6]
+      32'h00000000,  // 316 STAT_ROW_CONFLICT[7]
+      32'h00000000,  // 317 STAT_LAT_BIN[0][0]
+      32'h00000000,  // 318 STAT_LAT_BIN[0][1]
+      32'h00000000,  // 319 STAT_LAT_BIN[0][2]
+      32'h00000000,  // 320 STAT_LAT_BIN[0][3]
+      32'h00000000,  // 321 STAT_LAT_BIN[0][4]
+      32'h00000000,  // 322 STAT_LAT_BIN[0][5]
+      32'h00000000,  // 323 STAT_LAT_BIN[0][6]
+      32'h00000000,  // 324 STAT_LAT_BIN[0][7]
+      32'h00000000,  // 325 STAT_LAT_BIN[1][0]
+      32'h00000000,  // 326 STAT_LAT_BIN[1][1]
+      32'h00000000,  // 327 STAT_LAT_BIN[1][2]
+      32'h00000000,  // 328 STAT_LAT_BIN[1][3]
+      32'h00000000,  // 329 STAT_LAT_BIN[1][4]
+      32'h00000000,  // 330 STAT_LAT_BIN[1][5]
+      32'h00000000,  // 331 STAT_LAT_BIN[1][6]
+      32'h00000000,  // 332 STAT_LAT_BIN[1][7]
+      32'h00000000,  // 333 STAT_LAT_BIN[2][0]
+      32'h00000000,  // 334 STAT_LAT_BIN[2][1]
+      32'h00000000,  // 335 STAT_LAT_BIN[2][2]
+      32'h00000000,  // 336 STAT_LAT_BIN[2][3]
+      32'h00000000,  // 337 STAT_LAT_BIN[2][4]
+      32'h00000000,  // 338 STAT_LAT_BIN[2][5]
+      32'h00000000,  // 339 STAT_LAT_BIN[2][6]
+      32'h00000000,  // 340 STAT_LAT_BIN[2][7]
+      32'h00000000,  // 341 STAT_LAT_BIN[3][0]
+      32'h00000000,  // 342 STAT_LAT_BIN[3][1]
+      32'h00000000,  // 343 STAT_LAT_BIN[3][2]
+      32'h00000000,  // 344 STAT_LAT_BIN[3][3]
+      32'h00000000,  // 345 STAT_LAT_BIN[3][4]
+      32'h00000000,  // 346 STAT_LAT_BIN[3][5]
+      32'h00000000,  // 347 STAT_LAT_BIN[3][6]
+      32'h00000000,  // 348 STAT_LAT_BIN[3][7]
+      32'h00000000,  // 349 STAT_LAT_BIN[4][0]
+      32'h00000000,  // 350 STAT_LAT_BIN[4][1]
+      32'h00000000,  // 351 STAT_LAT_BIN[4][2]
+      32'h00000000,  // 352 STAT_LAT_BIN[4][3]
+      32'h00000000,  // 353 STAT_LAT_BIN[4][4]
+      32'h00000000,  // 354 STAT_LAT_BIN[4][5]
+      32'h00000000,  // 355 STAT_LAT_BIN[4][6]
+      32'h00000000,  // 356 STAT_LAT_BIN[4][7]
+      32'h00000000,  // 357 STAT_LAT_BIN[5][0]
+      32'h00000000,  // 358 STAT_LAT_BIN[5][1]
+      32'h00000000,  // 359 STAT_LAT_BIN[5][2]
+      32'h00000000,  // 360 STAT_LAT_BIN[5][3]
+      32'h00000000,  // 361 STAT_LAT_BIN[5][4]
+      32'h00000000,  // 362 STAT_LAT_BIN[5][5]
+      32'h00000000,  // 363 STAT_LAT_BIN[5][6]
+      32'h00000000,  // 364 STAT_LAT_BIN[5][7]
+      32'h00000000,  // 365 STAT_LAT_BIN[6][0]
+      32'h00000000,  // 366 STAT_LAT_BIN[6][1]
+      32'h00000000,  // 367 STAT_LAT_BIN[6][2]
+      32'h00000000,  // 368 STAT_LAT_BIN[6][3]
+      32'h00000000,  // 369 STAT_LAT_BIN[6][4]
+      32'h00000000,  // 370 STAT_LAT_BIN[6][5]
+      32'h00000000,  // 371 STAT_LAT_BIN[6][6]
+      32'h00000000,  // 372 STAT_LAT_BIN[6][7]
+      32'h00000000,  // 373 STAT_LAT_BIN[7][0]
+      32'h00000000,  // 374 STAT_LAT_BIN[7][1]
+      32'h00000000,  // 375 STAT_LAT_BIN[7][2]
+      32'h00000000,  // 376 STAT_LAT_BIN[7][3]
+      32'h00000000,  // 377 STAT_LAT_BIN[7][4]
+      32'h00000000,  // 378 STAT_LAT_BIN[7][5]
+      32'h00000000,  // 379 STAT_LAT_BIN[7][6]
+      32'h00000000   // 380 STAT_LAT_BIN[7][7]
   };
   // Bits of RO fields
   localparam logic [31:0] ELB_REG_RO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2444,154 +2432,152 @@ package elb_reg_pkg;
       32'h00000000,  // 232 ALERT_TIMEOUT
       32'h00FFFFF3,  // 233 REPLAY_STATUS
       32'h00000000,  // 234 DFI_TMO_INIT
-      32'h00000000,  // 235 DFI_TMO_UPD
-      32'h00000000,  // 236 DFI_TMO_LP
-      32'h00000000,  // 237 DFI_TMO_RD
-      32'h00000000,  // 238 WDOG_STATUS
-      32'h00000000,  // 239 INJ_CTRL
-      32'h00000000,  // 240 INJ_DATA_MASK
-      32'h00000000,  // 241 INJ_CHECK_MASK
-      32'h00000000,  // 242 INJ_ADDR
-      32'h0000FF07,  // 243 INJ_STATUS
-      32'h00000000,  // 244 PARITY_STATUS
-      32'h00000000,  // 245 BIST_CTRL
-      32'h0000FF03,  // 246 BIST_STATUS
-      32'h00000000,  // 247 STAT_CTRL
-      32'h13FFFFFF,  // 248 STAT_SAT
-      32'hFFFFFFFF,  // 249 STAT_GRP_CAP
-      32'h00000000,  // 250 STAT_LAT_EDGE[0]
-      32'h00000000,  // 251 STAT_LAT_EDGE[1]
-      32'h00000000,  // 252 STAT_LAT_EDGE[2]
-      32'h00000000,  // 253 STAT_LAT_EDGE[3]
-      32'h00000000,  // 254 STAT_LAT_EDGE[4]
-      32'h00000000,  // 255 STAT_LAT_EDGE[5]
-      32'h00000000,  // 256 STAT_LAT_EDGE[6]
-      32'hFFFFFFFF,  // 257 STAT_RANK_HIT[0]
-      32'hFFFFFFFF,  // 258 STAT_RANK_HIT[1]
-      32'hFFFFFFFF,  // 259 STAT_RANK_MISS[0]
-      32'hFFFFFFFF,  // 260 STAT_RANK_MISS[1]
-      32'hFFFFFFFF,  // 261 STAT_RANK_CONFLICT[0]
-      32'hFFFFFFFF,  // 262 STAT_RANK_CONFLICT[1]
-      32'hFFFFFFFF,  // 263 STAT_RD_GRAN[0]
-      32'hFFFFFFFF,  // 264 STAT_RD_GRAN[1]
-      32'hFFFFFFFF,  // 265 STAT_RD_GRAN[2]
-      32'hFFFFFFFF,  // 266 STAT_RD_GRAN[3]
-      32'hFFFFFFFF,  // 267 STAT_RD_GRAN[4]
-      32'hFFFFFFFF,  // 268 STAT_RD_GRAN[5]
-      32'hFFFFFFFF,  // 269 STAT_RD_GRAN[6]
-      32'hFFFFFFFF,  // 270 STAT_RD_GRAN[7]
-      32'hFFFFFFFF,  // 271 STAT_RD_BYTES[0]
-      32'hFFFFFFFF,  // 272 STAT_RD_BYTES[1]
-      32'hFFFFFFFF,  // 273 STAT_RD_BYTES[2]
-      32'hFFFFFFFF,  // 274 STAT_RD_BYTES[3]
-      32'hFFFFFFFF,  // 275 STAT_RD_BYTES[4]
-      32'hFFFFFFFF,  // 276 STAT_RD_BYTES[5]
-      32'hFFFFFFFF,  // 277 STAT_RD_BYTES[6]
-      32'hFFFFFFFF,  // 278 STAT_RD_BYTES[7]
-      32'hFFFFFFFF,  // 279 STAT_WR_GRAN[0]
-      32'hFFFFFFFF,  // 280 STAT_WR_GRAN[1]
-      32'hFFFFFFFF,  // 281 STAT_WR_GRAN[2]
-      32'hFFFFFFFF,  // 282 STAT_WR_GRAN[3]
-      32'hFFFFFFFF,  // 283 STAT_WR_GRAN[4]
-      32'hFFFFFFFF,  // 284 STAT_WR_GRAN[5]
-      32'hFFFFFFFF,  // 285 STAT_WR_GRAN[6]
-      32'hFFFFFFFF,  // 286 STAT_WR_GRAN[7]
-      32'hFFFFFFFF,  // 287 STAT_WR_BYTES[0]
-      32'hFFFFFFFF,  // 288 STAT_WR_BYTES[1]
-      32'hFFFFFFFF,  // 289 STAT_WR_BYTES[2]
-      32'hFFFFFFFF,  // 290 STAT_WR_BYTES[3]
-      32'hFFFFFFFF,  // 291 STAT_WR_BYTES[4]
-      32'hFFFFFFFF,  // 292 STAT_WR_BYTES[5]
-      32'hFFFFFFFF,  // 293 STAT_WR_BYTES[6]
-      32'hFFFFFFFF,  // 294 STAT_WR_BYTES[7]
-      32'hFFFFFFFF,  // 295 STAT_ROW_HIT[0]
-      32'hFFFFFFFF,  // 296 STAT_ROW_HIT[1]
-      32'hFFFFFFFF,  // 297 STAT_ROW_HIT[2]
-      32'hFFFFFFFF,  // 298 STAT_ROW_HIT[3]
-      32'hFFFFFFFF,  // 299 STAT_ROW_HIT[4]
-      32'hFFFFFFFF,  // 300 STAT_ROW_HIT[5]
-      32'hFFFFFFFF,  // 301 STAT_ROW_HIT[6]
-      32'hFFFFFFFF,  // 302 STAT_ROW_HIT[7]
-      32'hFFFFFFFF,  // 303 STAT_ROW_MISS[0]
-      32'hFFFFFFFF,  // 304 STAT_ROW_MISS[1]
-      32'hFFFFFFFF,  // 305 STAT_ROW_MISS[2]
-      32'hFFFFFFFF,  // 306 STAT_ROW_MISS[3]
-      32'hFFFFFFFF,  // 307 STAT_ROW_MISS[4]
-      32'hFFFFFFFF,  // 308 STAT_ROW_MISS[5]
-      32'hFFFFFFFF,  // 309 STAT_ROW_MISS[6]
-      32'hFFFFFFFF,  // 310 STAT_ROW_MISS[7]
-      32'hFFFFFFFF,  // 311 STAT_ROW_CONFLICT[0]
-      32'hFFFFFFFF,  // 312 STAT_ROW_CONFLICT[1]
-      32'hFFFFFFFF,  // 313 STAT_ROW_CONFLICT[2]
-      32'hFFFFFFFF,  // 314 STAT_ROW_CONFLICT[3]
-      32'hFFFFFFFF,  // 315 STAT_ROW_CONFLICT[4]
-      32'hFFFFFFFF,  // 316 STAT_ROW_CONFLICT[5]
-      32'hFFFFFFFF,  // 317 STAT_ROW_CONFLICT[6]
-      32'hFFFFFFFF,  // 318 STAT_ROW_CONFLICT[7]
-      32'hFFFFFFFF,  // 319 STAT_LAT_BIN[0][0]
-      32'hFFFFFFFF,  // 320 STAT_LAT_BIN[0][1]
-      32'hFFFFFFFF,  // 321 STAT_LAT_BIN[0][2]
-      32'hFFFFFFFF,  // 322 STAT_LAT_BIN[0][3]
-      32'hFFFFFFFF,  // 323 STAT_LAT_BIN[0][4]
-      32'hFFFFFFFF,  // 324 STAT_LAT_BIN[0][5]
-      32'hFFFFFFFF,  // 325 STAT_LAT_BIN[0][6]
-      32'hFFFFFFFF,  // 326 STAT_LAT_BIN[0][7]
-      32'hFFFFFFFF,  // 327 STAT_LAT_BIN[1][0]
-      32'hFFFFFFFF,  // 328 STAT_LAT_BIN[1][1]
-      32'hFFFFFFFF,  // 329 STAT_LAT_BIN[1][2]
-      32'hFFFFFFFF,  // 330 STAT_LAT_BIN[1][3]
-      32'hFFFFFFFF,  // 331 STAT_LAT_BIN[1][4]
-      32'hFFFFFFFF,  // 332 STAT_LAT_BIN[1][5]
-      32'hFFFFFFFF,  // 333 STAT_LAT_BIN[1][6]
-      32'hFFFFFFFF,  // 334 STAT_LAT_BIN[1][7]
-      32'hFFFFFFFF,  // 335 STAT_LAT_BIN[2][0]
-      32'hFFFFFFFF,  // 336 STAT_LAT_BIN[2][1]
-      32'hFFFFFFFF,  // 337 STAT_LAT_BIN[2][2]
-      32'hFFFFFFFF,  // 338 STAT_LAT_BIN[2][3]
-      32'hFFFFFFFF,  // 339 STAT_LAT_BIN[2][4]
-      32'hFFFFFFFF,  // 340 STAT_LAT_BIN[2][5]
-      32'hFFFFFFFF,  // 341 STAT_LAT_BIN[2][6]
-      32'hFFFFFFFF,  // 342 STAT_LAT_BIN[2][7]
-      32'hFFFFFFFF,  // 343 STAT_LAT_BIN[3][0]
-      32'hFFFFFFFF,  // 344 STAT_LAT_BIN[3][1]
-      32'hFFFFFFFF,  // 345 STAT_LAT_BIN[3][2]
-      32'hFFFFFFFF,  // 346 STAT_LAT_BIN[3][3]
-      32'hFFFFFFFF,  // 347 STAT_LAT_BIN[3][4]
-      32'hFFFFFFFF,  // 348 STAT_LAT_BIN[3][5]
-      32'hFFFFFFFF,  // 349 STAT_LAT_BIN[3][6]
-      32'hFFFFFFFF,  // 350 STAT_LAT_BIN[3][7]
-      32'hFFFFFFFF,  // 351 STAT_LAT_BIN[4][0]
-      32'hFFFFFFFF,  // 352 STAT_LAT_BIN[4][1]
-      32'hFFFFFFFF,  // 353 STAT_LAT_BIN[4][2]
-      32'hFFFFFFFF,  // 354 STAT_LAT_BIN[4][3]
-      32'hFFFFFFFF,  // 355 STAT_LAT_BIN[4][4]
-      32'hFFFFFFFF,  // 356 STAT_LAT_BIN[4][5]
-      32'hFFFFFFFF,  // 357 STAT_LAT_BIN[4][6]
-      32'hFFFFFFFF,  // 358 STAT_LAT_BIN[4][7]
-      32'hFFFFFFFF,  // 359 STAT_LAT_BIN[5][0]
-      32'hFFFFFFFF,  // 360 STAT_LAT_BIN[5][1]
-      32'hFFFFFFFF,  // 361 STAT_LAT_BIN[5][2]
-      32'hFFFFFFFF,  // 362 STAT_LAT_BIN[5][3]
-      32'hFFFFFFFF,  // 363 STAT_LAT_BIN[5][4]
-      32'hFFFFFFFF,  // 364 STAT_LAT_BIN[5][5]
-      32'hFFFFFFFF,  // 365 STAT_LAT_BIN[5][6]
-      32'hFFFFFFFF,  // 366 STAT_LAT_BIN[5][7]
-      32'hFFFFFFFF,  // 367 STAT_LAT_BIN[6][0]
-      32'hFFFFFFFF,  // 368 STAT_LAT_BIN[6][1]
-      32'hFFFFFFFF,  // 369 STAT_LAT_BIN[6][2]
-      32'hFFFFFFFF,  // 370 STAT_LAT_BIN[6][3]
-      32'hFFFFFFFF,  // 371 STAT_LAT_BIN[6][4]
-      32'hFFFFFFFF,  // 372 STAT_LAT_BIN[6][5]
-      32'hFFFFFFFF,  // 373 STAT_LAT_BIN[6][6]
-      32'hFFFFFFFF,  // 374 STAT_LAT_BIN[6][7]
-      32'hFFFFFFFF,  // 375 STAT_LAT_BIN[7][0]
-      32'hFFFFFFFF,  // 376 STAT_LAT_BIN[7][1]
-      32'hFFFFFFFF,  // 377 STAT_LAT_BIN[7][2]
-      32'hFFFFFFFF,  // 378 STAT_LAT_BIN[7][3]
-      32'hFFFFFFFF,  // 379 STAT_LAT_BIN[7][4]
-      32'hFFFFFFFF,  // 380 STAT_LAT_BIN[7][5]
-      32'hFFFFFFFF,  // 381 STAT_LAT_BIN[7][6]
-      32'hFFFFFFFF   // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 235 DFI_TMO_RD
+      32'h00000000,  // 236 WDOG_STATUS
+      32'h00000000,  // 237 INJ_CTRL
+      32'h00000000,  // 238 INJ_DATA_MASK
+      32'h00000000,  // 239 INJ_CHECK_MASK
+      32'h00000000,  // 240 INJ_ADDR
+      32'h0000FF07,  // 241 INJ_STATUS
+      32'h00000000,  // 242 PARITY_STATUS
+      32'h00000000,  // 243 BIST_CTRL
+      32'h0000FF03,  // 244 BIST_STATUS
+      32'h00000000,  // 245 STAT_CTRL
+      32'h13FFFFFF,  // 246 STAT_SAT
+      32'hFFFFFFFF,  // 247 STAT_GRP_CAP
+      32'h00000000,  // 248 STAT_LAT_EDGE[0]
+      32'h00000000,  // 249 STAT_LAT_EDGE[1]
+      32'h00000000,  // 250 STAT_LAT_EDGE[2]
+      32'h00000000,  // 251 STAT_LAT_EDGE[3]
+      32'h00000000,  // 252 STAT_LAT_EDGE[4]
+      32'h00000000,  // 253 STAT_LAT_EDGE[5]
+      32'h00000000,  // 254 STAT_LAT_EDGE[6]
+      32'hFFFFFFFF,  // 255 STAT_RANK_HIT[0]
+      32'hFFFFFFFF,  // 256 STAT_RANK_HIT[1]
+      32'hFFFFFFFF,  // 257 STAT_RANK_MISS[0]
+      32'hFFFFFFFF,  // 258 STAT_RANK_MISS[1]
+      32'hFFFFFFFF,  // 259 STAT_RANK_CONFLICT[0]
+      32'hFFFFFFFF,  // 260 STAT_RANK_CONFLICT[1]
+      32'hFFFFFFFF,  // 261 STAT_RD_GRAN[0]
+      32'hFFFFFFFF,  // 262 STAT_RD_GRAN[1]
+      32'hFFFFFFFF,  // 263 STAT_RD_GRAN[2]
+      32'hFFFFFFFF,  // 264 STAT_RD_GRAN[3]
+      32'hFFFFFFFF,  // 265 STAT_RD_GRAN[4]
+      32'hFFFFFFFF,  // 266 STAT_RD_GRAN[5]
+      32'hFFFFFFFF,  // 267 STAT_RD_GRAN[6]
+      32'hFFFFFFFF,  // 268 STAT_RD_GRAN[7]
+      32'hFFFFFFFF,  // 269 STAT_RD_BYTES[0]
+      32'hFFFFFFFF,  // 270 STAT_RD_BYTES[1]
+      32'hFFFFFFFF,  // 271 STAT_RD_BYTES[2]
+      32'hFFFFFFFF,  // 272 STAT_RD_BYTES[3]
+      32'hFFFFFFFF,  // 273 STAT_RD_BYTES[4]
+      32'hFFFFFFFF,  // 274 STAT_RD_BYTES[5]
+      32'hFFFFFFFF,  // 275 STAT_RD_BYTES[6]
+      32'hFFFFFFFF,  // 276 STAT_RD_BYTES[7]
+      32'hFFFFFFFF,  // 277 STAT_WR_GRAN[0]
+      32'hFFFFFFFF,  // 278 STAT_WR_GRAN[1]
+      32'hFFFFFFFF,  // 279 STAT_WR_GRAN[2]
+      32'hFFFFFFFF,  // 280 STAT_WR_GRAN[3]
+      32'hFFFFFFFF,  // 281 STAT_WR_GRAN[4]
+      32'hFFFFFFFF,  // 282 STAT_WR_GRAN[5]
+      32'hFFFFFFFF,  // 283 STAT_WR_GRAN[6]
+      32'hFFFFFFFF,  // 284 STAT_WR_GRAN[7]
+      32'hFFFFFFFF,  // 285 STAT_WR_BYTES[0]
+      32'hFFFFFFFF,  // 286 STAT_WR_BYTES[1]
+      32'hFFFFFFFF,  // 287 STAT_WR_BYTES[2]
+      32'hFFFFFFFF,  // 288 STAT_WR_BYTES[3]
+      32'hFFFFFFFF,  // 289 STAT_WR_BYTES[4]
+      32'hFFFFFFFF,  // 290 STAT_WR_BYTES[5]
+      32'hFFFFFFFF,  // 291 STAT_WR_BYTES[6]
+      32'hFFFFFFFF,  // 292 STAT_WR_BYTES[7]
+      32'hFFFFFFFF,  // 293 STAT_ROW_HIT[0]
+      32'hFFFFFFFF,  // 294 STAT_ROW_HIT[1]
+      32'hFFFFFFFF,  // 295 STAT_ROW_HIT[2]
+      32'hFFFFFFFF,  // 296 STAT_ROW_HIT[3]
+      32'hFFFFFFFF,  // 297 STAT_ROW_HIT[4]
+      32'hFFFFFFFF,  // 298 STAT_ROW_HIT[5]
+      32'hFFFFFFFF,  // 299 STAT_ROW_HIT[6]
+      32'hFFFFFFFF,  // 300 STAT_ROW_HIT[7]
+      32'hFFFFFFFF,  // 301 STAT_ROW_MISS[0]
+      32'hFFFFFFFF,  // 302 STAT_ROW_MISS[1]
+      32'hFFFFFFFF,  // 303 STAT_ROW_MISS[2]
+      32'hFFFFFFFF,  // 304 STAT_ROW_MISS[3]
+      32'hFFFFFFFF,  // 305 STAT_ROW_MISS[4]
+      32'hFFFFFFFF,  // 306 STAT_ROW_MISS[5]
+      32'hFFFFFFFF,  // 307 STAT_ROW_MISS[6]
+      32'hFFFFFFFF,  // 308 STAT_ROW_MISS[7]
+      32'hFFFFFFFF,  // 309 STAT_ROW_CONFLICT[0]
+      32'hFFFFFFFF,  // 310 STAT_ROW_CONFLICT[1]
+      32'hFFFFFFFF,  // 311 STAT_ROW_CONFLICT[2]
+      32'hFFFFFFFF,  // 312 STAT_ROW_CONFLICT[3]
+      32'hFFFFFFFF,  // 313 STAT_ROW_CONFLICT[4]
+      32'hFFFFFFFF,  // 314 STAT_ROW_CONFLICT[5]
+      32'hFFFFFFFF,  // 315 STAT_ROW_CONFLICT[6]
+      32'hFFFFFFFF,  // 316 STAT_ROW_CONFLICT[7]
+      32'hFFFFFFFF,  // 317 STAT_LAT_BIN[0][0]
+      32'hFFFFFFFF,  // 318 STAT_LAT_BIN[0][1]
+      32'hFFFFFFFF,  // 319 STAT_LAT_BIN[0][2]
+      32'hFFFFFFFF,  // 320 STAT_LAT_BIN[0][3]
+      32'hFFFFFFFF,  // 321 STAT_LAT_BIN[0][4]
+      32'hFFFFFFFF,  // 322 STAT_LAT_BIN[0][5]
+      32'hFFFFFFFF,  // 323 STAT_LAT_BIN[0][6]
+      32'hFFFFFFFF,  // 324 STAT_LAT_BIN[0][7]
+      32'hFFFFFFFF,  // 325 STAT_LAT_BIN[1][0]
+      32'hFFFFFFFF,  // 326 STAT_LAT_BIN[1][1]
+      32'hFFFFFFFF,  // 327 STAT_LAT_BIN[1][2]
+      32'hFFFFFFFF,  // 328 STAT_LAT_BIN[1][3]
+      32'hFFFFFFFF,  // 329 STAT_LAT_BIN[1][4]
+      32'hFFFFFFFF,  // 330 STAT_LAT_BIN[1][5]
+      32'hFFFFFFFF,  // 331 STAT_LAT_BIN[1][6]
+      32'hFFFFFFFF,  // 332 STAT_LAT_BIN[1][7]
+      32'hFFFFFFFF,  // 333 STAT_LAT_BIN[2][0]
+      32'hFFFFFFFF,  // 334 STAT_LAT_BIN[2][1]
+      32'hFFFFFFFF,  // 335 STAT_LAT_BIN[2][2]
+      32'hFFFFFFFF,  // 336 STAT_LAT_BIN[2][3]
+      32'hFFFFFFFF,  // 337 STAT_LAT_BIN[2][4]
+      32'hFFFFFFFF,  // 338 STAT_LAT_BIN[2][5]
+      32'hFFFFFFFF,  // 339 STAT_LAT_BIN[2][6]
+      32'hFFFFFFFF,  // 340 STAT_LAT_BIN[2][7]
+      32'hFFFFFFFF,  // 341 STAT_LAT_BIN[3][0]
+      32'hFFFFFFFF,  // 342 STAT_LAT_BIN[3][1]
+      32'hFFFFFFFF,  // 343 STAT_LAT_BIN[3][2]
+      32'hFFFFFFFF,  // 344 STAT_LAT_BIN[3][3]
+      32'hFFFFFFFF,  // 345 STAT_LAT_BIN[3][4]
+      32'hFFFFFFFF,  // 346 STAT_LAT_BIN[3][5]
+      32'hFFFFFFFF,  // 347 STAT_LAT_BIN[3][6]
+      32'hFFFFFFFF,  // 348 STAT_LAT_BIN[3][7]
+      32'hFFFFFFFF,  // 349 STAT_LAT_BIN[4][0]
+      32'hFFFFFFFF,  // 350 STAT_LAT_BIN[4][1]
+      32'hFFFFFFFF,  // 351 STAT_LAT_BIN[4][2]
+      32'hFFFFFFFF,  // 352 STAT_LAT_BIN[4][3]
+      32'hFFFFFFFF,  // 353 STAT_LAT_BIN[4][4]
+      32'hFFFFFFFF,  // 354 STAT_LAT_BIN[4][5]
+      32'hFFFFFFFF,  // 355 STAT_LAT_BIN[4][6]
+      32'hFFFFFFFF,  // 356 STAT_LAT_BIN[4][7]
+      32'hFFFFFFFF,  // 357 STAT_LAT_BIN[5][0]
+      32'hFFFFFFFF,  // 358 STAT_LAT_BIN[5][1]
+      32'hFFFFFFFF,  // 359 STAT_LAT_BIN[5][2]
+      32'hFFFFFFFF,  // 360 STAT_LAT_BIN[5][3]
+      32'hFFFFFFFF,  // 361 STAT_LAT_BIN[5][4]
+      32'hFFFFFFFF,  // 362 STAT_LAT_BIN[5][5]
+      32'hFFFFFFFF,  // 363 STAT_LAT_BIN[5][6]
+      32'hFFFFFFFF,  // 364 STAT_LAT_BIN[5][7]
+      32'hFFFFFFFF,  // 365 STAT_LAT_BIN[6][0]
+      32'hFFFFFFFF,  // 366 STAT_LAT_BIN[6][1]
+      32'hFFFFFFFF,  // 367 STAT_LAT_BIN[6][2]
+      32'hFFFFFFFF,  // 368 STAT_LAT_BIN[6][3]
+      32'hFFFFFFFF,  // 369 STAT_LAT_BIN[6][4]
+      32'hFFFFFFFF,  // 370 STAT_LAT_BIN[6][5]
+      32'hFFFFFFFF,  // 371 STAT_LAT_BIN[6][6]
+      32'hFFFFFFFF,  // 372 STAT_LAT_BIN[6][7]
+      32'hFFFFFFFF,  // 373 STAT_LAT_BIN[7][0]
+      32'hFFFFFFFF,  // 374 STAT_LAT_BIN[7][1]
+      32'hFFFFFFFF,  // 375 STAT_LAT_BIN[7][2]
+      32'hFFFFFFFF,  // 376 STAT_LAT_BIN[7][3]
+      32'hFFFFFFFF,  // 377 STAT_LAT_BIN[7][4]
+      32'hFFFFFFFF,  // 378 STAT_LAT_BIN[7][5]
+      32'hFFFFFFFF,  // 379 STAT_LAT_BIN[7][6]
+      32'hFFFFFFFF   // 380 STAT_LAT_BIN[7][7]
   };
   // Bits of W1C fields
   localparam logic [31:0] ELB_REG_W1C_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2830,154 +2816,152 @@ package elb_reg_pkg;
       32'h00000000,  // 232 ALERT_TIMEOUT
       32'h00000000,  // 233 REPLAY_STATUS
       32'h00000000,  // 234 DFI_TMO_INIT
-      32'h00000000,  // 235 DFI_TMO_UPD
-      32'h00000000,  // 236 DFI_TMO_LP
-      32'h00000000,  // 237 DFI_TMO_RD
-      32'h0000001F,  // 238 WDOG_STATUS
-      32'h00000000,  // 239 INJ_CTRL
-      32'h00000000,  // 240 INJ_DATA_MASK
-      32'h00000000,  // 241 INJ_CHECK_MASK
-      32'h00000000,  // 242 INJ_ADDR
-      32'h00000000,  // 243 INJ_STATUS
-      32'h0000000F,  // 244 PARITY_STATUS
-      32'h00000000,  // 245 BIST_CTRL
-      32'h00000000,  // 246 BIST_STATUS
-      32'h00000000,  // 247 STAT_CTRL
-      32'h00000000,  // 248 STAT_SAT
-      32'h00000000,  // 249 STAT_GRP_CAP
-      32'h00000000,  // 250 STAT_LAT_EDGE[0]
-      32'h00000000,  // 251 STAT_LAT_EDGE[1]
-      32'h00000000,  // 252 STAT_LAT_EDGE[2]
-      32'h00000000,  // 253 STAT_LAT_EDGE[3]
-      32'h00000000,  // 254 STAT_LAT_EDGE[4]
-      32'h00000000,  // 255 STAT_LAT_EDGE[5]
-      32'h00000000,  // 256 STAT_LAT_EDGE[6]
-      32'h00000000,  // 257 STAT_RANK_HIT[0]
-      32'h00000000,  // 258 STAT_RANK_HIT[1]
-      32'h00000000,  // 259 STAT_RANK_MISS[0]
-      32'h00000000,  // 260 STAT_RANK_MISS[1]
-      32'h00000000,  // 261 STAT_RANK_CONFLICT[0]
-      32'h00000000,  // 262 STAT_RANK_CONFLICT[1]
-      32'h00000000,  // 263 STAT_RD_GRAN[0]
-      32'h00000000,  // 264 STAT_RD_GRAN[1]
-      32'h00000000,  // 265 STAT_RD_GRAN[2]
-      32'h00000000,  // 266 STAT_RD_GRAN[3]
-      32'h00000000,  // 267 STAT_RD_GRAN[4]
-      32'h00000000,  // 268 STAT_RD_GRAN[5]
-      32'h00000000,  // 269 STAT_RD_GRAN[6]
-      32'h00000000,  // 270 STAT_RD_GRAN[7]
-      32'h00000000,  // 271 STAT_RD_BYTES[0]
-      32'h00000000,  // 272 STAT_RD_BYTES[1]
-      32'h00000000,  // 273 STAT_RD_BYTES[2]
-      32'h00000000,  // 274 STAT_RD_BYTES[3]
-      32'h00000000,  // 275 STAT_RD_BYTES[4]
-      32'h00000000,  // 276 STAT_RD_BYTES[5]
-      32'h00000000,  // 277 STAT_RD_BYTES[6]
-      32'h00000000,  // 278 STAT_RD_BYTES[7]
-      32'h00000000,  // 279 STAT_WR_GRAN[0]
-      32'h00000000,  // 280 STAT_WR_GRAN[1]
-      32'h00000000,  // 281 STAT_WR_GRAN[2]
-      32'h00000000,  // 282 STAT_WR_GRAN[3]
-      32'h00000000,  // 283 STAT_WR_GRAN[4]
-      32'h00000000,  // 284 STAT_WR_GRAN[5]
-      32'h00000000,  // 285 STAT_WR_GRAN[6]
-      32'h00000000,  // 286 STAT_WR_GRAN[7]
-      32'h00000000,  // 287 STAT_WR_BYTES[0]
-      32'h00000000,  // 288 STAT_WR_BYTES[1]
-      32'h00000000,  // 289 STAT_WR_BYTES[2]
-      32'h00000000,  // 290 STAT_WR_BYTES[3]
-      32'h00000000,  // 291 STAT_WR_BYTES[4]
-      32'h00000000,  // 292 STAT_WR_BYTES[5]
-      32'h00000000,  // 293 STAT_WR_BYTES[6]
-      32'h00000000,  // 294 STAT_WR_BYTES[7]
-      32'h00000000,  // 295 STAT_ROW_HIT[0]
-      32'h00000000,  // 296 STAT_ROW_HIT[1]
-      32'h00000000,  // 297 STAT_ROW_HIT[2]
-      32'h00000000,  // 298 STAT_ROW_HIT[3]
-      32'h00000000,  // 299 STAT_ROW_HIT[4]
-      32'h00000000,  // 300 STAT_ROW_HIT[5]
-      32'h00000000,  // 301 STAT_ROW_HIT[6]
-      32'h00000000,  // 302 STAT_ROW_HIT[7]
-      32'h00000000,  // 303 STAT_ROW_MISS[0]
-      32'h00000000,  // 304 STAT_ROW_MISS[1]
-      32'h00000000,  // 305 STAT_ROW_MISS[2]
-      32'h00000000,  // 306 STAT_ROW_MISS[3]
-      32'h00000000,  // 307 STAT_ROW_MISS[4]
-      32'h00000000,  // 308 STAT_ROW_MISS[5]
-      32'h00000000,  // 309 STAT_ROW_MISS[6]
-      32'h00000000,  // 310 STAT_ROW_MISS[7]
-      32'h00000000,  // 311 STAT_ROW_CONFLICT[0]
-      32'h00000000,  // 312 STAT_ROW_CONFLICT[1]
-      32'h00000000,  // 313 STAT_ROW_CONFLICT[2]
-      32'h00000000,  // 314 STAT_ROW_CONFLICT[3]
-      32'h00000000,  // 315 STAT_ROW_CONFLICT[4]
-      32'h00000000,  // 316 STAT_ROW_CONFLICT[5]
-      32'h00000000,  // 317 STAT_ROW_CONFLICT[6]
-      32'h00000000,  // 318 STAT_ROW_CONFLICT[7]
-      32'h00000000,  // 319 STAT_LAT_BIN[0][0]
-      32'h00000000,  // 320 STAT_LAT_BIN[0][1]
-      32'h00000000,  // 321 STAT_LAT_BIN[0][2]
-      32'h00000000,  // 322 STAT_LAT_BIN[0][3]
-      32'h00000000,  // 323 STAT_LAT_BIN[0][4]
-      32'h00000000,  // 324 STAT_LAT_BIN[0][5]
-      32'h00000000,  // 325 STAT_LAT_BIN[0][6]
-      32'h00000000,  // 326 STAT_LAT_BIN[0][7]
-      32'h00000000,  // 327 STAT_LAT_BIN[1][0]
-      32'h00000000,  // 328 STAT_LAT_BIN[1][1]
-      32'h00000000,  // 329 STAT_LAT_BIN[1][2]
-      32'h00000000,  // 330 STAT_LAT_BIN[1][3]
-      32'h00000000,  // 331 STAT_LAT_BIN[1][4]
-      32'h00000000,  // 332 STAT_LAT_BIN[1][5]
-      32'h00000000,  // 333 STAT_LAT_BIN[1][6]
-      32'h00000000,  // 334 STAT_LAT_BIN[1][7]
-      32'h00000000,  // 335 STAT_LAT_BIN[2][0]
-      32'h00000000,  // 336 STAT_LAT_BIN[2][1]
-      32'h00000000,  // 337 STAT_LAT_BIN[2][2]
-      32'h00000000,  // 338 STAT_LAT_BIN[2][3]
-      32'h00000000,  // 339 STAT_LAT_BIN[2][4]
-      32'h00000000,  // 340 STAT_LAT_BIN[2][5]
-      32'h00000000,  // 341 STAT_LAT_BIN[2][6]
-      32'h00000000,  // 342 STAT_LAT_BIN[2][7]
-      32'h00000000,  // 343 STAT_LAT_BIN[3][0]
-      32'h00000000,  // 344 STAT_LAT_BIN[3][1]
-      32'h00000000,  // 345 STAT_LAT_BIN[3][2]
-      32'h00000000,  // 346 STAT_LAT_BIN[3][3]
-      32'h00000000,  // 347 STAT_LAT_BIN[3][4]
-      32'h00000000,  // 348 STAT_LAT_BIN[3][5]
-      32'h00000000,  // 349 STAT_LAT_BIN[3][6]
-      32'h00000000,  // 350 STAT_LAT_BIN[3][7]
-      32'h00000000,  // 351 STAT_LAT_BIN[4][0]
-      32'h00000000,  // 352 STAT_LAT_BIN[4][1]
-      32'h00000000,  // 353 STAT_LAT_BIN[4][2]
-      32'h00000000,  // 354 STAT_LAT_BIN[4][3]
-      32'h00000000,  // 355 STAT_LAT_BIN[4][4]
-      32'h00000000,  // 356 STAT_LAT_BIN[4][5]
-      32'h00000000,  // 357 STAT_LAT_BIN[4][6]
-      32'h00000000,  // 358 STAT_LAT_BIN[4][7]
-      32'h00000000,  // 359 STAT_LAT_BIN[5][0]
-      32'h00000000,  // 360 STAT_LAT_BIN[5][1]
-      32'h00000000,  // 361 STAT_LAT_BIN[5][2]
-      32'h00000000,  // 362 STAT_LAT_BIN[5][3]
-      32'h00000000,  // 363 STAT_LAT_BIN[5][4]
-      32'h00000000,  // 364 STAT_LAT_BIN[5][5]
-      32'h00000000,  // 365 STAT_LAT_BIN[5][6]
-      32'h00000000,  // 366 STAT_LAT_BIN[5][7]
-      32'h00000000,  // 367 STAT_LAT_BIN[6][0]
-      32'h00000000,  // 368 STAT_LAT_BIN[6][1]
-      32'h00000000,  // 369 STAT_LAT_BIN[6][2]
-      32'h00000000,  // 370 STAT_LAT_BIN[6][3]
-      32'h00000000,  // 371 STAT_LAT_BIN[6][4]
-      32'h00000000,  // 372 STAT_LAT_BIN[6][5]
-      32'h00000000,  // 373 STAT_LAT_BIN[6][6]
-      32'h00000000,  // 374 STAT_LAT_BIN[6][7]
-      32'h00000000,  // 375 STAT_LAT_BIN[7][0]
-      32'h00000000,  // 376 STAT_LAT_BIN[7][1]
-      32'h00000000,  // 377 STAT_LAT_BIN[7][2]
-      32'h00000000,  // 378 STAT_LAT_BIN[7][3]
-      32'h00000000,  // 379 STAT_LAT_BIN[7][4]
-      32'h00000000,  // 380 STAT_LAT_BIN[7][5]
-      32'h00000000,  // 381 STAT_LAT_BIN[7][6]
-      32'h00000000   // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 235 DFI_TMO_RD
+      32'h0000003F,  // 236 WDOG_STATUS
+      32'h00000000,  // 237 INJ_CTRL
+      32'h00000000,  // 238 INJ_DATA_MASK
+      32'h00000000,  // 239 INJ_CHECK_MASK
+      32'h00000000,  // 240 INJ_ADDR
+      32'h00000000,  // 241 INJ_STATUS
+      32'h0000000F,  // 242 PARITY_STATUS
+      32'h00000000,  // 243 BIST_CTRL
+      32'h00000000,  // 244 BIST_STATUS
+      32'h00000000,  // 245 STAT_CTRL
+      32'h00000000,  // 246 STAT_SAT
+      32'h00000000,  // 247 STAT_GRP_CAP
+      32'h00000000,  // 248 STAT_LAT_EDGE[0]
+      32'h00000000,  // 249 STAT_LAT_EDGE[1]
+      32'h00000000,  // 250 STAT_LAT_EDGE[2]
+      32'h00000000,  // 251 STAT_LAT_EDGE[3]
+      32'h00000000,  // 252 STAT_LAT_EDGE[4]
+      32'h00000000,  // 253 STAT_LAT_EDGE[5]
+      32'h00000000,  // 254 STAT_LAT_EDGE[6]
+      32'h00000000,  // 255 STAT_RANK_HIT[0]
+      32'h00000000,  // 256 STAT_RANK_HIT[1]
+      32'h00000000,  // 257 STAT_RANK_MISS[0]
+      32'h00000000,  // 258 STAT_RANK_MISS[1]
+      32'h00000000,  // 259 STAT_RANK_CONFLICT[0]
+      32'h00000000,  // 260 STAT_RANK_CONFLICT[1]
+      32'h00000000,  // 261 STAT_RD_GRAN[0]
+      32'h00000000,  // 262 STAT_RD_GRAN[1]
+      32'h00000000,  // 263 STAT_RD_GRAN[2]
+      32'h00000000,  // 264 STAT_RD_GRAN[3]
+      32'h00000000,  // 265 STAT_RD_GRAN[4]
+      32'h00000000,  // 266 STAT_RD_GRAN[5]
+      32'h00000000,  // 267 STAT_RD_GRAN[6]
+      32'h00000000,  // 268 STAT_RD_GRAN[7]
+      32'h00000000,  // 269 STAT_RD_BYTES[0]
+      32'h00000000,  // 270 STAT_RD_BYTES[1]
+      32'h00000000,  // 271 STAT_RD_BYTES[2]
+      32'h00000000,  // 272 STAT_RD_BYTES[3]
+      32'h00000000,  // 273 STAT_RD_BYTES[4]
+      32'h00000000,  // 274 STAT_RD_BYTES[5]
+      32'h00000000,  // 275 STAT_RD_BYTES[6]
+      32'h00000000,  // 276 STAT_RD_BYTES[7]
+      32'h00000000,  // 277 STAT_WR_GRAN[0]
+      32'h00000000,  // 278 STAT_WR_GRAN[1]
+      32'h00000000,  // 279 STAT_WR_GRAN[2]
+      32'h00000000,  // 280 STAT_WR_GRAN[3]
+      32'h00000000,  // 281 STAT_WR_GRAN[4]
+      32'h00000000,  // 282 STAT_WR_GRAN[5]
+      32'h00000000,  // 283 STAT_WR_GRAN[6]
+      32'h00000000,  // 284 STAT_WR_GRAN[7]
+      32'h00000000,  // 285 STAT_WR_BYTES[0]
+      32'h00000000,  // 286 STAT_WR_BYTES[1]
+      32'h00000000,  // 287 STAT_WR_BYTES[2]
+      32'h00000000,  // 288 STAT_WR_BYTES[3]
+      32'h00000000,  // 289 STAT_WR_BYTES[4]
+      32'h00000000,  // 290 STAT_WR_BYTES[5]
+      32'h00000000,  // 291 STAT_WR_BYTES[6]
+      32'h00000000,  // 292 STAT_WR_BYTES[7]
+      32'h00000000,  // 293 STAT_ROW_HIT[0]
+      32'h00000000,  // 294 STAT_ROW_HIT[1]
+      32'h00000000,  // 295 STAT_ROW_HIT[2]
+      32'h00000000,  // 296 STAT_ROW_HIT[3]
+      32'h00000000,  // 297 STAT_ROW_HIT[4]
+      32'h00000000,  // 298 STAT_ROW_HIT[5]
+      32'h00000000,  // 299 STAT_ROW_HIT[6]
+      32'h00000000,  // 300 STAT_ROW_HIT[7]
+      32'h00000000,  // 301 STAT_ROW_MISS[0]
+      32'h00000000,  // 302 STAT_ROW_MISS[1]
+      32'h00000000,  // 303 STAT_ROW_MISS[2]
+      32'h00000000,  // 304 STAT_ROW_MISS[3]
+      32'h00000000,  // 305 STAT_ROW_MISS[4]
+      32'h00000000,  // 306 STAT_ROW_MISS[5]
+      32'h00000000,  // 307 STAT_ROW_MISS[6]
+      32'h00000000,  // 308 STAT_ROW_MISS[7]
+      32'h00000000,  // 309 STAT_ROW_CONFLICT[0]
+      32'h00000000,  // 310 STAT_ROW_CONFLICT[1]
+      32'h00000000,  // 311 STAT_ROW_CONFLICT[2]
+      32'h00000000,  // 312 STAT_ROW_CONFLICT[3]
+      32'h00000000,  // 313 STAT_ROW_CONFLICT[4]
+      32'h00000000,  // 314 STAT_ROW_CONFLICT[5]
+      32'h00000000,  // 315 STAT_ROW_CONFLICT[6]
+      32'h00000000,  // 316 STAT_ROW_CONFLICT[7]
+      32'h00000000,  // 317 STAT_LAT_BIN[0][0]
+      32'h00000000,  // 318 STAT_LAT_BIN[0][1]
+      32'h00000000,  // 319 STAT_LAT_BIN[0][2]
+      32'h00000000,  // 320 STAT_LAT_BIN[0][3]
+      32'h00000000,  // 321 STAT_LAT_BIN[0][4]
+      32'h00000000,  // 322 STAT_LAT_BIN[0][5]
+      32'h00000000,  // 323 STAT_LAT_BIN[0][6]
+      32'h00000000,  // 324 STAT_LAT_BIN[0][7]
+      32'h00000000,  // 325 STAT_LAT_BIN[1][0]
+      32'h00000000,  // 326 STAT_LAT_BIN[1][1]
+      32'h00000000,  // 327 STAT_LAT_BIN[1][2]
+      32'h00000000,  // 328 STAT_LAT_BIN[1][3]
+      32'h00000000,  // 329 STAT_LAT_BIN[1][4]
+      32'h00000000,  // 330 STAT_LAT_BIN[1][5]
+      32'h00000000,  // 331 STAT_LAT_BIN[1][6]
+      32'h00000000,  // 332 STAT_LAT_BIN[1][7]
+      32'h00000000,  // 333 STAT_LAT_BIN[2][0]
+      32'h00000000,  // 334 STAT_LAT_BIN[2][1]
+      32'h00000000,  // 335 STAT_LAT_BIN[2][2]
+      32'h00000000,  // 336 STAT_LAT_BIN[2][3]
+      32'h00000000,  // 337 STAT_LAT_BIN[2][4]
+      32'h00000000,  // 338 STAT_LAT_BIN[2][5]
+      32'h00000000,  // 339 STAT_LAT_BIN[2][6]
+      32'h00000000,  // 340 STAT_LAT_BIN[2][7]
+      32'h00000000,  // 341 STAT_LAT_BIN[3][0]
+      32'h00000000,  // 342 STAT_LAT_BIN[3][1]
+      32'h00000000,  // 343 STAT_LAT_BIN[3][2]
+      32'h00000000,  // 344 STAT_LAT_BIN[3][3]
+      32'h00000000,  // 345 STAT_LAT_BIN[3][4]
+      32'h00000000,  // 346 STAT_LAT_BIN[3][5]
+      32'h00000000,  // 347 STAT_LAT_BIN[3][6]
+      32'h00000000,  // 348 STAT_LAT_BIN[3][7]
+      32'h00000000,  // 349 STAT_LAT_BIN[4][0]
+      32'h00000000,  // 350 STAT_LAT_BIN[4][1]
+      32'h00000000,  // 351 STAT_LAT_BIN[4][2]
+      32'h00000000,  // 352 STAT_LAT_BIN[4][3]
+      32'h00000000,  // 353 STAT_LAT_BIN[4][4]
+      32'h00000000,  // 354 STAT_LAT_BIN[4][5]
+      32'h00000000,  // 355 STAT_LAT_BIN[4][6]
+      32'h00000000,  // 356 STAT_LAT_BIN[4][7]
+      32'h00000000,  // 357 STAT_LAT_BIN[5][0]
+      32'h00000000,  // 358 STAT_LAT_BIN[5][1]
+      32'h00000000,  // 359 STAT_LAT_BIN[5][2]
+      32'h00000000,  // 360 STAT_LAT_BIN[5][3]
+      32'h00000000,  // 361 STAT_LAT_BIN[5][4]
+      32'h00000000,  // 362 STAT_LAT_BIN[5][5]
+      32'h00000000,  // 363 STAT_LAT_BIN[5][6]
+      32'h00000000,  // 364 STAT_LAT_BIN[5][7]
+      32'h00000000,  // 365 STAT_LAT_BIN[6][0]
+      32'h00000000,  // 366 STAT_LAT_BIN[6][1]
+      32'h00000000,  // 367 STAT_LAT_BIN[6][2]
+      32'h00000000,  // 368 STAT_LAT_BIN[6][3]
+      32'h00000000,  // 369 STAT_LAT_BIN[6][4]
+      32'h00000000,  // 370 STAT_LAT_BIN[6][5]
+      32'h00000000,  // 371 STAT_LAT_BIN[6][6]
+      32'h00000000,  // 372 STAT_LAT_BIN[6][7]
+      32'h00000000,  // 373 STAT_LAT_BIN[7][0]
+      32'h00000000,  // 374 STAT_LAT_BIN[7][1]
+      32'h00000000,  // 375 STAT_LAT_BIN[7][2]
+      32'h00000000,  // 376 STAT_LAT_BIN[7][3]
+      32'h00000000,  // 377 STAT_LAT_BIN[7][4]
+      32'h00000000,  // 378 STAT_LAT_BIN[7][5]
+      32'h00000000,  // 379 STAT_LAT_BIN[7][6]
+      32'h00000000   // 380 STAT_LAT_BIN[7][7]
   };
   // Bits of WO fields
   localparam logic [31:0] ELB_REG_WO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3216,154 +3200,152 @@ package elb_reg_pkg;
       32'h00000000,  // 232 ALERT_TIMEOUT
       32'h00000000,  // 233 REPLAY_STATUS
       32'h00000000,  // 234 DFI_TMO_INIT
-      32'h00000000,  // 235 DFI_TMO_UPD
-      32'h00000000,  // 236 DFI_TMO_LP
-      32'h00000000,  // 237 DFI_TMO_RD
-      32'h00000000,  // 238 WDOG_STATUS
-      32'h00000000,  // 239 INJ_CTRL
-      32'h00000000,  // 240 INJ_DATA_MASK
-      32'h00000000,  // 241 INJ_CHECK_MASK
-      32'h00000000,  // 242 INJ_ADDR
-      32'h00000000,  // 243 INJ_STATUS
-      32'h00000000,  // 244 PARITY_STATUS
-      32'h00000000,  // 245 BIST_CTRL
-      32'h00000000,  // 246 BIST_STATUS
-      32'h00000001,  // 247 STAT_CTRL
-      32'h00000000,  // 248 STAT_SAT
-      32'h00000000,  // 249 STAT_GRP_CAP
-      32'h00000000,  // 250 STAT_LAT_EDGE[0]
-      32'h00000000,  // 251 STAT_LAT_EDGE[1]
-      32'h00000000,  // 252 STAT_LAT_EDGE[2]
-      32'h00000000,  // 253 STAT_LAT_EDGE[3]
-      32'h00000000,  // 254 STAT_LAT_EDGE[4]
-      32'h00000000,  // 255 STAT_LAT_EDGE[5]
-      32'h00000000,  // 256 STAT_LAT_EDGE[6]
-      32'h00000000,  // 257 STAT_RANK_HIT[0]
-      32'h00000000,  // 258 STAT_RANK_HIT[1]
-      32'h00000000,  // 259 STAT_RANK_MISS[0]
-      32'h00000000,  // 260 STAT_RANK_MISS[1]
-      32'h00000000,  // 261 STAT_RANK_CONFLICT[0]
-      32'h00000000,  // 262 STAT_RANK_CONFLICT[1]
-      32'h00000000,  // 263 STAT_RD_GRAN[0]
-      32'h00000000,  // 264 STAT_RD_GRAN[1]
-      32'h00000000,  // 265 STAT_RD_GRAN[2]
-      32'h00000000,  // 266 STAT_RD_GRAN[3]
-      32'h00000000,  // 267 STAT_RD_GRAN[4]
-      32'h00000000,  // 268 STAT_RD_GRAN[5]
-      32'h00000000,  // 269 STAT_RD_GRAN[6]
-      32'h00000000,  // 270 STAT_RD_GRAN[7]
-      32'h00000000,  // 271 STAT_RD_BYTES[0]
-      32'h00000000,  // 272 STAT_RD_BYTES[1]
-      32'h00000000,  // 273 STAT_RD_BYTES[2]
-      32'h00000000,  // 274 STAT_RD_BYTES[3]
-      32'h00000000,  // 275 STAT_RD_BYTES[4]
-      32'h00000000,  // 276 STAT_RD_BYTES[5]
-      32'h00000000,  // 277 STAT_RD_BYTES[6]
-      32'h00000000,  // 278 STAT_RD_BYTES[7]
-      32'h00000000,  // 279 STAT_WR_GRAN[0]
-      32'h00000000,  // 280 STAT_WR_GRAN[1]
-      32'h00000000,  // 281 STAT_WR_GRAN[2]
-      32'h00000000,  // 282 STAT_WR_GRAN[3]
-      32'h00000000,  // 283 STAT_WR_GRAN[4]
-      32'h00000000,  // 284 STAT_WR_GRAN[5]
-      32'h00000000,  // 285 STAT_WR_GRAN[6]
-      32'h00000000,  // 286 STAT_WR_GRAN[7]
-      32'h00000000,  // 287 STAT_WR_BYTES[0]
-      32'h00000000,  // 288 STAT_WR_BYTES[1]
-      32'h00000000,  // 289 STAT_WR_BYTES[2]
-      32'h00000000,  // 290 STAT_WR_BYTES[3]
-      32'h00000000,  // 291 STAT_WR_BYTES[4]
-      32'h00000000,  // 292 STAT_WR_BYTES[5]
-      32'h00000000,  // 293 STAT_WR_BYTES[6]
-      32'h00000000,  // 294 STAT_WR_BYTES[7]
-      32'h00000000,  // 295 STAT_ROW_HIT[0]
-      32'h00000000,  // 296 STAT_ROW_HIT[1]
-      32'h00000000,  // 297 STAT_ROW_HIT[2]
-      32'h00000000,  // 298 STAT_ROW_HIT[3]
-      32'h00000000,  // 299 STAT_ROW_HIT[4]
-      32'h00000000,  // 300 STAT_ROW_HIT[5]
-      32'h00000000,  // 301 STAT_ROW_HIT[6]
-      32'h00000000,  // 302 STAT_ROW_HIT[7]
-      32'h00000000,  // 303 STAT_ROW_MISS[0]
-      32'h00000000,  // 304 STAT_ROW_MISS[1]
-      32'h00000000,  // 305 STAT_ROW_MISS[2]
-      32'h00000000,  // 306 STAT_ROW_MISS[3]
-      32'h00000000,  // 307 STAT_ROW_MISS[4]
-      32'h00000000,  // 308 STAT_ROW_MISS[5]
-      32'h00000000,  // 309 STAT_ROW_MISS[6]
-      32'h00000000,  // 310 STAT_ROW_MISS[7]
-      32'h00000000,  // 311 STAT_ROW_CONFLICT[0]
-      32'h00000000,  // 312 STAT_ROW_CONFLICT[1]
-      32'h00000000,  // 313 STAT_ROW_CONFLICT[2]
-      32'h00000000,  // 314 STAT_ROW_CONFLICT[3]
-      32'h00000000,  // 315 STAT_ROW_CONFLICT[4]
-      32'h00000000,  // 316 STAT_ROW_CONFLICT[5]
-      32'h00000000,  // 317 STAT_ROW_CONFLICT[6]
-      32'h00000000,  // 318 STAT_ROW_CONFLICT[7]
-      32'h00000000,  // 319 STAT_LAT_BIN[0][0]
-      32'h00000000,  // 320 STAT_LAT_BIN[0][1]
-      32'h00000000,  // 321 STAT_LAT_BIN[0][2]
-      32'h00000000,  // 322 STAT_LAT_BIN[0][3]
-      32'h00000000,  // 323 STAT_LAT_BIN[0][4]
-      32'h00000000,  // 324 STAT_LAT_BIN[0][5]
-      32'h00000000,  // 325 STAT_LAT_BIN[0][6]
-      32'h00000000,  // 326 STAT_LAT_BIN[0][7]
-      32'h00000000,  // 327 STAT_LAT_BIN[1][0]
-      32'h00000000,  // 328 STAT_LAT_BIN[1][1]
-      32'h00000000,  // 329 STAT_LAT_BIN[1][2]
-      32'h00000000,  // 330 STAT_LAT_BIN[1][3]
-      32'h00000000,  // 331 STAT_LAT_BIN[1][4]
-      32'h00000000,  // 332 STAT_LAT_BIN[1][5]
-      32'h00000000,  // 333 STAT_LAT_BIN[1][6]
-      32'h00000000,  // 334 STAT_LAT_BIN[1][7]
-      32'h00000000,  // 335 STAT_LAT_BIN[2][0]
-      32'h00000000,  // 336 STAT_LAT_BIN[2][1]
-      32'h00000000,  // 337 STAT_LAT_BIN[2][2]
-      32'h00000000,  // 338 STAT_LAT_BIN[2][3]
-      32'h00000000,  // 339 STAT_LAT_BIN[2][4]
-      32'h00000000,  // 340 STAT_LAT_BIN[2][5]
-      32'h00000000,  // 341 STAT_LAT_BIN[2][6]
-      32'h00000000,  // 342 STAT_LAT_BIN[2][7]
-      32'h00000000,  // 343 STAT_LAT_BIN[3][0]
-      32'h00000000,  // 344 STAT_LAT_BIN[3][1]
-      32'h00000000,  // 345 STAT_LAT_BIN[3][2]
-      32'h00000000,  // 346 STAT_LAT_BIN[3][3]
-      32'h00000000,  // 347 STAT_LAT_BIN[3][4]
-      32'h00000000,  // 348 STAT_LAT_BIN[3][5]
-      32'h00000000,  // 349 STAT_LAT_BIN[3][6]
-      32'h00000000,  // 350 STAT_LAT_BIN[3][7]
-      32'h00000000,  // 351 STAT_LAT_BIN[4][0]
-      32'h00000000,  // 352 STAT_LAT_BIN[4][1]
-      32'h00000000,  // 353 STAT_LAT_BIN[4][2]
-      32'h00000000,  // 354 STAT_LAT_BIN[4][3]
-      32'h00000000,  // 355 STAT_LAT_BIN[4][4]
-      32'h00000000,  // 356 STAT_LAT_BIN[4][5]
-      32'h00000000,  // 357 STAT_LAT_BIN[4][6]
-      32'h00000000,  // 358 STAT_LAT_BIN[4][7]
-      32'h00000000,  // 359 STAT_LAT_BIN[5][0]
-      32'h00000000,  // 360 STAT_LAT_BIN[5][1]
-      32'h00000000,  // 361 STAT_LAT_BIN[5][2]
-      32'h00000000,  // 362 STAT_LAT_BIN[5][3]
-      32'h00000000,  // 363 STAT_LAT_BIN[5][4]
-      32'h00000000,  // 364 STAT_LAT_BIN[5][5]
-      32'h00000000,  // 365 STAT_LAT_BIN[5][6]
-      32'h00000000,  // 366 STAT_LAT_BIN[5][7]
-      32'h00000000,  // 367 STAT_LAT_BIN[6][0]
-      32'h00000000,  // 368 STAT_LAT_BIN[6][1]
-      32'h00000000,  // 369 STAT_LAT_BIN[6][2]
-      32'h00000000,  // 370 STAT_LAT_BIN[6][3]
-      32'h00000000,  // 371 STAT_LAT_BIN[6][4]
-      32'h00000000,  // 372 STAT_LAT_BIN[6][5]
-      32'h00000000,  // 373 STAT_LAT_BIN[6][6]
-      32'h00000000,  // 374 STAT_LAT_BIN[6][7]
-      32'h00000000,  // 375 STAT_LAT_BIN[7][0]
-      32'h00000000,  // 376 STAT_LAT_BIN[7][1]
-      32'h00000000,  // 377 STAT_LAT_BIN[7][2]
-      32'h00000000,  // 378 STAT_LAT_BIN[7][3]
-      32'h00000000,  // 379 STAT_LAT_BIN[7][4]
-      32'h00000000,  // 380 STAT_LAT_BIN[7][5]
-      32'h00000000,  // 381 STAT_LAT_BIN[7][6]
-      32'h00000000   // 382 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 235 DFI_TMO_RD
+      32'h00000000,  // 236 WDOG_STATUS
+      32'h00000000,  // 237 INJ_CTRL
+      32'h00000000,  // 238 INJ_DATA_MASK
+      32'h00000000,  // 239 INJ_CHECK_MASK
+      32'h00000000,  // 240 INJ_ADDR
+      32'h00000000,  // 241 INJ_STATUS
+      32'h00000000,  // 242 PARITY_STATUS
+      32'h00000000,  // 243 BIST_CTRL
+      32'h00000000,  // 244 BIST_STATUS
+      32'h00000001,  // 245 STAT_CTRL
+      32'h00000000,  // 246 STAT_SAT
+      32'h00000000,  // 247 STAT_GRP_CAP
+      32'h00000000,  // 248 STAT_LAT_EDGE[0]
+      32'h00000000,  // 249 STAT_LAT_EDGE[1]
+      32'h00000000,  // 250 STAT_LAT_EDGE[2]
+      32'h00000000,  // 251 STAT_LAT_EDGE[3]
+      32'h00000000,  // 252 STAT_LAT_EDGE[4]
+      32'h00000000,  // 253 STAT_LAT_EDGE[5]
+      32'h00000000,  // 254 STAT_LAT_EDGE[6]
+      32'h00000000,  // 255 STAT_RANK_HIT[0]
+      32'h00000000,  // 256 STAT_RANK_HIT[1]
+      32'h00000000,  // 257 STAT_RANK_MISS[0]
+      32'h00000000,  // 258 STAT_RANK_MISS[1]
+      32'h00000000,  // 259 STAT_RANK_CONFLICT[0]
+      32'h00000000,  // 260 STAT_RANK_CONFLICT[1]
+      32'h00000000,  // 261 STAT_RD_GRAN[0]
+      32'h00000000,  // 262 STAT_RD_GRAN[1]
+      32'h00000000,  // 263 STAT_RD_GRAN[2]
+      32'h00000000,  // 264 STAT_RD_GRAN[3]
+      32'h00000000,  // 265 STAT_RD_GRAN[4]
+      32'h00000000,  // 266 STAT_RD_GRAN[5]
+      32'h00000000,  // 267 STAT_RD_GRAN[6]
+      32'h00000000,  // 268 STAT_RD_GRAN[7]
+      32'h00000000,  // 269 STAT_RD_BYTES[0]
+      32'h00000000,  // 270 STAT_RD_BYTES[1]
+      32'h00000000,  // 271 STAT_RD_BYTES[2]
+      32'h00000000,  // 272 STAT_RD_BYTES[3]
+      32'h00000000,  // 273 STAT_RD_BYTES[4]
+      32'h00000000,  // 274 STAT_RD_BYTES[5]
+      32'h00000000,  // 275 STAT_RD_BYTES[6]
+      32'h00000000,  // 276 STAT_RD_BYTES[7]
+      32'h00000000,  // 277 STAT_WR_GRAN[0]
+      32'h00000000,  // 278 STAT_WR_GRAN[1]
+      32'h00000000,  // 279 STAT_WR_GRAN[2]
+      32'h00000000,  // 280 STAT_WR_GRAN[3]
+      32'h00000000,  // 281 STAT_WR_GRAN[4]
+      32'h00000000,  // 282 STAT_WR_GRAN[5]
+      32'h00000000,  // 283 STAT_WR_GRAN[6]
+      32'h00000000,  // 284 STAT_WR_GRAN[7]
+      32'h00000000,  // 285 STAT_WR_BYTES[0]
+      32'h00000000,  // 286 STAT_WR_BYTES[1]
+      32'h00000000,  // 287 STAT_WR_BYTES[2]
+      32'h00000000,  // 288 STAT_WR_BYTES[3]
+      32'h00000000,  // 289 STAT_WR_BYTES[4]
+      32'h00000000,  // 290 STAT_WR_BYTES[5]
+      32'h00000000,  // 291 STAT_WR_BYTES[6]
+      32'h00000000,  // 292 STAT_WR_BYTES[7]
+      32'h00000000,  // 293 STAT_ROW_HIT[0]
+      32'h00000000,  // 294 STAT_ROW_HIT[1]
+      32'h00000000,  // 295 STAT_ROW_HIT[2]
+      32'h00000000,  // 296 STAT_ROW_HIT[3]
+      32'h00000000,  // 297 STAT_ROW_HIT[4]
+      32'h00000000,  // 298 STAT_ROW_HIT[5]
+      32'h00000000,  // 299 STAT_ROW_HIT[6]
+      32'h00000000,  // 300 STAT_ROW_HIT[7]
+      32'h00000000,  // 301 STAT_ROW_MISS[0]
+      32'h00000000,  // 302 STAT_ROW_MISS[1]
+      32'h00000000,  // 303 STAT_ROW_MISS[2]
+      32'h00000000,  // 304 STAT_ROW_MISS[3]
+      32'h00000000,  // 305 STAT_ROW_MISS[4]
+      32'h00000000,  // 306 STAT_ROW_MISS[5]
+      32'h00000000,  // 307 STAT_ROW_MISS[6]
+      32'h00000000,  // 308 STAT_ROW_MISS[7]
+      32'h00000000,  // 309 STAT_ROW_CONFLICT[0]
+      32'h00000000,  // 310 STAT_ROW_CONFLICT[1]
+      32'h00000000,  // 311 STAT_ROW_CONFLICT[2]
+      32'h00000000,  // 312 STAT_ROW_CONFLICT[3]
+      32'h00000000,  // 313 STAT_ROW_CONFLICT[4]
+      32'h00000000,  // 314 STAT_ROW_CONFLICT[5]
+      32'h00000000,  // 315 STAT_ROW_CONFLICT[6]
+      32'h00000000,  // 316 STAT_ROW_CONFLICT[7]
+      32'h00000000,  // 317 STAT_LAT_BIN[0][0]
+      32'h00000000,  // 318 STAT_LAT_BIN[0][1]
+      32'h00000000,  // 319 STAT_LAT_BIN[0][2]
+      32'h00000000,  // 320 STAT_LAT_BIN[0][3]
+      32'h00000000,  // 321 STAT_LAT_BIN[0][4]
+      32'h00000000,  // 322 STAT_LAT_BIN[0][5]
+      32'h00000000,  // 323 STAT_LAT_BIN[0][6]
+      32'h00000000,  // 324 STAT_LAT_BIN[0][7]
+      32'h00000000,  // 325 STAT_LAT_BIN[1][0]
+      32'h00000000,  // 326 STAT_LAT_BIN[1][1]
+      32'h00000000,  // 327 STAT_LAT_BIN[1][2]
+      32'h00000000,  // 328 STAT_LAT_BIN[1][3]
+      32'h00000000,  // 329 STAT_LAT_BIN[1][4]
+      32'h00000000,  // 330 STAT_LAT_BIN[1][5]
+      32'h00000000,  // 331 STAT_LAT_BIN[1][6]
+      32'h00000000,  // 332 STAT_LAT_BIN[1][7]
+      32'h00000000,  // 333 STAT_LAT_BIN[2][0]
+      32'h00000000,  // 334 STAT_LAT_BIN[2][1]
+      32'h00000000,  // 335 STAT_LAT_BIN[2][2]
+      32'h00000000,  // 336 STAT_LAT_BIN[2][3]
+      32'h00000000,  // 337 STAT_LAT_BIN[2][4]
+      32'h00000000,  // 338 STAT_LAT_BIN[2][5]
+      32'h00000000,  // 339 STAT_LAT_BIN[2][6]
+      32'h00000000,  // 340 STAT_LAT_BIN[2][7]
+      32'h00000000,  // 341 STAT_LAT_BIN[3][0]
+      32'h00000000,  // 342 STAT_LAT_BIN[3][1]
+      32'h00000000,  // 343 STAT_LAT_BIN[3][2]
+      32'h00000000,  // 344 STAT_LAT_BIN[3][3]
+      32'h00000000,  // 345 STAT_LAT_BIN[3][4]
+      32'h00000000,  // 346 STAT_LAT_BIN[3][5]
+      32'h00000000,  // 347 STAT_LAT_BIN[3][6]
+      32'h00000000,  // 348 STAT_LAT_BIN[3][7]
+      32'h00000000,  // 349 STAT_LAT_BIN[4][0]
+      32'h00000000,  // 350 STAT_LAT_BIN[4][1]
+      32'h00000000,  // 351 STAT_LAT_BIN[4][2]
+      32'h00000000,  // 352 STAT_LAT_BIN[4][3]
+      32'h00000000,  // 353 STAT_LAT_BIN[4][4]
+      32'h00000000,  // 354 STAT_LAT_BIN[4][5]
+      32'h00000000,  // 355 STAT_LAT_BIN[4][6]
+      32'h00000000,  // 356 STAT_LAT_BIN[4][7]
+      32'h00000000,  // 357 STAT_LAT_BIN[5][0]
+      32'h00000000,  // 358 STAT_LAT_BIN[5][1]
+      32'h00000000,  // 359 STAT_LAT_BIN[5][2]
+      32'h00000000,  // 360 STAT_LAT_BIN[5][3]
+      32'h00000000,  // 361 STAT_LAT_BIN[5][4]
+      32'h00000000,  // 362 STAT_LAT_BIN[5][5]
+      32'h00000000,  // 363 STAT_LAT_BIN[5][6]
+      32'h00000000,  // 364 STAT_LAT_BIN[5][7]
+      32'h00000000,  // 365 STAT_LAT_BIN[6][0]
+      32'h00000000,  // 366 STAT_LAT_BIN[6][1]
+      32'h00000000,  // 367 STAT_LAT_BIN[6][2]
+      32'h00000000,  // 368 STAT_LAT_BIN[6][3]
+      32'h00000000,  // 369 STAT_LAT_BIN[6][4]
+      32'h00000000,  // 370 STAT_LAT_BIN[6][5]
+      32'h00000000,  // 371 STAT_LAT_BIN[6][6]
+      32'h00000000,  // 372 STAT_LAT_BIN[6][7]
+      32'h00000000,  // 373 STAT_LAT_BIN[7][0]
+      32'h00000000,  // 374 STAT_LAT_BIN[7][1]
+      32'h00000000,  // 375 STAT_LAT_BIN[7][2]
+      32'h00000000,  // 376 STAT_LAT_BIN[7][3]
+      32'h00000000,  // 377 STAT_LAT_BIN[7][4]
+      32'h00000000,  // 378 STAT_LAT_BIN[7][5]
+      32'h00000000,  // 379 STAT_LAT_BIN[7][6]
+      32'h00000000   // 380 STAT_LAT_BIN[7][7]
   };
   // Registers of the shadowed timing set
   localparam logic [0:0] ELB_REG_SHADOW_TABLE [ELB_REG_NUM] = '{
@@ -3602,154 +3584,152 @@ package elb_reg_pkg;
       1'h0,  // 232 ALERT_TIMEOUT
       1'h0,  // 233 REPLAY_STATUS
       1'h0,  // 234 DFI_TMO_INIT
-      1'h0,  // 235 DFI_TMO_UPD
-      1'h0,  // 236 DFI_TMO_LP
-      1'h0,  // 237 DFI_TMO_RD
-      1'h0,  // 238 WDOG_STATUS
-      1'h0,  // 239 INJ_CTRL
-      1'h0,  // 240 INJ_DATA_MASK
-      1'h0,  // 241 INJ_CHECK_MASK
-      1'h0,  // 242 INJ_ADDR
-      1'h0,  // 243 INJ_STATUS
-      1'h0,  // 244 PARITY_STATUS
-      1'h0,  // 245 BIST_CTRL
-      1'h0,  // 246 BIST_STATUS
-      1'h0,  // 247 STAT_CTRL
-      1'h0,  // 248 STAT_SAT
-      1'h0,  // 249 STAT_GRP_CAP
-      1'h0,  // 250 STAT_LAT_EDGE[0]
-      1'h0,  // 251 STAT_LAT_EDGE[1]
-      1'h0,  // 252 STAT_LAT_EDGE[2]
-      1'h0,  // 253 STAT_LAT_EDGE[3]
-      1'h0,  // 254 STAT_LAT_EDGE[4]
-      1'h0,  // 255 STAT_LAT_EDGE[5]
-      1'h0,  // 256 STAT_LAT_EDGE[6]
-      1'h0,  // 257 STAT_RANK_HIT[0]
-      1'h0,  // 258 STAT_RANK_HIT[1]
-      1'h0,  // 259 STAT_RANK_MISS[0]
-      1'h0,  // 260 STAT_RANK_MISS[1]
-      1'h0,  // 261 STAT_RANK_CONFLICT[0]
-      1'h0,  // 262 STAT_RANK_CONFLICT[1]
-      1'h0,  // 263 STAT_RD_GRAN[0]
-      1'h0,  // 264 STAT_RD_GRAN[1]
-      1'h0,  // 265 STAT_RD_GRAN[2]
-      1'h0,  // 266 STAT_RD_GRAN[3]
-      1'h0,  // 267 STAT_RD_GRAN[4]
-      1'h0,  // 268 STAT_RD_GRAN[5]
-      1'h0,  // 269 STAT_RD_GRAN[6]
-      1'h0,  // 270 STAT_RD_GRAN[7]
-      1'h0,  // 271 STAT_RD_BYTES[0]
-      1'h0,  // 272 STAT_RD_BYTES[1]
-      1'h0,  // 273 STAT_RD_BYTES[2]
-      1'h0,  // 274 STAT_RD_BYTES[3]
-      1'h0,  // 275 STAT_RD_BYTES[4]
-      1'h0,  // 276 STAT_RD_BYTES[5]
-      1'h0,  // 277 STAT_RD_BYTES[6]
-      1'h0,  // 278 STAT_RD_BYTES[7]
-      1'h0,  // 279 STAT_WR_GRAN[0]
-      1'h0,  // 280 STAT_WR_GRAN[1]
-      1'h0,  // 281 STAT_WR_GRAN[2]
-      1'h0,  // 282 STAT_WR_GRAN[3]
-      1'h0,  // 283 STAT_WR_GRAN[4]
-      1'h0,  // 284 STAT_WR_GRAN[5]
-      1'h0,  // 285 STAT_WR_GRAN[6]
-      1'h0,  // 286 STAT_WR_GRAN[7]
-      1'h0,  // 287 STAT_WR_BYTES[0]
-      1'h0,  // 288 STAT_WR_BYTES[1]
-      1'h0,  // 289 STAT_WR_BYTES[2]
-      1'h0,  // 290 STAT_WR_BYTES[3]
-      1'h0,  // 291 STAT_WR_BYTES[4]
-      1'h0,  // 292 STAT_WR_BYTES[5]
-      1'h0,  // 293 STAT_WR_BYTES[6]
-      1'h0,  // 294 STAT_WR_BYTES[7]
-      1'h0,  // 295 STAT_ROW_HIT[0]
-      1'h0,  // 296 STAT_ROW_HIT[1]
-      1'h0,  // 297 STAT_ROW_HIT[2]
-      1'h0,  // 298 STAT_ROW_HIT[3]
-      1'h0,  // 299 STAT_ROW_HIT[4]
-      1'h0,  // 300 STAT_ROW_HIT[5]
-      1'h0,  // 301 STAT_ROW_HIT[6]
-      1'h0,  // 302 STAT_ROW_HIT[7]
-      1'h0,  // 303 STAT_ROW_MISS[0]
-      1'h0,  // 304 STAT_ROW_MISS[1]
-      1'h0,  // 305 STAT_ROW_MISS[2]
-      1'h0,  // 306 STAT_ROW_MISS[3]
-      1'h0,  // 307 STAT_ROW_MISS[4]
-      1'h0,  // 308 STAT_ROW_MISS[5]
-      1'h0,  // 309 STAT_ROW_MISS[6]
-      1'h0,  // 310 STAT_ROW_MISS[7]
-      1'h0,  // 311 STAT_ROW_CONFLICT[0]
-      1'h0,  // 312 STAT_ROW_CONFLICT[1]
-      1'h0,  // 313 STAT_ROW_CONFLICT[2]
-      1'h0,  // 314 STAT_ROW_CONFLICT[3]
-      1'h0,  // 315 STAT_ROW_CONFLICT[4]
-      1'h0,  // 316 STAT_ROW_CONFLICT[5]
-      1'h0,  // 317 STAT_ROW_CONFLICT[6]
-      1'h0,  // 318 STAT_ROW_CONFLICT[7]
-      1'h0,  // 319 STAT_LAT_BIN[0][0]
-      1'h0,  // 320 STAT_LAT_BIN[0][1]
-      1'h0,  // 321 STAT_LAT_BIN[0][2]
-      1'h0,  // 322 STAT_LAT_BIN[0][3]
-      1'h0,  // 323 STAT_LAT_BIN[0][4]
-      1'h0,  // 324 STAT_LAT_BIN[0][5]
-      1'h0,  // 325 STAT_LAT_BIN[0][6]
-      1'h0,  // 326 STAT_LAT_BIN[0][7]
-      1'h0,  // 327 STAT_LAT_BIN[1][0]
-      1'h0,  // 328 STAT_LAT_BIN[1][1]
-      1'h0,  // 329 STAT_LAT_BIN[1][2]
-      1'h0,  // 330 STAT_LAT_BIN[1][3]
-      1'h0,  // 331 STAT_LAT_BIN[1][4]
-      1'h0,  // 332 STAT_LAT_BIN[1][5]
-      1'h0,  // 333 STAT_LAT_BIN[1][6]
-      1'h0,  // 334 STAT_LAT_BIN[1][7]
-      1'h0,  // 335 STAT_LAT_BIN[2][0]
-      1'h0,  // 336 STAT_LAT_BIN[2][1]
-      1'h0,  // 337 STAT_LAT_BIN[2][2]
-      1'h0,  // 338 STAT_LAT_BIN[2][3]
-      1'h0,  // 339 STAT_LAT_BIN[2][4]
-      1'h0,  // 340 STAT_LAT_BIN[2][5]
-      1'h0,  // 341 STAT_LAT_BIN[2][6]
-      1'h0,  // 342 STAT_LAT_BIN[2][7]
-      1'h0,  // 343 STAT_LAT_BIN[3][0]
-      1'h0,  // 344 STAT_LAT_BIN[3][1]
-      1'h0,  // 345 STAT_LAT_BIN[3][2]
-      1'h0,  // 346 STAT_LAT_BIN[3][3]
-      1'h0,  // 347 STAT_LAT_BIN[3][4]
-      1'h0,  // 348 STAT_LAT_BIN[3][5]
-      1'h0,  // 349 STAT_LAT_BIN[3][6]
-      1'h0,  // 350 STAT_LAT_BIN[3][7]
-      1'h0,  // 351 STAT_LAT_BIN[4][0]
-      1'h0,  // 352 STAT_LAT_BIN[4][1]
-      1'h0,  // 353 STAT_LAT_BIN[4][2]
-      1'h0,  // 354 STAT_LAT_BIN[4][3]
-      1'h0,  // 355 STAT_LAT_BIN[4][4]
-      1'h0,  // 356 STAT_LAT_BIN[4][5]
-      1'h0,  // 357 STAT_LAT_BIN[4][6]
-      1'h0,  // 358 STAT_LAT_BIN[4][7]
-      1'h0,  // 359 STAT_LAT_BIN[5][0]
-      1'h0,  // 360 STAT_LAT_BIN[5][1]
-      1'h0,  // 361 STAT_LAT_BIN[5][2]
-      1'h0,  // 362 STAT_LAT_BIN[5][3]
-      1'h0,  // 363 STAT_LAT_BIN[5][4]
-      1'h0,  // 364 STAT_LAT_BIN[5][5]
-      1'h0,  // 365 STAT_LAT_BIN[5][6]
-      1'h0,  // 366 STAT_LAT_BIN[5][7]
-      1'h0,  // 367 STAT_LAT_BIN[6][0]
-      1'h0,  // 368 STAT_LAT_BIN[6][1]
-      1'h0,  // 369 STAT_LAT_BIN[6][2]
-      1'h0,  // 370 STAT_LAT_BIN[6][3]
-      1'h0,  // 371 STAT_LAT_BIN[6][4]
-      1'h0,  // 372 STAT_LAT_BIN[6][5]
-      1'h0,  // 373 STAT_LAT_BIN[6][6]
-      1'h0,  // 374 STAT_LAT_BIN[6][7]
-      1'h0,  // 375 STAT_LAT_BIN[7][0]
-      1'h0,  // 376 STAT_LAT_BIN[7][1]
-      1'h0,  // 377 STAT_LAT_BIN[7][2]
-      1'h0,  // 378 STAT_LAT_BIN[7][3]
-      1'h0,  // 379 STAT_LAT_BIN[7][4]
-      1'h0,  // 380 STAT_LAT_BIN[7][5]
-      1'h0,  // 381 STAT_LAT_BIN[7][6]
-      1'h0   // 382 STAT_LAT_BIN[7][7]
+      1'h0,  // 235 DFI_TMO_RD
+      1'h0,  // 236 WDOG_STATUS
+      1'h0,  // 237 INJ_CTRL
+      1'h0,  // 238 INJ_DATA_MASK
+      1'h0,  // 239 INJ_CHECK_MASK
+      1'h0,  // 240 INJ_ADDR
+      1'h0,  // 241 INJ_STATUS
+      1'h0,  // 242 PARITY_STATUS
+      1'h0,  // 243 BIST_CTRL
+      1'h0,  // 244 BIST_STATUS
+      1'h0,  // 245 STAT_CTRL
+      1'h0,  // 246 STAT_SAT
+      1'h0,  // 247 STAT_GRP_CAP
+      1'h0,  // 248 STAT_LAT_EDGE[0]
+      1'h0,  // 249 STAT_LAT_EDGE[1]
+      1'h0,  // 250 STAT_LAT_EDGE[2]
+      1'h0,  // 251 STAT_LAT_EDGE[3]
+      1'h0,  // 252 STAT_LAT_EDGE[4]
+      1'h0,  // 253 STAT_LAT_EDGE[5]
+      1'h0,  // 254 STAT_LAT_EDGE[6]
+      1'h0,  // 255 STAT_RANK_HIT[0]
+      1'h0,  // 256 STAT_RANK_HIT[1]
+      1'h0,  // 257 STAT_RANK_MISS[0]
+      1'h0,  // 258 STAT_RANK_MISS[1]
+      1'h0,  // 259 STAT_RANK_CONFLICT[0]
+      1'h0,  // 260 STAT_RANK_CONFLICT[1]
+      1'h0,  // 261 STAT_RD_GRAN[0]
+      1'h0,  // 262 STAT_RD_GRAN[1]
+      1'h0,  // 263 STAT_RD_GRAN[2]
+      1'h0,  // 264 STAT_RD_GRAN[3]
+      1'h0,  // 265 STAT_RD_GRAN[4]
+      1'h0,  // 266 STAT_RD_GRAN[5]
+      1'h0,  // 267 STAT_RD_GRAN[6]
+      1'h0,  // 268 STAT_RD_GRAN[7]
+      1'h0,  // 269 STAT_RD_BYTES[0]
+      1'h0,  // 270 STAT_RD_BYTES[1]
+      1'h0,  // 271 STAT_RD_BYTES[2]
+      1'h0,  // 272 STAT_RD_BYTES[3]
+      1'h0,  // 273 STAT_RD_BYTES[4]
+      1'h0,  // 274 STAT_RD_BYTES[5]
+      1'h0,  // 275 STAT_RD_BYTES[6]
+      1'h0,  // 276 STAT_RD_BYTES[7]
+      1'h0,  // 277 STAT_WR_GRAN[0]
+      1'h0,  // 278 STAT_WR_GRAN[1]
+      1'h0,  // 279 STAT_WR_GRAN[2]
+      1'h0,  // 280 STAT_WR_GRAN[3]
+      1'h0,  // 281 STAT_WR_GRAN[4]
+      1'h0,  // 282 STAT_WR_GRAN[5]
+      1'h0,  // 283 STAT_WR_GRAN[6]
+      1'h0,  // 284 STAT_WR_GRAN[7]
+      1'h0,  // 285 STAT_WR_BYTES[0]
+      1'h0,  // 286 STAT_WR_BYTES[1]
+      1'h0,  // 287 STAT_WR_BYTES[2]
+      1'h0,  // 288 STAT_WR_BYTES[3]
+      1'h0,  // 289 STAT_WR_BYTES[4]
+      1'h0,  // 290 STAT_WR_BYTES[5]
+      1'h0,  // 291 STAT_WR_BYTES[6]
+      1'h0,  // 292 STAT_WR_BYTES[7]
+      1'h0,  // 293 STAT_ROW_HIT[0]
+      1'h0,  // 294 STAT_ROW_HIT[1]
+      1'h0,  // 295 STAT_ROW_HIT[2]
+      1'h0,  // 296 STAT_ROW_HIT[3]
+      1'h0,  // 297 STAT_ROW_HIT[4]
+      1'h0,  // 298 STAT_ROW_HIT[5]
+      1'h0,  // 299 STAT_ROW_HIT[6]
+      1'h0,  // 300 STAT_ROW_HIT[7]
+      1'h0,  // 301 STAT_ROW_MISS[0]
+      1'h0,  // 302 STAT_ROW_MISS[1]
+      1'h0,  // 303 STAT_ROW_MISS[2]
+      1'h0,  // 304 STAT_ROW_MISS[3]
+      1'h0,  // 305 STAT_ROW_MISS[4]
+      1'h0,  // 306 STAT_ROW_MISS[5]
+      1'h0,  // 307 STAT_ROW_MISS[6]
+      1'h0,  // 308 STAT_ROW_MISS[7]
+      1'h0,  // 309 STAT_ROW_CONFLICT[0]
+      1'h0,  // 310 STAT_ROW_CONFLICT[1]
+      1'h0,  // 311 STAT_ROW_CONFLICT[2]
+      1'h0,  // 312 STAT_ROW_CONFLICT[3]
+      1'h0,  // 313 STAT_ROW_CONFLICT[4]
+      1'h0,  // 314 STAT_ROW_CONFLICT[5]
+      1'h0,  // 315 STAT_ROW_CONFLICT[6]
+      1'h0,  // 316 STAT_ROW_CONFLICT[7]
+      1'h0,  // 317 STAT_LAT_BIN[0][0]
+      1'h0,  // 318 STAT_LAT_BIN[0][1]
+      1'h0,  // 319 STAT_LAT_BIN[0][2]
+      1'h0,  // 320 STAT_LAT_BIN[0][3]
+      1'h0,  // 321 STAT_LAT_BIN[0][4]
+      1'h0,  // 322 STAT_LAT_BIN[0][5]
+      1'h0,  // 323 STAT_LAT_BIN[0][6]
+      1'h0,  // 324 STAT_LAT_BIN[0][7]
+      1'h0,  // 325 STAT_LAT_BIN[1][0]
+      1'h0,  // 326 STAT_LAT_BIN[1][1]
+      1'h0,  // 327 STAT_LAT_BIN[1][2]
+      1'h0,  // 328 STAT_LAT_BIN[1][3]
+      1'h0,  // 329 STAT_LAT_BIN[1][4]
+      1'h0,  // 330 STAT_LAT_BIN[1][5]
+      1'h0,  // 331 STAT_LAT_BIN[1][6]
+      1'h0,  // 332 STAT_LAT_BIN[1][7]
+      1'h0,  // 333 STAT_LAT_BIN[2][0]
+      1'h0,  // 334 STAT_LAT_BIN[2][1]
+      1'h0,  // 335 STAT_LAT_BIN[2][2]
+      1'h0,  // 336 STAT_LAT_BIN[2][3]
+      1'h0,  // 337 STAT_LAT_BIN[2][4]
+      1'h0,  // 338 STAT_LAT_BIN[2][5]
+      1'h0,  // 339 STAT_LAT_BIN[2][6]
+      1'h0,  // 340 STAT_LAT_BIN[2][7]
+      1'h0,  // 341 STAT_LAT_BIN[3][0]
+      1'h0,  // 342 STAT_LAT_BIN[3][1]
+      1'h0,  // 343 STAT_LAT_BIN[3][2]
+      1'h0,  // 344 STAT_LAT_BIN[3][3]
+      1'h0,  // 345 STAT_LAT_BIN[3][4]
+      1'h0,  // 346 STAT_LAT_BIN[3][5]
+      1'h0,  // 347 STAT_LAT_BIN[3][6]
+      1'h0,  // 348 STAT_LAT_BIN[3][7]
+      1'h0,  // 349 STAT_LAT_BIN[4][0]
+      1'h0,  // 350 STAT_LAT_BIN[4][1]
+      1'h0,  // 351 STAT_LAT_BIN[4][2]
+      1'h0,  // 352 STAT_LAT_BIN[4][3]
+      1'h0,  // 353 STAT_LAT_BIN[4][4]
+      1'h0,  // 354 STAT_LAT_BIN[4][5]
+      1'h0,  // 355 STAT_LAT_BIN[4][6]
+      1'h0,  // 356 STAT_LAT_BIN[4][7]
+      1'h0,  // 357 STAT_LAT_BIN[5][0]
+      1'h0,  // 358 STAT_LAT_BIN[5][1]
+      1'h0,  // 359 STAT_LAT_BIN[5][2]
+      1'h0,  // 360 STAT_LAT_BIN[5][3]
+      1'h0,  // 361 STAT_LAT_BIN[5][4]
+      1'h0,  // 362 STAT_LAT_BIN[5][5]
+      1'h0,  // 363 STAT_LAT_BIN[5][6]
+      1'h0,  // 364 STAT_LAT_BIN[5][7]
+      1'h0,  // 365 STAT_LAT_BIN[6][0]
+      1'h0,  // 366 STAT_LAT_BIN[6][1]
+      1'h0,  // 367 STAT_LAT_BIN[6][2]
+      1'h0,  // 368 STAT_LAT_BIN[6][3]
+      1'h0,  // 369 STAT_LAT_BIN[6][4]
+      1'h0,  // 370 STAT_LAT_BIN[6][5]
+      1'h0,  // 371 STAT_LAT_BIN[6][6]
+      1'h0,  // 372 STAT_LAT_BIN[6][7]
+      1'h0,  // 373 STAT_LAT_BIN[7][0]
+      1'h0,  // 374 STAT_LAT_BIN[7][1]
+      1'h0,  // 375 STAT_LAT_BIN[7][2]
+      1'h0,  // 376 STAT_LAT_BIN[7][3]
+      1'h0,  // 377 STAT_LAT_BIN[7][4]
+      1'h0,  // 378 STAT_LAT_BIN[7][5]
+      1'h0,  // 379 STAT_LAT_BIN[7][6]
+      1'h0   // 380 STAT_LAT_BIN[7][7]
   };
 
 endpackage : elb_reg_pkg

@@ -566,14 +566,13 @@ module elb_regs_file
     csr_o.safety.alert_timeout =
         rw_val[ELB_REG_ALERT_TIMEOUT_IDX][ELB_REG_ALERT_TIMEOUT_VALUE_LSB +: 16];
     csr_o.safety.tmo_init = rw_val[ELB_REG_DFI_TMO_INIT_IDX][ELB_REG_DFI_TMO_INIT_VALUE_LSB+:24];
-    csr_o.safety.tmo_ctrlupd = rw_val[ELB_REG_DFI_TMO_UPD_IDX][ELB_REG_DFI_TMO_UPD_CTRLUPD_LSB+:16];
-    csr_o.safety.tmo_phyupd = rw_val[ELB_REG_DFI_TMO_UPD_IDX][ELB_REG_DFI_TMO_UPD_PHYUPD_LSB+:16];
-    csr_o.safety.tmo_lp = rw_val[ELB_REG_DFI_TMO_LP_IDX][ELB_REG_DFI_TMO_LP_VALUE_LSB+:16];
     csr_o.safety.tmo_rd = rw_val[ELB_REG_DFI_TMO_RD_IDX][ELB_REG_DFI_TMO_RD_VALUE_LSB+:8];
     csr_o.safety.inj_sticky = rw_val[ELB_REG_INJ_CTRL_IDX][ELB_REG_INJ_CTRL_STICKY_LSB];
     csr_o.safety.inj_addr_match = rw_val[ELB_REG_INJ_CTRL_IDX][ELB_REG_INJ_CTRL_ADDR_MATCH_LSB];
     csr_o.safety.inj_beat = rw_val[ELB_REG_INJ_CTRL_IDX][ELB_REG_INJ_CTRL_BEAT_LSB+:3];
     csr_o.safety.inj_ram_sel = rw_val[ELB_REG_INJ_CTRL_IDX][ELB_REG_INJ_CTRL_RAM_SEL_LSB+:2];
+    csr_o.safety.inj_afifo_ch = rw_val[ELB_REG_INJ_CTRL_IDX][ELB_REG_INJ_CTRL_AFIFO_CH_LSB+:3];
+    csr_o.safety.inj_afifo_port = rw_val[ELB_REG_INJ_CTRL_IDX][ELB_REG_INJ_CTRL_AFIFO_PORT_LSB+:3];
     csr_o.safety.inj_ca_count = rw_val[ELB_REG_INJ_CTRL_IDX][ELB_REG_INJ_CTRL_CA_COUNT_LSB+:8];
     csr_o.safety.inj_data_mask =
         rw_val[ELB_REG_INJ_DATA_MASK_IDX][ELB_REG_INJ_DATA_MASK_MASK_LSB +: 32];

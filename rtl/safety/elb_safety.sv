@@ -21,7 +21,8 @@ module elb_safety #(
     localparam int unsigned NPH = CFG.dfi_ratio,
     localparam int unsigned NF = elb_pkg::ELB_NUM_FAULTS,
     localparam int unsigned NS = elb_pkg::ELB_FLT_SRC,
-    localparam int unsigned NM = elb_pkg::ELB_NUM_MAINT
+    localparam int unsigned NM = elb_pkg::ELB_NUM_MAINT,
+    localparam int unsigned NA = elb_pkg::ELB_AFIFO_NUM
 ) (
     // Clock and reset
     input  logic                                                           clk,
@@ -32,8 +33,6 @@ module elb_safety #(
     input  logic                                                           init_start_i,
     // Fault detector bits of the other units, per class and source
     input  logic                     [                     NF-1:0][NS-1:0] flt_src_i,
-    // Refresh deadline per rank (refresh unit)
-    input  logic                     [                     NR-1:0]         ref_deadline_i,
     // Issued commands of the command scheduler, and the commands into the DFI interface
     input  row_issue_t                                                     row_issue_i,
     input  col_issue_t                                                     col_issue_i,
@@ -52,6 +51,9 @@ module elb_safety #(
     // Data buffers: RAM parity injection armed per RAM kind {return buffers, write data SRAM}
     output logic                     [                        1:0]         par_inv_arm_o,
     input  logic                                                           par_inv_done_i,
+    // Port front ends: async FIFO parity injection armed per port and FIFO (elb_afifo_e), made
+    output logic                     [          CFG.num_ports-1:0][NA-1:0] afifo_inv_arm_o,
+    input  logic                                                           afifo_inv_done_i,
     input  logic                                                           bist_done_i,
     input  logic                                                           bist_fail_i,
     input  logic                     [                        7:0]         bist_step_i,
@@ -79,6 +81,7 @@ module elb_safety #(
     input  logic                                                           dfi_ctrlupd_req_i,
     input  logic                                                           dfi_ctrlupd_ack_i,
     input  logic                                                           dfi_phyupd_req_i,
+    input  logic                     [                        1:0]         dfi_phyupd_type_i,
     input  logic                                                           dfi_phyupd_ack_i,
     input  logic                                                           dfi_lp_ctrl_req_i,
     input  logic                                                           dfi_lp_data_req_i,
@@ -437,7 +440,19 @@ module elb_safety #(
   };
   assign rbuf_inv_done = ram_arm && (csr_i.safety.inj_ram_sel == elb_pkg::ELB_PAR_RBUF) &&
       (push_row || push_col);
-  assign ram_done = par_inv_done_i || rbuf_inv_done;
+  assign ram_done = par_inv_done_i || rbuf_inv_done || afifo_inv_done_i;
+
+  // Async FIFO injection: one FIFO of one port, made at its next core-side transfer. A channel
+  // or port number outside the configured ones selects none (the injection stays pending).
+  always_comb begin
+    afifo_inv_arm_o = '0;
+    for (int unsigned p = 0; p < CFG.num_ports; p++) begin
+      for (int unsigned c = 0; c < NA; c++) begin
+        afifo_inv_arm_o[p][c] = ram_arm && (csr_i.safety.inj_ram_sel == elb_pkg::ELB_PAR_AFIFO) &&
+            (32'(csr_i.safety.inj_afifo_port) == p) && (32'(csr_i.safety.inj_afifo_ch) == c);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -458,10 +473,11 @@ module elb_safety #(
       .clk                (clk),
       .rst_n              (rst_n),
       .tmo_init_i         (csr_i.safety.tmo_init),
-      .tmo_ctrlupd_i      (csr_i.safety.tmo_ctrlupd),
-      .tmo_phyupd_i       (csr_i.safety.tmo_phyupd),
-      .tmo_lp_i           (csr_i.safety.tmo_lp),
+      .ctrlupd_max_i      (csr_i.maint.ctrlupd_max),
+      .phyupd_resp_i      (csr_i.maint.phyupd_resp),
+      .lp_wake_max_i      (csr_i.pwr.lp_wake_max),
       .tmo_rd_i           (csr_i.safety.tmo_rd),
+      .phyupd_max_i       (csr_i.maint.phyupd_max),
       .clr_i              (csr_i.safety.wdog_clr),
       .rd_flush_i         (rd_flush_o),
       .dfi_init_start_i   (dfi_init_start_i),
@@ -469,6 +485,7 @@ module elb_safety #(
       .dfi_ctrlupd_req_i  (dfi_ctrlupd_req_i),
       .dfi_ctrlupd_ack_i  (dfi_ctrlupd_ack_i),
       .dfi_phyupd_req_i   (dfi_phyupd_req_i),
+      .dfi_phyupd_type_i  (dfi_phyupd_type_i),
       .dfi_phyupd_ack_i   (dfi_phyupd_ack_i),
       .dfi_lp_ctrl_req_i  (dfi_lp_ctrl_req_i),
       .dfi_lp_data_req_i  (dfi_lp_data_req_i),
@@ -491,8 +508,7 @@ module elb_safety #(
     flt_src = flt_src_i;
     flt_src[elb_pkg::ELB_FLT_CA_PAR_CE][0] = flt_ca_ce;
     flt_src[elb_pkg::ELB_FLT_CA_PAR_UE][0] = flt_ca_ue;
-    flt_src[elb_pkg::ELB_FLT_DFI_TIMEOUT][elb_pkg::ELB_WDOG_NUM-1:0] = flt_wdog;
-    flt_src[elb_pkg::ELB_FLT_REF_DEADLINE][NR-1:0] = ref_deadline_i;
+    flt_src[elb_pkg::ELB_FLT_DFI_TIMEOUT] = NS'(flt_wdog);
     flt_src[elb_pkg::ELB_FLT_RAM_PARITY][int'(elb_pkg::ELB_PAR_RBUF)] = rbuf_perr;
   end
 
@@ -556,8 +572,7 @@ module elb_safety #(
   // Classes whose detectors live in this unit are driven here, not by the other units.
   logic unused_src;
   assign unused_src = ^{flt_src_i[elb_pkg::ELB_FLT_CA_PAR_CE], flt_src_i[elb_pkg::ELB_FLT_CA_PAR_UE],
-                        flt_src_i[elb_pkg::ELB_FLT_DFI_TIMEOUT],
-                        flt_src_i[elb_pkg::ELB_FLT_REF_DEADLINE], csr_i, rel_e};
+                        flt_src_i[elb_pkg::ELB_FLT_DFI_TIMEOUT], csr_i, rel_e};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -1,44 +1,51 @@
-// elb_safety_wdog: DFI handshake watchdogs of the safety monitor, at the DFI pins.
-// Function: per handshake a counter runs while its condition holds: INIT dfi_init_start high and
-//   dfi_init_complete low; CTRLUPD dfi_ctrlupd_req high and ack low; PHYUPD dfi_phyupd_req high
-//   and ack low; LP a low-power request high and dfi_lp_ack low; RDDATA read words expected
-//   (rddata_en words minus rddata_valid words above zero) and no dfi_rddata_valid in the cycle.
-//   rd_flush_i (lost reads flushed) clears the expected words. When the counter reaches its
-//   programmed bound (0 = off) the watchdog pulses once (flt_o) and sets its status bit (W1C by
-//   clr_i); it fires again only after its condition has ended.
-// Latency: pins in cycle t are registered; flt_o in the cycle the count reaches the bound, at
-//   most bound + 2 cycles after the condition began.
+// elb_safety_wdog: DFI handshake watchdogs of the safety monitor, at the DFI pins: the one
+//   detector of every timed DFI handshake condition.
+// Function: per watchdog a counter runs while its condition holds on the (registered) pins:
+//   INIT dfi_init_start high and dfi_init_complete low; CTRLUPD the controller-update handshake
+//   open (request or acknowledge high), firing only with the acknowledge high; PHYUPD
+//   dfi_phyupd_req high and ack low; LP dfi_lp_ack high with both low-power requests low; RDDATA
+//   read words expected (rddata_en words minus rddata_valid words above zero) and no
+//   dfi_rddata_valid; PHYUPD_HOLD dfi_phyupd_req and ack both high, bound by the request's type.
+//   rd_flush_i (lost reads flushed) clears the expected words. When the condition has held for
+//   its bound (0 = off) the watchdog pulses once (flt_o) and sets its status bit (W1C by clr_i);
+//   it fires again only after its condition has ended.
+// Latency: pins in cycle t are registered; flt_o in cycle t0 + bound, t0 the first cycle of the
+//   condition on the pins (for CTRLUPD of the open handshake, with the acknowledge high in
+//   t0 + bound - 1).
 // Handshakes: none.
 module elb_safety_wdog #(
     parameter int unsigned NPH = 4  // DFI phases
 ) (
     // Clock and reset
-    input  logic                             clk,
-    input  logic                             rst_n,
-    // Bounds in core cycles (0 = off), status clear (W1C)
-    input  logic [                     23:0] tmo_init_i,
-    input  logic [                     15:0] tmo_ctrlupd_i,
-    input  logic [                     15:0] tmo_phyupd_i,
-    input  logic [                     15:0] tmo_lp_i,
-    input  logic [                      7:0] tmo_rd_i,
-    input  logic [elb_pkg::ELB_WDOG_NUM-1:0] clr_i,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    // Bounds in core cycles (0 = off): DFI_TMO_INIT, CTRLUPD_TIME.MAX, PHYUPD_RESP,
+    // PWR_LP.WAKE_MAX, DFI_TMO_RD, PHYUPD_MAX per type; status clear (W1C)
+    input  logic [                             23:0]       tmo_init_i,
+    input  logic [                             15:0]       ctrlupd_max_i,
+    input  logic [                             15:0]       phyupd_resp_i,
+    input  logic [                              7:0]       lp_wake_max_i,
+    input  logic [                              7:0]       tmo_rd_i,
+    input  logic [elb_pkg::ELB_NUM_PHYUPD_TYPES-1:0][15:0] phyupd_max_i,
+    input  logic [        elb_pkg::ELB_WDOG_NUM-1:0]       clr_i,
     // The DFI read path is flushed (lost reads): no read word is expected any more
-    input  logic                             rd_flush_i,
+    input  logic                                           rd_flush_i,
     // DFI pins
-    input  logic                             dfi_init_start_i,
-    input  logic                             dfi_init_complete_i,
-    input  logic                             dfi_ctrlupd_req_i,
-    input  logic                             dfi_ctrlupd_ack_i,
-    input  logic                             dfi_phyupd_req_i,
-    input  logic                             dfi_phyupd_ack_i,
-    input  logic                             dfi_lp_ctrl_req_i,
-    input  logic                             dfi_lp_data_req_i,
-    input  logic                             dfi_lp_ack_i,
-    input  logic [                  NPH-1:0] dfi_rddata_en_i,
-    input  logic [                  NPH-1:0] dfi_rddata_valid_i,
+    input  logic                                           dfi_init_start_i,
+    input  logic                                           dfi_init_complete_i,
+    input  logic                                           dfi_ctrlupd_req_i,
+    input  logic                                           dfi_ctrlupd_ack_i,
+    input  logic                                           dfi_phyupd_req_i,
+    input  logic [                              1:0]       dfi_phyupd_type_i,
+    input  logic                                           dfi_phyupd_ack_i,
+    input  logic                                           dfi_lp_ctrl_req_i,
+    input  logic                                           dfi_lp_data_req_i,
+    input  logic                                           dfi_lp_ack_i,
+    input  logic [                          NPH-1:0]       dfi_rddata_en_i,
+    input  logic [                          NPH-1:0]       dfi_rddata_valid_i,
     // Timeouts (one pulse per occurrence) and status
-    output logic [elb_pkg::ELB_WDOG_NUM-1:0] flt_o,
-    output logic [elb_pkg::ELB_WDOG_NUM-1:0] sts_o
+    output logic [        elb_pkg::ELB_WDOG_NUM-1:0]       flt_o,
+    output logic [        elb_pkg::ELB_WDOG_NUM-1:0]       sts_o
 );
 
   localparam int unsigned NW = elb_pkg::ELB_WDOG_NUM;
@@ -58,6 +65,7 @@ module elb_safety_wdog #(
   logic ctrlupd_req_q;
   logic ctrlupd_ack_q;
   logic phyupd_req_q;
+  logic [1:0] phyupd_type_q;
   logic phyupd_ack_q;
   logic lp_req_q;
   logic lp_ack_q;
@@ -71,6 +79,7 @@ module elb_safety_wdog #(
       ctrlupd_req_q <= 1'b0;
       ctrlupd_ack_q <= 1'b0;
       phyupd_req_q <= 1'b0;
+      phyupd_type_q <= '0;
       phyupd_ack_q <= 1'b0;
       lp_req_q <= 1'b0;
       lp_ack_q <= 1'b0;
@@ -82,6 +91,7 @@ module elb_safety_wdog #(
       ctrlupd_req_q <= dfi_ctrlupd_req_i;
       ctrlupd_ack_q <= dfi_ctrlupd_ack_i;
       phyupd_req_q <= dfi_phyupd_req_i;
+      phyupd_type_q <= dfi_phyupd_type_i;
       phyupd_ack_q <= dfi_phyupd_ack_i;
       lp_req_q <= dfi_lp_ctrl_req_i || dfi_lp_data_req_i;
       lp_ack_q <= dfi_lp_ack_i;
@@ -120,7 +130,8 @@ module elb_safety_wdog #(
   // ------------------------------------------------------------------------------------------
   // Counters
   // ------------------------------------------------------------------------------------------
-  logic [NW-1:0] cond;
+  logic [NW-1:0] cond;  // the counter runs
+  logic [NW-1:0] arm;  // the watchdog may fire (CTRLUPD: only with the acknowledge high)
   tmr_t [NW-1:0] bound;
   tmr_t [NW-1:0] cnt_q;
   logic [NW-1:0] fired_q;
@@ -129,19 +140,24 @@ module elb_safety_wdog #(
 
   always_comb begin
     cond[elb_pkg::ELB_WDOG_INIT] = init_start_q && !init_complete_q;
-    cond[elb_pkg::ELB_WDOG_CTRLUPD] = ctrlupd_req_q && !ctrlupd_ack_q;
+    cond[elb_pkg::ELB_WDOG_CTRLUPD] = ctrlupd_req_q || ctrlupd_ack_q;
     cond[elb_pkg::ELB_WDOG_PHYUPD] = phyupd_req_q && !phyupd_ack_q;
-    cond[elb_pkg::ELB_WDOG_LP] = lp_req_q && !lp_ack_q;
+    cond[elb_pkg::ELB_WDOG_LP] = lp_ack_q && !lp_req_q;
     cond[elb_pkg::ELB_WDOG_RDDATA] = (out_q != '0) && (rdval_q == '0);
+    cond[elb_pkg::ELB_WDOG_PHYUPD_HOLD] = phyupd_req_q && phyupd_ack_q;
+    arm = '1;
+    arm[elb_pkg::ELB_WDOG_CTRLUPD] = ctrlupd_ack_q;
     bound[elb_pkg::ELB_WDOG_INIT] = tmr_t'(tmo_init_i);
-    bound[elb_pkg::ELB_WDOG_CTRLUPD] = tmr_t'(tmo_ctrlupd_i);
-    bound[elb_pkg::ELB_WDOG_PHYUPD] = tmr_t'(tmo_phyupd_i);
-    bound[elb_pkg::ELB_WDOG_LP] = tmr_t'(tmo_lp_i);
+    bound[elb_pkg::ELB_WDOG_CTRLUPD] = tmr_t'(ctrlupd_max_i);
+    bound[elb_pkg::ELB_WDOG_PHYUPD] = tmr_t'(phyupd_resp_i);
+    bound[elb_pkg::ELB_WDOG_LP] = tmr_t'(lp_wake_max_i);
     bound[elb_pkg::ELB_WDOG_RDDATA] = tmr_t'(tmo_rd_i);
+    bound[elb_pkg::ELB_WDOG_PHYUPD_HOLD] = tmr_t'(phyupd_max_i[phyupd_type_q]);
   end
 
   for (genvar w = 0; w < NW; w++) begin : g_wdog
-    assign hit[w] = cond[w] && !fired_q[w] && (bound[w] != '0) && (cnt_q[w] + 1'b1 >= bound[w]);
+    assign hit[w] = cond[w] && arm[w] && !fired_q[w] && (bound[w] != '0) &&
+        (cnt_q[w] + 1'b1 >= bound[w]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -272,7 +272,6 @@ module elb_ddrc #(
   logic pwr_accept_hold;
   logic pwr_drain_req;
   logic pwr_quiesced;
-  logic pwr_flt_dfi_timeout;
   elb_pkg::elb_pwr_sts_t pwr_sts;
 
   // Fault and event pulses from the units
@@ -284,7 +283,6 @@ module elb_ddrc #(
   logic flt_ecc_ce;
   logic flt_ecc_ue;
   logic flt_init;
-  logic flt_dfi_timeout;
   logic flt_ref_deadline;
   logic [NP-1:0] evt_rd_gran;
 
@@ -314,6 +312,8 @@ module elb_ddrc #(
   logic [1:0] dbuf_perr_src;
   logic [1:0] par_inv_arm;
   logic par_inv_done;
+  logic [NP-1:0][elb_pkg::ELB_AFIFO_NUM-1:0] afifo_inv_arm;
+  logic [NP-1:0] afifo_inv_done;
 
   // Statistics events of the port front ends (statistics counters in the register block)
   logic [NP-1:0][$clog2(CFG.axi_fifo_depth):0] st_ar;
@@ -439,7 +439,6 @@ module elb_ddrc #(
   // ------------------------------------------------------------------------------------------
   logic [NR-1:0] ref_stop;
   logic [NR-1:0] ref_act_block;
-  logic [NR-1:0] ref_deadline;
   logic ref_drain_req;
 
   elb_refresh #(
@@ -465,13 +464,10 @@ module elb_ddrc #(
       .drain_req_o       (ref_drain_req),
       .rank_sr_i         (rank_sr),
       .ref_due_o         (ref_due),
-      .ref_deadline_o    (ref_deadline),
-      .flt_dfi_timeout_o (flt_dfi_timeout),
       .flt_ref_deadline_o(flt_ref_deadline),
       .dfi_ctrlupd_req   (dfi_ctrlupd_req),
       .dfi_ctrlupd_ack   (dfi_ctrlupd_ack),
       .dfi_phyupd_req    (dfi_phyupd_req),
-      .dfi_phyupd_type   (dfi_phyupd_type),
       .dfi_phyupd_ack    (dfi_phyupd_ack),
       .sts_o             (sts.refresh)
   );
@@ -517,8 +513,7 @@ module elb_ddrc #(
       .qreq_n              (qreq_n),
       .qaccept_n           (qaccept_n),
       .qdeny               (qdeny),
-      .qactive             (qactive),
-      .flt_dfi_timeout_o   (pwr_flt_dfi_timeout)
+      .qactive             (qactive)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -605,6 +600,8 @@ module elb_ddrc #(
         .port_idle_o       (port_idle[p]),
         .port_busy_o       (port_busy[p]),
         .flt_perr_o        (flt_port_perr[p]),
+        .afifo_inv_arm_i   (afifo_inv_arm[p]),
+        .afifo_inv_done_o  (afifo_inv_done[p]),
         .st_ar_o           (st_ar[p]),
         .st_flush_o        (st_flush[p]),
         .st_alloc_first_o  (st_alloc_first[p]),
@@ -953,8 +950,6 @@ module elb_ddrc #(
     flt_src[elb_pkg::ELB_FLT_WR_TIMEOUT][0] = flt_wr_timeout;
     flt_src[elb_pkg::ELB_FLT_DECERR][NP-1:0] = flt_decerr;
     flt_src[elb_pkg::ELB_FLT_INIT][0] = flt_init;
-    flt_src[elb_pkg::ELB_FLT_DFI_TIMEOUT][0] = flt_dfi_timeout;
-    flt_src[elb_pkg::ELB_FLT_DFI_TIMEOUT][1] = pwr_flt_dfi_timeout;
     flt_src[elb_pkg::ELB_FLT_REF_DEADLINE][0] = flt_ref_deadline;
     flt_src[elb_pkg::ELB_FLT_BIST][0] = flt_bist;
   end
@@ -971,7 +966,6 @@ module elb_ddrc #(
       .cnt_clr_i          (cnt_clr),
       .init_start_i       (init_start),
       .flt_src_i          (flt_src),
-      .ref_deadline_i     (ref_deadline),
       .row_issue_i        (row_issue),
       .col_issue_i        (col_issue),
       .row_issue_o        (row_issue_dfi),
@@ -986,6 +980,8 @@ module elb_ddrc #(
       .ecc_inj_done_i     (ecc_inj_done),
       .par_inv_arm_o      (par_inv_arm),
       .par_inv_done_i     (par_inv_done),
+      .afifo_inv_arm_o    (afifo_inv_arm),
+      .afifo_inv_done_i   (|afifo_inv_done),
       .bist_done_i        (bist_done),
       .bist_fail_i        (bist_fail),
       .bist_step_i        (bist_step),
@@ -1008,6 +1004,7 @@ module elb_ddrc #(
       .dfi_ctrlupd_req_i  (dfi_ctrlupd_req),
       .dfi_ctrlupd_ack_i  (dfi_ctrlupd_ack),
       .dfi_phyupd_req_i   (dfi_phyupd_req),
+      .dfi_phyupd_type_i  (dfi_phyupd_type),
       .dfi_phyupd_ack_i   (dfi_phyupd_ack),
       .dfi_lp_ctrl_req_i  (dfi_lp_ctrl_req),
       .dfi_lp_data_req_i  (dfi_lp_data_req),

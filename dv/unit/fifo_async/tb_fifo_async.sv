@@ -86,7 +86,9 @@ module tb_fifo_async;
       .rd_data_o   (rd_data),
       .rd_arrived_o(rd_arrived),
       .test_mode_i (1'b0),
-      .rd_perr_o   (rd_perr)
+      .rd_perr_o   (rd_perr),
+      .wr_par_inv_i(1'b0),
+      .rd_par_inv_i(1'b0)
   );
 
   task automatic fail(input string msg);

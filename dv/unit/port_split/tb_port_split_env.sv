@@ -61,6 +61,7 @@ module tb_port_split_env
     logic          excl;
     logic          excl_bad;
     logic [3:0]    len4;
+    logic          perr;      // request FIFO entry with a parity error (driven 0 here)
   } gpl_t;
 
   typedef struct packed {
@@ -132,6 +133,7 @@ module tb_port_split_env
       .in_valid_i (in_valid),
       .in_ready_o (in_ready),
       .in_i       (in_ax),
+      .in_perr_i  (1'b0),
       .out_valid_o(out_valid),
       .out_ready_i(out_ready),
       .out_o      (out_g),
@@ -186,6 +188,7 @@ module tb_port_split_env
     g.pl.excl = r.excl;
     g.pl.excl_bad = r.excl_bad;
     g.pl.len4 = 4'(r.len4);
+    g.pl.perr = 1'b0;
     return g;
   endfunction
 
