@@ -81,15 +81,16 @@ the handshake).
      - RAM parity on read: write data SRAM, return buffers, replay buffer, AXI async FIFOs
        (section "RAM parity")
      - 1 per RAM kind
-     - write data SRAM: at the latest the cycle of the granule's first write-data word on the
-       DFI (``dfi_wrdata_en``; the word is read 3 cycles before it); return buffer: ``t + 5``,
+     - write data SRAM: one cycle before the granule's first ``dfi_wrdata`` word is on the DFI
+       (the word is read 3 cycles before it); for a forward from the SRAM, 2 cycles after the
+       forward's read; return buffer: ``t + 5``,
        ``t`` the cycle of the burst's last ``dfi_rddata_valid`` word, when the entry is the head
        of its AXI ID, released (CA parity off) and the port's R path has room, else 2 cycles after
        the entry's pick; replay buffer: the cycle after the entry leaves the window or is read by
        the replay; AXI async FIFO: ``t + 4`` for AW, AR and W, ``t`` the AXI handshake that
        wrote the entry, when the port's core side takes the entry at once, else 1 cycle after the
-       core-side transfer; B and R: ``t + 4``, ``t`` the AXI handshake of the entry's B or first
-       R beat
+       core-side transfer; B and R: ``t + 4``, ``t`` the AXI handshake of the B or of the
+       entry's final R beat (errors of one port within 3 ``aclk`` cycles count once)
    * - ``RD_TIMEOUT``
      - CE
      - return buffer (dbuf): read older than ``RD_TIMEOUT``
@@ -129,10 +130,12 @@ the handshake).
      - refresh unit: a rank's refresh interval expired while its owed count was at the
        postponement limit (``flt_ref_deadline_o``)
      - 1
-     - the ``P + 1``-th interval expiry without a REF to the rank, ``t + 1`` from that expiry;
-       at the DFI: at most ``(P + 1) * tREFI + tREFI / 2`` (stagger) core cycles plus 1 after
-       the last REF to the rank on the DFI (or after ``init_done``), ``P`` =
-       ``max(1, REF_CTRL.POSTPONE)``
+     - ``t + 1``, ``t`` the interval expiry at which the owed count would pass ``P`` =
+       ``max(1, REF_CTRL.POSTPONE)``: with ``o0`` the owed count left by the last REF to the rank
+       (0 unless refreshes were pulled in), the ``(P - o0 + 1)``-th expiry after it, expiries
+       ``tREFI`` (``csr.tm.refi``) apart; so at the DFI the source comes more than
+       ``(P - o0) * tREFI`` and at most ``(P - o0 + 1) * tREFI + 1`` cycles after the last REF
+       to the rank
    * - ``BIST``
      - UE
      - ECC boot self-test (init): a mismatch of the expected syndrome class
@@ -144,8 +147,10 @@ the handshake).
      - CE
      - port: AXI address beyond the capacity
      - 1 per port
-     - at the address map stage: at most 6 cycles after the AR handshake, or after the AW
-       handshake and the first W beat of the granule
+     - at the address map stage: for a read at most 6 cycles after the AR handshake; for a
+       write at most 6 cycles after the last W handshake of the first granule with the decode
+       error (a write granule reaches the map once its data is complete); on an otherwise idle
+       port
    * - ``INIT``
      - UE
      - init: DFI init complete or a maintenance grant missing within ``INIT_TIMEOUT``
