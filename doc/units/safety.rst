@@ -402,6 +402,11 @@ the update and low-power handshakes are the DFI timing parameters, programmed on
 refresh and power-state registers, which also drive those units' handshakes; the safety
 registers hold only the bounds of the init and read-data watchdogs.
 
+One condition is still timed twice: the init sequencer's ``INIT_TIMEOUT`` also bounds its wait for
+``dfi_init_complete`` (class ``INIT``; the timeout ends the sequence in its error state, so it is
+part of the sequencer's control and also covers its maintenance grants), beside the ``INIT``
+watchdog (``DFI_TMO_INIT``, off at reset). Merging them is left open.
+
 An ``RDDATA`` timeout declares the reads in flight lost: the alert sequencer stops issue, flushes
 the DFI read path (``rd_flush``: in-flight FIFO and hold registers emptied, the watchdog's count of
 expected words cleared), and once the DFI interface is idle takes the uncorrectable path of step 7
