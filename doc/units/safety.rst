@@ -470,8 +470,8 @@ of the port front ends (2 parity bits per entry, ``flt_perr_o`` of each ``elb_po
 ``PARITY_STATUS`` (W1C) has one bit per kind.
 
 AXI async FIFOs. The parity of an entry is checked on the read side while the entry is shown, and
-an entry with a parity error is marked at its transfer; its fields cannot be trusted, so the port
-does no DRAM access with it and answers an error:
+an entry with a parity error is marked at its transfer; its fields cannot be trusted, so no DRAM
+access uses them and the answer is an error:
 
 * W (two beats per entry): the granule the beats belong to is written with the poison flag (the
   write data SRAM slot's poison bit), so DRAM holds the poison check pattern and every read of it
