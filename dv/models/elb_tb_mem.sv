@@ -10,8 +10,10 @@
 // burst on dfi_rddata_valid phy_rdlat core cycles later (default 2) plus rd_phase phases.
 // Handshakes: dfi_init_start -> dfi_init_complete after init_delay cycles; dfi_ctrlupd_ack after
 // 2 cycles for 4 cycles; dfi_phyupd_req only from request_phyupd(); dfi_lp_ack 4 cycles after a
-// low-power request. CA parity is checked once MR5 enables it; a parity error (wrong or injected)
-// drives dfi_alert_n low cmd_delay + PL + tPAR_ALERT_ON after the command for tPAR_ALERT_PW.
+// low-power request. Fault-detector hooks: acknowledges withheld or held, dfi_init_complete
+// delayed, a read burst dropped (drop_rd_burst). CA parity is checked once MR5 enables it; a
+// parity error (wrong or injected) drives dfi_alert_n low cmd_delay + PL + tPAR_ALERT_ON after
+// the command for tPAR_ALERT_PW.
 // Violations print "ELB_TB_ERROR: <rule>: <details>"; +MEM_REFRESH_CHECK_OFF turns the rule
 // refresh_interval off for the run. Rules, functions and what is modelled: dv/models/README.rst.
 module elb_tb_mem #(
@@ -110,9 +112,16 @@ module elb_tb_mem #(
   bit ctrlupd_ack_en = 1'b1;
   int unsigned ctrlupd_ack_delay = 2;
   int unsigned ctrlupd_ack_hold = 4;
+  // The acknowledge is held past tctrlupd_max on purpose (fault-detector tests): the DFI
+  // assertion on the request's fall is then off.
+  logic phy_ctrlupd_overlong = 1'b0;
+  // dfi_init_complete is withheld past the controller's init timeout on purpose: the DFI
+  // assertion on the fall of dfi_init_start is then off.
+  logic phy_init_overlong = 1'b0;
   int unsigned phyupd_resp = 1024;  // bound on dfi_phyupd_ack after dfi_phyupd_req, core cycles
   bit lp_accept = 1'b1;
   int unsigned lp_ack_delay = 4;
+  int unsigned lp_release = 0;  // cycles dfi_lp_ack stays high after both requests fell
   int unsigned wrlvl_resp_delay = 4;
   int alert_extra = -1;  // nCK beyond PL to ALERT_n low; -1: ceil(6 ns / tCK)
   int alert_pw = -1;  // ALERT_n low time, nCK; -1: by speed (elb_ddr4_alert_pw)
@@ -157,6 +166,7 @@ module elb_tb_mem #(
   bit phyupd_late = 1'b0;
   bit phyupd_ack_q = 1'b0;
   int unsigned lp_cnt = 0;
+  int unsigned lp_rel_cnt = 0;
   bit clk_off_bad_q[NR];
   int unsigned wl_cnt[NL];
   bit wl_val[NL];
@@ -164,6 +174,14 @@ module elb_tb_mem #(
   int unsigned n_wr_bursts = 0;
   int unsigned n_ret_collide = 0;
   int unsigned n_rd_overlap = 0;
+  // Dropped read bursts (drop_rd_burst): numbers of the read bursts to drop, counted from the
+  // first read the devices return; positions whose word is not returned; the core cycle of the
+  // first rddata_en phase of each dropped burst (for the tests' latency checks).
+  longint n_rd_bursts = 0;
+  longint drop_rd_q[$];
+  bit drop_at[longint];
+  int unsigned n_rd_dropped = 0;
+  longint drop_cyc_q[$];
 
   // Next values of the outputs (driven at the clock edge)
   logic [NPH-1:0][DFI_DW-1:0] nx_rddata;
@@ -330,6 +348,7 @@ module elb_tb_mem #(
              n_inject, n_inject_lost);
     $display("[mem] read words %0d, write bursts %0d, return collisions %0d, read overlaps %0d",
              n_rd_words, n_wr_bursts, n_ret_collide, n_rd_overlap);
+    if (n_rd_dropped != 0) $display("[mem] read bursts dropped on request: %0d", n_rd_dropped);
     if (!rep.is_on("refresh_interval")) begin
       $display(
           "[mem] refresh interval check (tREFI postponement, pull-in) OFF: rule refresh_interval");
@@ -357,8 +376,9 @@ module elb_tb_mem #(
     cmd_delay = nck;
   endfunction
 
-  function automatic void set_phy_init_delay(int unsigned cycles);
+  function automatic void set_phy_init_delay(int unsigned cycles, bit overlong = 1'b0);
     init_delay = (cycles == 0) ? 1 : cycles;
+    phy_init_overlong = overlong;
   endfunction
 
   function automatic void set_phy_ctrlupd(bit ack_en, int unsigned delay, int unsigned hold);
@@ -370,6 +390,23 @@ module elb_tb_mem #(
   function automatic void set_phy_lp(bit accept, int unsigned delay);
     lp_accept = accept;
     lp_ack_delay = delay;
+  endfunction
+
+  // Fault-detector hooks: the controller-update acknowledge is held past tctrlupd_max.
+  function automatic void set_phy_ctrlupd_overlong(bit on);
+    phy_ctrlupd_overlong = on;
+  endfunction
+
+  // Fault-detector hooks: dfi_lp_ack held for cycles after both low-power requests fell.
+  function automatic void set_phy_lp_release(int unsigned cycles);
+    lp_release = cycles;
+  endfunction
+
+  // Fault-detector hooks: the nth read burst from now (1: the next one the devices return) gets
+  // no dfi_rddata_valid: its rddata_en phases are checked as usual and their words dropped.
+  function automatic void drop_rd_burst(int unsigned nth);
+    ensure_init();
+    drop_rd_q.push_back(n_rd_bursts + longint'((nth == 0) ? 1 : nth));
   endfunction
 
   // The PHY raises dfi_phyupd_req with the type, holds it for hold_cycles after the acknowledge,
@@ -534,9 +571,24 @@ module elb_tb_mem #(
 
   function automatic void take_burst(elb_ddr4_burst b);
     if (!b.write) begin
+      bit drop;
+      n_rd_bursts++;
+      drop = 1'b0;
+      foreach (drop_rd_q[i]) begin
+        if (drop_rd_q[i] == n_rd_bursts) begin
+          drop = 1'b1;
+          drop_rd_q.delete(i);
+          n_rd_dropped++;
+          $display("[mem] read burst %0d dropped (no dfi_rddata_valid for its words, t=%0t)",
+                   n_rd_bursts, $time);
+          break;
+        end
+      end
       for (int unsigned w = 0; w < 4; w++) begin
         longint k;
         k = b.pos + longint'(b.lat) - longint'(rden_gap) + longint'(w);
+        // drop_at: 1 marks the first word of the burst (its cycle is recorded), 0 the others.
+        if (drop) drop_at[k] = (w == 0);
         // Two bursts on one position (a same-rank timing fault, flagged by the checker): the
         // earlier burst keeps the position.
         if (rd_at.exists(k)) n_rd_overlap++;
@@ -781,8 +833,14 @@ module elb_tb_mem #(
       else w = rand_word();
       if (eye_en) w = eye_corrupt(w);
       rpos = pos + longint'(NPH * phy_rdlat) + longint'(rd_phase);
-      if (ret.exists(rpos)) n_ret_collide++;
-      ret[rpos] = w;
+      if (drop_at.exists(pos)) begin
+        // A dropped burst: the word is fetched but never returned (no rddata_valid).
+        if (drop_at[pos]) drop_cyc_q.push_back(cyc);
+        drop_at.delete(pos);
+      end else begin
+        if (ret.exists(rpos)) n_ret_collide++;
+        ret[rpos] = w;
+      end
       n_rd_words++;
     end
   endfunction
@@ -804,8 +862,10 @@ module elb_tb_mem #(
     ctrlupd_done = 1'b0;
     nx_ctrlupd_ack = 1'b0;
     lp_cnt = 0;
+    lp_rel_cnt = 0;
     nx_lp_ack = 1'b0;
-    phyupd_state = 0;
+    drop_at.delete();
+    phyupd_state  = 0;
     nx_phyupd_req = 1'b0;
     nx_wrlvl_resp = '0;
   endfunction
@@ -866,11 +926,17 @@ module elb_tb_mem #(
     endcase
     // Low power: acknowledge a request after a delay, release when both requests fall.
     if (dfi_lp_ctrl_req || dfi_lp_data_req) begin
+      lp_rel_cnt = 0;
       if (lp_cnt < lp_ack_delay) lp_cnt++;
       else if (lp_accept) nx_lp_ack = 1'b1;
     end else begin
       lp_cnt = 0;
-      nx_lp_ack = 1'b0;
+      if (nx_lp_ack && lp_rel_cnt < lp_release) begin
+        lp_rel_cnt++;
+      end else begin
+        lp_rel_cnt = 0;
+        nx_lp_ack  = 1'b0;
+      end
     end
     // DRAM clock disable only for a rank in power-down or self-refresh.
     for (int unsigned r = 0; r < NR; r++) begin

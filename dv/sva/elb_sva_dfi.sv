@@ -8,9 +8,12 @@
 //   bursts merge).
 // - RESET_n the same on every phase; while RESET_n is low, CKE low and no command; CKE rises only
 //   after RESET_n has been high for a cycle.
-// - No command before dfi_init_complete; dfi_init_start held until dfi_init_complete.
+// - No command before dfi_init_complete.
 // - dfi_phyupd_ack rises only with dfi_phyupd_req; dfi_ctrlupd_req falls only after a cycle
-//   with dfi_ctrlupd_ack low.
+//   with dfi_ctrlupd_ack low, unless the PHY model holds its acknowledge past tctrlupd_max on a
+//   test's request (phy_ctrlupd_overlong: the controller then drops the request at its maximum);
+//   dfi_init_start held until dfi_init_complete unless the PHY model withholds it past the
+//   controller's init timeout on a test's request (phy_init_overlong).
 module elb_sva_dfi #(
     parameter string CFG_NAME = "vision_main",
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::elb_cfg_by_name(CFG_NAME)
@@ -33,7 +36,11 @@ module elb_sva_dfi #(
     input logic                                        dfi_phyupd_req,
     input logic                                        dfi_phyupd_ack,
     input logic                                        dfi_init_start,
-    input logic                                        dfi_init_complete
+    input logic                                        dfi_init_complete,
+    // PHY model: acknowledge held past tctrlupd_max, dfi_init_complete withheld past the
+    // controller's init timeout (faults injected by a test)
+    input logic                                        phy_ctrlupd_overlong,
+    input logic                                        phy_init_overlong
 );
   localparam int unsigned NPH = CFG.dfi_ratio;
   localparam int unsigned NR = CFG.num_ranks;
@@ -160,7 +167,7 @@ module elb_sva_dfi #(
   else $error("DFI: command before dfi_init_complete");
 
   a_init_start_held :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n || phy_init_overlong) $fell(
       dfi_init_start
   ) |-> $past(
       dfi_init_complete
@@ -172,7 +179,7 @@ module elb_sva_dfi #(
   else $error("DFI: dfi_phyupd_ack without dfi_phyupd_req");
 
   a_ctrlupd_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n || phy_ctrlupd_overlong) $fell(
       dfi_ctrlupd_req
   ) |-> !$past(
       dfi_ctrlupd_ack

@@ -113,6 +113,8 @@ package elb_dv_pkg;
   `include "elb_test_fault_inject_data.svh"
   `include "elb_test_counters.svh"
   `include "elb_test_odt.svh"
+  // Fault detectors
+  `include "elb_test_fault_detect.svh"
   // Test selection by name (+TEST=<name>); null for an unknown name.
   function automatic elb_test_base create_test(string name, elb_tb_env env);
     elb_test_smoke t_smoke;
@@ -150,6 +152,8 @@ package elb_dv_pkg;
     // Port arbiter QoS
     elb_test_min_bw t_mbw;
     elb_test_interference t_intf;
+    // Fault detectors
+    elb_test_fault_detect t_fd;
     case (name)
       "refresh": begin
         t_ref = new(env);
@@ -285,6 +289,11 @@ package elb_dv_pkg;
       "interference": begin
         t_intf = new(env);
         return t_intf;
+      end
+      // Fault detectors
+      "fault_detect": begin
+        t_fd = new(env);
+        return t_fd;
       end
       default: return null;
     endcase

@@ -1,7 +1,8 @@
 // elb_mem_cmd: a request from a test to the memory model elb_tb_mem (set a checker rule, flip a
 // stored bit, inject a CA parity error, set the PHY read latency, read a decoded mode register,
 // give the timing checker a new timing set after a timing apply or a PL change; for the safety
-// tests: inject a CA parity error on a command kind, set the PHY's init-complete delay).
+// tests: inject a CA parity error on a command kind, set the PHY's init-complete delay; for the
+// fault-detector tests: withhold or hold the update and low-power acknowledges, drop a read).
 // The testbench top executes it on the next core clock edge by calling the model's function and
 // sets done; MEM_GET_MR returns the value in args[2] (-1 for a rank the model does not have);
 // MEM_GET_ODT returns in args[r] the ODT-high phases of rank r the model has checked.
@@ -15,8 +16,16 @@ class elb_mem_cmd;
     // Safety tests
     MEM_INJECT_PARITY_CMD,  // name = command kind, args[0] = n-th command of that kind
     MEM_SET_TIMING,  // reload the model's timing set from the configuration (after a PL change)
-    MEM_SET_INIT_DELAY,  // args[0] = cycles from dfi_init_start to dfi_init_complete
-    MEM_GET_ODT
+    // args[0] = cycles from dfi_init_start to dfi_init_complete; args[1] = 1: past the
+    // controller's init timeout on purpose (fault-detector tests)
+    MEM_SET_INIT_DELAY,
+    MEM_GET_ODT,
+    // Fault detectors
+    // args[0] acknowledge on, args[1] delay, args[2] hold (core cycles), args[3] the hold breaks
+    // tctrlupd_max on purpose
+    MEM_SET_CTRLUPD,
+    MEM_SET_LP,  // args[0] accept, args[1] acknowledge delay, args[2] hold after the requests
+    MEM_DROP_RD  // args[0] = n-th read burst from now returns no dfi_rddata_valid
   } kind_e;
   kind_e kind;
   string name;

@@ -55,6 +55,14 @@ class elb_tb_env;
   longint unsigned fault_ce_rise_q[$];
   longint unsigned fault_ue_rise_q[$];
   longint unsigned init_start_rise_q[$];
+  // ---- fault-detector tests: core cycles of DFI handshake edges and of dropped read bursts,
+  // recorded by the testbench top ----
+  longint unsigned ctrlupd_rise_q[$];  // dfi_ctrlupd_req rises
+  longint unsigned phyupd_rise_q[$];  // dfi_phyupd_req rises
+  longint unsigned phyupd_ack_q[$];  // dfi_phyupd_ack rises
+  longint unsigned lp_req_rise_q[$];  // dfi_lp_ctrl_req or dfi_lp_data_req rises
+  longint unsigned lp_req_fall_q[$];  // both low-power requests have fallen
+  longint unsigned rd_drop_q[$];  // first rddata_en phase of a read burst the PHY model dropped
 
   function new(string cfg_name, string tname, int unsigned s, virtual elb_tb_clk_if v);
     cfg = new(cfg_name);
@@ -162,10 +170,41 @@ class elb_tb_env;
     mem(c);
   endtask
 
-  // PHY model: cycles from dfi_init_start to dfi_init_complete.
-  task set_init_delay(int unsigned cycles);
+  // PHY model: cycles from dfi_init_start to dfi_init_complete (overlong: past the controller's
+  // init timeout on purpose, the DFI assertion on the fall of dfi_init_start is off).
+  task set_init_delay(int unsigned cycles, bit overlong = 0);
     elb_mem_cmd c = new(elb_mem_cmd::MEM_SET_INIT_DELAY);
     c.args[0] = int'(cycles);
+    c.args[1] = int'(overlong);
+    mem(c);
+  endtask
+
+  // ---- fault-detector tests: PHY model answers ----
+  // Controller-update acknowledge: on or withheld, its delay and how long it is held
+  // (overlong: past tctrlupd_max on purpose, the DFI assertion on the request's fall is off).
+  task set_phy_ctrlupd(bit ack_en, int unsigned delay, int unsigned hold, bit overlong = 0);
+    elb_mem_cmd c = new(elb_mem_cmd::MEM_SET_CTRLUPD);
+    c.args[0] = int'(ack_en);
+    c.args[1] = int'(delay);
+    c.args[2] = int'(hold);
+    c.args[3] = int'(overlong);
+    mem(c);
+  endtask
+
+  // Low-power acknowledge: given or withheld, its delay, and the cycles it stays high after
+  // both requests fell.
+  task set_phy_lp(bit accept, int unsigned delay, int unsigned release_hold);
+    elb_mem_cmd c = new(elb_mem_cmd::MEM_SET_LP);
+    c.args[0] = int'(accept);
+    c.args[1] = int'(delay);
+    c.args[2] = int'(release_hold);
+    mem(c);
+  endtask
+
+  // The n-th read burst from now returns no dfi_rddata_valid (its cycle goes to rd_drop_q).
+  task drop_rd(int unsigned n);
+    elb_mem_cmd c = new(elb_mem_cmd::MEM_DROP_RD);
+    c.args[0] = int'(n);
     mem(c);
   endtask
 

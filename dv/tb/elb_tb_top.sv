@@ -473,8 +473,18 @@ module elb_tb_top #(
           end
           // Safety tests
           elb_mem_cmd::MEM_INJECT_PARITY_CMD: u_mem.inject_ca_parity_cmd(c.name, c.args[0]);
-          elb_mem_cmd::MEM_SET_INIT_DELAY: u_mem.set_phy_init_delay(c.args[0]);
+          elb_mem_cmd::MEM_SET_INIT_DELAY: u_mem.set_phy_init_delay(c.args[0], c.args[1] != 0);
           elb_mem_cmd::MEM_GET_ODT: for (int r = 0; r < int'(NR); r++) c.args[r] = u_mem.n_odt[r];
+          // Fault detectors
+          elb_mem_cmd::MEM_SET_CTRLUPD: begin
+            u_mem.set_phy_ctrlupd(c.args[0] != 0, c.args[1], c.args[2]);
+            u_mem.set_phy_ctrlupd_overlong(c.args[3] != 0);
+          end
+          elb_mem_cmd::MEM_SET_LP: begin
+            u_mem.set_phy_lp(c.args[0] != 0, c.args[1]);
+            u_mem.set_phy_lp_release(c.args[2]);
+          end
+          elb_mem_cmd::MEM_DROP_RD: u_mem.drop_rd_burst(c.args[0]);
           default: ;
         endcase
         c.done = 1;
@@ -676,6 +686,30 @@ module elb_tb_top #(
     fault_ce_q   <= fault_ce;
     fault_ue_q   <= fault_ue;
     init_start_q <= dfi_init_start;
+  end
+
+  // Fault-detector tests: core cycles in which dfi_ctrlupd_req, dfi_phyupd_req, dfi_phyupd_ack
+  // and the DFI low-power requests rise, in which the low-power requests have both fallen, and
+  // of the first rddata_en phase of each read burst the PHY model dropped (latency checks).
+  logic fd_ctrlupd_q;
+  logic fd_phyupd_q;
+  logic fd_phyupd_ack_q;
+  logic fd_lp_q;
+  always @(posedge cif.core_clk) begin
+    if (env != null && cif.core_rst_n) begin
+      if (dfi_ctrlupd_req && !fd_ctrlupd_q) env.ctrlupd_rise_q.push_back(cif.core_cycle);
+      if (dfi_phyupd_req && !fd_phyupd_q) env.phyupd_rise_q.push_back(cif.core_cycle);
+      if (dfi_phyupd_ack && !fd_phyupd_ack_q) env.phyupd_ack_q.push_back(cif.core_cycle);
+      if ((dfi_lp_ctrl_req || dfi_lp_data_req) && !fd_lp_q)
+        env.lp_req_rise_q.push_back(cif.core_cycle);
+      if (!(dfi_lp_ctrl_req || dfi_lp_data_req) && fd_lp_q)
+        env.lp_req_fall_q.push_back(cif.core_cycle);
+      while (u_mem.drop_cyc_q.size() > 0) env.rd_drop_q.push_back(u_mem.drop_cyc_q.pop_front());
+    end
+    fd_ctrlupd_q <= dfi_ctrlupd_req;
+    fd_phyupd_q <= dfi_phyupd_req;
+    fd_phyupd_ack_q <= dfi_phyupd_ack;
+    fd_lp_q <= dfi_lp_ctrl_req || dfi_lp_data_req;
   end
 
   // Coverage of controller events at the DUT's unit boundaries (elb_cov_ctl): the class of each

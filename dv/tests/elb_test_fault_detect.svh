@@ -1,0 +1,606 @@
+// elb_test_fault_detect: each fault detector in turn at the top level, from the safety monitor
+// specification ("Fault reporting", "Watchdogs and handshake timeouts", "Error injection", "RAM
+// parity"), the refresh unit's ("Refresh per rank", "DFI controller-update windows", "PHY update
+// requests"), the power-state manager's ("DFI low-power handshake") and the register map's
+// (INIT_TIMEOUT). The PHY model withholds or holds an acknowledge, holds a PHY update request,
+// delays dfi_init_complete at a re-initialization or drops a read burst; a refresh is held off by
+// a long PHY update with one postponement allowed; an injection marks a replay-buffer word.
+// For each case: the class output (fault_ce / fault_ue), the interrupt, the FAULT_STATUS bit,
+// the counter, the detector's own status bit, and the core cycles from the violated condition
+// to the class output, which must lie between the detector's bound (one cycle early allowed for
+// the counting convention) and that bound plus the reporting latency of at most 8 core cycles:
+// earlier is a false alarm, later or never a miss. Every case runs to its end whatever an
+// earlier case found; the data of every read is checked by the scoreboard.
+class elb_test_fault_detect extends elb_test_safety_base;
+  localparam int unsigned CLS_DFI = elb_pkg::ELB_FLT_DFI_TIMEOUT;
+  // Refresh deadline: cycles an idle rank may take from its interval expiry to its REF on the
+  // DFI (the sequencer's STOP and CMD states, the grant and the two issue registers).
+  localparam int unsigned REF_ISSUE_MAX = 16;
+
+  bit [63:0] base;
+  int unsigned n_det;
+
+  function new(elb_tb_env e);
+    super.new(e, "fault_detect");
+    n_det = 0;
+  endfunction
+
+  function longint unsigned now();
+    return env.vif.core_cycle;
+  endfunction
+
+  // Every status clear and both class outputs low before a case.
+  task clear_all(string what);
+    clear_faults(32'hFFFF);
+    wr_reg(REG_WDOG_STATUS, 32'h1F);
+    wr_reg(REG_PARITY_STATUS, 32'hF);
+    env.wait_core(8);
+    if (env.vif.fault_ce || env.vif.fault_ue)
+      env.error($sformatf("%s: a class output is still high after every status was cleared", what));
+  endtask
+
+  // The fault of class cls from detector det: the first rise of its class output after index n0
+  // of the rise queue lies within [t_cause + lo - early, t_cause + lo + FAULT_BOUND] (lo is the
+  // detector's bound, early 1 for the counting convention unless the cause is an estimate), the
+  // interrupt follows, the FAULT_STATUS bit and FAULT_CNT (above cnt0) show it, the detector's
+  // status bit (register sreg, bit sbit; sreg 0: none) is set; then both are cleared and the
+  // output falls unless another class of its kind is still set.
+  task expect_det(int unsigned cls, elb_cov_fault::det_e det, int unsigned cnt0, int unsigned n0,
+                  longint unsigned t_cause, int unsigned lo, bit [11:0] sreg, int unsigned sbit,
+                  string what, input int unsigned early = 1);
+    bit ue;
+    bit ok;
+    bit [31:0] st;
+    bit [31:0] ds;
+    int unsigned cnt;
+    longint unsigned hi;
+    longint unsigned wait_n;
+    longint d;
+    ue = elb_pkg::ELB_FAULT_IS_UE[cls];
+    hi = t_cause + lo + FAULT_BOUND;
+    wait_n = (hi + 64 > now()) ? hi + 64 - now() : 1;
+    if (ue) wait_grow(env.fault_ue_rise_q, n0, int'(wait_n), ok);
+    else wait_grow(env.fault_ce_rise_q, n0, int'(wait_n), ok);
+    if (!ok) begin
+      env.error($sformatf(
+                "%s: %s did not rise within %0d cycles of the cause (bound %0d + %0d)",
+                what,
+                str_if(
+                    ue, "fault_ue", "fault_ce"
+                ),
+                lo + FAULT_BOUND + 64,
+                lo,
+                FAULT_BOUND
+                ));
+    end else begin
+      longint unsigned r;
+      r = ue ? env.fault_ue_rise_q[n0] : env.fault_ce_rise_q[n0];
+      d = longint'(r) - longint'(t_cause);
+      if (r + early < t_cause + lo)
+        env.error($sformatf(
+                  "%s: false alarm: %s rose %0d cycles after the cause, before the bound %0d",
+                  what,
+                  str_if(
+                      ue, "fault_ue", "fault_ce"
+                  ),
+                  d,
+                  lo
+                  ));
+      else if (r > hi)
+        env.error($sformatf(
+                  "%s: %s rose %0d cycles after the cause, bound %0d + %0d",
+                  what,
+                  str_if(
+                      ue, "fault_ue", "fault_ce"
+                  ),
+                  d,
+                  lo,
+                  FAULT_BOUND
+                  ));
+      else begin
+        env.sb.n_pass++;
+        note($sformatf(
+             "%s: %s %0d cycles after the cause (detection bound %0d, reporting at most %0d)",
+             what,
+             str_if(
+                 ue, "fault_ue", "fault_ce"
+             ),
+             d,
+             lo,
+             FAULT_BOUND
+             ));
+        env.cov_fault.sample_det(det, env.vif.fault_ce, env.vif.fault_ue);
+      end
+    end
+    env.wait_core(2);
+    if (ok && !env.vif.irq) env.error($sformatf("%s: irq low with the interrupt enabled", what));
+    fault_status(st);
+    if (!st[cls]) env.error($sformatf("%s: FAULT_STATUS %08h without class %0d", what, st, cls));
+    fault_count(cls, cnt);
+    if (cnt <= cnt0) env.error($sformatf("%s: FAULT_CNT[%0d] %0d, was %0d", what, cls, cnt, cnt0));
+    if (sreg != 0) begin
+      rd_reg(sreg, ds);
+      if (!ds[sbit])
+        env.error($sformatf("%s: status %03h reads %08h, bit %0d clear", what, sreg, ds, sbit));
+      wr_reg(sreg, 32'(1) << sbit);
+    end
+    clear_faults(32'(1) << cls);
+    env.wait_core(8);
+    fault_status(st);
+    if (st[cls]) env.error($sformatf("%s: FAULT_STATUS bit %0d not cleared", what, cls));
+    if ((st[15:0] & (ue ? elb_pkg::ELB_FAULT_IS_UE : ~elb_pkg::ELB_FAULT_IS_UE)) == 0 &&
+        (ue ? env.vif.fault_ue : env.vif.fault_ce))
+      env.error($sformatf("%s: class output still high after the clear", what));
+    n_det++;
+  endtask
+
+  // ---- DFI controller update ----
+  task wr_ctrlupd_time(int unsigned mn, int unsigned mx);
+    wr_reg(elb_reg_pkg::ELB_REG_CTRLUPD_TIME_OFFSET,
+           (32'(mn) << elb_reg_pkg::ELB_REG_CTRLUPD_TIME_MIN_LSB) |
+           (32'(mx) << elb_reg_pkg::ELB_REG_CTRLUPD_TIME_MAX_LSB));
+  endtask
+
+  // Opens one controller-update window (interval, then off) and returns its request's rise.
+  task one_ctrlupd_window(output longint unsigned t, output bit ok);
+    int unsigned n;
+    n = env.ctrlupd_rise_q.size();
+    wr_reg(elb_reg_pkg::ELB_REG_CTRLUPD_INTERVAL_OFFSET, 300);
+    wait_grow(env.ctrlupd_rise_q, n, 4000, ok);
+    wr_reg(elb_reg_pkg::ELB_REG_CTRLUPD_INTERVAL_OFFSET, 0);
+    t = ok ? env.ctrlupd_rise_q[n] : 0;
+    if (!ok) env.error("no controller-update request within 4000 cycles of its interval");
+  endtask
+
+  // The PHY withholds dfi_ctrlupd_ack: the safety monitor's CTRLUPD watchdog fires at
+  // DFI_TMO_UPD.CTRLUPD, which lies below CTRLUPD_TIME.MIN (the request is still high).
+  task ctrlupd_withheld_case();
+    int unsigned cnt0, n0, tmo;
+    longint unsigned t;
+    bit ok;
+    tmo = 16;
+    clear_all("ctrlupd acknowledge withheld");
+    fault_count(CLS_DFI, cnt0);
+    n0 = env.fault_ue_rise_q.size();
+    env.set_phy_ctrlupd(0, 2, 4);
+    wr_ctrlupd_time(40, 128);
+    wr_reg(REG_DFI_TMO_UPD, tmo);
+    one_ctrlupd_window(t, ok);
+    if (ok)
+      expect_det(CLS_DFI, elb_cov_fault::DET_WDOG_CTRLUPD, cnt0, n0, t, tmo, REG_WDOG_STATUS,
+                 elb_pkg::ELB_WDOG_CTRLUPD, "ctrlupd acknowledge withheld");
+    env.wait_core(200);
+    wr_reg(REG_DFI_TMO_UPD, 0);
+    env.set_phy_ctrlupd(1, 2, 4);
+  endtask
+
+  // The PHY holds dfi_ctrlupd_ack beyond CTRLUPD_TIME.MAX: the refresh unit's timeout fires
+  // when the request reaches MAX with the acknowledge still high.
+  task ctrlupd_held_case();
+    int unsigned cnt0, n0, mx;
+    longint unsigned t;
+    bit ok;
+    mx = 64;
+    clear_all("ctrlupd acknowledge held");
+    fault_count(CLS_DFI, cnt0);
+    n0 = env.fault_ue_rise_q.size();
+    env.set_phy_ctrlupd(1, 2, 1000, 1);
+    wr_ctrlupd_time(4, mx);
+    one_ctrlupd_window(t, ok);
+    if (ok)
+      expect_det(CLS_DFI, elb_cov_fault::DET_CTRLUPD_MAX, cnt0, n0, t, mx, 0, 0,
+                 "ctrlupd acknowledge held past CTRLUPD_TIME.MAX");
+    env.wait_core(200);
+    env.set_phy_ctrlupd(1, 2, 4);
+    wr_ctrlupd_time(env.cfg.ctrlupd_min, env.cfg.ctrlupd_max);
+  endtask
+
+  // ---- DFI PHY update ----
+  // The PHY model requests an update of type ty held hold cycles after its acknowledge; returns
+  // the request's rise and waits until the update is over.
+  task phy_update(int unsigned ty, int unsigned hold, output longint unsigned t_req,
+                  output longint unsigned t_ack, output bit ok);
+    int unsigned nr, na;
+    nr = env.phyupd_rise_q.size();
+    na = env.phyupd_ack_q.size();
+    env.mlog.phy_resp_bound = 4096;
+    env.mlog.phy_resp_set = 1;
+    env.mlog.phy_req_q.push_back((ty << 16) | hold);
+    wait_grow(env.phyupd_rise_q, nr, 64, ok);
+    t_req = ok ? env.phyupd_rise_q[nr] : 0;
+    if (!ok) env.error("the PHY model's update request did not appear on dfi_phyupd_req");
+    wait_grow(env.phyupd_ack_q, na, 4096, ok);
+    t_ack = ok ? env.phyupd_ack_q[na] : 0;
+    if (!ok) env.error($sformatf("PHY update of type %0d not acknowledged", ty));
+  endtask
+
+  // The controller's acknowledge needs the channel idle for its settle time (16 cycles), so a
+  // DFI_TMO_UPD.PHYUPD of 4 is always exceeded: the safety monitor's PHYUPD watchdog.
+  task phyupd_wdog_case();
+    int unsigned cnt0, n0, tmo;
+    longint unsigned t, ta;
+    bit ok;
+    tmo = 4;
+    clear_all("phyupd acknowledge bound");
+    fault_count(CLS_DFI, cnt0);
+    n0 = env.fault_ue_rise_q.size();
+    wr_reg(REG_DFI_TMO_UPD, tmo << 16);
+    phy_update(0, 8, t, ta, ok);
+    if (t != 0)
+      expect_det(CLS_DFI, elb_cov_fault::DET_WDOG_PHYUPD, cnt0, n0, t, tmo, REG_WDOG_STATUS,
+                 elb_pkg::ELB_WDOG_PHYUPD, "phyupd acknowledge later than DFI_TMO_UPD.PHYUPD");
+    env.wait_core(100);
+    wr_reg(REG_DFI_TMO_UPD, 0);
+  endtask
+
+  // The same with PHYUPD_RESP (tphyupd_resp) of 4: the refresh unit's response timeout.
+  task phyupd_resp_case();
+    int unsigned cnt0, n0, resp;
+    longint unsigned t, ta;
+    bit ok;
+    resp = 4;
+    clear_all("phyupd response bound");
+    fault_count(CLS_DFI, cnt0);
+    n0 = env.fault_ue_rise_q.size();
+    wr_reg(elb_reg_pkg::ELB_REG_PHYUPD_RESP_OFFSET, resp);
+    phy_update(1, 8, t, ta, ok);
+    if (t != 0)
+      expect_det(CLS_DFI, elb_cov_fault::DET_PHYUPD_RESP, cnt0, n0, t, resp, 0, 0,
+                 "phyupd acknowledge later than PHYUPD_RESP");
+    env.wait_core(100);
+    wr_reg(elb_reg_pkg::ELB_REG_PHYUPD_RESP_OFFSET, env.cfg.phyupd_resp);
+  endtask
+
+  // The PHY model holds its request 200 cycles after the acknowledge, PHYUPD_MAX[2] is 32: the
+  // refresh unit's update-length timeout, counted from the acknowledge.
+  task phyupd_max_case();
+    int unsigned cnt0, n0, mx;
+    longint unsigned t, ta;
+    bit ok;
+    mx = 32;
+    clear_all("phyupd held past PHYUPD_MAX");
+    fault_count(CLS_DFI, cnt0);
+    n0 = env.fault_ue_rise_q.size();
+    wr_reg(
+        12'(elb_reg_pkg::ELB_REG_PHYUPD_MAX_OFFSET + 2 * elb_reg_pkg::ELB_REG_PHYUPD_MAX_STRIDE0),
+        mx);
+    phy_update(2, 200, t, ta, ok);
+    if (ta != 0)
+      expect_det(CLS_DFI, elb_cov_fault::DET_PHYUPD_MAX, cnt0, n0, ta, mx, 0, 0,
+                 "PHY update of type 2 held past PHYUPD_MAX[2]");
+    env.wait_core(300);
+    wr_reg(
+        12'(elb_reg_pkg::ELB_REG_PHYUPD_MAX_OFFSET + 2 * elb_reg_pkg::ELB_REG_PHYUPD_MAX_STRIDE0),
+        0);
+  endtask
+
+  // ---- Refresh deadline ----
+  // One postponed refresh allowed (REF_CTRL.POSTPONE 1, no pull-in): right after a REF of each
+  // rank the PHY model requests an update held for 2.5 tREFI; a pending PHY update goes before
+  // every refresh, the intervals keep counting, so each rank's second expiry after its last REF
+  // finds the owed count at the limit: REF_DEADLINE then, and never before.
+  task ref_deadline_case();
+    int unsigned cnt0, n0, refi, nr;
+    longint unsigned t_ref[2];
+    longint unsigned t0, t_pred, t, ta;
+    longint unsigned ts[$];
+    bit ok;
+    nr   = env.cfg.hw.num_ranks;
+    refi = env.cfg.tm.refi >> $clog2(env.cfg.hw.dfi_ratio);
+    wr_reg(elb_reg_pkg::ELB_REG_REF_CTRL_OFFSET,
+           (32'(1) << elb_reg_pkg::ELB_REG_REF_CTRL_EN_LSB) |
+           (32'(1) << elb_reg_pkg::ELB_REG_REF_CTRL_POSTPONE_LSB));
+    env.mlog.ev.delete();
+    env.mlog.on = 1;
+    t0 = now();
+    // A REF of every rank after the setting, the last of them followed at once by the request.
+    ok = 1;
+    for (int unsigned r = 0; r < nr && ok; r++) begin
+      int unsigned k;
+      k = 0;
+      do begin
+        env.wait_core(1);
+        k++;
+        env.mlog.times(r, elb_dfi_ev::EV_REF, t0, now() + 1, ts);
+      end while (ts.size() == 0 && k < 3 * refi);
+      ok = (ts.size() != 0);
+      if (ok) t_ref[r] = ts[ts.size()-1];
+    end
+    if (!ok) begin
+      env.error("refresh deadline: no REF of every rank within 3 tREFI");
+      env.mlog.on = 0;
+      return;
+    end
+    // The last REF of each rank before the request.
+    env.wait_core(4);
+    clear_all("refresh deadline");
+    t_pred = 0;
+    for (int unsigned r = 0; r < nr; r++) begin
+      env.mlog.times(r, elb_dfi_ev::EV_REF, t0, now() + 1, ts);
+      t_ref[r] = ts[ts.size()-1];
+      if (t_pred == 0 || t_ref[r] + 2 * refi < t_pred) t_pred = t_ref[r] + 2 * refi;
+    end
+    fault_count(elb_pkg::ELB_FLT_REF_DEADLINE, cnt0);
+    n0 = env.fault_ue_rise_q.size();
+    note($sformatf(
+         "refresh deadline: last REFs at %0d (rank 0), deadline expected at %0d", t_ref[0], t_pred
+         ));
+    phy_update(3, 5 * refi / 2, t, ta, ok);
+    // The expiry lies up to REF_ISSUE_MAX cycles before the REF that followed it.
+    expect_det(elb_pkg::ELB_FLT_REF_DEADLINE, elb_cov_fault::DET_REF_DEADLINE, cnt0, n0, t_pred, 0,
+               0, 0, "refresh held off past its one postponement", REF_ISSUE_MAX);
+    // Let the update end and the owed refreshes issue, then back to the test's setting.
+    env.wait_core(5 * refi / 2 + 200);
+    env.mlog.on = 0;
+    wr_reg(elb_reg_pkg::ELB_REG_REF_CTRL_OFFSET,
+           (32'(1) << elb_reg_pkg::ELB_REG_REF_CTRL_EN_LSB) |
+           (32'(env.cfg.ref_postpone) << elb_reg_pkg::ELB_REG_REF_CTRL_POSTPONE_LSB));
+    env.wait_core(200);
+    clear_all("after the refresh deadline");
+  endtask
+
+  // ---- DFI low-power handshake ----
+  task wr_pwr_lp(bit en, int unsigned resp, int unsigned wake_max);
+    wr_reg(elb_reg_pkg::ELB_REG_PWR_LP_OFFSET,
+           (32'(en) << elb_reg_pkg::ELB_REG_PWR_LP_EN_LSB) |
+           (32'(resp) << elb_reg_pkg::ELB_REG_PWR_LP_RESP_LSB) |
+           (32'(wake_max) << elb_reg_pkg::ELB_REG_PWR_LP_WAKE_MAX_LSB));
+  endtask
+
+  // Self-refresh on a short idle timer with the DFI low-power handshake on; returns the rise of
+  // the low-power requests.
+  task enter_lp(output longint unsigned t, output bit ok);
+    int unsigned n;
+    n = env.lp_req_rise_q.size();
+    wr_reg(elb_reg_pkg::ELB_REG_SR_IDLE_OFFSET, 300);
+    wait_grow(env.lp_req_rise_q, n, 3 * (env.cfg.tm.refi >> $clog2(env.cfg.hw.dfi_ratio)) + 2000,
+              ok);
+    t = ok ? env.lp_req_rise_q[n] : 0;
+    if (!ok) env.error("no DFI low-power request after the self-refresh idle time");
+  endtask
+
+  // A read of filled data wakes the ranks (checked by the scoreboard); the timer is turned off.
+  task wake_lp(bit [63:0] a);
+    wr_reg(elb_reg_pkg::ELB_REG_SR_IDLE_OFFSET, 0);
+    env.axi[0].push(burst(0, 0, a, env.cfg.gran_bytes, 8'h1));
+    finish();
+  endtask
+
+  // The PHY withholds dfi_lp_ack: the safety monitor's LP watchdog fires at DFI_TMO_LP, below
+  // PWR_LP.RESP (after which the power-state manager withdraws the requests).
+  task lp_withheld_case();
+    int unsigned cnt0, n0, tmo;
+    longint unsigned t;
+    bit ok;
+    tmo = 16;
+    clear_all("lp acknowledge withheld");
+    fault_count(CLS_DFI, cnt0);
+    n0 = env.fault_ue_rise_q.size();
+    env.set_phy_lp(0, 4, 0);
+    wr_pwr_lp(1, 64, 64);
+    wr_reg(REG_DFI_TMO_LP, tmo);
+    enter_lp(t, ok);
+    if (ok)
+      expect_det(CLS_DFI, elb_cov_fault::DET_WDOG_LP, cnt0, n0, t, tmo, REG_WDOG_STATUS,
+                 elb_pkg::ELB_WDOG_LP, "lp acknowledge withheld");
+    env.wait_core(100);
+    wake_lp(base);
+    wr_reg(REG_DFI_TMO_LP, 0);
+    env.set_phy_lp(1, 4, 0);
+    wr_pwr_lp(0, 16, 64);
+  endtask
+
+  // The PHY holds dfi_lp_ack 200 cycles after the requests fell at the wake, PWR_LP.WAKE_MAX is
+  // 32: the power-state manager's exit timeout, counted from the fall of the requests.
+  task lp_wake_case();
+    int unsigned cnt0, n0, nf, wmax;
+    longint unsigned t;
+    bit ok;
+    wmax = 32;
+    clear_all("lp acknowledge held at the exit");
+    env.set_phy_lp(1, 4, 200);
+    wr_pwr_lp(1, 64, wmax);
+    enter_lp(t, ok);
+    if (!ok) return;
+    env.wait_core(64);
+    fault_count(CLS_DFI, cnt0);
+    n0 = env.fault_ue_rise_q.size();
+    nf = env.lp_req_fall_q.size();
+    wake_lp(base + 64'(env.cfg.gran_bytes));
+    wait_grow(env.lp_req_fall_q, nf, 1, ok);
+    if (!ok) env.error("lp acknowledge held: the low-power requests never fell");
+    else
+      expect_det(CLS_DFI, elb_cov_fault::DET_LP_WAKE, cnt0, n0, env.lp_req_fall_q[nf], wmax, 0, 0,
+                 "lp acknowledge held past PWR_LP.WAKE_MAX");
+    env.wait_core(300);
+    env.set_phy_lp(1, 4, 0);
+    wr_pwr_lp(0, 16, 64);
+  endtask
+
+  // ---- RAM parity: replay buffer ----
+  // RAM_SEL 2: the first command entering the replay buffer after the arming (column, REF or
+  // MRS) is stored with inverted parity and reported when it leaves: with CA parity off the
+  // alert window counts 0 and a write leaves once its data is fetched, within WL.
+  task rbuf_parity_case();
+    int unsigned cnt0, n0;
+    longint unsigned t_arm, t_cmd;
+    bit [31:0] st;
+    clear_all("replay-buffer parity");
+    fault_count(elb_pkg::ELB_FLT_RAM_PARITY, cnt0);
+    n0 = env.fault_ue_rise_q.size();
+    wr_reg(REG_INJ_CTRL, 32'(elb_pkg::ELB_PAR_RBUF) << 8);
+    env.dfi_ev.delete();
+    env.dfi_log_on = 1;
+    t_arm = now();
+    wr_reg(elb_reg_pkg::ELB_REG_FAULT_INJECT_OFFSET, 32'(1) << elb_pkg::ELB_FLT_RAM_PARITY);
+    env.axi[0].push(burst(0, 1, base + 64'(2 * env.cfg.gran_bytes), env.cfg.gran_bytes, 8'h2));
+    finish();
+    env.dfi_log_on = 0;
+    t_cmd = 0;
+    foreach (env.dfi_ev[i]) begin
+      if (t_cmd == 0 && env.dfi_ev[i].cycle >= t_arm &&
+          env.dfi_ev[i].kind inside {elb_dfi_ev::EV_RD, elb_dfi_ev::EV_RDA, elb_dfi_ev::EV_WR,
+                                     elb_dfi_ev::EV_WRA, elb_dfi_ev::EV_REF, elb_dfi_ev::EV_MRS})
+        t_cmd = env.dfi_ev[i].cycle;
+    end
+    if (t_cmd == 0) env.error("replay-buffer parity: no column, REF or MRS command after arming");
+    else
+      expect_det(elb_pkg::ELB_FLT_RAM_PARITY, elb_cov_fault::DET_PAR_RBUF, cnt0, n0, t_cmd, cyc(
+                 env.cfg.tm.al + env.cfg.tm.cwl + env.cfg.tm.pl) + 2, REG_PARITY_STATUS,
+                 elb_pkg::ELB_PAR_RBUF, "replay-buffer parity");
+    rd_reg(REG_INJ_STATUS, st);
+    if (st[2]) env.error($sformatf("replay-buffer parity: INJ_STATUS %08h, still pending", st));
+    wr_reg(elb_reg_pkg::ELB_REG_FAULT_INJECT_OFFSET, 0);
+  endtask
+
+  // ---- Lost read ----
+  // The PHY model drops the burst of a read: DFI_TMO_RD after its rddata_en without
+  // dfi_rddata_valid the RDDATA watchdog fires (DFI_TIMEOUT), the read answers SLVERR, and once
+  // the DFI interface is idle the uncorrectable stop follows (CA_PAR_UE, REPLAY_STATUS.STOPPED).
+  task lost_read_case();
+    int unsigned cnt0, cnt_ca, n0, nd, tmo;
+    bit [31:0] st;
+    elb_axi_txn r;
+    bit ok;
+    tmo = 8;
+    clear_all("lost read");
+    fault_count(CLS_DFI, cnt0);
+    fault_count(elb_pkg::ELB_FLT_CA_PAR_UE, cnt_ca);
+    n0 = env.fault_ue_rise_q.size();
+    nd = env.rd_drop_q.size();
+    wr_reg(REG_DFI_TMO_RD, tmo);
+    env.drop_rd(1);
+    // A granule no write has covered: its data is not checked, its response is (below).
+    r = burst(0, 0, base + 64'h10_0000, env.cfg.gran_bytes, 8'h3);
+    env.allow_unknown_beats += r.beats();
+    env.axi[0].push(r);
+    finish();
+    wait_grow(env.rd_drop_q, nd, 1, ok);
+    if (!ok) env.error("lost read: the PHY model dropped no burst");
+    else
+      expect_det(CLS_DFI, elb_cov_fault::DET_WDOG_RDDATA, cnt0, n0, env.rd_drop_q[nd], tmo,
+                 REG_WDOG_STATUS, elb_pkg::ELB_WDOG_RDDATA, "lost read");
+    if (r.rresp.size() == 0 || r.rresp[0] != RESP_SLVERR)
+      env.error("lost read: the read did not answer SLVERR");
+    else env.sb.n_pass++;
+    fault_status(st);
+    if (!st[elb_pkg::ELB_FLT_CA_PAR_UE])
+      env.error($sformatf("lost read: FAULT_STATUS %08h without CA_PAR_UE", st));
+    else begin
+      fault_count(elb_pkg::ELB_FLT_CA_PAR_UE, cnt0);
+      if (cnt0 <= cnt_ca) env.error("lost read: FAULT_CNT of CA_PAR_UE did not count");
+      else
+        env.cov_fault.sample_det(elb_cov_fault::DET_LOST_READ, env.vif.fault_ce, env.vif.fault_ue);
+    end
+    rd_reg(REG_REPLAY_STATUS, st);
+    if (!st[1]) env.error($sformatf("lost read: REPLAY_STATUS %08h, not stopped", st));
+    else env.sb.n_pass++;
+    wr_reg(REG_DFI_TMO_RD, 0);
+    clear_faults(32'(1) << elb_pkg::ELB_FLT_CA_PAR_UE);
+  endtask
+
+  // ---- Initialization ----
+  // A second initialization in the firmware order (ports off, apply, start); returns the rise
+  // of dfi_init_start. With wait_done the training-done interrupt is awaited and the ports
+  // are enabled again.
+  task reinit(bit wait_done, output longint unsigned t_start);
+    int unsigned n;
+    bit [31:0] v;
+    bit ok;
+    env.fw.enable_ports(0);
+    wr_reg(elb_reg_pkg::ELB_REG_TIMING_APPLY_OFFSET, 32'(1));
+    for (int unsigned k = 0; k < 200; k++) begin
+      rd_reg(elb_reg_pkg::ELB_REG_TIMING_APPLY_OFFSET, v);
+      if (!v[elb_reg_pkg::ELB_REG_TIMING_APPLY_PENDING_LSB]) break;
+    end
+    n = env.init_start_rise_q.size();
+    wr_reg(elb_reg_pkg::ELB_REG_INIT_CTRL_OFFSET,
+           32'(1) << elb_reg_pkg::ELB_REG_INIT_CTRL_START_LSB);
+    wait_grow(env.init_start_rise_q, n, 2000, ok);
+    t_start = ok ? env.init_start_rise_q[n] : 0;
+    if (!ok) env.error("re-initialization: dfi_init_start did not rise");
+    if (!wait_done) return;
+    env.fw.wait_train_done(ok);
+    if (!ok) env.error("re-initialization did not finish");
+    env.fw.enable_ports(8'((1 << env.cfg.num_ports) - 1));
+  endtask
+
+  // dfi_init_complete 500 cycles after dfi_init_start at a re-initialization (after the lost
+  // read's stop), DFI_TMO_INIT 200: the INIT watchdog fires, then the initialization completes.
+  task reinit_wdog_case();
+    int unsigned cnt0, n0, tmo;
+    longint unsigned t;
+    bit ok;
+    tmo = 200;
+    clear_all("dfi_init_complete late at a re-initialization");
+    fault_count(CLS_DFI, cnt0);
+    n0 = env.fault_ue_rise_q.size();
+    env.set_init_delay(500);
+    wr_reg(REG_DFI_TMO_INIT, tmo);
+    reinit(0, t);
+    if (t != 0)
+      expect_det(CLS_DFI, elb_cov_fault::DET_WDOG_INIT, cnt0, n0, t, tmo, REG_WDOG_STATUS,
+                 elb_pkg::ELB_WDOG_INIT, "dfi_init_complete late at a re-initialization");
+    env.fw.wait_train_done(ok);
+    if (!ok) env.error("re-initialization with a late dfi_init_complete did not finish");
+    env.fw.enable_ports(8'((1 << env.cfg.num_ports) - 1));
+    wr_reg(REG_DFI_TMO_INIT, 0);
+    env.set_init_delay(10);
+  endtask
+
+  // dfi_init_complete withheld beyond INIT_TIMEOUT at a re-initialization: the init sequencer
+  // reports INIT and stops; the next start with a normal PHY brings the controller up again.
+  task init_timeout_case();
+    int unsigned cnt0, n0, tmo;
+    longint unsigned t;
+    tmo = 400;
+    clear_all("dfi_init_complete beyond INIT_TIMEOUT");
+    fault_count(elb_pkg::ELB_FLT_INIT, cnt0);
+    n0 = env.fault_ue_rise_q.size();
+    env.set_init_delay(3000, 1);
+    wr_reg(elb_reg_pkg::ELB_REG_INIT_TIMEOUT_OFFSET, tmo);
+    reinit(0, t);
+    if (t != 0)
+      expect_det(elb_pkg::ELB_FLT_INIT, elb_cov_fault::DET_INIT_TIMEOUT, cnt0, n0, t, tmo, 0, 0,
+                 "dfi_init_complete beyond INIT_TIMEOUT");
+    env.wait_core(3200);
+    env.set_init_delay(10);
+    wr_reg(elb_reg_pkg::ELB_REG_INIT_TIMEOUT_OFFSET,
+           32'((1 << elb_reg_pkg::ELB_REG_INIT_TIMEOUT_VALUE_W) - 1));
+    reinit(1, t);
+    clear_all("after the init timeout");
+  endtask
+
+  // Written data read back through both ports after the cases (the scoreboard checks it).
+  task final_traffic();
+    env.fill(0, base, 64'h1000);
+    for (int unsigned p = 0; p < env.cfg.num_ports; p++)
+      for (int unsigned i = 0; i < 4; i++)
+        env.axi[p].push(
+            burst(p, 0, base + 64'(i * 4 * env.cfg.gran_bytes), 4 * env.cfg.gran_bytes, 8'(i)));
+    finish();
+  endtask
+
+  virtual task run();
+    base = 64'h0040_0000;
+    // No pull-in: the owed count stays at 0 or 1 on an idle rank (refresh deadline case).
+    env.cfg.ref_pullin = 0;
+    bring_up();
+    enable_fault_irq(16'hFFFF & ~16'(1 << elb_pkg::ELB_FLT_DECERR));
+    env.fill(0, base, 64'h2000);
+    ctrlupd_withheld_case();
+    ctrlupd_held_case();
+    phyupd_wdog_case();
+    phyupd_resp_case();
+    phyupd_max_case();
+    ref_deadline_case();
+    lp_withheld_case();
+    lp_wake_case();
+    rbuf_parity_case();
+    lost_read_case();
+    reinit_wdog_case();
+    init_timeout_case();
+    final_traffic();
+    note($sformatf("%0d detector cases checked", n_det));
+  endtask
+endclass
