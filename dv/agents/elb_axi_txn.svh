@@ -30,6 +30,9 @@ class elb_axi_txn;
   longint unsigned t_first;
   longint unsigned t_done;
   bit dropped;  // lost in a reset
+  // The test declares that this write answers SLVERR on B (a fault it injected, such as a parity
+  // error of its AXI async FIFO entry); the scoreboard then expects SLVERR and no write.
+  bit exp_slverr;
   string tag;  // traffic profile that made it (for statistics)
 
   function new();

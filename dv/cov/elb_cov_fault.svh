@@ -30,28 +30,26 @@ class elb_cov_fault;
     x_cls_irq: cross cp_cls, cp_irq;
   endgroup
 
-  // ---- Fault detectors: the detector that raised a fault, sampled by the fault-detector tests
-  // in the cycle its class output rose within the detector's bound, with {fault_ue, fault_ce}
-  // (det_e: DFI watchdogs of the safety monitor, handshake timeouts of the refresh and power
-  // units, refresh deadline, self-test, RAM parity per RAM kind, init timeout, lost read).
+  // ---- Fault detectors: the detector that raised a fault, sampled by the fault-detector test
+  // after its class output rose within the detector's bound, with {fault_ue, fault_ce} (det_e:
+  // the DFI handshake watchdogs of the safety monitor, the refresh deadline, replay-buffer and
+  // AXI async FIFO parity per channel, the init timeout, the lost read's uncorrectable stop).
   typedef enum int unsigned {
     DET_WDOG_INIT = 0,
     DET_WDOG_CTRLUPD = 1,
     DET_WDOG_PHYUPD = 2,
     DET_WDOG_LP = 3,
     DET_WDOG_RDDATA = 4,
-    DET_CTRLUPD_MAX = 5,
-    DET_PHYUPD_RESP = 6,
-    DET_PHYUPD_MAX = 7,
-    DET_LP_WAKE = 8,
-    DET_REF_DEADLINE = 9,
-    DET_BIST = 10,
-    DET_PAR_WSRAM = 11,
-    DET_PAR_ROB = 12,
-    DET_PAR_RBUF = 13,
-    DET_PAR_AFIFO = 14,
-    DET_INIT_TIMEOUT = 15,
-    DET_LOST_READ = 16
+    DET_WDOG_PHYUPD_HOLD = 5,
+    DET_REF_DEADLINE = 6,
+    DET_PAR_RBUF = 7,
+    DET_PAR_AFIFO_AW = 8,
+    DET_PAR_AFIFO_W = 9,
+    DET_PAR_AFIFO_AR = 10,
+    DET_PAR_AFIFO_B = 11,
+    DET_PAR_AFIFO_R = 12,
+    DET_INIT_TIMEOUT = 13,
+    DET_LOST_READ = 14
   } det_e;
   int unsigned det;
 
@@ -62,16 +60,14 @@ class elb_cov_fault;
       bins wdog_phyupd = {DET_WDOG_PHYUPD};
       bins wdog_lp = {DET_WDOG_LP};
       bins wdog_rddata = {DET_WDOG_RDDATA};
-      bins ctrlupd_max = {DET_CTRLUPD_MAX};
-      bins phyupd_resp = {DET_PHYUPD_RESP};
-      bins phyupd_max = {DET_PHYUPD_MAX};
-      bins lp_wake = {DET_LP_WAKE};
+      bins wdog_phyupd_hold = {DET_WDOG_PHYUPD_HOLD};
       bins ref_deadline = {DET_REF_DEADLINE};
-      bins bist = {DET_BIST};
-      bins par_wsram = {DET_PAR_WSRAM};
-      bins par_rob = {DET_PAR_ROB};
       bins par_rbuf = {DET_PAR_RBUF};
-      bins par_afifo = {DET_PAR_AFIFO};
+      bins par_afifo_aw = {DET_PAR_AFIFO_AW};
+      bins par_afifo_w = {DET_PAR_AFIFO_W};
+      bins par_afifo_ar = {DET_PAR_AFIFO_AR};
+      bins par_afifo_b = {DET_PAR_AFIFO_B};
+      bins par_afifo_r = {DET_PAR_AFIFO_R};
       bins init_timeout = {DET_INIT_TIMEOUT};
       bins lost_read = {DET_LOST_READ};
     }

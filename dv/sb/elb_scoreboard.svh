@@ -139,6 +139,10 @@ class elb_scoreboard;
     end else if (t.lock) begin
       expect_excl_write(t, exp_a, exp_b);
     end
+    if (t.exp_slverr) begin
+      exp_a = RESP_SLVERR;
+      exp_b = RESP_SLVERR;
+    end
     ok = (resp == exp_a) || (resp == exp_b);
     if (!ok) begin
       msg = $sformatf("%s: BRESP %0d, expected %0d", t.sprint(), resp, exp_a);

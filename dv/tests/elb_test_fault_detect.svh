@@ -1,21 +1,26 @@
 // elb_test_fault_detect: each fault detector in turn at the top level, from the safety monitor
-// specification ("Fault reporting", "Watchdogs and handshake timeouts", "Error injection", "RAM
-// parity"), the refresh unit's ("Refresh per rank", "DFI controller-update windows", "PHY update
-// requests"), the power-state manager's ("DFI low-power handshake") and the register map's
-// (INIT_TIMEOUT). The PHY model withholds or holds an acknowledge, holds a PHY update request,
-// delays dfi_init_complete at a re-initialization or drops a read burst; a refresh is held off by
-// a long PHY update with one postponement allowed; an injection marks a replay-buffer word.
-// For each case: the class output (fault_ce / fault_ue), the interrupt, the FAULT_STATUS bit,
-// the counter, the detector's own status bit, and the core cycles from the violated condition
-// to the class output, which must lie between the detector's bound (one cycle early allowed for
-// the counting convention) and that bound plus the reporting latency of at most 8 core cycles:
-// earlier is a false alarm, later or never a miss. Every case runs to its end whatever an
-// earlier case found; the data of every read is checked by the scoreboard.
+// specification ("Fault reporting", "DFI handshake watchdogs", "Error injection", "RAM parity"),
+// the refresh unit's ("Refresh per rank", "PHY update requests") and the register map's
+// (INIT_TIMEOUT). The PHY model holds the controller-update or low-power acknowledge, holds a PHY
+// update request, delays dfi_init_complete at a re-initialization or drops a read burst; the
+// controller's bounds are programmed so that they are exceeded; a refresh is held off by a long
+// PHY update with one postponement allowed; injections mark a replay-buffer word and an entry of
+// each AXI async FIFO. For each case: the class output (fault_ce / fault_ue), the interrupt, the
+// FAULT_STATUS bit, the counter, the detector's own status bit, and the core cycles from the
+// cause to the class output: the detection bound of the specification plus the reporting latency
+// of 3 cycles is printed, and the output must rise no earlier than the bound (a false alarm) and
+// no later than the bound plus 8 cycles (a miss). The two conditions the specification says are
+// no fault (an acknowledge the PHY withholds) are checked to raise nothing. Every case runs to its
+// end whatever an earlier case found; the data of every read is checked by the scoreboard.
 class elb_test_fault_detect extends elb_test_safety_base;
   localparam int unsigned CLS_DFI = elb_pkg::ELB_FLT_DFI_TIMEOUT;
-  // Refresh deadline: cycles an idle rank may take from its interval expiry to its REF on the
-  // DFI (the sequencer's STOP and CMD states, the grant and the two issue registers).
-  localparam int unsigned REF_ISSUE_MAX = 16;
+  localparam int unsigned CLS_PAR = elb_pkg::ELB_FLT_RAM_PARITY;
+  localparam int unsigned WDOG_PHYUPD_HOLD = 5;  // WDOG_STATUS bit of the PHY update length
+  localparam int unsigned AFIFO_AW = 0;  // INJ_CTRL.AFIFO_CH
+  localparam int unsigned AFIFO_W = 1;
+  localparam int unsigned AFIFO_AR = 2;
+  localparam int unsigned AFIFO_B = 3;
+  localparam int unsigned AFIFO_R = 4;
 
   bit [63:0] base;
   int unsigned n_det;
@@ -29,25 +34,36 @@ class elb_test_fault_detect extends elb_test_safety_base;
     return env.vif.core_cycle;
   endfunction
 
+  // Core cycle of the first core-clock edge after time t (ps): the testbench numbers the core
+  // edges from the first one at half a period.
+  function longint unsigned edge_after(longint unsigned t);
+    return (t + env.cfg.core_ps / 2 - 1) / env.cfg.core_ps;
+  endfunction
+
+  function bit [63:0] gran(int unsigned i);
+    return base + 64'(i * env.cfg.gran_bytes);
+  endfunction
+
   // Every status clear and both class outputs low before a case.
   task clear_all(string what);
     clear_faults(32'hFFFF);
-    wr_reg(REG_WDOG_STATUS, 32'h1F);
+    wr_reg(REG_WDOG_STATUS, 32'h3F);
     wr_reg(REG_PARITY_STATUS, 32'hF);
     env.wait_core(8);
     if (env.vif.fault_ce || env.vif.fault_ue)
       env.error($sformatf("%s: a class output is still high after every status was cleared", what));
   endtask
 
-  // The fault of class cls from detector det: the first rise of its class output after index n0
-  // of the rise queue lies within [t_cause + lo - early, t_cause + lo + FAULT_BOUND] (lo is the
-  // detector's bound, early 1 for the counting convention unless the cause is an estimate), the
-  // interrupt follows, the FAULT_STATUS bit and FAULT_CNT (above cnt0) show it, the detector's
-  // status bit (register sreg, bit sbit; sreg 0: none) is set; then both are cleared and the
-  // output falls unless another class of its kind is still set.
+  // The fault of class cls from detector det, whose source bit the specification places b cycles
+  // after t_cause: the first rise of the class output after index n0 of its rise queue comes no
+  // earlier than t_cause + b - early (early: the uncertainty of a cause the test can only
+  // estimate) and no later than t_cause + b + FAULT_BOUND; the interrupt follows, the FAULT_STATUS
+  // bit and FAULT_CNT (above cnt0) show it, and the detector's status bit (register sreg, bit
+  // sbit; sreg 0: none) is set; then both are cleared, and the output falls unless another class
+  // of its kind is still set.
   task expect_det(int unsigned cls, elb_cov_fault::det_e det, int unsigned cnt0, int unsigned n0,
-                  longint unsigned t_cause, int unsigned lo, bit [11:0] sreg, int unsigned sbit,
-                  string what, input int unsigned early = 1);
+                  longint unsigned t_cause, int unsigned b, bit [11:0] sreg, int unsigned sbit,
+                  string what, input int unsigned early = 0);
     bit ue;
     bit ok;
     bit [31:0] st;
@@ -55,59 +71,49 @@ class elb_test_fault_detect extends elb_test_safety_base;
     int unsigned cnt;
     longint unsigned hi;
     longint unsigned wait_n;
-    longint d;
+    string out_name;
     ue = elb_pkg::ELB_FAULT_IS_UE[cls];
-    hi = t_cause + lo + FAULT_BOUND;
+    out_name = ue ? "fault_ue" : "fault_ce";
+    hi = t_cause + b + FAULT_BOUND;
     wait_n = (hi + 64 > now()) ? hi + 64 - now() : 1;
     if (ue) wait_grow(env.fault_ue_rise_q, n0, int'(wait_n), ok);
     else wait_grow(env.fault_ce_rise_q, n0, int'(wait_n), ok);
     if (!ok) begin
       env.error($sformatf(
-                "%s: %s did not rise within %0d cycles of the cause (bound %0d + %0d)",
+                "%s: %s did not rise within %0d cycles of the cause (bound %0d + 3)",
                 what,
-                str_if(
-                    ue, "fault_ue", "fault_ce"
-                ),
-                lo + FAULT_BOUND + 64,
-                lo,
-                FAULT_BOUND
+                out_name,
+                b + FAULT_BOUND + 64,
+                b
                 ));
     end else begin
       longint unsigned r;
+      longint d;
       r = ue ? env.fault_ue_rise_q[n0] : env.fault_ce_rise_q[n0];
       d = longint'(r) - longint'(t_cause);
-      if (r + early < t_cause + lo)
-        env.error($sformatf(
-                  "%s: false alarm: %s rose %0d cycles after the cause, before the bound %0d",
-                  what,
-                  str_if(
-                      ue, "fault_ue", "fault_ce"
-                  ),
-                  d,
-                  lo
-                  ));
+      if (r + early < t_cause + b)
+        env.error(
+            $sformatf(
+            "%s: false alarm: %s rose %0d cycles after the cause, bound %0d", what, out_name, d, b
+            ));
       else if (r > hi)
         env.error($sformatf(
                   "%s: %s rose %0d cycles after the cause, bound %0d + %0d",
                   what,
-                  str_if(
-                      ue, "fault_ue", "fault_ce"
-                  ),
+                  out_name,
                   d,
-                  lo,
+                  b,
                   FAULT_BOUND
                   ));
       else begin
         env.sb.n_pass++;
         note($sformatf(
-             "%s: %s %0d cycles after the cause (detection bound %0d, reporting at most %0d)",
+             "%s: %s %0d cycles after the cause (specification: %0d + 3, at most %0d)",
              what,
-             str_if(
-                 ue, "fault_ue", "fault_ce"
-             ),
+             out_name,
              d,
-             lo,
-             FAULT_BOUND
+             b,
+             b + FAULT_BOUND
              ));
         env.cov_fault.sample_det(det, env.vif.fault_ce, env.vif.fault_ue);
       end
@@ -134,6 +140,22 @@ class elb_test_fault_detect extends elb_test_safety_base;
     n_det++;
   endtask
 
+  // A condition that is no fault: neither class output rises, no status bit is set.
+  task expect_none(int unsigned n_ce, int unsigned n_ue, string what);
+    bit [31:0] st;
+    bit [31:0] ws;
+    fault_status(st);
+    rd_reg(REG_WDOG_STATUS, ws);
+    if (env.fault_ce_rise_q.size() != n_ce || env.fault_ue_rise_q.size() != n_ue ||
+        st[15:0] != 0 || ws != 0)
+      env.error($sformatf("%s: no fault expected, FAULT_STATUS %08h, WDOG_STATUS %08h", what, st, ws
+                ));
+    else begin
+      env.sb.n_pass++;
+      note($sformatf("%s: no fault, as specified", what));
+    end
+  endtask
+
   // ---- DFI controller update ----
   task wr_ctrlupd_time(int unsigned mn, int unsigned mx);
     wr_reg(elb_reg_pkg::ELB_REG_CTRLUPD_TIME_OFFSET,
@@ -152,30 +174,25 @@ class elb_test_fault_detect extends elb_test_safety_base;
     if (!ok) env.error("no controller-update request within 4000 cycles of its interval");
   endtask
 
-  // The PHY withholds dfi_ctrlupd_ack: the safety monitor's CTRLUPD watchdog fires at
-  // DFI_TMO_UPD.CTRLUPD, which lies below CTRLUPD_TIME.MIN (the request is still high).
+  // The PHY withholds dfi_ctrlupd_ack: the DFI lets it ignore a controller update, so the request
+  // ends at CTRLUPD_TIME.MIN and nothing is reported.
   task ctrlupd_withheld_case();
-    int unsigned cnt0, n0, tmo;
+    int unsigned n_ce, n_ue;
     longint unsigned t;
     bit ok;
-    tmo = 16;
     clear_all("ctrlupd acknowledge withheld");
-    fault_count(CLS_DFI, cnt0);
-    n0 = env.fault_ue_rise_q.size();
+    n_ce = env.fault_ce_rise_q.size();
+    n_ue = env.fault_ue_rise_q.size();
     env.set_phy_ctrlupd(0, 2, 4);
     wr_ctrlupd_time(40, 128);
-    wr_reg(REG_DFI_TMO_UPD, tmo);
     one_ctrlupd_window(t, ok);
-    if (ok)
-      expect_det(CLS_DFI, elb_cov_fault::DET_WDOG_CTRLUPD, cnt0, n0, t, tmo, REG_WDOG_STATUS,
-                 elb_pkg::ELB_WDOG_CTRLUPD, "ctrlupd acknowledge withheld");
-    env.wait_core(200);
-    wr_reg(REG_DFI_TMO_UPD, 0);
+    env.wait_core(300);
+    expect_none(n_ce, n_ue, "ctrlupd acknowledge withheld");
     env.set_phy_ctrlupd(1, 2, 4);
   endtask
 
-  // The PHY holds dfi_ctrlupd_ack beyond CTRLUPD_TIME.MAX: the refresh unit's timeout fires
-  // when the request reaches MAX with the acknowledge still high.
+  // The PHY holds dfi_ctrlupd_ack beyond CTRLUPD_TIME.MAX: the CTRLUPD watchdog, bound MAX from
+  // the first cycle of the request.
   task ctrlupd_held_case();
     int unsigned cnt0, n0, mx;
     longint unsigned t;
@@ -188,8 +205,8 @@ class elb_test_fault_detect extends elb_test_safety_base;
     wr_ctrlupd_time(4, mx);
     one_ctrlupd_window(t, ok);
     if (ok)
-      expect_det(CLS_DFI, elb_cov_fault::DET_CTRLUPD_MAX, cnt0, n0, t, mx, 0, 0,
-                 "ctrlupd acknowledge held past CTRLUPD_TIME.MAX");
+      expect_det(CLS_DFI, elb_cov_fault::DET_WDOG_CTRLUPD, cnt0, n0, t, mx, REG_WDOG_STATUS,
+                 elb_pkg::ELB_WDOG_CTRLUPD, "ctrlupd acknowledge held past CTRLUPD_TIME.MAX");
     env.wait_core(200);
     env.set_phy_ctrlupd(1, 2, 4);
     wr_ctrlupd_time(env.cfg.ctrlupd_min, env.cfg.ctrlupd_max);
@@ -197,7 +214,7 @@ class elb_test_fault_detect extends elb_test_safety_base;
 
   // ---- DFI PHY update ----
   // The PHY model requests an update of type ty held hold cycles after its acknowledge; returns
-  // the request's rise and waits until the update is over.
+  // the rises of the request and of the acknowledge.
   task phy_update(int unsigned ty, int unsigned hold, output longint unsigned t_req,
                   output longint unsigned t_ack, output bit ok);
     int unsigned nr, na;
@@ -215,25 +232,7 @@ class elb_test_fault_detect extends elb_test_safety_base;
   endtask
 
   // The controller's acknowledge needs the channel idle for its settle time (16 cycles), so a
-  // DFI_TMO_UPD.PHYUPD of 4 is always exceeded: the safety monitor's PHYUPD watchdog.
-  task phyupd_wdog_case();
-    int unsigned cnt0, n0, tmo;
-    longint unsigned t, ta;
-    bit ok;
-    tmo = 4;
-    clear_all("phyupd acknowledge bound");
-    fault_count(CLS_DFI, cnt0);
-    n0 = env.fault_ue_rise_q.size();
-    wr_reg(REG_DFI_TMO_UPD, tmo << 16);
-    phy_update(0, 8, t, ta, ok);
-    if (t != 0)
-      expect_det(CLS_DFI, elb_cov_fault::DET_WDOG_PHYUPD, cnt0, n0, t, tmo, REG_WDOG_STATUS,
-                 elb_pkg::ELB_WDOG_PHYUPD, "phyupd acknowledge later than DFI_TMO_UPD.PHYUPD");
-    env.wait_core(100);
-    wr_reg(REG_DFI_TMO_UPD, 0);
-  endtask
-
-  // The same with PHYUPD_RESP (tphyupd_resp) of 4: the refresh unit's response timeout.
+  // PHYUPD_RESP (tphyupd_resp) of 4 is always exceeded: the PHYUPD watchdog.
   task phyupd_resp_case();
     int unsigned cnt0, n0, resp;
     longint unsigned t, ta;
@@ -245,15 +244,15 @@ class elb_test_fault_detect extends elb_test_safety_base;
     wr_reg(elb_reg_pkg::ELB_REG_PHYUPD_RESP_OFFSET, resp);
     phy_update(1, 8, t, ta, ok);
     if (t != 0)
-      expect_det(CLS_DFI, elb_cov_fault::DET_PHYUPD_RESP, cnt0, n0, t, resp, 0, 0,
-                 "phyupd acknowledge later than PHYUPD_RESP");
+      expect_det(CLS_DFI, elb_cov_fault::DET_WDOG_PHYUPD, cnt0, n0, t, resp, REG_WDOG_STATUS,
+                 elb_pkg::ELB_WDOG_PHYUPD, "phyupd acknowledge later than PHYUPD_RESP");
     env.wait_core(100);
     wr_reg(elb_reg_pkg::ELB_REG_PHYUPD_RESP_OFFSET, env.cfg.phyupd_resp);
   endtask
 
   // The PHY model holds its request 200 cycles after the acknowledge, PHYUPD_MAX[2] is 32: the
-  // refresh unit's update-length timeout, counted from the acknowledge.
-  task phyupd_max_case();
+  // PHYUPD_HOLD watchdog, bound PHYUPD_MAX of the type from the first cycle with both high.
+  task phyupd_hold_case();
     int unsigned cnt0, n0, mx;
     longint unsigned t, ta;
     bit ok;
@@ -266,8 +265,8 @@ class elb_test_fault_detect extends elb_test_safety_base;
         mx);
     phy_update(2, 200, t, ta, ok);
     if (ta != 0)
-      expect_det(CLS_DFI, elb_cov_fault::DET_PHYUPD_MAX, cnt0, n0, ta, mx, 0, 0,
-                 "PHY update of type 2 held past PHYUPD_MAX[2]");
+      expect_det(CLS_DFI, elb_cov_fault::DET_WDOG_PHYUPD_HOLD, cnt0, n0, ta, mx, REG_WDOG_STATUS,
+                 WDOG_PHYUPD_HOLD, "PHY update of type 2 held past PHYUPD_MAX[2]");
     env.wait_core(300);
     wr_reg(
         12'(elb_reg_pkg::ELB_REG_PHYUPD_MAX_OFFSET + 2 * elb_reg_pkg::ELB_REG_PHYUPD_MAX_STRIDE0),
@@ -275,14 +274,17 @@ class elb_test_fault_detect extends elb_test_safety_base;
   endtask
 
   // ---- Refresh deadline ----
-  // One postponed refresh allowed (REF_CTRL.POSTPONE 1, no pull-in): right after a REF of each
-  // rank the PHY model requests an update held for 2.5 tREFI; a pending PHY update goes before
-  // every refresh, the intervals keep counting, so each rank's second expiry after its last REF
-  // finds the owed count at the limit: REF_DEADLINE then, and never before.
+  // One postponed refresh allowed (REF_CTRL.POSTPONE 1; no pull-in in this test, so the owed
+  // count left by a REF is 0): right after a REF of every rank the PHY model requests an update
+  // held for 2.5 tREFI; a pending PHY update goes before every refresh and the intervals keep
+  // counting, so a rank's second expiry after its last REF finds the owed count at the limit.
+  // The specification places the source bit more than 1 and at most 2 tREFI + 1 cycles after
+  // that REF; the test takes the rank whose REF came first, and as the expiry precedes its REF
+  // on an idle rank by the few cycles of the refresh sequencer's STOP and CMD states and the
+  // grant, it expects the output 2 tREFI + 1 + 3 cycles after the REF, up to 16 cycles earlier.
   task ref_deadline_case();
     int unsigned cnt0, n0, refi, nr;
-    longint unsigned t_ref[2];
-    longint unsigned t0, t_pred, t, ta;
+    longint unsigned t0, t_first, t, ta;
     longint unsigned ts[$];
     bit ok;
     nr   = env.cfg.hw.num_ranks;
@@ -293,7 +295,6 @@ class elb_test_fault_detect extends elb_test_safety_base;
     env.mlog.ev.delete();
     env.mlog.on = 1;
     t0 = now();
-    // A REF of every rank after the setting, the last of them followed at once by the request.
     ok = 1;
     for (int unsigned r = 0; r < nr && ok; r++) begin
       int unsigned k;
@@ -304,31 +305,25 @@ class elb_test_fault_detect extends elb_test_safety_base;
         env.mlog.times(r, elb_dfi_ev::EV_REF, t0, now() + 1, ts);
       end while (ts.size() == 0 && k < 3 * refi);
       ok = (ts.size() != 0);
-      if (ok) t_ref[r] = ts[ts.size()-1];
     end
     if (!ok) begin
       env.error("refresh deadline: no REF of every rank within 3 tREFI");
       env.mlog.on = 0;
       return;
     end
-    // The last REF of each rank before the request.
-    env.wait_core(4);
     clear_all("refresh deadline");
-    t_pred = 0;
+    t_first = 0;
     for (int unsigned r = 0; r < nr; r++) begin
       env.mlog.times(r, elb_dfi_ev::EV_REF, t0, now() + 1, ts);
-      t_ref[r] = ts[ts.size()-1];
-      if (t_pred == 0 || t_ref[r] + 2 * refi < t_pred) t_pred = t_ref[r] + 2 * refi;
+      if (t_first == 0 || ts[ts.size()-1] < t_first) t_first = ts[ts.size()-1];
     end
     fault_count(elb_pkg::ELB_FLT_REF_DEADLINE, cnt0);
     n0 = env.fault_ue_rise_q.size();
     note($sformatf(
-         "refresh deadline: last REFs at %0d (rank 0), deadline expected at %0d", t_ref[0], t_pred
-         ));
+         "refresh deadline: last REF of the first rank at cycle %0d, tREFI %0d", t_first, refi));
     phy_update(3, 5 * refi / 2, t, ta, ok);
-    // The expiry lies up to REF_ISSUE_MAX cycles before the REF that followed it.
-    expect_det(elb_pkg::ELB_FLT_REF_DEADLINE, elb_cov_fault::DET_REF_DEADLINE, cnt0, n0, t_pred, 0,
-               0, 0, "refresh held off past its one postponement", REF_ISSUE_MAX);
+    expect_det(elb_pkg::ELB_FLT_REF_DEADLINE, elb_cov_fault::DET_REF_DEADLINE, cnt0, n0, t_first,
+               2 * refi + 1, 0, 0, "refresh held off past its one postponement", 16);
     // Let the update end and the owed refreshes issue, then back to the test's setting.
     env.wait_core(5 * refi / 2 + 200);
     env.mlog.on = 0;
@@ -336,7 +331,6 @@ class elb_test_fault_detect extends elb_test_safety_base;
            (32'(1) << elb_reg_pkg::ELB_REG_REF_CTRL_EN_LSB) |
            (32'(env.cfg.ref_postpone) << elb_reg_pkg::ELB_REG_REF_CTRL_POSTPONE_LSB));
     env.wait_core(200);
-    clear_all("after the refresh deadline");
   endtask
 
   // ---- DFI low-power handshake ----
@@ -366,32 +360,28 @@ class elb_test_fault_detect extends elb_test_safety_base;
     finish();
   endtask
 
-  // The PHY withholds dfi_lp_ack: the safety monitor's LP watchdog fires at DFI_TMO_LP, below
-  // PWR_LP.RESP (after which the power-state manager withdraws the requests).
+  // The PHY withholds dfi_lp_ack: it declines low power, which is no fault; the power-state
+  // manager withdraws the requests after PWR_LP.RESP and the ranks stay in self-refresh.
   task lp_withheld_case();
-    int unsigned cnt0, n0, tmo;
+    int unsigned n_ce, n_ue;
     longint unsigned t;
     bit ok;
-    tmo = 16;
     clear_all("lp acknowledge withheld");
-    fault_count(CLS_DFI, cnt0);
-    n0 = env.fault_ue_rise_q.size();
+    n_ce = env.fault_ce_rise_q.size();
+    n_ue = env.fault_ue_rise_q.size();
     env.set_phy_lp(0, 4, 0);
     wr_pwr_lp(1, 64, 64);
-    wr_reg(REG_DFI_TMO_LP, tmo);
     enter_lp(t, ok);
-    if (ok)
-      expect_det(CLS_DFI, elb_cov_fault::DET_WDOG_LP, cnt0, n0, t, tmo, REG_WDOG_STATUS,
-                 elb_pkg::ELB_WDOG_LP, "lp acknowledge withheld");
-    env.wait_core(100);
+    env.wait_core(200);
+    expect_none(n_ce, n_ue, "lp acknowledge withheld");
     wake_lp(base);
-    wr_reg(REG_DFI_TMO_LP, 0);
     env.set_phy_lp(1, 4, 0);
     wr_pwr_lp(0, 16, 64);
   endtask
 
   // The PHY holds dfi_lp_ack 200 cycles after the requests fell at the wake, PWR_LP.WAKE_MAX is
-  // 32: the power-state manager's exit timeout, counted from the fall of the requests.
+  // 32: the LP watchdog, bound WAKE_MAX from the first cycle with the acknowledge high and both
+  // requests low.
   task lp_wake_case();
     int unsigned cnt0, n0, nf, wmax;
     longint unsigned t;
@@ -406,34 +396,39 @@ class elb_test_fault_detect extends elb_test_safety_base;
     fault_count(CLS_DFI, cnt0);
     n0 = env.fault_ue_rise_q.size();
     nf = env.lp_req_fall_q.size();
-    wake_lp(base + 64'(env.cfg.gran_bytes));
+    wake_lp(gran(1));
     wait_grow(env.lp_req_fall_q, nf, 1, ok);
     if (!ok) env.error("lp acknowledge held: the low-power requests never fell");
     else
-      expect_det(CLS_DFI, elb_cov_fault::DET_LP_WAKE, cnt0, n0, env.lp_req_fall_q[nf], wmax, 0, 0,
-                 "lp acknowledge held past PWR_LP.WAKE_MAX");
+      expect_det(CLS_DFI, elb_cov_fault::DET_WDOG_LP, cnt0, n0, env.lp_req_fall_q[nf], wmax,
+                 REG_WDOG_STATUS, elb_pkg::ELB_WDOG_LP, "lp acknowledge held past PWR_LP.WAKE_MAX");
     env.wait_core(300);
     env.set_phy_lp(1, 4, 0);
     wr_pwr_lp(0, 16, 64);
   endtask
 
+  function int unsigned wl_cyc();
+    return cyc(env.cfg.tm.al + env.cfg.tm.cwl + env.cfg.tm.pl);
+  endfunction
+
   // ---- RAM parity: replay buffer ----
   // RAM_SEL 2: the first command entering the replay buffer after the arming (column, REF or
-  // MRS) is stored with inverted parity and reported when it leaves: with CA parity off the
-  // alert window counts 0 and a write leaves once its data is fetched, within WL.
+  // MRS) is stored with inverted parity and reported the cycle after it leaves the window: with
+  // CA parity off the window counts 0 and a write leaves once the DFI write path has fetched its
+  // data, which it does in time for dfi_wrdata at WL (the bound taken: WL in core cycles + 2).
   task rbuf_parity_case();
     int unsigned cnt0, n0;
     longint unsigned t_arm, t_cmd;
     bit [31:0] st;
     clear_all("replay-buffer parity");
-    fault_count(elb_pkg::ELB_FLT_RAM_PARITY, cnt0);
+    fault_count(CLS_PAR, cnt0);
     n0 = env.fault_ue_rise_q.size();
-    wr_reg(REG_INJ_CTRL, 32'(elb_pkg::ELB_PAR_RBUF) << 8);
+    wr_reg(REG_INJ_CTRL, 32'(elb_pkg::ELB_PAR_RBUF) << elb_reg_pkg::ELB_REG_INJ_CTRL_RAM_SEL_LSB);
     env.dfi_ev.delete();
     env.dfi_log_on = 1;
     t_arm = now();
-    wr_reg(elb_reg_pkg::ELB_REG_FAULT_INJECT_OFFSET, 32'(1) << elb_pkg::ELB_FLT_RAM_PARITY);
-    env.axi[0].push(burst(0, 1, base + 64'(2 * env.cfg.gran_bytes), env.cfg.gran_bytes, 8'h2));
+    wr_reg(elb_reg_pkg::ELB_REG_FAULT_INJECT_OFFSET, 32'(1) << CLS_PAR);
+    env.axi[0].push(burst(0, 1, gran(2), env.cfg.gran_bytes, 8'h2));
     finish();
     env.dfi_log_on = 0;
     t_cmd = 0;
@@ -445,12 +440,110 @@ class elb_test_fault_detect extends elb_test_safety_base;
     end
     if (t_cmd == 0) env.error("replay-buffer parity: no column, REF or MRS command after arming");
     else
-      expect_det(elb_pkg::ELB_FLT_RAM_PARITY, elb_cov_fault::DET_PAR_RBUF, cnt0, n0, t_cmd, cyc(
-                 env.cfg.tm.al + env.cfg.tm.cwl + env.cfg.tm.pl) + 2, REG_PARITY_STATUS,
-                 elb_pkg::ELB_PAR_RBUF, "replay-buffer parity");
+      expect_det(CLS_PAR, elb_cov_fault::DET_PAR_RBUF, cnt0, n0, t_cmd, wl_cyc() + 2,
+                 REG_PARITY_STATUS, elb_pkg::ELB_PAR_RBUF, "replay-buffer parity", wl_cyc() + 2);
     rd_reg(REG_INJ_STATUS, st);
     if (st[2]) env.error($sformatf("replay-buffer parity: INJ_STATUS %08h, still pending", st));
     wr_reg(elb_reg_pkg::ELB_REG_FAULT_INJECT_OFFSET, 0);
+  endtask
+
+  // ---- RAM parity: AXI async FIFOs ----
+  // Arms the parity injection into async FIFO ch of port 0.
+  task arm_afifo(int unsigned ch);
+    wr_reg(REG_INJ_CTRL,
+           (32'(3) << elb_reg_pkg::ELB_REG_INJ_CTRL_RAM_SEL_LSB) |
+           (32'(ch) << elb_reg_pkg::ELB_REG_INJ_CTRL_AFIFO_CH_LSB));
+    wr_reg(elb_reg_pkg::ELB_REG_FAULT_INJECT_OFFSET, 32'(1) << CLS_PAR);
+  endtask
+
+  // One case per channel, each on a granule written before (i: its index in the window). The
+  // source bit comes 4 cycles after the AXI handshake that wrote the entry (AW, W, AR) or that
+  // took it (B, and R with a one-beat burst, whose entry holds that beat); W is bounded from the
+  // write's presentation to its B handshake (the beats' handshakes are not logged). The marking:
+  // AW and AR answered as a decode error without a DRAM command, W poisons its granule (SLVERR
+  // on B and on every later read), B and R answer SLVERR for a made access.
+  task afifo_case(int unsigned ch, int unsigned i);
+    int unsigned cnt0, n0, n_cmd0, lo, early;
+    bit [63:0] a;
+    bit [31:0] st;
+    elb_axi_txn t;
+    string what;
+    elb_cov_fault::det_e det;
+    longint unsigned t_cause;
+    a = gran(i);
+    case (ch)
+      AFIFO_AW: begin
+        what = "AW async FIFO parity";
+        det  = elb_cov_fault::DET_PAR_AFIFO_AW;
+      end
+      AFIFO_W: begin
+        what = "W async FIFO parity";
+        det  = elb_cov_fault::DET_PAR_AFIFO_W;
+      end
+      AFIFO_AR: begin
+        what = "AR async FIFO parity";
+        det  = elb_cov_fault::DET_PAR_AFIFO_AR;
+      end
+      AFIFO_B: begin
+        what = "B async FIFO parity";
+        det  = elb_cov_fault::DET_PAR_AFIFO_B;
+      end
+      default: begin
+        what = "R async FIFO parity";
+        det  = elb_cov_fault::DET_PAR_AFIFO_R;
+      end
+    endcase
+    clear_all(what);
+    fault_count(CLS_PAR, cnt0);
+    n0 = env.fault_ue_rise_q.size();
+    arm_afifo(ch);
+    n_cmd0 = env.perf.cnt_now[2] + env.perf.cnt_now[3];
+    if (ch == AFIFO_AR || ch == AFIFO_R) begin
+      // The read answers SLVERR: the reference model is told so until the granule is rewritten.
+      env.model.corrupt(env.model.gran_of(a), 2, now_ps());
+      if (ch == AFIFO_AR) t = burst(0, 0, a, env.cfg.gran_bytes, 8'h1);
+      else t = burst(0, 0, a, env.cfg.bus_bytes, 8'h1);
+    end else begin
+      t = burst(0, 1, a, env.cfg.gran_bytes, 8'h1);
+      t.exp_slverr = 1;
+    end
+    env.axi[0].push(t);
+    finish();
+    if (ch == AFIFO_W) env.model.corrupt(env.model.gran_of(a), 2, now_ps());
+    early = 0;
+    lo = 4;
+    case (ch)
+      AFIFO_AW, AFIFO_AR: t_cause = edge_after(t.t_addr);
+      AFIFO_W: begin
+        t_cause = edge_after(t.t_issue);
+        lo = 4 + int'(edge_after(t.t_done) - t_cause);
+        early = lo - 4;
+      end
+      default: t_cause = edge_after(t.t_done);
+    endcase
+    expect_det(CLS_PAR, det, cnt0, n0, t_cause, lo, REG_PARITY_STATUS, elb_pkg::ELB_PAR_AFIFO, what,
+               early);
+    if ((ch == AFIFO_AW || ch == AFIFO_AR) && env.perf.cnt_now[2] + env.perf.cnt_now[3] != n_cmd0)
+      env.error($sformatf("%s: the marked burst made a DRAM access", what));
+    fault_status(st);
+    if (st[elb_pkg::ELB_FLT_DECERR]) env.error($sformatf("%s: counted as DECERR", what));
+    if (ch == AFIFO_W) begin
+      fault_count(elb_pkg::ELB_FLT_ECC_UE, cnt0);
+      t = burst(0, 0, a, env.cfg.gran_bytes, 8'h2);
+      env.axi[0].push(t);
+      finish();
+      if (t.rresp.size() == 0 || t.rresp[0] != RESP_SLVERR)
+        env.error("W async FIFO parity: the poisoned granule did not read SLVERR");
+      else env.sb.n_pass++;
+      clear_faults(32'(1) << elb_pkg::ELB_FLT_ECC_UE);
+    end
+    rd_reg(REG_INJ_STATUS, st);
+    if (st[2]) env.error($sformatf("%s: INJ_STATUS %08h, still pending", what, st));
+    wr_reg(elb_reg_pkg::ELB_REG_FAULT_INJECT_OFFSET, 0);
+    // The granule written again: good data for every later read.
+    env.axi[0].push(burst(0, 1, a, env.cfg.gran_bytes, 8'h3));
+    finish();
+    clear_all({what, ", after the rewrite"});
   endtask
 
   // ---- Lost read ----
@@ -470,16 +563,16 @@ class elb_test_fault_detect extends elb_test_safety_base;
     nd = env.rd_drop_q.size();
     wr_reg(REG_DFI_TMO_RD, tmo);
     env.drop_rd(1);
-    // A granule no write has covered: its data is not checked, its response is (below).
-    r = burst(0, 0, base + 64'h10_0000, env.cfg.gran_bytes, 8'h3);
-    env.allow_unknown_beats += r.beats();
+    // Written data, declared lost to the reference model: the read must answer SLVERR.
+    env.model.corrupt(env.model.gran_of(gran(3)), 2, now_ps());
+    r = burst(0, 0, gran(3), env.cfg.gran_bytes, 8'h3);
     env.axi[0].push(r);
     finish();
     wait_grow(env.rd_drop_q, nd, 1, ok);
     if (!ok) env.error("lost read: the PHY model dropped no burst");
     else
       expect_det(CLS_DFI, elb_cov_fault::DET_WDOG_RDDATA, cnt0, n0, env.rd_drop_q[nd], tmo,
-                 REG_WDOG_STATUS, elb_pkg::ELB_WDOG_RDDATA, "lost read");
+                 REG_WDOG_STATUS, elb_pkg::ELB_WDOG_RDDATA, "lost read", 1);
     if (r.rresp.size() == 0 || r.rresp[0] != RESP_SLVERR)
       env.error("lost read: the read did not answer SLVERR");
     else env.sb.n_pass++;
@@ -501,8 +594,8 @@ class elb_test_fault_detect extends elb_test_safety_base;
 
   // ---- Initialization ----
   // A second initialization in the firmware order (ports off, apply, start); returns the rise
-  // of dfi_init_start. With wait_done the training-done interrupt is awaited and the ports
-  // are enabled again.
+  // of dfi_init_start. With wait_done the training-done interrupt is awaited and the ports are
+  // enabled again.
   task reinit(bit wait_done, output longint unsigned t_start);
     int unsigned n;
     bit [31:0] v;
@@ -549,7 +642,9 @@ class elb_test_fault_detect extends elb_test_safety_base;
   endtask
 
   // dfi_init_complete withheld beyond INIT_TIMEOUT at a re-initialization: the init sequencer
-  // reports INIT and stops; the next start with a normal PHY brings the controller up again.
+  // reports INIT (its source bit INIT_TIMEOUT + 2 cycles after entering the wait, which is one
+  // cycle before dfi_init_start is on the pins) and stops; the next start with a normal PHY brings
+  // the controller up again.
   task init_timeout_case();
     int unsigned cnt0, n0, tmo;
     longint unsigned t;
@@ -561,7 +656,7 @@ class elb_test_fault_detect extends elb_test_safety_base;
     wr_reg(elb_reg_pkg::ELB_REG_INIT_TIMEOUT_OFFSET, tmo);
     reinit(0, t);
     if (t != 0)
-      expect_det(elb_pkg::ELB_FLT_INIT, elb_cov_fault::DET_INIT_TIMEOUT, cnt0, n0, t, tmo, 0, 0,
+      expect_det(elb_pkg::ELB_FLT_INIT, elb_cov_fault::DET_INIT_TIMEOUT, cnt0, n0, t, tmo + 1, 0, 0,
                  "dfi_init_complete beyond INIT_TIMEOUT");
     env.wait_core(3200);
     env.set_init_delay(10);
@@ -571,13 +666,12 @@ class elb_test_fault_detect extends elb_test_safety_base;
     clear_all("after the init timeout");
   endtask
 
-  // Written data read back through both ports after the cases (the scoreboard checks it).
+  // Written data read back through every port after the cases (the scoreboard checks it).
   task final_traffic();
     env.fill(0, base, 64'h1000);
     for (int unsigned p = 0; p < env.cfg.num_ports; p++)
       for (int unsigned i = 0; i < 4; i++)
-        env.axi[p].push(
-            burst(p, 0, base + 64'(i * 4 * env.cfg.gran_bytes), 4 * env.cfg.gran_bytes, 8'(i)));
+        env.axi[p].push(burst(p, 0, gran(4 * i), 4 * env.cfg.gran_bytes, 8'(i)));
     finish();
   endtask
 
@@ -590,13 +684,17 @@ class elb_test_fault_detect extends elb_test_safety_base;
     env.fill(0, base, 64'h2000);
     ctrlupd_withheld_case();
     ctrlupd_held_case();
-    phyupd_wdog_case();
     phyupd_resp_case();
-    phyupd_max_case();
+    phyupd_hold_case();
     ref_deadline_case();
     lp_withheld_case();
     lp_wake_case();
     rbuf_parity_case();
+    afifo_case(AFIFO_AW, 8);
+    afifo_case(AFIFO_W, 9);
+    afifo_case(AFIFO_AR, 10);
+    afifo_case(AFIFO_B, 11);
+    afifo_case(AFIFO_R, 12);
     lost_read_case();
     reinit_wdog_case();
     init_timeout_case();
