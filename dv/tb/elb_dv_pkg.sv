@@ -123,6 +123,8 @@ package elb_dv_pkg;
   `include "elb_test_scrub.svh"
   // Training
   `include "elb_test_training.svh"
+  // Fault detectors
+  `include "elb_test_fault_detect.svh"
   // Test selection by name (+TEST=<name>); null for an unknown name.
   function automatic elb_test_base create_test(string name, elb_tb_env env);
     elb_test_smoke t_smoke;
@@ -167,6 +169,8 @@ package elb_dv_pkg;
     elb_test_scrub t_scr;
     // Training
     elb_test_training t_trn;
+    // Fault detectors
+    elb_test_fault_detect t_fd;
     case (name)
       "refresh": begin
         t_ref = new(env);
@@ -319,10 +323,16 @@ package elb_dv_pkg;
       "scrub": begin
         t_scr = new(env);
         return t_scr;
+      end
       // Training
       "training": begin
         t_trn = new(env);
         return t_trn;
+      end
+      // Fault detectors
+      "fault_detect": begin
+        t_fd = new(env);
+        return t_fd;
       end
       default: return null;
     endcase
