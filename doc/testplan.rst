@@ -206,6 +206,16 @@ test                       what it does and checks
                            init and read-data timeouts, ECC, CA parity and RAM parity
                            injection; status, counter, class output, interrupt, cycles to the
                            output against the bound
+``fault_detect``           each fault detector in turn: the DFI handshake watchdogs (the PHY
+                           model holding the controller-update or low-power acknowledge or a
+                           PHY update request, the controller's PHY update acknowledge later
+                           than PHYUPD_RESP, a dropped read burst, dfi_init_complete late and
+                           beyond INIT_TIMEOUT at a re-initialization), the refresh deadline
+                           (a refresh held off by a long PHY update, one postponement
+                           allowed), replay-buffer parity and AXI async FIFO parity on each
+                           channel with its marking; status, counter, detector status, class
+                           output, interrupt, cycles from the cause to the output against the
+                           detection bound plus 8; the withheld acknowledges raise nothing
 ``counters``               the statistics counters against the testbench's own counts: every
                            port fills its own region, then sends random reads (narrow and
                            unaligned) and whole-granule writes there; granules and AXI bytes per
@@ -291,7 +301,11 @@ Training (write leveling, gate, eye)     planned (training stages)
 Scrubber, error log, write-back          planned (ECC, later part)
 QoS classes, display worst latency       display_latency, cam_mix     figure printed against
 with five ports saturating               (display at top QoS)         250 core cycles
-Minimum-bandwidth regulators            min_bw                       figures printed
+Fault detectors: DFI handshake           fault_detect, fault_inject,  ``cg_fault.x_cls_out``,
+watchdogs, refresh deadline, RAM and     fault_inject_data            ``x_cls_irq``,
+async FIFO parity, init timeout, lost                                 ``cg_det.x_det_out``
+read
+Minimum-bandwidth regulators             min_bw                       figures printed
 Interference monitor and boost           interference                 figures printed
 Multi-granule exclusives, competing      excl_access
 writes, bursts breaking the AXI
