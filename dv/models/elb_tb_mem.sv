@@ -178,7 +178,7 @@ module elb_tb_mem #(
   // first read the devices return; positions whose word is not returned; the core cycle of the
   // first rddata_en phase of each dropped burst (for the tests' latency checks).
   longint n_rd_bursts = 0;
-  longint drop_rd_q[$];
+  bit drop_rd[longint];
   bit drop_at[longint];
   int unsigned n_rd_dropped = 0;
   longint drop_cyc_q[$];
@@ -381,32 +381,27 @@ module elb_tb_mem #(
     phy_init_overlong = overlong;
   endfunction
 
-  function automatic void set_phy_ctrlupd(bit ack_en, int unsigned delay, int unsigned hold);
+  // overlong (fault-detector hooks): the hold is past tctrlupd_max on purpose.
+  function automatic void set_phy_ctrlupd(bit ack_en, int unsigned delay, int unsigned hold,
+                                          bit overlong = 1'b0);
     ctrlupd_ack_en = ack_en;
     ctrlupd_ack_delay = delay;
     ctrlupd_ack_hold = (hold == 0) ? 1 : hold;
+    phy_ctrlupd_overlong = overlong;
   endfunction
 
-  function automatic void set_phy_lp(bit accept, int unsigned delay);
+  // release_hold (fault-detector hooks): cycles dfi_lp_ack stays high after both requests fell.
+  function automatic void set_phy_lp(bit accept, int unsigned delay, int unsigned release_hold = 0);
     lp_accept = accept;
     lp_ack_delay = delay;
-  endfunction
-
-  // Fault-detector hooks: the controller-update acknowledge is held past tctrlupd_max.
-  function automatic void set_phy_ctrlupd_overlong(bit on);
-    phy_ctrlupd_overlong = on;
-  endfunction
-
-  // Fault-detector hooks: dfi_lp_ack held for cycles after both low-power requests fell.
-  function automatic void set_phy_lp_release(int unsigned cycles);
-    lp_release = cycles;
+    lp_release = release_hold;
   endfunction
 
   // Fault-detector hooks: the nth read burst from now (1: the next one the devices return) gets
   // no dfi_rddata_valid: its rddata_en phases are checked as usual and their words dropped.
   function automatic void drop_rd_burst(int unsigned nth);
     ensure_init();
-    drop_rd_q.push_back(n_rd_bursts + longint'((nth == 0) ? 1 : nth));
+    drop_rd[n_rd_bursts+longint'((nth==0)?1 : nth)] = 1'b1;
   endfunction
 
   // The PHY raises dfi_phyupd_req with the type, holds it for hold_cycles after the acknowledge,
@@ -573,16 +568,12 @@ module elb_tb_mem #(
     if (!b.write) begin
       bit drop;
       n_rd_bursts++;
-      drop = 1'b0;
-      foreach (drop_rd_q[i]) begin
-        if (drop_rd_q[i] == n_rd_bursts) begin
-          drop = 1'b1;
-          drop_rd_q.delete(i);
-          n_rd_dropped++;
-          $display("[mem] read burst %0d dropped (no dfi_rddata_valid for its words, t=%0t)",
-                   n_rd_bursts, $time);
-          break;
-        end
+      drop = drop_rd.exists(n_rd_bursts);
+      if (drop) begin
+        drop_rd.delete(n_rd_bursts);
+        n_rd_dropped++;
+        $display("[mem] read burst %0d dropped (no dfi_rddata_valid for its words, t=%0t)",
+                 n_rd_bursts, $time);
       end
       for (int unsigned w = 0; w < 4; w++) begin
         longint k;

@@ -476,14 +476,9 @@ module elb_tb_top #(
           elb_mem_cmd::MEM_SET_INIT_DELAY: u_mem.set_phy_init_delay(c.args[0], c.args[1] != 0);
           elb_mem_cmd::MEM_GET_ODT: for (int r = 0; r < int'(NR); r++) c.args[r] = u_mem.n_odt[r];
           // Fault detectors
-          elb_mem_cmd::MEM_SET_CTRLUPD: begin
-            u_mem.set_phy_ctrlupd(c.args[0] != 0, c.args[1], c.args[2]);
-            u_mem.set_phy_ctrlupd_overlong(c.args[3] != 0);
-          end
-          elb_mem_cmd::MEM_SET_LP: begin
-            u_mem.set_phy_lp(c.args[0] != 0, c.args[1]);
-            u_mem.set_phy_lp_release(c.args[2]);
-          end
+          elb_mem_cmd::MEM_SET_CTRLUPD:
+          u_mem.set_phy_ctrlupd(c.args[0] != 0, c.args[1], c.args[2], c.args[3] != 0);
+          elb_mem_cmd::MEM_SET_LP: u_mem.set_phy_lp(c.args[0] != 0, c.args[1], c.args[2]);
           elb_mem_cmd::MEM_DROP_RD: u_mem.drop_rd_burst(c.args[0]);
           default: ;
         endcase
