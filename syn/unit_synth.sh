@@ -3,9 +3,10 @@
 # its cells, flops and ABC time per module before a full `make synth`:
 #   syn/unit_synth.sh <module> <cfg> <work dir>
 # Yosys reads the whole design through read_slang (top elb_ddrc), keeps the hierarchy below the
-# first instance of <module>, and maps it as the flow does (synth -noabc, dfflibmap, ABC with
-# the flow's speed script at the core clock, slow-corner RVT Liberty files). Prints the cell
-# and flop count per module; the log of every module's ABC run is in the work dir.
+# first instance of <module>, and maps it as the flow does (synth -noabc without FSM extraction,
+# dfflibmap, ABC with the flow's speed script at the core clock, slow-corner RVT Liberty files).
+# Prints the ABC time of every module; the statistics (cells and flops per module), the Yosys
+# log and the mapped netlist (for a timing check of the unit) are in the work dir.
 set -euo pipefail
 if [ $# -ne 3 ]; then
   echo "usage: unit_synth.sh <module> <cfg> <work dir>" >&2
@@ -59,8 +60,9 @@ foreach m [yosys tee -q -s result.string select -list *] {
 }
 yosys opt_clean -purge
 yosys tee -o $work/stat.txt stat $libs
+yosys write_verilog -noattr $work/netlist.v
 TCL
 cd "$root"
 yosys -l "$work/unit.log" -q -c "$work/unit.tcl"
 grep "unit_synth: abc" "$work/unit.log" || true
-echo "unit_synth: statistics in $work/stat.txt"
+echo "unit_synth: statistics in $work/stat.txt, netlist in $work/netlist.v"
