@@ -109,28 +109,35 @@ module elb_safety_replay #(
     return cmd inside {elb_pkg::ELB_CMD_WR, elb_pkg::ELB_CMD_WRA};
   endfunction
 
-  function automatic tmr_t max8(input tmr_t a, input logic [7:0] b);
-    return (tmr_t'(b) > a) ? tmr_t'(b) : a;
-  endfunction
-
   // ------------------------------------------------------------------------------------------
   // Spacing after a replayed column command (registered: csr changes only when quiesced)
   // ------------------------------------------------------------------------------------------
   tmr_t gap_col_q;
   tmr_t gap_col;
 
+  // The largest of eleven 8-bit distances as a balanced tree of maxima (four compare levels; a
+  // chain of ten did not fit the core clock).
+  typedef logic [7:0] dist_t;
+
+  function automatic dist_t max_dist(input dist_t a, input dist_t b);
+    return (b > a) ? b : a;
+  endfunction
+
+  dist_t [4:0] gap_l1;
+  dist_t [2:0] gap_l2;
+  dist_t gap_l3;
+
   always_comb begin
-    gap_col = tmr_t'(csr_i.tm.rda_act);
-    gap_col = max8(gap_col, csr_i.tm.wra_act);
-    gap_col = max8(gap_col, csr_i.tm.rc);
-    gap_col = max8(gap_col, csr_i.tm.faw);
-    gap_col = max8(gap_col, csr_i.tm.rtw);
-    gap_col = max8(gap_col, csr_i.tm.wtr_l);
-    gap_col = max8(gap_col, csr_i.tm.ccd_l);
-    gap_col = max8(gap_col, csr_i.tm.rd_rd_rank);
-    gap_col = max8(gap_col, csr_i.tm.wr_wr_rank);
-    gap_col = max8(gap_col, csr_i.tm.rd_wr_rank);
-    gap_col = max8(gap_col, csr_i.tm.wr_rd_rank);
+    gap_l1[0] = max_dist(csr_i.tm.rda_act, csr_i.tm.wra_act);
+    gap_l1[1] = max_dist(csr_i.tm.rc, csr_i.tm.faw);
+    gap_l1[2] = max_dist(csr_i.tm.rtw, csr_i.tm.wtr_l);
+    gap_l1[3] = max_dist(csr_i.tm.ccd_l, csr_i.tm.rd_rd_rank);
+    gap_l1[4] = max_dist(csr_i.tm.wr_wr_rank, csr_i.tm.rd_wr_rank);
+    gap_l2[0] = max_dist(gap_l1[0], gap_l1[1]);
+    gap_l2[1] = max_dist(gap_l1[2], gap_l1[3]);
+    gap_l2[2] = max_dist(gap_l1[4], csr_i.tm.wr_rd_rank);
+    gap_l3 = max_dist(gap_l2[0], gap_l2[1]);
+    gap_col = tmr_t'(max_dist(gap_l3, gap_l2[2]));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
