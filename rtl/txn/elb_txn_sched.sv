@@ -1138,7 +1138,7 @@ module elb_txn_sched #(
   a_col_wr_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
     col_wr |-> (wr_valid[col_wr_idx] && !wr_waw[col_wr_idx] && !wr_hold[col_wr_idx]
-                && (wr_bank[col_wr_idx] == col_rd_i.bank)))
+                && !wr_block[col_wr_idx] && (wr_bank[col_wr_idx] == col_rd_i.bank)))
   else $error("elb_txn_sched: column grant for a write that is invalid or still ordered");
 
   a_rd_free :
@@ -1188,6 +1188,7 @@ module elb_txn_sched #(
       (cand_valid_o[b] && cand_o[b].write)
       |-> (wr_valid[WR_IW'(cand_o[b].entry)] && (wr_bank[WR_IW'(cand_o[b].entry)] == BANK_W'(b))
            && !wr_waw[WR_IW'(cand_o[b].entry)] && !wr_hold[WR_IW'(cand_o[b].entry)]
+           && !wr_block[WR_IW'(cand_o[b].entry)]
            && (!wr_new[WR_IW'(cand_o[b].entry)] || wr_new_nodep)))
     else $error("elb_txn_sched: write candidate of bank %0d is not an eligible entry", b);
 
