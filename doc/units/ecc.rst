@@ -389,14 +389,15 @@ write rewrites the whole granule.
 
 * **Capture**: one line and its address (``dec_i.addr``, registered with the fill) are held; a CE
   fill while the holder is busy or write-back is disabled is not written back (counted as dropped).
-* **In-flight check**: a write column command issued between the read's column command and the
-  capture may have overwritten the granule, so the corrected line would be stale. The capture
-  keeps the number of column reads issued since the last write column command and the number of
-  reads in flight (both following the DFI read path's own issue, completion and flush events);
-  a read completing while in-flight reads outnumber the reads issued since the last write (that
-  is, a write column command was issued after it) is not written back (dropped). After the
-  capture, a write column command to the captured address, or any write inserted into the write
-  pool with that address (snoop), drops the held line.
+* **In-flight check**: a write of the granule issued between the read's column command and the
+  capture may have overwritten it, so the corrected line would be stale. The capture keeps a
+  mirror of the DFI read path's in-flight FIFO (32 entries: the address of every read issued to
+  the DFI, in issue order, popped with each completed burst, discarded or not, and emptied by its
+  flush); a write column command marks every mirror entry of its address dirty. A read whose entry
+  is dirty when it completes, or whose address a write column command names in the two cycles to
+  its fill, is not written back (dropped). After the capture, a write column command to the
+  captured address drops the held line before its slot is granted and marks the write-back stale
+  after it; the transaction scheduler retires a stale write-back in its insertion stage.
 * **Slot and data**: the holder requests a write slot from the data buffers' internal write
   requester (quota ``RMW_CTRL.WB_QUOTA``), writes the line into it with all strobes set, then
   offers the write to the write pool (``doc/units/txn.rst``, "Write-back requester"), which

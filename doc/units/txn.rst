@@ -127,6 +127,9 @@ port                     dir  type                        meaning
 ``rmw_done_ue_i``        in   logic                       slot is poisoned
 ``wb_valid_i``           in   logic                       write-back write offered (``elb_ecc_wb``)
 ``wb_addr_i``            in   ``dram_addr_t``             its granule
+``wb_port_i``            in   ``[PORT_W]``                the port of the corrected read
+``wb_stale_i``           in   logic                       a write of the granule was issued
+                                                          while the write-back was held
 ``wb_slot_i``            in   ``[WSLOT_W]``               its slot, data written
 ``wb_ready_o``           out  logic                       the write-back enters the write pool
 ``wb_drop_o``            out  logic                       pulse: a write-back entry is dropped at its
@@ -573,10 +576,12 @@ for a patrol scrub read. ``src`` goes with the entry into ``row_rd_o`` / ``col_r
 through the command scheduler, the safety replay buffer, the DFI in-flight FIFO and the ECC
 decoder (``elb_sched_req_t.src``, ``elb_rd_raw_t.src``, ``elb_rd_fill_t.src``). The data of an
 internal read never enters a port's return buffer, and the safety monitor releases no return-
-buffer entry for it. Internal reads have ``port`` = 0, ``id`` = 0 and class ``LOW``; for an RMW
-read ``buf_idx`` is the write's slot, for a scrub read 0. (They count as source (read pool,
-port 0, ID 0) in the grouping state.) Write entries carry ``src`` ``ELB_SRC_PORT`` or
-``ELB_SRC_WB`` (a write-back).
+buffer entry for it. Internal reads have class ``LOW``. An RMW read has the ``port`` and ``id``
+of its write and ``buf_idx`` = the write's slot, so the statistics and the interference monitor
+count its column command with the write's port; a scrub read has ``port`` = 0, ``id`` = 0 and
+``buf_idx`` = 0. In the grouping state an internal read counts as the source (read pool, its
+``port``, its ``id``). Write entries carry ``src`` ``ELB_SRC_PORT`` or ``ELB_SRC_WB`` (a
+write-back, with the ``port`` of the read it corrects, 0 for a scrub read).
 
 Internal reads are exempt from the RAW rule: their insertion stage makes no dependency and no
 forwarding (an internal read is never forwarded, so a port's return buffer never sees its data).
@@ -670,7 +675,8 @@ Write-back requester
 ~~~~~~~~~~~~~~~~~~~~
 
 ``wb_valid_i`` / ``wb_addr_i`` / ``wb_slot_i`` / ``wb_ready_o`` from ``elb_ecc_wb``: a write of
-source ``ELB_SRC_WB`` with ``full`` = 1, ``port`` = 0, ``id`` = 0, ``buf_idx`` = the slot. It is
+source ``ELB_SRC_WB`` with ``full`` = 1, ``port`` = ``wb_port_i`` (the corrected read's port, 0
+for a scrub read), ``id`` = 0, ``buf_idx`` = the slot. It is
 inserted into the write pool in a cycle without a port write offered (``ins_wr_valid_i`` = 0),
 with the insertion-ready of the pool: ``wb_ready_o = wr_ready & !ins_wr_valid_i`` (the write-back
 has the lowest priority at the write insertion). Its insertion stage runs the WAW compare: if a

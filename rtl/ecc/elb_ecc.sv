@@ -27,7 +27,8 @@ module elb_ecc #(
     parameter type dram_addr_t = logic,
     localparam int unsigned SLOT_W = elb_pkg::wslot_w(CFG),
     localparam int unsigned GRAN_BITS = elb_pkg::gran_bits(CFG),
-    localparam int unsigned GRAN_BYTES = elb_pkg::gran_bytes(CFG)
+    localparam int unsigned GRAN_BYTES = elb_pkg::gran_bytes(CFG),
+    localparam int unsigned PORT_W = elb_pkg::port_w(CFG)
 ) (
     // Clock and reset
     input  logic                                   clk,
@@ -88,6 +89,7 @@ module elb_ecc #(
     input  logic                                   wb_wd_ready_i,
     output logic                                   wb_valid_o,
     output dram_addr_t                             wb_addr_o,
+    output logic                  [    PORT_W-1:0] wb_port_o,
     output logic                  [    SLOT_W-1:0] wb_slot_o,
     output logic                                   wb_stale_o,
     input  logic                                   wb_ready_i,
@@ -111,7 +113,6 @@ module elb_ecc #(
   localparam int unsigned GCOL_W = elb_pkg::gcol_w(CFG);
   localparam int unsigned ADDR_W = RANK_W + BG_W + BA_W + CFG.row_w + GCOL_W;
   localparam int unsigned FOLD_W = ADDR_W + elb_ecc_pkg::ELB_ECC_BEAT_IDX_W;
-  localparam int unsigned PORT_W = elb_pkg::port_w(CFG);
   localparam int unsigned BUF_W = elb_pkg::buf_idx_w(CFG);
   localparam int unsigned LOG_ADDR_W = $bits(ecc_log_o.addr);
   localparam int unsigned SRC_W = $bits(elb_pkg::elb_src_e);
@@ -454,6 +455,7 @@ module elb_ecc #(
       .wd_ready_i  (wb_wd_ready_i),
       .wb_valid_o  (wb_valid_o),
       .wb_addr_o   (wb_addr_o),
+      .wb_port_o   (wb_port_o),
       .wb_slot_o   (wb_slot_o),
       .wb_stale_o  (wb_stale_o),
       .wb_ready_i  (wb_ready_i),

@@ -1,9 +1,9 @@
 // elb_ecc_wb: write-back capture of corrected data (doc/units/ecc.rst, "Write-back of
 // corrected data").
 // Function: the corrected line and address of a port or scrub read whose granule is CE are held
-//   (one at a time, with RMW_CTRL.WB_EN set), when no write column command was issued between
-//   the read's column command and the capture (counted from the DFI read path's own events:
-//   reads issued, bursts completed, flush). The holder then requests a write slot from the data
+//   (one at a time, with RMW_CTRL.WB_EN set), when no write of the granule was issued between
+//   the read's column command and the capture (a mirror of the DFI read path's in-flight FIFO
+//   with the read addresses, following its issue, completion and flush events). The holder then requests a write slot from the data
 //   buffers' internal requester, writes the line into it with every strobe set, and offers the
 //   write-back to the transaction scheduler. A write column command to the held address before
 //   the slot is granted drops the line; after the grant it marks the write-back stale, and the
@@ -19,7 +19,8 @@ module elb_ecc_wb #(
     parameter type dram_addr_t = logic,
     parameter type col_issue_t = logic,
     parameter type wd_t = logic,
-    localparam int unsigned SLOT_W = elb_pkg::wslot_w(CFG)
+    localparam int unsigned SLOT_W = elb_pkg::wslot_w(CFG),
+    localparam int unsigned PORT_W = elb_pkg::port_w(CFG)
 ) (
     // Clock and reset
     input  logic                           clk,
@@ -45,6 +46,7 @@ module elb_ecc_wb #(
     // Write-back offer to the transaction scheduler
     output logic                           wb_valid_o,
     output dram_addr_t                     wb_addr_o,
+    output logic              [PORT_W-1:0] wb_port_o,
     output logic              [SLOT_W-1:0] wb_slot_o,
     output logic                           wb_stale_o,
     input  logic                           wb_ready_i,
@@ -53,7 +55,8 @@ module elb_ecc_wb #(
     output logic                           pend_o
 );
 
-  localparam int unsigned IF_W = 7;  // reads in flight, up to the DFI read path's 32
+  localparam int unsigned IF_DEPTH = 32;  // reads in flight: the DFI read path's FIFO depth
+  localparam int unsigned IF_PTR_W = $clog2(IF_DEPTH);
 
   typedef enum logic [1:0] {
     ST_IDLE  = 2'd0,  // nothing held
@@ -63,15 +66,22 @@ module elb_ecc_wb #(
   } state_e;
 
   // ------------------------------------------------------------------------------------------
-  // Write column commands after the read: counters mirrored from the DFI read path
+  // Writes of the granule after the read: a mirror of the DFI read path's in-flight FIFO
   // ------------------------------------------------------------------------------------------
-  // inflight_q: reads issued and not completed; since_wr_q: reads issued since the last write
-  // column command (saturating). A completing read was issued after the last write exactly when
-  // it is among the since_wr_q youngest reads in flight.
+  // Each read issued to the DFI (col_issue_i) enters the mirror with its address in issue
+  // order; a write column command marks every entry of its address dirty; the head leaves with
+  // the DFI read path's completion (rd_pop_i, also for a discarded burst) and everything with its
+  // flush, exactly as the in-flight FIFO does. One address compare per entry against the issued
+  // write, in the cycle of the write.
   logic rd_issue;
   logic wr_issue;
-  logic [IF_W-1:0] inflight_q;
-  logic [IF_W-1:0] since_wr_q;
+  dram_addr_t dec_addr_q;
+  logic [IF_DEPTH-1:0] mv_q;
+  logic [IF_DEPTH-1:0] md_q;
+  dram_addr_t [IF_DEPTH-1:0] ma_q;
+  logic [IF_PTR_W-1:0] mwp_q;
+  logic [IF_PTR_W-1:0] mrp_q;
+  logic [IF_DEPTH-1:0] wr_match;
   logic clean_pop;
   logic clean1_q;
   logic clean2_q;
@@ -81,40 +91,67 @@ module elb_ecc_wb #(
       || (col_issue_i.cmd == elb_pkg::ELB_CMD_RDA));
   assign wr_issue = col_issue_i.valid && ((col_issue_i.cmd == elb_pkg::ELB_CMD_WR)
       || (col_issue_i.cmd == elb_pkg::ELB_CMD_WRA));
-  assign clean_pop = (inflight_q <= since_wr_q) && !wr_issue;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inflight_q <= '0;
-      since_wr_q <= '0;
-      clean1_q   <= 1'b0;
-      clean2_q   <= 1'b0;
-    end else begin
-      if (rd_flush_i) begin
-        inflight_q <= '0;
-      end else begin
-        inflight_q <= inflight_q + IF_W'(rd_issue) - IF_W'(rd_pop_i);
-      end
-      if (wr_issue) begin
-        since_wr_q <= '0;
-      end else if (rd_issue && (since_wr_q != '1)) begin
-        since_wr_q <= since_wr_q + IF_W'(1);
-      end
-      // The decoded granule of a burst completed in t is the fill of t + 2 (DFI output register,
-      // decoder register): a write issued in t + 1 or t + 2 also counts against it.
-      clean1_q <= rd_pop_i && clean_pop;
-      clean2_q <= clean1_q && !wr_issue;
+  always_comb begin
+    for (int unsigned e = 0; e < IF_DEPTH; e++) begin
+      wr_match[e] = wr_issue && mv_q[e] && (ma_q[e] == col_issue_i.req.addr);
     end
   end
 
-  assign clean_fill = clean2_q && !wr_issue;
+  // The completing read is clean when no write of its address was issued after it.
+  assign clean_pop = !md_q[mrp_q] && !wr_match[mrp_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mv_q  <= '0;
+      md_q  <= '0;
+      mwp_q <= '0;
+      mrp_q <= '0;
+    end else if (rd_flush_i) begin
+      mv_q  <= '0;
+      md_q  <= '0;
+      mwp_q <= '0;
+      mrp_q <= '0;
+    end else begin
+      md_q <= md_q | wr_match;
+      if (rd_pop_i) begin
+        mv_q[mrp_q] <= 1'b0;
+        mrp_q <= mrp_q + IF_PTR_W'(1);
+      end
+      if (rd_issue) begin
+        mv_q[mwp_q] <= 1'b1;
+        md_q[mwp_q] <= 1'b0;
+        mwp_q <= mwp_q + IF_PTR_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_issue) begin
+      ma_q[mwp_q] <= col_issue_i.req.addr;
+    end
+  end
+
+  // The decoded granule of a burst completed in t is the fill of t + 2 (DFI output register,
+  // decoder register): a write of its address issued in t + 1 or t + 2 also counts.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean1_q <= 1'b0;
+      clean2_q <= 1'b0;
+    end else begin
+      clean1_q <= rd_pop_i && !rd_flush_i && clean_pop;
+      clean2_q <= clean1_q && !(wr_issue && (col_issue_i.req.addr == dec_addr_i));
+    end
+  end
+
+  assign clean_fill = clean2_q && !(wr_issue && (col_issue_i.req.addr == dec_addr_q));
 
   // ------------------------------------------------------------------------------------------
   // Holder
   // ------------------------------------------------------------------------------------------
   state_e state_q;
-  dram_addr_t dec_addr_q;
   dram_addr_t addr_q;
+  logic [PORT_W-1:0] port_q;
   logic [SLOT_W-1:0] slot_q;
   logic [elb_pkg::gran_bits(CFG)-1:0] data_q;
   logic stale_q;
@@ -175,6 +212,7 @@ module elb_ecc_wb #(
   always_ff @(posedge clk) begin
     if (capture) begin
       addr_q <= dec_addr_q;
+      port_q <= (fill_i.src == elb_pkg::ELB_SRC_PORT) ? fill_i.port : '0;
       data_q <= fill_i.data;
     end
     if ((state_q == ST_SLOT) && slot_gnt_i) begin
@@ -194,6 +232,8 @@ module elb_ecc_wb #(
   assign wd_valid_o = (state_q == ST_DATA);
   assign wb_valid_o = (state_q == ST_OFFER);
   assign wb_addr_o = addr_q;
+  // The write-back of a port read belongs to that port (statistics, interference monitor).
+  assign wb_port_o = port_q;
   assign wb_slot_o = slot_q;
   // A write of the granule issued up to the cycle of the offer's transfer makes it stale.
   assign wb_stale_o = stale_q || hit_wr;
@@ -209,13 +249,14 @@ module elb_ecc_wb #(
   assign unused = ^{csr_i, fill_i, col_issue_i};
 
 `ifndef SYNTHESIS
-  a_inflight_range :
-  assert property (@(posedge clk) disable iff (!rst_n) inflight_q <= IF_W'(32))
-  else $error("elb_ecc_wb: reads in flight above the DFI read path's depth");
-
   a_pop_inflight :
-  assert property (@(posedge clk) disable iff (!rst_n) (rd_pop_i && !rd_flush_i) |-> (inflight_q != '0))
-  else $error("elb_ecc_wb: completed burst without a read in flight");
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_pop_i && !rd_flush_i) |-> mv_q[mrp_q])
+  else $error("elb_ecc_wb: completed burst without a read in the mirror");
+
+  a_issue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rd_issue && !rd_flush_i) |-> (!mv_q[mwp_q] || rd_pop_i))
+  else $error("elb_ecc_wb: more reads in flight than the mirror holds");
 
   a_wd_hold :
   assert property (@(posedge clk) disable iff (!rst_n) (wd_valid_o && !wd_ready_i) |=> wd_valid_o)

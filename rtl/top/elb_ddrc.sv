@@ -238,6 +238,7 @@ module elb_ddrc #(
   logic [ELB_GRAN_BITS-1:0] mwr_data;
   logic wb_valid;
   elb_dram_addr_t wb_addr;
+  logic [ELB_PORT_W-1:0] wb_port;
   logic [ELB_WSLOT_W-1:0] wb_slot;
   logic wb_ready;
   logic wb_drop_valid;
@@ -800,6 +801,7 @@ module elb_ddrc #(
       .rmw_done_ue_i     (rmw_done_ue),
       .wb_valid_i        (wb_valid),
       .wb_addr_i         (wb_addr),
+      .wb_port_i         (wb_port),
       .wb_slot_i         (wb_slot),
       .wb_stale_i        (wb_stale),
       .wb_ready_o        (wb_ready),
@@ -1058,6 +1060,7 @@ module elb_ddrc #(
       .wb_wd_ready_i   (wb_wd_ready),
       .wb_valid_o      (wb_valid),
       .wb_addr_o       (wb_addr),
+      .wb_port_o       (wb_port),
       .wb_slot_o       (wb_slot),
       .wb_stale_o      (wb_stale),
       .wb_ready_i      (wb_ready),

@@ -20,69 +20,74 @@ module elb_txn_rmw #(
     localparam int unsigned WN = CFG.wr_pool,
     localparam int unsigned WR_IW = elb_pkg::idx_w(CFG.wr_pool),
     localparam int unsigned BUF_W = elb_pkg::buf_idx_w(CFG),
+    localparam int unsigned PORT_W = elb_pkg::port_w(CFG),
+    localparam int unsigned ID_W = CFG.axi_id_w,
     localparam int unsigned SLOT_W = elb_pkg::wslot_w(CFG),
     localparam int unsigned RCNT_W = $clog2(CFG.rd_pool + 1)
 ) (
     // Clock and reset
-    input  logic                                          clk,
-    input  logic                                          rst_n,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
     // Registers and counter clear
-    input  elb_pkg::elb_csr_t                             csr_i,
-    input  logic                                          cnt_clr_i,
+    input  elb_pkg::elb_csr_t                              csr_i,
+    input  logic                                           cnt_clr_i,
     // Read insertion: port read offered, read pool ready and free entries
-    input  logic                                          ins_rd_valid_i,
-    input  logic                                          rd_ready_i,
-    input  logic                  [RCNT_W-1:0]            rd_free_i,
-    output logic                                          port_rd_ready_o,
+    input  logic                                           ins_rd_valid_i,
+    input  logic                                           rd_ready_i,
+    input  logic                  [RCNT_W-1:0]             rd_free_i,
+    output logic                                           port_rd_ready_o,
     // Internal read into the read pool (fires in this cycle)
-    output logic                                          intl_fire_o,
-    output req_t                                          intl_req_o,
-    output elb_pkg::elb_src_e                             intl_src_o,
+    output logic                                           intl_fire_o,
+    output req_t                                           intl_req_o,
+    output elb_pkg::elb_src_e                              intl_src_o,
     // Write pool state
-    input  logic                  [    WN-1:0]            wr_valid_i,
-    input  logic                  [    WN-1:0]            wr_alloc_i,
-    input  logic                  [    WN-1:0]            wr_new_i,
-    input  logic                  [    WN-1:0]            wr_full_i,
-    input  logic                  [    WN-1:0]            wr_waw_i,
-    input  logic                  [    WN-1:0]            wr_wb_i,
-    input  dram_addr_t            [    WN-1:0]            wr_addr_i,
-    input  logic                  [    WN-1:0][BUF_W-1:0] wr_buf_i,
-    input  logic                                          wr_new_waw_i,
+    input  logic                  [    WN-1:0]             wr_valid_i,
+    input  logic                  [    WN-1:0]             wr_alloc_i,
+    input  logic                  [    WN-1:0]             wr_new_i,
+    input  logic                  [    WN-1:0]             wr_full_i,
+    input  logic                  [    WN-1:0]             wr_waw_i,
+    input  logic                  [    WN-1:0]             wr_wb_i,
+    input  dram_addr_t            [    WN-1:0]             wr_addr_i,
+    input  logic                  [    WN-1:0][ BUF_W-1:0] wr_buf_i,
+    input  logic                  [    WN-1:0][PORT_W-1:0] wr_port_i,
+    input  logic                  [    WN-1:0][  ID_W-1:0] wr_id_i,
+    input  logic                                           wr_new_waw_i,
     // Read-modify-write: block, merged flag, arm and merge-done events
-    output logic                  [    WN-1:0]            wr_block_o,
-    output logic                  [    WN-1:0]            wr_full_set_o,
-    output logic                                          arm_valid_o,
-    output logic                  [SLOT_W-1:0]            arm_slot_o,
-    input  logic                                          done_valid_i,
-    input  logic                  [SLOT_W-1:0]            done_slot_i,
-    input  logic                                          done_ue_i,
+    output logic                  [    WN-1:0]             wr_block_o,
+    output logic                  [    WN-1:0]             wr_full_set_o,
+    output logic                                           arm_valid_o,
+    output logic                  [SLOT_W-1:0]             arm_slot_o,
+    input  logic                                           done_valid_i,
+    input  logic                  [SLOT_W-1:0]             done_slot_i,
+    input  logic                                           done_ue_i,
     // Scrub port
-    input  logic                                          scrub_rd_valid_i,
-    input  dram_addr_t                                    scrub_rd_addr_i,
-    output logic                                          scrub_rd_ready_o,
-    output logic                                          scrub_done_valid_o,
-    output logic                                          scrub_done_ce_o,
-    output logic                                          scrub_done_ue_o,
-    input  logic                                          fill_valid_i,
-    input  rd_fill_t                                      fill_i,
+    input  logic                                           scrub_rd_valid_i,
+    input  dram_addr_t                                     scrub_rd_addr_i,
+    output logic                                           scrub_rd_ready_o,
+    output logic                                           scrub_done_valid_o,
+    output logic                                           scrub_done_ce_o,
+    output logic                                           scrub_done_ue_o,
+    input  logic                                           fill_valid_i,
+    input  rd_fill_t                                       fill_i,
     // Write-back insertion and drop
-    input  logic                                          ins_wr_valid_i,
-    input  logic                                          wr_ready_i,
-    input  logic                                          wb_valid_i,
-    input  dram_addr_t                                    wb_addr_i,
-    input  logic                  [SLOT_W-1:0]            wb_slot_i,
-    input  logic                                          wb_stale_i,
-    input  logic                                          col_wr_i,
-    input  dram_addr_t                                    col_wr_addr_i,
-    output logic                                          wb_ready_o,
-    output req_t                                          wb_req_o,
-    output logic                  [    WN-1:0]            wb_drop_o,
-    output logic                                          wb_drop_valid_o,
-    output logic                  [SLOT_W-1:0]            wb_drop_slot_o,
-    input  logic                                          wb_lost_i,
-    input  logic                                          wb_pend_i,
+    input  logic                                           ins_wr_valid_i,
+    input  logic                                           wr_ready_i,
+    input  logic                                           wb_valid_i,
+    input  dram_addr_t                                     wb_addr_i,
+    input  logic                  [PORT_W-1:0]             wb_port_i,
+    input  logic                  [SLOT_W-1:0]             wb_slot_i,
+    input  logic                                           wb_stale_i,
+    input  logic                                           col_wr_i,
+    input  dram_addr_t                                     col_wr_addr_i,
+    output logic                                           wb_ready_o,
+    output req_t                                           wb_req_o,
+    output logic                  [    WN-1:0]             wb_drop_o,
+    output logic                                           wb_drop_valid_o,
+    output logic                  [SLOT_W-1:0]             wb_drop_slot_o,
+    input  logic                                           wb_lost_i,
+    input  logic                                           wb_pend_i,
     // Status and counters
-    output elb_pkg::elb_rmw_sts_t                         sts_o
+    output elb_pkg::elb_rmw_sts_t                          sts_o
 );
 
   localparam int unsigned WAIT_W = $clog2(elb_pkg::ELB_RMW_MAX + 1);
@@ -112,6 +117,8 @@ module elb_txn_rmw #(
   logic req_valid_q;
   logic [WR_IW-1:0] req_idx_q;
   dram_addr_t req_addr_q;
+  logic [PORT_W-1:0] req_port_q;
+  logic [ID_W-1:0] req_id_q;
   logic [SLOT_W-1:0] req_slot_q;
   logic [WAIT_W-1:0] wait_q;
   logic rmw_fire;
@@ -143,8 +150,10 @@ module elb_txn_rmw #(
     end
   end
 
+  // A request in the register counts against the bound also in its insertion cycle, when the
+  // wait counter has not yet counted it.
   assign req_load = (!req_valid_q || rmw_fire) && (|need)
-      && (32'(wait_q) + 32'(req_valid_q && !rmw_fire) < elb_pkg::ELB_RMW_MAX);
+      && (32'(wait_q) + 32'(req_valid_q) < elb_pkg::ELB_RMW_MAX);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,6 +175,8 @@ module elb_txn_rmw #(
     if (req_load) begin
       req_idx_q  <= pick_idx;
       req_addr_q <= wr_addr_i[pick_idx];
+      req_port_q <= wr_port_i[pick_idx];
+      req_id_q   <= wr_id_i[pick_idx];
       req_slot_q <= SLOT_W'(wr_buf_i[pick_idx]);
     end
   end
@@ -213,7 +224,10 @@ module elb_txn_rmw #(
     intl_req_o = '0;
     intl_req_o.cls = elb_pkg::ELB_CLS_LOW;
     if (req_valid_q) begin
+      // The RMW read belongs to its write's port and ID (statistics, interference monitor).
       intl_req_o.addr = req_addr_q;
+      intl_req_o.port = req_port_q;
+      intl_req_o.id = req_id_q;
       intl_req_o.buf_idx = BUF_W'(req_slot_q);
       intl_src_o = elb_pkg::ELB_SRC_RMW;
     end else begin
@@ -252,6 +266,7 @@ module elb_txn_rmw #(
     wb_req_o = '0;
     wb_req_o.cls = elb_pkg::ELB_CLS_LOW;
     wb_req_o.addr = wb_addr_i;
+    wb_req_o.port = wb_port_i;
     wb_req_o.buf_idx = BUF_W'(wb_slot_i);
     wb_req_o.full = 1'b1;
   end

@@ -31,7 +31,8 @@ module elb_txn_sched #(
     localparam int unsigned NB = elb_pkg::num_banks(CFG),
     localparam int unsigned NR = CFG.num_ranks,
     localparam int unsigned ENTRY_W = elb_pkg::entry_w(CFG),
-    localparam int unsigned WS_W = elb_pkg::wslot_w(CFG)  // write slot index
+    localparam int unsigned WS_W = elb_pkg::wslot_w(CFG),  // write slot index
+    localparam int unsigned WP_W = elb_pkg::port_w(CFG)  // port index
 ) (
     // Clock and reset
     input  logic                                clk,
@@ -90,6 +91,7 @@ module elb_txn_sched #(
     input  logic                                rmw_done_ue_i,
     input  logic                                wb_valid_i,
     input  dram_addr_t                          wb_addr_i,
+    input  logic                    [ WP_W-1:0] wb_port_i,
     input  logic                    [ WS_W-1:0] wb_slot_i,
     input  logic                                wb_stale_i,
     output logic                                wb_ready_o,
@@ -1015,6 +1017,8 @@ module elb_txn_sched #(
       .wr_wb_i           (wr_wb),
       .wr_addr_i         (wr_addr),
       .wr_buf_i          (wr_buf),
+      .wr_port_i         (wr_port),
+      .wr_id_i           (wr_id),
       .wr_new_waw_i      (wr_new_waw),
       .wr_block_o        (wr_block),
       .wr_full_set_o     (wr_full_set),
@@ -1035,6 +1039,7 @@ module elb_txn_sched #(
       .wr_ready_i        (wr_ready),
       .wb_valid_i        (wb_valid_i),
       .wb_addr_i         (wb_addr_i),
+      .wb_port_i         (wb_port_i),
       .wb_slot_i         (wb_slot_i),
       .wb_stale_i        (wb_stale_i),
       .col_wr_i          (col_wr),
