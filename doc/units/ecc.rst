@@ -428,7 +428,7 @@ Parameters and elaboration checks
 ---------------------------------
 
 ``elb_ecc``: ``CFG`` (``elb_pkg::elb_cfg_t``) and the struct types ``wrd_t``, ``wrd_coded_t``,
-``rd_raw_t``, ``rd_fill_t`` as the top passes them. Checked at elaboration: ``dq_check_w`` = 8,
+``rd_raw_t``, ``rd_fill_t``, ``col_issue_t``, ``wd_t``, ``dram_addr_t`` as the top passes them. Checked at elaboration: ``dq_check_w`` = 8,
 ``dq_data_w`` of 32 or 64, the struct widths against the configuration, at most 62 fold bits, and
 the code itself (``elb_ecc_pkg::code_ok``: data columns distinct, of odd weight three or more,
 outside ``S``; fold columns distinct, nonzero, inside ``S``; ``P`` inside ``S``, of odd weight and
@@ -437,8 +437,10 @@ not a fold column). ``elb_ecc_enc`` and ``elb_ecc_dec``: ``DATA_W`` of 32 or 64.
 Reset
 -----
 
-``rst_n`` clears ``enc_valid_o``, ``dec_valid_o``, the fault pulses and ``ecc_log_o`` (all fields).
-The data registers have enables and no reset.
+``rst_n`` clears ``enc_valid_o``, ``dec_valid_o``, the fault pulses and ``ecc_log_o`` (all fields),
+the merge pipeline's arming bits, FIFO, stage valids and done pulse, and the write-back capture's
+state, stale mark and in-flight mirror (valid and dirty bits, pointers). The data registers
+(lines, addresses, slots) have enables and no reset.
 
 Assertions
 ----------
@@ -448,7 +450,12 @@ asserted at the end of ``elb_ecc``: per beat, CE and UE never both set, a correc
 most one data bit, and data changes only with a CE; per granule, ``ce`` and ``ue`` never both set;
 ``flt_ce_o`` / ``flt_ue_o`` only with ``dec_valid_o``, never together and equal to the granule's
 ``ce`` / ``ue``; ``ecc_log_o.valid`` exactly with a fault pulse; no fault pulse for a granule read
-while ``ecc_en`` was 0; ``enc_valid_o`` and ``dec_valid_o`` exactly one cycle after their inputs.
+while ``ecc_en`` was 0; ``enc_valid_o`` and ``dec_valid_o`` exactly one cycle after their inputs;
+every granule the encoder takes has all strobes set unless its slot read had a parity error
+(``a_enc_full``). ``elb_ecc_rmw``: no FIFO overflow, merge-read data exactly one cycle after each
+read, a merge only with a FIFO head, the read request held until ready, no slot armed twice.
+``elb_ecc_wb``: a completed burst always has a mirror entry, the mirror never overflows, the slot
+write held until ready, a slot grant only with a request.
 
 Not built yet
 -------------

@@ -62,8 +62,9 @@ Interfaces
 
 Parameters: ``CFG``, ``req_t`` (``elb_req_t``), ``sched_req_t`` (``elb_sched_req_t``), ``cand_t``
 (``elb_cand_t``), ``gnt_t`` (``elb_gnt_t``), ``col_issue_t``, ``row_issue_t``, ``fwd_req_t``,
-``dram_addr_t`` as the top passes them. Elaboration checks: ``elb_cfg_ok(CFG)``; ``rd_pool`` and
-``wr_pool`` at least 4, ``wr_pool`` at most 63 (6-bit watermarks); ``ts_w`` between 4 and 17; the
+``dram_addr_t``, ``rd_fill_t`` as the top passes them. Elaboration checks: ``elb_cfg_ok(CFG)``;
+``rd_pool`` and ``wr_pool`` at least 4, ``wr_pool`` at most 63 (6-bit watermarks); ``ts_w``
+between 4 and 17; the
 widths of ``dram_addr_t``, of the ``entry`` and ``ts`` fields of ``sched_req_t`` and ``cand_t``
 and of the ``entry`` and ``bank`` fields of ``gnt_t`` match the configuration.
 
@@ -820,6 +821,12 @@ At the end of each module (not in synthesis):
 * ``elb_txn_age_mon``: the stage-A select is one-hot; a flag is only set on a valid entry.
 * ``elb_txn_drain``: each bank shows at most one pool; never a run and the hold at once; the run
   counters are 0 outside a run.
+* ``elb_txn_rmw``: at most ``ELB_RMW_MAX`` writes in *wait*, and the wait count equals the
+  waiting entries; a merge-done event matches at most one write; the RMW request names a valid,
+  partial, not yet read write; scrub and write-back requests held with a stable payload until
+  ready; one internal read per insertion; a stale write-back mark only with its insertion stage.
+  ``elb_txn_sched`` also asserts that no write in *need* or *wait* is shown as a candidate or
+  granted.
 
 Registers of the internal requests
 ----------------------------------
