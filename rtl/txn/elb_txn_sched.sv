@@ -31,7 +31,8 @@ module elb_txn_sched #(
     localparam int unsigned NB = elb_pkg::num_banks(CFG),
     localparam int unsigned NR = CFG.num_ranks,
     localparam int unsigned ENTRY_W = elb_pkg::entry_w(CFG),
-    localparam int unsigned WS_W = elb_pkg::wslot_w(CFG)  // write slot index
+    localparam int unsigned WS_W = elb_pkg::wslot_w(CFG),  // write slot index
+    localparam int unsigned WP_W = elb_pkg::port_w(CFG)  // port index
 ) (
     // Clock and reset
     input  logic                                clk,
@@ -90,6 +91,7 @@ module elb_txn_sched #(
     input  logic                                rmw_done_ue_i,
     input  logic                                wb_valid_i,
     input  dram_addr_t                          wb_addr_i,
+    input  logic                    [ WP_W-1:0] wb_port_i,
     input  logic                    [ WS_W-1:0] wb_slot_i,
     input  logic                                wb_stale_i,
     output logic                                wb_ready_o,
@@ -839,6 +841,8 @@ module elb_txn_sched #(
       .wr_wb_i           (wr_wb),
       .wr_addr_i         (wr_addr),
       .wr_buf_i          (wr_buf),
+      .wr_port_i         (wr_port),
+      .wr_id_i           (wr_id),
       .wr_new_waw_i      (wr_new_waw),
       .wr_block_o        (wr_block),
       .wr_full_set_o     (wr_full_set),
@@ -859,6 +863,7 @@ module elb_txn_sched #(
       .wr_ready_i        (wr_ready),
       .wb_valid_i        (wb_valid_i),
       .wb_addr_i         (wb_addr_i),
+      .wb_port_i         (wb_port_i),
       .wb_slot_i         (wb_slot_i),
       .wb_stale_i        (wb_stale_i),
       .col_wr_i          (col_wr),
@@ -934,7 +939,7 @@ module elb_txn_sched #(
   a_col_wr_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
     col_wr |-> (wr_valid[col_wr_idx] && !wr_waw[col_wr_idx] && !wr_hold[col_wr_idx]
-                && (wr_bank[col_wr_idx] == col_rd_i.bank)))
+                && !wr_block[col_wr_idx] && (wr_bank[col_wr_idx] == col_rd_i.bank)))
   else $error("elb_txn_sched: column grant for a write that is invalid or still ordered");
 
   a_rd_free :
@@ -984,6 +989,7 @@ module elb_txn_sched #(
       (cand_valid_o[b] && cand_o[b].write)
       |-> (wr_valid[WR_IW'(cand_o[b].entry)] && (wr_bank[WR_IW'(cand_o[b].entry)] == BANK_W'(b))
            && !wr_waw[WR_IW'(cand_o[b].entry)] && !wr_hold[WR_IW'(cand_o[b].entry)]
+           && !wr_block[WR_IW'(cand_o[b].entry)]
            && (!wr_new[WR_IW'(cand_o[b].entry)] || wr_new_nodep)))
     else $error("elb_txn_sched: write candidate of bank %0d is not an eligible entry", b);
 
