@@ -317,10 +317,12 @@ Power-down, self-refresh, quiesce        power_down, quiesce,         device mod
 CA parity replay (ALERT_n)               planned:                     memory model injection
                                          ``ca_parity_replay``
 Training (write leveling, gate, eye)     planned (training stages)
-Scrubber, error log, write-back          planned (ECC, later part)
+Scrubber, error log, write-back          scrub, ecc_error,            scrubber and log
+                                         ecc_writeback, unit          registers
+                                         testbench ecc_scrub
 QoS classes, display worst latency       display_latency, cam_mix     figure printed against
 with five ports saturating               (display at top QoS)         250 core cycles
-Minimum-bandwidth regulators            min_bw                       figures printed
+Minimum-bandwidth regulators             min_bw                       figures printed
 Interference monitor and boost           interference                 figures printed
 Multi-granule exclusives, competing      excl_access
 writes, bursts breaking the AXI
@@ -413,6 +415,12 @@ testbench         what it checks
 ``safety_flt``    fault reporting of the safety monitor against a cycle model: status W1C with
                   set priority, counters adding every source bit of a class and saturating,
                   counter clear, fault_ce / fault_ue / interrupt three cycles after a source bit
+``ecc_scrub``     patrol scrubber in both configurations against a reference of the walk rule:
+                  every taken read's granule (start, increment, wrap after the end or before a
+                  rank not enabled, end moved while running, start above end), the interval
+                  (exact when nothing else holds a read), two reads in flight at most, hold,
+                  ECC off, flush, and the counts against a read-path model with random
+                  backpressure, latency and result classes; written by the unit's designer
 ================  ==========================================================================
 
 Known failures

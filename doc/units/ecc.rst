@@ -540,7 +540,8 @@ port                       dir   function
 ``scrub_rd_valid_o`` / ``scrub_rd_ready_i`` is a valid/ready handshake: once offered, the read stays
 offered with a stable address until it is taken, whatever ``hold_i`` or the interval do meanwhile.
 ``ready`` may depend on ``valid``. The read path behind the port (read pool entry at the lowest
-priority, the read, its decode) belongs to the read-modify-write and write-back plumbing; it
+priority, the read, its decode) is the scrub port of the transaction scheduler
+(``doc/units/txn.rst``, "Scrub port"), to which the top level connects the scrubber; it
 returns exactly one ``scrub_done_valid_i`` per taken read, with at most one of ``ce`` and ``ue``
 set, and never in the cycle of the read's own transfer. Results come in DRAM issue order, which is
 the order the reads were taken unless the transaction scheduler issues the two reads in flight the
@@ -700,3 +701,19 @@ Assertions
 
 The first record is held while valid and not cleared; the counts never decrease except at a clear;
 the interrupt level follows status and enable one cycle later.
+
+What was run (scrubber and error log)
+-------------------------------------
+
+On this revision: the unit testbench ``ecc_scrub`` (``make utest UTEST=ecc_scrub``, seeds 1 to 8,
+both configurations in each run; written by the scrubber's designer from this specification);
+the error-log section of ``ecc_error`` (first and last record, class, counts and interrupts of a
+CE, a UE, a planted address-mismatch and a planted poison pattern) in both configurations; the
+top-level ``scrub`` test (written by others from this specification) with the scrubber connected
+to the scrub port: it passes in ``dashcam_lite`` and fails in ``vision_main``, where three of its
+eight corrected granules are not written back within the first pass under its six-port traffic
+and the read-modify-write unit's ``a_wait_bound`` assertion later stops the run (the test's
+known-failure reason). Not run: scrubbing with CA parity alerts (a scrub read replayed after an
+alert may report its result twice through the scrub port; the scrubber ignores a result with no
+read in flight, but with two in flight it would count one result early), scrubbing in power-down
+or self-refresh, the saturation of the 32-bit counts.
