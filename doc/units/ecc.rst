@@ -715,5 +715,5 @@ eight corrected granules are not written back within the first pass under its si
 and the read-modify-write unit's ``a_wait_bound`` assertion later stops the run (the test's
 known-failure reason). Not run: scrubbing with CA parity alerts (a scrub read replayed after an
 alert may report its result twice through the scrub port; the scrubber ignores a result with no
-read in flight, but with two in flight it would count one result early), scrubbing in power-down
+read in flight, but with two in flight it would count one result too many), scrubbing in power-down
 or self-refresh, the saturation of the 32-bit counts.
