@@ -163,6 +163,23 @@ class elb_test_apb_regs extends elb_test_base;
     add("PD_IDLE", 12'h60C, 32'hFFFF, 0, 0, 0);
     add("SR_IDLE", 12'h610, 32'hFF_FFFF, 0, 0, 0);
     add("QUIESCE_CTRL", 12'h614, 32'h1, 0, 0, 0);
+    // ECC scrubber and error log (doc/registers.rst, "ECC error log" and "Patrol scrubber")
+    add("SCRUB_INTERVAL", 12'hC40, 32'hFF_FFFF, 0, 0, 0);
+    add("SCRUB_START", 12'hC44, 32'hFFFF_FFFF, 0, 0, 0);
+    add("SCRUB_END", 12'hC48, 32'hFFFF_FFFF, 0, 0, 0);
+    add("SCRUB_CTRL", 12'hC4C, 0, 0, 32'h1, 0);
+    add("SCRUB_STATUS", 12'hC50, 0, 0, 0, 0);
+    add("SCRUB_ADDR", 12'hC54, 0, 0, 0, 0);
+    add("SCRUB_PASSES", 12'hC58, 0, 0, 0, 0);
+    add("SCRUB_GRANULES", 12'hC5C, 0, 0, 0, 0);
+    add("SCRUB_CE", 12'hC60, 0, 0, 0, 0);
+    add("SCRUB_UE", 12'hC64, 0, 0, 0, 0);
+    add("ECC_IRQ_STATUS", 12'hC80, 0, 32'h1F, 0, 0);
+    add("ECC_IRQ_ENABLE", 12'hC84, 32'h1F, 0, 0, 0);
+    add("ECC_LOG_CTRL", 12'hC88, 0, 0, 32'h1, 0);
+    for (int i = 0; i < 4; i++) add($sformatf("ECC_CNT[%0d]", i), 12'(12'hC90 + 4 * i), 0, 0, 0, 0);
+    add("ECC_LAST_STATUS", 12'hCA0, 0, 32'h1, 0, 0);
+    add("ECC_LAST_ADDR", 12'hCA4, 0, 0, 0, 0);
   endfunction
 
   task wr(bit [11:0] a, bit [31:0] d, output bit err, input bit [3:0] strb = 4'hF);
