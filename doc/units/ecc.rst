@@ -710,10 +710,11 @@ both configurations in each run; written by the scrubber's designer from this sp
 the error-log section of ``ecc_error`` (first and last record, class, counts and interrupts of a
 CE, a UE, a planted address-mismatch and a planted poison pattern) in both configurations; the
 top-level ``scrub`` test (written by others from this specification) with the scrubber connected
-to the scrub port: it passes in ``dashcam_lite`` and fails in ``vision_main``, where three of its
-eight corrected granules are not written back within the first pass under its six-port traffic
-and the read-modify-write unit's ``a_wait_bound`` assertion later stops the run (the test's
-known-failure reason). Not run: scrubbing with CA parity alerts (a scrub read replayed after an
+to the scrub port: in ``dashcam_lite`` it passes with seed 1 and fails with seeds 2 and 3, in
+``vision_main`` it fails with seed 1: one to five of its eight corrected granules are not written
+back within the first pass under its port traffic (the scrubber's pass completes and its counts
+agree with the log's), and in ``vision_main`` the read-modify-write unit's ``a_wait_bound``
+assertion later stops the run (the test's known-failure reasons). Not run: scrubbing with CA parity alerts (a scrub read replayed after an
 alert may report its result twice through the scrub port; the scrubber ignores a result with no
 read in flight, but with two in flight it would count one result too many), scrubbing in power-down
 or self-refresh, the saturation of the 32-bit counts.
