@@ -346,13 +346,15 @@ Refresh, postponement, pull-in,          refresh, dfi_update,         refresh_in
 ZQCS, controller and PHY update          refresh_rmw, every test      update monitor
 Power-down, self-refresh, quiesce        power_down, quiesce,         device model CKE and
                                          sr_r_backpressure            power-state rules
-CA parity replay (ALERT_n)               planned:                     memory model injection
-                                         ``ca_parity_replay``
+CA parity replay (ALERT_n)               ca_parity_replay,            memory model injection
+                                         alert_b2b
 Training (write leveling, gate, eye)     training, every test         PHY model training counts,
                                                                       rules ``wrlvl_strobe``,
                                                                       ``rdlvl_mpr``,
                                                                       ``mr_program``
-Scrubber, error log, write-back          planned (ECC, later part)
+Scrubber, error log, write-back          scrub, ecc_error,            scrubber and log
+                                         ecc_writeback, unit          registers
+                                         testbench ecc_scrub
 QoS classes, display worst latency       display_latency, cam_mix     figure printed against
 with five ports saturating               (display at top QoS)         250 core cycles
 Fault detectors: DFI handshake           fault_detect, fault_inject,  ``cg_fault.x_cls_out``,
@@ -460,6 +462,12 @@ testbench         what it checks
                   strobe and MPR read counts; a lane failing each step, a lost MPR read and a
                   withheld MRS (``TRAIN_STATUS``, fault pulse, error state); training skipped,
                   steps disabled (programmed taps kept); a second start; ``TRAIN_CYCLES``
+``ecc_scrub``     patrol scrubber in both configurations against a reference of the walk rule:
+                  every taken read's granule (start, increment, wrap after the end or before a
+                  rank not enabled, end moved while running, start above end), the interval
+                  (exact when nothing else holds a read), two reads in flight at most, hold,
+                  ECC off, flush, and the counts against a read-path model with random
+                  backpressure, latency and result classes; written by the unit's designer
 ================  ==========================================================================
 
 Known failures
