@@ -38,6 +38,10 @@ part                          function
                               layout by ``elb_mr_calc``
 ``elb_ref_model``             memory image per granule as write records; ordering, exclusive,
                               decode-error, ECC and partial-write semantics (below)
+``elb_ref_secded``            the testbench's own SECDED code from the ECC unit's code
+                              definition (data and fold columns, poison pattern): tests decode
+                              the stored code words of a granule (``env.stored_class``) and
+                              plant bit errors in one clock (``env.xor_gran``)
 ``elb_scoreboard``            checks every R beat (RID, RLAST, RRESP, the data of every active
                               byte lane) and every B (BID, BRESP), AXI order per ID
 ``elb_perf_mon``              DQ utilization, DFI read-slot use, per-port bandwidth, row-hit
@@ -150,8 +154,7 @@ test                       what it does and checks
                            read with ECC_CE and ``fault_ce``, uncorrectable read with SLVERR,
                            ECC_UE and ``fault_ue``; a full write repairs the granule
 ``partial_write``          narrow, unaligned, FIXED and random-strobe writes into a filled
-                           window, interleaved with reads (needs read-modify-write; a known
-                           failure until it is built)
+                           window, interleaved with reads (read-modify-write)
 ``display_latency``        display raster reads at AxQOS 15 (class HIGH) paced at 3.2 GB/s
                            while the other five ports saturate without pacing (ISP writes,
                            DSP raster reads, encoder blocks, CPU reads); prints the display
@@ -175,12 +178,12 @@ test                       what it does and checks
                            ``dfi_phyupd_ack`` is high, request held as long as the
                            acknowledge and within MIN..MAX, every PHY request acknowledged
                            within ``PHYUPD_RESP``, window count and ``UPD_CNT``
-``refresh_rmw``            the race of a refresh deadline mid read-modify-write on one bank,
-                           with full-strobe writes only (the test predates
-                           read-modify-write and has no partial write yet):
-                           postponement 1, every port keeps one row of rank 0 busy with full
-                           writes and reads; a REF at the limit, owed count never above it,
-                           REFs between writes to the bank; data and timing checked
+``refresh_rmw``            the race of a refresh deadline mid read-modify-write on one bank:
+                           postponement 1, every port keeps one row of rank 0 busy with
+                           partial writes (three in four) and full writes, no port reads in
+                           the phase; a REF at the limit, owed count never above it, a REF
+                           between a read-modify-write read and its merged write; stored
+                           words clean at the end, data read back and timing checked
 ``power_down``             power-down on the idle timer: entry (CKE low, PWR_STATUS), refresh
                            while in power-down, wake latency of a read to a rank in
                            power-down, random gapped traffic, PWR_PD_CNT against the device
@@ -298,7 +301,9 @@ Decode error (SLVERR, no write)          decode_error,                ``cg_resp`
 Read timeout (SLVERR, late data          read_timeout                 fault status checks
 dropped), write timeout fault
 ECC correct and uncorrectable            ecc_error                    fault status checks
-Partial writes (read-modify-write)       partial_write                (planned: RMW cover)
+Partial writes (read-modify-write)       partial_write, rmw_mix,      ``cg_rmw_wr``,
+                                         rmw_ue, refresh_rmw,         ``cg_rmw_merge``, stored
+                                         unit ``ecc_rmw``             words by own SECDED
 Bank state and command pairs             every test with traffic      ``cg_cmd.x_cmd_state``,
                                                                       ``cg_pair.x_pair``
 Firmware bring-up order, MR values       init_mr, every test          memory model MR decode,
@@ -317,7 +322,9 @@ Power-down, self-refresh, quiesce        power_down, quiesce,         device mod
 CA parity replay (ALERT_n)               planned:                     memory model injection
                                          ``ca_parity_replay``
 Training (write leveling, gate, eye)     planned (training stages)
-Scrubber, error log, write-back          planned (ECC, later part)
+Scrubber, error log, write-back          scrub, ecc_writeback,        ``cg_wb``,
+                                         ecc_error, unit              ``cg_scrub``, stored
+                                         ``ecc_scrub``                words by own SECDED
 QoS classes, display worst latency       display_latency, cam_mix     figure printed against
 with five ports saturating               (display at top QoS)         250 core cycles
 Minimum-bandwidth regulators            min_bw                       figures printed
@@ -334,11 +341,11 @@ Races of the requirements
 ========================================================  =====================================
 race                                                      status
 ========================================================  =====================================
-A refresh deadline landing mid read-modify-write on the   runs with full writes only:
-same bank                                                 ``refresh_rmw`` (urgent refresh
-                                                          between writes of one busy bank);
-                                                          with partial writes it needs
-                                                          read-modify-write
+A refresh deadline landing mid read-modify-write on the   written: ``refresh_rmw`` (partial
+same bank                                                 writes keep one bank busy, urgent
+                                                          refreshes; a REF between a
+                                                          read-modify-write read and its merged
+                                                          write, stored words clean)
 ALERT_n arriving during back-to-back column commands      written: ``alert_b2b`` (parity error on
                                                           a column command of streaming reads;
                                                           replayed order from the DFI log)
@@ -350,10 +357,12 @@ Self-refresh requested while R is backpressured           runs: ``sr_r_backpress
                                                           with self-refresh and idle-timer
                                                           self-refresh, every R channel
                                                           stalled)
-An uncorrectable read inside a read-modify-write, which   planned: needs read-modify-write; the
-must never write back clean ECC                           model poisons the merged granule and
-                                                          the test flips two bits before a
-                                                          partial write
+An uncorrectable read inside a read-modify-write, which   runs: ``rmw_ue`` (double-bit errors
+must never write back clean ECC                           planted before the partial write and
+                                                          between its pool insertion and its
+                                                          read; the stored word is the poison
+                                                          pattern on every beat, by the
+                                                          testbench's own SECDED)
 ========================================================  =====================================
 
 Performance figures
@@ -413,6 +422,13 @@ testbench         what it checks
 ``safety_flt``    fault reporting of the safety monitor against a cycle model: status W1C with
                   set priority, counters adding every source bit of a class and saturating,
                   counter clear, fault_ce / fault_ue / interrupt three cycles after a source bit
+``ecc_rmw``       read-modify-write merge pipeline with the design's beat decoders before it and
+                  beat encoders after it, both configurations, against the testbench's own
+                  SECDED: random slot words and strobes, old lines clean, with single or double
+                  errors or poisoned, merge-read parity errors, fills to be dropped (not armed,
+                  a second delivery, port and scrub fills), random merge-port ready; merged
+                  bytes, poison, re-encoded check bits, FIFO order, done and done_ue, latency 4
+                  and one merge per two cycles
 ================  ==========================================================================
 
 Known failures
@@ -453,6 +469,12 @@ covergroup     points and crosses
 ``cg_grp``     grouping-cap hits
 ``cg_ecc``     ECC outcome of every read granule out of the decoder (clean, corrected,
                uncorrectable)
+``cg_rmw_wr``  write granules inserted into the write pool: partial (read-modify-write) or full
+``cg_rmw_``    read-modify-write merges: merged, or poisoned (uncorrectable read inside a
+``merge``      read-modify-write, or a parity error on the slot)
+``cg_wb``      corrected lines for write-back: inserted into the write pool, dropped at the
+               insertion (a newer write), not captured (holder busy)
+``cg_scrub``   scrubber passes completed: the first, and further wraps
 =============  =================================================================================
 
 Last coverage run: ``make coverage`` on the CI list (both configurations merged; 34 runs

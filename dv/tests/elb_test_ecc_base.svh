@@ -196,6 +196,15 @@ class elb_test_ecc_base extends elb_test_base;
     return t;
   endfunction
 
+  // Read-modify-write and write-back counters: RMW_CNT, RMW_UE_CNT, WB_CNT, WB_DROP_CNT.
+  task rmw_counts(output bit [31:0] rmw, output bit [31:0] rmw_ue, output bit [31:0] wb,
+                  output bit [31:0] wb_drop);
+    env.fw.rd(elb_reg_pkg::ELB_REG_RMW_CNT_OFFSET, rmw);
+    env.fw.rd(elb_reg_pkg::ELB_REG_RMW_UE_CNT_OFFSET, rmw_ue);
+    env.fw.rd(elb_reg_pkg::ELB_REG_WB_CNT_OFFSET, wb);
+    env.fw.rd(elb_reg_pkg::ELB_REG_WB_DROP_CNT_OFFSET, wb_drop);
+  endtask
+
   // Granule addresses [base, base + n granules) of a filled window.
   function bit [63:0] gaddr(bit [63:0] base, int unsigned i);
     return base + 64'(i) * 64'(env.cfg.gran_bytes);

@@ -22,6 +22,7 @@ class elb_test_ecc_writeback extends elb_test_ecc_base;
     bit [63:0] base;
     int unsigned gb, np, n, wr0, wb;
     int unsigned beat0, bit0;
+    bit [31:0] c_rmw, c_rmw_ue, c_wb, c_drop;
     gb = env.cfg.gran_bytes;
     np = env.cfg.num_ports;
     n  = 8;
@@ -57,6 +58,10 @@ class elb_test_ecc_writeback extends elb_test_ecc_base;
     note($sformatf(
          "A: %0d DRAM writes after %0d corrected reads (one write-back each expected)", wb, n));
     check(wb == n, $sformatf("A: %0d DRAM writes for %0d corrected reads", wb, n));
+    rmw_counts(c_rmw, c_rmw_ue, c_wb, c_drop);
+    check(c_wb == n && c_drop == 0, $sformatf(
+          "A: WB_CNT %0d, WB_DROP_CNT %0d after %0d corrected reads one at a time", c_wb, c_drop, n
+          ));
     check_fault(elb_pkg::ELB_FLT_ECC_CE, 1, "A");
     clear_log();
 
@@ -107,7 +112,16 @@ class elb_test_ecc_writeback extends elb_test_ecc_base;
     end
     settle();
     wb = env.perf.cnt_now[3] - wr0;
-    note($sformatf("B: %0d DRAM writes for %0d port writes racing %0d corrected reads", wb, n, n));
+    rmw_counts(c_rmw, c_rmw_ue, c_wb, c_drop);
+    note($sformatf(
+         "B: %0d DRAM writes for %0d port writes racing %0d corrected reads; WB_CNT %0d, %s %0d",
+         wb,
+         n,
+         n,
+         c_wb,
+         "WB_DROP_CNT",
+         c_drop
+         ));
     for (int unsigned i = n; i < 2 * n; i++) check_stored_clean(gaddr(base, i), "B, newer write");
     // Read everything back through the ports: the scoreboard checks the data.
     for (int unsigned i = 0; i < 2 * n; i++)

@@ -54,7 +54,8 @@ class elb_test_rmw_mix extends elb_test_ecc_base;
   virtual task run();
     bit [63:0] g [$];
     bit [63:0] g2[$];
-    int unsigned np, gb, n_part, n_full;
+    int unsigned np, gb, n_part, n_full, n_rmw;
+    bit [31:0] c_rmw, c_rmw_ue, c_wb, c_drop;
     longint unsigned lat[$];
     longint unsigned t_first, t_last;
     real per_rmw;
@@ -109,6 +110,7 @@ class elb_test_rmw_mix extends elb_test_ecc_base;
          np
          ));
     check(n_part > 0, "mix: no partial write granule entered the write pool");
+    n_rmw = n_part;
     for (int unsigned p = 0; p < np; p++) env.axi[p].set_backpressure(100, 100, 100);
     foreach (g[i]) check_stored_clean(g[i], "after the mix");
 
@@ -119,6 +121,7 @@ class elb_test_rmw_mix extends elb_test_ecc_base;
     env.axi[0].push(partial_write(0, g[2], 8'h1));
     settle();
     rmw_latencies(lat, t_first, t_last);
+    n_rmw++;
     check(lat.size() == 1, $sformatf(
           "latency: %0d merged writes found for 1 partial write", lat.size()));
     if (lat.size() == 1) begin
@@ -144,6 +147,7 @@ class elb_test_rmw_mix extends elb_test_ecc_base;
     foreach (g2[i]) env.axi[i%np].push(partial_write(i % np, g2[i], 8'(i)));
     settle();
     rmw_latencies(lat, t_first, t_last);
+    n_rmw += g2.size();
     check(lat.size() == 32, $sformatf(
           "rate: %0d merged writes found for 32 partial writes", lat.size()));
     per_rmw = real'(t_last - t_first) / 32.0;
@@ -162,6 +166,15 @@ class elb_test_rmw_mix extends elb_test_ecc_base;
       check(per_rmw <= 6.5, $sformatf("read-modify-write rate %0.2f cycles each, above 6.5", per_rmw
             ));
     env.rmw_log_on = 0;
+    rmw_counts(c_rmw, c_rmw_ue, c_wb, c_drop);
+    note($sformatf(
+         "RMW_CNT %0d (partial write granules %0d), RMW_UE_CNT %0d", c_rmw, n_rmw, c_rmw_ue));
+    check(c_rmw == n_rmw && c_rmw_ue == 0, $sformatf(
+          "RMW_CNT %0d, RMW_UE_CNT %0d for %0d partial write granules and no error",
+          c_rmw,
+          c_rmw_ue,
+          n_rmw
+          ));
     foreach (g2[i]) check_stored_clean(g2[i], "after the rate measurement");
     // Read everything back.
     foreach (g[i]) env.axi[i%np].push(burst(i % np, 0, g[i], gb));

@@ -41,6 +41,7 @@ class elb_test_rmw_ue extends elb_test_ecc_base;
     bit [7:0] syn, syn0;
     bit ue_at[int unsigned];
     elb_axi_txn rd[$];
+    bit [31:0] c_rmw, c_rmw_ue, c_wb, c_drop;
     gb = env.cfg.gran_bytes;
     np = env.cfg.num_ports;
     n  = 12;
@@ -144,10 +145,16 @@ class elb_test_rmw_ue extends elb_test_ecc_base;
         check(all_err, $sformatf(
               "read-back of poisoned granule %0h: not SLVERR on every beat", gaddr(base, i)));
     end
+    rmw_counts(c_rmw, c_rmw_ue, c_wb, c_drop);
     note($sformatf(
          "%0d granules poisoned by read-modify-write, %0d merged clean",
          ue_at.size(),
          n - ue_at.size()
          ));
+    note($sformatf("RMW_CNT %0d, RMW_UE_CNT %0d", c_rmw, c_rmw_ue));
+    // Merges: A 4, B 4, C 2, D 4; poisoned: A, the B ones planted before their read, C.
+    check(c_rmw == 14, $sformatf("RMW_CNT %0d, expected 14 partial writes merged", c_rmw));
+    check(c_rmw_ue == ue_at.size() + 2, $sformatf(
+          "RMW_UE_CNT %0d, expected %0d poisoned merges", c_rmw_ue, ue_at.size() + 2));
   endtask
 endclass

@@ -45,6 +45,7 @@ class elb_test_scrub extends elb_test_ecc_base;
     int unsigned np, gb, n_ce, beat_ue;
     int unsigned b1, b2;
     bit [31:0] passes, grans, ce, ue, cnt_ce, cnt_ue, irq;
+    bit [31:0] c_rmw, c_rmw_ue, c_wb, c_drop;
     bit [7:0] syn_ue;
     bit ce_at[int unsigned];
     np = env.cfg.num_ports;
@@ -132,6 +133,8 @@ class elb_test_scrub extends elb_test_ecc_base;
          cnt_ce,
          cnt_ue
          ));
+    rmw_counts(c_rmw, c_rmw_ue, c_wb, c_drop);
+    note($sformatf("write-backs: WB_CNT %0d, WB_DROP_CNT %0d", c_wb, c_drop));
     check(passes >= 2, $sformatf("SCRUB_PASSES %0d, expected at least 2", passes));
     check(grans >= 64 * passes && grans <= 64 * passes + 2, $sformatf(
           "SCRUB_GRANULES %0d for %0d passes of 64 granules", grans, passes));
