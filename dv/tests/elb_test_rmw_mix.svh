@@ -3,8 +3,8 @@
 // four banks of two bank groups) with random R and B backpressure and W valid gaps, so that
 // read-modify-writes of one granule queue behind each other and behind full writes and reads
 // of other ports; every R beat is checked against the reference model's merge, and at the end
-// every stored code word is clean by the testbench's SECDED and holds the model's data. Then
-// two measurements with idle queues and open rows (other granules of the same rows):
+// every stored code word is clean by the testbench's SECDED and holds the model's data. Before
+// the mix, two measurements with idle queues and open rows (other granules of the same rows):
 // - latency of one read-modify-write: write-pool insertion of the partial write to its merged
 //   write's column grant (one cycle before its issue), against the specification's estimate of
 //   26 core cycles;
@@ -71,50 +71,9 @@ class elb_test_rmw_mix extends elb_test_ecc_base;
     settle();
     foreach (g[i]) check_stored_clean(g[i], "after the fill");
 
-    // Mix under backpressure.
-    env.rmw_log_on = 1;
-    env.rmw_log_reset();
-    for (int unsigned p = 0; p < np; p++) begin
-      env.axi[p].max_wr_out = 1 + $urandom_range(7);
-      env.axi[p].max_rd_out = 1 + $urandom_range(7);
-      env.axi[p].set_backpressure(30 + $urandom_range(60), 30 + $urandom_range(60),
-                                  50 + $urandom_range(50));
-    end
-    for (int unsigned p = 0; p < np; p++) begin
-      automatic int unsigned pp = p;
-      fork
-        for (int unsigned k = 0; k < n_bursts; k++) begin
-          bit [63:0] a;
-          int unsigned r;
-          a = g[$urandom_range(g.size()-1)];
-          r = $urandom_range(99);
-          while (env.axi[pp].pending() >= 4) env.wait_core(1);
-          if (r < 45) env.axi[pp].push(partial_write(pp, a, 8'($urandom_range(3))));
-          else if (r < 65) env.axi[pp].push(burst(pp, 1, a, gb, 8'($urandom_range(3))));
-          else env.axi[pp].push(burst(pp, 0, a, gb, 8'($urandom_range(3))));
-        end
-      join_none
-    end
-    wait fork;
-    settle();
-    n_part = 0;
-    n_full = 0;
-    foreach (env.wins_full[i]) begin
-      if (env.wins_full[i]) n_full++;
-      else n_part++;
-    end
-    note($sformatf(
-         "mix: %0d partial (read-modify-write) and %0d full write granules in %0d ports",
-         n_part,
-         n_full,
-         np
-         ));
-    check(n_part > 0, "mix: no partial write granule entered the write pool");
-    n_rmw = n_part;
-    for (int unsigned p = 0; p < np; p++) env.axi[p].set_backpressure(100, 100, 100);
-    foreach (g[i]) check_stored_clean(g[i], "after the mix");
-
     // Latency of one read-modify-write to an open row with idle queues.
+    env.rmw_log_on = 1;
+    n_rmw = 0;
     env.axi[0].push(burst(0, 0, g[1], gb));
     finish();
     env.rmw_log_reset();
@@ -165,6 +124,48 @@ class elb_test_rmw_mix extends elb_test_ecc_base;
     if (main_cfg)
       check(per_rmw <= 6.5, $sformatf("read-modify-write rate %0.2f cycles each, above 6.5", per_rmw
             ));
+    // Mix under backpressure.
+    env.rmw_log_reset();
+    for (int unsigned p = 0; p < np; p++) begin
+      env.axi[p].max_wr_out = 1 + $urandom_range(7);
+      env.axi[p].max_rd_out = 1 + $urandom_range(7);
+      env.axi[p].set_backpressure(30 + $urandom_range(60), 30 + $urandom_range(60),
+                                  50 + $urandom_range(50));
+    end
+    for (int unsigned p = 0; p < np; p++) begin
+      automatic int unsigned pp = p;
+      fork
+        for (int unsigned k = 0; k < n_bursts; k++) begin
+          bit [63:0] a;
+          int unsigned r;
+          a = g[$urandom_range(g.size()-1)];
+          r = $urandom_range(99);
+          while (env.axi[pp].pending() >= 4) env.wait_core(1);
+          if (r < 45) env.axi[pp].push(partial_write(pp, a, 8'($urandom_range(3))));
+          else if (r < 65) env.axi[pp].push(burst(pp, 1, a, gb, 8'($urandom_range(3))));
+          else env.axi[pp].push(burst(pp, 0, a, gb, 8'($urandom_range(3))));
+        end
+      join_none
+    end
+    wait fork;
+    settle();
+    n_part = 0;
+    n_full = 0;
+    foreach (env.wins_full[i]) begin
+      if (env.wins_full[i]) n_full++;
+      else n_part++;
+    end
+    note($sformatf(
+         "mix: %0d partial (read-modify-write) and %0d full write granules in %0d ports",
+         n_part,
+         n_full,
+         np
+         ));
+    check(n_part > 0, "mix: no partial write granule entered the write pool");
+    n_rmw += n_part;
+    for (int unsigned p = 0; p < np; p++) env.axi[p].set_backpressure(100, 100, 100);
+    foreach (g[i]) check_stored_clean(g[i], "after the mix");
+
     env.rmw_log_on = 0;
     rmw_counts(c_rmw, c_rmw_ue, c_wb, c_drop);
     note($sformatf(
