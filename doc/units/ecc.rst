@@ -420,14 +420,15 @@ write rewrites the whole granule.
 
 * **Capture**: one line and its address (``dec_i.addr``, registered with the fill) are held; a CE
   fill while the holder is busy or write-back is disabled is not written back (counted as dropped).
-* **In-flight check**: a write column command issued between the read's column command and the
-  capture may have overwritten the granule, so the corrected line would be stale. The capture
-  keeps the number of column reads issued since the last write column command and the number of
-  reads in flight (both following the DFI read path's own issue, completion and flush events);
-  a read completing while in-flight reads outnumber the reads issued since the last write (that
-  is, a write column command was issued after it) is not written back (dropped). After the
-  capture, a write column command to the captured address, or any write inserted into the write
-  pool with that address (snoop), drops the held line.
+* **In-flight check**: a write of the granule issued between the read's column command and the
+  capture may have overwritten it, so the corrected line would be stale. The capture keeps a
+  mirror of the DFI read path's in-flight FIFO (32 entries: the address of every read issued to
+  the DFI, in issue order, popped with each completed burst, discarded or not, and emptied by its
+  flush); a write column command marks every mirror entry of its address dirty. A read whose entry
+  is dirty when it completes, or whose address a write column command names in the two cycles to
+  its fill, is not written back (dropped). After the capture, a write column command to the
+  captured address drops the held line before its slot is granted and marks the write-back stale
+  after it; the transaction scheduler retires a stale write-back in its insertion stage.
 * **Slot and data**: the holder requests a write slot from the data buffers' internal write
   requester (quota ``RMW_CTRL.WB_QUOTA``), writes the line into it with all strobes set, then
   offers the write to the write pool (``doc/units/txn.rst``, "Write-back requester"), which
@@ -458,7 +459,7 @@ Parameters and elaboration checks
 ---------------------------------
 
 ``elb_ecc``: ``CFG`` (``elb_pkg::elb_cfg_t``) and the struct types ``wrd_t``, ``wrd_coded_t``,
-``rd_raw_t``, ``rd_fill_t`` as the top passes them. Checked at elaboration: ``dq_check_w`` = 8,
+``rd_raw_t``, ``rd_fill_t``, ``col_issue_t``, ``wd_t``, ``dram_addr_t`` as the top passes them. Checked at elaboration: ``dq_check_w`` = 8,
 ``dq_data_w`` of 32 or 64, the struct widths against the configuration, at most 62 fold bits, and
 the code itself (``elb_ecc_pkg::code_ok``: data columns distinct, of odd weight three or more,
 outside ``S``; fold columns distinct, nonzero, inside ``S``; ``P`` inside ``S``, of odd weight and
@@ -467,8 +468,10 @@ not a fold column). ``elb_ecc_enc`` and ``elb_ecc_dec``: ``DATA_W`` of 32 or 64.
 Reset
 -----
 
-``rst_n`` clears ``enc_valid_o``, ``dec_valid_o``, the fault pulses and ``ecc_log_o`` (all fields).
-The data registers have enables and no reset.
+``rst_n`` clears ``enc_valid_o``, ``dec_valid_o``, the fault pulses and ``ecc_log_o`` (all fields),
+the merge pipeline's arming bits, FIFO, stage valids and done pulse, and the write-back capture's
+state, stale mark and in-flight mirror (valid and dirty bits, pointers). The data registers
+(lines, addresses, slots) have enables and no reset.
 
 Assertions
 ----------
@@ -478,7 +481,12 @@ asserted at the end of ``elb_ecc``: per beat, CE and UE never both set, a correc
 most one data bit, and data changes only with a CE; per granule, ``ce`` and ``ue`` never both set;
 ``flt_ce_o`` / ``flt_ue_o`` only with ``dec_valid_o``, never together and equal to the granule's
 ``ce`` / ``ue``; ``ecc_log_o.valid`` exactly with a fault pulse; no fault pulse for a granule read
-while ``ecc_en`` was 0; ``enc_valid_o`` and ``dec_valid_o`` exactly one cycle after their inputs.
+while ``ecc_en`` was 0; ``enc_valid_o`` and ``dec_valid_o`` exactly one cycle after their inputs;
+every granule the encoder takes has all strobes set unless its slot read had a parity error
+(``a_enc_full``). ``elb_ecc_rmw``: no FIFO overflow, merge-read data exactly one cycle after each
+read, a merge only with a FIFO head, the read request held until ready, no slot armed twice.
+``elb_ecc_wb``: a completed burst always has a mirror entry, the mirror never overflows, the slot
+write held until ready, a slot grant only with a request.
 
 Scrubber connection
 -------------------
