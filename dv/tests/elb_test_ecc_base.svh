@@ -33,27 +33,21 @@ class elb_test_ecc_base extends elb_test_base;
     if (q < quiet) env.error($sformatf("DRAM writes did not stop within %0d core cycles", n));
   endtask
 
-  // The one value of every byte of granule ga that the reference model allows for a read
-  // starting now (every write complete); 0 when a byte is unknown or still ambiguous.
-  function bit expected(bit [63:0] ga, output bit [7:0] exp[]);
-    exp = new[env.cfg.gran_bytes];
+  // Compares the stored (decoded) bytes with the model's: each byte must be one of the values
+  // the model allows for a read starting now (overlapping writes of different ports may have
+  // landed in either order); returns a mismatch text or "".
+  function string data_diff(bit [63:0] ga, bit [7:0] got[]);
     for (int unsigned i = 0; i < env.cfg.gran_bytes; i++) begin
       bit [7:0] vals[$];
-      bit unknown;
+      bit unknown, match;
       env.model.byte_values(ga + 64'(i), now_ps(), now_ps(), vals, unknown);
-      if (unknown || vals.size() != 1) return 0;
-      exp[i] = vals[0];
-    end
-    return 1;
-  endfunction
-
-  // Compares the stored (decoded) bytes with the model's; returns a mismatch text or "".
-  function string data_diff(bit [63:0] ga, bit [7:0] got[]);
-    bit [7:0] exp[];
-    if (!expected(ga, exp)) return "the model has no single expected value";
-    foreach (exp[i]) begin
-      if (got[i] != exp[i])
-        return $sformatf("byte %0d stored %02h, expected %02h", i, got[i], exp[i]);
+      if (unknown) return $sformatf("byte %0d is unknown to the model", i);
+      match = 0;
+      foreach (vals[k]) if (vals[k] == got[i]) match = 1;
+      if (!match)
+        return $sformatf(
+            "byte %0d stored %02h, expected %s", i, got[i], elb_scoreboard::vals_str(vals)
+        );
     end
     return "";
   endfunction
