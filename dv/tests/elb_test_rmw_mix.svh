@@ -3,8 +3,8 @@
 // four banks of two bank groups) with random R and B backpressure and W valid gaps, so that
 // read-modify-writes of one granule queue behind each other and behind full writes and reads
 // of other ports; every R beat is checked against the reference model's merge, and at the end
-// every stored code word is clean by the testbench's SECDED and holds the model's data. Then
-// two measurements with idle queues and open rows (other granules of the same rows):
+// every stored code word is clean by the testbench's SECDED and holds the model's data. Before
+// the mix, two measurements with idle queues and open rows (other granules of the same rows):
 // - latency of one read-modify-write: write-pool insertion of the partial write to its merged
 //   write's column grant (one cycle before its issue), against the specification's estimate of
 //   26 core cycles;
@@ -54,7 +54,8 @@ class elb_test_rmw_mix extends elb_test_ecc_base;
   virtual task run();
     bit [63:0] g [$];
     bit [63:0] g2[$];
-    int unsigned np, gb, n_part, n_full;
+    int unsigned np, gb, n_part, n_full, n_rmw;
+    bit [31:0] c_rmw, c_rmw_ue, c_wb, c_drop;
     longint unsigned lat[$];
     longint unsigned t_first, t_last;
     real per_rmw;
@@ -70,8 +71,60 @@ class elb_test_rmw_mix extends elb_test_ecc_base;
     settle();
     foreach (g[i]) check_stored_clean(g[i], "after the fill");
 
-    // Mix under backpressure.
+    // Latency of one read-modify-write to an open row with idle queues.
     env.rmw_log_on = 1;
+    n_rmw = 0;
+    env.axi[0].push(burst(0, 0, g[1], gb));
+    finish();
+    env.rmw_log_reset();
+    env.axi[0].push(partial_write(0, g[2], 8'h1));
+    settle();
+    rmw_latencies(lat, t_first, t_last);
+    n_rmw++;
+    check(lat.size() == 1, $sformatf(
+          "latency: %0d merged writes found for 1 partial write", lat.size()));
+    if (lat.size() == 1) begin
+      note($sformatf(
+           {
+             "read-modify-write latency (insertion to merged write grant): %0d core ",
+             "cycles (specification: about 26 in vision_main) %s"
+           },
+           lat[0],
+           str_if(
+               lat[0] > 26, "MISS", ""
+           )
+           ));
+      if (main_cfg)
+        check(lat[0] <= 26, $sformatf("read-modify-write latency %0d above 26 core cycles", lat[0]
+              ));
+    end
+
+    // Rate: 32 partial writes to distinct granules of the four open rows.
+    foreach (g[i]) if (i < 4) env.axi[0].push(burst(0, 0, g[i], gb));
+    finish();
+    env.rmw_log_reset();
+    foreach (g2[i]) env.axi[i%np].push(partial_write(i % np, g2[i], 8'(i)));
+    settle();
+    rmw_latencies(lat, t_first, t_last);
+    n_rmw += g2.size();
+    check(lat.size() == 32, $sformatf(
+          "rate: %0d merged writes found for 32 partial writes", lat.size()));
+    per_rmw = real'(t_last - t_first) / 32.0;
+    note($sformatf(
+         {
+           "read-modify-write rate: 32 in %0d core cycles, %0.2f cycles each ",
+           "(specification: one per 6.5 cycles with four in flight) %s"
+         },
+         t_last - t_first,
+         per_rmw,
+         str_if(
+             per_rmw > 6.5, "MISS", ""
+         )
+         ));
+    if (main_cfg)
+      check(per_rmw <= 6.5, $sformatf("read-modify-write rate %0.2f cycles each, above 6.5", per_rmw
+            ));
+    // Mix under backpressure.
     env.rmw_log_reset();
     for (int unsigned p = 0; p < np; p++) begin
       env.axi[p].max_wr_out = 1 + $urandom_range(7);
@@ -109,59 +162,20 @@ class elb_test_rmw_mix extends elb_test_ecc_base;
          np
          ));
     check(n_part > 0, "mix: no partial write granule entered the write pool");
+    n_rmw += n_part;
     for (int unsigned p = 0; p < np; p++) env.axi[p].set_backpressure(100, 100, 100);
     foreach (g[i]) check_stored_clean(g[i], "after the mix");
 
-    // Latency of one read-modify-write to an open row with idle queues.
-    env.axi[0].push(burst(0, 0, g[1], gb));
-    finish();
-    env.rmw_log_reset();
-    env.axi[0].push(partial_write(0, g[2], 8'h1));
-    settle();
-    rmw_latencies(lat, t_first, t_last);
-    check(lat.size() == 1, $sformatf(
-          "latency: %0d merged writes found for 1 partial write", lat.size()));
-    if (lat.size() == 1) begin
-      note($sformatf(
-           {
-             "read-modify-write latency (insertion to merged write grant): %0d core ",
-             "cycles (specification: about 26 in vision_main) %s"
-           },
-           lat[0],
-           str_if(
-               lat[0] > 26, "MISS", ""
-           )
-           ));
-      if (main_cfg)
-        check(lat[0] <= 26, $sformatf("read-modify-write latency %0d above 26 core cycles", lat[0]
-              ));
-    end
-
-    // Rate: 32 partial writes to distinct granules of the four open rows.
-    foreach (g[i]) if (i < 4) env.axi[0].push(burst(0, 0, g[i], gb));
-    finish();
-    env.rmw_log_reset();
-    foreach (g2[i]) env.axi[i%np].push(partial_write(i % np, g2[i], 8'(i)));
-    settle();
-    rmw_latencies(lat, t_first, t_last);
-    check(lat.size() == 32, $sformatf(
-          "rate: %0d merged writes found for 32 partial writes", lat.size()));
-    per_rmw = real'(t_last - t_first) / 32.0;
-    note($sformatf(
-         {
-           "read-modify-write rate: 32 in %0d core cycles, %0.2f cycles each ",
-           "(specification: one per 6.5 cycles with four in flight) %s"
-         },
-         t_last - t_first,
-         per_rmw,
-         str_if(
-             per_rmw > 6.5, "MISS", ""
-         )
-         ));
-    if (main_cfg)
-      check(per_rmw <= 6.5, $sformatf("read-modify-write rate %0.2f cycles each, above 6.5", per_rmw
-            ));
     env.rmw_log_on = 0;
+    rmw_counts(c_rmw, c_rmw_ue, c_wb, c_drop);
+    note($sformatf(
+         "RMW_CNT %0d (partial write granules %0d), RMW_UE_CNT %0d", c_rmw, n_rmw, c_rmw_ue));
+    check(c_rmw == n_rmw && c_rmw_ue == 0, $sformatf(
+          "RMW_CNT %0d, RMW_UE_CNT %0d for %0d partial write granules and no error",
+          c_rmw,
+          c_rmw_ue,
+          n_rmw
+          ));
     foreach (g2[i]) check_stored_clean(g2[i], "after the rate measurement");
     // Read everything back.
     foreach (g[i]) env.axi[i%np].push(burst(i % np, 0, g[i], gb));
