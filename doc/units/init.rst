@@ -183,9 +183,11 @@ are not supported.
 
 Timing between commands: the unit issues the next command as soon as the previous one is
 granted. The command scheduler enforces per rank tMRD between MRS, tMOD after the last MRS, and
-tZQinit after ZQCL (``doc/units/cmd.rst``); this unit relies on it. ``done_o`` rises in the cycle after
-the last ZQCL is granted; a command that follows (refresh, traffic) is held by the command
-scheduler until tZQinit has elapsed on that rank.
+tZQinit after ZQCL (``doc/units/cmd.rst``); this unit relies on it. Without self-test and training
+``done_o`` rises in the cycle after the last ZQCL is granted; a command that follows (refresh,
+traffic, the first training MRS) is held by the command scheduler until tZQinit has elapsed on
+that rank. With training, ``done_o`` rises two cycles after the grant of the last training MRS,
+and the command scheduler holds the next command for tMOD.
 
 Ranks: only ranks with ``csr.init.rank_en[r]`` = 1 (masked to the configured ranks by the register
 block) get CKE, MRS and ZQCL. With no rank enabled the sequence goes from ``XPR`` straight to
