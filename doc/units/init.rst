@@ -195,10 +195,9 @@ block) get CKE, MRS and ZQCL. With no rank enabled the sequence goes from ``XPR`
 
 ``maint_stop_o`` is all ones from reset and from every start until ``DONE``, and in ``ERROR``; so no
 traffic reaches the DRAM before it is initialized, and none during training. The refresh unit
-and the power-state manager act only while ``done_o`` is high; during training the training
-sequencer itself refreshes every populated rank after each passing step (section "Training
-sequencer"), so that the refresh unit, which starts with nothing owed at ``done_o``, can still
-postpone its full count without the DRAM going more than nine tREFI without a refresh.
+and the power-state manager act only while ``done_o`` is high, so training runs without refresh
+(its length, section "Training sequencer", is far below the DDR4 limit of nine tREFI without a
+refresh).
 
 Errors and timeouts
 -------------------
@@ -361,8 +360,7 @@ States
    * - ``WL_END``
      - one cycle: every lane passed: ``tap_wr`` of the write taps (``TRAIN_TAP[l].WRLVL`` = the
        result); else the failing lanes into ``ERROR_LANES`` with ``WRLVL_FAIL``
-     - fault: ``FAIL``; else ``REF``, then ``MPR_ON`` when ``RDGATE_EN`` or ``RDEYE_EN``, else
-       ``PASS``
+     - fault: ``FAIL``; else ``MPR_ON`` when ``RDGATE_EN`` or ``RDEYE_EN``, else ``PASS``
    * - ``MPR_ON``
      - MRS MR3 = ``MR[rank][3]`` with A2 = 1, A1:A0 = 00, A12:A11 = 00
      - grant: ``RD_TAP`` with tap 0 of the gate step (``RDGATE_EN``) or of the eye step;
@@ -382,12 +380,7 @@ States
    * - ``RD_END``
      - one cycle, training enables low: all lanes passed: ``tap_wr`` of the step's taps; else
        its failing lanes into ``ERROR_LANES`` with ``RDGATE_FAIL`` / ``RDEYE_FAIL``
-     - fault: ``MPR_OFF``; else ``REF``, then (gate step and ``RDEYE_EN``) ``RD_TAP`` of the eye
-       step with tap 0, else ``MPR_OFF``
-   * - ``REF``
-     - maintenance REF, ``cs`` = every populated rank (``csr.init.rank_en``); allowed in MPR mode
-       (1x refresh), never in write-leveling mode, so it follows the write-leveling exit MRS
-     - grant: the state noted above; timeout: ``FAIL``
+     - gate step passed and ``RDEYE_EN``: ``RD_TAP`` of the eye step with tap 0; else ``MPR_OFF``
    * - ``MPR_OFF``
      - MRS MR3 = ``MR[rank][3]``
      - grant: ``FAIL`` when a step failed, else ``PASS``; timeout: ``FAIL``
@@ -397,13 +390,6 @@ States
    * - ``FAIL``
      - ``fail_o`` = 1
      - ``start_i``
-
-Refresh. The DRAM is initialized at ZQCL, but the refresh unit starts at ``done_o``, after
-training; so the sequencer issues one REF to every populated rank after each step that passes
-(after write leveling, outside write-leveling mode, where only MRS is allowed; after the gate and
-after the eye step, in MPR mode, where DDR4 allows REF with 1x refresh once the MPR reads are
-complete: software keeps MR3's fine-granularity refresh at 1x for training). These REFs are not
-counted by the refresh unit (``REF_CNT``).
 
 Mode-register values. No MR bit is produced here except the documented mode bits: the training
 MRS values are ``csr.init.mr[rank][1]`` with A7 (write leveling) set and A12 (Qoff) cleared, and
@@ -460,16 +446,12 @@ burst spread, and 1 cycle of the read path's output register):
 * write leveling: ``128 * (5 + 1 + 16)`` = 2,816, plus ``T_WLMRD_CYC`` + 1 and two MRS grants;
 * read gate and read eye: ``2 * 128 * (5 + 1 + D + 1)`` when every MPR read is granted at once,
   plus two MRS grants and tMOD before the first read;
-* three REFs (after write leveling, the gate and the eye step), each followed by tRFC before the
-  next command (``T_RFC``: 140 core cycles in ``vision_main`` with the reset values);
 * total for ``D`` = 11 (``vision_main`` with the reset DFI latencies and a PHY read latency of 2
-  core cycles): about 2,830 + 4,860 + 3 * 140 = 8,100 core cycles (20 us). The longest stretch
-  without a REF is one step: the write-leveling sweep, 2,830 core cycles (7 us), or one read
-  sweep; with tREFI programmed below that, the refresh unit's postponement limit must leave the
-  difference (the DDR4 limit is nine tREFI between REFs).
+  core cycles): about 2,830 + 4,860 = 7,700 core cycles (19 us). Nine tREFI (the DDR4 limit of
+  postponed refreshes) are 35 us at tREFI = 3.9 us.
 * measured (``TRAIN_CYCLES``, ``make utest UTEST=init_train SEED=1``, whose maintenance-port
-  model grants at once or after up to 3 cycles and applies neither tMOD nor tRFC): 7,711 core
-  cycles in ``vision_main`` with ``D`` = 12, 7,466 in ``dashcam_lite`` with ``D`` = 10.
+  model grants at once or after up to 3 cycles and applies no tMOD): 7,705 core cycles in
+  ``vision_main`` with ``D`` = 12, 7,456 in ``dashcam_lite`` with ``D`` = 10.
 
 Implementation
 ~~~~~~~~~~~~~~

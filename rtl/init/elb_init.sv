@@ -443,10 +443,7 @@ module elb_init
   assert property (@(posedge clk) disable iff (!rst_n) maint_wait |=> $stable(maint_o))
   else $error("elb_init: maintenance request changed before its grant");
   a_cs_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (maint_valid_o && (state_q != ST_TRAIN)) |-> $onehot(
-      maint_o.cs
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) maint_valid_o |-> $onehot(maint_o.cs))
   else $error("elb_init: maintenance request to more than one rank");
   a_cs_enabled :
   assert property (@(posedge clk) disable iff (!rst_n)

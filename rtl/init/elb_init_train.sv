@@ -5,9 +5,8 @@
 //   MRS MR1), read gate and read data eye in MPR mode (MRS MR3 with A2 set, page 0, serial
 //   format; per tap: tap out, T_SETTLE, one maintenance RD, its burst compared per lane; MRS
 //   MR3), each step enabled by csr.train, taps 0 to 127, all lanes in parallel. A step that
-//   passes on every lane loads its TRAIN_TAP field (sts_o.tap_wr, sts_o.tap) and is followed by
-//   one REF to every populated rank (the refresh unit starts only at init done); a lane that
-//   fails or a timeout ends in FAIL (after a lane fault the open mode is closed first).
+//   passes on every lane loads its TRAIN_TAP field (sts_o.tap_wr, sts_o.tap); a lane that fails
+//   or a timeout ends in FAIL (the open mode is closed by its exit MRS first, after a lane fault).
 //   Outside its sweep each tap output is csr.train.tap. clear_i (init start) returns to IDLE.
 // Latency: a wait of N lasts N + 1 cycles; per write-leveling tap 22 cycles; per read tap
 //   5 + 1 + D + 1 cycles with D the MPR read round trip from the grant to train_rd_valid_i.
@@ -88,22 +87,21 @@ module elb_init_train
     $error("elb_init_train: wait counter too narrow");
   end
 
-  typedef enum logic [4:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
-    ST_WL_ON,      // MRS MR1: write-leveling mode on
-    ST_WL_WAIT,    // tWLMRD before the first strobe
-    ST_WL_TAP,     // write tap out, settle
+    ST_WL_ON,     // MRS MR1: write-leveling mode on
+    ST_WL_WAIT,   // tWLMRD before the first strobe
+    ST_WL_TAP,    // write tap out, settle
     ST_WL_STROBE,
-    ST_WL_RESP,    // T_WLRESP after the strobe, sample
-    ST_WL_OFF,     // MRS MR1: register value
-    ST_WL_END,     // evaluate, write back
-    ST_MPR_ON,     // MRS MR3: MPR mode on
-    ST_RD_TAP,     // gate or eye tap out, settle
-    ST_RD_REQ,     // maintenance RD (MPR read)
-    ST_RD_DATA,    // wait for the burst, sample
-    ST_RD_END,     // evaluate, write back
-    ST_MPR_OFF,    // MRS MR3: register value
-    ST_REF,        // REF to every enabled rank after a passing step (then ret_q)
+    ST_WL_RESP,   // T_WLRESP after the strobe, sample
+    ST_WL_OFF,    // MRS MR1: register value
+    ST_WL_END,    // evaluate, write back
+    ST_MPR_ON,    // MRS MR3: MPR mode on
+    ST_RD_TAP,    // gate or eye tap out, settle
+    ST_RD_REQ,    // maintenance RD (MPR read)
+    ST_RD_DATA,   // wait for the burst, sample
+    ST_RD_END,    // evaluate, write back
+    ST_MPR_OFF,   // MRS MR3: register value
     ST_PASS,
     ST_FAIL
   } state_e;
@@ -122,7 +120,6 @@ module elb_init_train
   logic eye_q;  // the read sweep is the eye step (else the gate step)
   logic fault_q;  // a step failed on a lane
   logic [NR-1:0] rank_q;
-  state_e ret_q;  // the state after ST_REF
   logic [RANK_W-1:0] rank_idx;
   logic rd_steps;  // gate or eye enabled
   logic [NL-1:0] lane_ok;
@@ -133,7 +130,7 @@ module elb_init_train
   assign tap_last = (tap_q == TAP_LAST);
   assign rd_steps = csr_i.train.rdgate_en || csr_i.train.rdeye_en;
   assign lanes_ok = &lane_ok;
-  assign waiting = state_q inside {ST_WL_ON, ST_WL_OFF, ST_MPR_ON, ST_MPR_OFF, ST_REF, ST_RD_REQ,
+  assign waiting = state_q inside {ST_WL_ON, ST_WL_OFF, ST_MPR_ON, ST_MPR_OFF, ST_RD_REQ,
                                    ST_RD_DATA};
   assign timeout = waiting && expired;
 
@@ -167,7 +164,8 @@ module elb_init_train
       end
       ST_WL_END: begin
         if (!lanes_ok) state_d = ST_FAIL;
-        else state_d = ST_REF;
+        else if (rd_steps) state_d = ST_MPR_ON;
+        else state_d = ST_PASS;
       end
       ST_MPR_ON: begin
         if (granted) state_d = ST_RD_TAP;
@@ -185,14 +183,9 @@ module elb_init_train
         else if (timeout) state_d = ST_FAIL;
       end
       ST_RD_END: begin
-        // A passing step refreshes (the eye step follows in MPR mode after the gate step); a
-        // fault closes MPR mode at once.
-        if (lanes_ok) state_d = ST_REF;
+        // After the gate step the eye step follows in MPR mode; a fault closes MPR mode first.
+        if (!eye_q && lanes_ok && csr_i.train.rdeye_en) state_d = ST_RD_TAP;
         else state_d = ST_MPR_OFF;
-      end
-      ST_REF: begin
-        if (granted) state_d = ret_q;
-        else if (timeout) state_d = ST_FAIL;
       end
       ST_MPR_OFF: begin
         if (granted) state_d = fault_q ? ST_FAIL : ST_PASS;
@@ -274,20 +267,8 @@ module elb_init_train
       rank_q  <= rank_i;
     end else begin
       if (entering && (state_d == ST_MPR_ON)) eye_q <= !csr_i.train.rdgate_en;
-      if ((state_q == ST_REF) && (state_d == ST_RD_TAP)) eye_q <= 1'b1;
+      if ((state_q == ST_RD_END) && (state_d == ST_RD_TAP)) eye_q <= 1'b1;
       if (((state_q == ST_WL_END) || (state_q == ST_RD_END)) && !lanes_ok) fault_q <= 1'b1;
-    end
-  end
-
-  // Where a refresh leads: after write leveling to the read steps (or the end), after the gate
-  // step to the eye step, after the eye step to the MPR exit.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ret_q <= ST_PASS;
-    end else if (state_q == ST_WL_END) begin
-      ret_q <= rd_steps ? ST_MPR_ON : ST_PASS;
-    end else if (state_q == ST_RD_END) begin
-      ret_q <= (!eye_q && csr_i.train.rdeye_en) ? ST_RD_TAP : ST_MPR_OFF;
     end
   end
 
@@ -405,7 +386,7 @@ module elb_init_train
           // MPR_ON selects the first read step itself; the eye flag follows a cycle later.
           if (state_d == ST_MPR_ON && state_q != ST_MPR_ON) begin
             step_q <= csr_i.train.rdgate_en ? ELB_TSTEP_RDGATE : ELB_TSTEP_RDEYE;
-          end else if (state_q == ST_REF && state_d == ST_RD_TAP) begin
+          end else if (state_q == ST_RD_END && state_d == ST_RD_TAP) begin
             step_q <= ELB_TSTEP_RDEYE;
           end
         end
@@ -454,7 +435,7 @@ module elb_init_train
   logic eye_tap_d;
 
   // The eye flag as it will be in the next cycle (set on the transitions above).
-  assign eye_d = ((state_q == ST_REF) && (state_d == ST_RD_TAP)) ? 1'b1 :
+  assign eye_d = ((state_q == ST_RD_END) && (state_d == ST_RD_TAP)) ? 1'b1 :
                  (entering && (state_d == ST_MPR_ON)) ? !csr_i.train.rdgate_en : eye_q;
   assign tap_d = sweep_start ? '0 : ((smp && !tap_last) ? tap_q + 1'b1 : tap_q);
   assign wl_en_d = state_d inside {ST_WL_WAIT, ST_WL_TAP, ST_WL_STROBE, ST_WL_RESP};
@@ -541,8 +522,7 @@ module elb_init_train
 
   assign mr1_val = csr_i.init.mr[rank_idx][MR1];
   assign mr3_val = csr_i.init.mr[rank_idx][MR3];
-  assign maint_valid_o = state_q inside {ST_WL_ON, ST_WL_OFF, ST_MPR_ON, ST_MPR_OFF, ST_REF,
-                                         ST_RD_REQ};
+  assign maint_valid_o = state_q inside {ST_WL_ON, ST_WL_OFF, ST_MPR_ON, ST_MPR_OFF, ST_RD_REQ};
 
   always_comb begin
     maint_o = '0;
@@ -561,12 +541,6 @@ module elb_init_train
       ST_MPR_OFF: begin
         maint_o.ba = BA_W'(MR3);
         maint_o.a  = mr3_val;
-      end
-      ST_REF: begin
-        // Every populated rank: the refresh unit starts only at init done.
-        maint_o.cmd = ELB_CMD_REF;
-        maint_o.cs  = csr_i.init.rank_en[NR-1:0];
-        maint_o.ba  = '0;
       end
       default: begin
         // MPR read of MPR0 (BA1:BA0 = 00), column 0.
@@ -593,15 +567,8 @@ module elb_init_train
   assert property (@(posedge clk) disable iff (!rst_n) maint_wait |=> $stable(maint_o))
   else $error("elb_init_train: maintenance request changed before its grant");
   a_cs_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (maint_valid_o && (state_q != ST_REF)) |-> $onehot(
-      maint_o.cs
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) maint_valid_o |-> $onehot(maint_o.cs))
   else $error("elb_init_train: maintenance request to no rank or several ranks");
-  a_ref_ranks :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (maint_valid_o && (state_q == ST_REF)) |-> ((maint_o.cs & rank_q) != '0))
-  else $error("elb_init_train: refresh without the trained rank");
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start_i |-> !run)
   else $error("elb_init_train: start while training runs");

@@ -311,33 +311,15 @@ module tb_init_train_env #(
 
   // Checks the training command stream of a run: which steps ran, how far (reads issued), and
   // the MR values of the mode changes.
-  // REFs to every enabled rank after each passing step: skipped here, counted in n_ref.
-  int n_ref_seen;
-
-  function automatic int skip_refs(input string run, input int i);
-    while (i < u_phy.log_q.size() && u_phy.log_q[i].cmd == ELB_CMD_REF) begin
-      n_ref_seen++;
-      check(u_phy.log_q[i].cs == csr_base.init.rank_en[NR-1:0], $sformatf(
-            "%s: training REF to ranks %0b, enabled %0b",
-            run,
-            u_phy.log_q[i].cs,
-            csr_base.init.rank_en[NR-1:0]
-            ));
-      i++;
-    end
-    return i;
-  endfunction
-
   task automatic check_cmds(input string run, input bit wl, input bit rd, input int n_rd,
-                            input bit wl_exit, input bit mpr_exit, input int n_ref);
+                            input bit wl_exit, input bit mpr_exit);
     logic [ELB_MR_W-1:0] mr1;
     logic [ELB_MR_W-1:0] mr3;
     int i;
     int reads;
-    n_ref_seen = 0;
     mr1 = csr_base.init.mr[rank_tr][1];
     mr3 = csr_base.init.mr[rank_tr][3];
-    i = first_train_cmd();
+    i   = first_train_cmd();
     if (wl) begin
       check(is_mrs(i, 1, (mr1 | ELB_MR_W'('h80)) & ~ELB_MR_W'('h1000)), {
             run, ": write-leveling entry MRS MR1 (A7 set, A12 clear)"});
@@ -346,7 +328,6 @@ module tb_init_train_env #(
         check(is_mrs(i, 1, mr1), {run, ": write-leveling exit MRS MR1 = register value"});
         i++;
       end
-      i = skip_refs(run, i);
     end
     if (rd) begin
       check(is_mrs(i, 3, (mr3 | ELB_MR_W'('h4)) & ~ELB_MR_W'('h1803)), {
@@ -356,7 +337,6 @@ module tb_init_train_env #(
       while (i < u_phy.log_q.size() && u_phy.log_q[i].cmd == ELB_CMD_RD) begin
         reads++;
         i++;
-        i = skip_refs(run, i);
       end
       check(reads == n_rd, $sformatf("%s: %0d MPR reads, expected %0d", run, reads, n_rd));
       if (mpr_exit) begin
@@ -364,8 +344,6 @@ module tb_init_train_env #(
         i++;
       end
     end
-    check(n_ref_seen == n_ref, $sformatf(
-          "%s: %0d training REFs, expected %0d", run, n_ref_seen, n_ref));
     check(i == u_phy.log_q.size(), $sformatf(
           "%s: %0d commands after the training ones", run, u_phy.log_q.size() - i));
   endtask
@@ -475,7 +453,7 @@ module tb_init_train_env #(
     run_init(fin);
     check(fin, {run, ": sequence did not end"});
     check_end(run, 1'b1, ELB_TSTEP_PASS, '0, '0, '0, 1'b0);
-    check_cmds(run, 1'b1, 1'b1, 2 * NTAP, 1'b1, 1'b1, 3);
+    check_cmds(run, 1'b1, 1'b1, 2 * NTAP, 1'b1, 1'b1);
     check(u_phy.n_strobe == NTAP, $sformatf("%s: %0d strobes", run, u_phy.n_strobe));
     check_taps(run, 1'b1, 1'b1, 1'b1, prog);
     // Training time: from the first training command to done, against TRAIN_CYCLES.
@@ -506,17 +484,17 @@ module tb_init_train_env #(
     case (step)
       0: begin
         check_end(run, 1'b0, ELB_TSTEP_FAIL, bit_l, '0, '0, 1'b0);
-        check_cmds(run, 1'b1, 1'b0, 0, 1'b1, 1'b0, 0);
+        check_cmds(run, 1'b1, 1'b0, 0, 1'b1, 1'b0);
         check_taps(run, 1'b0, 1'b0, 1'b0, prog);
       end
       1: begin
         check_end(run, 1'b0, ELB_TSTEP_FAIL, '0, bit_l, '0, 1'b0);
-        check_cmds(run, 1'b1, 1'b1, NTAP, 1'b1, 1'b1, 1);
+        check_cmds(run, 1'b1, 1'b1, NTAP, 1'b1, 1'b1);
         check_taps(run, 1'b1, 1'b0, 1'b0, prog);
       end
       default: begin
         check_end(run, 1'b0, ELB_TSTEP_FAIL, '0, '0, bit_l, 1'b0);
-        check_cmds(run, 1'b1, 1'b1, 2 * NTAP, 1'b1, 1'b1, 2);
+        check_cmds(run, 1'b1, 1'b1, 2 * NTAP, 1'b1, 1'b1);
         check_taps(run, 1'b1, 1'b1, 1'b0, prog);
       end
     endcase
@@ -564,7 +542,7 @@ module tb_init_train_env #(
     end else begin
       n_rd = (gate ? NTAP : 0) + (eye ? NTAP : 0);
       check_end(run, 1'b1, ELB_TSTEP_PASS, '0, '0, '0, 1'b0);
-      check_cmds(run, wl, gate || eye, n_rd, 1'b1, 1'b1, int'(wl) + int'(gate) + int'(eye));
+      check_cmds(run, wl, gate || eye, n_rd, 1'b1, 1'b1);
       check_taps(run, wl, gate, eye, prog);
     end
     csr_base.init.skip_training = 1'b0;
