@@ -196,8 +196,11 @@ block) get CKE, MRS and ZQCL. With no rank enabled the sequence goes from ``XPR`
 ``maint_stop_o`` is all ones from reset and from every start until ``DONE``, and in ``ERROR``; so no
 traffic reaches the DRAM before it is initialized, and none during training. The refresh unit
 and the power-state manager act only while ``done_o`` is high, so training runs without refresh
-(its length, section "Training sequencer", is far below the DDR4 limit of nine tREFI without a
-refresh).
+(about 7,700 core cycles, section "Training sequencer"). The refresh unit then starts with
+nothing owed and may still postpone its full count, so the DRAM can go longer than the DDR4
+limit of nine tREFI without a refresh when a saturating load follows training at once: a known
+limit of this revision (the fix is a REF to every populated rank after each training step, which
+DDR4 allows in MPR mode; it is not in this revision).
 
 Errors and timeouts
 -------------------
