@@ -183,9 +183,11 @@ are not supported.
 
 Timing between commands: the unit issues the next command as soon as the previous one is
 granted. The command scheduler enforces per rank tMRD between MRS, tMOD after the last MRS, and
-tZQinit after ZQCL (``doc/units/cmd.rst``); this unit relies on it. ``done_o`` rises in the cycle after
-the last ZQCL is granted; a command that follows (refresh, traffic) is held by the command
-scheduler until tZQinit has elapsed on that rank.
+tZQinit after ZQCL (``doc/units/cmd.rst``); this unit relies on it. Without self-test and training
+``done_o`` rises in the cycle after the last ZQCL is granted; a command that follows (refresh,
+traffic, the first training MRS) is held by the command scheduler until tZQinit has elapsed on
+that rank. With training, ``done_o`` rises two cycles after the grant of the last training MRS,
+and the command scheduler holds the next command for tMOD.
 
 Ranks: only ranks with ``csr.init.rank_en[r]`` = 1 (masked to the configured ranks by the register
 block) get CKE, MRS and ZQCL. With no rank enabled the sequence goes from ``XPR`` straight to
@@ -194,8 +196,11 @@ block) get CKE, MRS and ZQCL. With no rank enabled the sequence goes from ``XPR`
 ``maint_stop_o`` is all ones from reset and from every start until ``DONE``, and in ``ERROR``; so no
 traffic reaches the DRAM before it is initialized, and none during training. The refresh unit
 and the power-state manager act only while ``done_o`` is high, so training runs without refresh
-(its length, section "Training sequencer", is far below the DDR4 limit of nine tREFI without a
-refresh).
+(about 7,700 core cycles, section "Training sequencer"). The refresh unit then starts with
+nothing owed and may still postpone its full count, so the DRAM can go longer than the DDR4
+limit of nine tREFI without a refresh when a saturating load follows training at once: a known
+limit of this revision (the fix is a REF to every populated rank after each training step, which
+DDR4 allows in MPR mode; it is not in this revision).
 
 Errors and timeouts
 -------------------
