@@ -249,15 +249,15 @@ test                       what it does and checks
                            one step (seeded: lane, step, and which side): ``TRAIN_STATUS``
                            names exactly that lane, ``FAULT_STATUS.INIT`` set, no
                            training-done interrupt or status. A third start with the lane
-                           restored trains again and traffic checks (a known failure until
-                           the training stages are built)
+                           restored trains again and traffic checks
 =========================  ===================================================================
 
 Every test trains: the firmware model enables every training step (``TRAIN_CTRL``), waits for
 the training-done interrupt, checks ``TRAIN_STATUS`` and ``FAULT_STATUS.INIT``, and, when the
-controller has training built (``+DV_TRAINING=1``), checks every lane's trained taps against the
-PHY model's true delays, which are drawn per run from ``+SEED``; with ``+DV_TRAINING=1`` the PHY
-model corrupts the data of a lane whose taps are off, so a wrong tap fails the scoreboard.
+controller has training built (``+DV_TRAINING=1``, the default), checks every lane's trained
+taps and eye edges (``TRAIN_TAP``, ``TRAIN_EYE``) against the PHY model's true delays, which are
+drawn per run from ``+SEED``; the PHY model then corrupts the data of a lane whose taps are off,
+so a wrong tap fails the scoreboard.
 The memory model also checks every MRS value against the MR registers as written over APB
 (rule ``mr_program``: only the documented training mode bits may differ). The lane delays and
 the debug option ``+PHY_TAPS_ZERO`` (zero delays, training skipped) are described with the

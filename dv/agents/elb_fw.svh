@@ -222,50 +222,114 @@ class elb_fw;
         field(v, elb_reg_pkg::ELB_REG_TRAIN_TAP_RDEYE_LSB, elb_reg_pkg::ELB_REG_TRAIN_TAP_RDEYE_W);
   endtask
 
+  // TRAIN_STATUS.STEP values and fields.
+  localparam int unsigned TRAIN_STEP_IDLE = 0;
+  localparam int unsigned TRAIN_STEP_PASS = 4;
+  localparam int unsigned TRAIN_STEP_FAIL = 5;
+
+  static function int train_step(bit [31:0] st);
+    return field(st, elb_reg_pkg::ELB_REG_TRAIN_STATUS_STEP_LSB,
+                 elb_reg_pkg::ELB_REG_TRAIN_STATUS_STEP_W);
+  endfunction
+
+  // Failing lanes of step k (0 write leveling, 1 read gate, 2 read eye).
+  static function int train_err_lanes(bit [31:0] st, int unsigned k);
+    case (k)
+      0:
+      return field(
+          st,
+          elb_reg_pkg::ELB_REG_TRAIN_STATUS_WRLVL_ERR_LSB,
+          elb_reg_pkg::ELB_REG_TRAIN_STATUS_WRLVL_ERR_W
+      );
+      1:
+      return field(
+          st,
+          elb_reg_pkg::ELB_REG_TRAIN_STATUS_RDGATE_ERR_LSB,
+          elb_reg_pkg::ELB_REG_TRAIN_STATUS_RDGATE_ERR_W
+      );
+      default:
+      return field(
+          st,
+          elb_reg_pkg::ELB_REG_TRAIN_STATUS_RDEYE_ERR_LSB,
+          elb_reg_pkg::ELB_REG_TRAIN_STATUS_RDEYE_ERR_W
+      );
+    endcase
+  endfunction
+
+  // Every error field with the timeout flag.
+  static function bit [31:0] train_errors(bit [31:0] st);
+    return st & ~(32'((1 << elb_reg_pkg::ELB_REG_TRAIN_STATUS_STEP_W) - 1) <<
+                  elb_reg_pkg::ELB_REG_TRAIN_STATUS_STEP_LSB);
+  endfunction
+
   static function bit within_one(int a, int b);
     return (a - b <= 1) && (b - a <= 1);
   endfunction
 
-  // Every lane's trained taps within one tap of the PHY model's true W, G and E; returns the
-  // number of lanes checked (each lane one error line when off).
+  // Every lane's trained taps within one tap of the PHY model's true W, G and E, and (when
+  // trained) the eye edges of the last sweep (TRAIN_EYE) within one tap of E - H and E + H;
+  // returns the number of lanes that pass (each other lane one error line).
   task check_taps(output int unsigned n_ok);
     n_ok = 0;
     for (int unsigned l = 0; l < elb_pkg::num_lanes(cfg.hw); l++) begin
-      int wl, gate, eye;
+      int wl, gate, eye, first, last;
+      bit [31:0] v;
+      bit ok;
       read_taps(l, wl, gate, eye);
-      if (within_one(
-              wl, cfg.lane_w[l]
-          ) && within_one(
-              gate, cfg.lane_g[l]
-          ) && within_one(
-              eye, cfg.lane_e[l]
-          ))
+      rd(12'(elb_reg_pkg::ELB_REG_TRAIN_EYE_OFFSET + l * elb_reg_pkg::ELB_REG_TRAIN_EYE_STRIDE0),
+         v);
+      first = field(v, elb_reg_pkg::ELB_REG_TRAIN_EYE_FIRST_LSB,
+                    elb_reg_pkg::ELB_REG_TRAIN_EYE_FIRST_W);
+      last =
+          field(v, elb_reg_pkg::ELB_REG_TRAIN_EYE_LAST_LSB, elb_reg_pkg::ELB_REG_TRAIN_EYE_LAST_W);
+      ok = within_one(wl, cfg.lane_w[l]);
+      ok &= within_one(gate, cfg.lane_g[l]);
+      ok &= within_one(eye, cfg.lane_e[l]);
+      if (!cfg.taps_zero) begin
+        ok &= within_one(first, cfg.lane_e[l] - cfg.lane_h[l]);
+        ok &= within_one(last, cfg.lane_e[l] + cfg.lane_h[l]);
+      end
+      if (ok) begin
         n_ok++;
-      else
-        error($sformatf(
-              "lane %0d trained taps write %0d, gate %0d, eye %0d; true W %0d, G %0d, E %0d",
-              l,
-              wl,
-              gate,
-              eye,
-              cfg.lane_w[l],
-              cfg.lane_g[l],
-              cfg.lane_e[l]
-              ));
+        continue;
+      end
+      error($sformatf(
+            "lane %0d trained taps write %0d, gate %0d, eye %0d (edges %0d, %0d); %s",
+            l,
+            wl,
+            gate,
+            eye,
+            first,
+            last,
+            $sformatf(
+                "true W %0d, G %0d, E %0d, H %0d",
+                cfg.lane_w[l],
+                cfg.lane_g[l],
+                cfg.lane_e[l],
+                cfg.lane_h[l]
+            )
+            ));
     end
   endtask
 
-  // After training-done: no lane failed, no init fault, and with training built the taps.
+  // After training-done: TRAIN_STATUS at step pass (idle when skipped) without a failed lane or
+  // timeout, no init fault, and with training built the taps.
   task check_training();
     bit [31:0] st;
     int unsigned n_ok;
+    int step;
     rd(elb_reg_pkg::ELB_REG_TRAIN_STATUS_OFFSET, st);
-    if (field(
+    step = train_step(st);
+    if (train_errors(st) != 0 || step != (cfg.taps_zero ? TRAIN_STEP_IDLE : TRAIN_STEP_PASS)) begin
+      error($sformatf(
+            "TRAIN_STATUS %08h after training done: step %0d, error fields %08h",
             st,
-            elb_reg_pkg::ELB_REG_TRAIN_STATUS_ERROR_LANES_LSB,
-            elb_reg_pkg::ELB_REG_TRAIN_STATUS_ERROR_LANES_W
-        ) != 0)
-      error($sformatf("TRAIN_STATUS %08h after training done: a lane failed", st));
+            step,
+            train_errors(
+                st
+            )
+            ));
+    end
     rd(elb_reg_pkg::ELB_REG_FAULT_STATUS_OFFSET, st);
     if (st[elb_reg_pkg::ELB_REG_FAULT_STATUS_INIT_LSB])
       error($sformatf("FAULT_STATUS %08h after training done: INIT set", st));

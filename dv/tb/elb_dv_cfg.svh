@@ -76,14 +76,15 @@ class elb_dv_cfg;
   // True delays of the PHY model per byte lane (write delay, gate delay, eye centre, half-eye,
   // in taps), drawn per run from the seed by lane_setup() and given to the model by the
   // testbench top whenever lane_dirty is set. train_built: the controller under test has
-  // training built (+DV_TRAINING): the model's tap check is on and the firmware model checks the
-  // trained taps. taps_zero (+PHY_TAPS_ZERO, debug only): zero delays, training skipped.
+  // training built (+DV_TRAINING, default 1): the model's tap check is on and the firmware model
+  // checks the trained taps. taps_zero (+PHY_TAPS_ZERO, debug only): zero delays, training
+  // skipped.
   int lane_w[elb_pkg::ELB_MAX_LANES];
   int lane_g[elb_pkg::ELB_MAX_LANES];
   int lane_e[elb_pkg::ELB_MAX_LANES];
   int lane_h[elb_pkg::ELB_MAX_LANES];
   bit lane_dirty = 1;
-  bit train_built = 0;
+  bit train_built = 1;
   bit taps_zero = 0;
 
   function new(string cfg_name);

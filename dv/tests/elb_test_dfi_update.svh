@@ -50,9 +50,12 @@ class elb_test_dfi_update extends elb_test_base;
     env.mlog.phy_resp_bound = phy_resp;
     env.mlog.phy_resp_set = 1;
     env.mlog.on = 1;
+    env.mlog.kinds |= 32'(1) << elb_dfi_ev::EV_MRS;
     bring_up();
+    // Init done: the ZQCL of init, or the last MRS of training (leaving MPR mode) after it.
     t_start = env.mlog.last(elb_dfi_ev::EV_ZQCL);
     check(t_start != 0, "no ZQCL of init in the DFI log");
+    if (env.mlog.last(elb_dfi_ev::EV_MRS) > t_start) t_start = env.mlog.last(elb_dfi_ev::EV_MRS);
     base = 64'h0010_0000;
     span = 16 * 1024;
     env.fill(0, base, span);

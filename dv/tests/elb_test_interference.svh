@@ -153,10 +153,12 @@ class elb_test_interference extends elb_test_base;
     reg0 = 64'h0040_0000;
     reg1 = 64'h0050_0000;
     env.dfi_ev_max = 4000000;
-    env.dfi_log_on = 1;
     env.qos_log_on = 1;
     bring_up();
-    cur_en  = 0;
+    // The DFI log starts after training (its MPR reads are no bank accesses); every bank is
+    // closed then.
+    env.dfi_log_on = 1;
+    cur_en = 0;
     cur_thr = 16'hFFFF;
     env.fw.wr(elb_reg_pkg::ELB_REG_QOS_INTF_WINDOW_OFFSET, WIN);
     set_boost(0, 16'hFFFF);

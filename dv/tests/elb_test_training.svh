@@ -7,8 +7,9 @@
 // then random traffic on every port with the lane-tap check on (a lane whose taps are off
 // corrupts its data), checked by the scoreboard, with no burst corrupted by a tap. Phase 2: a
 // second start with one lane out of range in one step (chosen from the seed: no 0-to-1
-// transition in write leveling or gate training, no passing tap in the eye): TRAIN_STATUS names
-// exactly that lane, FAULT_STATUS.INIT is set, no training-done interrupt or status follows.
+// transition in write leveling or gate training, no passing tap in the eye): TRAIN_STATUS shows
+// step fail with exactly that lane in that step's field and no timeout, FAULT_STATUS.INIT is
+// set, no training-done interrupt or status follows.
 // Phase 3: the lane is restored, a third start trains again and traffic checks as in phase 1.
 class elb_test_training extends elb_test_base;
   localparam int unsigned FAULT_WAIT = 100000;  // core cycles for the faulty training to end
@@ -145,7 +146,7 @@ class elb_test_training extends elb_test_base;
   endfunction
 
   // Second start with the broken lane: the fault and no training-done.
-  task fault_phase(int unsigned l);
+  task fault_phase(int unsigned l, int unsigned step);
     bit [31:0] v;
     int unsigned n;
     // The INIT fault interrupt tells when the training has given up.
@@ -173,11 +174,24 @@ class elb_test_training extends elb_test_base;
     check(v[elb_reg_pkg::ELB_REG_FAULT_STATUS_INIT_LSB], $sformatf(
           "FAULT_STATUS %08h after a training fault: INIT clear", v));
     env.fw.rd(elb_reg_pkg::ELB_REG_TRAIN_STATUS_OFFSET, v);
-    check(elb_fw::field(
+    check(elb_fw::train_step(v) == elb_fw::TRAIN_STEP_FAIL, $sformatf(
+          "TRAIN_STATUS %08h after a training fault: step %0d, fail is %0d",
           v,
-          elb_reg_pkg::ELB_REG_TRAIN_STATUS_ERROR_LANES_LSB,
-          elb_reg_pkg::ELB_REG_TRAIN_STATUS_ERROR_LANES_W
-          ) == (1 << l), $sformatf("TRAIN_STATUS %08h: only lane %0d must have failed", v, l));
+          elb_fw::train_step(
+              v
+          ),
+          elb_fw::TRAIN_STEP_FAIL
+          ));
+    for (int unsigned k = 0; k < 3; k++) begin
+      int exp;
+      int got;
+      exp = (k == step) ? (1 << l) : 0;
+      got = elb_fw::train_err_lanes(v, k);
+      check(got == exp, $sformatf(
+            "TRAIN_STATUS %08h: step %0d failing lanes %03h, expected %03h", v, k, got, exp));
+    end
+    check(!v[elb_reg_pkg::ELB_REG_TRAIN_STATUS_TIMEOUT_LSB], $sformatf(
+          "TRAIN_STATUS %08h after a training fault: TIMEOUT set", v));
     // Clear the fault and go back to the firmware's interrupt enables.
     env.fw.wr(elb_reg_pkg::ELB_REG_FAULT_STATUS_OFFSET,
               32'(1) << elb_reg_pkg::ELB_REG_FAULT_STATUS_INIT_LSB);
@@ -212,7 +226,7 @@ class elb_test_training extends elb_test_base;
     h0 = env.cfg.lane_h[l];
     quiesce_for_init();
     break_lane(l, step, low);
-    fault_phase(l);
+    fault_phase(l, step);
     env.get_train_counts(cnt);
     // Phase 3: the lane restored, a third start trains again
     env.cfg.lane_w[l]  = w0;
