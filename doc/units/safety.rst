@@ -556,22 +556,19 @@ Status of this revision
 
 Built: fault reporting (``elb_safety_flt``), the replay buffer, the alert sequencer and the
 command mux, the read discard in the DFI read path, the held write-slot frees and return-buffer
-deliveries, the DFI watchdogs, CA parity, write-data and RAM parity injection, replay-buffer
-parity, parity on the AXI async FIFOs of the port front ends (reported), the ECC boot self-test
-(``elb_ecc_bist``, run by the init sequencer), the lost-read handling, the maintenance gate. Run on this revision: the top-level tests of the CI list in both configurations (no
-new failure; the camera-mix, latency and streaming figures unchanged), the return-buffer unit
-bench, the elaboration check in both configurations, and directed checks by the designer (not
-part of the test suite): six CA parity errors injected at the PHY model under random traffic,
-each replayed with every beat correct and no timing violation; restarts of a replay by further
-errors (persistent parity mode) and the uncorrectable stop under sticky inversion; the boot
-self-test status, one write-data injection (one corrected error on the read-back) and one write
-data SRAM parity injection. The replay tests named in the test plan are written from this page
-by others and were not run here.
+deliveries, one DFI watchdog per timed handshake condition (the refresh unit and the power-state
+manager report none of their own), the refresh deadline from the refresh unit's pulse, CA parity,
+write-data and RAM parity injection (the return-buffer injection without bypass, the AXI async
+FIFO injection by channel and port), replay-buffer parity, parity on the AXI async FIFOs with the
+marking of the affected data, the ECC boot self-test (``elb_ecc_bist``, run by the init
+sequencer), the lost-read handling, the maintenance gate.
 
-Changed in this revision (specification first; what was built and run is stated in the commit
-messages and the project's known-issues list): one detector per DFI handshake condition, all in
-``elb_safety_wdog`` (the refresh unit's and the power-state manager's own timeout pulses removed,
-``DFI_TMO_UPD`` and ``DFI_TMO_LP`` removed, ``PHYUPD_HOLD`` added); the refresh deadline taken from
-the refresh unit's pulse; the marking of AXI async FIFO entries with a parity error and their
-injection; the return-buffer injection without bypass; the detection bounds in core cycles.
-Not run: the lost-read path (the PHY model returns data for every rddata_en).
+Run on this revision: lint (Verilator and slang on both configurations); on dashcam_lite the
+top-level tests of the CI list (``partial_write`` fails as listed); ``fault_detect``, which
+measures the detectors of this page against their detection bounds, on both configurations; on
+vision_main the other safety tests and the random, reset, decode-error, refresh and power tests;
+the elaboration check on both configurations; the unit benches of
+``elb_fifo_async``, ``elb_port_split`` and ``elb_safety_flt``. A designer check outside the
+suite injected into each of the five async FIFOs of a port and saw the marking stated above.
+Not run on this revision: the performance tests of vision_main, synthesis; the lost-read path
+runs only with the PHY model's dropped-burst hook of ``fault_detect``.
