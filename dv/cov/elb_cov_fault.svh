@@ -71,7 +71,10 @@ class elb_cov_fault;
       bins init_timeout = {DET_INIT_TIMEOUT};
       bins lost_read = {DET_LOST_READ};
     }
-    cp_det_out: coverpoint out {bins ce = {2'b01}; bins ue = {2'b10}; bins both = {2'b11};}
+    // Every detector here is of an uncorrectable class: fault_ue alone is its output.
+    cp_det_out: coverpoint out {
+      bins ue = {2'b10};
+    }
     x_det_out: cross cp_det, cp_det_out;
   endgroup
 
