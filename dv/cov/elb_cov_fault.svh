@@ -32,8 +32,9 @@ class elb_cov_fault;
 
   // ---- Fault detectors: the detector that raised a fault, sampled by the fault-detector test
   // after its class output rose within the detector's bound, with {fault_ue, fault_ce} (det_e:
-  // the DFI handshake watchdogs of the safety monitor, the refresh deadline, replay-buffer and
-  // AXI async FIFO parity per channel, the init timeout, the lost read's uncorrectable stop).
+  // the DFI handshake watchdogs of the safety monitor, the refresh deadline, RAM parity of the
+  // write data SRAM, the return buffers, the replay buffer and each AXI async FIFO channel, the
+  // init timeout, the lost read's uncorrectable stop).
   typedef enum int unsigned {
     DET_WDOG_INIT = 0,
     DET_WDOG_CTRLUPD = 1,
@@ -49,7 +50,9 @@ class elb_cov_fault;
     DET_PAR_AFIFO_B = 11,
     DET_PAR_AFIFO_R = 12,
     DET_INIT_TIMEOUT = 13,
-    DET_LOST_READ = 14
+    DET_LOST_READ = 14,
+    DET_PAR_WSRAM = 15,
+    DET_PAR_ROB = 16
   } det_e;
   int unsigned det;
 
@@ -70,6 +73,8 @@ class elb_cov_fault;
       bins par_afifo_r = {DET_PAR_AFIFO_R};
       bins init_timeout = {DET_INIT_TIMEOUT};
       bins lost_read = {DET_LOST_READ};
+      bins par_wsram = {DET_PAR_WSRAM};
+      bins par_rob = {DET_PAR_ROB};
     }
     // Every detector here is of an uncorrectable class: fault_ue alone is its output.
     cp_det_out: coverpoint out {

@@ -63,6 +63,8 @@ class elb_tb_env;
   longint unsigned lp_req_rise_q[$];  // dfi_lp_ctrl_req or dfi_lp_data_req rises
   longint unsigned lp_req_fall_q[$];  // both low-power requests have fallen
   longint unsigned rd_drop_q[$];  // first rddata_en phase of a read burst the PHY model dropped
+  longint unsigned wren_pos_q[$];  // DFI position of the first phase of a dfi_wrdata_en run
+  longint unsigned rdv_last_q[$];  // last cycle of a run of cycles with dfi_rddata_valid
 
   function new(string cfg_name, string tname, int unsigned s, virtual elb_tb_clk_if v);
     cfg = new(cfg_name);

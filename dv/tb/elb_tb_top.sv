@@ -685,7 +685,11 @@ module elb_tb_top #(
 
   // Fault-detector tests: core cycles in which dfi_ctrlupd_req, dfi_phyupd_req, dfi_phyupd_ack
   // and the DFI low-power requests rise, in which the low-power requests have both fallen, and
-  // of the first rddata_en phase of each read burst the PHY model dropped (latency checks).
+  // of the first rddata_en phase of each read burst the PHY model dropped; the DFI position
+  // (cycle * ratio + phase) of the first dfi_wrdata_en phase of each run of them, and the last
+  // core cycle of each run of cycles with dfi_rddata_valid (latency checks).
+  logic fd_wren_q;
+  logic fd_rdv_q;
   logic fd_ctrlupd_q;
   logic fd_phyupd_q;
   logic fd_phyupd_ack_q;
@@ -700,7 +704,16 @@ module elb_tb_top #(
       if (!(dfi_lp_ctrl_req || dfi_lp_data_req) && fd_lp_q)
         env.lp_req_fall_q.push_back(cif.core_cycle);
       while (u_mem.drop_cyc_q.size() > 0) env.rd_drop_q.push_back(u_mem.drop_cyc_q.pop_front());
+      if ((|dfi_wrdata_en) && !fd_wren_q) begin
+        int unsigned first;
+        first = 0;
+        for (int unsigned ph = NPH; ph > 0; ph--) if (dfi_wrdata_en[ph-1]) first = ph - 1;
+        env.wren_pos_q.push_back(cif.core_cycle * NPH + first);
+      end
+      if (!(|dfi_rddata_valid) && fd_rdv_q) env.rdv_last_q.push_back(cif.core_cycle - 1);
     end
+    fd_wren_q <= |dfi_wrdata_en;
+    fd_rdv_q <= |dfi_rddata_valid;
     fd_ctrlupd_q <= dfi_ctrlupd_req;
     fd_phyupd_q <= dfi_phyupd_req;
     fd_phyupd_ack_q <= dfi_phyupd_ack;

@@ -4,12 +4,13 @@
 // (INIT_TIMEOUT). The PHY model holds the controller-update or low-power acknowledge, holds a PHY
 // update request, delays dfi_init_complete at a re-initialization or drops a read burst; the
 // controller's bounds are programmed so that they are exceeded; a refresh is held off by a long
-// PHY update with one postponement allowed; injections mark a replay-buffer word and an entry of
-// each AXI async FIFO. For each case: the class output (fault_ce / fault_ue), the interrupt, the
-// FAULT_STATUS bit, the counter, the detector's own status bit, and the core cycles from the
-// cause to the class output: the detection bound of the specification plus the reporting latency
-// of 3 cycles is printed, and the output must rise no earlier than the bound (a false alarm) and
-// no later than the bound plus 8 cycles (a miss). The two conditions the specification says are
+// PHY update with one postponement allowed; injections mark a word of the write data SRAM, a
+// return buffer and the replay buffer, and an entry of each AXI async FIFO. For each case: the
+// class output (fault_ce / fault_ue), the interrupt, the FAULT_STATUS bit, the counter, the
+// detector's own status bit, and the core cycles from the cause to the class output: the
+// detection bound of the specification plus the reporting latency of 3 cycles is printed, and
+// the output must rise no earlier than the bound (a false alarm) and no later than the bound
+// plus 8 cycles (a miss). The two conditions the specification says are
 // no fault (an acknowledge the PHY withholds) are checked to raise nothing. Every case runs to its
 // end whatever an earlier case found; the data of every read is checked by the scoreboard.
 class elb_test_fault_detect extends elb_test_safety_base;
@@ -411,6 +412,73 @@ class elb_test_fault_detect extends elb_test_safety_base;
     return cyc(env.cfg.tm.al + env.cfg.tm.cwl + env.cfg.tm.pl);
   endfunction
 
+  // ---- RAM parity: write data SRAM and return buffers ----
+  // RAM_SEL 0: the next W granule written into the write data SRAM has its parity inverted; the
+  // source bit comes one cycle before the granule's first dfi_wrdata word is on the DFI
+  // (tphy_wrdata after the first dfi_wrdata_en phase) and the granule is written as poison (its
+  // read-back answers SLVERR and reports ECC_UE).
+  task wsram_parity_case(int unsigned i);
+    int unsigned cnt0, n0, nw;
+    longint unsigned pos;
+    bit [31:0] st;
+    elb_axi_txn r;
+    clear_all("write data SRAM parity");
+    fault_count(CLS_PAR, cnt0);
+    n0 = env.fault_ue_rise_q.size();
+    nw = env.wren_pos_q.size();
+    wr_reg(REG_INJ_CTRL, 32'(elb_pkg::ELB_PAR_WSRAM) << elb_reg_pkg::ELB_REG_INJ_CTRL_RAM_SEL_LSB);
+    wr_reg(elb_reg_pkg::ELB_REG_FAULT_INJECT_OFFSET, 32'(1) << CLS_PAR);
+    env.axi[0].push(burst(0, 1, gran(i), env.cfg.gran_bytes, 8'h1));
+    finish();
+    env.model.corrupt(env.model.gran_of(gran(i)), 2, now_ps());
+    if (env.wren_pos_q.size() <= nw) env.error("write data SRAM parity: no dfi_wrdata_en");
+    else begin
+      pos = env.wren_pos_q[nw] + elb_fw::TPHY_WRDATA;
+      expect_det(CLS_PAR, elb_cov_fault::DET_PAR_WSRAM, cnt0, n0, pos / ratio - 1, 0,
+                 REG_PARITY_STATUS, elb_pkg::ELB_PAR_WSRAM, "write data SRAM parity");
+    end
+    wr_reg(elb_reg_pkg::ELB_REG_FAULT_INJECT_OFFSET, 0);
+    r = burst(0, 0, gran(i), env.cfg.gran_bytes, 8'h2);
+    env.axi[0].push(r);
+    finish();
+    fault_status(st);
+    if (!st[elb_pkg::ELB_FLT_ECC_UE])
+      env.error($sformatf("write data SRAM parity: read-back FAULT_STATUS %08h without ECC_UE", st
+                ));
+    else env.sb.n_pass++;
+    env.axi[0].push(burst(0, 1, gran(i), env.cfg.gran_bytes, 8'h3));
+    finish();
+    clear_all("write data SRAM parity, after the rewrite");
+  endtask
+
+  // RAM_SEL 1: the next read fill of a return buffer is stored (no bypass while armed) with its
+  // parity inverted; on an idle port the source bit comes 5 cycles after the burst's last
+  // dfi_rddata_valid word, and the read answers SLVERR.
+  task rob_parity_case(int unsigned i);
+    int unsigned cnt0, n0, nv;
+    elb_axi_txn r;
+    clear_all("return-buffer parity");
+    fault_count(CLS_PAR, cnt0);
+    n0 = env.fault_ue_rise_q.size();
+    nv = env.rdv_last_q.size();
+    wr_reg(REG_INJ_CTRL, 32'(elb_pkg::ELB_PAR_ROB) << elb_reg_pkg::ELB_REG_INJ_CTRL_RAM_SEL_LSB);
+    wr_reg(elb_reg_pkg::ELB_REG_FAULT_INJECT_OFFSET, 32'(1) << CLS_PAR);
+    env.model.corrupt(env.model.gran_of(gran(i)), 2, now_ps());
+    r = burst(0, 0, gran(i), env.cfg.gran_bytes, 8'h1);
+    env.axi[0].push(r);
+    finish();
+    if (env.rdv_last_q.size() <= nv) env.error("return-buffer parity: no dfi_rddata_valid");
+    else
+      expect_det(CLS_PAR, elb_cov_fault::DET_PAR_ROB, cnt0, n0, env.rdv_last_q[nv], 5,
+                 REG_PARITY_STATUS, elb_pkg::ELB_PAR_ROB, "return-buffer parity");
+    if (r.rresp.size() == 0 || r.rresp[0] != RESP_SLVERR)
+      env.error("return-buffer parity: the read did not answer SLVERR");
+    else env.sb.n_pass++;
+    wr_reg(elb_reg_pkg::ELB_REG_FAULT_INJECT_OFFSET, 0);
+    env.axi[0].push(burst(0, 1, gran(i), env.cfg.gran_bytes, 8'h2));
+    finish();
+  endtask
+
   // ---- RAM parity: replay buffer ----
   // RAM_SEL 2: the first command entering the replay buffer after the arming (column, REF or
   // MRS) is stored with inverted parity and reported the cycle after it leaves the window: with
@@ -689,6 +757,8 @@ class elb_test_fault_detect extends elb_test_safety_base;
     ref_deadline_case();
     lp_withheld_case();
     lp_wake_case();
+    wsram_parity_case(6);
+    rob_parity_case(7);
     rbuf_parity_case();
     afifo_case(AFIFO_AW, 8);
     afifo_case(AFIFO_W, 9);
