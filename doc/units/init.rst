@@ -57,6 +57,19 @@ As connected in ``rtl/top/elb_ddrc.sv`` (all in ``core_clk``):
      - out
      - training finished: every enabled step passed on every lane, or training skipped; rises
        and falls with ``done_o`` (``done_o`` waits for training)
+   * - ``ref_en_o``
+     - out
+     - to ``ref_en_i`` of ``elb_refresh``: the DRAM is initialized and owes refreshes; high from
+       the cycle after the last ZQCL grant (states ``BIST``, ``TRAIN``, ``DONE``), low from the
+       next start and in ``ERROR``
+   * - ``ref_hold_o``
+     - out
+     - to ``ref_hold_i`` of ``elb_refresh``: ``ref_en_o`` and not ``done_o``, except while the
+       training sequencer has a refresh window open: the refresh unit starts no operation
+   * - ``ref_owed_i``, ``ref_busy_i``
+     - in
+     - ``ref_owed_o``, ``ref_busy_o`` of ``elb_refresh``: a refresh is owed (opens a window at the
+       next tap boundary); an operation runs or may start (keeps the window open)
    * - ``dfi_init_start_o``
      - out
      - DFI ``dfi_init_start``
@@ -194,10 +207,13 @@ block) get CKE, MRS and ZQCL. With no rank enabled the sequence goes from ``XPR`
 ``DONE``.
 
 ``maint_stop_o`` is all ones from reset and from every start until ``DONE``, and in ``ERROR``; so no
-traffic reaches the DRAM before it is initialized, and none during training. The refresh unit
-and the power-state manager act only while ``done_o`` is high, so training runs without refresh
-(its length, section "Training sequencer", is far below the DDR4 limit of nine tREFI without a
-refresh).
+traffic reaches the DRAM before it is initialized, and none during training. The power-state
+manager acts only while ``done_o`` is high. The DRAM's refresh obligation starts at its ZQCL, so
+the refresh unit counts owed refreshes from ``ref_en_o`` (the cycle after the last ZQCL grant),
+not from ``done_o``; between ZQCL and ``DONE`` it is held (``ref_hold_o``) except in the training
+sequencer's refresh windows (section "Refresh windows"), so that no REF falls into
+write-leveling or MPR mode or between a command of the sequence and its successor. Without
+training the hold lasts from the ZQCL to ``DONE`` (the self-test's 64 cycles at most).
 
 Errors and timeouts
 -------------------
@@ -275,7 +291,11 @@ per-lane delay-tap port of the PHY. A lane is a byte lane of the data bus, check
      - read data-eye training mode of lane ``l`` (level)
 
 Sequence, after ZQCL and the ECC boot self-test, each step enabled by ``TRAIN_CTRL``, on the first
-enabled rank (the taps are per lane, not per rank):
+enabled rank (the taps are per lane, not per rank). Between two taps of a sweep the controller
+may leave the mode for a refresh window (section "Refresh windows"): training enables low, the
+mode's exit MRS, REF commands, the mode's entry MRS again (write leveling: with tWLMRD before the
+next strobe), then the sweep goes on with the next tap. The PHY sees no strobe and no MPR read
+in the window; the contract is otherwise unchanged.
 
 1. Write leveling. MRS MR1 with the value of its register and A7 (write-leveling enable) set, and
    A12 (Qoff) clear; ``dfi_wrlvl_en`` high on all lanes; for tap ``t`` = 0, 1, ... 127: drive
@@ -353,7 +373,7 @@ States
    * - ``WL_RESP``
      - waits until ``T_WLRESP`` = 16 cycles after the strobe; in that cycle every lane samples
        ``dfi_wrlvl_resp[l]``
-     - tap 127: ``WL_OFF``; else ``WL_TAP`` with tap + 1
+     - tap 127: ``WL_OFF``; else ``WL_PAUSE`` when ``ref_owed_i``, else ``WL_TAP``, with tap + 1
    * - ``WL_OFF``
      - ``dfi_wrlvl_en`` low; MRS MR1 = ``MR[rank][1]``
      - grant: ``WL_END``; timeout: ``FAIL``
@@ -376,7 +396,8 @@ States
    * - ``RD_DATA``
      - waits for ``train_rd_valid_i``; in that cycle every lane compares its bytes with the MPR
        pattern
-     - tap 127: ``RD_END``; else ``RD_TAP`` with tap + 1; timeout: ``FAIL``
+     - tap 127: ``RD_END``; else ``MPR_PAUSE`` when ``ref_owed_i``, else ``RD_TAP``, with tap + 1;
+       timeout: ``FAIL``
    * - ``RD_END``
      - one cycle, training enables low: all lanes passed: ``tap_wr`` of the step's taps; else
        its failing lanes into ``ERROR_LANES`` with ``RDGATE_FAIL`` / ``RDEYE_FAIL``
@@ -384,6 +405,16 @@ States
    * - ``MPR_OFF``
      - MRS MR3 = ``MR[rank][3]``
      - grant: ``FAIL`` when a step failed, else ``PASS``; timeout: ``FAIL``
+   * - ``WL_PAUSE``
+     - training enables low; MRS MR1 = ``MR[rank][1]`` (write leveling off)
+     - grant: ``REF_WIN``; timeout: ``FAIL``
+   * - ``MPR_PAUSE``
+     - training enables low; MRS MR3 = ``MR[rank][3]`` (MPR mode off)
+     - grant: ``REF_WIN``; timeout: ``FAIL``
+   * - ``REF_WIN``
+     - ``ref_win_o`` = 1: the DRAM is in normal mode, the refresh unit issues what it owes
+     - ``ref_busy_i`` low: ``WL_ON`` (from ``WL_PAUSE``) or ``MPR_ON`` (from ``MPR_PAUSE``), which
+       resume the sweep at its next tap (no evaluator clear, same step); timeout: ``FAIL``
    * - ``PASS``
      - ``pass_o`` = 1
      - ``start_i``
@@ -432,7 +463,8 @@ stops at the first failing step, so one step's lanes are recorded); ``TIMEOUT``:
 wait timed out. All are cleared at every init start and at ``start_i``. ``TRAIN_CYCLES`` holds the core cycles from ``start_i`` to
 ``pass_o`` or ``fail_o`` of the last run.
 
-Timeouts. The waits for an MRS grant, an MPR read grant and the MPR read data each time out after
+Timeouts. The waits for an MRS grant, an MPR read grant, the MPR read data and the end of a
+refresh window each time out after
 ``csr.init.timeout_cycles`` (``INIT_TIMEOUT.VALUE``, 0 = off) exactly like the other init waits:
 the counter is loaded on entering the waiting state and expires when still waiting ``VALUE``
 cycles later. The write-leveling response has no handshake (fixed ``T_WLRESP``).
@@ -452,6 +484,43 @@ burst spread, and 1 cycle of the read path's output register):
 * measured (``TRAIN_CYCLES``, ``make utest UTEST=init_train SEED=1``, whose maintenance-port
   model grants at once or after up to 3 cycles and applies no tMOD): 7,705 core cycles in
   ``vision_main`` with ``D`` = 12, 7,456 in ``dashcam_lite`` with ``D`` = 10.
+
+Refresh windows
+~~~~~~~~~~~~~~~
+
+The refresh unit counts owed refreshes from the ZQCL of init; during training it may start an
+operation only in a window, ``REF_WIN``, which the sequencer opens where the DRAM is in normal
+mode. At every tap boundary of a sweep (after the sample of a tap that is not the last) the
+sequencer looks at ``ref_owed_i`` (some rank owes a refresh, ``o`` >= 1 in the refresh
+specification's terms). When it is high the sequencer leaves the mode with the mode's exit MRS
+(MR1 or MR3 with its register value, training enables low), opens the window, and closes it when
+``ref_busy_i`` is low (nothing owed, no operation running and none about to start: the refresh
+unit issues what it owes, and a pull-in whose conditions already hold). It then re-enters the mode
+with the same entry MRS as at the step's start and goes on with the next tap; the lane evaluators
+keep their state. ``ref_owed_i`` low costs nothing: no window, no MRS. The command scheduler holds
+tMOD after each MRS before the REF or the next MPR read, tRFC after each REF before the entry
+MRS, and the write-leveling re-entry waits ``T_WLMRD_CYC`` before the next strobe. Between the
+steps (write leveling to read gate, read gate to read eye) the DRAM passes through normal mode
+but no window opens: the next tap boundary comes within a tap and the step change.
+
+Worst owed count during training. Let ``T_C`` be the longest time between two tap-boundary
+checks, or from ``ref_en_o`` to the first check: the longest of one write-leveling tap (22
+cycles), one read tap (``7 + D`` cycles plus the MPR read grant), a step change (the last tap,
+two MRS grants, tMOD, the first tap) and the start (the self-test, at most 65 cycles, the
+``WL_ON`` grant, ``T_WLMRD_CYC`` and the first tap). Let ``T_W`` be the time from the check to
+the REF grant (the exit MRS grant, tMOD, the refresh unit's ``STOP`` and ``CMD``, about tMOD +
+4 cycles). A window closes with nothing owed, and a refresh that comes due is granted at most
+``T_C + T_W`` later; so the owed count of the refresh unit during training never exceeds
+
+``o_max = ceil((T_C + T_W) / tREFI)``,
+
+which is 1 for every tREFI above ``T_C + T_W`` (in both configurations below 200 core cycles,
+against 1,560 core cycles for tREFI = 3.9 us at 400 MHz). As ``P`` >= 1, no interval expires
+during training while the count is at the limit (no deadline fault), and the count stays far
+from DDR4's 8; the device's own count may lead the unit's by the stagger of the rank's first interval
+(``doc/units/refresh.rst``, "Interval start"), as after any initialization. Each window adds the
+exit and entry MRS (two tMOD), the REF's tRFC and for write leveling ``T_WLMRD_CYC`` to the
+training time, about once per tREFI.
 
 Implementation
 ~~~~~~~~~~~~~~
@@ -480,8 +549,8 @@ that software has stopped traffic (ports disabled, the closed page policy select
 banks close, ``STATUS.QUIESCED`` = 1; ``doc/registers.rst``), so that no command is in flight when
 RESET_n falls and no bank is open. The other units at a second start:
 
-* refresh unit: runs only while ``done_o`` is high; a request not yet granted is withdrawn in the
-  cycle ``done_o`` falls (``doc/units/refresh.rst``);
+* refresh unit: counts only while ``ref_en_o`` is high; a request not yet granted is withdrawn in
+  the cycle ``ref_en_o`` falls (``doc/units/refresh.rst``);
 * power-state manager: a rank takes part only while ``done_o`` is high and ``busy_o`` low; a rank
   in power-down or self-refresh then requests its exit (PDX, SRX: CKE changes only, no command
   with CS_n low, and CKE stays low anyway through ``ctl_cke`` until ``XPR``). A PREA, PDE or SRE

@@ -40,7 +40,24 @@ Ports of ``elb_refresh`` (``core_clk``), with the nets of ``rtl/top/elb_ddrc.sv`
      - core clock, reset, ``csr`` (reads ``maint``, ``tm.refi``, ``init.rank_en``)
    * - ``init_done_i``
      - in
-     - ``init_done`` of ``elb_init``: the unit counts and issues only while it is high
+     - ``init_done`` of ``elb_init``: controller-update windows and PHY update requests run only
+       while it is high
+   * - ``ref_en_i``
+     - in
+     - ``ref_en_o`` of ``elb_init``: the DRAM is initialized (from the cycle after the last ZQCL
+       grant of init); refresh and ZQCS count and issue only while it is high
+   * - ``ref_hold_i``
+     - in
+     - ``ref_hold_o`` of ``elb_init``: between ZQCL and init done, outside a training refresh
+       window: the sequencer starts no operation (the counts keep running)
+   * - ``ref_owed_o``
+     - out
+     - to ``elb_init``: a populated rank not in self-refresh owes a refresh (``o`` >= 1); the
+       training sequencer opens a window at its next tap boundary
+   * - ``ref_busy_o``
+     - out
+     - to ``elb_init``: the sequencer is not in ``IDLE``, or a refresh, ZQCS or pull-in is owed or
+       allowed (an operation would start); the training sequencer keeps the window open
    * - ``cnt_clr_i``
      - in
      - ``cnt_clr`` of the register block: clears the event counters
@@ -136,7 +153,7 @@ Refresh per rank
 ----------------
 
 Each populated rank (``csr.init.rank_en``) has an interval counter and a signed owed count ``o``
-(-8 to +15). While ``init_done_i`` and ``csr.maint.ref_en`` are high and the rank is not in
+(-8 to +15). While ``ref_en_i`` and ``csr.maint.ref_en`` are high and the rank is not in
 self-refresh, the counter runs; every expiry adds 1 to ``o``; every REF granted to the rank
 subtracts 1. With ``P`` = max(1, ``csr.maint.ref_postpone``) and ``I`` = ``csr.maint.ref_pullin``
 (the register block limits both to 8):
@@ -152,12 +169,23 @@ subtracts 1. With ``P`` = max(1, ``csr.maint.ref_postpone``) and ``I`` = ``csr.m
 * Postponed counter: +1 at every expiry while ``o`` >= 1 already. Pull-in counter: +1 at every REF
   granted with ``o`` <= 0. Issued counter: +1 at every REF granted.
 
-Interval start and stagger. The counters start when ``init_done_i`` rises (or ``ref_en`` is set).
+Interval start and stagger. The counters start when ``ref_en_i`` rises, in the cycle after the
+grant of the last ZQCL of init, where the DRAM's refresh obligation starts (or when
+``csr.maint.ref_en`` is set); training follows, with refresh windows (below).
 Rank ``r``'s first interval is ``refi + r * (refi >> log2(NR))`` cycles long, every later one
 ``refi`` cycles: the ranks come due half an interval apart and never together. A rank's count may
 so lag the device's by at most half an interval, never lead it; an urgent refresh therefore has
-at least half an interval, minus the few cycles from the ZQCL of init to ``init_done``, before the
-device's ninth postponed refresh would be due. A new ``csr.tm.refi`` (timing apply) takes effect
+at least half an interval, minus the two cycles from the ZQCL grant to the pins, before the
+device's ninth postponed refresh would be due.
+
+During training. Between ZQCL and init done ``ref_hold_i`` is high except in the training
+sequencer's refresh windows (``doc/units/init.rst``, "Refresh windows"): in ``IDLE`` the sequencer
+starts no operation while it is high, and it sees no traffic (pools empty, every bank closed, so
+a normal refresh passes ``RUN_WAIT`` and ``FLUSH`` at once). ``ref_owed_o`` asks for a window,
+``ref_busy_o`` keeps it open; both come from registers, and ``ref_busy_o`` includes every choice
+that ``IDLE`` could make in the cycle, so an operation never starts in the cycle the window
+closes. The init unit's specification gives the worst owed count during training,
+``ceil((T_C + T_W) / tREFI)``: 1 in both configurations. A new ``csr.tm.refi`` (timing apply) takes effect
 at the next expiry.
 
 Self-refresh. While ``rank_sr_i[r]`` is high the device refreshes itself: the rank's interval
@@ -168,7 +196,8 @@ as issued, not as pulled in) is issued to the rank before the unit issues anythi
 ZQ short calibration
 --------------------
 
-Per rank a counter of ``csr.maint.zqcs_interval`` cycles (0 = off) sets a ZQCS-owed flag at
+Per rank a counter of ``csr.maint.zqcs_interval`` cycles (0 = off), running like the interval
+counter from ``ref_en_i``, sets a ZQCS-owed flag at
 expiry (a further expiry while owed sets nothing more). An owed ZQCS is issued like a normal
 refresh (below, without the drain steps) and clears the flag. One sequencer issues all of this
 unit's commands, so a ZQCS never overlaps a refresh of its rank; the command scheduler holds
@@ -177,7 +206,8 @@ tRFC after a REF before the ZQCS and tZQCS after the ZQCS before any command.
 Operation sequencer
 -------------------
 
-One operation at a time (rank ``r``, command REF or ZQCS). Choice in state ``IDLE``, first match:
+One operation at a time (rank ``r``, command REF or ZQCS). Choice in state ``IDLE`` while
+``ref_hold_i`` is low (none while it is high), first match:
 
 1. a pending PHY update, or an owed controller-update window while no urgent refresh is owed:
    the updater runs (next sections) and the sequencer stays in ``IDLE`` until it ends;
@@ -210,7 +240,7 @@ Urgent, pull-in and ZQCS operations start in ``STOP``. A normal refresh that bec
 request, or an urgent refresh of another rank, arriving in ``RUN_WAIT`` or ``FLUSH`` returns the
 sequencer to ``IDLE`` (nothing was requested yet; the refresh stays owed): a normal refresh
 waiting for a drain run never holds back another rank's urgent one. Once a request is raised (``PREA``, ``CMD``) it is held with
-a stable payload until granted, unless ``init_done_i`` falls (software starts a new
+a stable payload until granted, unless ``ref_en_i`` falls (software starts a new
 initialization, RESET_n goes low): the request is then withdrawn and the sequencer and the updater
 return to idle.
 

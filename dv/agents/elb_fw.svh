@@ -232,28 +232,21 @@ class elb_fw;
                  elb_reg_pkg::ELB_REG_TRAIN_STATUS_STEP_W);
   endfunction
 
-  // Failing lanes of step k (0 write leveling, 1 read gate, 2 read eye).
+  // Failing lanes of step k (0 write leveling, 1 read gate, 2 read eye): ERROR_LANES when the
+  // step's fail flag names step k, else none.
   static function int train_err_lanes(bit [31:0] st, int unsigned k);
+    int unsigned fail_lsb;
     case (k)
-      0:
-      return field(
-          st,
-          elb_reg_pkg::ELB_REG_TRAIN_STATUS_WRLVL_ERR_LSB,
-          elb_reg_pkg::ELB_REG_TRAIN_STATUS_WRLVL_ERR_W
-      );
-      1:
-      return field(
-          st,
-          elb_reg_pkg::ELB_REG_TRAIN_STATUS_RDGATE_ERR_LSB,
-          elb_reg_pkg::ELB_REG_TRAIN_STATUS_RDGATE_ERR_W
-      );
-      default:
-      return field(
-          st,
-          elb_reg_pkg::ELB_REG_TRAIN_STATUS_RDEYE_ERR_LSB,
-          elb_reg_pkg::ELB_REG_TRAIN_STATUS_RDEYE_ERR_W
-      );
+      0: fail_lsb = elb_reg_pkg::ELB_REG_TRAIN_STATUS_WRLVL_FAIL_LSB;
+      1: fail_lsb = elb_reg_pkg::ELB_REG_TRAIN_STATUS_RDGATE_FAIL_LSB;
+      default: fail_lsb = elb_reg_pkg::ELB_REG_TRAIN_STATUS_RDEYE_FAIL_LSB;
     endcase
+    if (!st[fail_lsb]) return 0;
+    return field(
+        st,
+        elb_reg_pkg::ELB_REG_TRAIN_STATUS_ERROR_LANES_LSB,
+        elb_reg_pkg::ELB_REG_TRAIN_STATUS_ERROR_LANES_W
+    );
   endfunction
 
   // Every error field with the timeout flag.

@@ -25,7 +25,7 @@ class elb_test_refresh extends elb_test_base;
   int unsigned idle_intervals = 6;
   localparam int SLACK = 4;  // uncertainty of an expiry cycle (init-done edge, grant to DFI)
 
-  longint unsigned t_init;  // cycle of init-done (last init command on DFI: ZQCL or training MRS)
+  longint unsigned t_init;  // start of the refresh obligation (last ZQCL of init on DFI)
   longint unsigned refi;  // tREFI in core cycles (as the register block converts it)
   int unsigned nr;
 
@@ -141,12 +141,10 @@ class elb_test_refresh extends elb_test_base;
     env.cfg.ref_pullin_idle = pullin_idle;
     env.cfg.zqcs_interval = zq_interval;
     env.mlog.on = 1;
-    env.mlog.kinds |= 32'(1) << elb_dfi_ev::EV_MRS;
     bring_up();
-    // Init-done follows the last command of init: its ZQCL, or the exit MRS of training.
+    // The DRAM owes refreshes from the ZQCL of init, training or not.
     t_init = env.mlog.last(elb_dfi_ev::EV_ZQCL);
     check(t_init != 0, "no ZQCL of init in the DFI log");
-    if (env.mlog.last(elb_dfi_ev::EV_MRS) > t_init) t_init = env.mlog.last(elb_dfi_ev::EV_MRS);
     note($sformatf(
          "init-done at cycle %0d, tREFI %0d core cycles, P %0d, I %0d, %0d rank(s)",
          t_init,

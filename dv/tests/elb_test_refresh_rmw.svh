@@ -54,12 +54,10 @@ class elb_test_refresh_rmw extends elb_test_base;
     note("read-modify-write is not built: full-strobe writes and reads only, no partial write");
     env.cfg.ref_postpone = post_lim;
     env.cfg.ref_pullin_idle = 0;
-    env.mlog.kinds |= 32'(1) << elb_dfi_ev::EV_MRS;
     bring_up();
-    // Init-done follows the last command of init: its ZQCL, or the exit MRS of training.
+    // The DRAM owes refreshes from the ZQCL of init, training or not.
     t_init = env.mlog.last(elb_dfi_ev::EV_ZQCL);
     check(t_init != 0, "no ZQCL of init in the DFI log");
-    if (env.mlog.last(elb_dfi_ev::EV_MRS) > t_init) t_init = env.mlog.last(elb_dfi_ev::EV_MRS);
     bank_addrs(5, 3, 32, hot);
     check(hot.size() == 32, "the address map gives too few granules of bank 5, row 3");
     foreach (hot[i]) env.axi[0].push(burst(0, 1, hot[i], env.cfg.gran_bytes, 8'(i)));

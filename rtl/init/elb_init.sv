@@ -6,7 +6,10 @@
 //   self-test of elb_ecc, then (csr.init.skip_training = 0, a step enabled) the training steps
 //   of elb_init_train on the first populated rank, then done_o and train_done_o together. The
 //   command scheduler enforces tMRD, tMOD and tZQinit after these maintenance commands.
-//   maint_stop_o holds every rank stopped until done.
+//   maint_stop_o holds every rank stopped until done. ref_en_o: the DRAM is initialized (from
+//   the last ZQCL grant until the next start or ERROR): the refresh unit counts owed refreshes;
+//   ref_hold_o (ref_en_o and not done): it starts no operation, except in the training
+//   sequencer's refresh windows.
 // Latency: start_i -> dfi_init_start_o 1 cycle; each wait of N cycles lasts N + 1 cycles; each
 //   MRS or ZQCL takes the cycle of its grant; done_o rises the cycle after the last ZQCL grant,
 //   the self-test's done or the training sequencer's pass.
@@ -35,6 +38,11 @@ module elb_init
     output logic                                    busy_o,
     output logic                                    done_o,
     output logic                                    train_done_o,
+    // Refresh obligation and training refresh windows (elb_refresh)
+    output logic                                    ref_en_o,
+    output logic                                    ref_hold_o,
+    input  logic                                    ref_owed_i,
+    input  logic                                    ref_busy_i,
     // DFI status interface
     output logic                                    dfi_init_start_o,
     input  logic                                    dfi_init_complete_i,
@@ -349,6 +357,7 @@ module elb_init
     if (!rst_n) begin
       busy_o <= 1'b0;
       done_o <= 1'b0;
+      ref_en_o <= 1'b0;
       maint_stop_o <= '1;
       flt_init_o <= 1'b0;
       bist_start_o <= 1'b0;
@@ -356,6 +365,8 @@ module elb_init
     end else begin
       busy_o <= !((state_d == ST_IDLE) || (state_d == ST_DONE) || (state_d == ST_ERROR));
       done_o <= (state_d == ST_DONE);
+      // The DRAM owes refreshes from its ZQCL on: the states after the last ZQCL grant.
+      ref_en_o <= state_d inside {ST_BIST, ST_TRAIN, ST_DONE};
       maint_stop_o <= (state_d == ST_DONE) ? '0 : '1;
       flt_init_o <= entering && (state_d == ST_ERROR) && (state_q != ST_BIST);
       bist_start_o <= entering && (state_d == ST_BIST);
@@ -366,6 +377,12 @@ module elb_init
   // DONE follows every enabled training step passing (or training skipped), so training-done is
   // the done level itself.
   assign train_done_o = done_o;
+
+  // Between ZQCL and done the refresh unit waits for a window of the training sequencer, so that
+  // no REF falls into write-leveling or MPR mode.
+  logic train_ref_win;
+
+  assign ref_hold_o = ref_en_o && !done_o && !train_ref_win;
 
   // ------------------------------------------------------------------------------------------
   // Training sequencer: its requests use this unit's maintenance port in TRAIN
@@ -385,6 +402,9 @@ module elb_init
       .rank_i             (NR'(1) << rank_first),
       .pass_o             (train_pass),
       .fail_o             (train_fail),
+      .ref_owed_i         (ref_owed_i),
+      .ref_busy_i         (ref_busy_i),
+      .ref_win_o          (train_ref_win),
       .maint_valid_o      (train_valid),
       .maint_o            (train_req),
       .maint_ready_i      (maint_ready_i && (state_q == ST_TRAIN)),

@@ -8,12 +8,14 @@
 //   passes on every lane loads its TRAIN_TAP field (sts_o.tap_wr, sts_o.tap); a lane that fails
 //   or a timeout ends in FAIL (the open mode is closed by its exit MRS first, after a lane fault).
 //   Outside its sweep each tap output is csr.train.tap. clear_i (init start) returns to IDLE.
+//   Refresh window: at a tap boundary with ref_owed_i the mode is left (MRS with the register
+//   value), ref_win_o opens until ref_busy_i is low, the mode is re-entered and the sweep goes on.
 // Latency: a wait of N lasts N + 1 cycles; per write-leveling tap 22 cycles; per read tap
 //   5 + 1 + D + 1 cycles with D the MPR read round trip from the grant to train_rd_valid_i.
 // Handshakes: maint_valid_o / maint_ready_i valid/ready, payload stable until the grant;
 //   train_rd_valid_i one pulse per MPR read, expected only in RD_DATA.
-// Errors: an MRS or RD grant or the read data missing for csr.init.timeout_cycles (0: off):
-//   FAIL with sts_o.timeout.
+// Errors: an MRS or RD grant, the read data or the end of a refresh window missing for
+//   csr.init.timeout_cycles (0: off): FAIL with sts_o.timeout.
 module elb_init_train
   import elb_pkg::*;
 #(
@@ -34,6 +36,10 @@ module elb_init_train
     input  logic           [     NR-1:0]            rank_i,
     output logic                                    pass_o,
     output logic                                    fail_o,
+    // Refresh windows (elb_refresh through the init unit)
+    input  logic                                    ref_owed_i,
+    input  logic                                    ref_busy_i,
+    output logic                                    ref_win_o,
     // Maintenance requests (through the init unit's port)
     output logic                                    maint_valid_o,
     output maint_req_t                              maint_o,
@@ -87,7 +93,7 @@ module elb_init_train
     $error("elb_init_train: wait counter too narrow");
   end
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ST_IDLE,
     ST_WL_ON,     // MRS MR1: write-leveling mode on
     ST_WL_WAIT,   // tWLMRD before the first strobe
@@ -102,6 +108,9 @@ module elb_init_train
     ST_RD_DATA,   // wait for the burst, sample
     ST_RD_END,    // evaluate, write back
     ST_MPR_OFF,   // MRS MR3: register value
+    ST_WL_PAUSE,  // MRS MR1: register value, for a refresh window
+    ST_MPR_PAUSE, // MRS MR3: register value, for a refresh window
+    ST_REF_WIN,   // normal mode: the refresh unit issues what it owes
     ST_PASS,
     ST_FAIL
   } state_e;
@@ -124,6 +133,8 @@ module elb_init_train
   logic rd_steps;  // gate or eye enabled
   logic [NL-1:0] lane_ok;
   logic lanes_ok;
+  logic resume_q;  // the mode is re-entered after a refresh window: the sweep goes on
+  logic win_wl_q;  // the window was opened from write leveling (else from MPR mode)
 
   assign granted = maint_valid_o && maint_ready_i;
   assign wait_zero = (wait_q == '0);
@@ -131,7 +142,7 @@ module elb_init_train
   assign rd_steps = csr_i.train.rdgate_en || csr_i.train.rdeye_en;
   assign lanes_ok = &lane_ok;
   assign waiting = state_q inside {ST_WL_ON, ST_WL_OFF, ST_MPR_ON, ST_MPR_OFF, ST_RD_REQ,
-                                   ST_RD_DATA};
+                                   ST_RD_DATA, ST_WL_PAUSE, ST_MPR_PAUSE, ST_REF_WIN};
   assign timeout = waiting && expired;
 
   // ------------------------------------------------------------------------------------------
@@ -155,8 +166,12 @@ module elb_init_train
         if (wait_zero) state_d = (state_q == ST_WL_WAIT) ? ST_WL_TAP : ST_WL_STROBE;
       end
       ST_WL_STROBE: state_d = ST_WL_RESP;
+      // A refresh owed at a tap boundary opens a window before the next tap.
       ST_WL_RESP: begin
-        if (wait_zero) state_d = tap_last ? ST_WL_OFF : ST_WL_TAP;
+        if (wait_zero) begin
+          if (tap_last) state_d = ST_WL_OFF;
+          else state_d = ref_owed_i ? ST_WL_PAUSE : ST_WL_TAP;
+        end
       end
       ST_WL_OFF: begin
         if (granted) state_d = ST_WL_END;
@@ -179,8 +194,12 @@ module elb_init_train
         else if (timeout) state_d = ST_FAIL;
       end
       ST_RD_DATA: begin
-        if (train_rd_valid_i) state_d = tap_last ? ST_RD_END : ST_RD_TAP;
-        else if (timeout) state_d = ST_FAIL;
+        if (train_rd_valid_i) begin
+          if (tap_last) state_d = ST_RD_END;
+          else state_d = ref_owed_i ? ST_MPR_PAUSE : ST_RD_TAP;
+        end else if (timeout) begin
+          state_d = ST_FAIL;
+        end
       end
       ST_RD_END: begin
         // After the gate step the eye step follows in MPR mode; a fault closes MPR mode first.
@@ -189,6 +208,15 @@ module elb_init_train
       end
       ST_MPR_OFF: begin
         if (granted) state_d = fault_q ? ST_FAIL : ST_PASS;
+        else if (timeout) state_d = ST_FAIL;
+      end
+      ST_WL_PAUSE, ST_MPR_PAUSE: begin
+        if (granted) state_d = ST_REF_WIN;
+        else if (timeout) state_d = ST_FAIL;
+      end
+      // The window closes once the refresh unit owes nothing and has no operation running.
+      ST_REF_WIN: begin
+        if (!ref_busy_i) state_d = win_wl_q ? ST_WL_ON : ST_MPR_ON;
         else if (timeout) state_d = ST_FAIL;
       end
       default: state_d = ST_FAIL;
@@ -242,8 +270,21 @@ module elb_init_train
 
   assign smp = ((state_q == ST_WL_RESP) && wait_zero)
             || ((state_q == ST_RD_DATA) && train_rd_valid_i);
-  assign sweep_start = entering && (((state_d == ST_WL_TAP) && (state_q == ST_WL_WAIT))
-                                 || ((state_d == ST_RD_TAP) && (state_q != ST_RD_DATA)));
+  assign sweep_start = entering && !resume_q
+                    && (((state_d == ST_WL_TAP) && (state_q == ST_WL_WAIT))
+                     || ((state_d == ST_RD_TAP) && (state_q != ST_RD_DATA)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resume_q <= 1'b0;
+      win_wl_q <= 1'b0;
+    end else if (clear_i || (entering && (state_d inside {ST_WL_TAP, ST_RD_TAP, ST_FAIL}))) begin
+      resume_q <= 1'b0;
+    end else if (entering && (state_d inside {ST_WL_PAUSE, ST_MPR_PAUSE})) begin
+      resume_q <= 1'b1;
+      win_wl_q <= (state_d == ST_WL_PAUSE);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,7 +307,7 @@ module elb_init_train
       fault_q <= 1'b0;
       rank_q  <= rank_i;
     end else begin
-      if (entering && (state_d == ST_MPR_ON)) eye_q <= !csr_i.train.rdgate_en;
+      if (entering && (state_d == ST_MPR_ON) && !resume_q) eye_q <= !csr_i.train.rdgate_en;
       if ((state_q == ST_RD_END) && (state_d == ST_RD_TAP)) eye_q <= 1'b1;
       if (((state_q == ST_WL_END) || (state_q == ST_RD_END)) && !lanes_ok) fault_q <= 1'b1;
     end
@@ -378,13 +419,14 @@ module elb_init_train
     end else begin
       case (state_d)
         ST_IDLE: step_q <= ELB_TSTEP_IDLE;
-        ST_WL_ON, ST_WL_WAIT, ST_WL_TAP, ST_WL_STROBE, ST_WL_RESP, ST_WL_OFF, ST_WL_END:
+        ST_WL_ON, ST_WL_WAIT, ST_WL_TAP, ST_WL_STROBE, ST_WL_RESP, ST_WL_OFF, ST_WL_END,
+            ST_WL_PAUSE:
         step_q <= ELB_TSTEP_WRLVL;
         ST_PASS: step_q <= ELB_TSTEP_PASS;
         ST_FAIL: step_q <= ELB_TSTEP_FAIL;
         default: begin
           // MPR_ON selects the first read step itself; the eye flag follows a cycle later.
-          if (state_d == ST_MPR_ON && state_q != ST_MPR_ON) begin
+          if (state_d == ST_MPR_ON && state_q != ST_MPR_ON && !resume_q) begin
             step_q <= csr_i.train.rdgate_en ? ELB_TSTEP_RDGATE : ELB_TSTEP_RDEYE;
           end else if (state_q == ST_RD_END && state_d == ST_RD_TAP) begin
             step_q <= ELB_TSTEP_RDEYE;
@@ -436,7 +478,8 @@ module elb_init_train
 
   // The eye flag as it will be in the next cycle (set on the transitions above).
   assign eye_d = ((state_q == ST_RD_END) && (state_d == ST_RD_TAP)) ? 1'b1 :
-                 (entering && (state_d == ST_MPR_ON)) ? !csr_i.train.rdgate_en : eye_q;
+                 (entering && (state_d == ST_MPR_ON) && !resume_q) ? !csr_i.train.rdgate_en :
+                 eye_q;
   assign tap_d = sweep_start ? '0 : ((smp && !tap_last) ? tap_q + 1'b1 : tap_q);
   assign wl_en_d = state_d inside {ST_WL_WAIT, ST_WL_TAP, ST_WL_STROBE, ST_WL_RESP};
   assign gate_en_d = (state_d inside {ST_RD_TAP, ST_RD_REQ, ST_RD_DATA}) && !eye_d;
@@ -522,7 +565,9 @@ module elb_init_train
 
   assign mr1_val = csr_i.init.mr[rank_idx][MR1];
   assign mr3_val = csr_i.init.mr[rank_idx][MR3];
-  assign maint_valid_o = state_q inside {ST_WL_ON, ST_WL_OFF, ST_MPR_ON, ST_MPR_OFF, ST_RD_REQ};
+  assign maint_valid_o = state_q inside {ST_WL_ON, ST_WL_OFF, ST_MPR_ON, ST_MPR_OFF, ST_RD_REQ,
+                                         ST_WL_PAUSE, ST_MPR_PAUSE};
+  assign ref_win_o = (state_q == ST_REF_WIN);
 
   always_comb begin
     maint_o = '0;
@@ -532,13 +577,13 @@ module elb_init_train
     maint_o.ba = BA_W'(MR1);
     maint_o.bg = BG_W'(0);
     case (state_q)
-      ST_WL_ON:  maint_o.a = (mr1_val | MR1_WL) & ~MR1_QOFF;
-      ST_WL_OFF: maint_o.a = mr1_val;
+      ST_WL_ON: maint_o.a = (mr1_val | MR1_WL) & ~MR1_QOFF;
+      ST_WL_OFF, ST_WL_PAUSE: maint_o.a = mr1_val;
       ST_MPR_ON: begin
         maint_o.ba = BA_W'(MR3);
         maint_o.a  = (mr3_val | MR3_MPR) & ~MR3_PAGE_FMT;
       end
-      ST_MPR_OFF: begin
+      ST_MPR_OFF, ST_MPR_PAUSE: begin
         maint_o.ba = BA_W'(MR3);
         maint_o.a  = mr3_val;
       end
@@ -587,6 +632,11 @@ module elb_init_train
   a_tap_wr_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tap_wr_q))
   else $error("elb_init_train: tap write-back of two steps at once");
+  // A window opens only in normal mode, with every training enable low.
+  a_win_normal :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_win_o |->
+      !(dfi_wrlvl_en_o[0] || dfi_rdlvl_gate_en_o[0] || dfi_rdlvl_en_o[0]))
+  else $error("elb_init_train: refresh window in a training mode");
   a_pass_fail :
   assert property (@(posedge clk) disable iff (!rst_n) !(pass_o && fail_o))
   else $error("elb_init_train: pass and fail together");

@@ -7,11 +7,13 @@
 //   requests PREA if a bank is open, then REF; urgent refreshes, ZQCS and pull-ins start at the
 //   stop.
 //   elb_refresh_upd runs the update windows: every rank stopped and closed, DFI idle, then the
-//   handshake. Nothing is requested for a rank in self-refresh.
+//   handshake. Nothing is requested for a rank in self-refresh. Refresh and ZQCS count from
+//   ref_en_i (the init unit's ZQCL), the update windows from init_done_i; while ref_hold_i no
+//   operation starts (training outside its refresh windows, which ref_owed_o / ref_busy_o pace).
 // Latency: a choice in IDLE starts its operation the next cycle; the stop is a decode of the
 //   state register; each request is held from its state's first cycle to its grant.
 // Handshakes: maint_valid_o / maint_ready_i valid/ready, payload stable until the grant; a new
-//   initialization (init_done_i falling) withdraws the request.
+//   initialization (ref_en_i falling) withdraws the request.
 // Bounds: see doc/units/refresh.rst, "Operation sequencer".
 module elb_refresh
   import elb_pkg::*;
@@ -27,6 +29,10 @@ module elb_refresh
     // Programmed values and control
     input  elb_csr_t              csr_i,
     input  logic                  init_done_i,
+    input  logic                  ref_en_i,
+    input  logic                  ref_hold_i,
+    output logic                  ref_owed_o,
+    output logic                  ref_busy_o,
     input  logic                  cnt_clr_i,
     // Maintenance port of the command scheduler
     output logic                  maint_valid_o,
@@ -98,7 +104,7 @@ module elb_refresh
   logic run;
 
   assign rank_en = csr_i.init.rank_en[NR-1:0];
-  assign run = init_done_i && csr_i.maint.ref_en;
+  assign run = ref_en_i && csr_i.maint.ref_en;
   assign granted = maint_valid_o && maint_ready_i;
 
   // ------------------------------------------------------------------------------------------
@@ -309,8 +315,12 @@ module elb_refresh
     zq_d = zq_q;
     upd_go = 1'b0;
     case (state_q)
+      // While held (initialization between ZQCL and done, outside a training window) no
+      // operation starts; the owed counts keep counting.
       S_IDLE: begin
-        if (upd_want && (upd_phy || (act_urgent == '0))) begin
+        if (ref_hold_i) begin
+          state_d = S_IDLE;
+        end else if (upd_want && (upd_phy || (act_urgent == '0))) begin
           upd_go  = 1'b1;
           state_d = S_UPD;
         end else if (act_urgent != '0) begin
@@ -355,15 +365,15 @@ module elb_refresh
           state_d = rank_idle_i[rank_q] ? S_CMD : S_PREA;
         end
       end
-      // A new initialization (init done falls) withdraws a request: RESET_n goes low.
+      // A new initialization (ref_en_i falls) withdraws a request: RESET_n goes low.
       S_PREA: begin
-        if (!init_done_i) begin
+        if (!ref_en_i) begin
           state_d = S_IDLE;
         end else if (granted) begin
           state_d = S_CMD;
         end
       end
-      S_CMD: if (granted || !init_done_i) state_d = S_IDLE;
+      S_CMD: if (granted || !ref_en_i) state_d = S_IDLE;
       S_UPD: begin
         if (!upd_active) begin
           state_d = S_IDLE;
@@ -372,7 +382,7 @@ module elb_refresh
           rank_d  = upd_open_rank;
         end
       end
-      S_UPD_PREA: if (granted || !init_done_i) state_d = S_UPD;
+      S_UPD_PREA: if (granted || !ref_en_i) state_d = S_UPD;
       default: state_d = S_IDLE;
     endcase
   end
@@ -413,10 +423,14 @@ module elb_refresh
   end
 
   assign drain_req_o = (state_q == S_FLUSH);
+  // For the training windows: a refresh is owed (opens a window), or an operation runs or may
+  // start (keeps it open); both from registers.
+  assign ref_owed_o = (act_normal != '0);
+  assign ref_busy_o = (state_q != S_IDLE) || ((act_urgent | act_zq | act_normal | act_pullin) != '0);
   assign ref_deadline_o = deadline;
   assign flt_ref_deadline_o = |flt_deadline;
 
-  assign maint_valid_o = init_done_i &&
+  assign maint_valid_o = ref_en_i &&
                          ((state_q == S_PREA) || (state_q == S_CMD) || (state_q == S_UPD_PREA));
 
   always_comb begin
@@ -451,18 +465,17 @@ module elb_refresh
 
 `ifndef SYNTHESIS
   logic maint_wait;
-  assign maint_wait = maint_valid_o && !maint_ready_i && init_done_i;
+  assign maint_wait = maint_valid_o && !maint_ready_i && ref_en_i;
 
-  // A request is held until its grant, except that a new initialization (init_done_i falling)
+  // A request is held until its grant, except that a new initialization (ref_en_i falling)
   // withdraws it (the unit header's rule).
   a_maint_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      maint_wait |=> (maint_valid_o || !init_done_i))
+  assert property (@(posedge clk) disable iff (!rst_n) maint_wait |=> (maint_valid_o || !ref_en_i))
   else $error("elb_refresh: maintenance request dropped before its grant");
   a_maint_stable :
   assert property (@(posedge clk) disable iff (!rst_n) maint_wait |=> ($stable(
       maint_o
-  ) || !init_done_i))
+  ) || !ref_en_i))
   else $error("elb_refresh: maintenance request changed before its grant");
   a_cs_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) maint_valid_o |-> $onehot(maint_o.cs))

@@ -261,6 +261,10 @@ module elb_ddrc #(
   logic init_busy;
   logic init_done;
   logic train_done;
+  logic ref_en;  // DRAM initialized (from its ZQCL): refresh obligation runs
+  logic ref_hold;  // refresh starts no operation (training outside its refresh windows)
+  logic ref_owed;
+  logic ref_busy;
   logic ctl_reset_n;
   logic [NR-1:0] ctl_cke;
 
@@ -423,6 +427,10 @@ module elb_ddrc #(
       .busy_o             (init_busy),
       .done_o             (init_done),
       .train_done_o       (train_done),
+      .ref_en_o           (ref_en),
+      .ref_hold_o         (ref_hold),
+      .ref_owed_i         (ref_owed),
+      .ref_busy_i         (ref_busy),
       .dfi_init_start_o   (dfi_init_start),
       .dfi_init_complete_i(dfi_init_complete),
       .ctl_reset_n_o      (ctl_reset_n),
@@ -465,6 +473,10 @@ module elb_ddrc #(
       .rst_n             (rst_n),
       .csr_i             (csr),
       .init_done_i       (init_done),
+      .ref_en_i          (ref_en),
+      .ref_hold_i        (ref_hold),
+      .ref_owed_o        (ref_owed),
+      .ref_busy_o        (ref_busy),
       .cnt_clr_i         (cnt_clr),
       .maint_valid_o     (maint_valid[elb_pkg::ELB_MAINT_REFRESH]),
       .maint_o           (maint_req[elb_pkg::ELB_MAINT_REFRESH]),

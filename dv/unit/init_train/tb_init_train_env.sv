@@ -88,6 +88,9 @@ module tb_init_train_env #(
   logic [NL-1:0][TAPW-1:0] eye_tap;
   logic rd_valid;
   logic [BURST_W-1:0] rd_data;
+  // No refresh unit here: nothing is owed, so no refresh window opens.
+  logic ref_en;
+  logic ref_hold;
 
   elb_init #(
       .CFG        (CFG),
@@ -100,6 +103,10 @@ module tb_init_train_env #(
       .busy_o             (busy),
       .done_o             (done),
       .train_done_o       (train_done),
+      .ref_en_o           (ref_en),
+      .ref_hold_o         (ref_hold),
+      .ref_owed_i         (1'b0),
+      .ref_busy_i         (1'b0),
       .dfi_init_start_o   (dfi_init_start),
       .dfi_init_complete_i(dfi_init_complete),
       .ctl_reset_n_o      (ctl_reset_n),
