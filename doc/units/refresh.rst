@@ -326,4 +326,6 @@ the power-state tests). Controller-update windows and ZQCS were run by ``all_por
 pull-in 0 by ``cam_mix`` and ``all_ports_random`` with ``+DV_REF_POSTPONE`` and
 ``+DV_REF_PULLIN``. The refresh tests of the test plan (``refresh``, ``dfi_update``,
 ``refresh_rmw``) ran on dashcam_lite and passed; they are the runs that exercise PHY update
-requests.
+requests. With training at bring-up and the refresh obligation counted from the ZQCL of init,
+``refresh`` and ``refresh_rmw`` (postponement 1: a REF in every interval of training) passed on
+dashcam_lite (seed 1), with the tests' own debt model started at the last ZQCL of init.

@@ -6,8 +6,11 @@
 // leveling and read gate the first tap whose response is 1 after a 0, read eye the centre of the
 // first passing window; each must also land within one tap of W, G and E.
 // Runs: pass with random lanes and MR values; each step failing on one lane; a lost MPR read and
-// a withheld MRS (timeouts); training skipped; steps disabled; a second start. Checks MR values
-// of every training MRS, command counts, status, fault pulse, done levels, taps and time.
+// a withheld MRS (timeouts); training skipped; steps disabled; a second start; refresh windows
+// against a refresh stand-in that owes one refresh every ref_period cycles from ref_en and pays
+// it in a window ("Refresh windows"). Checks MR values of every training MRS, command counts,
+// status, fault pulse, done levels, taps and time; for the windows the DRAM mode, the wait from
+// a refresh owed to its window and the owed count.
 `include "elb_typedefs.svh"
 
 module tb_init_train_env #(
@@ -88,9 +91,13 @@ module tb_init_train_env #(
   logic [NL-1:0][TAPW-1:0] eye_tap;
   logic rd_valid;
   logic [BURST_W-1:0] rd_data;
-  // No refresh unit here: nothing is owed, so no refresh window opens.
+  // Refresh stand-in: one refresh owed every ref_period cycles (0: none) while ref_en; one paid
+  // per window, 1 to 4 cycles after the window opens or after the previous one.
   logic ref_en;
   logic ref_hold;
+  logic ref_win;
+  int unsigned ref_period = 0;
+  int unsigned ref_owed_n = 0;
 
   elb_init #(
       .CFG        (CFG),
@@ -105,8 +112,8 @@ module tb_init_train_env #(
       .train_done_o       (train_done),
       .ref_en_o           (ref_en),
       .ref_hold_o         (ref_hold),
-      .ref_owed_i         (1'b0),
-      .ref_busy_i         (1'b0),
+      .ref_owed_i         (ref_owed_n != 0),
+      .ref_busy_i         (ref_owed_n != 0),
       .dfi_init_start_o   (dfi_init_start),
       .dfi_init_complete_i(dfi_init_complete),
       .ctl_reset_n_o      (ctl_reset_n),
@@ -275,6 +282,61 @@ module tb_init_train_env #(
   endtask
 
   // Starts the sequence and waits for done or the error state; ok = 0 on the time limit.
+  // DRAM mode from the granted MRS (MR1 or MR3 other than the register value: write leveling,
+  // MPR), the window stand-in and its checks.
+  function automatic logic [ELB_MR_W-1:0] mr_reg(input logic [NR-1:0] cs, input int unsigned n);
+    for (int unsigned r = 0; r < NR; r++) begin
+      if (cs[r]) return csr.init.mr[r][n];
+    end
+    return '0;
+  endfunction
+
+  bit wl_mode;
+  bit mpr_mode;
+  int unsigned ref_phase;
+  int unsigned ref_pay_wait;
+  int unsigned ref_owed_max;
+  int unsigned ref_wait_max;  // cycles from a refresh owed to its window
+  int unsigned ref_wait;
+  int unsigned n_win;
+  int unsigned n_win_bad;
+  logic ref_win_q;
+
+  assign ref_win = !ref_hold && ref_en && !done;
+
+  always @(posedge clk) begin
+    if (!rst_n || !ref_en) begin
+      wl_mode <= 1'b0;
+      mpr_mode <= 1'b0;
+      ref_phase <= 0;
+      ref_owed_n <= 0;
+      ref_pay_wait <= 0;
+      ref_wait <= 0;
+      ref_win_q <= 1'b0;
+    end else begin
+      ref_win_q <= ref_win;
+      if (maint_valid && maint_ready && maint.cmd == ELB_CMD_MRS) begin
+        // The exit MRS sends the register value: any other MR1 or MR3 value is a training mode.
+        if (maint.ba == 2'd1 && maint.bg == '0) wl_mode <= (maint.a != mr_reg(maint.cs, 1));
+        if (maint.ba == 2'd3 && maint.bg == '0) mpr_mode <= (maint.a != mr_reg(maint.cs, 3));
+      end
+      if (ref_win && !ref_win_q) n_win++;
+      if (ref_win && (wl_mode || mpr_mode || maint_valid)) n_win_bad++;
+      if (ref_owed_n != 0 && !ref_win) ref_wait <= ref_wait + 1;
+      else ref_wait <= 0;
+      if (ref_wait > ref_wait_max) ref_wait_max = ref_wait;
+      if (ref_owed_n > ref_owed_max) ref_owed_max = ref_owed_n;
+      if (ref_period != 0 && !done) begin
+        ref_phase <= (ref_phase + 1 == ref_period) ? 0 : ref_phase + 1;
+        if (ref_phase + 1 == ref_period) ref_owed_n <= ref_owed_n + 1;
+        else if (ref_win && ref_owed_n != 0 && ref_pay_wait == 0) ref_owed_n <= ref_owed_n - 1;
+      end
+      if (!ref_win) ref_pay_wait <= $urandom_range(4, 1);
+      else if (ref_pay_wait != 0) ref_pay_wait <= ref_pay_wait - 1;
+      else ref_pay_wait <= $urandom_range(4, 1);
+    end
+  end
+
   task automatic run_init(output bit finished);
     int unsigned lim;
     u_phy.clear_run();
@@ -471,6 +533,48 @@ module tb_init_train_env #(
              sts.cycles, u_phy.rd_lat + 1, t_end - t_start);
   endtask
 
+  // Refresh windows: training with a refresh owed every ref_period cycles; the results must be
+  // those of a run without windows, every window in normal mode with no training request, and
+  // a refresh owed waits at most WIN_BOUND cycles for its window, so that one is owed at most.
+  task automatic run_windows(input string run, input int unsigned period);
+    localparam int unsigned WIN_BOUND = 200;
+    bit fin;
+    elb_train_tap_t [ELB_MAX_LANES-1:0] prog;
+    program_lanes();
+    write_taps();
+    prog = tap_reg;
+    ref_period = period;
+    ref_owed_max = 0;
+    ref_wait_max = 0;
+    n_win = 0;
+    n_win_bad = 0;
+    run_init(fin);
+    ref_period = 0;
+    check(fin, {run, ": sequence did not end"});
+    check_end(run, 1'b1, ELB_TSTEP_PASS, '0, '0, '0, 1'b0);
+    check(u_phy.n_strobe == NTAP, $sformatf("%s: %0d strobes", run, u_phy.n_strobe));
+    check(u_phy.n_read == 2 * NTAP, $sformatf("%s: %0d MPR reads", run, u_phy.n_read));
+    check_taps(run, 1'b1, 1'b1, 1'b1, prog);
+    check(n_win + 1 >= int'(sts.cycles) / period, $sformatf(
+          "%s: %0d windows in %0d training cycles with a refresh owed every %0d",
+          run,
+          n_win,
+          sts.cycles,
+          period
+          ));
+    check(n_win_bad == 0, $sformatf(
+          "%s: %0d window cycles in a training mode or with a training request", run, n_win_bad));
+    check(ref_wait_max <= WIN_BOUND, $sformatf(
+          "%s: a refresh owed waited %0d cycles for its window (bound %0d)",
+          run,
+          ref_wait_max,
+          WIN_BOUND
+          ));
+    check(ref_owed_max <= 1, $sformatf("%s: %0d refreshes owed at once", run, ref_owed_max));
+    $display("%s: %s: %0d windows, longest wait %0d cycles, training %0d core cycles", NAME, run,
+             n_win, ref_wait_max, sts.cycles);
+  endtask
+
   task automatic run_lane_fault(input string run, input int step);
     bit fin;
     int l;
@@ -581,6 +685,8 @@ module tb_init_train_env #(
     run_skip("read gate off", 1'b0, 1'b1, 1'b0, 1'b1);
     run_skip("read eye only", 1'b0, 1'b0, 1'b0, 1'b1);
     run_pass("second pass");
+    run_windows("refresh windows", 700);
+    run_windows("refresh windows, short period", 230);
     $display("%s: %0d checks, %0d failed", NAME, n_check, n_fail);
     done_o = 1'b1;
   end
