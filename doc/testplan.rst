@@ -163,7 +163,8 @@ test                       what it does and checks
                            as in ``cam_mix``
 ``refresh``                postponement 4, pull-in 4, pull-in idle time, ZQCS interval; every
                            port saturates both ranks for six tREFI, then six idle tREFI; own
-                           model of the debt rule from the DFI log (owed count within -4..4,
+                           model of the debt rule from the DFI log, from the last ZQCL of
+                           init, training included (owed count within -4..4,
                            with the expiry cycle known to +-4 cycles), ``REF_CNT`` equal to
                            the REFs on DFI, ``REF_POSTPONE_CNT`` and ``REF_PULLIN_CNT`` within
                            the model's counts, pull-ins in the idle phase, every ZQCS against
@@ -178,7 +179,8 @@ test                       what it does and checks
 ``refresh_rmw``            the race of a refresh deadline mid read-modify-write on one bank,
                            with full-strobe writes only (read-modify-write not built):
                            postponement 1, every port keeps one row of rank 0 busy with full
-                           writes and reads; a REF at the limit, owed count never above it,
+                           writes and reads; a REF at the limit, owed count never above it
+                           from the last ZQCL of init on (a REF in every interval of training),
                            REFs between writes to the bank; data and timing checked
 ``power_down``             power-down on the idle timer: entry (CKE low, PWR_STATUS), refresh
                            while in power-down, wake latency of a read to a rank in
@@ -417,7 +419,9 @@ testbench         what it checks
                   and within one tap of ``W``, ``G``, ``E``; the MR value of every training MRS;
                   strobe and MPR read counts; a lane failing each step, a lost MPR read and a
                   withheld MRS (``TRAIN_STATUS``, fault pulse, error state); training skipped,
-                  steps disabled (programmed taps kept); a second start; ``TRAIN_CYCLES``
+                  steps disabled (programmed taps kept); a second start; refresh windows
+                  against a refresh stand-in (DRAM out of the training modes in every window
+                  cycle, wait for a window, owed count at most 1); ``TRAIN_CYCLES``
 ================  ==========================================================================
 
 Known failures
