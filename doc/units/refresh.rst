@@ -328,4 +328,6 @@ pull-in 0 by ``cam_mix`` and ``all_ports_random`` with ``+DV_REF_POSTPONE`` and
 ``refresh_rmw``) ran on dashcam_lite and passed; they are the runs that exercise PHY update
 requests. With training at bring-up and the refresh obligation counted from the ZQCL of init,
 ``refresh`` and ``refresh_rmw`` (postponement 1: a REF in every interval of training) passed on
-dashcam_lite (seed 1), with the tests' own debt model started at the last ZQCL of init.
+dashcam_lite (seeds 1 to 3) and vision_main (seed 1), with the tests' own debt model started at
+the last ZQCL of init; the refresh windows of training also ran in ``make utest UTEST=init_train``
+against a refresh stand-in.
