@@ -141,18 +141,44 @@ class elb_test_refresh extends elb_test_base;
     env.cfg.ref_pullin_idle = pullin_idle;
     env.cfg.zqcs_interval = zq_interval;
     env.mlog.on = 1;
+    env.mlog.kinds |= 32'(1) << elb_dfi_ev::EV_MRS;
     bring_up();
     // The DRAM owes refreshes from the ZQCL of init, training or not.
     t_init = env.mlog.last(elb_dfi_ev::EV_ZQCL);
     check(t_init != 0, "no ZQCL of init in the DFI log");
     note($sformatf(
-         "init-done at cycle %0d, tREFI %0d core cycles, P %0d, I %0d, %0d rank(s)",
+         "refresh owed from the ZQCL at cycle %0d, tREFI %0d cycles, P %0d, I %0d, %0d rank(s)",
          t_init,
          refi,
          post_lim,
          pull_lim,
          nr
          ));
+    // Training (up to its last MRS) lasts several tREFI: each rank has its REFs within it, one
+    // per interval that expired before the training's last tREFI.
+    begin
+      longint unsigned t_train_end;
+      t_train_end = env.mlog.last(elb_dfi_ev::EV_MRS);
+      for (int unsigned r = 0; r < nr; r++) begin
+        int unsigned n_tr;
+        longint unsigned t_first;
+        n_tr = env.mlog.count(r, elb_dfi_ev::EV_REF, t_init, t_train_end + 1);
+        t_first = first_expiry(r);
+        if (t_train_end > t_first + refi) begin
+          check(longint'(n_tr) >= (t_train_end - t_first) / refi, $sformatf(
+                "rank %0d: %0d REF during training (cycles %0d to %0d, tREFI %0d)",
+                r,
+                n_tr,
+                t_init,
+                t_train_end,
+                refi
+                ));
+        end
+        note($sformatf(
+             "rank %0d: %0d REF during training (cycles %0d to %0d)", r, n_tr, t_init, t_train_end
+             ));
+      end
+    end
 
     busy_phase(refi * busy_intervals);
     t_busy_end   = env.vif.core_cycle;

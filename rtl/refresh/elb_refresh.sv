@@ -426,7 +426,8 @@ module elb_refresh
   // For the training windows: a refresh is owed (opens a window), or an operation runs or may
   // start (keeps it open); both from registers.
   assign ref_owed_o = (act_normal != '0);
-  assign ref_busy_o = (state_q != S_IDLE) || ((act_urgent | act_zq | act_normal | act_pullin) != '0);
+  assign ref_busy_o = (state_q != S_IDLE)
+                   || ((act_urgent | act_zq | act_normal | act_pullin) != '0);
   assign ref_deadline_o = deadline;
   assign flt_ref_deadline_o = |flt_deadline;
 
