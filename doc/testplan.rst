@@ -164,7 +164,8 @@ test                       what it does and checks
 ``refresh``                postponement 4, pull-in 4, pull-in idle time, ZQCS interval; every
                            port saturates both ranks for six tREFI, then six idle tREFI; own
                            model of the debt rule from the DFI log, from the last ZQCL of
-                           init, training included (owed count within -4..4,
+                           init, training included, with a REF per rank for every interval
+                           that expired in training but its last (owed count within -4..4,
                            with the expiry cycle known to +-4 cycles), ``REF_CNT`` equal to
                            the REFs on DFI, ``REF_POSTPONE_CNT`` and ``REF_PULLIN_CNT`` within
                            the model's counts, pull-ins in the idle phase, every ZQCS against
