@@ -6,10 +6,8 @@
 //   self-test of elb_ecc, then (csr.init.skip_training = 0, a step enabled) the training steps
 //   of elb_init_train on the first populated rank, then done_o and train_done_o together. The
 //   command scheduler enforces tMRD, tMOD and tZQinit after these maintenance commands.
-//   maint_stop_o holds every rank stopped until done. ref_en_o: the DRAM is initialized (from
-//   the last ZQCL grant until the next start or ERROR): the refresh unit counts owed refreshes;
-//   ref_hold_o (ref_en_o and not done): it starts no operation, except in the training
-//   sequencer's refresh windows.
+//   maint_stop_o holds every rank stopped until done. ref_en_o: refresh owed, from the last ZQCL
+//   grant; ref_hold_o: no refresh between ZQCL and done outside the training refresh windows.
 // Latency: start_i -> dfi_init_start_o 1 cycle; each wait of N cycles lasts N + 1 cycles; each
 //   MRS or ZQCL takes the cycle of its grant; done_o rises the cycle after the last ZQCL grant,
 //   the self-test's done or the training sequencer's pass.
