@@ -166,7 +166,9 @@ test                       what it does and checks
                            as in ``cam_mix``
 ``refresh``                postponement 4, pull-in 4, pull-in idle time, ZQCS interval; every
                            port saturates both ranks for six tREFI, then six idle tREFI; own
-                           model of the debt rule from the DFI log (owed count within -4..4,
+                           model of the debt rule from the DFI log, from the last ZQCL of
+                           init, training included, with a REF per rank for every interval
+                           that expired in training but its last (owed count within -4..4,
                            with the expiry cycle known to +-4 cycles), ``REF_CNT`` equal to
                            the REFs on DFI, ``REF_POSTPONE_CNT`` and ``REF_PULLIN_CNT`` within
                            the model's counts, pull-ins in the idle phase, every ZQCS against
@@ -183,7 +185,8 @@ test                       what it does and checks
                            partial writes (three in four) and full writes, no port reads in
                            the phase; a REF at the limit, owed count never above it, a REF
                            between a read-modify-write read and its merged write; stored
-                           words clean at the end, data read back and timing checked
+                           words clean at the end, data read back and timing checked; owed count
+                           from the last ZQCL of init on (a REF in every interval of training)
 ``power_down``             power-down on the idle timer: entry (CKE low, PWR_STATUS), refresh
                            while in power-down, wake latency of a read to a rank in
                            power-down, random gapped traffic, PWR_PD_CNT against the device
@@ -470,7 +473,9 @@ testbench         what it checks
                   and within one tap of ``W``, ``G``, ``E``; the MR value of every training MRS;
                   strobe and MPR read counts; a lane failing each step, a lost MPR read and a
                   withheld MRS (``TRAIN_STATUS``, fault pulse, error state); training skipped,
-                  steps disabled (programmed taps kept); a second start; ``TRAIN_CYCLES``
+                  steps disabled (programmed taps kept); a second start; refresh windows
+                  against a refresh stand-in (DRAM out of the training modes in every window
+                  cycle, wait for a window, owed count at most 1); ``TRAIN_CYCLES``
 ``ecc_scrub``     patrol scrubber in both configurations against a reference of the walk rule:
                   every taken read's granule (start, increment, wrap after the end or before a
                   rank not enabled, end moved while running, start above end), the interval
