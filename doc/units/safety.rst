@@ -496,6 +496,14 @@ patterns through the real encoder and decoder of ``elb_ecc`` with single and dou
 between them; a mismatch of the expected syndrome class pulses ``BIST``, sets ``BIST_STATUS.FAIL``
 and holds init done low. The self-test does not touch DRAM.
 
+Self-test failure injection (``BIST_CTRL.INJECT``, RW, reset 0): while set, every step of the
+self-test inverts bit 0 of beat 0 of the encoder's coded burst in addition to the step's own error
+mask, so the encoder output seen by the decoder is corrupted. Step 0 (all-zero pattern, no error
+of its own) then decodes as a single-bit error where a clean word is expected: the self-test fails
+at step 0 (``BIST_STATUS.FAIL`` = 1, ``FAIL_STEP`` = 0), ``BIST`` pulses 4 cycles after the
+self-test's start (the detection bound of the table above), init goes to ``ERROR`` and init done
+stays low. The field acts at the next self-test (a start of init); it never touches DRAM traffic.
+
 Registers (offsets 0x800 to 0x8FF, and the fault rows)
 ------------------------------------------------------
 

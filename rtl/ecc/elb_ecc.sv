@@ -184,6 +184,7 @@ module elb_ecc #(
       .clk        (clk),
       .rst_n      (rst_n),
       .start_i    (bist_start_i),
+      .inj_i      (csr_i.safety.bist_inj),
       .active_o   (bist_active),
       .done_o     (bist_done_o),
       .fail_o     (bist_fail_o),

@@ -6,6 +6,7 @@
 //   errors must decode without UE to the pattern (single errors with CE, clean without), double
 //   errors must decode as UE. The first mismatch pulses flt_o and sets fail_o with its step;
 //   the sequence runs to the end either way; done_o is high from the end until the next start.
+//   inj_i (BIST_CTRL.INJECT) also inverts bit 0 of every coded burst, so step 0 fails.
 // Latency: 4 cycles per step (encode, coded burst registered, decode, compare): 64 cycles.
 // Handshakes: start_i pulse; enc_valid_o / dec_valid_o drive the encoder and decoder inputs of
 //   elb_ecc for one cycle each (active_o: elb_ecc takes them instead of its normal inputs).
@@ -22,6 +23,7 @@ module elb_ecc_bist #(
     input  logic                 rst_n,
     // Start (init sequencer), result
     input  logic                 start_i,
+    input  logic                 inj_i,        // self-test failure injection (level)
     output logic                 active_o,
     output logic                 done_o,
     output logic                 fail_o,
@@ -152,7 +154,7 @@ module elb_ecc_bist #(
 
   // Datapath: the corrupted coded burst, written in the cycle after the encode.
   always_ff @(posedge clk) begin
-    if (state_q == ST_XFER) err_burst_q <= enc_coded_i ^ err_mask;
+    if (state_q == ST_XFER) err_burst_q <= enc_coded_i ^ err_mask ^ BURST_W'(inj_i);
   end
 
   assign active_o = (state_q != ST_IDLE) && (state_q != ST_DONE);

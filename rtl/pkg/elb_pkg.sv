@@ -586,6 +586,7 @@ package elb_pkg;
     logic [7:0]                inj_check_mask;  // check bits of the beat to invert
     logic [31:0]               inj_addr;        // granule address, packed as elb_ecc_log_t.addr
     logic                      bist_en;         // run the ECC boot self-test at init
+    logic                      bist_inj;        // self-test failure injection (BIST_CTRL.INJECT)
     logic [ELB_NUM_FAULTS-1:0] fault_irq_en;    // interrupt enable per fault class
     logic [ELB_NUM_FAULTS-1:0] fault_clr;       // FAULT_STATUS written with 1 (pulse)
     logic [ELB_WDOG_NUM-1:0]   wdog_clr;        // WDOG_STATUS written with 1 (pulse)

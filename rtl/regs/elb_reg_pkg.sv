@@ -934,6 +934,8 @@ package elb_reg_pkg;
   localparam logic [11:0] ELB_REG_BIST_CTRL_OFFSET = 12'h860;
   localparam int unsigned ELB_REG_BIST_CTRL_EN_LSB = 0;
   localparam int unsigned ELB_REG_BIST_CTRL_EN_W = 1;
+  localparam int unsigned ELB_REG_BIST_CTRL_INJECT_LSB = 1;
+  localparam int unsigned ELB_REG_BIST_CTRL_INJECT_W = 1;
   // BIST_STATUS at 0x864
   localparam int unsigned ELB_REG_BIST_STATUS_IDX = 244;
   localparam logic [11:0] ELB_REG_BIST_STATUS_OFFSET = 12'h864;
@@ -2294,7 +2296,7 @@ package elb_reg_pkg;
       32'hFFFFFFFF,  // 240 INJ_ADDR
       32'h00000000,  // 241 INJ_STATUS
       32'h00000000,  // 242 PARITY_STATUS
-      32'h00000001,  // 243 BIST_CTRL
+      32'h00000003,  // 243 BIST_CTRL
       32'h00000000,  // 244 BIST_STATUS
       32'h00000100,  // 245 STAT_CTRL
       32'h00000000,  // 246 STAT_SAT

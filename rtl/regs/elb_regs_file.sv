@@ -690,6 +690,7 @@ module elb_regs_file
         rw_val[ELB_REG_INJ_CHECK_MASK_IDX][ELB_REG_INJ_CHECK_MASK_MASK_LSB +: 8];
     csr_o.safety.inj_addr = rw_val[ELB_REG_INJ_ADDR_IDX][ELB_REG_INJ_ADDR_ADDR_LSB+:32];
     csr_o.safety.bist_en = rw_val[ELB_REG_BIST_CTRL_IDX][ELB_REG_BIST_CTRL_EN_LSB];
+    csr_o.safety.bist_inj = rw_val[ELB_REG_BIST_CTRL_IDX][ELB_REG_BIST_CTRL_INJECT_LSB];
     csr_o.safety.fault_irq_en =
         rw_val[ELB_REG_IRQ_ENABLE_IDX][ELB_REG_IRQ_ENABLE_FAULT_LSB +: ELB_NUM_FAULTS];
     csr_o.safety.fault_clr = fault_clr;
