@@ -13,6 +13,10 @@
 // place (SCHED_STATUS.DRAIN seen set) and that the write pool was above the low watermark in at
 // least half of the status samples of the second pass. Reads never share a bank with writes, so
 // what the bound covers is the drain itself, not write recovery in the read's bank.
+// The bound holds with drain_req_i low (the specification's precondition): a refresh raises it,
+// so reads that overlap a refresh window (a REF issued between the AR handshake and the first R
+// beat, or the AR handshake within tRFC after a REF, as the performance monitor defines it) are
+// excepted in both passes, counted and printed; at least three quarters of each pass must remain.
 // Every beat is checked by the scoreboard.
 class elb_test_drain_read_wait extends elb_test_base;
   int unsigned n_reads = 150;
@@ -84,8 +88,10 @@ class elb_test_drain_read_wait extends elb_test_base;
   endtask
 
   // The read sequence (the same addresses and gaps in both passes); returns the latencies.
-  task reads(ref bit [63:0] addr[$], ref int unsigned gap[$], ref int unsigned lat[$]);
+  task reads(ref bit [63:0] addr[$], ref int unsigned gap[$], ref int unsigned lat[$],
+             output int unsigned n_ref);
     lat.delete();
+    n_ref = 0;
     foreach (addr[i]) begin
       elb_axi_txn r;
       r = burst(1, 0, addr[i], env.cfg.gran_bytes, 8'(i % 2));
@@ -93,7 +99,8 @@ class elb_test_drain_read_wait extends elb_test_base;
       r.qos = 4'd8;
       env.axi[1].push(r);
       while (r.t_done == 0 && !r.dropped) env.wait_core(1);
-      lat.push_back(int'((r.t_first - r.t_addr + env.cfg.core_ps - 1) / env.cfg.core_ps));
+      if (env.perf.in_refresh(r.t_addr, r.t_first)) n_ref++;
+      else lat.push_back(int'((r.t_first - r.t_addr + env.cfg.core_ps - 1) / env.cfg.core_ps));
       env.wait_core(gap[i]);
     end
   endtask
@@ -103,6 +110,7 @@ class elb_test_drain_read_wait extends elb_test_base;
     int unsigned gap[$];
     int unsigned lat0[$], lat[$];
     int unsigned nb, l0, lmax, bound, ccd_s, wtr_l;
+    int unsigned n_ref0, n_ref1;
     nb = env.cfg.hw.num_ranks * env.cfg.hw.num_bg * env.cfg.hw.banks_per_bg;
     rd_wait = 64;
     max_wr = env.cfg.hw.wr_pool / 2;
@@ -131,7 +139,7 @@ class elb_test_drain_read_wait extends elb_test_base;
 core cycles, %0d banks", env.cfg.wr_hi_wm, env.cfg.wr_lo_wm, rd_wait, max_wr, ccd_s, wtr_l, nb));
 
     // Pass 1: no writes.
-    reads(addr, gap, lat0);
+    reads(addr, gap, lat0, n_ref0);
     l0 = elb_perf_mon::pct(lat0, 100);
 
     // Pass 2: writes offered continuously.
@@ -144,7 +152,7 @@ core cycles, %0d banks", env.cfg.wr_hi_wm, env.cfg.wr_lo_wm, rd_wait, max_wr, cc
       sampler();
     join_none
     env.wait_core(1000);
-    reads(addr, gap, lat);
+    reads(addr, gap, lat, n_ref1);
     writer_on = 0;
     wait fork;
     finish(100000);
@@ -154,6 +162,19 @@ core cycles, %0d banks", env.cfg.wr_hi_wm, env.cfg.wr_lo_wm, rd_wait, max_wr, cc
 continuously: p50 %0d, max %0d, bound %0d core cycles (measured by `%s`)",
              elb_perf_mon::pct(lat0, 50), l0, elb_perf_mon::pct(lat, 50), lmax, bound,
              env.perf.make_target);
+    note($sformatf(
+         "reads overlapping a refresh window (excepted): %0d without writes, %0d with",
+         n_ref0,
+         n_ref1
+         ));
+    if (4 * lat0.size() < 3 * n_reads || 4 * lat.size() < 3 * n_reads)
+      env.error($sformatf(
+                "too many reads overlap a refresh: %0d and %0d of %0d remain",
+                lat0.size(),
+                lat.size(),
+                n_reads
+                ));
+    else env.sb.n_pass++;
     note($sformatf("status samples with the writer on: %0d, drain set in %0d, write pool above \
 the low watermark in %0d", n_samples, n_drain, n_above_lo));
     if (lmax > bound)
