@@ -685,8 +685,8 @@ stable address until ready; one granule read of source ``ELB_SRC_SCRUB`` at the 
 cycle with ``scrub_done_ce_o`` / ``scrub_done_ue_o`` (the decoder's granule class; both 0 for a
 clean granule, never both 1) in the cycle the decoder's output shows a scrub fill, that is in the
 issue order of the scrub reads (the DFI returns reads in issue order). A scrub read that is CE is
-written back (below). The patrol scrubber (``elb_ecc_scrub``) connects here; at the top level its
-section ties ``scrub_rd_valid_i`` to 0 until it is built.
+written back (below). The patrol scrubber (``elb_ecc_scrub``) connects here (top level, section
+"ECC patrol scrubber").
 
 Write-back requester
 ~~~~~~~~~~~~~~~~~~~~

@@ -11,9 +11,9 @@ scheduler over 96 queued requests, a DFI 1:4 PHY interface, 25.6 GB/s peak at a 
             split, map,       regulators,      pools, indexed    machines,         1 row + 1 col     command mux,    wrdata path,
             excl monitor      WRR, boost       candidates,       page policy,      per cycle,        watchdogs,      rddata align
             slots, ROB        elb_intf_mon     grouping, drain   idle-bank close   rank/BG timing    fault outputs
-                          <--- elb_dbuf (write data SRAM, return buffers) <--- elb_ecc (SECDED, address folding, boot self-test)
+                          <--- elb_dbuf (write data SRAM, return buffers) <--- elb_ecc (SECDED, address folding, RMW merge, write-back, scrubber, error log, boot self-test)
  pclk: APB4 --> elb_regs (register file, shadowed timing, nCK conversion, statistics counters)
- maintenance into elb_cmd_sched: elb_init (power-up, MRS, ZQCL), elb_refresh (REF, ZQCS, DFI updates), elb_power (PD, SR, Q-channel)
+ maintenance into elb_cmd_sched: elb_init (power-up, MRS, ZQCL, training), elb_refresh (REF, ZQCS, DFI updates), elb_power (PD, SR, Q-channel)
 ```
 
 ## Contents
@@ -66,40 +66,50 @@ scripts with ASAP7 (see `doc/integration.rst`).
 ## Features and status
 
 Built and running end to end at the top level in both configurations: port front end (AXI4
-slave, async FIFOs with parity, burst split, write-slot and return-buffer reservation, exclusive
-monitor for every burst the AXI exclusive rules allow, SLVERR for decode errors, uncorrectable data,
-read timeouts and lost reads, Q-channel accept hold), address mapper with a recommended DDR4 reset
-map, port arbiter with QoS classes, minimum-bandwidth regulators and the interference monitor,
-transaction scheduler in index form (per-bank candidates as entry indices, pool reads for the
-granted commands, source grouping with a cap and the FR-FCFS baseline, drain runs limited by writes
-per run and read wait), bank machines (open, closed and adaptive page policy, idle-bank close for a
-timing apply or a power-state request), two-stage command scheduler, DFI interface with ODT per
-target rank, data buffers, SECDED datapath with address folding and a boot self-test, refresh with
-postponement and pull-in, ZQCS and DFI update windows, power-down, self-refresh with the DFI
+slave, async FIFOs with parity and marking of the affected data, burst split, write-slot and
+return-buffer reservation, exclusive monitor for every burst the AXI exclusive rules allow, SLVERR
+for decode errors, uncorrectable data, read timeouts and lost reads, Q-channel accept hold), address
+mapper with a recommended DDR4 reset map, port arbiter with QoS classes, minimum-bandwidth
+regulators and the interference monitor, transaction scheduler in index form (per-bank candidates
+as entry indices, pool reads for the granted commands, source grouping with a cap and the FR-FCFS
+baseline, drain runs limited by writes per run and read wait), bank machines (open, closed and
+adaptive page policy, idle-bank close for a timing apply or a power-state request), two-stage
+command scheduler, DFI interface with ODT per target rank, data buffers, SECDED datapath with
+address folding, locked read-modify-write of partial writes (poison on an uncorrectable read),
+write-back of corrected data, patrol scrubber, error log (first and last record, class counts,
+interrupts) and a boot self-test with a failure injection, refresh with postponement and pull-in
+counted from the power-up ZQCL, ZQCS and DFI update windows, power-down, self-refresh with the DFI
 low-power handshake and SoC quiesce, safety monitor (fault status, counters and fault outputs, CA
-parity replay, DFI handshake watchdogs, refresh deadline, error injection), register block with
-statistics counters and snapshots, power-up init sequencer. Not built yet: training, ECC
-read-modify-write, corrected-data write-back, patrol scrubber, error log (see Known issues).
+parity replay, one watchdog per DFI handshake condition, refresh deadline, RAM and async FIFO
+parity, error injection), register block with statistics counters and snapshots, init sequencer
+with write leveling, read gate and read data-eye training against per-lane delay taps (refresh
+windows during training). Every test trains at bring-up against seeded lane delays in the PHY
+model.
 
 Measured results, with refresh on (tREFI of the timing set, up to 8 refreshes postponed and 8
-pulled in), each over a window of 8.5 tREFI that the test prints with its REF and ACT counts;
-every figure names the command that measured it (from `make regress` on this revision):
+pulled in), each over a window of 8.5 tREFI that the test prints with its REF and ACT counts (the
+REF count of the window is in the table: with 8 pull-ins and 8 postponements a window of 8.5 tREFI
+may hold none); every test trains at bring-up; every figure names the command that measured it
+(from `make regress` on this revision):
 
-| figure | target | measured | make target |
-|---|---|---|---|
-| DFI read-slot use, one port streaming 256 B reads | >= 90 % | 59.93 % (MISS: port bound 62.5 %) | `make test CFG=vision_main TEST=stream_rd SEED=1` |
-| DFI read-slot use, two ports streaming 256 B reads | >= 90 % | 95.72 % | `make test CFG=vision_main TEST=stream_rd SEED=1` |
-| same, dashcam_lite (one port / two ports) | >= 90 % | 59.44 % (MISS, port bound) / 94.89 % | `make test CFG=dashcam_lite TEST=stream_rd SEED=1` |
-| isolated read to an idle bank, first beat beyond tRCD + CL (median / worst) | <= 16 core cycles | 13 / 13 | `make test CFG=vision_main TEST=idle_read_latency SEED=1` |
-| same, dashcam_lite | <= 16 core cycles | 13 / 13 | `make test CFG=dashcam_lite TEST=idle_read_latency SEED=1` |
-| DQ utilization, camera mix (firmware address map) | >= 70 % | 79.09 % | `make test CFG=vision_main TEST=cam_mix SEED=3` |
-| row-hit rate, camera mix | | 77.20 % | `make test CFG=vision_main TEST=cam_mix SEED=3` |
-| DQ utilization, camera mix with the reset address map (no map programming) | >= 70 % | 68.63 % (MISS) | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_MAP_RESET +DV_CAM_LAYOUT=0"` |
-| display worst read latency, display at top QoS, five ports saturating, one refresh excepted | <= 250 core cycles | 75 (156 over all reads; DQ 86.4 %) | `make test CFG=vision_main TEST=display_latency SEED=1` |
-| source grouping: row-hit rate FR-FCFS / grouping, mean same-source run | | 96.97 % / 96.97 %, run 1.00 -> 2.64 (cap 4) | `make test CFG=vision_main TEST=grouping SEED=1` |
-| worst normal read under continuous writes (drain limits 16 writes, 64 cycles) | within the bound of doc/units/txn.rst | 235 against 259 core cycles (152 without writes) | `make test CFG=vision_main TEST=drain_read_wait SEED=1` |
-| LOW port with a read reservation of 1.05 GB/s, other ports saturating (regulator on / off) | >= reservation | 1.722 / 1.341 GB/s | `make test CFG=vision_main TEST=min_bw SEED=1` |
-| back-to-back column commands to alternate bank groups at tCCD_S | one per core cycle | 8000 in 8000 cycles | `make utest UTEST=cmd_sched SEED=1` |
+| figure | target | measured | REF in window | make target |
+|---|---|---|---|---|
+| DFI read-slot use, one port streaming 256 B reads | >= 90 % | 62.50 % (MISS: port bound 62.5 %) | 0 of 17 due | `make test CFG=vision_main TEST=stream_rd SEED=1` |
+| DFI read-slot use, two ports streaming 256 B reads | >= 90 % | 93.88 % | 19 of 17 due | `make test CFG=vision_main TEST=stream_rd SEED=1` |
+| same, dashcam_lite (one port / two ports) | >= 90 % | 60.12 % (MISS, port bound) / 94.89 % | 7 / 8 of 8.5 due | `make test CFG=dashcam_lite TEST=stream_rd SEED=1` |
+| isolated read to an idle bank, first beat beyond tRCD + CL (median / worst) | <= 16 core cycles | 13 / 13 | 9 | `make test CFG=vision_main TEST=idle_read_latency SEED=1` |
+| same, dashcam_lite | <= 16 core cycles | 13 / 13 | 6 | `make test CFG=dashcam_lite TEST=idle_read_latency SEED=1` |
+| DQ utilization, camera mix (firmware address map) | >= 70 % | 80.36 % | 12 of 17 due | `make test CFG=vision_main TEST=cam_mix SEED=3` |
+| row-hit rate, camera mix | | 78.01 % | 12 | `make test CFG=vision_main TEST=cam_mix SEED=3` |
+| DQ utilization, camera mix with the reset address map (no map programming) | >= 70 % | @CAMRESET@ | @CAMRESETREF@ | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_MAP_RESET +DV_CAM_LAYOUT=0"` |
+| display worst read latency, display at top QoS, five ports saturating, one refresh excepted | <= 250 core cycles | 60 (60 over all reads; DQ 86.8 %) | 0 of 17 due | `make test CFG=vision_main TEST=display_latency SEED=1` |
+| same, no refresh pulled in (so that the window carries refreshes) | <= 250 core cycles | @DISPNOPULL@ | @DISPNOPULLREF@ | `make test CFG=vision_main TEST=display_latency SEED=1 PLUSARGS=+DV_REF_PULLIN=0` |
+| source grouping: row-hit rate FR-FCFS / grouping, mean same-source run | | 96.97 % / 96.97 %, run 1.00 -> 2.74 (cap 4) | 12 (whole run) | `make test CFG=vision_main TEST=grouping SEED=1` |
+| worst normal read under continuous writes (drain limits 16 writes, 64 cycles), reads overlapping a refresh excepted | within the bound of doc/units/txn.rst | @DRW@ | | `make test CFG=vision_main TEST=drain_read_wait SEED=1` |
+| LOW port with a read reservation of 1.05 GB/s, other ports saturating (regulator on / off) | >= reservation | 1.737 / 1.375 GB/s | 52 (whole run) | `make test CFG=vision_main TEST=min_bw SEED=1` |
+| read-modify-write, insertion to the merged write's grant / rate to open rows | about 26 cycles / one per 6.5 cycles (specification's estimate) | 29 / one per 7.84 cycles (MISS) | | `make test CFG=vision_main TEST=rmw_mix SEED=1` |
+| training (write leveling, read gate, read eye; 128 taps each, all lanes in parallel) | every lane within one tap of the true delay | met on every lane, 8,174 core cycles from the start to the interrupt | | `make test CFG=vision_main TEST=training SEED=1` |
+| back-to-back column commands to alternate bank groups at tCCD_S | one per core cycle | 8000 in 8000 cycles | | `make utest UTEST=cmd_sched SEED=1` |
 
 "One refresh excepted" is the requirement's: the bound applies to the display reads that overlap
 no refresh (no REF between AR and the first R beat, and the AR not within tRFC after a REF); the
@@ -110,64 +120,85 @@ scheduler's. The camera tests program the address map the way firmware would for
 placement (frames spread over both ranks and the bank bits by the XOR hash, 12 write slots for each
 ISP port, write drain between 16 and 4 entries).
 
-Synthesis (`make synth CFG=dashcam_lite`, stock OpenROAD flow on ASAP7, run on the rebuilt
-scheduler datapath before the refresh, power, safety, QoS and counter units joined it, and not
-repeated on this revision): 207,429 cells, 29,717 flops,
-27,483 um^2, 832 s; worst setup slack at the slow corner before placement (no wires) +453.7 ps on
-core_clk, +936.7 ps on aclk. Per unit (cells / flops): ports 65,334 / 10,064 (two), data buffers
-53,861 / 9,953, transaction scheduler 25,710 / 1,770, registers 23,323 / 3,218, DFI interface
-13,413 / 2,688, command scheduler 10,260 / 571, ECC 5,910 / 671, bank machines 5,608 / 282, port
-arbiter 947 / 48, init 683 / 63 (the refresh, power and safety units were not in that run). The
-worst core_clk path (52 cells) runs from the DFI write path's request FIFO through the data buffers
-and the transaction scheduler's candidate into the command scheduler's idle-bank ACT bypass.
-`make synth CFG=vision_main` does not complete (Known issues). The bank machines and the command
-scheduler of vision_main alone, through the same flow in a wrapper with 1.2 ns input delay on the
-candidates: 74,107 cells, 3,389 flops, +252.8 ps on core_clk.
+Synthesis (`make synth CFG=dashcam_lite`, stock OpenROAD flow on ASAP7, this revision): 302,632
+cells, 41,927 flops, 39,811 um^2, 19 minutes on a loaded machine; worst setup slack at the slow
+corner before placement (no wires) +224.4 ps on core_clk, +630.9 ps on aclk, no failing endpoint.
+Cells per unit: ports 35,972 and 35,955, registers 58,345, data buffers 54,721, transaction
+scheduler 30,601, ECC 22,940, DFI interface 14,594, safety 14,391, command scheduler 10,452, bank
+machines 5,776, port arbiter 4,411, interference monitor 4,015, init 3,391. The worst core_clk path
+(55 cells) runs from the command scheduler's column grant through the transaction scheduler's
+candidate and the bank machines back into the command scheduler's row-precharge grant.
+`make synth CFG=vision_main` completes: run on the scheduler datapath before the ECC
+read-modify-write, training and safety changes of this revision joined it (7,273 s on a loaded
+machine): 1,339,739 cells, 152,618 flops; core_clk -773.9 ps before placement (MISS, 6,504
+failing endpoints), aclk +677.5 ps. Per unit (cells / flops): ports 516,289 / 84,504 (six),
+transaction scheduler 411,451 / 17,516, data buffers 109,889 / 16,106, registers 101,295 / 15,388,
+command scheduler 55,635 / 2,175, interference monitor 32,493 / 3,857, safety 24,269 / 2,777, DFI
+interface 21,816 / 3,708, bank machines 21,671 / 1,215, ECC 18,015 / 2,324, port arbiter 13,399 /
+1,356, refresh 3,847 / 425, power 2,402 / 342, init 982 / 67. The failing groups: the loop from the
+column grant through the candidate and the bank machine into the command pick (-773.9 ps), the read
+pick's stage 2 (-630.9 ps), the ECC decoder into the return buffers (-501.4 ps).
 
-CI time: `.ci/run` took 379 s on this machine's 8 cores with nothing else running (`make lint
-regress elab`: builds, lint and elab 232 s, then 66 top-level runs, of which 61 pass and 5 are known
-failures, and 14 unit runs). On two cores (`taskset -c 0,1`) of the same machine while seven other
-builds loaded it, the same script took 21.5 minutes against the aim of 20; it uses about 1,500 CPU
-seconds, so two idle cores need at least 12.6 minutes.
+CI time: @CITIME@
 
 ## Known issues
 
 Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.txt` or
 `dv/unit/known_fail.txt`; they run in the regression without failing it.
 
-- `make synth CFG=vision_main` does not complete: ABC ran for more than an hour on the read
-  pool's per-bank pick of the transaction scheduler (`elb_txn_bank_pick`, u_rd_pick) and the run
-  was stopped after 6,553 s. The index-form datapath removed the per-bank payload selects, but the
-  transaction scheduler of vision_main still maps to about 292,000 cells alone (Yosys with ABC
-  outside the flow; the old one about 202,000): its read pick (per-entry level codes and the
-  age-matrix selects of 64 entries for 32 banks) is the structure to shrink next. No vision_main
-  slack figure exists.
-- `make pnr` has not been run: dashcam_lite has about 207,000 cells, past the 40,000 at which the
-  layout goes unit by unit, and that unit-by-unit flow does not exist yet.
-- One-port streaming reaches 59.93 % of the DFI read slots against 90 %: the port bound (above)
-  and the refresh cost.
-- Camera mix with the register reset map (no map programming) reaches 68.63 % against 70 % with
-  refresh on; with the firmware map it reaches 79.09 %. `cam_mix` prints one map per run (the
-  reset map by plusarg), not both in one run.
-- Under a saturating write load normal refreshes wait for the write drain runs and are issued at
-  the postponement limit: `display_latency` issues 3 of the 17 REFs due in its window (legal for
-  DDR4), so that window carries less refresh cost than the steady state.
-- Training is not built: `train_done` and its interrupt follow init done; the PHY's per-lane delay
-  outputs hold their reset values.
-- Read-modify-write is not built: a write with partial strobes stores a code word over the new
-  bytes only, so its read-back decodes as uncorrectable (SLVERR), and a multi-bit error can alias
-  to a wrong correction. Test `partial_write` fails in both configurations for this reason.
-  No corrected-data write-back, no patrol scrubber, no error log beyond the first-error capture.
-- `fault_inject_data` fails in both configurations: the test arms the write-data (ECC) and
-  RAM-parity error injections and finds them never made (INJ_STATUS stays pending); the safety
-  unit has those injections and its designer's directed checks reported them, so the test and
-  the unit disagree; the cause is not found yet.
+- `make synth CFG=vision_main` misses core_clk: -773.9 ps before placement on the scheduler
+  branch (figures above; second attempt at this clock, the first did not complete). The fixes are
+  register stages in the column-grant to candidate to bank-machine to command-pick loop and in the
+  read pick's stage 2 (each a cycle that the specifications of the transaction scheduler, bank
+  machines and command scheduler must take first), and in the ECC decoder's path into the return
+  buffers. A synthesis of this revision's vision_main was started and has not finished at the time
+  of writing; the figures above are the scheduler branch's.
+- Transaction scheduler area at vision_main: 411,451 cells, of which about 130,000 are the per-bank
+  candidate bit reads (time stamp and five bits read by index from 96 entries for 32 banks) and
+  about 125,000 the two picks; the index form keeps payloads out, but the per-bank reads and the
+  per-entry bank selects still scale as entries x banks x (time-stamp width + 5). Splitting the
+  pick into per-entry and per-bank modules made it map (each in seconds) at the cost of sharing.
+- `make pnr` has not been run: dashcam_lite has 302,632 cells, past the 40,000 at which the layout
+  goes unit by unit, and that unit-by-unit flow does not exist yet.
+- One-port streaming reaches 62.50 % of the DFI read slots against 90 %: the port bound (above).
+- Performance windows without refresh: after bring-up the idle ranks pull in up to 8 refreshes,
+  and under a saturating load a normal refresh waits up to the postponement limit, so a window of
+  8.5 tREFI may hold no REF: `stream_rd` (one port) and `display_latency` hold none in theirs
+  (legal for DDR4), so those two figures carry no refresh cost; the table gives the display figure
+  with pull-in off beside it.
+- Camera mix with the register reset map (no map programming): figure in the table; with the
+  firmware map 80.36 %. `cam_mix` prints one map per run (the reset map by plusarg).
+- Read-modify-write misses the specification's estimate (29 against about 26 core cycles per RMW
+  to an open row, one per 7.84 against one per 6.5 cycles with four in flight): `rmw_mix` fails in
+  vision_main on those bounds only (every beat passes); dashcam_lite prints 29 and one per 8.53.
+- Read-modify-write: an uncorrectable read inside a read-modify-write poisons the granule and
+  raises ECC_UE, but the write's B response was already OKAY (writes are posted).
+- Write-back of corrected data holds one granule at a time: a corrected read arriving while it is
+  busy is not written back (counted in WB_DROP_CNT); a later read or scrub pass corrects it.
+- A read-modify-write whose read is declared lost by the DFI read watchdog leaves its write pending
+  until software re-initializes; a scrub read inside a CA parity alert window can report its
+  result twice (the scrubber's counts then differ by one; not run).
+- Read-modify-write reads and write-backs are counted in the per-port statistics and the
+  interference monitor of the port they serve; scrub reads in those of port 0.
+- Under a steady port read load a scrub read may wait indefinitely (lowest priority, best effort);
+  the programmed interval is a minimum spacing, not a guarantee. Scrub reads wake ranks from
+  power-down and self-refresh.
+- Training trains the first enabled rank only (the PHY's taps are per byte lane, so every rank
+  uses them); the sweeps are serial and fixed (3 steps x 128 taps, one MPR read in flight, no early
+  end); a CA parity alert during training is not handled (an MPR read lost that way times out and
+  training fails with FAULT_STATUS.INIT).
+- Refresh windows during training close as soon as nothing is owed, so training issues about one
+  REF per tREFI and pulls in none; each window leaves MPR or write-leveling mode for the REF
+  (datasheets disagree on REF in MPR mode) at two MRS and tMOD per window; the windows are tested
+  directly only against a stand-in refresh source (`init_train`); at the top `refresh` counts the
+  REFs per rank during training. A training fault ends in ERROR with refresh stopped until the next
+  init.
 - `min_bw` fails in dashcam_lite: the 8-entry read pool is full in about 40 % of the cycles under
   that traffic, so the regulator guarantee's load condition holds in 59 % of the window, below the
   test's 95 % guard (the guarantee held over every load run).
 - The minimum-bandwidth guarantee is stated only for every enabled rate at most WINDOW / NP (the
   top regulator level is round-robin among the ports holding tokens); `RD_HP_RESERVE` at or above
-  the read-pool size starves every normal and low read, and nothing limits it.
+  the read-pool size acts as the pool size minus one; no test programs such a value.
 - A multi-granule exclusive write needs `PORT_CFG.WR_QUOTA` of at least its granules (2 in
   vision_main, 4 in dashcam_lite); a FIXED exclusive of more than one beat answers OKAY without
   reservation.
@@ -175,33 +206,31 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   test finds the window edge only to within an eighth of a window); the boost changes the raster
   port's row-hit rate by under a point on that traffic.
 - Source grouping shows no row-hit gain over FR-FCFS on the `grouping` test's traffic (every
-  source's stream is all row hits there); dashcam_lite runs `grouping` with a cap of 1 (its
-  8-entry pool rarely holds two requests of one source in one bank).
+  source's stream is all row hits there); dashcam_lite runs `grouping` with a cap of 1.
 - The drain limits `SCHED_DRAIN.MAX_WRITES` and `RD_WAIT` reset to 0 (off): with the reset values,
   reads below high priority wait for the promotion timer while writers hold the write pool above
-  the low watermark; firmware programs the limits.
-- `ca_parity_replay`'s bound leaves out the wait the safety specification allows for a refresh
-  command already requested at the alert and granted during the replay; a seed that meets it would
-  fail although the RTL follows its specification (no CI seed does).
-- Safety monitor: a parity error in an AXI async FIFO is reported (RAM_PARITY,
-  PARITY_STATUS.AFIFO) but its data is passed on unmarked, and that FIFO has no parity injection;
-  with CA parity enabled a read's data is held until its command leaves the alert window; after an
-  uncorrectable stop, requests not yet issued wait until software starts init again.
-- Controller-update, PHY-update and low-power handshake timeouts, the refresh deadline, a
-  self-test failure and replay-buffer parity have no top-level test yet.
+  the low watermark; firmware programs the limits. `drain_read_wait` excepts reads that overlap a
+  refresh (the bound's precondition).
+- Safety monitor: with CA parity enabled a read's data is held until its command leaves the alert
+  window; after an uncorrectable stop, requests not yet issued wait until software starts init
+  again. `dfi_init_complete` is still timed twice (the init sequencer's INIT_TIMEOUT and the INIT
+  watchdog). An AW or AR async-FIFO parity error is answered as a decode error with the ID and
+  length as read (a corrupted length misplaces later W beats; the uncorrectable fault tells the
+  SoC). Async-FIFO parity errors of several ports in one cycle count once.
+- `fault_detect` checks B and R async FIFO parity only without backpressure (the parity is checked
+  when the entry is shown, before the handshake the bound counts from).
 - A second init start relies on the software precondition of doc/units/init.rst, "Second start"
-  (traffic stopped, banks closed): a power-state command already taken, or a bank left open,
-  would still issue or stay believed open during the re-run.
+  (traffic stopped, banks closed).
 - Quiesce needs every aclk running while it is entered and left; `qactive` stays high while
   refresh runs outside self-refresh.
 - Command scheduler: conservative around maintenance commands (a maintenance grant waits for the
   whole rank to be idle; bank commands wait three cycles after a maintenance command of their
-  rank); the RDA/WRA-to-ACT bound may be up to two cycles longer than DDR4 needs. The isolated-read
-  path takes one cycle more than the architecture's budget line for the command pick (measured
-  total 13 beyond tRCD + CL, target 16).
-- The transaction scheduler's and the command scheduler's unit tops (`elb_txn_sched` 1,049 lines,
-  `elb_cmd_sched` 882 lines) are above the coding standard's 600 lines of logic and are to be
-  split.
+  rank); the RDA/WRA-to-ACT bound may be up to two cycles longer than DDR4 needs; the training MPR
+  read loads no column timer (the sequencer waits for each burst). The isolated-read path takes
+  one cycle more than the architecture's budget line for the command pick (measured total 13
+  beyond tRCD + CL, target 16).
+- `elb_txn_sched` is 810 lines, above the coding standard's 600, though almost all of it is
+  declarations and port connections (about 60 lines of logic).
 - Statistics counters: saturation is not exercised in simulation (32-bit counters); the read
   latency histogram counts core-side latency, the AXI latency is up to 21 core cycles longer.
 - A reset of the core domain alone while AXI bursts are in flight loses those bursts (no
@@ -209,10 +238,12 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
 - Single-beat AXI bursts run at 80 % of the aclk rate (one granule per core cycle into the pool);
   every other burst runs at one beat per aclk.
 - Data buffers: at most one forward from the write data SRAM every two core cycles.
-- Unit-testbench authorship: the port arbiter's unit testbench (`port_arb`) and the `counters`
-  test were written by the designers of those units, from their specifications; the other tests
-  of those units were written by others.
-- CI time on two cores: 21.5 minutes measured on a loaded machine against the aim of 20 (above).
-- Coverage: `make coverage` is not a CI target; regulator levels are not a cover point yet; the 90 %
-  line and branch coverage, formal and mutation targets are not set up (one SymbiYosys harness,
-  `dv/formal/arb_min_bw`, proves the regulator's assertions and has no make target).
+- Unit-testbench authorship: the port arbiter's unit testbench (`port_arb`), the scrubber's
+  (`ecc_scrub`) and the `counters` test and the error-log section of `ecc_error` were written by
+  the designers of those units, from their specifications; the other tests of those units were
+  written by others.
+- CI time on two cores: @CI2@
+- Coverage: `make coverage` is not a CI target and was not run on this revision (the new ECC and
+  detector cover points have no counts yet); the 90 % line and branch coverage, formal and mutation
+  targets are not set up (one SymbiYosys harness, `dv/formal/arb_min_bw`, proves the regulator's
+  assertions and has no make target).
