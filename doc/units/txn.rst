@@ -226,8 +226,9 @@ Timing rules (``g`` = a cycle in which ``col_rd_i`` shows a column command for e
    read/write rule admits it: a read when the scheduler is not draining, or no write is eligible,
    or the read is high priority; a write when draining or when no read is eligible (both as seen
    at ``k``), and no read is inserted into the same bank in ``k``. Its ``row_hit`` in ``k + 1`` is
-   the open-row table's answer for its address (state at the start of ``k + 1``), ``more_hits`` is
-   0, ``C2[b]`` is invalid in ``k + 1`` and ``k + 2``.
+   the open-row table's answer for its address, and its same-source bit (for the pick levels,
+   ``grp`` and the grouping cap) the last-served table's answer for its source (both state at the
+   start of ``k + 1``); ``more_hits`` is 0, ``C2[b]`` is invalid in ``k + 1`` and ``k + 2``.
 4. Otherwise a newly inserted entry can be the candidate from ``k + 4`` (insertion stage in
    ``k + 1``, stage 1 in ``k + 2``, stage 2 in ``k + 3``), or from ``k + 3`` when it was inserted
    into an empty bank but the read/write rule did not admit the fast path.
@@ -239,8 +240,9 @@ Timing rules (``g`` = a cycle in which ``col_rd_i`` shows a column command for e
    GROUPING with ``group_cap != 0``, the shown entry is not ``prio``, and:
 
    * in a cycle without a column grant in bank ``b``: the shown entry belongs to the bank's
-     last-served source, an entry of another source in the same pool of the bank is eligible,
-     and the run has reached the cap (mode *capped*);
+     last-served source, an entry of another source in the same pool of the bank is eligible
+     (source as (pool, ``port``, ``id``); an entry of the fast path in its insertion stage counts
+     by its source, as in rule 3), and the run has reached the cap (mode *capped*);
    * in the cycle of a column grant in bank ``b`` that continues the run (the granted entry is of
      the last-served source): as above, with the run counted after the grant (mode *capped*, or
      the run one below the cap);

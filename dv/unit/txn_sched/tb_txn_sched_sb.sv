@@ -333,8 +333,15 @@ module tb_txn_sched_sb #(
     return grp_on() && (run_b[b] >= int'(csr_i.sched.group_cap));
   endfunction
 
+  // Same-source bit: in its insertion stage (shown only by the fast path) an entry has no
+  // registered bit yet; the design uses the last-served table's answer of that cycle for it.
   function automatic bit same_of(input int pool, input int idx);
-    return (pool == 0) ? r_same[idx] : w_same[idx];
+    if (pool == 0) begin
+      if (r_ins[idx] == cyc - 1) return ls_src(r_b[idx], 0, r_port[idx], r_id[idx]);
+      return r_same[idx];
+    end
+    if (w_ins[idx] == cyc - 1) return ls_src(w_b[idx], 1, w_port[idx], w_id[idx]);
+    return w_same[idx];
   endfunction
   function automatic bit hit_of(input int pool, input int idx);
     return (pool == 0) ? r_hit[idx] : w_hit[idx];
@@ -585,9 +592,9 @@ module tb_txn_sched_sb #(
   // Another source than the bank's last-served one has an eligible entry of the pool in bank b.
   function automatic bit other_src_eligible(input int pool, input int b);
     if (pool == 0) begin
-      for (int r = 0; r < RN; r++) if (r_el[r] && r_b[r] == b && !r_same[r]) return 1'b1;
+      for (int r = 0; r < RN; r++) if (r_el[r] && r_b[r] == b && !same_of(0, r)) return 1'b1;
     end else begin
-      for (int w = 0; w < WN; w++) if (w_el[w] && w_b[w] == b && !w_same[w]) return 1'b1;
+      for (int w = 0; w < WN; w++) if (w_el[w] && w_b[w] == b && !same_of(1, w)) return 1'b1;
     end
     return 1'b0;
   endfunction
