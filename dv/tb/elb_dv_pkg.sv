@@ -125,6 +125,8 @@ package elb_dv_pkg;
   `include "elb_test_training.svh"
   // Fault detectors
   `include "elb_test_fault_detect.svh"
+  // Self-test failure
+  `include "elb_test_bist_fail.svh"
   // Test selection by name (+TEST=<name>); null for an unknown name.
   function automatic elb_test_base create_test(string name, elb_tb_env env);
     elb_test_smoke t_smoke;
@@ -171,6 +173,8 @@ package elb_dv_pkg;
     elb_test_training t_trn;
     // Fault detectors
     elb_test_fault_detect t_fd;
+    // Self-test failure
+    elb_test_bist_fail t_bf;
     case (name)
       "refresh": begin
         t_ref = new(env);
@@ -333,6 +337,11 @@ package elb_dv_pkg;
       "fault_detect": begin
         t_fd = new(env);
         return t_fd;
+      end
+      // Self-test failure
+      "bist_fail": begin
+        t_bf = new(env);
+        return t_bf;
       end
       default: return null;
     endcase

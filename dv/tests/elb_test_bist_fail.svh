@@ -1,0 +1,187 @@
+// elb_test_bist_fail: the ECC boot self-test's failure at the top level, from the safety monitor
+// specification ("Fault reporting", class BIST; "ECC boot self-test", "Self-test failure
+// injection") and the init unit's (sequence, ERROR, second start). A normal bring-up (the
+// self-test passes); a second start on a quiesced channel with BIST_CTRL.INJECT set: the self-test
+// fails at step 0, FAULT_STATUS.BIST, its counter, fault_ue and the fault interrupt, init done and
+// training done low, no training-done interrupt, no INIT fault. The self-test's start is not on a
+// pin: the detector table places it tZQinit after the ZQCL of init on the DFI, the init unit's
+// sequence in the cycle after that ZQCL's grant; so fault_ue must rise after the last ZQCL of init
+// on the DFI and at most tZQinit + 4 (step 0) + 8 (reporting) cycles after it. Then INJECT and the
+// fault cleared and a third start: the self-test passes, init and training complete, and written
+// data read back through every port is checked by the scoreboard.
+class elb_test_bist_fail extends elb_test_safety_base;
+  localparam int unsigned CLS = elb_pkg::ELB_FLT_BIST;
+  localparam int unsigned STEP_CYC = 4;  // a step is checked 4 cycles after the previous one
+  localparam int unsigned BIST_CYC = 64;  // 16 steps
+  localparam int unsigned STEP_W = elb_reg_pkg::ELB_REG_BIST_STATUS_FAIL_STEP_W;
+
+  bit [63:0] base;
+
+  function new(elb_tb_env e);
+    super.new(e, "bist_fail");
+  endfunction
+
+  function void check(bit ok, string msg);
+    if (!ok) env.error(msg);
+    else env.sb.n_pass++;
+  endfunction
+
+  task bist_status(output bit done, output bit fail, output int unsigned step);
+    bit [31:0] v;
+    rd_reg(REG_BIST_STATUS, v);
+    done = v[elb_reg_pkg::ELB_REG_BIST_STATUS_DONE_LSB];
+    fail = v[elb_reg_pkg::ELB_REG_BIST_STATUS_FAIL_LSB];
+    step = 32'(v[elb_reg_pkg::ELB_REG_BIST_STATUS_FAIL_STEP_LSB+:STEP_W]);
+  endtask
+
+  // A passed self-test, init and training done, no BIST fault.
+  task expect_pass(string what);
+    bit done, fail;
+    int unsigned step;
+    bit [31:0] st;
+    bist_status(done, fail, step);
+    check(done && !fail, $sformatf(
+          "%s: BIST_STATUS DONE %0d FAIL %0d, expected 1 and 0", what, done, fail));
+    fault_status(st);
+    check(!st[CLS] && !env.vif.fault_ue, $sformatf(
+          "%s: FAULT_STATUS %08h, fault_ue %0d with a passing self-test", what, st, env.vif.fault_ue
+          ));
+    rd_reg(elb_reg_pkg::ELB_REG_STATUS_OFFSET, st);
+    check(
+        st[elb_reg_pkg::ELB_REG_STATUS_INIT_DONE_LSB] &&
+          st[elb_reg_pkg::ELB_REG_STATUS_TRAIN_DONE_LSB],
+        $sformatf("%s: STATUS %08h, init done or training done low", what, st));
+  endtask
+
+  task traffic(bit [63:0] a);
+    env.fill(0, a, 64'h1000);
+    for (int unsigned p = 0; p < env.cfg.num_ports; p++)
+      env.axi[p].push(burst(p, 0, a + 64'(p) * 64'h200, 4 * env.cfg.gran_bytes, 8'(p)));
+    finish();
+  endtask
+
+  task start_init();
+    wr_reg(elb_reg_pkg::ELB_REG_INIT_CTRL_OFFSET,
+           32'(1) << elb_reg_pkg::ELB_REG_INIT_CTRL_START_LSB);
+  endtask
+
+  // The start with INJECT set: the self-test fails at step 0.
+  task fail_case();
+    int unsigned cnt0, cnt, n0, step, zqinit;
+    longint unsigned t_zq, t_ue, hi;
+    bit done, fail, ok;
+    bit [31:0] st;
+    zqinit = cyc(env.cfg.tm.zqinit);
+    fault_count(CLS, cnt0);
+    n0 = env.fault_ue_rise_q.size();
+    wr_reg(REG_BIST_CTRL,
+           (32'(1) << elb_reg_pkg::ELB_REG_BIST_CTRL_EN_LSB) |
+           (32'(1) << elb_reg_pkg::ELB_REG_BIST_CTRL_INJECT_LSB));
+    rd_reg(REG_BIST_CTRL, st);
+    check(st[1:0] == 2'b11, $sformatf("BIST_CTRL reads %08h after EN and INJECT were written", st));
+    // The bring-up left its INIT_DONE and APPLY_DONE interrupt bits set.
+    wr_reg(elb_reg_pkg::ELB_REG_IRQ_STATUS_OFFSET, 32'h7);
+    env.mlog.ev.delete();
+    env.mlog.on = 1;
+    start_init();
+    wait_grow(env.fault_ue_rise_q, n0, env.fw.init_timeout, ok);
+    env.mlog.on = 0;
+    t_zq = env.mlog.last(elb_dfi_ev::EV_ZQCL);
+    if (!ok) begin
+      env.error("self-test failure injection: fault_ue did not rise");
+    end else if (t_zq == 0) begin
+      env.error("self-test failure injection: fault_ue rose with no ZQCL of init on the DFI");
+    end else begin
+      t_ue = env.fault_ue_rise_q[n0];
+      hi   = t_zq + zqinit + STEP_CYC + FAULT_BOUND;
+      if (t_ue <= t_zq || t_ue > hi)
+        env.error($sformatf(
+                  "%s: fault_ue %0d cycles after the last ZQCL of init, bound 1 to %0d",
+                  "self-test failure",
+                  longint'(t_ue) - longint'(t_zq),
+                  hi - t_zq
+                  ));
+      else begin
+        env.sb.n_pass++;
+        note($sformatf(
+             "%s: fault_ue %0d cycles after the last ZQCL of init (%s %0d + %0d + %0d)",
+             "self-test failure",
+             t_ue - t_zq,
+             "bound tZQinit + step 0 + reporting:",
+             zqinit,
+             STEP_CYC,
+             FAULT_BOUND
+             ));
+      end
+    end
+    // The rest of the self-test's 64 cycles, then the state of ERROR.
+    env.wait_core(BIST_CYC + 16);
+    check(env.vif.fault_ue, "self-test failure: fault_ue low while FAULT_STATUS.BIST is set");
+    check(env.vif.irq, "self-test failure: irq low with the BIST fault interrupt enabled");
+    bist_status(done, fail, step);
+    check(done && fail && step == 0, $sformatf(
+          "self-test failure: BIST_STATUS DONE %0d FAIL %0d FAIL_STEP %0d, expected 1, 1, 0",
+          done,
+          fail,
+          step
+          ));
+    fault_status(st);
+    check(st[CLS], $sformatf("self-test failure: FAULT_STATUS %08h without BIST", st));
+    check(!st[elb_pkg::ELB_FLT_INIT], $sformatf(
+          "self-test failure: FAULT_STATUS %08h has INIT (the self-test reports BIST only)", st));
+    fault_count(CLS, cnt);
+    check(cnt > cnt0, $sformatf("self-test failure: FAULT_CNT[%0d] %0d, was %0d", CLS, cnt, cnt0));
+    note($sformatf("self-test failure: FAULT_CNT[%0d] %0d -> %0d", CLS, cnt0, cnt));
+    // Init stays in ERROR: no done, no training-done interrupt however long the test waits.
+    env.wait_core(4000);
+    rd_reg(elb_reg_pkg::ELB_REG_STATUS_OFFSET, st);
+    check(
+        !st[elb_reg_pkg::ELB_REG_STATUS_INIT_BUSY_LSB] &&
+          !st[elb_reg_pkg::ELB_REG_STATUS_INIT_DONE_LSB] &&
+          !st[elb_reg_pkg::ELB_REG_STATUS_TRAIN_DONE_LSB],
+        $sformatf(
+        "self-test failure: STATUS %08h, expected init not busy, not done, training not done", st));
+    rd_reg(elb_reg_pkg::ELB_REG_IRQ_STATUS_OFFSET, st);
+    check(
+        !st[elb_reg_pkg::ELB_REG_IRQ_STATUS_INIT_DONE_LSB] &&
+          !st[elb_reg_pkg::ELB_REG_IRQ_STATUS_TRAIN_DONE_LSB] &&
+          st[elb_reg_pkg::ELB_REG_IRQ_STATUS_FAULT_LSB+CLS],
+        $sformatf(
+        "self-test failure: IRQ_STATUS %08h, expected the BIST fault and no init or training done",
+        st
+        ));
+    // Injection off, fault cleared: both outputs fall.
+    wr_reg(REG_BIST_CTRL, 32'(1) << elb_reg_pkg::ELB_REG_BIST_CTRL_EN_LSB);
+    clear_faults(32'(1) << CLS);
+    env.wait_core(8);
+    fault_status(st);
+    check(!st[CLS], $sformatf("FAULT_STATUS %08h: BIST not cleared", st));
+    check(!env.vif.fault_ue && !env.vif.irq, $sformatf(
+          "fault_ue %0d, irq %0d after the BIST fault was cleared", env.vif.fault_ue, env.vif.irq));
+  endtask
+
+  virtual task run();
+    bit ok;
+    int unsigned cnt0, cnt;
+    base = 64'h0050_0000;
+    bring_up();
+    enable_fault_irq(16'(1) << CLS);
+    expect_pass("bring-up");
+    traffic(base);
+    quiesce_for_init();
+    fail_case();
+    // Third start, injection off: the self-test passes and the controller comes up.
+    fault_count(CLS, cnt0);
+    start_init();
+    env.fw.wait_train_done(ok);
+    check(ok, "start after the self-test failure: init and training did not complete");
+    expect_pass("start after the self-test failure");
+    fault_count(CLS, cnt);
+    check(cnt == cnt0, $sformatf(
+          "FAULT_CNT[%0d] %0d, was %0d, with a passing self-test", CLS, cnt, cnt0));
+    env.fw.program_sched();
+    env.fw.enable_ports(8'((1 << env.cfg.num_ports) - 1));
+    traffic(base + 64'h10_0000);
+    note("self-test failure and recovery checked");
+  endtask
+endclass
