@@ -4,11 +4,12 @@
 // self-test passes); a second start on a quiesced channel with BIST_CTRL.INJECT set: the self-test
 // fails at step 0, FAULT_STATUS.BIST, its counter, fault_ue and the fault interrupt, init done and
 // training done low, no training-done interrupt, no INIT fault. The self-test's start is not on a
-// pin: the detector table places it tZQinit after the ZQCL of init on the DFI, the init unit's
-// sequence in the cycle after that ZQCL's grant; so fault_ue must rise after the last ZQCL of init
-// on the DFI and at most tZQinit + 4 (step 0) + 8 (reporting) cycles after it. Then INJECT and the
-// fault cleared and a third start: the self-test passes, init and training complete, and written
-// data read back through every port is checked by the scoreboard.
+// pin: the init unit's sequence starts it in the cycle after the grant of the last ZQCL of init,
+// which the command scheduler's timing model puts on the DFI two cycles after its grant; so
+// fault_ue must rise 4 (step 0) + 3 to 4 + 8 (reporting) cycles after the cycle before that ZQCL
+// on the DFI (the detector table's tZQinit after the ZQCL is printed beside it). Then INJECT and
+// the fault cleared and a third start: the self-test passes, init and training complete, and
+// written data read back through every port is checked by the scoreboard.
 class elb_test_bist_fail extends elb_test_safety_base;
   localparam int unsigned CLS = elb_pkg::ELB_FLT_BIST;
   localparam int unsigned STEP_CYC = 4;  // a step is checked 4 cycles after the previous one
@@ -68,7 +69,7 @@ class elb_test_bist_fail extends elb_test_safety_base;
   // The start with INJECT set: the self-test fails at step 0.
   task fail_case();
     int unsigned cnt0, cnt, n0, step, zqinit;
-    longint unsigned t_zq, t_ue, hi;
+    longint unsigned t_zq, t_bs, t_ue, lo, hi;
     bit done, fail, ok;
     bit [31:0] st;
     zqinit = cyc(env.cfg.tm.zqinit);
@@ -92,27 +93,39 @@ class elb_test_bist_fail extends elb_test_safety_base;
     end else if (t_zq == 0) begin
       env.error("self-test failure injection: fault_ue rose with no ZQCL of init on the DFI");
     end else begin
+      // The command scheduler puts a command granted in g on the DFI in g + 2; init enters
+      // BIST, with the start pulse, in g + 1; step 0 is checked 4 cycles after the start.
+      t_bs = t_zq - 1;
       t_ue = env.fault_ue_rise_q[n0];
-      hi   = t_zq + zqinit + STEP_CYC + FAULT_BOUND;
-      if (t_ue <= t_zq || t_ue > hi)
+      lo   = t_bs + STEP_CYC + FAULT_OUT_LAT;
+      hi   = t_bs + STEP_CYC + FAULT_BOUND;
+      if (t_ue < lo || t_ue > hi)
         env.error($sformatf(
-                  "%s: fault_ue %0d cycles after the last ZQCL of init, bound 1 to %0d",
+                  "%s: fault_ue %0d cycles after the self-test's start, bound %0d + %0d to %0d",
                   "self-test failure",
-                  longint'(t_ue) - longint'(t_zq),
-                  hi - t_zq
+                  longint'(t_ue) - longint'(t_bs),
+                  STEP_CYC,
+                  FAULT_OUT_LAT,
+                  STEP_CYC + FAULT_BOUND
                   ));
       else begin
         env.sb.n_pass++;
         note($sformatf(
-             "%s: fault_ue %0d cycles after the last ZQCL of init (%s %0d + %0d + %0d)",
+             "%s: fault_ue %0d cycles after the self-test's start (specified %0d + %0d, %s %0d)",
              "self-test failure",
-             t_ue - t_zq,
-             "bound tZQinit + step 0 + reporting:",
-             zqinit,
+             t_ue - t_bs,
              STEP_CYC,
-             FAULT_BOUND
+             FAULT_OUT_LAT,
+             "at most",
+             STEP_CYC + FAULT_BOUND
              ));
       end
+      // The detector table's reading, the start tZQinit after the ZQCL on the DFI, for the log.
+      note($sformatf(
+           "self-test failure: fault_ue %0d cycles after the last ZQCL of init, tZQinit %0d",
+           t_ue - t_zq,
+           zqinit
+           ));
     end
     // The rest of the self-test's 64 cycles, then the state of ERROR.
     env.wait_core(BIST_CYC + 16);
