@@ -1,15 +1,15 @@
 // elb_test_bist_fail: the ECC boot self-test's failure at the top level, from the safety monitor
 // specification ("Fault reporting", class BIST; "ECC boot self-test", "Self-test failure
 // injection") and the init unit's (sequence, ERROR, second start). A normal bring-up (the
-// self-test passes); a second start on a quiesced channel with BIST_CTRL.INJECT set: the self-test
-// fails at step 0, FAULT_STATUS.BIST, its counter, fault_ue and the fault interrupt, init done and
-// training done low, no training-done interrupt, no INIT fault. The self-test's start is not on a
-// pin: the init unit's sequence starts it in the cycle after the grant of the last ZQCL of init,
-// which the command scheduler's timing model puts on the DFI two cycles after its grant; so
-// fault_ue must rise 4 (step 0) + 3 to 4 + 8 (reporting) cycles after the cycle before that ZQCL
-// on the DFI (the detector table's tZQinit after the ZQCL is printed beside it). Then INJECT and
-// the fault cleared and a third start: the self-test passes, init and training complete, and
-// written data read back through every port is checked by the scoreboard.
+// self-test passes); BIST_CTRL.INJECT set, traffic without a fault; a second start on a quiesced
+// channel: the self-test fails at step 0, FAULT_STATUS.BIST, its counter, fault_ue and the fault
+// interrupt, init done and training done low, no training-done interrupt, no INIT fault. The
+// self-test's start is not on a pin: the init unit's sequence starts it in the cycle after the
+// grant of the last ZQCL of init, which the command scheduler's timing model puts on the DFI two
+// cycles after its grant; so fault_ue must rise 4 (step 0) + 3 to 4 + 8 (reporting) cycles after
+// the cycle before that ZQCL on the DFI (the detector table's tZQinit after the ZQCL is printed
+// beside it). Then INJECT and the fault cleared and a third start: the self-test passes, init and
+// training complete, and written data read back through every port is checked by the scoreboard.
 class elb_test_bist_fail extends elb_test_safety_base;
   localparam int unsigned CLS = elb_pkg::ELB_FLT_BIST;
   localparam int unsigned STEP_CYC = 4;  // a step is checked 4 cycles after the previous one
@@ -61,6 +61,17 @@ class elb_test_bist_fail extends elb_test_safety_base;
     finish();
   endtask
 
+  // BIST_CTRL with the self-test enabled and INJECT as given, read back.
+  task set_inject(bit inj);
+    bit [31:0] v;
+    wr_reg(REG_BIST_CTRL,
+           (32'(1) << elb_reg_pkg::ELB_REG_BIST_CTRL_EN_LSB) |
+           (32'(inj) << elb_reg_pkg::ELB_REG_BIST_CTRL_INJECT_LSB));
+    rd_reg(REG_BIST_CTRL, v);
+    check(v[1:0] == {inj, 1'b1}, $sformatf("BIST_CTRL reads %08h, written EN 1, INJECT %0d", v, inj
+          ));
+  endtask
+
   task start_init();
     wr_reg(elb_reg_pkg::ELB_REG_INIT_CTRL_OFFSET,
            32'(1) << elb_reg_pkg::ELB_REG_INIT_CTRL_START_LSB);
@@ -75,11 +86,6 @@ class elb_test_bist_fail extends elb_test_safety_base;
     zqinit = cyc(env.cfg.tm.zqinit);
     fault_count(CLS, cnt0);
     n0 = env.fault_ue_rise_q.size();
-    wr_reg(REG_BIST_CTRL,
-           (32'(1) << elb_reg_pkg::ELB_REG_BIST_CTRL_EN_LSB) |
-           (32'(1) << elb_reg_pkg::ELB_REG_BIST_CTRL_INJECT_LSB));
-    rd_reg(REG_BIST_CTRL, st);
-    check(st[1:0] == 2'b11, $sformatf("BIST_CTRL reads %08h after EN and INJECT were written", st));
     // The bring-up left its INIT_DONE and APPLY_DONE interrupt bits set.
     wr_reg(elb_reg_pkg::ELB_REG_IRQ_STATUS_OFFSET, 32'h7);
     env.mlog.ev.delete();
@@ -164,7 +170,7 @@ class elb_test_bist_fail extends elb_test_safety_base;
         st
         ));
     // Injection off, fault cleared: both outputs fall.
-    wr_reg(REG_BIST_CTRL, 32'(1) << elb_reg_pkg::ELB_REG_BIST_CTRL_EN_LSB);
+    set_inject(0);
     clear_faults(32'(1) << CLS);
     env.wait_core(8);
     fault_status(st);
@@ -175,12 +181,22 @@ class elb_test_bist_fail extends elb_test_safety_base;
 
   virtual task run();
     bit ok;
-    int unsigned cnt0, cnt;
+    bit [31:0] st;
+    int unsigned cnt0, cnt, n_ue;
     base = 64'h0050_0000;
     bring_up();
     enable_fault_irq(16'(1) << CLS);
     expect_pass("bring-up");
+    // INJECT acts at the next self-test only: set now, the traffic sees no fault.
+    n_ue = env.fault_ue_rise_q.size();
+    set_inject(1);
     traffic(base);
+    fault_status(st);
+    check(st[15:0] == 0 && env.fault_ue_rise_q.size() == n_ue, $sformatf(
+          "BIST_CTRL.INJECT set in DONE: FAULT_STATUS %08h, fault_ue rose %0d times under traffic",
+          st,
+          env.fault_ue_rise_q.size() - n_ue
+          ));
     quiesce_for_init();
     fail_case();
     // Third start, injection off: the self-test passes and the controller comes up.
