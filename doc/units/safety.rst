@@ -141,8 +141,9 @@ the handshake).
      - ECC boot self-test (init): a mismatch of the expected syndrome class
      - 1
      - in the cycle the failing step is checked: ``4 * (s + 1)`` cycles after the self-test's
-       start for step ``s`` (16 steps, 64 cycles in all); the init sequencer starts it once the
-       ZQCL of init has completed (tZQinit after the ZQCL on the DFI)
+       start for step ``s`` (16 steps, 64 cycles in all); the init sequencer starts it in the
+       cycle after the grant of the last ZQCL of init (the self-test does not touch DRAM, so it
+       does not wait for tZQinit)
    * - ``DECERR``
      - CE
      - port: AXI address beyond the capacity

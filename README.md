@@ -105,7 +105,7 @@ may hold none); every test trains at bring-up; every figure names the command th
 | display worst read latency, display at top QoS, five ports saturating, one refresh excepted | <= 250 core cycles | 60 (60 over all reads; DQ 86.8 %) | 0 of 17 due | `make test CFG=vision_main TEST=display_latency SEED=1` |
 | same, no refresh pulled in (so that the window carries refreshes) | <= 250 core cycles | @DISPNOPULL@ | @DISPNOPULLREF@ | `make test CFG=vision_main TEST=display_latency SEED=1 PLUSARGS=+DV_REF_PULLIN=0` |
 | source grouping: row-hit rate FR-FCFS / grouping, mean same-source run | | 96.97 % / 96.97 %, run 1.00 -> 2.74 (cap 4) | 12 (whole run) | `make test CFG=vision_main TEST=grouping SEED=1` |
-| worst normal read under continuous writes (drain limits 16 writes, 64 cycles), reads overlapping a refresh excepted | within the bound of doc/units/txn.rst | @DRW@ | | `make test CFG=vision_main TEST=drain_read_wait SEED=1` |
+| worst normal read under continuous writes (drain limits 16 writes, 64 cycles), reads overlapping a refresh excepted | within the bound of doc/units/txn.rst | 94 against 139 core cycles (32 without writes; 11 reads overlapping a refresh excepted) | | `make test CFG=vision_main TEST=drain_read_wait SEED=1` |
 | LOW port with a read reservation of 1.05 GB/s, other ports saturating (regulator on / off) | >= reservation | 1.737 / 1.375 GB/s | 52 (whole run) | `make test CFG=vision_main TEST=min_bw SEED=1` |
 | read-modify-write, insertion to the merged write's grant / rate to open rows | about 26 cycles / one per 6.5 cycles (specification's estimate) | 29 / one per 7.84 cycles (MISS) | | `make test CFG=vision_main TEST=rmw_mix SEED=1` |
 | training (write leveling, read gate, read eye; 128 taps each, all lanes in parallel) | every lane within one tap of the true delay | met on every lane, 8,174 core cycles from the start to the interrupt | | `make test CFG=vision_main TEST=training SEED=1` |
