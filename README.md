@@ -101,9 +101,9 @@ may hold none); every test trains at bring-up; every figure names the command th
 | same, dashcam_lite | <= 16 core cycles | 13 / 13 | 6 | `make test CFG=dashcam_lite TEST=idle_read_latency SEED=1` |
 | DQ utilization, camera mix (firmware address map) | >= 70 % | 80.36 % | 12 of 17 due | `make test CFG=vision_main TEST=cam_mix SEED=3` |
 | row-hit rate, camera mix | | 78.01 % | 12 | `make test CFG=vision_main TEST=cam_mix SEED=3` |
-| DQ utilization, camera mix with the reset address map (no map programming) | >= 70 % | @CAMRESET@ | @CAMRESETREF@ | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_MAP_RESET +DV_CAM_LAYOUT=0"` |
+| DQ utilization, camera mix with the reset address map (no map programming) | >= 70 % | 69.81 % (MISS) | 12 of 17 due | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_MAP_RESET +DV_CAM_LAYOUT=0"` |
 | display worst read latency, display at top QoS, five ports saturating, one refresh excepted | <= 250 core cycles | 60 (60 over all reads; DQ 86.8 %) | 0 of 17 due | `make test CFG=vision_main TEST=display_latency SEED=1` |
-| same, no refresh pulled in (so that the window carries refreshes) | <= 250 core cycles | @DISPNOPULL@ | @DISPNOPULLREF@ | `make test CFG=vision_main TEST=display_latency SEED=1 PLUSARGS=+DV_REF_PULLIN=0` |
+| same, no refresh pulled in (so that the window carries refreshes) | <= 250 core cycles | 62 (160 over all reads, 15 reads overlapping a refresh excepted; DQ 87.0 %) | 3 of 17 due | `make test CFG=vision_main TEST=display_latency SEED=1 PLUSARGS=+DV_REF_PULLIN=0` |
 | source grouping: row-hit rate FR-FCFS / grouping, mean same-source run | | 96.97 % / 96.97 %, run 1.00 -> 2.74 (cap 4) | 12 (whole run) | `make test CFG=vision_main TEST=grouping SEED=1` |
 | worst normal read under continuous writes (drain limits 16 writes, 64 cycles), reads overlapping a refresh excepted | within the bound of doc/units/txn.rst | 94 against 139 core cycles (32 without writes; 11 reads overlapping a refresh excepted) | | `make test CFG=vision_main TEST=drain_read_wait SEED=1` |
 | LOW port with a read reservation of 1.05 GB/s, other ports saturating (regulator on / off) | >= reservation | 1.737 / 1.375 GB/s | 52 (whole run) | `make test CFG=vision_main TEST=min_bw SEED=1` |
@@ -139,7 +139,9 @@ interface 21,816 / 3,708, bank machines 21,671 / 1,215, ECC 18,015 / 2,324, port
 column grant through the candidate and the bank machine into the command pick (-773.9 ps), the read
 pick's stage 2 (-630.9 ps), the ECC decoder into the return buffers (-501.4 ps).
 
-CI time: @CITIME@
+CI time: `.ci/run` took 505 s on this machine's 8 cores while a vision_main synthesis ran beside it
+(`make lint regress elab`: builds, lint and elab 306 s, then 80 top-level runs, of which 78 pass and
+2 are known failures, and 20 unit runs). It was not measured on two cores for this revision.
 
 ## Known issues
 
@@ -166,8 +168,8 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   8.5 tREFI may hold no REF: `stream_rd` (one port) and `display_latency` hold none in theirs
   (legal for DDR4), so those two figures carry no refresh cost; the table gives the display figure
   with pull-in off beside it.
-- Camera mix with the register reset map (no map programming): figure in the table; with the
-  firmware map 80.36 %. `cam_mix` prints one map per run (the reset map by plusarg).
+- Camera mix with the register reset map (no map programming) reaches 69.81 % against 70 % with
+  refresh on (second attempt at the figure; 68.63 % before); with the firmware map 80.36 %. `cam_mix` prints one map per run (the reset map by plusarg).
 - Read-modify-write misses the specification's estimate (29 against about 26 core cycles per RMW
   to an open row, one per 7.84 against one per 6.5 cycles with four in flight): `rmw_mix` fails in
   vision_main on those bounds only (every beat passes); dashcam_lite prints 29 and one per 8.53.
@@ -242,7 +244,9 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   (`ecc_scrub`) and the `counters` test and the error-log section of `ecc_error` were written by
   the designers of those units, from their specifications; the other tests of those units were
   written by others.
-- CI time on two cores: @CI2@
+- CI time on two cores: not measured for this revision (80 top-level runs against 66 before); the
+  last measurement, 21.5 minutes on two loaded cores against the aim of 20, was on the previous
+  revision.
 - Coverage: `make coverage` is not a CI target and was not run on this revision (the new ECC and
   detector cover points have no counts yet); the 90 % line and branch coverage, formal and mutation
   targets are not set up (one SymbiYosys harness, `dv/formal/arb_min_bw`, proves the regulator's
