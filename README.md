@@ -90,7 +90,7 @@ Measured results, with refresh on (tREFI of the timing set, up to 8 refreshes po
 pulled in), each over a window of 8.5 tREFI that the test prints with its REF and ACT counts (the
 REF count of the window is in the table: with 8 pull-ins and 8 postponements a window of 8.5 tREFI
 may hold none); every test trains at bring-up; every figure names the command that measured it
-(from `make regress` on this revision):
+(from the runs of the CI lists on this revision, or the command named):
 
 | figure | target | measured | REF in window | make target |
 |---|---|---|---|---|
