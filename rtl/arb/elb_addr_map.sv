@@ -148,8 +148,9 @@ module elb_addr_map #(
 
   // Register fields outside csr.map are not used here.
   logic unused_csr;
-  assign unused_csr = ^{csr_i.tm, csr_i.dfi, csr_i.port, csr_i.sched, csr_i.init, csr_i.maint, csr_i.pwr,
-                        csr_i.qos, csr_i.safety, csr_i.cnt, csr_i.train, csr_i.rmw, csr_i.scrub,
+  assign unused_csr = ^{csr_i.tm, csr_i.dfi, csr_i.port, csr_i.sched, csr_i.init, csr_i.maint,
+                        csr_i.pwr, csr_i.qos, csr_i.safety, csr_i.cnt, csr_i.train, csr_i.rmw,
+                        csr_i.scrub,
                         csr_i.fault_inject};
 
   // ------------------------------------------------------------------------------------------

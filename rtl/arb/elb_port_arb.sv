@@ -186,10 +186,12 @@ module elb_port_arb #(
 
   // Register fields not used here (ports above NP, fields of other units).
   logic unused_csr;
-  assign unused_csr = ^{csr_i.tm, csr_i.dfi, csr_i.map, csr_i.sched, csr_i.init, csr_i.maint, csr_i.pwr,
+  assign unused_csr = ^{csr_i.tm, csr_i.dfi, csr_i.map, csr_i.sched, csr_i.init, csr_i.maint,
+                        csr_i.pwr,
                         csr_i.qos.intf_en, csr_i.qos.intf_irq_en, csr_i.qos.intf_window,
                         csr_i.qos.intf_thr, csr_i.qos.regulator, csr_i.safety, csr_i.cnt,
-                        csr_i.train, csr_i.rmw, csr_i.scrub, csr_i.fault_inject, csr_i.port.port_en, csr_i.port.wr_quota,
+                        csr_i.train, csr_i.rmw, csr_i.scrub, csr_i.fault_inject, csr_i.port.port_en,
+                        csr_i.port.wr_quota,
                         csr_i.port.arb_weight, csr_i.port.rd_timeout, csr_i.port.wr_timeout,
                         csr_i.port.excl_en};
 

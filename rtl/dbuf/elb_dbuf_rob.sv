@@ -3,8 +3,9 @@
 // Function: entries are reserved per granule (lowest free index) and chained per AXI ID; data
 //   (a fill from the ECC decoder or forwarded write data) is bypassed to the output when its
 //   entry is the head of its ID, the output is idle and no parity injection is armed, else
-//   stored in the RAM (elb_ram_1r1w, 8 parity bits). Heads with stored data, and heads that timed out, are picked round-robin,
-//   read and put into a 2-entry output FIFO; a pick hands the head to the next entry of the ID.
+//   stored in the RAM (elb_ram_1r1w, 8 parity bits). Heads with stored data, and heads that
+//   timed out, are picked round-robin, read and put into a 2-entry output FIFO; a pick hands the
+//   head to the next entry of the ID.
 //   Data of a DFI read is held until the safety monitor releases the read (rel_valid_i: its
 //   command has left the CA parity alert window, after its last fill); a second fill before the
 //   release replaces the first (a replayed read); a release with rel_err_i marks the data lost

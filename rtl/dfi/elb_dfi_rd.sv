@@ -5,9 +5,8 @@
 //   phase with dfi_rddata_valid, one word (two beats, even beat in the lower half) per phase, in
 //   arrival order at any phase and with any gaps; every fourth word completes a burst, which
 //   leaves on dec_o with the FIFO head as its destination (source, port, buf_idx, addr), and the
-//   head is popped. Words after
-//   the completing one start the next burst in three hold registers (at most one burst completes
-//   per cycle: at most 3 held words plus R <= 4 new ones).
+//   head is popped. Words after the completing one start the next burst in three hold registers
+//   (at most one burst completes per cycle: at most 3 held words plus R <= 4 new ones).
 //   Discard: a completing burst whose in-flight count (head included) is at most rd_discard_i
 //   is one of the youngest rd_discard_i reads in flight; it is popped without dec_valid_o (the
 //   safety monitor discards the data of reads inside a CA parity alert window). pop_o pulses for

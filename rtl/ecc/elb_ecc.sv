@@ -498,7 +498,8 @@ module elb_ecc #(
   logic [GRAN_BITS-1:0] dec_flip;
 
   a_enc_full :
-  assert property (@(posedge clk) disable iff (!rst_n) (enc_valid_i && !enc_i.perr) |-> (&enc_i.strb))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (enc_valid_i && !enc_i.perr) |-> (&enc_i.strb))
   else $error("elb_ecc: a granule with strobes not all set reaches the encoder");
   assign dec_flip = dec_corr_data ^ dec_raw_data;
 

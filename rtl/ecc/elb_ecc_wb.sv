@@ -3,8 +3,9 @@
 // Function: the corrected line and address of a port or scrub read whose granule is CE are held
 //   (one at a time, with RMW_CTRL.WB_EN set), when no write of the granule was issued between
 //   the read's column command and the capture (a mirror of the DFI read path's in-flight FIFO
-//   with the read addresses, following its issue, completion and flush events). The holder then requests a write slot from the data
-//   buffers' internal requester, writes the line into it with every strobe set, and offers the
+//   with the read addresses, following its issue, completion and flush events). The holder then
+//   requests a write slot from the data buffers' internal requester, writes the line into it with
+//   every strobe set, and offers the
 //   write-back to the transaction scheduler. A write column command to the held address before
 //   the slot is granted drops the line; after the grant it marks the write-back stale, and the
 //   transaction scheduler retires a stale write-back in its insertion stage (the slot is then

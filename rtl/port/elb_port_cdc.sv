@@ -500,7 +500,8 @@ module elb_port_cdc #(
 
   // aclk side: B and R errors, at most one pulse every PERR_HOLD aclk cycles (the spacing the
   // pulse synchronizer needs at aclk 500 MHz and core_clk 400 MHz).
-  assign perr_a = (s_axi_bvalid && s_axi_bready && b_perr) || (r_pop_valid && r_pop_ready && r_perr);
+  assign perr_a = (s_axi_bvalid && s_axi_bready && b_perr)
+      || (r_pop_valid && r_pop_ready && r_perr);
   assign perr_a_sent = perr_a && (perr_hold_q == '0);
 
   always_ff @(posedge aclk or negedge aclk_rst_n) begin
@@ -548,7 +549,8 @@ module elb_port_cdc #(
   else $error("elb_port_cdc: outstanding AR counter out of range");
   // No request is accepted while the hold is in effect.
   a_hold_aw :
-  assert property (@(posedge aclk) disable iff (!aclk_rst_n) hold_a |-> !s_axi_awready && !s_axi_arready)
+  assert property (@(posedge aclk) disable iff (!aclk_rst_n)
+      hold_a |-> !s_axi_awready && !s_axi_arready)
   else $error("elb_port_cdc: AWREADY or ARREADY during the quiesce hold");
 
   // AXI slave rules on B: valid held and payload stable until ready.

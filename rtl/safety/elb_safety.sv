@@ -575,7 +575,8 @@ module elb_safety #(
 
   // Classes whose detectors live in this unit are driven here, not by the other units.
   logic unused_src;
-  assign unused_src = ^{flt_src_i[elb_pkg::ELB_FLT_CA_PAR_CE], flt_src_i[elb_pkg::ELB_FLT_CA_PAR_UE],
+  assign unused_src = ^{flt_src_i[elb_pkg::ELB_FLT_CA_PAR_CE],
+                        flt_src_i[elb_pkg::ELB_FLT_CA_PAR_UE],
                         flt_src_i[elb_pkg::ELB_FLT_DFI_TIMEOUT], csr_i, rel_e};
 
   // ------------------------------------------------------------------------------------------

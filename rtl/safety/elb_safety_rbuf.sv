@@ -4,8 +4,9 @@
 //   when its age is at least win_i and, for a write, once a write-data fetch has been counted for
 //   it (fetch_i), for a read once a read burst has been counted (done_i, taken DONE_LAT cycles
 //   late so that the release comes no earlier than the burst's fill into its return buffer);
-//   fetches and bursts come in issue order, so a count suffices. count_en_i = 0 (alert handling) stops leaving and
-//   counting; flush_i makes every entry leave, one per cycle from the head, without those
+//   fetches and bursts come in issue order, so a count suffices. count_en_i = 0 (alert
+//   handling) stops leaving and counting; flush_i makes every entry leave, one per cycle from the
+//   head, without those
 //   conditions (flush_err_i marks the reads lost). Counts restart at zero when the buffer is
 //   empty in a flush. Entry idx_i positions after the head is shown on entry_o for the replay.
 //   Parity: PARITY_W even-parity bits over interleaved groups of each entry, stored on entry

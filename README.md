@@ -231,8 +231,9 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   read loads no column timer (the sequencer waits for each burst). The isolated-read path takes
   one cycle more than the architecture's budget line for the command pick (measured total 13
   beyond tRCD + CL, target 16).
-- `elb_txn_sched` is 810 lines, above the coding standard's 600, though almost all of it is
-  declarations and port connections (about 60 lines of logic).
+- `elb_txn_sched` is 1,004 lines, above the coding standard's 600, though most of it is
+  declarations and port connections of its submodules (its own logic is the time stamp, the
+  retirement decode, per-entry eligibility and the insertion muxes of internal requests).
 - Statistics counters: saturation is not exercised in simulation (32-bit counters); the read
   latency histogram counts core-side latency, the AXI latency is up to 21 core cycles longer.
 - A reset of the core domain alone while AXI bursts are in flight loses those bursts (no
