@@ -128,16 +128,21 @@ scheduler 30,601, ECC 22,940, DFI interface 14,594, safety 14,391, command sched
 machines 5,776, port arbiter 4,411, interference monitor 4,015, init 3,391. The worst core_clk path
 (55 cells) runs from the command scheduler's column grant through the transaction scheduler's
 candidate and the bank machines back into the command scheduler's row-precharge grant.
-`make synth CFG=vision_main` completes: run on the scheduler datapath before the ECC
-read-modify-write, training and safety changes of this revision joined it (7,273 s on a loaded
-machine): 1,339,739 cells, 152,618 flops; core_clk -773.9 ps before placement (MISS, 6,504
-failing endpoints), aclk +677.5 ps. Per unit (cells / flops): ports 516,289 / 84,504 (six),
-transaction scheduler 411,451 / 17,516, data buffers 109,889 / 16,106, registers 101,295 / 15,388,
-command scheduler 55,635 / 2,175, interference monitor 32,493 / 3,857, safety 24,269 / 2,777, DFI
-interface 21,816 / 3,708, bank machines 21,671 / 1,215, ECC 18,015 / 2,324, port arbiter 13,399 /
-1,356, refresh 3,847 / 425, power 2,402 / 342, init 982 / 67. The failing groups: the loop from the
-column grant through the candidate and the bank machine into the command pick (-773.9 ps), the read
-pick's stage 2 (-630.9 ps), the ECC decoder into the return buffers (-501.4 ps).
+`make synth CFG=vision_main` (same flow, this revision): completes in 70 minutes; 1,378,978 cells,
+158,460 flops, 85 macros, 185,171 um^2; worst setup slack before placement -910.1 ps on core_clk
+(MISS, 6,048 failing endpoints), +529.2 ps on aclk. Cells per unit: ports about 87,000 each (six),
+transaction scheduler 416,028, data buffers 111,088, registers 103,417, command scheduler 53,809,
+ECC 39,016, interference monitor 32,493, safety 24,838, DFI interface 23,431, bank machines 20,451.
+The failing groups: the loop from the command scheduler's column grant through the transaction
+scheduler's candidate and the bank machines into the command scheduler's row-precharge grant and
+order matrix (-910.1 ps, 66 cells), the ECC decoder into the return buffers' RAM macros (-699.2
+ps), the read pick's stage 2 in the candidate registers (-568.6 ps). Per unit with flops, from the
+scheduler branch's run before the ECC read-modify-write, training and safety changes joined
+(1,339,739 cells, core_clk -773.9 ps, 7,273 s on a loaded machine; cells / flops): ports 516,289 /
+84,504 (six), transaction scheduler 411,451 / 17,516, data buffers 109,889 / 16,106, registers
+101,295 / 15,388, command scheduler 55,635 / 2,175, interference monitor 32,493 / 3,857, safety
+24,269 / 2,777, DFI interface 21,816 / 3,708, bank machines 21,671 / 1,215, ECC 18,015 / 2,324, port
+arbiter 13,399 / 1,356, refresh 3,847 / 425, power 2,402 / 342, init 982 / 67.
 
 CI time: `.ci/run` took 505 s on this machine's 8 cores while a vision_main synthesis ran beside it
 (`make lint regress elab`: builds, lint and elab 306 s, then 80 top-level runs, of which 78 pass and
@@ -148,14 +153,13 @@ CI time: `.ci/run` took 505 s on this machine's 8 cores while a vision_main synt
 Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.txt` or
 `dv/unit/known_fail.txt`; they run in the regression without failing it.
 
-- `make synth CFG=vision_main` misses core_clk: -773.9 ps before placement on the scheduler
-  branch (figures above; second attempt at this clock, the first did not complete). The fixes are
-  register stages in the column-grant to candidate to bank-machine to command-pick loop and in the
-  read pick's stage 2 (each a cycle that the specifications of the transaction scheduler, bank
-  machines and command scheduler must take first), and in the ECC decoder's path into the return
-  buffers. A synthesis of this revision's vision_main was started and has not finished at the time
-  of writing; the figures above are the scheduler branch's.
-- Transaction scheduler area at vision_main: 411,451 cells, of which about 130,000 are the per-bank
+- `make synth CFG=vision_main` misses core_clk: -910.1 ps before placement on this revision
+  (-773.9 ps on the scheduler branch; second attempt at this clock, the first did not complete).
+  The fixes are register stages in the column-grant to candidate to bank-machine to command-pick
+  loop and in the read pick's stage 2 (each a cycle that the specifications of the transaction
+  scheduler, bank machines and command scheduler must take first), and in the ECC decoder's path
+  into the return buffers' macros.
+- Transaction scheduler area at vision_main: 416,028 cells (411,451 on the scheduler branch), of which about 130,000 are the per-bank
   candidate bit reads (time stamp and five bits read by index from 96 entries for 32 banks) and
   about 125,000 the two picks; the index form keeps payloads out, but the per-bank reads and the
   per-entry bank selects still scale as entries x banks x (time-stamp width + 5). Splitting the
