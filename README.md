@@ -159,11 +159,12 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   loop and in the read pick's stage 2 (each a cycle that the specifications of the transaction
   scheduler, bank machines and command scheduler must take first), and in the ECC decoder's path
   into the return buffers' macros.
-- Transaction scheduler area at vision_main: 416,028 cells (411,451 on the scheduler branch), of which about 130,000 are the per-bank
-  candidate bit reads (time stamp and five bits read by index from 96 entries for 32 banks) and
-  about 125,000 the two picks; the index form keeps payloads out, but the per-bank reads and the
-  per-entry bank selects still scale as entries x banks x (time-stamp width + 5). Splitting the
-  pick into per-entry and per-bank modules made it map (each in seconds) at the cost of sharing.
+- Transaction scheduler area at vision_main: 416,028 cells (411,451 on the scheduler branch), of
+  which about 130,000 are the per-bank candidate bit reads (time stamp and five bits read by index
+  from 96 entries for 32 banks) and about 125,000 the two picks; the index form keeps payloads out,
+  but the per-bank reads and the per-entry bank selects still scale as entries x banks x
+  (time-stamp width + 5). Splitting the pick into per-entry and per-bank modules made it map (each
+  in seconds) at the cost of sharing.
 - `make pnr` has not been run: dashcam_lite has 302,632 cells, past the 40,000 at which the layout
   goes unit by unit, and that unit-by-unit flow does not exist yet.
 - One-port streaming reaches 62.50 % of the DFI read slots against 90 %: the port bound (above).
