@@ -174,7 +174,8 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   (legal for DDR4), so those two figures carry no refresh cost; the table gives the display figure
   with pull-in off beside it.
 - Camera mix with the register reset map (no map programming) reaches 69.81 % against 70 % with
-  refresh on (second attempt at the figure; 68.63 % before); with the firmware map 80.36 %. `cam_mix` prints one map per run (the reset map by plusarg).
+  refresh on (second attempt at the figure; 68.63 % before); with the firmware map 80.36 %.
+  `cam_mix` prints one map per run (the reset map by plusarg).
 - Read-modify-write misses the specification's estimate (29 against about 26 core cycles per RMW
   to an open row, one per 7.84 against one per 6.5 cycles with four in flight): `rmw_mix` fails in
   vision_main on those bounds only (every beat passes); dashcam_lite prints 29 and one per 8.53.
