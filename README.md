@@ -146,7 +146,9 @@ arbiter 13,399 / 1,356, refresh 3,847 / 425, power 2,402 / 342, init 982 / 67.
 
 CI time: `.ci/run` took 505 s on this machine's 8 cores while a vision_main synthesis ran beside it
 (`make lint regress elab`: builds, lint and elab 306 s, then 80 top-level runs, of which 78 pass and
-2 are known failures, and 20 unit runs). It was not measured on two cores for this revision.
+2 are known failures, and 20 unit runs). On two cores (`taskset -c 0,1`, empty HOME, from a clean
+clone, with a synthesis running elsewhere on the machine) it took 29.0 minutes: builds, lint and
+elab 1,116 s, tests 624 s; 54 CPU minutes in all.
 
 ## Known issues
 
@@ -251,9 +253,10 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   (`ecc_scrub`) and the `counters` test and the error-log section of `ecc_error` were written by
   the designers of those units, from their specifications; the other tests of those units were
   written by others.
-- CI time on two cores: not measured for this revision (80 top-level runs against 66 before); the
-  last measurement, 21.5 minutes on two loaded cores against the aim of 20, was on the previous
-  revision.
+- CI time on two cores: 29.0 minutes against the aim of ten (above); the simulator builds
+  (vision_main's Verilator C++ compile above all), lint and elab take 18.6 minutes of it, so the
+  aim needs a cheaper build (a lower optimization level for the CI simulators, or vision_main
+  linted once instead of built and linted), not a shorter test list alone.
 - Coverage: `make coverage` is not a CI target and was not run on this revision (the new ECC and
   detector cover points have no counts yet); the 90 % line and branch coverage, formal and mutation
   targets are not set up (one SymbiYosys harness, `dv/formal/arb_min_bw`, proves the regulator's
