@@ -96,7 +96,7 @@ module elb_ecc_log (
       end else if (cnt_clr) begin
         cnt_q[c] <= '0;
       end else begin
-        cnt_q[c] <= elb_ecc_pkg::cnt_step(cnt_q[c], rec_cls[c]);
+        cnt_q[c] <= elb_pkg::cnt_step(cnt_q[c], rec_cls[c]);
       end
     end
   end

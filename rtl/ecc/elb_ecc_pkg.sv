@@ -176,9 +176,4 @@ package elb_ecc_pkg;
     return ok;
   endfunction
 
-  // Saturating step of a 32-bit event counter of the unit (error log, scrubber).
-  function automatic logic [31:0] cnt_step(logic [31:0] v, logic inc);
-    return (inc && (v != '1)) ? v + 32'd1 : v;
-  endfunction
-
 endpackage : elb_ecc_pkg

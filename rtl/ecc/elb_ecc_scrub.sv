@@ -227,10 +227,10 @@ module elb_ecc_scrub #(
       ce_q       <= '0;
       ue_q       <= '0;
     end else begin
-      passes_q   <= elb_ecc_pkg::cnt_step(passes_q, done && head_last);
-      granules_q <= elb_ecc_pkg::cnt_step(granules_q, done);
-      ce_q       <= elb_ecc_pkg::cnt_step(ce_q, done && scrub_done_ce_i);
-      ue_q       <= elb_ecc_pkg::cnt_step(ue_q, done && scrub_done_ue_i);
+      passes_q   <= elb_pkg::cnt_step(passes_q, done && head_last);
+      granules_q <= elb_pkg::cnt_step(granules_q, done);
+      ce_q       <= elb_pkg::cnt_step(ce_q, done && scrub_done_ce_i);
+      ue_q       <= elb_pkg::cnt_step(ue_q, done && scrub_done_ue_i);
     end
   end
 

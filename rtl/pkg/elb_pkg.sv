@@ -255,6 +255,11 @@ package elb_pkg;
     return ok;
   endfunction
 
+  // Saturating step of a 32-bit event counter (status and statistics counters of the units).
+  function automatic logic [31:0] cnt_step(input logic [31:0] v, input logic inc);
+    return (inc && (v != '1)) ? v + 32'd1 : v;
+  endfunction
+
   // ------------------------------------------------------------------------------------------
   // Encodings
   // ------------------------------------------------------------------------------------------

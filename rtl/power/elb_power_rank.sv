@@ -70,10 +70,6 @@ module elb_power_rank
     $error("elb_power_rank: configuration outside the supported bounds");
   end
 
-  function automatic logic [31:0] sat_inc(input logic [31:0] v);
-    return (v == '1) ? v : v + 32'd1;
-  endfunction
-
   // ------------------------------------------------------------------------------------------
   // Idle counter and thresholds (registered compares)
   // ------------------------------------------------------------------------------------------
@@ -293,10 +289,10 @@ module elb_power_rank
       pd_cnt_q <= '0;
       sr_cnt_q <= '0;
     end else begin
-      if (in_pd) pd_cyc_q <= sat_inc(pd_cyc_q);
-      if (sr_o) sr_cyc_q <= sat_inc(sr_cyc_q);
-      if (pd_entry) pd_cnt_q <= sat_inc(pd_cnt_q);
-      if (sr_entry) sr_cnt_q <= sat_inc(sr_cnt_q);
+      pd_cyc_q <= elb_pkg::cnt_step(pd_cyc_q, in_pd);
+      sr_cyc_q <= elb_pkg::cnt_step(sr_cyc_q, sr_o);
+      pd_cnt_q <= elb_pkg::cnt_step(pd_cnt_q, pd_entry);
+      sr_cnt_q <= elb_pkg::cnt_step(sr_cnt_q, sr_entry);
     end
   end
 

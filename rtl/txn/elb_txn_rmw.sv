@@ -298,10 +298,6 @@ module elb_txn_rmw #(
   assign wb_kept = (|wb_new) && !wb_drop_valid_o;
   assign wb_dropped = wb_drop_valid_o || wb_lost_i;
 
-  function automatic logic [31:0] sat_inc(input logic [31:0] c, input logic inc);
-    return (inc && (c != '1)) ? c + 32'd1 : c;
-  endfunction
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rmw_cnt_q <= '0;
@@ -314,10 +310,10 @@ module elb_txn_rmw #(
       wb_cnt_q <= '0;
       wb_drop_cnt_q <= '0;
     end else begin
-      rmw_cnt_q <= sat_inc(rmw_cnt_q, |done_vec);
-      rmw_ue_cnt_q <= sat_inc(rmw_ue_cnt_q, (|done_vec) && done_ue_i);
-      wb_cnt_q <= sat_inc(wb_cnt_q, wb_kept);
-      wb_drop_cnt_q <= sat_inc(wb_drop_cnt_q, wb_dropped);
+      rmw_cnt_q <= elb_pkg::cnt_step(rmw_cnt_q, |done_vec);
+      rmw_ue_cnt_q <= elb_pkg::cnt_step(rmw_ue_cnt_q, (|done_vec) && done_ue_i);
+      wb_cnt_q <= elb_pkg::cnt_step(wb_cnt_q, wb_kept);
+      wb_drop_cnt_q <= elb_pkg::cnt_step(wb_drop_cnt_q, wb_dropped);
     end
   end
 

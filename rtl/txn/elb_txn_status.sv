@@ -2,9 +2,9 @@
 // transaction scheduler.
 //
 // Function: snoop_valid_o / snoop_addr_o for each port write inserted (register; a write-back
-//   clears no exclusive monitor); empty_o = no valid
-//   entry in either pool; rank_pend_o[r] = some valid entry targets rank r, both from the entry
-//   state of the next cycle (kept entries and this cycle's insertions); flt_wr_timeout_o one
+//   clears no exclusive monitor); empty_o = no valid entry in either pool; rank_pend_o[r] = some
+//   valid entry targets rank r, both from the entry state of the next cycle (kept entries and
+//   this cycle's insertions); flt_wr_timeout_o one
 //   cycle after the write-timeout monitor flags an entry; sts_o (drain, used entries).
 // Latency: every output but sts_o is a register loaded from the state of the cycle before.
 // Handshakes: none; snoop_valid_o and flt_wr_timeout_o are one-cycle pulses.
