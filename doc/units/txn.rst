@@ -3,8 +3,8 @@ Transaction scheduler (``rtl/txn/``)
 
 The transaction scheduler is the first level of the scheduler. It holds every queued granule
 request in two pools of flop entries (``CFG.rd_pool`` reads, ``CFG.wr_pool`` writes: 64 / 32 in
-``vision_main``, 8 / 8 in ``dashcam_lite``), keeps a logical queue per bank (a bank field per entry
-and per-bank masks), maintains each entry's row-hit bit by event, orders accesses to the same
+``vision_main``, 8 / 8 in ``dashcam_lite``), keeps a logical queue per bank (a bank one-hot per
+entry), maintains each entry's row-hit bit by event, orders accesses to the same
 granule address (RAW forwarding or wait, WAR, WAW), and presents to each bank machine a registered
 candidate in index form: the winning entry's index and a few bits, never the request itself. The
 full entry is read from its pool only for the granted row command and the granted column command.
@@ -23,34 +23,36 @@ module                      function
 ==========================  ======================================================================
 ``elb_txn_sched``           unit top: time-stamp counter, retirement vectors, eligibility and
                             priority per entry; connects the parts
-``elb_txn_select``          candidate stage: bank membership decode, the two per-bank picks,
-                            the drain runs and the candidate registers
+``elb_txn_select``          candidate stage: the two per-bank picks, the drain runs and the
+                            candidate registers
 ``elb_txn_pool_rd``         pool read ports for the granted row and column commands, and the
                             granted column command's source for the grouping state
 ``elb_txn_status``          snoop, empty, pending ranks, write-timeout pulse, status
 ``elb_txn_pool``            one pool (instantiated for reads and for writes): entry fields,
-                            valid bits, free-entry select and counters, insertion stage, row-hit
-                            and same-source bits by event, same-bank matrix, ``elb_age_matrix``
+                            bank one-hot and age key per entry, valid bits, free-entry select and
+                            counters, insertion stage, row-hit and same-source bits by event,
+                            same-bank matrix, ``elb_age_matrix``
 ``elb_txn_bank_state``      per-bank state kept from the issued commands: open-row table, last
                             served source, grouping run counter and mode, ``cap_hit_o``; the
                             decoded command events for the row-hit bits of the pools
 ``elb_txn_order``           insertion-time address compares against the other entries and the
                             dependency state: RAW (forward or wait), WAR, WAW, urgent writes
-``elb_txn_bank_pick``       per-bank pick of one pool in two stages: level filter (stage 1,
-                            registered) and the best and next-best entry per bank as indices
-                            (stage 2); one ``elb_txn_pick_entry`` per entry and one
+``elb_txn_bank_pick``       per-bank pick of one pool in two registered stages: level filter
+                            (stage 1) and the first and next entry per bank as per-entry
+                            one-hots (stage 2); one ``elb_txn_pick_entry`` per entry and one
                             ``elb_txn_pick_bank`` per bank
 ``elb_txn_pick_entry``      one entry of the pick: its level, its bank's best and second-best
-                            level, the oldest-in-bank tests of stage 2
-``elb_txn_pick_bank``       one bank of the pick: levels present, the index encodes of ``W1``
-                            and ``W2``
+                            level, the ``W1`` and ``W2`` tests of stage 2
+``elb_txn_pick_bank``       one bank of the pick: levels present, eligible entries, entries of
+                            another source
 ``elb_txn_drain``           write-drain runs (watermarks, run limits, read hold, drain request)
                             and the per-bank read/write choice (registered with stage 1)
-``elb_txn_cand``            bank occupancy, empty-bank fast path, the look-ahead vectors of the
-                            picks; one ``elb_txn_cand_bank`` per bank
-``elb_txn_cand_bank``       one bank's candidate registers (current and next), the
-                            shown-candidate select against ``col_rd_i``, the candidate bits read
-                            by index, ``more_hits``, ``bank_hit_o``
+``elb_txn_cand``            load stage: bank occupancy, empty-bank fast path with its row-hit
+                            lookup, the per-entry choice of ``W1`` or ``W2`` and the retirement
+                            mask; one ``elb_txn_cand_bank`` per bank
+``elb_txn_cand_bank``       one bank's candidate register: the field extraction from the one-hot,
+                            the read/write select, the fast-path load and hold, the grouping-cap
+                            hide, ``more_hits``, ``bank_hit_o``
 ``elb_txn_fwd``             selection of the next forwarded read and the ``fwd_*`` handshake
                             register
 ``elb_txn_age_mon``         age threshold monitor of the oldest unflagged entry of a pool (read
@@ -93,8 +95,8 @@ port                     dir  type                        meaning
 ``ins_wr_i``             in   ``req_t``                   the write granule request
 ``ins_wr_ready_o``       out  logic                       a write entry is free (registered)
 ``rd_free_o``            out  ``[ENTRY_W:0]``             free read entries (registered)
-``cand_valid_o[NB]``     out  logic                       bank ``b`` has a candidate
-``cand_o[NB]``           out  ``cand_t``                  the candidate in index form
+``cand_valid_o[NB]``     out  logic                       bank ``b`` has a candidate (register)
+``cand_o[NB]``           out  ``cand_t``                  the candidate in index form (register)
 ``bank_hit_o[NB]``       out  logic                       a queued request hits the open row
                                                           (registered)
 ``row_rd_i``             in   ``gnt_t``                   granted row command in index form
@@ -178,80 +180,137 @@ Insertion
 Candidates
 ~~~~~~~~~~
 
-``cand_valid_o[b]`` / ``cand_o[b]`` is level information. The bank keeps two registers: the
-*current* candidate ``C1[b]`` and the *next* candidate ``C2[b]`` (entry index and valid, one pool
-bit for both). What the bank shows is
-
-* ``C2[b]`` when ``col_rd_i`` retires the entry of ``C1[b]`` in this cycle (the next entry moves
-  up in the grant cycle), otherwise ``C1[b]``;
-* ``cand_valid_o[b]`` = the shown register's valid bit, and 0 if ``col_rd_i`` retires the entry it
-  names.
-
-``cand_o[b]`` therefore depends on registers and on ``col_rd_i`` only. Its fields are read by the
-shown index from the entry state at the start of the cycle:
+``cand_valid_o[b]`` / ``cand_o[b]`` is level information and is a register: the *candidate
+register* ``C[b]`` of bank ``b`` (valid bit and the fields below), loaded at the end of every cycle
+and driven by flop outputs only. No input of the unit reaches ``cand_valid_o`` or ``cand_o`` in
+the same cycle; in particular a column grant on ``col_rd_i`` changes the candidate from the next
+cycle. Nothing is read from the pools by index behind the register: every field is loaded with
+it.
 
 ===============  ==============================================================================
-field            value
+field            value when loaded at the end of cycle ``t``
 ===============  ==============================================================================
 ``entry``        pool index of the entry (read pool when ``write`` = 0)
 ``write``        1: entry of the write pool, 0: of the read pool
 ``hp``           read: high priority (``cls`` HIGH or REG at insertion, or promoted); write:
-                 urgent (a read waits for it, or aged)
-``row_hit``      the entry's row-hit bit (for an entry in its insertion stage, which is shown only
-                 by the fast path: the open-row table's answer for its address)
-``more_hits``    some entry of bank ``b`` other than the shown one and other than the entry that
-                 ``col_rd_i`` retires in this cycle (either pool, not in forwarding mode) has its
-                 row-hit bit set
-``grp``          the entry is a row hit of the bank's last-served source while the bank's
-                 grouping run is below the cap (``pick_mode`` = GROUPING only)
-``ts``           ``now(k)[ts_w-1:0]``, the insertion time stamp (cycle ``k`` of the insertion)
+                 urgent (a read waits for it, or aged); state at the start of ``t``
+``row_hit``      the entry's row-hit bit after the events of ``t`` (its value at ``t + 1``); for
+                 a fast-path load, the open-row table's answer for its address after the events
+                 of ``t``
+``more_hits``    the bank's queued row hits at the start of ``t`` (saturated at 3), less the
+                 entry that ``col_rd_i`` retires in ``t`` when it is a hit, exceed the loaded
+                 entry's own ``row_hit``; 0 for a fast-path load
+``grp``          ``row_hit & same & mode run`` (``pick_mode`` = GROUPING, run below the cap;
+                 state at the start of ``t``); 0 for a fast-path load
+``ts``           the age key: the insertion time stamp ``now(k)[ts_w-1:0]`` with its low
+                 ``AGE_LSB`` = 4 bits set to 0 (section "Age key")
 ===============  ==============================================================================
+
+**Interface rule.** In a cycle in which the bank machine of bank ``b`` sees its own column grant
+(``col_gnt`` for bank ``b``, the value the scheduler sees on ``col_rd_i``), ``C[b]`` may still
+show the granted entry; the bank machine does not use its candidate in that cycle. From the next
+cycle on ``C[b]`` never shows the granted entry (until the entry is allocated again).
+
+Where the candidate comes from. ``C[b]`` is loaded, first rule that applies:
+
+1. **Fast path** (insertion into an empty bank, rule 3 below): the inserted request.
+2. **Fast-path hold**: in the two cycles after a fast-path load, ``C[b]`` keeps its value
+   (the pick does not see the entry yet), except that its valid bit is cleared when an event of
+   the open-row table hits bank ``b`` in that cycle (ACT or PRE of the bank, PREA, REF or SRE of
+   its rank, RDA or WRA of the bank): the candidate is hidden until the pick reloads it.
+3. **Pick**: the pick's result for the bank (section "Pick"), from the pool the bank's read/write
+   choice names: its first entry ``W1``, or its next entry ``W2`` when the bank had a column
+   grant in ``t`` or ``t - 1`` (the next candidate moves up). An entry retired in ``t`` or
+   ``t - 1`` is never loaded (the pick's result of ``t`` was computed before those
+   retirements); the bank then has no candidate until the pick has seen them. The entry loaded is
+   hidden (valid bit 0) when the grouping-cap rule (timing rule 6) applies.
+
+The next candidate that moves up is not a second per-bank register: it is ``W2``, held in the
+stage-2 register of the pick as a one-hot bit per entry, and its fields are extracted in the
+cycle it moves up, so each bank extracts one entry per cycle.
+
+Fields of the loaded entry are taken once, by a one-hot AND-OR over the entries of the bank, from
+per-entry bits kept in the form the register needs (age key, row hit after the events of the
+cycle, same source, ``hp``, ``prio``); the index is encoded from the same one-hot.
+
+Events that change a shown candidate and how the register follows them (``e`` = the event cycle;
+"reload" = rule 3 at the end of a cycle, with the state of that cycle):
+
+=======================================  ========================================================
+event (cycle ``e``)                      candidate register
+=======================================  ========================================================
+column grant of the shown entry          shows it in ``e`` (ignored by the bank machine); loads
+(retirement)                             ``W2`` at the end of ``e`` and ``e + 1``, the pick's
+                                         result without the entry from ``e + 2``
+column grant of another entry of the     as above; an entry named by the grant is never loaded
+bank                                     after ``e``
+forwarding transfer, dropped write-back  not a candidate (never eligible)
+ACT, PRE, PREA, REF, SRE, RDA, WRA of    ``row_hit`` reloaded with the value after the event at
+the bank (open-row table events)         the end of ``e`` (shown from ``e + 1``); during a
+                                         fast-path hold the candidate is hidden instead until
+                                         the pick loads it (timing rule 3)
+promotion, write aging, urgency          ``hp`` reloaded from ``e + 2`` (flag set at the end of
+                                         ``e``); the pick order follows from ``e + 4``
+grant of a source (same-source bits)     ``grp`` and the cap hide follow from the state of
+                                         ``e + 1`` (reload at the end of ``e + 1``); in ``e``
+                                         itself the cap hide uses the grant (rule 6)
+new better entry, read/write choice,     the pick's result follows from ``e + 4`` (stage 1 sees
+drain phase, grouping mode, RMW merge    the state of ``e + 1``)
+(a write becomes eligible)
+RMW lock taken (partial write inserted)  never a candidate while in *need* or *wait*
+=======================================  ========================================================
+
+No event makes a candidate that is eligible ineligible except its retirement: dependencies are
+only set in an entry's insertion stage, and an entry is only eligible after it (section
+"Hazards"). So the register never shows an ineligible entry except the granted one in its grant
+cycle.
 
 Timing rules (``g`` = a cycle in which ``col_rd_i`` shows a column command for entry ``E`` of bank
 ``b``):
 
-1. In cycle ``g``, ``cand_o[b]`` never shows ``E``; from ``g + 1`` on it never shows ``E`` (until
-   the entry is allocated again).
-2. **Rate.** If in cycle ``g`` the next candidate ``C2[b]`` is valid, ``cand_valid_o[b]`` is 1 in
-   ``g`` with it. ``C2[b]`` is the bank's best entry after ``C1[b]`` by the pick order (section
-   "Pick"; in GROUPING mode with the one-grant look-ahead given there), computed with ``C1[b]``;
-   it is loaded in the same cycle as ``C1[b]``. So a bank with two
-   or more queued eligible entries of the chosen pool shows the next one in the grant cycle of the
-   first, and keeps a candidate in every following cycle: in ``g + 1`` ``C1[b]`` holds that entry,
-   and from ``g + 2`` the pick has seen the retirement. A bank is therefore offered a column
-   command in every cycle that tCCD_L allows (at least 2 core cycles in both configurations).
+1. In cycle ``g``, ``cand_o[b]`` may show ``E``; from ``g + 1`` on it never shows ``E`` (until the
+   entry is allocated again).
+2. **Rate.** If the pick's next entry ``W2`` of bank ``b`` (stage-2 result of ``g - 1`` and ``g``,
+   see "Pick") is valid, is not ``E`` and is not granted in ``g - 1`` or ``g``, ``C[b]`` shows it
+   with ``cand_valid_o[b] = 1`` in ``g + 1`` and ``g + 2`` (unless the cap rule hides it), and
+   from ``g + 3`` the pick's result computed without ``E``. A bank with two or more queued eligible
+   entries of the chosen pool therefore shows a candidate in every cycle after a grant: with the
+   bank machine requesting in the first cycle it sees a candidate (its request registered as stage
+   1 of the command scheduler, the grant seen two cycles later) a bank takes one column command
+   every 3 core cycles; alternating banks take one per core cycle. ``tCCD_L`` is at least 2 core
+   cycles in ``vision_main`` and 3 in ``dashcam_lite``: in ``vision_main`` one bank alone is
+   offered one column command per 3 cycles, not per ``tCCD_L`` (see the known issues).
 3. **Empty-bank fast path.** A request inserted in cycle ``k`` into bank ``b`` that has no valid
-   entry in either pool (entries retired in ``k`` count as gone) is ``C1[b]`` with
-   ``cand_valid_o[b] = 1`` in ``k + 1``, and stays so in ``k + 2`` (unless retired), when the
+   entry in either pool (entries retired in ``k`` count as gone) is loaded into ``C[b]`` at the end
+   of ``k``, so ``cand_valid_o[b] = 1`` in ``k + 1``, and stays in ``k + 2`` and ``k + 3`` (unless
+   retired, or hidden by an open-row event of its bank in ``k + 1`` or ``k + 2``), when the
    read/write rule admits it: a read when the scheduler is not draining, or no write is eligible,
    or the read is high priority; a write when draining or when no read is eligible (both as seen
-   at ``k``), and no read is inserted into the same bank in ``k``. Its ``row_hit`` in ``k + 1`` is
-   the open-row table's answer for its address, and its same-source bit (for the pick levels,
-   ``grp`` and the grouping cap) the last-served table's answer for its source (both state at the
-   start of ``k + 1``); ``more_hits`` is 0, ``C2[b]`` is invalid in ``k + 1`` and ``k + 2``.
-4. Otherwise a newly inserted entry can be the candidate from ``k + 4`` (insertion stage in
-   ``k + 1``, stage 1 in ``k + 2``, stage 2 in ``k + 3``), or from ``k + 3`` when it was inserted
-   into an empty bank but the read/write rule did not admit the fast path.
+   at ``k``), and no read is inserted into the same bank in ``k``. Its ``row_hit`` is the open-row
+   table's answer for its address after the events of ``k``; ``hp`` is the read's class (HIGH or
+   REG), 0 for a write; ``more_hits`` and ``grp`` are 0. From ``k + 4`` the pick shows it.
+4. Otherwise a newly inserted entry can be the candidate from ``k + 5`` (insertion stage in
+   ``k + 1``, stage 1 in ``k + 2``, stage 2 in ``k + 3``, load in ``k + 4``), or from ``k + 4``
+   when it was inserted into an empty bank but the read/write rule did not admit the fast path.
 5. Any other change (a new better entry, a promotion, a row-hit or same-source change after an
-   issued command, a change of the read/write choice, a grouping mode change) shows in ``C1`` and
-   ``C2`` at most 3 cycles after the event cycle. The fields ``row_hit``, ``hp``, ``grp`` and
-   ``more_hits`` of the shown entry are read live, so they follow their state from the next cycle.
-6. **Grouping cap.** ``cand_valid_o[b]`` is 0 (the shown entry is hidden) when ``pick_mode`` =
-   GROUPING with ``group_cap != 0``, the shown entry is not ``prio``, and:
+   issued command, a change of the read/write choice, a grouping mode change) shows in ``C[b]``
+   at most 4 cycles after the event cycle; ``row_hit`` of the loaded entry follows the open-row
+   events from the next cycle, ``hp`` and ``grp`` from the second.
+6. **Grouping cap.** The entry loaded by rule 3 is hidden (``cand_valid_o[b]`` = 0 for that load)
+   when ``pick_mode`` = GROUPING with ``group_cap != 0``, the entry is not ``prio``, and:
 
-   * in a cycle without a column grant in bank ``b``: the shown entry belongs to the bank's
+   * in a cycle without a column grant in bank ``b``: the entry belongs to the bank's
      last-served source, an entry of another source in the same pool of the bank is eligible
-     (source as (pool, ``port``, ``id``); an entry of the fast path in its insertion stage counts
-     by its source, as in rule 3), and the run has reached the cap (mode *capped*);
+     (source as (pool, ``port``, ``id``)), and the run has reached the cap (mode *capped*);
    * in the cycle of a column grant in bank ``b`` that continues the run (the granted entry is of
      the last-served source): as above, with the run counted after the grant (mode *capped*, or
      the run one below the cap);
-   * in the cycle of a column grant in bank ``b`` of another source ``G``: ``group_cap`` = 1, the
-     shown entry is of source ``G``, and an entry of another source than ``G`` of the granted pool
-     is queued in the bank (the ``cap_hit_o`` rule).
+   * in the cycle of a column grant in bank ``b`` of another source ``G`` with ``group_cap`` = 1:
+     the entry is not of the bank's last-served source before the grant (it may be of ``G``; the
+     rule hides it for this one load, as the source ``G`` is not compared).
 
    The pick sees the new mode two cycles after the grant; until it shows another source the bank
-   may have no candidate (at most 3 cycles). So no source gets more than ``group_cap``
+   may have no candidate (at most 4 cycles). So no source gets more than ``group_cap``
    consecutive column grants in a bank while an entry of another source is eligible there.
 
 Bank state
@@ -336,45 +395,51 @@ Pipeline and timing
 ==================  ===========================================================================
 stage               work (cycle relative to the insertion handshake ``k``)
 ==================  ===========================================================================
-insert (``k``)      free-entry index (register) selects the entry; fields and stamp written;
-                    fast path loads ``C1`` of an empty bank
+insert (``k``)      free-entry index (register) selects the entry; fields, stamp and the bank
+                    one-hot written; fast path loads ``C`` of an empty bank
 insertion stage     row-hit lookup in the open-row table and same-source lookup in the
 (``k + 1``)         last-served table, each with event correction; address compares (RAW, WAR,
                     WAW); same-bank matrix row written at allocation
 pick stage 1        eligibility -> pick level per entry -> per-bank ORs of the five level masks
                     -> best and second-best non-empty level per bank -> ``sel1_q``, ``sel2_q``
                     (per entry); per-bank read/write choice -> ``choose_q`` (per bank)
-pick stage 2        oldest of ``sel1_q`` per bank (``W1``), oldest of ``sel1_q`` without ``W1``
-                    or else oldest of ``sel2_q`` (``W2``) -> indices -> read/write select ->
-                    ``C1``, ``C2`` (with the retirement correction)
-output              shown-candidate select by ``col_rd_i`` -> field reads by index; grouping-cap
-                    hide
+pick stage 2        per entry, in parallel: ``W1`` (no older ``sel1_q`` entry in its bank) and
+                    ``W2`` (exactly one entry of its bank ahead of it in the pick order) ->
+                    ``w1_q``, ``w2_q`` (one-hot per bank, per entry); ``choose_q`` delayed
+load stage          per entry: ``W2`` where its bank had a column grant in this or the previous
+                    cycle, else ``W1``, without the entries retired in this or the previous
+                    cycle -> per bank one one-hot AND-OR per field (index, age key, row hit,
+                    same source, ``hp``, ``prio``) -> read/write select -> grouping-cap hide
+                    -> ``C``
 ==================  ===========================================================================
 
-Logic depth (estimates for review, not measured) in ``vision_main`` (``RN = 64``, ``NB = 32``):
+Logic depth (estimates for review; the measured paths are in the README) in ``vision_main``
+(``RN = 64``, ``NB = 32``):
 
-* Stage 2: ``sel1_q`` AND a registered older-and-same-bank pair bit (age matrix and same-bank
-  matrix) -> 63-input OR -> ``W1``; ``W1`` masks ``sel1_q`` -> second 63-input OR -> ``W2``;
-  per-bank index encode (32-input ORs) -> read/write 2:1 -> retirement correction -> register:
-  about 24 gate levels.
+* Stage 2: ``sel1_q`` AND a registered older-and-same-bank (or same-bank) pair bit -> a 64-input
+  "none" and "exactly one" tree -> AND with the entry's own bits -> register: about 16 levels.
 * Stage 1: retirement decode -> eligibility -> level masks -> per-bank 64-input ORs -> best and
   second-best encode -> per-entry 32-input AND-OR of its bank's level selects: about 16 levels.
-* Output: ``col_rd_i`` (register) -> 6-bit index compare -> 2:1 index select -> 64:1 select of
-  the entry bits (``ts``, ``hp``, hit, same source): about 12 levels to the bank machine.
+* Load: ``col_rd_i`` (register) -> bank compare per entry -> ``W1``/``W2`` select and retirement
+  mask -> 64-input AND-OR per field -> read/write 2:1 -> hide -> register: about 14 levels; the
+  row-hit field adds the ACT row compare of ``row_issue_i`` (a register) before the AND-OR.
+* Candidate to bank machine: flop outputs only.
 * Pool read ports: ``col_rd_i`` -> 64:1 and 32:1 selects -> 2:1: about 9 levels; the
   last-served-source update and the same-source event compare follow it (about 16 levels).
-* Insert: ``ins_rd_i`` (combinational from the arbiter) -> bank compare -> occupancy AND -> fast
-  path select of ``C1``: about 6 levels after the arbiter.
+* Insert: ``ins_rd_i`` (combinational from the arbiter) -> bank compare and a per-bank row compare
+  with the open-row table -> occupancy AND -> fast-path load of ``C``: about 8 levels after the
+  arbiter.
 
 No path searches the pools per bank: every per-bank result is an AND-OR over one mask, and the
 only per-cycle compares are against the issued or granted command (hit and source events,
 retirement) and for the one entry in its insertion stage.
 
-Area drivers (no structure is entries x banks x payload width): the per-bank level ORs and
-per-entry level selects (``NB * N * 5``), the index encodes (``NB * N * idx_w`` per winner), the
-output field reads (``NB * N * (ts_w + 3)`` select inputs), the age matrix and the same-bank matrix
-(``N * (N - 1) / 2`` flops each), the two pool read ports, and the WAR hold (``RN * WN`` decode
-terms).
+Area drivers (no structure is entries x banks x payload width): the bank one-hot per entry
+(``N * NB`` flops), the per-bank level ORs and per-entry level selects (``NB * N * 7``), the
+stage-2 trees (``N * N`` per pool), the one field extraction per bank and pool at the load
+(``NB * N * (idx_w + ts_w - AGE_LSB + 4)`` AND-OR inputs, the index at half weight), the age
+matrix and the same-bank matrix (``N * (N - 1) / 2`` flops each), the two pool read ports, and
+the WAR hold (``RN * WN`` decode terms).
 
 Structure for synthesis: the pick and the candidate registers are built from one module per
 entry (``elb_txn_pick_entry``) and one per bank (``elb_txn_pick_bank``, ``elb_txn_cand_bank``).
@@ -382,7 +447,7 @@ The synthesis flow keeps the hierarchy, so its technology mapping works on many 
 a few thousand cells each instead of one module holding the whole pick of a pool.
 
 Throughput: one read and one write insertion per cycle; one retirement per cycle by ``col_rd_i``
-plus one forwarding transfer; every bank's candidates re-evaluated every cycle.
+plus one forwarding transfer; every bank's candidate re-evaluated every cycle.
 
 Pick
 ----
@@ -428,24 +493,24 @@ In words:
    eligible, it continues;
 4. then the oldest row hit, then the oldest entry (FR-FCFS).
 
-Next candidate ``W2``: the oldest entry of the best level other than ``W1`` if that level has two or
-more entries in the bank, else the oldest entry of the next non-empty level. In GROUPING mode
-``W2`` looks ahead one grant, since it is shown in the grant cycle of the current candidate,
-before the grouping state has seen that grant: it assumes that ``C1[b]`` is granted next and
-takes the source of ``C1[b]`` as the bank's last-served source. If that grant leaves the bank in
-mode *run* (``C1[b]``'s source continues the run below the cap, or starts a new run with a cap
-above 1), ``W2`` is the oldest eligible row hit of ``C1[b]``'s source other than ``C1[b]``; if
-it leaves the bank *capped*, the oldest eligible row hit of another source; if there is no such
-entry, or it is ``W1``, or the bank has ``prio`` entries, ``W2`` is as above. The look-ahead
-uses a registered same-bank-and-same-source pair matrix (written at allocation, like the
-same-bank matrix) and the entries that are some bank's ``C1``, in stage 1.
+Next entry ``W2``: the second entry of the bank in the pick order, where the order takes the
+entries of the best level oldest first, then those of the second-best non-empty level oldest
+first: the second-oldest entry of the best level if it holds two or more entries in the bank,
+else the oldest entry of the second-best level. ``W2`` is what the candidate register loads after
+a column grant in the bank (section "Candidates"), before the pick has seen the grant. The pick
+does not look ahead over the grouping state: after a grant that reaches the cap, ``W2`` may be of
+the run's source and is then hidden by the cap rule until the pick shows another source.
 
-Stage 1 registers ``sel1_q`` (eligible entries at the bank's best level), ``sel2_q`` (at its
-second-best non-empty level) and ``pref_q`` (the look-ahead set) per entry, and the per-bank
-read/write choice. Stage 2 takes the
-winners from them. Stage 2 does not mask the retirement of its own cycle; instead, when
-``col_rd_i`` retires ``W1``, ``C1`` is loaded with ``W2`` and ``C2`` is invalid, and when it retires
-``W2``, ``C2`` is invalid. 
+Stage 1 registers ``sel1_q`` (eligible entries at the bank's best level) and ``sel2_q`` (at its
+second-best non-empty level) per entry, and the per-bank read/write choice. Stage 2 registers the
+one-hot ``w1_q`` and ``w2_q`` per entry, each in parallel from ``sel1_q``, ``sel2_q`` and the
+registered pair matrices: an entry is ``W1`` when it is in ``sel1_q`` and no older entry of its
+bank is; it is ``W2`` when it is in ``sel1_q`` with exactly one older ``sel1_q`` entry of its
+bank, or in ``sel2_q`` with exactly one ``sel1_q`` entry and no older ``sel2_q`` entry in its
+bank. The load stage takes them with the corrections of section "Candidates" (rule 3 of the
+candidate sources): the pick's result of a cycle is two cycles older than the load, so the
+entries retired in the load cycle and the one before are masked there, and after a grant in the
+bank ``W2`` stands in for ``W1``.
 
 Read/write choice and drain runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -491,16 +556,16 @@ for urgent writes, for high-priority reads during a drain and at run boundaries.
 **Read-wait bound.** Let ``T = RD_WAIT != 0`` and ``drain_req_i`` low. A normal read that is
 eligible from cycle ``e`` on during a run is counted from ``e + 1``, so the run ends at the latest
 in cycle ``e + T`` and ``drain_o`` is 0 from ``e + T + 1``; stage 1 registers the read/write
-choice in that cycle and stage 2 loads the candidates in the next, so the read's bank shows reads
-(or an urgent write) from ``e + T + 3`` at the latest. The read is in the hold snapshot, so no
-further run delays it. What the run adds to the read's wait in this unit is therefore at most
-``T + 3`` core cycles; after that the command scheduler may still issue the write column commands
-already requested by bank machines before the switch (at most one per bank) and then the
-write-to-read turnaround (``tm.wtr_l``). With ``MAX_WRITES = M != 0`` a run ends with its
-``M``-th write column grant, so the run adds at most the time of ``M`` write grants plus the same
-3 cycles. A top-level test bounds the worst latency of a normal read, with writes offered
-continuously above the low watermark, by its latency without writes plus ``T + 3 + NB *
-tm.ccd_s + tm.wtr_l``.
+choice in that cycle, stage 2 takes the winners in the next and the load stage loads the
+candidates in the one after, so the read's bank shows reads (or an urgent write) from ``e + T +
+4`` at the latest. The read is in the hold snapshot, so no further run delays it. What the run
+adds to the read's wait in this unit is therefore at most ``T + 4`` core cycles; after that the
+command scheduler may still issue the write column commands already requested by bank machines
+before the switch (at most one per bank) and then the write-to-read turnaround (``tm.wtr_l``).
+With ``MAX_WRITES = M != 0`` a run ends with its ``M``-th write column grant, so the run adds at
+most the time of ``M`` write grants plus the same 4 cycles. A top-level test bounds the worst
+latency of a normal read, with writes offered continuously above the low watermark, by its
+latency without writes plus ``T + 4 + NB * tm.ccd_s + tm.wtr_l``.
 
 Drain request: ``drain_req_i`` = 1 (refresh, self-refresh, quiesce) puts the scheduler in a run
 while it is high; with no eligible write left, reads continue (rule 4).
@@ -574,12 +639,21 @@ Hazards
   REF, SRE or auto-precharge shown in its cycle on top of the open-row table, the same update the
   valid entries get in that cycle; the same-source lookup applies the column grant of its cycle.
 * **Candidate against retirement.** Entries retired in ``t`` are excluded from stage 1 in ``t``;
-  stage 2 in ``t`` corrects its load for the retirement of ``t``; the shown candidate moves from
-  ``C1`` to ``C2`` in ``t``. A fast-path candidate cannot be retired in the cycle after its load.
+  the load stage in ``t`` masks the entries retired in ``t`` and ``t - 1`` (the two retirements
+  its stage-1 result has not seen), so an entry retired in ``t - 1`` whose index is allocated
+  again in ``t`` is never loaded from a stale result; after a grant in the bank the next entry
+  ``W2`` is loaded in ``t`` and ``t + 1``. The candidate register shows the granted entry in the
+  grant cycle only, where the bank machine ignores it (interface rule). A fast-path candidate
+  cannot be retired before its load's third cycle (its bank machine's request is registered and
+  granted two cycles later).
 * **Row-hit bits against the bank machine.** The row-hit bits follow an ACT at the end of the
-  cycle it shows on ``row_issue_i``, two cycles after its grant; the bank machine issues no column
-  command within tRCD of the ACT, which is longer, so it never acts on a stale bit after an ACT.
-  After a PRE the bank machine knows the bank is closed from its own grant.
+  cycle it shows on ``row_issue_i``, two cycles after its grant; the candidate register loads the
+  bit after the events of its cycle, so ``cand_o.row_hit`` follows the ACT from the cycle after
+  it shows on ``row_issue_i`` (three cycles after the grant, four after the pick), as before the
+  candidate was a register. The bank machine issues no column command within tRCD of the ACT,
+  which is longer, so it never acts on a stale bit after an ACT. After a PRE the bank machine
+  knows the bank is closed from its own grant. A fast-path candidate held in the two cycles after
+  its load is hidden by any open-row event of its bank, so it never shows a stale row hit.
 * **Candidate against a new WAR hold.** A write is held only by reads of earlier or the same
   insertion cycle, and only from its own insertion stage, before it can be eligible.
 
@@ -748,18 +822,33 @@ threshold change) are flagged one per cycle.
 ===================  =====  =====================  =================  ==========================
 monitor              pool   threshold              stamp bits         effect of the flag
 ===================  =====  =====================  =================  ==========================
-promotion            read   ``promote_cycles``     ``max(ts_w, 13)``  high priority (visible from
-                                                                      the next cycle)
+promotion            read   ``promote_cycles``     ``max(ts_w, 13)``  high priority (in stage 1
+                                                                      from the next cycle, in
+                                                                      ``cand.hp`` from the second)
 write aging          write  ``promote_cycles``     ``max(ts_w, 17)``  urgent
 write timeout        write  ``port.wr_timeout``    ``max(ts_w, 17)``  ``flt_wr_timeout_o`` pulse
                                                                       in the cycle after the flag
 ===================  =====  =====================  =================  ==========================
 
 The stamps are the low bits of one free-running counter ``now`` (17 bits or ``ts_w``, the larger),
-reset to 0; ``cand.ts`` is its low ``ts_w`` bits. While a monitor is off (threshold 0) the ages of
-unflagged entries may wrap; when it is switched on, an entry older than the stamp range is found
-at most one range later. The command scheduler's wrap-safe ``ts`` compare is exact for entries
-less than ``2**(ts_w - 1)`` cycles apart.
+reset to 0; ``sched_req_t.ts`` (the pool read ports) is its low ``ts_w`` bits. While a monitor is
+off (threshold 0) the ages of unflagged entries may wrap; when it is switched on, an entry older
+than the stamp range is found at most one range later.
+
+Age key
+~~~~~~~
+
+``cand.ts`` keeps the width ``ts_w`` of ``elb_cand_t`` and ``elb_bank_req_t``; it carries the
+stamp's bits ``ts_w - 1`` down to ``AGE_LSB`` = 4 and zeros below, so only ``ts_w - 4`` bits (8
+in both configurations) are extracted per bank. The command scheduler's wrap-safe compare of the
+full field (older when ``(ts_a - ts_b) mod 2**ts_w >= 2**(ts_w - 1)``) then compares these key
+bits wrap-safe, since the zero low bits never borrow. For two candidates inserted ``d`` cycles
+apart the order is the insertion order when ``16 <= d < 2**(ts_w - 1) - 16`` (``d`` from 16 to
+2,031 cycles); closer than 16 cycles they may compare equal (then the command scheduler's type
+and bank-index order decides); at ``2**(ts_w - 1) - 16`` cycles or more apart the order may
+invert. Within one bank the pick itself orders by the age matrix, exactly. A bank machine's
+policy precharge, which carries the full ``ts_now`` (``ts_w`` bits), still compares as younger
+than or equal to every candidate of the same 16-cycle slot.
 
 Registers
 ---------
@@ -779,7 +868,7 @@ register field              use
 ==========================  =====================================================================
 
 A change of ``PICK_MODE`` or ``CAP`` takes effect in the pick from the next cycle (candidates
-follow within 3 cycles); the run counters keep counting in every mode.
+follow within 4 cycles); the run counters keep counting in every mode.
 
 Reset
 -----
@@ -788,8 +877,9 @@ Reset: every entry free (``rd_free_o = RN``, both readies 1 from the first cycle
 dependency, hit, same-source and flag bits 0, no candidate, open-row table all closed, no
 last-served source, run counters 0, drain phase read, ``now = 0``, ``fwd_valid_o``,
 ``snoop_valid_o``, ``cap_hit_o``, ``flt_wr_timeout_o``, ``drain_o``, ``rank_pend_o`` 0,
-``empty_o`` 1. Entry fields, stamps, candidate indices and the pair matrices are data registers
-without reset, written at allocation and load, and never read while their valid bit is 0.
+``empty_o`` 1. Entry fields, stamps, bank one-hots, candidate fields and the pair matrices are
+data registers without reset, written at allocation and load, and never read while their valid
+bit is 0.
 
 Error cases
 -----------
@@ -801,8 +891,9 @@ simulation; in hardware their effect is as stated:
   dependency: the entry (if valid) is retired; ordering of that address is then not guaranteed.
 * ``col_rd_i.bank`` differs from the named entry's bank: the grouping state of the named bank is
   updated with the entry's source.
-* Column grants to one bank in consecutive cycles: the next-candidate and cap rules may show one
-  entry of the run's source beyond the cap.
+* Column grants to one bank in consecutive cycles: the load after the second grant may find
+  ``W2`` retired and show no candidate for up to two cycles; the cap rule may show one entry of
+  the run's source beyond the cap.
 * ``fwd_ready_i`` without ``fwd_valid_o``: ignored.
 * Register values: ``wr_lo_wm >= wr_hi_wm`` makes the watermark run stop as soon as it starts
   (each cycle it is re-entered while the count stays at or above ``wr_hi_wm``); ``wr_hi_wm >
@@ -818,10 +909,11 @@ At the end of each module (not in synthesis):
   both pools empty; a retired entry is valid; ``col_rd_i`` never retires a read in forwarding mode
   or with a dependency, nor a write with a WAW wait or WAR hold; ``col_rd_i.bank`` is the entry's
   bank; every candidate shown is a valid entry of its bank and of the pool given by ``write``, not
-  in its insertion stage unless inserted into an empty bank, and never the entry retired in that
-  cycle; a shown read candidate has no dependency; a shown write candidate has no WAW dependency
-  and no WAR hold; ``snoop_valid_o`` follows a write insertion; ``fwd`` handshake (valid held,
-  payload stable until ready); ``rank_pend_o`` and ``empty_o`` agree.
+  in its insertion stage unless inserted into an empty bank, and never an entry retired in the
+  cycle before; a shown read candidate that is not being granted has no dependency; a shown write
+  candidate that is not being granted has no WAW dependency and no WAR hold; ``snoop_valid_o``
+  follows a write insertion; ``fwd`` handshake (valid held, payload stable until ready);
+  ``rank_pend_o`` and ``empty_o`` agree.
 * ``elb_txn_pool``: the free count matches the valid bits; the insertion index is free; retired
   entries are valid; one-hot insertion-stage vector; the same-bank matrix agrees with the bank
   fields of valid entries.
@@ -830,10 +922,12 @@ At the end of each module (not in synthesis):
 * ``elb_txn_order``: every dependency names a valid entry of the other (or same) pool with the
   same address; a write held by WAR does not retire; the RAW, WAW youngest selects are one-hot.
 * ``elb_txn_bank_pick``: every eligible entry has one level; ``sel1_q`` and ``sel2_q`` are
-  disjoint; ``W1`` and ``W2`` are one-hot per bank and distinct; a bank with selected entries has
-  a ``W1``, with two or more a ``W2``.
-* ``elb_txn_cand``: ``C1`` and ``C2`` of a bank name distinct entries; ``C2`` only with ``C1``;
-  the fast path loads at most one bank per pool and never a bank that has a valid entry.
+  disjoint; ``w1_q`` and ``w2_q`` are one-hot per bank and disjoint; a bank with selected entries
+  has a ``W1``, with two or more a ``W2``.
+* ``elb_txn_cand``: the per-entry load choice is one-hot per bank; the fast path loads at most one
+  bank per pool and never a bank that has a valid entry.
+* ``elb_txn_cand_bank``: the candidate's bank holds the loaded entry (its one-hot bit); a read and
+  a write are never loaded at once.
 * ``elb_txn_fwd``: valid held until ready with stable payload; the presented read is in forwarding
   mode and its write is valid and not retiring.
 * ``elb_txn_age_mon``: the stage-A select is one-hot; a flag is only set on a valid entry.
