@@ -77,7 +77,7 @@ Parameters: ``CFG``, ``req_t`` (``elb_req_t``), ``sched_req_t`` (``elb_sched_req
 (``elb_cand_t``), ``gnt_t`` (``elb_gnt_t``), ``col_issue_t``, ``row_issue_t``, ``fwd_req_t``,
 ``dram_addr_t``, ``rd_fill_t`` as the top passes them. Elaboration checks: ``elb_cfg_ok(CFG)``;
 ``rd_pool`` and ``wr_pool`` at least 4, ``wr_pool`` at most 63 (6-bit watermarks); ``ts_w``
-between 4 and 17; the
+between 6 and 17 (the age key keeps at least 2 bits); the
 widths of ``dram_addr_t``, of the ``entry`` and ``ts`` fields of ``sched_req_t`` and ``cand_t``
 and of the ``entry`` and ``bank`` fields of ``gnt_t`` match the configuration.
 
