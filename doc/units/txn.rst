@@ -50,7 +50,7 @@ module                      function
 ``elb_txn_cand``            load stage: bank occupancy, empty-bank fast path with its row-hit
                             lookup, the per-entry choice of ``W1`` or ``W2`` and the retirement
                             mask; one ``elb_txn_cand_bank`` per bank
-``elb_txn_cand_bank``       one bank's candidate register: the field extraction from the one-hot,
+``elb_txn_cand_bank``       one bank's candidate and next-candidate registers: the field extraction,
                             the read/write select, the fast-path load and hold, the grouping-cap
                             hide, ``more_hits``, ``bank_hit_o``
 ``elb_txn_fwd``             selection of the next forwarded read and the ``fwd_*`` handshake
@@ -97,6 +97,9 @@ port                     dir  type                        meaning
 ``rd_free_o``            out  ``[ENTRY_W:0]``             free read entries (registered)
 ``cand_valid_o[NB]``     out  logic                       bank ``b`` has a candidate (register)
 ``cand_o[NB]``           out  ``cand_t``                  the candidate in index form (register)
+``cand_next_valid_o``    out  logic ``[NB]``              bank ``b`` has a next candidate
+                                                          (register)
+``cand_next_o[NB]``      out  ``cand_t``                  the next candidate (register)
 ``bank_hit_o[NB]``       out  logic                       a queued request hits the open row
                                                           (registered)
 ``row_rd_i``             in   ``gnt_t``                   granted row command in index form
@@ -206,10 +209,23 @@ field            value when loaded at the end of cycle ``t``
                  ``AGE_LSB`` = 4 bits set to 0 (section "Age key")
 ===============  ==============================================================================
 
+**Next candidate.** ``cand_next_valid_o[b]`` / ``cand_next_o[b]`` is a second register
+``N[b]`` with the same fields: the entry that follows ``C[b]`` in the bank's pick order, loaded
+together with ``C[b]`` (its ``write`` is ``C[b]``'s). It is what ``C[b]`` shows after a column
+grant of ``C[b]``'s entry. ``N[b]`` is valid only with ``C[b]``, never names ``C[b]``'s entry, is
+invalid after a fast-path load and during the fast-path hold, and is hidden by the grouping-cap
+rule as it applies after a grant of ``C[b]`` (timing rule 6). Its ``more_hits`` counts the hits
+beyond both entries (``C[b]`` is granted first); its ``grp`` assumes that grant.
+
 **Interface rule.** In a cycle in which the bank machine of bank ``b`` sees its own column grant
 (``col_gnt`` for bank ``b``, the value the scheduler sees on ``col_rd_i``), ``C[b]`` may still
-show the granted entry; the bank machine does not use its candidate in that cycle. From the next
-cycle on ``C[b]`` never shows the granted entry (until the entry is allocated again).
+show the granted entry; the bank machine does not use its candidate in that cycle. After an RD or
+WR it may use ``N[b]`` instead, when ``cand_next_valid_o[b]`` is 1 and ``N[b]`` does not name the
+granted entry (the pick may have reordered the bank between the request and the grant, so the
+granted entry can be ``N[b]``'s). ``N[b]`` is meant for that cycle only. From the next cycle on
+``C[b]`` never shows the granted entry (until the entry is allocated again). Every entry shown by
+``C[b]`` or ``N[b]`` in a cycle ``q`` stays valid and eligible until a column grant names it: only
+a grant (retirement) ends an entry's eligibility (section "Hazards").
 
 Where the candidate comes from. ``C[b]`` is loaded, first rule that applies:
 
@@ -219,19 +235,18 @@ Where the candidate comes from. ``C[b]`` is loaded, first rule that applies:
    the open-row table hits bank ``b`` in that cycle (ACT or PRE of the bank, PREA, REF or SRE of
    its rank, RDA or WRA of the bank): the candidate is hidden until the pick reloads it.
 3. **Pick**: the pick's result for the bank (section "Pick"), from the pool the bank's read/write
-   choice names: its first entry ``W1``, or its next entry ``W2`` when the bank had a column
-   grant in ``t`` or ``t - 1`` (the next candidate moves up). An entry retired in ``t`` or
-   ``t - 1`` is never loaded (the pick's result of ``t`` was computed before those
-   retirements); the bank then has no candidate until the pick has seen them. The entry loaded is
-   hidden (valid bit 0) when the grouping-cap rule (timing rule 6) applies.
+   choice names: ``C[b]`` = its first entry ``W1`` and ``N[b]`` = its second ``W2``, or, when
+   the bank had a column grant in ``t`` or ``t - 1``, ``C[b]`` = ``W2`` and ``N[b]`` = its third
+   entry ``W3`` (the next candidate moves up; the pick's result of ``t`` was computed before
+   those grants, and column grants of one bank are at least 2 cycles apart, so at most one of
+   them is not in it). An entry retired in ``t`` or ``t - 1`` is never loaded; the register
+   then has no entry until the pick has seen the retirement. A loaded entry is hidden (valid bit
+   0) when the grouping-cap rule (timing rule 6) applies.
 
-The next candidate that moves up is not a second per-bank register: it is ``W2``, held in the
-stage-2 register of the pick as a one-hot bit per entry, and its fields are extracted in the
-cycle it moves up, so each bank extracts one entry per cycle.
-
-Fields of the loaded entry are taken once, by a one-hot AND-OR over the entries of the bank, from
+Fields of each loaded entry are taken once, by a one-hot AND-OR over the entries of the bank, from
 per-entry bits kept in the form the register needs (age key, row hit after the events of the
-cycle, same source, ``hp``, ``prio``); the index is encoded from the same one-hot.
+cycle, same source, ``hp``, ``prio``); the index is encoded from the same one-hot. Each bank
+extracts two entries per cycle (``C`` and ``N``) from each pool.
 
 Events that change a shown candidate and how the register follows them (``e`` = the event cycle;
 "reload" = rule 3 at the end of a cycle, with the state of that cycle):
@@ -270,16 +285,18 @@ Timing rules (``g`` = a cycle in which ``col_rd_i`` shows a column command for e
 
 1. In cycle ``g``, ``cand_o[b]`` may show ``E``; from ``g + 1`` on it never shows ``E`` (until the
    entry is allocated again).
-2. **Rate.** If the pick's next entry ``W2`` of bank ``b`` (stage-2 result of ``g - 1`` and ``g``,
-   see "Pick") is valid, is not ``E`` and is not granted in ``g - 1`` or ``g``, ``C[b]`` shows it
-   with ``cand_valid_o[b] = 1`` in ``g + 1`` and ``g + 2`` (unless the cap rule hides it), and
-   from ``g + 3`` the pick's result computed without ``E``. A bank with two or more queued eligible
-   entries of the chosen pool therefore shows a candidate in every cycle after a grant: with the
-   bank machine requesting in the first cycle it sees a candidate (its request registered as stage
-   1 of the command scheduler, the grant seen two cycles later) a bank takes one column command
-   every 3 core cycles; alternating banks take one per core cycle. ``tCCD_L`` is at least 2 core
-   cycles in ``vision_main`` and 3 in ``dashcam_lite``: in ``vision_main`` one bank alone is
-   offered one column command per 3 cycles, not per ``tCCD_L`` (see the known issues).
+2. **Rate.** ``N[b]`` in cycle ``g`` names the entry that ``C[b]`` shows in ``g + 1`` and ``g +
+   2`` (the pick's ``W2`` of the result the loads of ``g - 1`` and ``g`` use, unless the cap rule
+   hides it there or the pick's order changed), and ``N[b]`` in ``g + 1`` and ``g + 2`` names the
+   one after it (``W3``); from ``g + 3`` the loads use the pick's result computed without ``E``.
+   So with a bank machine that requests ``N[b]`` in the cycle it sees its grant (its request
+   registered as stage 1 of the command scheduler, granted in the next cycle, the grant seen one
+   cycle later) a bank whose best pick level holds three or more eligible entries of the chosen
+   pool (or two there and more at the second-best level) takes a column command every 2 core
+   cycles, the ``tCCD_L`` of ``vision_main``; ``dashcam_lite`` has ``tCCD_L`` of 3 core cycles.
+   Banks in different bank groups alternate at one column command per core cycle. A ``W3`` behind
+   one entry of the best level and one of the second-best is not formed: such a bank gets its
+   third column command one cycle later.
 3. **Empty-bank fast path.** A request inserted in cycle ``k`` into bank ``b`` that has no valid
    entry in either pool (entries retired in ``k`` count as gone) is loaded into ``C[b]`` at the end
    of ``k``, so ``cand_valid_o[b] = 1`` in ``k + 1``, and stays in ``k + 2`` and ``k + 3`` (unless
@@ -296,8 +313,9 @@ Timing rules (``g`` = a cycle in which ``col_rd_i`` shows a column command for e
    issued command, a change of the read/write choice, a grouping mode change) shows in ``C[b]``
    at most 4 cycles after the event cycle; ``row_hit`` of the loaded entry follows the open-row
    events from the next cycle, ``hp`` and ``grp`` from the second.
-6. **Grouping cap.** The entry loaded by rule 3 is hidden (``cand_valid_o[b]`` = 0 for that load)
-   when ``pick_mode`` = GROUPING with ``group_cap != 0``, the entry is not ``prio``, and:
+6. **Grouping cap.** The entry loaded into ``C[b]`` by rule 3 is hidden (``cand_valid_o[b]`` = 0
+   for that load) when ``pick_mode`` = GROUPING with ``group_cap != 0``, the entry is not
+   ``prio``, and:
 
    * in a cycle without a column grant in bank ``b``: the entry belongs to the bank's
      last-served source, an entry of another source in the same pool of the bank is eligible
@@ -308,6 +326,11 @@ Timing rules (``g`` = a cycle in which ``col_rd_i`` shows a column command for e
    * in the cycle of a column grant in bank ``b`` of another source ``G`` with ``group_cap`` = 1:
      the entry is not of the bank's last-served source before the grant (it may be of ``G``; the
      rule hides it for this one load, as the source ``G`` is not compared).
+
+   The entry loaded into ``N[b]`` is hidden by the same rule as it stands after a grant of
+   ``C[b]``'s entry: when ``C[b]``'s entry is of the last-served source, by the second case (an
+   entry of that source, with the run one below the cap or capped, while another source is
+   eligible); otherwise, with ``group_cap`` = 1, when it is not of the last-served source.
 
    The pick sees the new mode two cycles after the grant; until it shows another source the bank
    may have no candidate (at most 4 cycles). So no source gets more than ``group_cap``
@@ -403,21 +426,21 @@ insertion stage     row-hit lookup in the open-row table and same-source lookup 
 pick stage 1        eligibility -> pick level per entry -> per-bank ORs of the five level masks
                     -> best and second-best non-empty level per bank -> ``sel1_q``, ``sel2_q``
                     (per entry); per-bank read/write choice -> ``choose_q`` (per bank)
-pick stage 2        per entry, in parallel: ``W1`` (no older ``sel1_q`` entry in its bank) and
-                    ``W2`` (exactly one entry of its bank ahead of it in the pick order) ->
-                    ``w1_q``, ``w2_q`` (one-hot per bank, per entry); ``choose_q`` delayed
-load stage          per entry: ``W2`` where its bank had a column grant in this or the previous
-                    cycle, else ``W1``, without the entries retired in this or the previous
-                    cycle -> per bank one one-hot AND-OR per field (index, age key, row hit,
-                    same source, ``hp``, ``prio``) -> read/write select -> grouping-cap hide
-                    -> ``C``
+pick stage 2        per entry, in parallel: the entries of its bank ahead of it in the pick
+                    order, counted to 3 -> ``W1``, ``W2``, ``W3`` -> ``w1_q``, ``w2_q``,
+                    ``w3_q`` (one-hot per bank, per entry); ``choose_q`` delayed
+load stage          per entry: ``W2`` and ``W3`` where its bank had a column grant in this or
+                    the previous cycle, else ``W1`` and ``W2``, without the entries retired in
+                    this or the previous cycle -> per bank and register one one-hot AND-OR per
+                    field (index, age key, row hit, same source, ``hp``, ``prio``) ->
+                    read/write select -> grouping-cap hide -> ``C``, ``N``
 ==================  ===========================================================================
 
 Logic depth (estimates for review; the measured paths are in the README) in ``vision_main``
 (``RN = 64``, ``NB = 32``):
 
 * Stage 2: ``sel1_q`` AND a registered older-and-same-bank (or same-bank) pair bit -> a 64-input
-  "none" and "exactly one" tree -> AND with the entry's own bits -> register: about 16 levels.
+  count tree saturated at 3 -> AND with the entry's own bits -> register: about 18 levels.
 * Stage 1: retirement decode -> eligibility -> level masks -> per-bank 64-input ORs -> best and
   second-best encode -> per-entry 32-input AND-OR of its bank's level selects: about 16 levels.
 * Load: ``col_rd_i`` (register) -> bank compare per entry -> ``W1``/``W2`` select and retirement
@@ -436,8 +459,8 @@ retirement) and for the one entry in its insertion stage.
 
 Area drivers (no structure is entries x banks x payload width): the bank one-hot per entry
 (``N * NB`` flops), the per-bank level ORs and per-entry level selects (``NB * N * 7``), the
-stage-2 trees (``N * N`` per pool), the one field extraction per bank and pool at the load
-(``NB * N * (idx_w + ts_w - AGE_LSB + 4)`` AND-OR inputs, the index at half weight), the age
+stage-2 trees (``N * N`` per pool), the two field extractions per bank and pool at the load
+(``2 * NB * N * (idx_w + ts_w - AGE_LSB + 4)`` AND-OR inputs, the index at half weight), the age
 matrix and the same-bank matrix (``N * (N - 1) / 2`` flops each), the two pool read ports, and
 the WAR hold (``RN * WN`` decode terms).
 
@@ -493,24 +516,28 @@ In words:
    eligible, it continues;
 4. then the oldest row hit, then the oldest entry (FR-FCFS).
 
-Next entry ``W2``: the second entry of the bank in the pick order, where the order takes the
-entries of the best level oldest first, then those of the second-best non-empty level oldest
-first: the second-oldest entry of the best level if it holds two or more entries in the bank,
-else the oldest entry of the second-best level. ``W2`` is what the candidate register loads after
-a column grant in the bank (section "Candidates"), before the pick has seen the grant. The pick
-does not look ahead over the grouping state: after a grant that reaches the cap, ``W2`` may be of
-the run's source and is then hidden by the cap rule until the pick shows another source.
+Next entries ``W2`` and ``W3``: the second and third entry of the bank in the pick order, where
+the order takes the entries of the best level oldest first, then those of the second-best
+non-empty level oldest first. ``W2`` is the second-oldest entry of the best level if it holds two
+or more entries in the bank, else the oldest entry of the second-best level; ``W3`` is the
+third-oldest entry of the best level if it holds three or more, else the oldest entry of the
+second-best level when the best holds exactly two (when the best level holds one entry, no
+``W3`` is formed). ``W2`` and ``W3`` are what the registers load after a column grant in the
+bank (section "Candidates"), before the pick has seen the grant. The pick does not look ahead
+over the grouping state: after a grant that reaches the cap, ``W2`` may be of the run's source
+and is then hidden by the cap rule until the pick shows another source.
 
 Stage 1 registers ``sel1_q`` (eligible entries at the bank's best level) and ``sel2_q`` (at its
 second-best non-empty level) per entry, and the per-bank read/write choice. Stage 2 registers the
-one-hot ``w1_q`` and ``w2_q`` per entry, each in parallel from ``sel1_q``, ``sel2_q`` and the
-registered pair matrices: an entry is ``W1`` when it is in ``sel1_q`` and no older entry of its
-bank is; it is ``W2`` when it is in ``sel1_q`` with exactly one older ``sel1_q`` entry of its
-bank, or in ``sel2_q`` with exactly one ``sel1_q`` entry and no older ``sel2_q`` entry in its
-bank. The load stage takes them with the corrections of section "Candidates" (rule 3 of the
-candidate sources): the pick's result of a cycle is two cycles older than the load, so the
-entries retired in the load cycle and the one before are masked there, and after a grant in the
-bank ``W2`` stands in for ``W1``.
+one-hot ``w1_q``, ``w2_q`` and ``w3_q`` per entry, in parallel from ``sel1_q``, ``sel2_q`` and
+the registered pair matrices by one count of the entries ahead (saturated at 3): an entry is
+``W1`` when it is in ``sel1_q`` and no older entry of its bank is; ``W2`` (``W3``) when it is in
+``sel1_q`` with exactly one (two) older ``sel1_q`` entries of its bank, or in ``sel2_q`` with
+exactly one (two) ``sel1_q`` entries and no older ``sel2_q`` entry in its bank. The load stage
+takes them with the corrections of section "Candidates" (rule 3 of the candidate sources): the
+pick's result of a cycle is two cycles older than the load, so the entries retired in the load
+cycle and the one before are masked there, and after a grant in the bank ``W2`` and ``W3`` stand
+in for ``W1`` and ``W2``.
 
 Read/write choice and drain runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -926,8 +953,10 @@ At the end of each module (not in synthesis):
   has a ``W1``, with two or more a ``W2``.
 * ``elb_txn_cand``: the per-entry load choice is one-hot per bank; the fast path loads at most one
   bank per pool and never a bank that has a valid entry.
-* ``elb_txn_cand_bank``: the candidate's bank holds the loaded entry (its one-hot bit); a read and
-  a write are never loaded at once.
+* ``elb_txn_cand_bank``: the candidate's and the next candidate's bank holds the loaded entry (its
+  one-hot bit); the two name distinct entries; a read and a write are never loaded at once.
+* ``elb_txn_sched`` also: a shown next candidate is a valid, eligible entry of its bank, never
+  one retired in the cycle before.
 * ``elb_txn_fwd``: valid held until ready with stable payload; the presented read is in forwarding
   mode and its write is valid and not retiring.
 * ``elb_txn_age_mon``: the stage-A select is one-hot; a flag is only set on a valid entry.
