@@ -203,6 +203,8 @@ module elb_ddrc #(
   // Transaction scheduler <-> bank machines, command scheduler, data buffers, ports
   logic [NB-1:0] cand_valid;
   elb_cand_t [NB-1:0] cand;
+  logic [NB-1:0] cand_next_valid;
+  elb_cand_t [NB-1:0] cand_next;
   logic [NB-1:0] bank_hit;
   elb_sched_req_t row_rd;
   elb_sched_req_t col_rd;
@@ -787,6 +789,8 @@ module elb_ddrc #(
       .rd_free_o         (rd_free),
       .cand_valid_o      (cand_valid),
       .cand_o            (cand),
+      .cand_next_valid_o (cand_next_valid),
+      .cand_next_o       (cand_next),
       .bank_hit_o        (bank_hit),
       .row_rd_i          (row_gnt),
       .row_rd_o          (row_rd),
@@ -1220,7 +1224,8 @@ module elb_ddrc #(
   );
 
   // The data buffers' parity summary is not read (the safety monitor takes the per-RAM bits).
+  // The next candidates serve bank machines that take the next entry in their column-grant cycle.
   logic unused_inputs;
-  assign unused_inputs = ^{flt_dbuf_perr};
+  assign unused_inputs = ^{flt_dbuf_perr, cand_next_valid, cand_next};
 
 endmodule : elb_ddrc

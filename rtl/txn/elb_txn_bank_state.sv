@@ -38,9 +38,13 @@ module elb_txn_bank_state #(
     input  logic       [  ID_W-1:0]             gnt_id_i,
     input  logic                                gnt_same_i,
     input  logic                                gnt_other_i,
-    // Open-row table
+    // Open-row table, and per bank its next state and the events of this cycle (fast path)
     output logic       [    NB-1:0]             tab_open_o,
     output logic       [    NB-1:0][ ROW_W-1:0] tab_row_o,
+    output logic       [    NB-1:0]             open_next_o,
+    output logic       [    NB-1:0]             act_here_o,
+    output logic       [    NB-1:0]             row_evt_o,
+    output logic       [ ROW_W-1:0]             act_row_o,
     // Last-served source
     output logic       [    NB-1:0]             last_valid_o,
     output logic       [    NB-1:0]             last_write_o,
@@ -83,6 +87,7 @@ module elb_txn_bank_state #(
   logic [NB-1:0] open_q;
   logic [NB-1:0] open_next;
   logic [NB-1:0] act_here;
+  logic [NB-1:0] close_here;
   logic [NB-1:0][ROW_W-1:0] row_q;
 
   always_comb begin
@@ -105,10 +110,11 @@ module elb_txn_bank_state #(
       in_cs = |(row_issue_i.cs & (NR'(1) << r));
       same_bg_ba = (row_issue_i.bg == BG_W'(b >> BA_W)) && (row_issue_i.ba == BA_W'(b));
       act_here[b] = row_act && in_cs && same_bg_ba;
+      close_here[b] = (row_pre && in_cs && same_bg_ba) || (row_rank_close && in_cs)
+          || (col_ap && (ap_bank == BANK_W'(b)));
       if (act_here[b]) begin
         open_next[b] = 1'b1;
-      end else if ((row_pre && in_cs && same_bg_ba) || (row_rank_close && in_cs)
-                   || (col_ap && (ap_bank == BANK_W'(b)))) begin
+      end else if (close_here[b]) begin
         open_next[b] = 1'b0;
       end else begin
         open_next[b] = open_q[b];
@@ -217,6 +223,10 @@ module elb_txn_bank_state #(
 
   assign tab_open_o = open_q;
   assign tab_row_o = row_q;
+  assign open_next_o = open_next;
+  assign act_here_o = act_here;
+  assign row_evt_o = act_here | close_here;
+  assign act_row_o = row_issue_i.a[ROW_W-1:0];
   assign last_valid_o = last_valid_q;
   assign last_write_o = last_write_q;
   assign last_port_o = last_port_q;

@@ -1,105 +1,106 @@
-// elb_txn_cand: per-bank candidate registers of the transaction scheduler, in index form.
+// elb_txn_cand: load stage of the transaction scheduler's candidates, one register per bank.
 //
-// Function: one elb_txn_cand_bank per bank (current and next candidate C1, C2, the shown
-//   candidate and its bits, the grouping-cap hide, the bank's queued row-hit count); here the
-//   bank occupancy, the empty-bank fast path and the no-dependency flags of the insertions, and
-//   the grouping look-ahead vectors of the picks (the entries that are C1 of their bank).
-// Latency: insertion in k -> fast-path candidate in k + 1; stage-2 winners of t -> C1, C2 in
-//   t + 1; the shown select and the bit reads are combinational from registers and col_rd_i.
+// Function: bank occupancy and the empty-bank fast path (the inserted request with its row hit
+//   from the open-row table after this cycle's events); the no-dependency flags of the
+//   insertions; per entry the load choices: candidate W2 and next candidate W3 where its bank had
+//   a column grant in this or the previous cycle (the next candidate moves up), else W1 and W2,
+//   without the entries retired in this or the previous cycle (the pick's result is two cycles
+//   older); the read/write choice aligned with them; one elb_txn_cand_bank per bank (field
+//   extraction, hide, registers).
+// Latency: insertion in k -> fast-path candidate in k + 1; the pick's winners registered in t
+//   (w1_q, w2_q) -> candidate registers loaded at the end of t, shown in t + 1.
 // Handshakes: the candidate is level information; none.
-// Timing: col_rd_i (register) -> index compare -> 2:1 index select -> N:1 bit reads (about 12
-//   levels); ins_*_i from the arbiter -> bank compare -> occupancy AND -> load select (about 6).
+// Timing: col_rd_i (register) -> bank compare per entry -> choice and mask -> field AND-OR per
+//   bank (elb_txn_cand_bank); ins_*_i from the arbiter -> bank compare and per-bank row compare
+//   -> occupancy AND -> fast-path load.
 module elb_txn_cand #(
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,
     parameter type req_t = logic,
     parameter type cand_t = logic,
     parameter type gnt_t = logic,
+    parameter int unsigned KEY_W = 8,
     localparam int unsigned NB = elb_pkg::num_banks(CFG),
     localparam int unsigned BANK_W = elb_pkg::bank_w(CFG),
     localparam int unsigned RN = CFG.rd_pool,
     localparam int unsigned WN = CFG.wr_pool,
     localparam int unsigned RD_IW = elb_pkg::idx_w(CFG.rd_pool),
     localparam int unsigned WR_IW = elb_pkg::idx_w(CFG.wr_pool),
-    localparam int unsigned ENTRY_W = elb_pkg::entry_w(CFG),
-    localparam int unsigned TS_W = CFG.ts_w
+    localparam int unsigned ROW_W = CFG.row_w
 ) (
     // Clock and reset
-    input  logic                         clk,
-    input  logic                         rst_n,
-    // Insertions of this cycle
-    input  logic                         rd_fire_i,
-    input  req_t                         rd_req_i,
-    input  logic  [RD_IW-1:0]            rd_idx_i,
-    input  logic                         wr_fire_i,
-    input  req_t                         wr_req_i,
-    input  logic  [WR_IW-1:0]            wr_idx_i,
-    output logic                         rd_nodep_o,
-    output logic                         wr_nodep_o,
-    // Drain state (registers of elb_txn_drain)
-    input  logic                         drain_i,
-    input  logic                         rd_elig_any_i,
-    input  logic                         wr_elig_any_i,
-    input  logic  [   NB-1:0]            choose_rd_i,
-    input  logic  [   NB-1:0]            choose_wr_i,
-    // Read pool state and the bits a candidate shows
-    input  logic  [   RN-1:0]            rd_valid_i,
-    input  logic  [   RN-1:0]            rd_retire_i,
-    input  logic  [   NB-1:0][   RN-1:0] rd_member_i,
-    input  logic  [   RN-1:0]            rd_hitv_next_i,
-    input  logic  [   RN-1:0]            rd_hp_i,
-    input  logic  [   RN-1:0]            rd_prio_i,
-    input  logic  [   RN-1:0]            rd_hit_now_i,
-    input  logic  [   RN-1:0]            rd_same_now_i,
-    input  logic  [   RN-1:0][ TS_W-1:0] rd_ts_i,
-    // Write pool state and the bits a candidate shows
-    input  logic  [   WN-1:0]            wr_valid_i,
-    input  logic  [   WN-1:0]            wr_retire_i,
-    input  logic  [   NB-1:0][   WN-1:0] wr_member_i,
-    input  logic  [   WN-1:0]            wr_hitv_next_i,
-    input  logic  [   WN-1:0]            wr_hp_i,
-    input  logic  [   WN-1:0]            wr_hit_now_i,
-    input  logic  [   WN-1:0]            wr_same_now_i,
-    input  logic  [   WN-1:0][ TS_W-1:0] wr_ts_i,
-    // Stage-2 winners
-    input  logic  [   NB-1:0]            rd_w1_valid_i,
-    input  logic  [   NB-1:0][RD_IW-1:0] rd_w1_idx_i,
-    input  logic  [   NB-1:0]            rd_w2_valid_i,
-    input  logic  [   NB-1:0][RD_IW-1:0] rd_w2_idx_i,
-    input  logic  [   NB-1:0]            wr_w1_valid_i,
-    input  logic  [   NB-1:0][WR_IW-1:0] wr_w1_idx_i,
-    input  logic  [   NB-1:0]            wr_w2_valid_i,
-    input  logic  [   NB-1:0][WR_IW-1:0] wr_w2_idx_i,
-    // Grouping state
-    input  logic                         grp_en_i,
-    input  logic                         cap_one_i,
-    input  logic  [   NB-1:0]            mode_run_i,
-    input  logic  [   NB-1:0]            mode_cap_i,
-    input  logic  [   NB-1:0]            at_cap1_i,
-    input  logic  [   NB-1:0]            last_write_i,
-    input  logic  [   NB-1:0]            rd_other_i,
-    input  logic  [   NB-1:0]            wr_other_i,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    // Insertions of this cycle and the age key of this cycle
+    input  logic                          rd_fire_i,
+    input  req_t                          rd_req_i,
+    input  logic  [RD_IW-1:0]             rd_idx_i,
+    input  logic                          wr_fire_i,
+    input  req_t                          wr_req_i,
+    input  logic  [WR_IW-1:0]             wr_idx_i,
+    input  logic  [KEY_W-1:0]             now_key_i,
+    output logic                          rd_nodep_o,
+    output logic                          wr_nodep_o,
+    // Open-row table: state, next state, ACT of this cycle per bank, its row, events per bank
+    input  logic  [   NB-1:0][ ROW_W-1:0] tab_row_i,
+    input  logic  [   NB-1:0]             open_next_i,
+    input  logic  [   NB-1:0]             act_here_i,
+    input  logic  [ROW_W-1:0]             act_row_i,
+    input  logic  [   NB-1:0]             row_evt_i,
+    // Drain state (registers of elb_txn_drain) and the stage-1 read/write choice
+    input  logic                          drain_i,
+    input  logic                          rd_elig_any_i,
+    input  logic                          wr_elig_any_i,
+    input  logic  [   NB-1:0]             choose_rd_i,
+    input  logic  [   NB-1:0]             choose_wr_i,
+    // Read pool: state, bank one-hot and field, stage-2 winners, fields of the candidate
+    input  logic  [   RN-1:0]             rd_valid_i,
+    input  logic  [   RN-1:0]             rd_retire_i,
+    input  logic  [   NB-1:0][    RN-1:0] rd_member_i,
+    input  logic  [   RN-1:0][BANK_W-1:0] rd_bank_i,
+    input  logic  [   RN-1:0]             rd_w1_i,
+    input  logic  [   RN-1:0]             rd_w2_i,
+    input  logic  [   RN-1:0]             rd_w3_i,
+    input  logic  [   RN-1:0][ KEY_W-1:0] rd_key_i,
+    input  logic  [   RN-1:0]             rd_hit_next_i,
+    input  logic  [   RN-1:0]             rd_hitv_next_i,
+    input  logic  [   RN-1:0]             rd_same_i,
+    input  logic  [   RN-1:0]             rd_hp_i,
+    input  logic  [   RN-1:0]             rd_prio_i,
+    // Write pool: the same
+    input  logic  [   WN-1:0]             wr_valid_i,
+    input  logic  [   WN-1:0]             wr_retire_i,
+    input  logic  [   NB-1:0][    WN-1:0] wr_member_i,
+    input  logic  [   WN-1:0][BANK_W-1:0] wr_bank_i,
+    input  logic  [   WN-1:0]             wr_w1_i,
+    input  logic  [   WN-1:0]             wr_w2_i,
+    input  logic  [   WN-1:0]             wr_w3_i,
+    input  logic  [   WN-1:0][ KEY_W-1:0] wr_key_i,
+    input  logic  [   WN-1:0]             wr_hit_next_i,
+    input  logic  [   WN-1:0]             wr_hitv_next_i,
+    input  logic  [   WN-1:0]             wr_same_i,
+    input  logic  [   WN-1:0]             wr_hp_i,
+    input  logic  [   WN-1:0]             wr_prio_i,
+    // Grouping state; another source eligible per bank and pool (stage 1 of this cycle)
+    input  logic                          grp_en_i,
+    input  logic                          cap_one_i,
+    input  logic  [   NB-1:0]             mode_run_i,
+    input  logic  [   NB-1:0]             mode_cap_i,
+    input  logic  [   NB-1:0]             at_cap1_i,
+    input  logic  [   NB-1:0]             rd_other_i,
+    input  logic  [   NB-1:0]             wr_other_i,
     // Column grant (retirement) with the granted entry's same-source and row-hit bits
-    input  gnt_t                         col_rd_i,
-    input  logic                         gnt_same_i,
-    input  logic                         gnt_hit_i,
-    input  logic                         gnt_other_i,
-    input  logic  [   RN-1:0]            rd_gnt_src_i,
-    input  logic  [   WN-1:0]            wr_gnt_src_i,
+    input  gnt_t                          col_rd_i,
+    input  logic                          gnt_same_i,
+    input  logic                          gnt_hit_i,
     // To the bank machines
-    output logic  [   NB-1:0]            cand_valid_o,
-    output cand_t [   NB-1:0]            cand_o,
-    output logic  [   NB-1:0]            bank_hit_o,
+    output logic  [   NB-1:0]             cand_valid_o,
+    output cand_t [   NB-1:0]             cand_o,
+    output logic  [   NB-1:0]             cand_next_valid_o,
+    output cand_t [   NB-1:0]             cand_next_o,
+    output logic  [   NB-1:0]             bank_hit_o,
     // Queued row hits per bank: at least one, at least two (for the pool read ports)
-    output logic  [   NB-1:0]            hits_ge1_o,
-    output logic  [   NB-1:0]            hits_ge2_o,
-    // Grouping look-ahead for the pick: entries that are C1 of their bank, per pool, and the
-    // bank's mode after a grant of C1
-    output logic  [   RN-1:0]            rd_c1_o,
-    output logic  [   WN-1:0]            wr_c1_o,
-    output logic  [   NB-1:0]            rd_next_run_o,
-    output logic  [   NB-1:0]            rd_next_cap_o,
-    output logic  [   NB-1:0]            wr_next_run_o,
-    output logic  [   NB-1:0]            wr_next_cap_o
+    output logic  [   NB-1:0]             hits_ge1_o,
+    output logic  [   NB-1:0]             hits_ge2_o
 );
 
   localparam int unsigned RANK_W = elb_pkg::rank_w(CFG);
@@ -137,8 +138,11 @@ module elb_txn_cand #(
   logic rd_hp;
   logic rd_ok;
   logic wr_ok;
+  logic rd_act_eq;
+  logic wr_act_eq;
   logic [NB-1:0] fp_rd;
   logic [NB-1:0] fp_wr;
+  logic [NB-1:0] fp_hit;
 
   assign rd_ins_bank = flat_bank(rd_req_i.addr.rank, rd_req_i.addr.bg, rd_req_i.addr.ba);
   assign wr_ins_bank = flat_bank(wr_req_i.addr.rank, wr_req_i.addr.bg, wr_req_i.addr.ba);
@@ -152,118 +156,146 @@ module elb_txn_cand #(
   assign rd_ok = !drain_i || !wr_elig_any_i || rd_hp;
   assign wr_ok = drain_i || !rd_elig_any_i;
 
+  // Row hit of the inserted request after this cycle's open-row events: every bank's row is
+  // compared in parallel, the bank's own result is taken by the load.
+  assign rd_act_eq = (act_row_i == rd_req_i.addr.row);
+  assign wr_act_eq = (act_row_i == wr_req_i.addr.row);
+
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
+      logic rd_hit;
+      logic wr_hit;
       fp_rd[b] = rd_fire_i && rd_ok && (rd_ins_bank == BANK_W'(b)) && !occ[b];
       fp_wr[b] = wr_fire_i && wr_ok && (wr_ins_bank == BANK_W'(b)) && wr_nodep_o;
+      rd_hit = act_here_i[b] ? rd_act_eq : (tab_row_i[b] == rd_req_i.addr.row);
+      wr_hit = act_here_i[b] ? wr_act_eq : (tab_row_i[b] == wr_req_i.addr.row);
+      fp_hit[b] = open_next_i[b] && (fp_rd[b] ? rd_hit : wr_hit);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Load choice per entry: W2 after a column grant of its bank in this or the previous cycle,
+  // else W1; entries retired in this or the previous cycle are masked
+  // ------------------------------------------------------------------------------------------
+  logic [RN-1:0] rd_gnt_bank;
+  logic [WN-1:0] wr_gnt_bank;
+  logic [RN-1:0] rd_gnt_bank_q;
+  logic [WN-1:0] wr_gnt_bank_q;
+  logic [RN-1:0] rd_retire_q;
+  logic [WN-1:0] wr_retire_q;
+  logic [RN-1:0] rd_load;
+  logic [WN-1:0] wr_load;
+  logic [RN-1:0] rd_load_next;
+  logic [WN-1:0] wr_load_next;
+  logic [RN-1:0] rd_recent;
+  logic [WN-1:0] wr_recent;
+  logic [NB-1:0] gnt_here;
+  logic [NB-1:0] choose_rd_q;
+  logic [NB-1:0] choose_wr_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < RN; i++) begin
+      rd_gnt_bank[i] = col_col && (rd_bank_i[i] == col_rd_i.bank);
+    end
+    for (int unsigned i = 0; i < WN; i++) begin
+      wr_gnt_bank[i] = col_col && (wr_bank_i[i] == col_rd_i.bank);
+    end
+    for (int unsigned b = 0; b < NB; b++) begin
+      gnt_here[b] = col_col && (col_rd_i.bank == BANK_W'(b));
+    end
+  end
+
+  // Per entry: the entries of a bank with a recent grant load W2 and W3, the others W1 and W2.
+  assign rd_recent = rd_gnt_bank | rd_gnt_bank_q;
+  assign wr_recent = wr_gnt_bank | wr_gnt_bank_q;
+  assign rd_load = ((rd_recent & rd_w2_i) | (~rd_recent & rd_w1_i)) & ~rd_retire_i & ~rd_retire_q;
+  assign wr_load = ((wr_recent & wr_w2_i) | (~wr_recent & wr_w1_i)) & ~wr_retire_i & ~wr_retire_q;
+  assign rd_load_next = ((rd_recent & rd_w3_i) | (~rd_recent & rd_w2_i)) & ~rd_retire_i
+      & ~rd_retire_q;
+  assign wr_load_next = ((wr_recent & wr_w3_i) | (~wr_recent & wr_w2_i)) & ~wr_retire_i
+      & ~wr_retire_q;
+
+  // The choice of stage 1 travels with the winners through stage 2.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_gnt_bank_q <= '0;
+      wr_gnt_bank_q <= '0;
+      rd_retire_q   <= '0;
+      wr_retire_q   <= '0;
+      choose_rd_q   <= '0;
+      choose_wr_q   <= '0;
+    end else begin
+      rd_gnt_bank_q <= rd_gnt_bank;
+      wr_gnt_bank_q <= wr_gnt_bank;
+      rd_retire_q   <= rd_retire_i;
+      wr_retire_q   <= wr_retire_i;
+      choose_rd_q   <= choose_rd_i;
+      choose_wr_q   <= choose_wr_i;
     end
   end
 
   // ------------------------------------------------------------------------------------------
   // Candidate registers per bank
   // ------------------------------------------------------------------------------------------
-  logic [NB-1:0] c1_valid;
-  logic [NB-1:0] c1_write;
-  logic [NB-1:0][ENTRY_W-1:0] c1_idx;
-  logic [NB-1:0] next_run;
-  logic [NB-1:0] next_cap;
-  logic [NB-1:0] gnt_here;
-  logic [NB-1:0][RN-1:0] rd_hitv_bank;
-  logic [NB-1:0][WN-1:0] wr_hitv_bank;
-
-  // The column grant of this cycle per bank; the next-cycle row hits of each bank's entries.
-  always_comb begin
-    for (int unsigned b = 0; b < NB; b++) begin
-      gnt_here[b] = col_col && (col_rd_i.bank == BANK_W'(b));
-      rd_hitv_bank[b] = rd_hitv_next_i & rd_member_i[b];
-      wr_hitv_bank[b] = wr_hitv_next_i & wr_member_i[b];
-    end
-  end
-
   for (genvar b = 0; b < NB; b++) begin : g_bank
     elb_txn_cand_bank #(
         .CFG   (CFG),
         .cand_t(cand_t),
-        .gnt_t (gnt_t)
+        .KEY_W (KEY_W)
     ) u_bank (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .fp_rd_i       (fp_rd[b]),
-        .fp_wr_i       (fp_wr[b]),
-        .rd_idx_i      (rd_idx_i),
-        .wr_idx_i      (wr_idx_i),
-        .choose_rd_i   (choose_rd_i[b]),
-        .choose_wr_i   (choose_wr_i[b]),
-        .rd_w1_valid_i (rd_w1_valid_i[b]),
-        .rd_w1_idx_i   (rd_w1_idx_i[b]),
-        .rd_w2_valid_i (rd_w2_valid_i[b]),
-        .rd_w2_idx_i   (rd_w2_idx_i[b]),
-        .wr_w1_valid_i (wr_w1_valid_i[b]),
-        .wr_w1_idx_i   (wr_w1_idx_i[b]),
-        .wr_w2_valid_i (wr_w2_valid_i[b]),
-        .wr_w2_idx_i   (wr_w2_idx_i[b]),
-        .col_col_i     (col_col),
-        .col_rd_i      (col_rd_i),
-        .gnt_here_i    (gnt_here[b]),
-        .gnt_same_i    (gnt_same_i),
-        .gnt_hit_i     (gnt_hit_i),
-        .gnt_other_i   (gnt_other_i),
-        .rd_hp_i       (rd_hp_i),
-        .rd_prio_i     (rd_prio_i),
-        .rd_hit_now_i  (rd_hit_now_i),
-        .rd_same_now_i (rd_same_now_i),
-        .rd_gnt_src_i  (rd_gnt_src_i),
-        .rd_ts_i       (rd_ts_i),
-        .wr_hp_i       (wr_hp_i),
-        .wr_hit_now_i  (wr_hit_now_i),
-        .wr_same_now_i (wr_same_now_i),
-        .wr_gnt_src_i  (wr_gnt_src_i),
-        .wr_ts_i       (wr_ts_i),
-        .rd_hitv_next_i(rd_hitv_bank[b]),
-        .wr_hitv_next_i(wr_hitv_bank[b]),
-        .grp_en_i      (grp_en_i),
-        .cap_one_i     (cap_one_i),
-        .mode_run_i    (mode_run_i[b]),
-        .mode_cap_i    (mode_cap_i[b]),
-        .at_cap1_i     (at_cap1_i[b]),
-        .last_write_i  (last_write_i[b]),
-        .rd_other_i    (rd_other_i[b]),
-        .wr_other_i    (wr_other_i[b]),
-        .cand_valid_o  (cand_valid_o[b]),
-        .cand_o        (cand_o[b]),
-        .bank_hit_o    (bank_hit_o[b]),
-        .hits_ge1_o    (hits_ge1_o[b]),
-        .hits_ge2_o    (hits_ge2_o[b]),
-        .c1_valid_o    (c1_valid[b]),
-        .c1_write_o    (c1_write[b]),
-        .c1_idx_o      (c1_idx[b]),
-        .next_run_o    (next_run[b]),
-        .next_cap_o    (next_cap[b])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .fp_rd_i          (fp_rd[b]),
+        .fp_wr_i          (fp_wr[b]),
+        .fp_rd_idx_i      (rd_idx_i),
+        .fp_wr_idx_i      (wr_idx_i),
+        .fp_hit_i         (fp_hit[b]),
+        .fp_rd_hp_i       (rd_hp),
+        .fp_key_i         (now_key_i),
+        .row_evt_i        (row_evt_i[b]),
+        .choose_rd_i      (choose_rd_q[b]),
+        .choose_wr_i      (choose_wr_q[b]),
+        .rd_member_i      (rd_member_i[b]),
+        .rd_load_i        (rd_load),
+        .rd_load_next_i   (rd_load_next),
+        .rd_key_i         (rd_key_i),
+        .rd_hit_next_i    (rd_hit_next_i),
+        .rd_hitv_next_i   (rd_hitv_next_i),
+        .rd_same_i        (rd_same_i),
+        .rd_hp_i          (rd_hp_i),
+        .rd_prio_i        (rd_prio_i),
+        .wr_member_i      (wr_member_i[b]),
+        .wr_load_i        (wr_load),
+        .wr_load_next_i   (wr_load_next),
+        .wr_key_i         (wr_key_i),
+        .wr_hit_next_i    (wr_hit_next_i),
+        .wr_hitv_next_i   (wr_hitv_next_i),
+        .wr_same_i        (wr_same_i),
+        .wr_hp_i          (wr_hp_i),
+        .wr_prio_i        (wr_prio_i),
+        .gnt_here_i       (gnt_here[b]),
+        .gnt_write_i      (col_rd_i.write),
+        .gnt_entry_i      (col_rd_i.entry),
+        .gnt_same_i       (gnt_same_i),
+        .gnt_hit_i        (gnt_hit_i),
+        .grp_en_i         (grp_en_i),
+        .cap_one_i        (cap_one_i),
+        .mode_run_i       (mode_run_i[b]),
+        .mode_cap_i       (mode_cap_i[b]),
+        .at_cap1_i        (at_cap1_i[b]),
+        .rd_other_i       (rd_other_i[b]),
+        .wr_other_i       (wr_other_i[b]),
+        .cand_valid_o     (cand_valid_o[b]),
+        .cand_o           (cand_o[b]),
+        .cand_next_valid_o(cand_next_valid_o[b]),
+        .cand_next_o      (cand_next_o[b]),
+        .bank_hit_o       (bank_hit_o[b]),
+        .hits_ge1_o       (hits_ge1_o[b]),
+        .hits_ge2_o       (hits_ge2_o[b])
     );
   end
 
-  // ------------------------------------------------------------------------------------------
-  // Grouping look-ahead: the entries that are C1 of their bank; the mode a grant of C1 leaves
-  // the bank in, for the pool of C1
-  // ------------------------------------------------------------------------------------------
-  always_comb begin
-    rd_c1_o = '0;
-    wr_c1_o = '0;
-    for (int unsigned b = 0; b < NB; b++) begin
-      rd_next_run_o[b] = next_run[b] && !c1_write[b];
-      rd_next_cap_o[b] = next_cap[b] && !c1_write[b];
-      wr_next_run_o[b] = next_run[b] && c1_write[b];
-      wr_next_cap_o[b] = next_cap[b] && c1_write[b];
-      if (c1_valid[b] && !c1_write[b]) begin
-        rd_c1_o[RD_IW'(c1_idx[b])] = 1'b1;
-      end
-      if (c1_valid[b] && c1_write[b]) begin
-        wr_c1_o[WR_IW'(c1_idx[b])] = 1'b1;
-      end
-    end
-  end
-
-  // Request fields the candidate does not carry (id, qos, buffer index, full, row, column).
+  // Request fields the candidate does not carry (id, qos, buffer index, full, column).
   logic unused;
   assign unused = ^{rd_req_i, wr_req_i};
 
@@ -279,6 +311,16 @@ module elb_txn_cand #(
   a_fp_empty :
   assert property (@(posedge clk) disable iff (!rst_n) ((fp_rd | fp_wr) & occ) == '0)
   else $error("elb_txn_cand: fast path into a bank that holds an entry");
+
+  for (genvar b = 0; b < NB; b++) begin : g_load_chk
+    a_load_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        rd_load & rd_member_i[b]
+    ) && $onehot0(
+        wr_load & wr_member_i[b]
+    ) && ((rd_load & rd_load_next) == '0) && ((wr_load & wr_load_next) == '0))
+    else $error("elb_txn_cand: load choice of bank %0d is not one-hot", b);
+  end
 `endif
 
 endmodule : elb_txn_cand

@@ -1,23 +1,24 @@
-// elb_txn_cand_bank: candidate registers of one bank of the transaction scheduler.
+// elb_txn_cand_bank: the candidate register and the next-candidate register of one bank of the
+// transaction scheduler.
 //
-// Function: a current candidate C1 and a next candidate C2 (entry indices, valid bits, one pool
-//   bit). Each cycle they load, in priority order, (1) the request inserted in this cycle into
-//   the bank when it holds no entry (empty-bank fast path, read before write), (2) the same C1
-//   in the cycle after a fast-path load, (3) the stage-2 winners W1, W2 of the pool chosen for
-//   the bank, corrected for the entry col_rd_i retires in this cycle. The bank shows C2 in the
-//   cycle col_rd_i retires C1 (the next entry moves up), else C1; the candidate bits (hp, row
-//   hit, grouping, time stamp) are read by the shown index, more_hits from the registered count
-//   of the bank's queued row hits. A shown entry of a capped grouping source is hidden while
-//   another source waits. Also the grouping look-ahead of the picks: C1 and the bank's mode
-//   after a grant of C1.
-// Latency: stage-2 winners of t -> C1, C2 in t + 1; a fast-path load in k shows in k + 1; the
-//   shown select and the bit reads are combinational from registers and col_rd_i.
-// Handshakes: none; the candidate is level information.
-// Timing: col_rd_i (register) -> index compare -> 2:1 index select -> N:1 bit reads.
+// Function: at the end of every cycle the candidate register loads, in priority order, (1) the
+//   request inserted into the bank when it held no entry (empty-bank fast path, with its own
+//   bits), (2) its own value in the two cycles after a fast-path load (cleared by an open-row
+//   event of the bank or a grant of the entry), (3) the entry the load stage chose for the bank
+//   (one-hot per pool) from the pool of the bank's read/write choice. The next-candidate register
+//   loads the entry that follows it in the pick order (invalid for (1) and (2)). Each field is
+//   taken once per register by a one-hot AND-OR over the bank's entries: index, age key, row hit
+//   after this cycle's events, same source, hp, prio; more_hits from the registered count of the
+//   bank's queued row hits; the grouping-cap hide clears the valid bit. The outputs are the
+//   registers.
+// Latency: loads at the end of the cycle; cand_* and cand_next_* are flop outputs.
+// Handshakes: none; the candidates are level information.
+// Timing: col_rd_i (register) -> choice and mask (caller) -> 64-input AND-OR per field -> 2:1
+//   pool select -> hide -> register.
 module elb_txn_cand_bank #(
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,
     parameter type cand_t = logic,
-    parameter type gnt_t = logic,
+    parameter int unsigned KEY_W = 8,
     localparam int unsigned RN = CFG.rd_pool,
     localparam int unsigned WN = CFG.wr_pool,
     localparam int unsigned RD_IW = elb_pkg::idx_w(CFG.rd_pool),
@@ -26,72 +27,85 @@ module elb_txn_cand_bank #(
     localparam int unsigned TS_W = CFG.ts_w
 ) (
     // Clock and reset
-    input  logic                          clk,
-    input  logic                          rst_n,
-    // Fast-path loads of this bank and the inserted entries' indices
-    input  logic                          fp_rd_i,
-    input  logic                          fp_wr_i,
-    input  logic  [  RD_IW-1:0]           rd_idx_i,
-    input  logic  [  WR_IW-1:0]           wr_idx_i,
-    // Read/write choice of the bank and the stage-2 winners of both pools
-    input  logic                          choose_rd_i,
-    input  logic                          choose_wr_i,
-    input  logic                          rd_w1_valid_i,
-    input  logic  [  RD_IW-1:0]           rd_w1_idx_i,
-    input  logic                          rd_w2_valid_i,
-    input  logic  [  RD_IW-1:0]           rd_w2_idx_i,
-    input  logic                          wr_w1_valid_i,
-    input  logic  [  WR_IW-1:0]           wr_w1_idx_i,
-    input  logic                          wr_w2_valid_i,
-    input  logic  [  WR_IW-1:0]           wr_w2_idx_i,
-    // Column grant: a column command (any bank), one of this bank, and the granted entry's
-    // same-source and row-hit bits and whether another source of its pool waits in its bank
-    input  logic                          col_col_i,
-    input  gnt_t                          col_rd_i,
-    input  logic                          gnt_here_i,
-    input  logic                          gnt_same_i,
-    input  logic                          gnt_hit_i,
-    input  logic                          gnt_other_i,
-    // Bits a candidate shows, per entry of each pool
-    input  logic  [     RN-1:0]           rd_hp_i,
-    input  logic  [     RN-1:0]           rd_prio_i,
-    input  logic  [     RN-1:0]           rd_hit_now_i,
-    input  logic  [     RN-1:0]           rd_same_now_i,
-    input  logic  [     RN-1:0]           rd_gnt_src_i,
-    input  logic  [     RN-1:0][TS_W-1:0] rd_ts_i,
-    input  logic  [     WN-1:0]           wr_hp_i,
-    input  logic  [     WN-1:0]           wr_hit_now_i,
-    input  logic  [     WN-1:0]           wr_same_now_i,
-    input  logic  [     WN-1:0]           wr_gnt_src_i,
-    input  logic  [     WN-1:0][TS_W-1:0] wr_ts_i,
-    // Row hits of the bank's entries in the next cycle, per pool
-    input  logic  [     RN-1:0]           rd_hitv_next_i,
-    input  logic  [     WN-1:0]           wr_hitv_next_i,
-    // Grouping state of the bank
-    input  logic                          grp_en_i,
-    input  logic                          cap_one_i,
-    input  logic                          mode_run_i,
-    input  logic                          mode_cap_i,
-    input  logic                          at_cap1_i,
-    input  logic                          last_write_i,
-    input  logic                          rd_other_i,
-    input  logic                          wr_other_i,
-    // To the bank machine
-    output logic                          cand_valid_o,
-    output cand_t                         cand_o,
-    output logic                          bank_hit_o,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    // Fast-path load of this bank: pool, index and bits of the inserted request
+    input  logic                           fp_rd_i,
+    input  logic                           fp_wr_i,
+    input  logic  [  RD_IW-1:0]            fp_rd_idx_i,
+    input  logic  [  WR_IW-1:0]            fp_wr_idx_i,
+    input  logic                           fp_hit_i,
+    input  logic                           fp_rd_hp_i,
+    input  logic  [  KEY_W-1:0]            fp_key_i,
+    // Open-row event of the bank in this cycle (hides a held fast-path candidate)
+    input  logic                           row_evt_i,
+    // Read/write choice of the bank, aligned with the load choice
+    input  logic                           choose_rd_i,
+    input  logic                           choose_wr_i,
+    // Read pool: bank one-hot column, load choices (one-hot in the bank), per-entry fields
+    input  logic  [     RN-1:0]            rd_member_i,
+    input  logic  [     RN-1:0]            rd_load_i,
+    input  logic  [     RN-1:0]            rd_load_next_i,
+    input  logic  [     RN-1:0][KEY_W-1:0] rd_key_i,
+    input  logic  [     RN-1:0]            rd_hit_next_i,
+    input  logic  [     RN-1:0]            rd_hitv_next_i,
+    input  logic  [     RN-1:0]            rd_same_i,
+    input  logic  [     RN-1:0]            rd_hp_i,
+    input  logic  [     RN-1:0]            rd_prio_i,
+    // Write pool: the same
+    input  logic  [     WN-1:0]            wr_member_i,
+    input  logic  [     WN-1:0]            wr_load_i,
+    input  logic  [     WN-1:0]            wr_load_next_i,
+    input  logic  [     WN-1:0][KEY_W-1:0] wr_key_i,
+    input  logic  [     WN-1:0]            wr_hit_next_i,
+    input  logic  [     WN-1:0]            wr_hitv_next_i,
+    input  logic  [     WN-1:0]            wr_same_i,
+    input  logic  [     WN-1:0]            wr_hp_i,
+    input  logic  [     WN-1:0]            wr_prio_i,
+    // Column grant of this bank in this cycle: its pool and entry, the granted entry's
+    // same-source and row-hit bits
+    input  logic                           gnt_here_i,
+    input  logic                           gnt_write_i,
+    input  logic  [ENTRY_W-1:0]            gnt_entry_i,
+    input  logic                           gnt_same_i,
+    input  logic                           gnt_hit_i,
+    // Grouping state of the bank; another source eligible in each pool of the bank
+    input  logic                           grp_en_i,
+    input  logic                           cap_one_i,
+    input  logic                           mode_run_i,
+    input  logic                           mode_cap_i,
+    input  logic                           at_cap1_i,
+    input  logic                           rd_other_i,
+    input  logic                           wr_other_i,
+    // To the bank machine (registers): candidate and next candidate
+    output logic                           cand_valid_o,
+    output cand_t                          cand_o,
+    output logic                           cand_next_valid_o,
+    output cand_t                          cand_next_o,
+    output logic                           bank_hit_o,
     // Queued row hits: at least one, at least two (for the pool read ports)
-    output logic                          hits_ge1_o,
-    output logic                          hits_ge2_o,
-    // C1 (valid, pool, index) and the bank's mode after a grant of C1 (look-ahead)
-    output logic                          c1_valid_o,
-    output logic                          c1_write_o,
-    output logic  [ENTRY_W-1:0]           c1_idx_o,
-    output logic                          next_run_o,
-    output logic                          next_cap_o
+    output logic                           hits_ge1_o,
+    output logic                           hits_ge2_o
 );
 
   localparam int unsigned NE = RN + WN;
+  localparam int unsigned AGE_LSB = TS_W - KEY_W;
+  localparam int unsigned HOLD = 2;  // cycles a fast-path load is kept: the pick's latency
+
+  if ((KEY_W < 1) || (KEY_W > TS_W)) begin : g_chk_key
+    $error("elb_txn_cand_bank: KEY_W must be within 1..ts_w");
+  end
+
+  // Fields of one loaded entry.
+  typedef struct packed {
+    logic valid;
+    logic [ENTRY_W-1:0] idx;
+    logic [KEY_W-1:0] key;
+    logic prio;
+    logic hp;
+    logic same;
+    logic hit;
+  } fld_t;
 
   // Number of set bits, saturated at 3, by a balanced tree of 2-bit saturating adders.
   function automatic logic [1:0] count_sat3(input logic [NE-1:0] v);
@@ -107,92 +121,59 @@ module elb_txn_cand_bank #(
     return c[0];
   endfunction
 
-  // ------------------------------------------------------------------------------------------
-  // Candidate registers C1, C2
-  // ------------------------------------------------------------------------------------------
-  logic c1_valid_q;
-  logic c2_valid_q;
-  logic cw_q;
-  logic fp_hold_q;
-  logic [ENTRY_W-1:0] c1_idx_q;
-  logic [ENTRY_W-1:0] c2_idx_q;
-  logic c1_valid_next;
-  logic c2_valid_next;
-  logic cw_next;
-  logic [ENTRY_W-1:0] c1_idx_next;
-  logic [ENTRY_W-1:0] c2_idx_next;
-  logic c1_ret;
-
-  // col_rd_i retires the entry C1 shows: the bank shows C2 in this cycle.
-  assign c1_ret = col_col_i && c1_valid_q && (col_rd_i.write == cw_q)
-      && (ENTRY_W'(col_rd_i.entry) == c1_idx_q);
-
-  always_comb begin
-    logic pw;
-    logic w1_v;
-    logic w2_v;
-    logic [ENTRY_W-1:0] w1_i;
-    logic [ENTRY_W-1:0] w2_i;
-    logic ret_here;
-    pw = choose_wr_i;
-    w1_v = choose_wr_i ? wr_w1_valid_i : (choose_rd_i && rd_w1_valid_i);
-    w2_v = choose_wr_i ? wr_w2_valid_i : (choose_rd_i && rd_w2_valid_i);
-    w1_i = choose_wr_i ? ENTRY_W'(wr_w1_idx_i) : ENTRY_W'(rd_w1_idx_i);
-    w2_i = choose_wr_i ? ENTRY_W'(wr_w2_idx_i) : ENTRY_W'(rd_w2_idx_i);
-    ret_here = col_col_i && (col_rd_i.write == pw);
-    if (fp_rd_i) begin
-      c1_valid_next = 1'b1;
-      c2_valid_next = 1'b0;
-      cw_next = 1'b0;
-      c1_idx_next = ENTRY_W'(rd_idx_i);
-      c2_idx_next = c2_idx_q;
-    end else if (fp_wr_i) begin
-      c1_valid_next = 1'b1;
-      c2_valid_next = 1'b0;
-      cw_next = 1'b1;
-      c1_idx_next = ENTRY_W'(wr_idx_i);
-      c2_idx_next = c2_idx_q;
-    end else if (fp_hold_q) begin
-      // Stage 2 does not see the fast-path entry yet.
-      c1_valid_next = c1_valid_q && !c1_ret;
-      c2_valid_next = 1'b0;
-      cw_next = cw_q;
-      c1_idx_next = c1_idx_q;
-      c2_idx_next = c2_idx_q;
-    end else if (w1_v && ret_here && (ENTRY_W'(col_rd_i.entry) == w1_i)) begin
-      // Stage 2 has not seen this cycle's retirement of W1: W2 moves up.
-      c1_valid_next = w2_v;
-      c2_valid_next = 1'b0;
-      cw_next = pw;
-      c1_idx_next = w2_i;
-      c2_idx_next = c2_idx_q;
-    end else begin
-      c1_valid_next = w1_v;
-      c2_valid_next = w2_v && !(ret_here && (ENTRY_W'(col_rd_i.entry) == w2_i));
-      cw_next = pw;
-      c1_idx_next = w1_i;
-      c2_idx_next = w2_i;
+  // The fields of the entry a one-hot selects in the read pool, and in the write pool.
+  function automatic fld_t take_rd(input logic [RN-1:0] sel);
+    fld_t f;
+    logic [RD_IW-1:0] idx;
+    f   = '0;
+    idx = '0;
+    for (int unsigned i = 0; i < RN; i++) begin
+      if (sel[i]) begin
+        idx = idx | RD_IW'(i);
+      end
+      f.key  = f.key | (rd_key_i[i] & {KEY_W{sel[i]}});
+      f.prio = f.prio | (rd_prio_i[i] & sel[i]);
+      f.hp   = f.hp | (rd_hp_i[i] & sel[i]);
+      f.same = f.same | (rd_same_i[i] & sel[i]);
+      f.hit  = f.hit | (rd_hit_next_i[i] & sel[i]);
     end
-  end
+    f.valid = |sel;
+    f.idx   = ENTRY_W'(idx);
+    return f;
+  endfunction
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      c1_valid_q <= 1'b0;
-      c2_valid_q <= 1'b0;
-      cw_q <= 1'b0;
-      fp_hold_q <= 1'b0;
-    end else begin
-      c1_valid_q <= c1_valid_next;
-      c2_valid_q <= c2_valid_next;
-      cw_q <= cw_next;
-      fp_hold_q <= fp_rd_i || fp_wr_i;
+  function automatic fld_t take_wr(input logic [WN-1:0] sel);
+    fld_t f;
+    logic [WR_IW-1:0] idx;
+    f   = '0;
+    idx = '0;
+    for (int unsigned i = 0; i < WN; i++) begin
+      if (sel[i]) begin
+        idx = idx | WR_IW'(i);
+      end
+      f.key  = f.key | (wr_key_i[i] & {KEY_W{sel[i]}});
+      f.prio = f.prio | (wr_prio_i[i] & sel[i]);
+      f.hp   = f.hp | (wr_hp_i[i] & sel[i]);
+      f.same = f.same | (wr_same_i[i] & sel[i]);
+      f.hit  = f.hit | (wr_hit_next_i[i] & sel[i]);
     end
-  end
+    f.valid = |sel;
+    f.idx   = ENTRY_W'(idx);
+    return f;
+  endfunction
 
-  always_ff @(posedge clk) begin
-    c1_idx_q <= c1_idx_next;
-    c2_idx_q <= c2_idx_next;
-  end
+  // ------------------------------------------------------------------------------------------
+  // Field extraction of the two loaded entries, once each per pool
+  // ------------------------------------------------------------------------------------------
+  fld_t rd_c;
+  fld_t rd_n;
+  fld_t wr_c;
+  fld_t wr_n;
+
+  assign rd_c = take_rd(rd_load_i & rd_member_i);
+  assign rd_n = take_rd(rd_load_next_i & rd_member_i);
+  assign wr_c = take_wr(wr_load_i & wr_member_i);
+  assign wr_n = take_wr(wr_load_next_i & wr_member_i);
 
   // ------------------------------------------------------------------------------------------
   // Queued row hits of the bank, registered from the next entry state (saturated at 3)
@@ -203,7 +184,7 @@ module elb_txn_cand_bank #(
     if (!rst_n) begin
       hits_q <= '0;
     end else begin
-      hits_q <= count_sat3({wr_hitv_next_i, rd_hitv_next_i});
+      hits_q <= count_sat3({wr_hitv_next_i & wr_member_i, rd_hitv_next_i & rd_member_i});
     end
   end
 
@@ -212,95 +193,214 @@ module elb_txn_cand_bank #(
   assign hits_ge2_o = (hits_q >= 2'd2);
 
   // ------------------------------------------------------------------------------------------
-  // Shown candidate and its bits
+  // Pick load: pool select, more_hits, grouping-cap hide
   // ------------------------------------------------------------------------------------------
+  fld_t pc;
+  fld_t pn;
+  logic pk_valid;
+  logic pn_valid;
+  logic pc_more;
+  logic pn_more;
+  logic pc_hide;
+  logic pn_hide;
+  logic other;
+
   always_comb begin
-    logic [ENTRY_W-1:0] idx;
-    logic v;
-    logic hp;
-    logic prio;
-    logic hit;
-    logic same;
-    logic [TS_W-1:0] ts;
+    logic [1:0] need_c;
+    logic [1:0] need_n;
     logic ret_hit;
-    logic [1:0] need;
-    logic other;
-    logic gsrc;
-    logic hide;
-    idx = c1_ret ? c2_idx_q : c1_idx_q;
-    v   = c1_ret ? c2_valid_q : c1_valid_q;
-    if (cw_q) begin
-      hp   = wr_hp_i[WR_IW'(idx)];
-      prio = hp;
-      hit  = wr_hit_now_i[WR_IW'(idx)];
-      same = wr_same_now_i[WR_IW'(idx)];
-      gsrc = wr_gnt_src_i[WR_IW'(idx)];
-      ts   = wr_ts_i[WR_IW'(idx)];
-    end else begin
-      hp   = rd_hp_i[RD_IW'(idx)];
-      prio = rd_prio_i[RD_IW'(idx)];
-      hit  = rd_hit_now_i[RD_IW'(idx)];
-      same = rd_same_now_i[RD_IW'(idx)];
-      gsrc = rd_gnt_src_i[RD_IW'(idx)];
-      ts   = rd_ts_i[RD_IW'(idx)];
-    end
-    // more_hits: hits of the bank beyond the shown entry and the entry retired now.
+    pc = choose_wr_i ? wr_c : rd_c;
+    pn = choose_wr_i ? wr_n : rd_n;
+    pk_valid = (choose_wr_i || choose_rd_i) && pc.valid;
+    pn_valid = pk_valid && pn.valid;
+    other = choose_wr_i ? wr_other_i : rd_other_i;
+    // Hits of the bank beyond the loaded entry and the entry the grant of this cycle retires;
+    // for the next candidate also beyond the candidate, which is granted before it.
     ret_hit = gnt_here_i && gnt_hit_i;
-    need = 2'(hit) + 2'(ret_hit);
-    // Grouping cap: hide an entry of the bank's run source once the run has reached the cap
-    // while another source of that pool is eligible. In a grant cycle the run source is the
-    // granted one: the last-served source when the grant continues its run (then the cap is
-    // reached with this grant from one below it), else the granted source with a run of 1
-    // (the cap is reached when it is 1; gsrc: the entry has the granted source).
-    other = last_write_i ? wr_other_i : rd_other_i;
+    need_c = 2'(pc.hit) + 2'(ret_hit);
+    need_n = 2'(pc.hit) + 2'(pn.hit) + 2'(ret_hit);
+    pc_more = (hits_q > need_c);
+    pn_more = (hits_q > need_n);
+    // Grouping cap, candidate: an entry of the run's source, once the run has reached the cap,
+    // while another source of its pool is eligible. A grant of this cycle is not in the grouping
+    // state yet: one that continues the run counts one more; one of another source restarts the
+    // run at 1 (capped when the cap is 1), and as that source is not compared every entry not of
+    // the old source is hidden for this load.
     if (!gnt_here_i) begin
-      hide = grp_en_i && !prio && same && other && mode_cap_i;
+      pc_hide = grp_en_i && !pc.prio && pc.same && other && mode_cap_i;
     end else if (gnt_same_i) begin
-      hide = grp_en_i && !prio && same && other && (mode_cap_i || at_cap1_i);
+      pc_hide = grp_en_i && !pc.prio && pc.same && other && (mode_cap_i || at_cap1_i);
     end else begin
-      hide = grp_en_i && !prio && gsrc && gnt_other_i && cap_one_i;
+      pc_hide = cap_one_i && !pc.prio && !pc.same;
     end
-    cand_valid_o = v && !hide;
-    cand_o = '0;
-    cand_o.write = cw_q;
-    cand_o.hp = hp;
-    cand_o.row_hit = hit;
-    cand_o.more_hits = (hits_q > need);
-    cand_o.grp = hit && same && mode_run_i;
-    cand_o.ts = ts;
-    cand_o.entry = idx;
+    // Next candidate: taken in the cycle the candidate's grant is seen, before the grouping state
+    // has it. The candidate continues the run (same source) or starts one at 1; an entry of the
+    // run's source after that grant is hidden as above; when the candidate is of another source
+    // and the cap is 1, every entry not of the old source is hidden.
+    if (pc.same) begin
+      pn_hide = grp_en_i && !pn.prio && pn.same && other && (mode_cap_i || at_cap1_i);
+    end else begin
+      pn_hide = cap_one_i && !pn.prio && !pn.same;
+    end
   end
 
   // ------------------------------------------------------------------------------------------
-  // Grouping look-ahead: C1 is the entry granted next; the mode its grant leaves the bank in
+  // Candidate and next-candidate registers
   // ------------------------------------------------------------------------------------------
-  logic c1_same;
+  logic c_valid_q;
+  logic c_write_q;
+  logic n_valid_q;
+  logic [1:0] hold_q;
+  logic [ENTRY_W-1:0] c_idx_q;
+  logic [KEY_W-1:0] c_key_q;
+  logic c_hit_q;
+  logic c_hp_q;
+  logic c_more_q;
+  logic c_grp_q;
+  logic [ENTRY_W-1:0] n_idx_q;
+  logic [KEY_W-1:0] n_key_q;
+  logic n_hit_q;
+  logic n_hp_q;
+  logic n_more_q;
+  logic n_grp_q;
+  logic c_valid_d;
+  logic c_write_d;
+  logic n_valid_d;
+  logic [1:0] hold_d;
+  logic c_load;
+  logic [ENTRY_W-1:0] c_idx_d;
+  logic [KEY_W-1:0] c_key_d;
+  logic c_hit_d;
+  logic c_hp_d;
+  logic c_more_d;
+  logic c_grp_d;
 
-  assign c1_same = cw_q ? wr_same_now_i[WR_IW'(c1_idx_q)] : rd_same_now_i[RD_IW'(c1_idx_q)];
-  // After the grant the run is one longer (same source) or restarts at 1.
-  assign next_cap_o = grp_en_i && c1_valid_q && (c1_same ? (mode_cap_i || at_cap1_i) : cap_one_i);
-  assign next_run_o = grp_en_i && c1_valid_q && !next_cap_o;
-  assign c1_valid_o = c1_valid_q;
-  assign c1_write_o = cw_q;
-  assign c1_idx_o = c1_idx_q;
+  always_comb begin
+    c_load = 1'b1;
+    hold_d = '0;
+    c_valid_d = pk_valid && !pc_hide;
+    n_valid_d = pn_valid && !pn_hide && !pc_hide;
+    c_write_d = choose_wr_i;
+    c_idx_d = pc.idx;
+    c_key_d = pc.key;
+    c_hit_d = pc.hit;
+    c_hp_d = pc.hp;
+    c_more_d = pc_more;
+    c_grp_d = pc.hit && pc.same && mode_run_i;
+    if (fp_rd_i || fp_wr_i) begin
+      hold_d = 2'(HOLD);
+      c_valid_d = 1'b1;
+      n_valid_d = 1'b0;
+      c_write_d = !fp_rd_i;
+      c_idx_d = fp_rd_i ? ENTRY_W'(fp_rd_idx_i) : ENTRY_W'(fp_wr_idx_i);
+      c_key_d = fp_key_i;
+      c_hit_d = fp_hit_i;
+      c_hp_d = fp_rd_i && fp_rd_hp_i;
+      c_more_d = 1'b0;
+      c_grp_d = 1'b0;
+    end else if (hold_q != '0) begin
+      // The pick does not see the fast-path entry yet; an open-row event of the bank may change
+      // its row hit, so it is hidden until the pick loads it; a grant of it retires it.
+      c_load = 1'b0;
+      hold_d = hold_q - 2'd1;
+      n_valid_d = 1'b0;
+      c_valid_d = c_valid_q && !row_evt_i
+          && !(gnt_here_i && (gnt_write_i == c_write_q) && (gnt_entry_i == c_idx_q));
+      c_write_d = c_write_q;
+    end
+  end
 
-  // Grant fields this bank does not read (valid and command are decoded by the caller).
-  logic unused;
-  assign unused = ^{col_rd_i};
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_valid_q <= 1'b0;
+      c_write_q <= 1'b0;
+      n_valid_q <= 1'b0;
+      hold_q <= '0;
+    end else begin
+      c_valid_q <= c_valid_d;
+      c_write_q <= c_write_d;
+      n_valid_q <= n_valid_d;
+      hold_q <= hold_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (c_load) begin
+      c_idx_q  <= c_idx_d;
+      c_key_q  <= c_key_d;
+      c_hit_q  <= c_hit_d;
+      c_hp_q   <= c_hp_d;
+      c_more_q <= c_more_d;
+      c_grp_q  <= c_grp_d;
+    end
+  end
+
+  // The next candidate's fields: loaded with every pick load (its valid bit says when it counts).
+  always_ff @(posedge clk) begin
+    n_idx_q  <= pn.idx;
+    n_key_q  <= pn.key;
+    n_hit_q  <= pn.hit;
+    n_hp_q   <= pn.hp;
+    n_more_q <= pn_more;
+    n_grp_q  <= pn.hit && pn.same && pc.same && mode_run_i && !at_cap1_i;
+  end
+
+  always_comb begin
+    cand_o = '0;
+    cand_o.write = c_write_q;
+    cand_o.hp = c_hp_q;
+    cand_o.row_hit = c_hit_q;
+    cand_o.more_hits = c_more_q;
+    cand_o.grp = c_grp_q;
+    cand_o.ts = {c_key_q, AGE_LSB'(0)};
+    cand_o.entry = c_idx_q;
+    cand_next_o = '0;
+    cand_next_o.write = c_write_q;
+    cand_next_o.hp = n_hp_q;
+    cand_next_o.row_hit = n_hit_q;
+    cand_next_o.more_hits = n_more_q;
+    cand_next_o.grp = n_grp_q;
+    cand_next_o.ts = {n_key_q, AGE_LSB'(0)};
+    cand_next_o.entry = n_idx_q;
+  end
+
+  assign cand_valid_o = c_valid_q;
+  assign cand_next_valid_o = n_valid_q;
 
 `ifndef SYNTHESIS
-  a_c1_c2_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (c1_valid_q && c2_valid_q) |-> (c1_idx_q != c2_idx_q))
-  else $error("elb_txn_cand_bank: one entry is current and next candidate");
-
-  a_c2_needs_c1 :
-  assert property (@(posedge clk) disable iff (!rst_n) c2_valid_q |-> c1_valid_q)
-  else $error("elb_txn_cand_bank: a next candidate without a current one");
-
   a_choice :
   assert property (@(posedge clk) disable iff (!rst_n) !(choose_rd_i && choose_wr_i))
   else $error("elb_txn_cand_bank: the bank chooses both pools");
+
+  a_load_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      rd_load_i & rd_member_i
+  ) && $onehot0(
+      rd_load_next_i & rd_member_i
+  ) && $onehot0(
+      wr_load_i & wr_member_i
+  ) && $onehot0(
+      wr_load_next_i & wr_member_i
+  ))
+  else $error("elb_txn_cand_bank: more than one entry of a pool chosen for the bank");
+
+  a_fp_one_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fp_rd_i && fp_wr_i))
+  else $error("elb_txn_cand_bank: fast path of a read and a write at once");
+
+  a_cand_member :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    c_valid_q |-> (c_write_q ? wr_member_i[WR_IW'(c_idx_q)] : rd_member_i[RD_IW'(c_idx_q)]))
+  else $error("elb_txn_cand_bank: the candidate names an entry of another bank");
+
+  a_next_member :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    n_valid_q |-> (c_write_q ? wr_member_i[WR_IW'(n_idx_q)] : rd_member_i[RD_IW'(n_idx_q)]))
+  else $error("elb_txn_cand_bank: the next candidate names an entry of another bank");
+
+  a_next_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) n_valid_q |-> (n_idx_q != c_idx_q))
+  else $error("elb_txn_cand_bank: candidate and next candidate name one entry");
 `endif
 
 endmodule : elb_txn_cand_bank

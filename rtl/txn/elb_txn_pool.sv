@@ -6,11 +6,11 @@
 //   free entry and the free count as registers; the insertion stage (the cycle after the
 //   insertion, in which the entry's row-hit and same-source bits are looked up in the bank
 //   state and its address compared by elb_txn_order); row-hit bits maintained by issued-command
-//   events, same-source bits by column-grant events; same-bank and same-source pair matrices
-//   written at allocation; the pool's elb_age_matrix.
+//   events, same-source bits by column-grant events; the bank one-hot of every entry and the
+//   same-bank pair matrix, written at allocation; the pool's elb_age_matrix.
 // Latency: an insertion in cycle k writes the entry at the end of k (valid from k + 1); cycle
 //   k + 1 is its insertion stage (new_o); its row-hit and same-source bits are registered from
-//   k + 2 (hit_now_o / same_now_o give the lookup during k + 1). A retirement in t frees the
+//   k + 2 (same_now_o gives the lookup during k + 1). A retirement in t frees the
 //   entry from t + 1.
 // Handshakes: ins_ready_o is a register (an entry is free at the start of the cycle), never a
 //   function of ins_valid_i; the insertion happens in a cycle with ins_valid_i & ins_ready_o.
@@ -82,12 +82,12 @@ module elb_txn_pool #(
     output logic       [      N-1:0]              valid_next_o,
     output logic       [      N-1:0]              hit_o,
     output logic       [      N-1:0]              hit_next_o,
-    output logic       [      N-1:0]              hit_now_o,
     output logic       [      N-1:0]              same_now_o,
     output logic       [      N-1:0]              gnt_other_o,
-    output logic       [      N-1:0]              gnt_src_o,
     output dram_addr_t [      N-1:0]              addr_o,
     output logic       [      N-1:0][ BANK_W-1:0] bank_o,
+    // Bank one-hot per entry, bank-major: member_o[b][i] = entry i belongs to bank b
+    output logic       [     NB-1:0][      N-1:0] member_o,
     output logic       [      N-1:0][ PORT_W-1:0] port_o,
     output logic       [      N-1:0][   ID_W-1:0] id_o,
     output logic       [      N-1:0][  BUF_W-1:0] buf_o,
@@ -102,8 +102,8 @@ module elb_txn_pool #(
     output logic       [     NQ-1:0][      N-1:0] oldest_o,
     output logic       [      N-1:0][      N-1:0] older_o,
     output logic       [      N-1:0][      N-1:0] osb_o,
-    // Same bank and same source (port, ID), symmetric: ssb_o[i][j] = ssb_o[j][i]
-    output logic       [      N-1:0][      N-1:0] ssb_o
+    // Same bank, symmetric: sb_o[i][j] = sb_o[j][i] (0 on the diagonal)
+    output logic       [      N-1:0][      N-1:0] sb_o
 );
 
   // ------------------------------------------------------------------------------------------
@@ -226,13 +226,22 @@ module elb_txn_pool #(
   vec_t flag_q;
   src_t [N-1:0] src_q;
   logic [N-1:0][STAMP_W-1:0] stamp_q;
+  logic [N-1:0][NB-1:0] member_q;
   logic ins_flag;
   logic [BANK_W-1:0] ins_bank;
+  logic [NB-1:0] ins_member;
 
   // Read: high class at insertion (HIGH, or REG: a regulated port ranks with HIGH).
   // Write: all strobes set.
   assign ins_flag = IS_WR ? ins_req_i.full : (ins_req_i.cls >= elb_pkg::ELB_CLS_HIGH);
   assign ins_bank = flat_bank(ins_req_i.addr.rank, ins_req_i.addr.bg, ins_req_i.addr.ba);
+
+  // The bank decoded once, at insertion: the picks and the candidate stage use the one-hot.
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      ins_member[b] = (ins_bank == BANK_W'(b));
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < N; i++) begin
@@ -244,6 +253,7 @@ module elb_txn_pool #(
         flag_q[i]  <= ins_flag;
         src_q[i]   <= ins_src_i;
         stamp_q[i] <= ins_stamp_i;
+        member_q[i] <= ins_member;
       end else if (flag_set_i[i]) begin
         flag_q[i] <= 1'b1;
       end
@@ -257,10 +267,9 @@ module elb_txn_pool #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Pair matrices: sb_q[pos(i, j)] = entries i and j (i < j) are in the same bank, ss_q also
-  // from the same source (port, ID). Written for every pair of the allocated entry from the
-  // other entry's fields; a pair with an invalid entry is stale and masked by the valid bits
-  // where it is used.
+  // Pair matrix: sb_q[pos(i, j)] = entries i and j (i < j) are in the same bank. Written for
+  // every pair of the allocated entry from the other entry's bank; a pair with an invalid entry
+  // is stale and masked by the valid bits where it is used.
   // ------------------------------------------------------------------------------------------
   localparam int unsigned PAIRS = N * (N - 1) / 2;
 
@@ -269,16 +278,12 @@ module elb_txn_pool #(
   endfunction
 
   vec_t ins_same;
-  vec_t ins_src;
   logic [PAIRS-1:0] sb_q;
-  logic [PAIRS-1:0] ss_q;
   vec_t [N-1:0] same_bank;
-  vec_t [N-1:0] same_src;
 
   always_comb begin
     for (int unsigned j = 0; j < N; j++) begin
       ins_same[j] = (bank[j] == ins_bank);
-      ins_src[j]  = ins_same[j] && (port_q[j] == ins_req_i.port) && (id_q[j] == ins_req_i.id);
     end
   end
 
@@ -289,20 +294,15 @@ module elb_txn_pool #(
       always_ff @(posedge clk) begin
         if (alloc[i]) begin
           sb_q[POS] <= ins_same[j];
-          ss_q[POS] <= ins_src[j];
         end else if (alloc[j]) begin
           sb_q[POS] <= ins_same[i];
-          ss_q[POS] <= ins_src[i];
         end
       end
 
       assign same_bank[i][j] = sb_q[POS];
       assign same_bank[j][i] = sb_q[POS];
-      assign same_src[i][j]  = ss_q[POS];
-      assign same_src[j][i]  = ss_q[POS];
     end
     assign same_bank[i][i] = 1'b0;
-    assign same_src[i][i]  = 1'b0;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -420,7 +420,6 @@ module elb_txn_pool #(
 
   // Entries of the granted bank from another source (not retired now), for the cap event.
   assign gnt_other_o = valid_q & ~retire_i & gnt_bank_eq & ~gnt_eq & ~new_vec;
-  assign gnt_src_o   = gnt_eq;
 
   // ------------------------------------------------------------------------------------------
   // Age order
@@ -463,12 +462,19 @@ module elb_txn_pool #(
   assign valid_next_o = valid_next;
   assign hit_o = hit_q;
   assign hit_next_o = hit_next & valid_next & ~alloc;
-  assign hit_now_o = (hit_q & ~new_vec) | (new_vec & {N{lookup_hit}});
   assign same_now_o = (same_q & ~new_vec) | (new_vec & {N{lookup_same}});
   assign older_o = older;
-  assign ssb_o = same_src;
+  assign sb_o = same_bank;
   assign addr_o = addr_q;
   assign bank_o = bank;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      for (int unsigned i = 0; i < N; i++) begin
+        member_o[b][i] = member_q[i][b];
+      end
+    end
+  end
   assign port_o = port_q;
   assign id_o = id_q;
   assign buf_o = buf_q;
@@ -531,23 +537,15 @@ module elb_txn_pool #(
       end
     end
 
-    vec_t src_eq;
-
-    always_comb begin
-      for (int unsigned j = 0; j < N; j++) begin
-        src_eq[j] = bank_eq[j] && (port_q[j] == port_q[i]) && (id_q[j] == id_q[i]);
-      end
-    end
-
     a_same_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
       valid_q[i] |-> ((same_bank[i] & valid_q) == (bank_eq & valid_q)))
     else $error("elb_txn_pool: same-bank matrix row %0d disagrees with the bank fields", i);
 
-    a_same_src :
+    a_member :
     assert property (@(posedge clk) disable iff (!rst_n)
-      valid_q[i] |-> ((same_src[i] & valid_q) == (src_eq & valid_q)))
-    else $error("elb_txn_pool: same-source matrix row %0d disagrees with the entry fields", i);
+      valid_q[i] |-> (member_q[i] == (NB'(1) << bank[i])))
+    else $error("elb_txn_pool: bank one-hot of entry %0d disagrees with its bank field", i);
   end
 `endif
 

@@ -3,16 +3,16 @@
 // Function: read and write pools in flops with per-bank logical queues; row-hit bits by event
 //   from an own open-row table; same-address ordering (RAW forwarding or wait, WAR, WAW);
 //   per-bank pick with high-priority reads, source grouping with a cap or FR-FCFS, read
-//   promotion, write-drain runs with run limits and urgent writes; per bank a registered
-//   candidate in index form (entry index and bits) with a next candidate that moves up in the
+//   promotion, write-drain runs with run limits and urgent writes; per bank a candidate register
+//   in index form (entry index and its own bits) whose next candidate moves up at the end of the
 //   column grant cycle; pool read ports for the granted row and column commands; forwarding
 //   requests, exclusive snoop, write timeout, status. Internal requests (elb_txn_rmw): partial
 //   writes become locked read-modify-writes with an internal read of their granule; scrub reads
 //   enter at the lowest priority; write-backs of corrected data enter the write pool.
 // Latency: an insertion in k is the candidate of an empty bank in k + 1 (fast path); otherwise
-//   the pick takes two stages after the insertion stage (candidate from k + 4). A column grant
-//   on col_rd_i in t retires its entry (free from t + 1) and the bank shows its next candidate
-//   in t. row_rd_o / col_rd_o are combinational from row_rd_i / col_rd_i.
+//   the pick takes two stages and a load after the insertion stage (candidate from k + 5). A
+//   column grant on col_rd_i in t retires its entry (free from t + 1) and the bank shows its
+//   next candidate from t + 1. row_rd_o / col_rd_o are combinational from row_rd_i / col_rd_i.
 // Handshakes: ins_rd_* / ins_wr_* valid/ready with registered ready (never from valid);
 //   fwd_* valid/ready, valid held; cand_*, bank_hit_o level information; snoop_valid_o,
 //   cap_hit_o and flt_wr_timeout_o one-cycle pulses; rd_free_o, empty_o, drain_o, rank_pend_o
@@ -47,9 +47,11 @@ module elb_txn_sched #(
     input  req_t                                ins_wr_i,
     output logic                                ins_wr_ready_o,
     output logic                    [ENTRY_W:0] rd_free_o,
-    // Candidates to the bank machines
+    // Candidates and next candidates to the bank machines (registers)
     output logic                    [   NB-1:0] cand_valid_o,
     output cand_t                   [   NB-1:0] cand_o,
+    output logic                    [   NB-1:0] cand_next_valid_o,
+    output cand_t                   [   NB-1:0] cand_next_o,
     output logic                    [   NB-1:0] bank_hit_o,
     // Pool read ports for the granted commands (grants from the command scheduler)
     input  gnt_t                                row_rd_i,
@@ -115,6 +117,9 @@ module elb_txn_sched #(
   localparam int unsigned BUF_W = elb_pkg::buf_idx_w(CFG);
   localparam int unsigned ROW_W = CFG.row_w;
   localparam int unsigned TS_W = CFG.ts_w;
+  // Age key of the candidates: the stamp bits ts_w - 1 down to AGE_LSB (cand.ts, low bits 0).
+  localparam int unsigned AGE_LSB = 4;
+  localparam int unsigned KEY_W = TS_W - AGE_LSB;
   // Stamps: reads cover the 12-bit promotion threshold, writes the 16-bit write timeout, with
   // one bit of headroom each; cand.ts is the low ts_w bits.
   localparam int unsigned RD_STAMP_W = (TS_W > 13) ? TS_W : 13;
@@ -133,8 +138,8 @@ module elb_txn_sched #(
   if ((RN < 4) || (WN < 4) || (WN > 63)) begin : g_chk_pool
     $error("elb_txn_sched: pools need rd_pool >= 4 and 4 <= wr_pool <= 63");
   end
-  if ((TS_W < 4) || (TS_W > 17)) begin : g_chk_ts
-    $error("elb_txn_sched: ts_w must be within 4..17, got %0d", TS_W);
+  if ((TS_W < 6) || (TS_W > 17)) begin : g_chk_ts
+    $error("elb_txn_sched: ts_w must be within 6..17, got %0d", TS_W);
   end
   if (($bits(CHK_REQ.entry) != ENTRY_W) || ($bits(CHK_REQ.ts) != TS_W)) begin : g_chk_req
     $error("elb_txn_sched: sched_req_t does not match the configuration");
@@ -209,6 +214,10 @@ module elb_txn_sched #(
   logic [BANK_W-1:0] evt_ap_bank;
   logic [NB-1:0] tab_open;
   logic [NB-1:0][ROW_W-1:0] tab_row;
+  logic [NB-1:0] open_next;
+  logic [NB-1:0] act_here;
+  logic [NB-1:0] row_evt;
+  logic [ROW_W-1:0] act_row;
   logic [NB-1:0] last_valid;
   logic [NB-1:0] last_write;
   logic [NB-1:0][PORT_W-1:0] last_port;
@@ -238,12 +247,11 @@ module elb_txn_sched #(
   logic [RN-1:0] rd_valid_next;
   logic [RN-1:0] rd_hit;
   logic [RN-1:0] rd_hit_next;
-  logic [RN-1:0] rd_hit_now;
   logic [RN-1:0] rd_same_now;
   logic [RN-1:0] rd_gnt_other;
-  logic [RN-1:0] rd_gnt_src;
   dram_addr_t [RN-1:0] rd_addr;
   logic [RN-1:0][BANK_W-1:0] rd_bank;
+  logic [NB-1:0][RN-1:0] rd_member;
   logic [RN-1:0][PORT_W-1:0] rd_port;
   logic [RN-1:0][ID_W-1:0] rd_id;
   logic [RN-1:0][BUF_W-1:0] rd_buf;
@@ -255,7 +263,7 @@ module elb_txn_sched #(
   logic [1:0][RN-1:0] rd_oldest;
   logic [RN-1:0][RN-1:0] rd_older;
   logic [RN-1:0][RN-1:0] rd_osb;
-  logic [RN-1:0][RN-1:0] rd_ssb;
+  logic [RN-1:0][RN-1:0] rd_sb;
   logic rd_nodep;
 
   logic wr_ready;
@@ -269,12 +277,11 @@ module elb_txn_sched #(
   logic [WN-1:0] wr_valid_next;
   logic [WN-1:0] wr_hit;
   logic [WN-1:0] wr_hit_next;
-  logic [WN-1:0] wr_hit_now;
   logic [WN-1:0] wr_same_now;
   logic [WN-1:0] wr_gnt_other;
-  logic [WN-1:0] wr_gnt_src;
   dram_addr_t [WN-1:0] wr_addr;
   logic [WN-1:0][BANK_W-1:0] wr_bank;
+  logic [NB-1:0][WN-1:0] wr_member;
   logic [WN-1:0][PORT_W-1:0] wr_port;
   logic [WN-1:0][ID_W-1:0] wr_id;
   logic [WN-1:0][BUF_W-1:0] wr_buf;
@@ -286,7 +293,7 @@ module elb_txn_sched #(
   logic [1:0][WN-1:0] wr_oldest;
   logic [WN-1:0][WN-1:0] wr_older;
   logic [WN-1:0][WN-1:0] wr_osb;
-  logic [WN-1:0][WN-1:0] wr_ssb;
+  logic [WN-1:0][WN-1:0] wr_sb;
   logic wr_nodep;
 
   logic rd_fire;
@@ -387,12 +394,11 @@ module elb_txn_sched #(
       .valid_next_o    (rd_valid_next),
       .hit_o           (rd_hit),
       .hit_next_o      (rd_hit_next),
-      .hit_now_o       (rd_hit_now),
       .same_now_o      (rd_same_now),
       .gnt_other_o     (rd_gnt_other),
-      .gnt_src_o       (rd_gnt_src),
       .addr_o          (rd_addr),
       .bank_o          (rd_bank),
+      .member_o        (rd_member),
       .port_o          (rd_port),
       .id_o            (rd_id),
       .buf_o           (rd_buf),
@@ -406,7 +412,7 @@ module elb_txn_sched #(
       .oldest_o        (rd_oldest),
       .older_o         (rd_older),
       .osb_o           (rd_osb),
-      .ssb_o           (rd_ssb)
+      .sb_o            (rd_sb)
   );
 
   elb_txn_pool #(
@@ -456,12 +462,11 @@ module elb_txn_sched #(
       .valid_next_o    (wr_valid_next),
       .hit_o           (wr_hit),
       .hit_next_o      (wr_hit_next),
-      .hit_now_o       (wr_hit_now),
       .same_now_o      (wr_same_now),
       .gnt_other_o     (wr_gnt_other),
-      .gnt_src_o       (wr_gnt_src),
       .addr_o          (wr_addr),
       .bank_o          (wr_bank),
+      .member_o        (wr_member),
       .port_o          (wr_port),
       .id_o            (wr_id),
       .buf_o           (wr_buf),
@@ -475,7 +480,7 @@ module elb_txn_sched #(
       .oldest_o        (wr_oldest),
       .older_o         (wr_older),
       .osb_o           (wr_osb),
-      .ssb_o           (wr_ssb)
+      .sb_o            (wr_sb)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -632,6 +637,8 @@ module elb_txn_sched #(
   logic [WN-1:0] wr_same;
   logic [RN-1:0][TS_W-1:0] rd_ts;
   logic [WN-1:0][TS_W-1:0] wr_ts;
+  logic [RN-1:0][KEY_W-1:0] rd_key;
+  logic [WN-1:0][KEY_W-1:0] wr_key;
 
   // An entry in its insertion stage is eligible only when it was inserted into an empty bank.
   always_comb begin
@@ -645,10 +652,12 @@ module elb_txn_sched #(
     rd_same = rd_same_now;
     wr_same = wr_same_now;
     for (int unsigned i = 0; i < RN; i++) begin
-      rd_ts[i] = rd_stamp[i][TS_W-1:0];
+      rd_ts[i]  = rd_stamp[i][TS_W-1:0];
+      rd_key[i] = rd_stamp[i][TS_W-1:AGE_LSB];
     end
     for (int unsigned i = 0; i < WN; i++) begin
-      wr_ts[i] = wr_stamp[i][TS_W-1:0];
+      wr_ts[i]  = wr_stamp[i][TS_W-1:0];
+      wr_key[i] = wr_stamp[i][TS_W-1:AGE_LSB];
     end
   end
 
@@ -663,71 +672,74 @@ module elb_txn_sched #(
       .CFG   (CFG),
       .req_t (req_t),
       .cand_t(cand_t),
-      .gnt_t (gnt_t)
+      .gnt_t (gnt_t),
+      .KEY_W (KEY_W)
   ) u_select (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .csr_i          (csr_i),
-      .rd_fire_i      (rd_fire),
-      .ins_rd_i       (rd_ins_req),
-      .rd_ins_idx_i   (rd_ins_idx),
-      .wr_fire_i      (wr_fire && wr_fast_ok),
-      .ins_wr_i       (ins_wr_i),
-      .wr_ins_idx_i   (wr_ins_idx),
-      .rd_nodep_o     (rd_nodep),
-      .wr_nodep_o     (wr_nodep),
-      .rd_elig_i      (rd_elig),
-      .rd_prio_i      (rd_prio),
-      .rd_hp_i        (rd_hp),
-      .rd_hit_i       (rd_hit),
-      .rd_same_i      (rd_same),
-      .rd_bank_i      (rd_bank),
-      .rd_osb_i       (rd_osb),
-      .rd_ssb_i       (rd_ssb),
-      .rd_valid_i     (rd_valid),
-      .rd_valid_next_i(rd_valid_next),
-      .rd_retire_i    (rd_retire),
-      .rd_hit_next_i  (rd_hit_next),
-      .rd_fwd_i       (rd_fwd),
-      .rd_fwd_next_i  (rd_fwd_next),
-      .rd_hit_now_i   (rd_hit_now),
-      .rd_same_now_i  (rd_same_now),
-      .rd_gnt_src_i   (rd_gnt_src),
-      .rd_ts_i        (rd_ts),
-      .wr_elig_i      (wr_elig),
-      .wr_prio_i      (wr_prio),
-      .wr_hit_i       (wr_hit),
-      .wr_same_i      (wr_same),
-      .wr_bank_i      (wr_bank),
-      .wr_osb_i       (wr_osb),
-      .wr_ssb_i       (wr_ssb),
-      .wr_valid_i     (wr_valid),
-      .wr_valid_next_i(wr_valid_next),
-      .wr_retire_i    (wr_retire),
-      .wr_hit_next_i  (wr_hit_next),
-      .wr_hit_now_i   (wr_hit_now),
-      .wr_same_now_i  (wr_same_now),
-      .wr_gnt_src_i   (wr_gnt_src),
-      .wr_ts_i        (wr_ts),
-      .wr_cnt_i       (wr_cnt),
-      .mode_run_i     (mode_run),
-      .mode_cap_i     (mode_cap),
-      .at_cap1_i      (at_cap1),
-      .last_write_i   (last_write),
-      .grp_en_i       (grp_en),
-      .cap_one_i      (cap_one),
-      .col_rd_i       (col_rd_i),
-      .col_wr_i       (col_wr),
-      .gnt_same_i     (gnt_same),
-      .gnt_hit_i      (gnt_hit),
-      .gnt_other_i    (gnt_other),
-      .drain_req_i    (drain_req_i),
-      .drain_o        (drain),
-      .cand_valid_o   (cand_valid_o),
-      .cand_o         (cand_o),
-      .bank_hit_o     (bank_hit_o),
-      .hits_ge1_o     (hits_ge1),
-      .hits_ge2_o     (hits_ge2)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .csr_i            (csr_i),
+      .rd_fire_i        (rd_fire),
+      .ins_rd_i         (rd_ins_req),
+      .rd_ins_idx_i     (rd_ins_idx),
+      .wr_fire_i        (wr_fire && wr_fast_ok),
+      .ins_wr_i         (ins_wr_i),
+      .wr_ins_idx_i     (wr_ins_idx),
+      .now_key_i        (now_q[TS_W-1:AGE_LSB]),
+      .rd_nodep_o       (rd_nodep),
+      .wr_nodep_o       (wr_nodep),
+      .tab_row_i        (tab_row),
+      .open_next_i      (open_next),
+      .act_here_i       (act_here),
+      .act_row_i        (act_row),
+      .row_evt_i        (row_evt),
+      .rd_elig_i        (rd_elig),
+      .rd_prio_i        (rd_prio),
+      .rd_hp_i          (rd_hp),
+      .rd_hit_i         (rd_hit),
+      .rd_same_i        (rd_same),
+      .rd_member_i      (rd_member),
+      .rd_bank_i        (rd_bank),
+      .rd_osb_i         (rd_osb),
+      .rd_sb_i          (rd_sb),
+      .rd_valid_i       (rd_valid),
+      .rd_valid_next_i  (rd_valid_next),
+      .rd_retire_i      (rd_retire),
+      .rd_hit_next_i    (rd_hit_next),
+      .rd_fwd_i         (rd_fwd),
+      .rd_fwd_next_i    (rd_fwd_next),
+      .rd_key_i         (rd_key),
+      .wr_elig_i        (wr_elig),
+      .wr_prio_i        (wr_prio),
+      .wr_hit_i         (wr_hit),
+      .wr_same_i        (wr_same),
+      .wr_member_i      (wr_member),
+      .wr_bank_i        (wr_bank),
+      .wr_osb_i         (wr_osb),
+      .wr_sb_i          (wr_sb),
+      .wr_valid_i       (wr_valid),
+      .wr_valid_next_i  (wr_valid_next),
+      .wr_retire_i      (wr_retire),
+      .wr_hit_next_i    (wr_hit_next),
+      .wr_key_i         (wr_key),
+      .wr_cnt_i         (wr_cnt),
+      .mode_run_i       (mode_run),
+      .mode_cap_i       (mode_cap),
+      .at_cap1_i        (at_cap1),
+      .grp_en_i         (grp_en),
+      .cap_one_i        (cap_one),
+      .col_rd_i         (col_rd_i),
+      .col_wr_i         (col_wr),
+      .gnt_same_i       (gnt_same),
+      .gnt_hit_i        (gnt_hit),
+      .drain_req_i      (drain_req_i),
+      .drain_o          (drain),
+      .cand_valid_o     (cand_valid_o),
+      .cand_o           (cand_o),
+      .cand_next_valid_o(cand_next_valid_o),
+      .cand_next_o      (cand_next_o),
+      .bank_hit_o       (bank_hit_o),
+      .hits_ge1_o       (hits_ge1),
+      .hits_ge2_o       (hits_ge2)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -796,6 +808,10 @@ module elb_txn_sched #(
       .gnt_other_i     (gnt_other),
       .tab_open_o      (tab_open),
       .tab_row_o       (tab_row),
+      .open_next_o     (open_next),
+      .act_here_o      (act_here),
+      .row_evt_o       (row_evt),
+      .act_row_o       (act_row),
       .last_valid_o    (last_valid),
       .last_write_o    (last_write),
       .last_port_o     (last_port),
@@ -993,11 +1009,55 @@ module elb_txn_sched #(
            && (!wr_new[WR_IW'(cand_o[b].entry)] || wr_new_nodep)))
     else $error("elb_txn_sched: write candidate of bank %0d is not an eligible entry", b);
 
-    a_cand_not_retired :
+    a_next_rd :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (col_col && cand_valid_o[b]) |-> ((cand_o[b].write != col_rd_i.write)
-                                        || (cand_o[b].entry != col_rd_i.entry)))
-    else $error("elb_txn_sched: candidate of bank %0d shows the entry being retired", b);
+      (cand_next_valid_o[b] && !cand_next_o[b].write)
+      |-> (rd_valid[RD_IW'(cand_next_o[b].entry)]
+           && (rd_bank[RD_IW'(cand_next_o[b].entry)] == BANK_W'(b))
+           && !rd_dep[RD_IW'(cand_next_o[b].entry)] && !fwd_busy[RD_IW'(cand_next_o[b].entry)]
+           && !rd_new[RD_IW'(cand_next_o[b].entry)]))
+    else $error("elb_txn_sched: read next candidate of bank %0d is not an eligible entry", b);
+
+    a_next_wr :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (cand_next_valid_o[b] && cand_next_o[b].write)
+      |-> (wr_valid[WR_IW'(cand_next_o[b].entry)]
+           && (wr_bank[WR_IW'(cand_next_o[b].entry)] == BANK_W'(b))
+           && !wr_waw[WR_IW'(cand_next_o[b].entry)] && !wr_hold[WR_IW'(cand_next_o[b].entry)]
+           && !wr_block[WR_IW'(cand_next_o[b].entry)] && !wr_new[WR_IW'(cand_next_o[b].entry)]))
+    else $error("elb_txn_sched: write next candidate of bank %0d is not an eligible entry", b);
+
+    a_next_with_cand :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cand_next_valid_o[b] |-> ((cand_next_o[b].write == cand_o[b].write)
+                                && (cand_next_o[b].entry != cand_o[b].entry)))
+    else $error("elb_txn_sched: next candidate of bank %0d not of the candidate's pool", b);
+
+    a_next_not_retired :
+    assert property (@(posedge clk) disable iff (!rst_n) ($past(
+        col_col
+    ) && ($past(
+        col_rd_i.bank
+    ) == BANK_W'(b)) && cand_next_valid_o[b]) |-> ((cand_next_o[b].write != $past(
+        col_rd_i.write
+    )) || (cand_next_o[b].entry != $past(
+        col_rd_i.entry
+    ))))
+    else $error("elb_txn_sched: next candidate of bank %0d shows the entry retired before", b);
+
+    // The granted entry may be shown in its grant cycle (the bank machine ignores it), never
+    // after it.
+    a_cand_not_retired :
+    assert property (@(posedge clk) disable iff (!rst_n) ($past(
+        col_col
+    ) && ($past(
+        col_rd_i.bank
+    ) == BANK_W'(b)) && cand_valid_o[b]) |-> ((cand_o[b].write != $past(
+        col_rd_i.write
+    )) || (cand_o[b].entry != $past(
+        col_rd_i.entry
+    ))))
+    else $error("elb_txn_sched: candidate of bank %0d shows the entry retired before", b);
   end
 `endif
 
