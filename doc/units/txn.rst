@@ -48,8 +48,8 @@ module                      function
 ``elb_txn_drain``           write-drain runs (watermarks, run limits, read hold, drain request)
                             and the per-bank read/write choice (registered with stage 1)
 ``elb_txn_cand``            load stage: bank occupancy, empty-bank fast path with its row-hit
-                            lookup, the per-entry choice of ``W1`` or ``W2`` and the retirement
-                            mask; one ``elb_txn_cand_bank`` per bank
+                            lookup, the per-entry choice of ``W1``, ``W2`` or ``W2``, ``W3`` and
+                            the retirement mask; one ``elb_txn_cand_bank`` per bank
 ``elb_txn_cand_bank``       one bank's candidate and next-candidate registers: the field extraction,
                             the read/write select, the fast-path load and hold, the grouping-cap
                             hide, ``more_hits``, ``bank_hit_o``
@@ -771,9 +771,9 @@ open row with idle queues, the core cycles from the write's insertion to its mer
 grant are: insertion stage 1, request register 1, RMW read insertion 1 and its empty-bank
 candidate 1, bank request and command pick 2, read issue to data ``(col_phase + rddata_en) / R +
 tphy_rdlat`` (about 8 in ``vision_main``, model default), read-data align 1 and decode 1, merge 4,
-candidate of the merged write 3 (stage 1, stage 2, shown), pick 2: about 26 core cycles, so with 4
-in flight at most about one RMW per 6.5 core cycles to open rows. These figures are the design's
-estimate; no test measures them yet.
+candidate of the merged write 4 (stage 1, stage 2, load, shown), pick 2: about 27 core cycles, so
+with 4 in flight at most about one RMW per 6.75 core cycles to open rows. These figures are the
+design's estimate; ``rmw_mix`` measures them.
 
 Uncorrectable RMW read. The merge poisons the slot (``doc/units/ecc.rst``, "Poison");
 ``rmw_done_ue_i`` counts it (``RMW_UE_CNT``); the write then issues normally and writes the poison
