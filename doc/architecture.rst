@@ -162,12 +162,15 @@ bits, and the full entry is read from its pool by index only for the granted com
   event-maintained row-hit bit; ``hp`` covers high-priority, promoted and regulated
   (``ELB_CLS_REG``) reads and urgent writes. ``bank_hit_o[b]`` as before.
 * ``bank_req_valid_o[b]`` / ``bank_req_o[b]`` (``elb_bank_req_t``: ``cmd`` in ACT, PRE, RD, RDA,
-  WR, WRA, ``write``, ``hp``, ``ts``, ``entry``) from the bank machines. Stage 1 of the command
-  scheduler registers, per bank, whether the request is legal next cycle by the bank's own timers
-  and the age-and-type order of the requests; stage 2 masks with the global constraints and takes
-  one row and one column command, one-hot. ``act_now_o[b]`` marks an ACT that the bank's timers
-  allow in the same cycle: stage 2 takes an idle bank's ACT from it, without the stage-1 register,
-  when no registered row request is legal.
+  WR, WRA, ``write``, ``hp``, ``ts``, ``entry``): the bank machines' request registers, stage 1 of
+  the command scheduler, each legal by the bank's own timers for a grant in the cycle it shows.
+  Beside them the command scheduler registers the pairwise order of the requests' keys (candidate
+  or policy precharge, ``hp``, ``ts``), which the bank machines select from the candidate registers
+  (``key_*_o``); stage 2 applies the command type to equal keys, masks with the global constraints
+  and takes one row and one column command, one-hot. Stage 2 sees only registers, the timing
+  counters and the maintenance requests. In the cycle a bank sees its own column grant its
+  candidate may still show the granted entry: it ignores it and requests from the transaction
+  scheduler's next candidate (``doc/units/bank.rst``, "Candidate rule").
 * ``row_gnt_o`` / ``col_gnt_o`` (``elb_gnt_t``: ``valid``, ``cmd``, ``write``, flat ``bank``,
   ``entry``), registered in the command scheduler in the cycle after the stage-2 pick. They update
   the bank machines and the rank timing, retire the entry (column) and drive the two pool reads.
@@ -328,8 +331,11 @@ Latency budget
 
 Isolated read to an idle bank (target: first R beat within 16 core cycles beyond tRCD + CL,
 measured from the AR handshake to the first R handshake, ``vision_main``). The budget is held by
-fast paths (empty port, empty bank queue, idle bank) rather than by skipping stages. Each unit
-specification states its stage depths; the test ``idle_read_latency`` measures the total.
+fast paths (empty port, empty bank queue, idle bank) rather than by skipping stages: the
+empty-bank fast path registers the ACT request in the cycle the candidate appears, and no stage
+skips its register. Each unit specification states its stage depths; the test
+``idle_read_latency`` measures the total. The rows are upper bounds per stage; the target binds on
+the measured total.
 
 ==========================================================  =============  ==================
 stage                                                       core cycles    unit
@@ -337,12 +343,20 @@ stage                                                       core cycles    unit
 AR async FIFO into core_clk                                 3              port
 split and address map                                       1              port, arb
 arbitration and pool insert                                 1              arb, txn
-bank select, ACT pick and DFI output register               2              txn, bank, cmd, dfi
+bank select, registered ACT request, pick and DFI output    3              txn, bank, cmd, dfi
+register
 PHY model, command path and read path together (default)    2              test bench
-read-data align and ECC correct                             2              dfi, ecc
+read-data align and two-stage ECC decode                    3              dfi, ecc
 return buffer and R async FIFO to aclk                      4              dbuf, port
-sum (with 1 cycle margin)                                   15
+sum of the rows                                             17
 ==========================================================  =============  ==================
+
+In the third row the candidate is shown in the cycle after the pool insert (empty-bank fast path,
+``doc/units/txn.rst``), the bank machine computes the ACT request and registers it in that cycle,
+the command scheduler picks it in the next and registers the grant, and the issue register (the
+DFI command output register) follows: 3 cycles from the candidate to the ACT on the DFI pins
+(``doc/units/bank.rst``, ``doc/units/cmd.rst``). The column command follows the ACT after
+``max(rcd, HIT_LAG + 1)`` core cycles, part of tRCD.
 
 Display port at top QoS with five ports saturating: worst read latency within 250 core cycles,
 one refresh excepted. The reserved high-priority read entries, high-priority-first selection in

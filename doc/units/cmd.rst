@@ -17,16 +17,16 @@ Modules
 ==========================  ======================================================================
 module                      function
 ==========================  ======================================================================
-``elb_cmd_sched``           unit top: stage-1 registers, per-bank legality, bypass guard,
-                            idle-bank ACT bypass
+``elb_cmd_sched``           unit top: per-bank legality, bypass guard
 ``elb_cmd_gnt``             grant registers (index form and the row-slot command in issue form)
                             and issue registers with the pool-read payload
 ``elb_cmd_issue_chk``       the independent constraint checker on the issued commands
                             (simulation only)
 ``elb_cmd_maint_arb``       maintenance ports: legality per command class, fixed-priority grant,
                             the granted command in issue form
-``elb_cmd_order``           stage 1: the registered pairwise age-and-type order of the bank
-                            requests
+``elb_cmd_order``           stage 1: the registered pairwise order of the requests' keys
+                            (candidate, priority, age); stage 2: the command type applied to
+                            equal keys
 ``elb_cmd_pick``            stage 2: one row and one column winner among the legal requests over
                             the registered order, and the oldest eligible column request
 ``elb_cmd_rank_timing``     rank and bank-group constraints between bank-machine commands: column
@@ -45,18 +45,24 @@ ELB_NUM_MAINT`` maintenance ports. Flat bank index ``b = (rank * num_bg + bg) * 
 ba``; the rank and bank group of bank ``b`` are constants of its index. Parameters: ``CFG``;
 ``bank_req_t`` (``elb_bank_req_t``), ``gnt_t`` (``elb_gnt_t``), ``sched_req_t``
 (``elb_sched_req_t``), ``row_issue_t``, ``col_issue_t``, ``maint_req_t``, all from
-``ELB_TYPEDEFS(CFG)``. Elaboration checks: ``elb_cfg_ok(CFG)``; bank groups and banks per group
-are powers of two; the row fits the DFI address; the struct widths match the configuration.
+``ELB_TYPEDEFS(CFG)``. ``AGE_W`` is the width of ``bank_req_t``'s ``ts`` field, taken from the field
+(``$bits``). Elaboration checks: ``elb_cfg_ok(CFG)``; bank groups and banks per group are powers
+of two; the row fits the DFI address; the struct widths match the configuration; ``AGE_W >= 2``.
 
 ===========================  ===  ===============================================================
 port                         dir  meaning
 ===========================  ===  ===============================================================
 ``csr_i``                    in   applied register values; ``csr_i.tm`` distances in core cycles
-``bank_req_valid_i[NB]``     in   bank ``b`` requests ``bank_req_i[b]`` (level; legal by the
-                                  bank's own timers for a grant in the next cycle)
-``bank_req_i[NB]``           in   ``elb_bank_req_t``: ``cmd`` (ACT, PRE, RD, RDA, WR, WRA),
-                                  ``write``, ``hp``, ``ts``, ``entry``
-``act_now_i[NB]``            in   bank ``b`` requests ACT, legal by its timers in this cycle
+``bank_req_valid_i[NB]``     in   bank ``b`` requests ``bank_req_i[b]``: the bank machine's
+                                  request register, stage 1 (level; legal by the bank's own
+                                  timers for a grant in this cycle)
+``bank_req_i[NB]``           in   ``elb_bank_req_t`` (register): ``cmd`` (ACT, PRE, RD, RDA, WR,
+                                  WRA), ``write``, ``entry``; ``hp`` and ``ts`` are not read
+                                  (the order took them a cycle earlier from the keys)
+``key_real_i[NB]``           in   order key of the request that bank ``b`` registers at the end
+                                  of this cycle: it serves a candidate (0: policy precharge)
+``key_hp_i[NB]``             in   order key: high priority
+``key_ts_i[NB][AGE_W]``      in   order key: age (``ts``), compared wrap-safe
 ``act_block_i[NR]``          in   no new bank-machine ACT to rank ``r`` (level)
 ``row_gnt_o``                out  ``elb_gnt_t``, registered: the bank-machine row command granted
                                   by stage 2 in the cycle before (``valid``, ``cmd`` ACT or PRE,
@@ -76,11 +82,15 @@ port                         dir  meaning
                                   stage-2 pick
 ===========================  ===  ===============================================================
 
-* Bank requests are level information, not a handshake: a bank machine presents the command that
-  its own timers (tRCD, tRP, tRAS, tRC, tRTP, write recovery) allow for a grant in the next cycle
-  and may change or drop it in any cycle. The scheduler does not re-check the per-bank timers.
-  A bank request whose ``cmd`` is not ACT, PRE, RD, RDA, WR or WRA is never granted (assertion
-  ``a_bank_cmd_known``). ``act_now_i[b]`` implies ``bank_req_valid_i[b]`` with ``cmd = ACT``.
+* Bank requests are level information, not a handshake: a bank machine's request register shows
+  the command that its own timers (tRCD, tRP, tRAS, tRC, tRTP, write recovery) allow for a grant
+  in the cycle it is shown, and may change or drop it in any cycle. The scheduler does not re-check
+  the per-bank timers. A bank request whose ``cmd`` is not ACT, PRE, RD, RDA, WR or WRA is never
+  granted (assertion ``a_bank_cmd_known``).
+* The order keys are not registers: they are selects of the transaction scheduler's candidate
+  registers in the bank machines (``doc/units/bank.rst``), a few gate levels from flops, and the
+  order module registers their pairwise compare at the end of the cycle, beside the request
+  registers that they describe.
 * ``row_gnt_o`` / ``col_gnt_o`` are valid for one cycle. In that cycle the bank machines apply the
   command to the bank's state, the transaction scheduler reads the entry (combinationally, one
   N:1 select per port) and retires it on a column grant, and this unit loads its timing state.
@@ -234,12 +244,11 @@ Same cycle and stop rules
 * ``act_block_i[r]``: no bank-machine ACT to rank ``r`` (a pending refresh); PRE and column
   commands continue. Maintenance ACTs (replay) are not blocked by it.
 * Stale requests: a bank granted a command (row or column) in cycle ``t - 1`` gets no grant in
-  ``t``: its stage-1 request of ``t - 1`` was made before it knew of the grant. In the cycle a
-  grant shows on ``row_gnt_o`` / ``col_gnt_o``, stage 1 does not register a request of that bank
-  after a row grant, nor a column request naming the granted entry (same ``write`` and ``entry``)
-  after a column grant: the bank machines never make them (``doc/units/bank.rst``, request rule
-  1, and the transaction scheduler's candidate rule), and the check keeps a late request change
-  from issuing one entry twice.
+  ``t``: its request register of ``t`` was loaded in ``t - 1``, before the bank knew of the grant.
+  The request the bank computes in the cycle its grant shows on ``row_gnt_o`` / ``col_gnt_o``
+  knows it: none after a row or auto-precharge grant, and after an RD or WR a column request for
+  the next candidate, never for the granted entry (``doc/units/bank.rst``, "Candidate rule" and
+  request rule 1).
 
 Not covered here
 ~~~~~~~~~~~~~~~~
@@ -252,29 +261,28 @@ tREFI and postponement (refresh unit), training timings (init), tPAR and the ALE
 Priority
 --------
 
-Both picks use one pairwise order over the bank requests, computed in stage 1 from
-``bank_req_i``. For banks ``b`` and ``c`` with keys (``hp``, ``ts``, type), ``b`` is ahead of ``c``
-when, in this order:
+Both picks use one pairwise order over the bank requests. For banks ``b`` and ``c`` with keys
+(``real``, ``hp``, ``ts``) from ``key_*_i`` of the cycle in which their requests were registered,
+and the type of their registered commands, ``b`` is ahead of ``c`` when, in this order:
 
-1. ``hp`` differs: the one with ``hp`` = 1 (``req.hp`` as the transaction scheduler sets it: a
-   high-priority, promoted or regulated read, or an urgent write; also for its PRE and ACT).
-2. ``ts`` differs: the older. ``x`` is older than ``y`` when ``(x - y) mod 2**ts_w >=
-   2**(ts_w - 1)``; the order is computed for the pair with the lower index first and the
-   reverse is its complement, so at exactly half the range the lower index is older.
-3. type differs: PRE > ACT > RD > WR (RDA ranks as RD, WRA as WR).
-4. the lower bank index.
+1. ``real`` differs: the one with ``real`` = 1 (a policy precharge, ``real`` = 0, loses the row
+   slot to every request that serves a candidate).
+2. ``hp`` differs (both ``real``): the one with ``hp`` = 1 (``hp`` as the transaction scheduler
+   sets it: a high-priority, promoted or regulated read, or an urgent write; also for its PRE and
+   ACT).
+3. ``ts`` differs (both ``real``): the older. ``x`` is older than ``y`` when ``(x - y) mod
+   2**AGE_W >= 2**(AGE_W - 1)``; the order is computed for the pair with the lower index first
+   and the reverse is its complement, so at exactly half the range the lower index is older.
+4. type differs: PRE > ACT > RD > WR (RDA ranks as RD, WRA as WR).
+5. the lower bank index.
 
-The row pick grants the legal row request that is ahead of every other legal row request; the
-column pick does the same among the legal column requests. When the live time stamps span half
-the range or more the order may have no maximum; then the lowest-index legal request is granted,
-so a legal request is always granted.
-
-Idle-bank ACT bypass. In a cycle in which no stage-1 row request is legal and no maintenance
-command is granted, the lowest-index bank with ``act_now_i[b]`` whose ACT is legal by the rules
-above (rank, tRRD, tFAW, stop, ``act_block_i``, not granted in the cycle before) is granted its ACT
-from the bank machine's request of this cycle, without the stage-1 register. It takes only a row
-slot that no registered request can use, and saves one cycle on the ACT of an idle bank (the
-isolated read to an idle bank).
+Rules 1 to 3 are computed in stage 1 from the keys and registered (one "ahead" and one "equal" bit
+per pair); rules 4 and 5 are applied in stage 2 from the registered commands. The row pick grants
+the legal row request that is ahead of every other legal row request; the column pick does the
+same among the legal column requests. When the live time stamps span half the range or more the
+order may have no maximum; then the lowest-index legal request is granted, so a legal request is
+always granted. If the transaction scheduler shortens its age key, the order is oldest-first
+within the bound it states for that key; ties of the key fall to rules 4 and 5.
 
 Bypass guard (column pick). Age order applies among legal requests, so an older column request
 that waits on a turnaround (read to write, write to read, rank switch) could otherwise be passed
@@ -300,15 +308,18 @@ bank commands, so every consumer of ``row_issue_o`` sees one command stream in g
 Microarchitecture
 -----------------
 
-Stage 1 (``elb_cmd_order`` and the request registers, loaded at the end of the request cycle
-``q``):
+Stage 1, loaded at the end of the request cycle ``q``:
 
-* per bank: ``valid`` (reset), ``cmd``, ``write``, ``entry`` of the request;
-* per pair ``b < c``: the order bit "``b`` ahead of ``c``" (``NB * (NB - 1) / 2`` flops: 496 in
-  ``vision_main``, 28 in ``dashcam_lite``), from ``hp``, a ``ts_w``-bit wrap-safe age compare and
-  the type.
+* per bank, in the bank machine: the request register, ``valid`` (reset), ``cmd``, ``write``,
+  ``hp``, ``ts``, ``entry`` (``doc/units/bank.rst``);
+* per pair ``b < c``, in ``elb_cmd_order``: "``b`` ahead of ``c`` by the keys" and "keys equal"
+  (``NB * (NB - 1)`` flops: 992 in ``vision_main``, 56 in ``dashcam_lite``), from ``key_real``,
+  ``key_hp`` and an ``AGE_W``-bit wrap-safe age compare of ``key_ts``. No path runs from the
+  candidate through the bank machine's request logic into this compare: the keys are candidate
+  fields selected by registered conditions.
 
-Stage 2 (cycle ``q + 1``), from flops only:
+Stage 2 (cycle ``q + 1``), from flops only (the request registers, the order flops, the timing
+counters and grant registers, and the held maintenance requests):
 
 1. Legality bits:
 
@@ -330,12 +341,14 @@ Stage 2 (cycle ``q + 1``), from flops only:
    ``rtp`` and ``wtp`` by column commands, by maximum; cleared by PRE and PREA) and a 9-bit idle
    counter (``rp``; ``rda_act``, ``wra_act`` and, for the tRAS lockout, the precharge-allowed
    counter's new value plus ``rp``, so that ``P + rp`` up to ``253 + 255`` cycles is exact).
-2. Per bank: ``legal[b] = s1_valid[b] & ok(class of cmd, rank, bank group) & !stop & !stale``.
-3. Row and column winners (``elb_cmd_pick``): ``win[b] = legal[b] & AND over c != b of
-   (!legal[c] | b ahead of c)`` over the registered order, one-hot by construction; the fallback
-   and the oldest eligible column request from the same order.
-4. The idle-bank ACT bypass (a priority select over ``act_now_i`` and the rank ACT legality) when
-   no registered row request is legal.
+2. Per bank: ``legal[b] = bank_req_valid_i[b] & ok(class of cmd, rank, bank group) & !stop &
+   !stale``.
+3. The order of the pair: ``ahead[b][c] = key_ahead[b][c] | (key_equal[b][c] & type[b] >=
+   type[c])`` for ``b < c``, ``ahead[c][b]`` its complement, with the 2-bit types decoded from the
+   registered commands (rules 4 and 5).
+4. Row and column winners (``elb_cmd_pick``): ``win[b] = legal[b] & AND over c != b of
+   (!legal[c] | b ahead of c)``, one-hot by construction; the fallback and the oldest eligible
+   column request from the same order.
 5. Grant registers: ``row_gnt_o`` / ``col_gnt_o`` (``valid`` reset; ``cmd``, ``write``, ``bank``,
    ``entry`` loaded on a grant), and beside them an internal row-slot register in
    ``elb_row_issue_t`` form (maintenance fields, or the bank's ``cs``, ``bank``, ``bg``,
@@ -345,11 +358,12 @@ Grant cycle + 1: the pool reads of the transaction scheduler return ``row_rd_i``
 for the registered grants; the issue registers load ``row_issue_o`` (the ACT row from
 ``row_rd_i.addr.row``) and ``col_issue_o`` (``req`` = ``col_rd_i``).
 
-Critical paths (``vision_main``): stage 1, candidate register (transaction scheduler) -> bank
-machine request -> 12-bit wrap-safe age compare -> order flop; stage 2, counters and request
-registers -> legality -> 32-input AND over the order row -> one-hot winner -> index and entry select
--> grant register; the pool read, grant register -> 64:1 select in the transaction scheduler ->
-issue register. No counter update depends on a pick of the same cycle.
+Critical paths (``vision_main``): stage 1, candidate registers -> key select in the bank machine
+-> ``AGE_W``-bit wrap-safe age compare -> order flop; stage 2, counters, request registers and
+order flops -> legality and type order -> 32-input AND over the order row -> one-hot winner ->
+index and entry select -> grant register; the pool read, grant register -> 64:1 select in the
+transaction scheduler -> issue register. No counter update depends on a pick of the same cycle,
+and no input of stage 2 depends combinationally on a candidate or an insertion.
 
 Throughput
 ~~~~~~~~~~
@@ -358,39 +372,40 @@ One row-slot command and one column command per cycle. A constraint of value 1 n
 column commands to alternating bank groups of one rank at ``ccd_s`` = 1 (``vision_main``) are
 granted back to back every cycle for as long as the bank machines present them: a bank is
 granted at most every second cycle (the stale-request rule), so two banks in different bank groups
-alternate, and no older column request of the other direction or rank waits (the bypass guard then
-inserts the turnaround once per 16 passed-over grants at most).
+alternate, each with a request registered from its next candidate in its grant-seen cycle
+(``doc/units/bank.rst``, "Candidate rule"), and no older column request of the other direction or
+rank waits (the bypass guard then inserts the turnaround once per 16 passed-over grants at most).
 
 Latency
 ~~~~~~~
 
-From the bank request to the DFI pins: request in ``q``, stage-2 pick in ``q + 1``, grant register
-in ``q + 2``, issue register (the DFI command output register) in ``q + 3``. An idle bank's ACT
-taken by the bypass is picked in ``q`` and on the pins in ``q + 2``. For the latency budget line
-"bank select, ACT pick and DFI output register" the scheduler datapath takes 3 core cycles for the
-ACT of an isolated read (candidate register, grant register, issue register), one more than the
-budget's 2; the column command follows ``max(rcd, HIT_LAG + 1)`` after the ACT.
+From the bank machine's request cycle to the DFI pins: request computed and registered in ``q``,
+stage-2 pick in ``q + 1``, grant register in ``q + 2``, issue register (the DFI command output
+register) in ``q + 3``. For the isolated read to an idle bank the candidate appears in ``q`` (the
+transaction scheduler's empty-bank fast path) and the bank registers the ACT request in that
+cycle: the budget line "bank select, registered ACT request, pick and DFI output register" takes
+3 core cycles (request register, grant register, issue register); the column command follows
+``max(rcd, HIT_LAG + 1)`` after the ACT.
 
 Reset and registers
 ~~~~~~~~~~~~~~~~~~~
 
-All counters, flags, pointers, the stage-1 ``valid`` bits and the grant and issue ``valid`` bits
-are reset; the stage-1 payloads and order bits are loaded every cycle and the grant and issue
-payloads on a grant, without reset. ``csr_i.tm`` is read every cycle; it changes only while the
-channel is quiesced.
+All counters, flags, pointers, the stale bits and the grant and issue ``valid`` bits are reset;
+the order bits are loaded every cycle and the grant and issue payloads on a grant, without reset.
+``csr_i.tm`` is read every cycle; it changes only while the channel is quiesced.
 
 Assertions
 ----------
 
 At the end of ``elb_cmd_sched`` (not in synthesis), and in ``elb_cmd_issue_chk``:
 
-* stage-2 winners and ``maint_ready_o`` one-hot or zero; each grant implies its (stage-1 or
-  bypass) request; no grant to a bank granted in the cycle before; a maintenance grant and a bank
-  row grant never together; a maintenance grant implies no column grant to its ranks; no
-  bank-machine command to the ranks of a maintenance command granted one or two cycles before;
-  ``act_block_i`` holds back bank ACTs.
+* stage-2 winners and ``maint_ready_o`` one-hot or zero; each grant implies its registered
+  request; no grant to a bank granted in the cycle before; a maintenance grant and a bank row
+  grant never together; a maintenance grant implies no column grant to its ranks; no bank-machine
+  command to the ranks of a maintenance command granted one or two cycles before; ``act_block_i``
+  holds back bank ACTs.
 * Maintenance handshake: valid held and request stable until ready.
-* Bank requests: known commands only; ``act_now_i`` only with an ACT request.
+* Bank requests: known commands only.
 * The issued commands follow the grant registers of the cycle before, with the pool-read payload.
 * An independent checker keeps, from ``row_issue_o`` and ``col_issue_o`` and a cycle counter, the
   last issue times per (rank, bank group, class), the last four ACTs per rank and the maintenance
