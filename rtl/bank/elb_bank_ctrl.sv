@@ -1,18 +1,18 @@
 // elb_bank_ctrl: the bank machines of Elbe-DDRC: one elb_bank_fsm per bank, one elb_bank_lru
 // per rank, the decode of grants and maintenance commands, the per-rank idle summary.
-// Function: each bank turns its index-form candidate (entry, row_hit, more_hits, ...) into ACT,
-//   PRE or a column command and requests it in index form (bank_req_valid_o / bank_req_o) when its
-//   own timers allow a grant in the next cycle; act_now_o marks an ACT allowed in this cycle.
-//   Page policy by csr.sched.page_policy (open; closed: RDA/WRA when no other queued request hits
-//   the row, and a policy precharge of every eligible bank; adaptive: the least recently used
-//   eligible bank of a rank); close_req_i: every eligible bank, under every policy. Eligible: open,
-//   no candidate, no queued hit. A policy precharge carries hp = 0 and ts = ts_now, so it loses
-//   the row slot to every real request. Maintenance PREA/PRE/ACT on row_issue_i update the banks.
-// Latency: requests are combinational from registered inputs; the registered grants of the
-//   command scheduler (row_gnt_i, col_gnt_i: picked in g, seen in g + 1) and maintenance commands
-//   (seen on row_issue_i in g + 2) update the banks at the end of the cycle they are seen.
-//   row_hit_o pulses in g + 2, with the column command on col_issue_o.
-// Handshakes: none; requests never depend on the command scheduler's pick of the same cycle.
+// Function: each bank turns its index-form candidate (cand_next_i in the cycle of its own RD/WR
+//   grant) into ACT, PRE or a column command, requests it when its own timers allow a grant in the
+//   next cycle, and registers it (bank_req_valid_o / bank_req_o: the command scheduler's stage 1);
+//   key_*_o give the order key of the request being registered. Page policy: open; closed (RDA/WRA
+//   when no other queued request hits the row, policy precharge of every eligible bank); adaptive
+//   (the least recently used eligible bank of a rank); close_req_i: every eligible bank. Eligible:
+//   open, no candidate, no queued hit, no own grant seen. A policy precharge has key_real = 0.
+//   Maintenance PREA/PRE/ACT on row_issue_i update the banks.
+// Latency: the request register shows in q + 1 the request computed in q from registered inputs;
+//   the registered grants (picked in g, seen in g + 1) and maintenance commands (seen on
+//   row_issue_i in g + 2) update the banks at the end of the cycle they are seen. row_hit_o pulses
+//   in g + 2, with the column command on col_issue_o.
+// Handshakes: none; nothing here depends on the command scheduler's pick of the same cycle.
 module elb_bank_ctrl #(
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,
     parameter type cand_t = logic,
@@ -20,34 +20,39 @@ module elb_bank_ctrl #(
     parameter type gnt_t = logic,
     parameter type row_issue_t = logic,
     parameter int unsigned HIT_LAG = 4,
+    parameter int unsigned AGE_W = CFG.ts_w,  // width of the ts fields (checked)
     localparam int unsigned NB = elb_pkg::num_banks(CFG),
     localparam int unsigned NR = CFG.num_ranks
 ) (
     // Clock and reset
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
     // Registers (csr.tm, csr.sched.page_policy)
-    input  elb_pkg::elb_csr_t          csr_i,
-    // Candidates of the transaction scheduler (registered there)
-    input  logic              [NB-1:0] cand_valid_i,
-    input  cand_t             [NB-1:0] cand_i,
-    input  logic              [NB-1:0] bank_hit_i,
+    input  elb_pkg::elb_csr_t                     csr_i,
+    // Candidates and next candidates of the transaction scheduler (registers there)
+    input  logic              [NB-1:0]            cand_valid_i,
+    input  cand_t             [NB-1:0]            cand_i,
+    input  logic              [NB-1:0]            cand_next_valid_i,
+    input  cand_t             [NB-1:0]            cand_next_i,
+    input  logic              [NB-1:0]            bank_hit_i,
     // Idle-bank close (timing apply pending or quiesce), level
-    input  logic                       close_req_i,
-    // Command requests to the command scheduler
-    output logic              [NB-1:0] bank_req_valid_o,
-    output bank_req_t         [NB-1:0] bank_req_o,
-    output logic              [NB-1:0] act_now_o,
+    input  logic                                  close_req_i,
+    // Request registers (the command scheduler's stage 1), order keys of the requests computed now
+    output logic              [NB-1:0]            bank_req_valid_o,
+    output bank_req_t         [NB-1:0]            bank_req_o,
+    output logic              [NB-1:0]            key_real_o,
+    output logic              [NB-1:0]            key_hp_o,
+    output logic              [NB-1:0][AGE_W-1:0] key_ts_o,
     // Registered grants of the command scheduler (index form)
-    input  gnt_t                       row_gnt_i,
-    input  gnt_t                       col_gnt_i,
+    input  gnt_t                                  row_gnt_i,
+    input  gnt_t                                  col_gnt_i,
     // Issued row-slot commands (maintenance commands are taken from here)
-    input  row_issue_t                 row_issue_i,
+    input  row_issue_t                            row_issue_i,
     // Rank state: idle for the register block, closed for the refresh and power units
-    output logic              [NR-1:0] rank_idle_o,
-    output logic              [NR-1:0] rank_closed_o,
+    output logic              [NR-1:0]            rank_idle_o,
+    output logic              [NR-1:0]            rank_closed_o,
     // Row-hit event for the counters (one pulse per column command that hits an open row)
-    output logic                       row_hit_o
+    output logic                                  row_hit_o
 );
 
   // ------------------------------------------------------------------------------------------
@@ -57,7 +62,6 @@ module elb_bank_ctrl #(
   localparam int unsigned BPR = CFG.num_bg * CFG.banks_per_bg;
   localparam int unsigned BG_W = elb_pkg::bg_w(CFG);
   localparam int unsigned BA_W = elb_pkg::ba_w(CFG);
-  localparam int unsigned TS_W = CFG.ts_w;
   localparam int unsigned TM_W = 8;
   localparam int unsigned TMR_W = 9;
   localparam int unsigned ENTRY_W = elb_pkg::entry_w(CFG);
@@ -65,8 +69,8 @@ module elb_bank_ctrl #(
   localparam int unsigned CMD_W = $bits(elb_pkg::elb_cmd_e);
   localparam int unsigned DFI_A_W = elb_pkg::ELB_DFI_ADDR_W;
   // Struct widths of ELB_TYPEDEFS for this configuration.
-  localparam int unsigned CAND_W = 5 + TS_W + ENTRY_W;
-  localparam int unsigned BANK_REQ_W = CMD_W + 2 + TS_W + ENTRY_W;
+  localparam int unsigned CAND_W = 5 + AGE_W + ENTRY_W;
+  localparam int unsigned BANK_REQ_W = CMD_W + 2 + AGE_W + ENTRY_W;
   localparam int unsigned GNT_W = 1 + CMD_W + 1 + BANK_W + ENTRY_W;
   localparam int unsigned ROW_ISSUE_W = 1 + CMD_W + 1 + NR + BANK_W + BG_W + BA_W + DFI_A_W;
 
@@ -84,6 +88,13 @@ module elb_bank_ctrl #(
   end
   if ($bits(row_issue_t) != ROW_ISSUE_W) begin : g_chk_row_issue_t
     $error("elb_bank_ctrl: row_issue_t does not match the configuration");
+  end
+  if (($bits(
+          cand_i[0].ts
+      ) != AGE_W) || ($bits(
+          bank_req_o[0].ts
+      ) != AGE_W) || (AGE_W < 2)) begin : g_chk_age_w
+    $error("elb_bank_ctrl: the ts fields of cand_t and bank_req_t must be AGE_W >= 2 bits");
   end
   if ((HIT_LAG < 1) || (HIT_LAG > 16)) begin : g_chk_hit_lag
     $error("elb_bank_ctrl: HIT_LAG must be within 1..16");
@@ -141,23 +152,13 @@ module elb_bank_ctrl #(
   assign mnt_pre_act = sub_sat(pre_act_v, 4);
 
   // ------------------------------------------------------------------------------------------
-  // Page policy and the policy-precharge time stamp
+  // Page policy
   // ------------------------------------------------------------------------------------------
   logic policy_closed;
   logic policy_adaptive;
-  logic [TS_W-1:0] ts_now_q;
 
   assign policy_closed   = (csr_i.sched.page_policy == elb_pkg::ELB_PAGE_CLOSED);
   assign policy_adaptive = (csr_i.sched.page_policy == elb_pkg::ELB_PAGE_ADAPTIVE);
-
-  // Free-running core-cycle count, the transaction scheduler's time-stamp definition.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ts_now_q <= '0;
-    end else begin
-      ts_now_q <= ts_now_q + TS_W'(1);
-    end
-  end
 
   // ------------------------------------------------------------------------------------------
   // Grants seen (picked in the cycle before) and maintenance commands in issue
@@ -200,6 +201,7 @@ module elb_bank_ctrl #(
   logic [NB-1:0] lru_sel;
   logic [NB-1:0] act_use;
   logic [NB-1:0] col_use;
+  logic [NB-1:0] own_gnt;
   logic [NB-1:0] maint_open_v;
 
   for (genvar b = 0; b < NB; b++) begin : g_bank
@@ -220,52 +222,60 @@ module elb_bank_ctrl #(
     assign col_own = col_gnt_i.valid && (col_gnt_i.bank == BANK_W'(b));
     assign act_use[b] = row_gnt_act && row_own;
     assign col_use[b] = col_own;
+    assign own_gnt[b] = (row_gnt_i.valid && row_own) || col_own;
 
     elb_bank_fsm #(
         .CFG       (CFG),
         .BANK      (b),
         .cand_t    (cand_t),
         .bank_req_t(bank_req_t),
-        .HIT_LAG   (HIT_LAG)
+        .HIT_LAG   (HIT_LAG),
+        .AGE_W     (AGE_W)
     ) u_fsm (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .tm_i            (csr_i.tm),
-        .own_rc_i        (own_rc),
-        .own_rp_i        (own_rp),
-        .own_col_act_i   (own_col_act),
-        .own_pre_act_i   (own_pre_act),
-        .own_rtp_i       (own_rtp),
-        .own_wtp_i       (own_wtp),
-        .own_rda_act_i   (own_rda_act),
-        .own_wra_act_i   (own_wra_act),
-        .rp_less1_i      (rp_less1),
-        .mnt_rc_i        (mnt_rc),
-        .mnt_rp_i        (mnt_rp),
-        .mnt_col_act_i   (mnt_col_act),
-        .mnt_pre_act_i   (mnt_pre_act),
-        .auto_pre_i      (policy_closed),
-        .policy_pre_i    (policy_pre[b]),
-        .ts_now_i        (ts_now_q),
-        .cand_valid_i    (cand_valid_i[b]),
-        .cand_i          (cand_i[b]),
-        .gnt_act_i       (act_use[b]),
-        .gnt_pre_i       (row_gnt_pre && row_own),
-        .gnt_col_i       (col_own),
-        .gnt_ap_i        (col_own && col_gnt_ap),
-        .gnt_wr_i        (col_own && col_gnt_wr),
-        .maint_close_i   (maint_close),
-        .maint_open_i    (maint_open_v[b]),
-        .maint_idle_chk_i(maint_ref[RANK_IDX]),
-        .req_valid_o     (bank_req_valid_o[b]),
-        .req_o           (bank_req_o[b]),
-        .act_now_o       (act_now_o[b]),
-        .state_open_o    (state_open[b]),
-        .idle_o          (bank_idle[b])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .tm_i             (csr_i.tm),
+        .own_rc_i         (own_rc),
+        .own_rp_i         (own_rp),
+        .own_col_act_i    (own_col_act),
+        .own_pre_act_i    (own_pre_act),
+        .own_rtp_i        (own_rtp),
+        .own_wtp_i        (own_wtp),
+        .own_rda_act_i    (own_rda_act),
+        .own_wra_act_i    (own_wra_act),
+        .rp_less1_i       (rp_less1),
+        .mnt_rc_i         (mnt_rc),
+        .mnt_rp_i         (mnt_rp),
+        .mnt_col_act_i    (mnt_col_act),
+        .mnt_pre_act_i    (mnt_pre_act),
+        .auto_pre_i       (policy_closed),
+        .policy_pre_i     (policy_pre[b]),
+        .cand_valid_i     (cand_valid_i[b]),
+        .cand_i           (cand_i[b]),
+        .cand_next_valid_i(cand_next_valid_i[b]),
+        .cand_next_i      (cand_next_i[b]),
+        .col_gnt_write_i  (col_gnt_i.write),
+        .col_gnt_entry_i  (col_gnt_i.entry),
+        .gnt_act_i        (act_use[b]),
+        .gnt_pre_i        (row_gnt_pre && row_own),
+        .gnt_col_i        (col_own),
+        .gnt_ap_i         (col_own && col_gnt_ap),
+        .gnt_wr_i         (col_own && col_gnt_wr),
+        .maint_close_i    (maint_close),
+        .maint_open_i     (maint_open_v[b]),
+        .maint_idle_chk_i (maint_ref[RANK_IDX]),
+        .req_valid_o      (bank_req_valid_o[b]),
+        .req_o            (bank_req_o[b]),
+        .key_real_o       (key_real_o[b]),
+        .key_hp_o         (key_hp_o[b]),
+        .key_ts_o         (key_ts_o[b]),
+        .state_open_o     (state_open[b]),
+        .idle_o           (bank_idle[b])
     );
 
-    // Early precharge is considered only for an open bank that nothing queued needs.
-    assign pre_elig[b] = state_open[b] && !cand_valid_i[b] && !bank_hit_i[b];
+    // Early precharge is considered only for an open bank that nothing queued needs and whose
+    // own grant is not in view (its state changes at the end of this cycle).
+    assign pre_elig[b] = state_open[b] && !cand_valid_i[b] && !bank_hit_i[b] && !own_gnt[b];
     assign policy_pre[b] = ((policy_closed || close_req_i) && pre_elig[b])
                         || (policy_adaptive && lru_sel[b]);
   end
@@ -273,7 +283,7 @@ module elb_bank_ctrl #(
   // ------------------------------------------------------------------------------------------
   // Per rank: LRU order and early-precharge select, idle summary
   // ------------------------------------------------------------------------------------------
-  logic [NR-1:0] rank_req_q;  // a bank of the rank requested in the previous cycle
+  logic [NR-1:0] rank_req;  // a request register of the rank is valid (a request of t - 1)
 
   for (genvar r = 0; r < NR; r++) begin : g_rank
     elb_bank_lru #(
@@ -287,20 +297,14 @@ module elb_bank_ctrl #(
         .sel_o    (lru_sel[r*BPR+:BPR])
     );
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        rank_req_q[r] <= 1'b0;
-      end else begin
-        rank_req_q[r] <= |bank_req_valid_o[r*BPR+:BPR];
-      end
-    end
+    assign rank_req[r] = |bank_req_valid_o[r*BPR+:BPR];
 
     // bank_idle already excludes a grant or maintenance command of the bank seen this cycle.
     // rank_closed_o has no request term: while a maintenance source stops the rank, its banks
     // keep requesting, and a unit that waits for the rank's banks to close must not wait for that.
     // rank_idle_o adds it.
     assign rank_closed_o[r] = (&bank_idle[r*BPR+:BPR]) && !maint_any[r];
-    assign rank_idle_o[r]   = rank_closed_o[r] && !rank_req_q[r];
+    assign rank_idle_o[r] = rank_closed_o[r] && !rank_req[r];
   end
 
   // ------------------------------------------------------------------------------------------
@@ -338,44 +342,27 @@ module elb_bank_ctrl #(
                            csr_i.tm.zqinit, csr_i.tm.zqoper, csr_i.sched.pick_mode,
                            csr_i.sched.group_cap, csr_i.sched.wr_hi_wm, csr_i.sched.wr_lo_wm,
                            csr_i.sched.promote_cycles, csr_i.sched.fwd_en, row_issue_i.a,
-                           row_issue_i.bank, row_gnt_i.entry, row_gnt_i.write,
-                           col_gnt_i.entry, col_gnt_i.write};
+                           row_issue_i.bank, row_gnt_i.entry, row_gnt_i.write};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // A grant seen in t was picked in t - 1 from the stage-1 request of t - 2 or from act_now in
-  // t - 1; it names that bank and its command.
-  logic [NB-1:0] bank_req_valid_q1;
-  logic [NB-1:0] req_row_q1;
-  logic [NB-1:0] req_row_q2;
-  logic [NB-1:0] req_col_q2;
-  logic [NB-1:0] act_now_q1;
-  logic [NB-1:0][CMD_W-1:0] req_cmd_q1;
-  logic [NB-1:0][CMD_W-1:0] req_cmd_q2;
+  // A grant seen in t was picked in t - 1 from the request register shown in t - 1; it names
+  // that bank, its command and (column) its entry.
+  logic [NB-1:0] req_valid_q1;
+  bank_req_t [NB-1:0] req_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_req_valid_q1 <= '0;
-      req_row_q1 <= '0;
-      req_row_q2 <= '0;
-      req_col_q2 <= '0;
-      act_now_q1 <= '0;
-      req_cmd_q1 <= '0;
-      req_cmd_q2 <= '0;
+      req_valid_q1 <= '0;
     end else begin
-      for (int unsigned b = 0; b < NB; b++) begin
-        req_row_q1[b] <= bank_req_valid_o[b] && ((bank_req_o[b].cmd == elb_pkg::ELB_CMD_ACT)
-                                                 || (bank_req_o[b].cmd == elb_pkg::ELB_CMD_PRE));
-        req_cmd_q1[b] <= bank_req_o[b].cmd;
-      end
-      bank_req_valid_q1 <= bank_req_valid_o;
-      req_row_q2 <= req_row_q1;
-      req_col_q2 <= bank_req_valid_q1 & ~req_row_q1;
-      act_now_q1 <= act_now_o;
-      req_cmd_q2 <= req_cmd_q1;
+      req_valid_q1 <= bank_req_valid_o;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    req_q1 <= bank_req_o;
   end
 
   logic row_gnt_known;
@@ -385,11 +372,12 @@ module elb_bank_ctrl #(
     col_gnt_known = 1'b0;
     for (int unsigned b = 0; b < NB; b++) begin
       if (row_gnt_i.bank == BANK_W'(b)) begin
-        row_gnt_known = (req_row_q2[b] && (req_cmd_q2[b] == row_gnt_i.cmd))
-                     || (act_now_q1[b] && (row_gnt_i.cmd == elb_pkg::ELB_CMD_ACT));
+        row_gnt_known = req_valid_q1[b] && (req_q1[b].cmd == row_gnt_i.cmd);
       end
       if (col_gnt_i.bank == BANK_W'(b)) begin
-        col_gnt_known = req_col_q2[b] && (req_cmd_q2[b] == col_gnt_i.cmd);
+        col_gnt_known = req_valid_q1[b] && (req_q1[b].cmd == col_gnt_i.cmd)
+                     && (req_q1[b].entry == col_gnt_i.entry)
+                     && (req_q1[b].write == col_gnt_i.write);
       end
     end
   end
@@ -412,9 +400,6 @@ module elb_bank_ctrl #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (policy_adaptive && !close_req_i) |-> ((policy_pre & ~lru_sel) == '0))
   else $error("elb_bank_ctrl: adaptive policy precharge of a bank that is not the LRU select");
-  a_act_now_req :
-  assert property (@(posedge clk) disable iff (!rst_n) (act_now_o & ~bank_req_valid_o) == '0)
-  else $error("elb_bank_ctrl: act_now without a request");
   // The hit bits of the candidate lag an ACT by HIT_LAG cycles; tRAS covers the lag (the PRE
   // bound after an ACT is raised otherwise, and a DDR4 programming never needs that).
   a_ras_covers_hit_lag :

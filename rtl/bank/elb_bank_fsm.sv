@@ -1,25 +1,26 @@
 // elb_bank_fsm: one DRAM bank of Elbe-DDRC: open state, the bank's own timers and the choice of
 // its next command, in index form.
-// Function: from the candidate of the bank (cand_valid_i / cand_i: entry index and bits) it
-//   requests ACT (bank closed), RD/WR or, under the closed policy with no other queued hit,
-//   RDA/WRA (open, cand_i.row_hit) or PRE (open, no hit), each only when the bank's timers allow a
-//   grant in the next cycle (the command scheduler's stage 2); with no candidate it requests a
-//   policy precharge when policy_pre_i asks for one. act_now_o marks an ACT that is allowed in
-//   this very cycle (the command scheduler's idle-bank bypass).
+// Function: from the selected candidate (cand_i, or cand_next_i in the cycle its own RD/WR grant
+//   is seen, when it names another entry) it requests ACT (closed), RD/WR or, under the closed
+//   policy with no other queued hit, RDA/WRA (open, row_hit) or PRE (open, no hit), each only when
+//   its timers allow a grant in the next cycle; with no candidate a policy precharge when
+//   policy_pre_i asks. key_*_o: the order key of that request (candidate fields only).
 // Timers: down counters; a request is allowed while the counter is zero. The bank learns of its
 //   own grant (cycle g) in g + 1 and loads max(v - 3, 0); a maintenance command is seen on
 //   row_issue in g + 2 and loads max(v - 4, 0). Column and PRE bounds after an ACT include the
 //   transaction scheduler's row-hit lag (values formed in elb_bank_ctrl).
-// Latency: the request is combinational from registered inputs; state and timers change at the
-//   end of the cycle in which the grant or maintenance command is seen.
-// Handshakes: none; req_valid_o / req_o do not depend on this cycle's stage-2 pick.
+// Latency: the request is computed from registered inputs and registered (req_valid_o / req_o,
+//   the command scheduler's stage 1, shown in the next cycle); state and timers change at the end
+//   of the cycle in which the grant or maintenance command is seen.
+// Handshakes: none; the request register is level information for the command scheduler.
 module elb_bank_fsm #(
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,
     parameter int unsigned BANK = 0,
     parameter type cand_t = logic,
     parameter type bank_req_t = logic,
     parameter int unsigned HIT_LAG = 4,
-    localparam int unsigned TS_W = CFG.ts_w,
+    parameter int unsigned AGE_W = CFG.ts_w,
+    localparam int unsigned ENTRY_W = elb_pkg::entry_w(CFG),
     localparam int unsigned TMR_W = 9
 ) (
     // Clock and reset
@@ -44,10 +45,14 @@ module elb_bank_fsm #(
     // Page policy
     input logic auto_pre_i,  // closed policy: RDA/WRA when more_hits = 0
     input logic policy_pre_i,  // no candidate: request a policy precharge
-    input logic [TS_W-1:0] ts_now_i,  // time stamp of a policy precharge
-    // Candidate of the transaction scheduler (registered there)
+    // Candidate and next candidate of the transaction scheduler (registers there)
     input logic cand_valid_i,
     input cand_t cand_i,
+    input logic cand_next_valid_i,
+    input cand_t cand_next_i,
+    // Entry of the column grant seen this cycle (any bank)
+    input logic col_gnt_write_i,
+    input logic [ENTRY_W-1:0] col_gnt_entry_i,
     // Own grants seen this cycle (registered grants of the command scheduler, decoded)
     input logic gnt_act_i,
     input logic gnt_pre_i,
@@ -58,10 +63,12 @@ module elb_bank_fsm #(
     input logic maint_close_i,  // PREA of the rank or PRE of the bank
     input logic maint_open_i,  // ACT of the bank
     input logic maint_idle_chk_i,  // REF or SRE of the rank (checked only)
-    // Command request
+    // Request register (the command scheduler's stage 1) and the key of the request computed now
     output logic req_valid_o,
     output bank_req_t req_o,
-    output logic act_now_o,
+    output logic key_real_o,
+    output logic key_hp_o,
+    output logic [AGE_W-1:0] key_ts_o,
     // State
     output logic state_open_o,  // state register
     output logic idle_o  // closed, ACT timer expired, nothing in flight
@@ -87,14 +94,35 @@ module elb_bank_fsm #(
   // ------------------------------------------------------------------------------------------
   // State
   // ------------------------------------------------------------------------------------------
-  logic open_q;
-  tmr_t act_tmr_q;  // ACT: tRC, tRP, auto-precharge to ACT
-  tmr_t col_tmr_q;  // column: tRCD and the row-hit lag
-  tmr_t pre_tmr_q;  // PRE: tRAS (and the row-hit lag), tRTP, write recovery
-  logic act_now_ok_q;  // ACT timer expired in the previous cycle, no event seen then
+  logic  open_q;
+  tmr_t  act_tmr_q;  // ACT: tRC, tRP, auto-precharge to ACT
+  tmr_t  col_tmr_q;  // column: tRCD and the row-hit lag
+  tmr_t  pre_tmr_q;  // PRE: tRAS (and the row-hit lag), tRTP, write recovery
+  logic  act_ready_q;  // ACT timer expired in the previous cycle, no event seen then
 
   // ------------------------------------------------------------------------------------------
-  // Request (combinational from registered values only)
+  // Selected candidate. In the cycle its own column grant is seen the candidate register may still
+  // show the granted entry (it moves up at the end of this cycle): the bank takes the next
+  // candidate instead, unless that names the granted entry too. The select depends on registers
+  // only (grant register, candidate registers), never on the bank's timers.
+  // ------------------------------------------------------------------------------------------
+  logic  next_is_gnt;
+  logic  sel_valid;
+  cand_t sel;
+
+  assign next_is_gnt = (cand_next_i.entry == col_gnt_entry_i)
+                    && (cand_next_i.write == col_gnt_write_i);
+  assign sel_valid = gnt_col_i ? (cand_next_valid_i && !next_is_gnt) : cand_valid_i;
+  assign sel = gnt_col_i ? cand_next_i : cand_i;
+
+  // Order key of the request computed in this cycle; a policy precharge (no selected candidate)
+  // has key_real = 0 and ranks below every request that serves a candidate.
+  assign key_real_o = sel_valid;
+  assign key_hp_o = sel.hp;
+  assign key_ts_o = sel.ts;
+
+  // ------------------------------------------------------------------------------------------
+  // Request (combinational from registered values only), then the request register
   // ------------------------------------------------------------------------------------------
   logic act_ok;
   logic col_ok;
@@ -106,16 +134,17 @@ module elb_bank_fsm #(
   elb_pkg::elb_cmd_e req_cmd;
   logic req_valid;
   logic req_policy;
+  bank_req_t req_d;
 
   assign act_ok = (act_tmr_q == '0);
   assign col_ok = (col_tmr_q == '0);
   assign pre_ok = (pre_tmr_q == '0);
   assign event_seen = gnt_act_i || gnt_pre_i || gnt_col_i || maint_close_i || maint_open_i;
   assign hold_all = gnt_act_i || gnt_pre_i || gnt_ap_i || maint_close_i || maint_open_i;
-  assign use_ap = auto_pre_i && !cand_i.more_hits;
+  assign use_ap = auto_pre_i && !sel.more_hits;
 
   always_comb begin
-    if (cand_i.write) begin
+    if (sel.write) begin
       col_cmd = use_ap ? elb_pkg::ELB_CMD_WRA : elb_pkg::ELB_CMD_WR;
     end else begin
       col_cmd = use_ap ? elb_pkg::ELB_CMD_RDA : elb_pkg::ELB_CMD_RD;
@@ -123,17 +152,17 @@ module elb_bank_fsm #(
   end
 
   // After an own RD/WR is seen only a column may be requested: the PRE timer is loaded at the end
-  // of this cycle.
+  // of this cycle (the bank is open then, so no ACT either).
   always_comb begin
     req_valid  = 1'b0;
     req_policy = 1'b0;
     req_cmd    = elb_pkg::ELB_CMD_NOP;
     if (!hold_all) begin
-      if (cand_valid_i) begin
+      if (sel_valid) begin
         if (!open_q) begin
           req_cmd   = elb_pkg::ELB_CMD_ACT;
-          req_valid = act_ok;
-        end else if (cand_i.row_hit) begin
+          req_valid = act_ok && !gnt_col_i;
+        end else if (sel.row_hit) begin
           req_cmd   = col_cmd;
           req_valid = col_ok;
         end else begin
@@ -148,23 +177,39 @@ module elb_bank_fsm #(
     end
   end
 
-  // A policy precharge has no entry behind it; the youngest time stamp makes it lose the row slot
-  // to every real request in the command scheduler's age order.
+  // A policy precharge has no entry behind it.
   always_comb begin
-    req_o = '0;
-    req_o.cmd = req_cmd;
-    if (req_policy) begin
-      req_o.ts = ts_now_i;
-    end else begin
-      req_o.write = cand_i.write;
-      req_o.hp = cand_i.hp;
-      req_o.ts = cand_i.ts;
-      req_o.entry = cand_i.entry;
+    req_d = '0;
+    req_d.cmd = req_cmd;
+    if (!req_policy) begin
+      req_d.write = sel.write;
+      req_d.hp = sel.hp;
+      req_d.ts = sel.ts;
+      req_d.entry = sel.entry;
     end
   end
 
-  assign req_valid_o = req_valid;
-  assign act_now_o   = req_valid && (req_cmd == elb_pkg::ELB_CMD_ACT) && act_now_ok_q;
+  // Request register: valid is control state, the payload a datapath register loaded with a
+  // request.
+  logic req_valid_q;
+  bank_req_t req_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q <= req_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_valid) begin
+      req_q <= req_d;
+    end
+  end
+
+  assign req_valid_o = req_valid_q;
+  assign req_o = req_q;
 
   // ------------------------------------------------------------------------------------------
   // Timers: every load combines with the running bound by maximum. Own events are seen one cycle
@@ -224,15 +269,15 @@ module elb_bank_fsm #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_tmr_q <= '0;
-      col_tmr_q <= '0;
-      pre_tmr_q <= '0;
-      act_now_ok_q <= 1'b1;
+      act_tmr_q   <= '0;
+      col_tmr_q   <= '0;
+      pre_tmr_q   <= '0;
+      act_ready_q <= 1'b1;
     end else begin
-      act_tmr_q <= act_tmr_d;
-      col_tmr_q <= col_tmr_d;
-      pre_tmr_q <= pre_tmr_d;
-      act_now_ok_q <= act_ok && !event_seen;
+      act_tmr_q   <= act_tmr_d;
+      col_tmr_q   <= col_tmr_d;
+      pre_tmr_q   <= pre_tmr_d;
+      act_ready_q <= act_ok && !event_seen;
     end
   end
 
@@ -261,12 +306,12 @@ module elb_bank_fsm #(
   end
 
   assign state_open_o = open_q;
-  assign idle_o = !open_q && act_now_ok_q && !event_seen;
+  assign idle_o = !open_q && act_ready_q && !event_seen;
 
   // The grouping bit of the candidate is the transaction scheduler's; the timing registers serve
   // the independent timer check below.
   logic unused_inputs;
-  assign unused_inputs = ^{cand_i.grp, tm_i};
+  assign unused_inputs = ^{sel.grp, tm_i};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -279,18 +324,30 @@ module elb_bank_fsm #(
   // Commands fit the bank state.
   a_act_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (req_valid_o && (req_cmd == elb_pkg::ELB_CMD_ACT)) |-> !open_q)
+    (req_valid && (req_cmd == elb_pkg::ELB_CMD_ACT)) |-> !open_q)
   else $error("elb_bank_fsm[%0d]: ACT requested for an open bank", BANK);
   a_pre_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (req_valid_o && (req_cmd == elb_pkg::ELB_CMD_PRE)) |-> open_q)
+    (req_valid && (req_cmd == elb_pkg::ELB_CMD_PRE)) |-> open_q)
   else $error("elb_bank_fsm[%0d]: PRE requested for a closed bank", BANK);
   a_col_open :
-  assert property (@(posedge clk) disable iff (!rst_n) (req_valid_o && req_is_col) |-> open_q)
+  assert property (@(posedge clk) disable iff (!rst_n) (req_valid && req_is_col) |-> open_q)
   else $error("elb_bank_fsm[%0d]: column requested for a closed bank", BANK);
   a_hold_no_req :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_all |-> !req_valid_o)
+  assert property (@(posedge clk) disable iff (!rst_n) hold_all |-> !req_valid)
   else $error("elb_bank_fsm[%0d]: request while its own row grant is seen", BANK);
+  // The request computed while the own column grant is seen is a column command for another
+  // entry: one entry is never requested twice.
+  a_gnt_col_other_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) (gnt_col_i && req_valid) |-> (req_is_col
+      && ((req_d.entry != col_gnt_entry_i) || (req_d.write != col_gnt_write_i))))
+  else $error("elb_bank_fsm[%0d]: granted entry requested again in its grant cycle", BANK);
+  // The registered request fits the state it is shown with (the state changes only with an event
+  // seen, and no request is made then except a column after a column).
+  a_reg_state :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid_o |-> ((req_o.cmd
+      == elb_pkg::ELB_CMD_ACT) == !open_q))
+  else $error("elb_bank_fsm[%0d]: registered request does not fit the bank state", BANK);
 
   // Grants seen: closed bank for ACT, open bank for the others; one event per cycle.
   a_gnt_act_closed :

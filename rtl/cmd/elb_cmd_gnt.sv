@@ -1,16 +1,14 @@
 // elb_cmd_gnt: grant and issue registers of the command scheduler.
 //
 // Function: loads the stage-2 winners of elb_cmd_sched into the registered index-form grants
-//   (row_gnt_o, col_gnt_o: one-hot AND-OR selects of bank index, command, pool and entry; a
-//   bypassed ACT takes write and entry from the bank machine's request of this cycle), the
-//   row-slot command in issue form (row_pre_o: a maintenance grant or the bank's cs, bank, bg,
+//   (row_gnt_o, col_gnt_o: one-hot AND-OR selects of bank index, command, pool and entry from
+//   the bank machines' request registers), the row-slot command in issue form (row_pre_o: a maintenance grant or the bank's cs, bank, bg,
 //   ba, without the ACT row), and one cycle later the issue registers row_issue_o / col_issue_o
 //   with the pool-read payload (ACT row from row_rd_i, column request from col_rd_i).
 // Latency: pick in g, grants and row_pre_o in g + 1, issue registers in g + 2.
 // Handshakes: none; the winners are one-hot or zero (checked in elb_cmd_sched).
 module elb_cmd_gnt #(
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,
-    parameter type bank_req_t = logic,
     parameter type gnt_t = logic,
     parameter type sched_req_t = logic,
     parameter type col_issue_t = logic,
@@ -21,15 +19,13 @@ module elb_cmd_gnt #(
     // Clock and reset
     input  logic                                    clk,
     input  logic                                    rst_n,
-    // Stage-2 winners, one-hot or zero; byp_used_i: the row winner is an idle-bank ACT bypass
+    // Stage-2 winners, one-hot or zero
     input  logic              [NB-1:0]              row_win_i,
     input  logic              [NB-1:0]              col_win_i,
-    input  logic                                    byp_used_i,
-    // Stage-1 request registers, and the bank requests of this cycle (bypass)
+    // Stage-1 request registers (in the bank machines)
     input  elb_pkg::elb_cmd_e [NB-1:0]              s1_cmd_i,
     input  logic              [NB-1:0]              s1_write_i,
     input  logic              [NB-1:0][ENTRY_W-1:0] s1_entry_i,
-    input  bank_req_t         [NB-1:0]              bank_req_i,
     // Maintenance grant of this cycle in issue form; maint_init_gnt_i: granted to the init port
     input  logic                                    maint_gnt_any_i,
     input  row_issue_t                              row_maint_i,
@@ -118,12 +114,10 @@ module elb_cmd_gnt #(
     row_entry = '0;
     col_entry = '0;
     for (int unsigned b = 0; b < NB; b++) begin
-      // A bypassed ACT comes from the bank machine's request of this cycle.
       row_bank |= {BANK_W{row_win_i[b]}} & BANK_W'(b);
-      row_cmd |= {CMD_W{row_win_i[b]}} & (byp_used_i ? CMD_W'(elb_pkg::ELB_CMD_ACT)
-                                                 : CMD_W'(s1_cmd_i[b]));
-      row_write |= row_win_i[b] && (byp_used_i ? bank_req_i[b].write : s1_write_i[b]);
-      row_entry |= {ENTRY_W{row_win_i[b]}} & (byp_used_i ? bank_req_i[b].entry : s1_entry_i[b]);
+      row_cmd |= {CMD_W{row_win_i[b]}} & CMD_W'(s1_cmd_i[b]);
+      row_write |= row_win_i[b] && s1_write_i[b];
+      row_entry |= {ENTRY_W{row_win_i[b]}} & s1_entry_i[b];
       col_bank |= {BANK_W{col_win_i[b]}} & BANK_W'(b);
       col_cmd |= {CMD_W{col_win_i[b]}} & CMD_W'(s1_cmd_i[b]);
       col_write |= col_win_i[b] && s1_write_i[b];

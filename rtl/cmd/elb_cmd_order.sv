@@ -1,60 +1,74 @@
-// elb_cmd_order: stage 1 of the command pick: the registered pairwise age-and-type order of the
-// N bank requests.
-// Function: for banks b < c, b is ahead of c when (first rule that differs): hp_i set; older
-//   ts_i (b older when (ts_b - ts_c) mod 2**TS_W >= 2**(TS_W-1)); higher type_i (PRE 3 > ACT 2 >
-//   RD 1 > WR 0); else b (lower index). c is ahead of b exactly when b is not ahead of c, so the
-//   order is antisymmetric and at most one request is ahead of all others. Only the pairs b < c
-//   are stored (N * (N - 1) / 2 flops); ahead_o[b][b] = 1.
-// Latency: one cycle; ahead_o in cycle q + 1 is the order of the keys of cycle q. The bits are
-//   datapath (no reset, loaded every cycle); the command scheduler reads them only for requests
-//   whose stage-1 valid bit, which is reset, is set.
-// Depth: a TS_W-bit subtract and a three-level compare per pair.
-// Handshakes: none.
+// elb_cmd_order: the pairwise order of the command pick over N bank requests, in two parts.
+// Function: stage 1 registers, for banks b < c, "b ahead of c by the keys" and "keys equal" from
+//   the order keys of the requests being registered in the bank machines: a request that serves a
+//   candidate (real_i) is ahead of a policy precharge; among real requests hp_i first, then the
+//   older ts_i (b older when (ts_b - ts_c) mod 2**AGE_W >= 2**(AGE_W-1)). Stage 2 applies the
+//   command type (type_i of the registered requests: PRE 3 > ACT 2 > RD 1 > WR 0) to equal keys,
+//   then the lower index: ahead_o[b][c] = ahead_q | (equal_q & type_b >= type_c), and
+//   ahead_o[c][b] its complement, so the order is antisymmetric and at most one request is ahead
+//   of all others; ahead_o[b][b] = 1.
+// Latency: the keys of cycle q shape ahead_o in q + 1 with the types of the requests shown in
+//   q + 1 (registered in q). The order flops are datapath (no reset, loaded every cycle); the
+//   scheduler reads them only for requests whose valid bit, which is reset, is set.
+// Depth: stage 1 an AGE_W-bit subtract and a compare per pair; stage 2 a 2-bit compare and an
+//   AND-OR per pair. Handshakes: none.
 module elb_cmd_order #(
     parameter int unsigned N = 32,
-    parameter int unsigned TS_W = 12
+    parameter int unsigned AGE_W = 12
 ) (
     // Clock
-    input  logic                   clk,
-    // Keys of the requests of this cycle
-    input  logic [N-1:0]           hp_i,
-    input  logic [N-1:0][TS_W-1:0] ts_i,
-    input  logic [N-1:0][     1:0] type_i,
-    // Registered order: ahead_o[b][c] = request b was ahead of request c in the previous cycle
-    output logic [N-1:0][   N-1:0] ahead_o
+    input  logic                    clk,
+    // Stage 1: order keys of the requests registered at the end of this cycle
+    input  logic [N-1:0]            real_i,
+    input  logic [N-1:0]            hp_i,
+    input  logic [N-1:0][AGE_W-1:0] ts_i,
+    // Stage 2: command types of the registered requests
+    input  logic [N-1:0][      1:0] type_i,
+    // Order of the registered requests: ahead_o[b][c] = request b is ahead of request c
+    output logic [N-1:0][    N-1:0] ahead_o
 );
 
-  if ((N < 1) || (TS_W < 2)) begin : g_chk_param
-    $error("elb_cmd_order: N must be >= 1 and TS_W >= 2");
+  if ((N < 1) || (AGE_W < 2)) begin : g_chk_param
+    $error("elb_cmd_order: N must be >= 1 and AGE_W >= 2");
   end
 
   for (genvar b = 0; b < N; b++) begin : g_row
     assign ahead_o[b][b] = 1'b1;
     for (genvar c = b + 1; c < N; c++) begin : g_col
-      logic [TS_W-1:0] ts_diff;
-      logic b_first;
-      logic b_first_q;
+      logic [AGE_W-1:0] ts_diff;
+      logic key_first;
+      logic key_equal;
+      logic key_first_q;
+      logic key_equal_q;
 
       assign ts_diff = ts_i[b] - ts_i[c];
 
+      // Stage 1: real, then hp, then age; policy precharges (real = 0) are equal among
+      // themselves.
       always_comb begin
-        if (hp_i[b] != hp_i[c]) begin
-          b_first = hp_i[b];
+        key_first = 1'b0;
+        key_equal = 1'b0;
+        if (real_i[b] != real_i[c]) begin
+          key_first = real_i[b];
+        end else if (!real_i[b]) begin
+          key_equal = 1'b1;
+        end else if (hp_i[b] != hp_i[c]) begin
+          key_first = hp_i[b];
         end else if (ts_i[b] != ts_i[c]) begin
-          b_first = ts_diff[TS_W-1];
-        end else if (type_i[b] != type_i[c]) begin
-          b_first = (type_i[b] > type_i[c]);
+          key_first = ts_diff[AGE_W-1];
         end else begin
-          b_first = 1'b1;
+          key_equal = 1'b1;
         end
       end
 
       always_ff @(posedge clk) begin
-        b_first_q <= b_first;
+        key_first_q <= key_first;
+        key_equal_q <= key_equal;
       end
 
-      assign ahead_o[b][c] = b_first_q;
-      assign ahead_o[c][b] = !b_first_q;
+      // Stage 2: the type of the registered commands, then the lower index.
+      assign ahead_o[b][c] = key_first_q || (key_equal_q && (type_i[b] >= type_i[c]));
+      assign ahead_o[c][b] = !ahead_o[b][c];
     end
   end
 

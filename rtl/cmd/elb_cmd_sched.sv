@@ -1,17 +1,17 @@
 // elb_cmd_sched: command scheduler, the second level of the Elbe-DDRC scheduler, in two stages.
-// Function: stage 1 registers the bank machines' index-form requests (bank_req_*, legal by their
-//   own timers for a grant in the next cycle) and their pairwise age-and-type order
-//   (elb_cmd_order: high priority, wrap-safe ts, PRE > ACT > RD > WR, bank index). Stage 2 masks
-//   them with the rank and bank-group constraints (elb_cmd_rank_timing), the maintenance timing
+// Function: stage 1 is the bank machines' request registers (bank_req_*, legal by the banks' own
+//   timers in the cycle shown) and the registered pairwise order of their keys (elb_cmd_order:
+//   candidate before policy precharge, high priority, wrap-safe ts; the type PRE > ACT > RD > WR
+//   and the bank index applied in stage 2). Stage 2 sees only registers: it masks the requests
+//   with the rank and bank-group constraints (elb_cmd_rank_timing), the maintenance timing
 //   (elb_cmd_maint_timing), maint_stop_i, act_block_i and the stale-request rule, and picks one
-//   row-slot and one column command (elb_cmd_pick); an idle bank's ACT may be taken from
-//   act_now_i without the stage-1 register when no registered row request is legal. Maintenance
-//   ports (fixed priority, index 0 highest) enter at stage 2 and take the row slot first. A bypass
-//   guard bounds how often the oldest column request can be passed over.
-// Latency: request in q, pick in q + 1, index-form grants row_gnt_o / col_gnt_o registered in
-//   q + 2 (they drive the pool reads row_rd_i / col_rd_i of the transaction scheduler), issue
-//   registers row_issue_o / col_issue_o (the DFI command output register) in q + 3; a bypassed ACT
-//   is one cycle earlier. maint_ready_o is combinational in the cycle of the pick.
+//   row-slot and one column command (elb_cmd_pick). Maintenance ports (fixed priority, index 0
+//   highest) enter at stage 2 and take the row slot first. A bypass guard bounds how often the
+//   oldest column request can be passed over.
+// Latency: request registered in q, pick in q + 1, index-form grants row_gnt_o / col_gnt_o
+//   registered in q + 2 (they drive the pool reads row_rd_i / col_rd_i of the transaction
+//   scheduler), issue registers row_issue_o / col_issue_o (the DFI command output register) in
+//   q + 3. maint_ready_o is combinational in the cycle of the pick.
 // Handshakes: bank requests are level information; maintenance requests are valid/ready (valid
 //   and payload held until maint_ready_o). Grants are one-hot or zero.
 // Rules: doc/units/cmd.rst gives every constraint and its csr field.
@@ -25,33 +25,37 @@ module elb_cmd_sched #(
     parameter type col_issue_t = logic,
     parameter type row_issue_t = logic,
     parameter type maint_req_t = logic,
+    parameter int unsigned AGE_W = CFG.ts_w,  // width of bank_req_t's ts field (checked)
     localparam int unsigned NB = elb_pkg::num_banks(CFG),
     localparam int unsigned NR = CFG.num_ranks,
     localparam int unsigned NM = elb_pkg::ELB_NUM_MAINT
 ) (
     // Clock and reset
-    input  logic                               clk,
-    input  logic                               rst_n,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
     // Register outputs (csr.tm)
-    input  elb_pkg::elb_csr_t                  csr_i,
-    // Bank machines: per-bank requests in index form, idle-bank ACT, per-rank ACT block
-    input  logic              [NB-1:0]         bank_req_valid_i,
-    input  bank_req_t         [NB-1:0]         bank_req_i,
-    input  logic              [NB-1:0]         act_now_i,
-    input  logic              [NR-1:0]         act_block_i,
+    input  elb_pkg::elb_csr_t                     csr_i,
+    // Bank machines: request registers in index form (stage 1), order keys of the requests they
+    // register in this cycle, per-rank ACT block
+    input  logic              [NB-1:0]            bank_req_valid_i,
+    input  bank_req_t         [NB-1:0]            bank_req_i,
+    input  logic              [NB-1:0]            key_real_i,
+    input  logic              [NB-1:0]            key_hp_i,
+    input  logic              [NB-1:0][AGE_W-1:0] key_ts_i,
+    input  logic              [NR-1:0]            act_block_i,
     // Registered grants in index form, and the pool reads of their entries (same cycle)
-    output gnt_t                               row_gnt_o,
-    output gnt_t                               col_gnt_o,
-    input  sched_req_t                         row_rd_i,
-    input  sched_req_t                         col_rd_i,
+    output gnt_t                                  row_gnt_o,
+    output gnt_t                                  col_gnt_o,
+    input  sched_req_t                            row_rd_i,
+    input  sched_req_t                            col_rd_i,
     // Maintenance ports (elb_pkg::elb_maint_src_e order) and per-rank issue stop
-    input  logic              [NM-1:0]         maint_valid_i,
-    input  maint_req_t        [NM-1:0]         maint_i,
-    output logic              [NM-1:0]         maint_ready_o,
-    input  logic              [NM-1:0][NR-1:0] maint_stop_i,
+    input  logic              [NM-1:0]            maint_valid_i,
+    input  maint_req_t        [NM-1:0]            maint_i,
+    output logic              [NM-1:0]            maint_ready_o,
+    input  logic              [NM-1:0][   NR-1:0] maint_stop_i,
     // Issued commands
-    output row_issue_t                         row_issue_o,
-    output col_issue_t                         col_issue_o
+    output row_issue_t                            row_issue_o,
+    output col_issue_t                            col_issue_o
 );
 
   // ------------------------------------------------------------------------------------------
@@ -64,7 +68,6 @@ module elb_cmd_sched #(
   localparam int unsigned BA_W = elb_pkg::ba_w(CFG);
   localparam int unsigned BANK_W = elb_pkg::bank_w(CFG);
   localparam int unsigned ENTRY_W = elb_pkg::entry_w(CFG);
-  localparam int unsigned TS_W = CFG.ts_w;
   localparam int unsigned ADDR_W = elb_pkg::ELB_DFI_ADDR_W;
   localparam int unsigned CMD_W = $bits(elb_pkg::elb_cmd_e);
   localparam int unsigned CLS_RD = 0;
@@ -80,7 +83,7 @@ module elb_cmd_sched #(
   localparam logic [1:0] TYPE_RD = 2'd1;
   localparam logic [1:0] TYPE_WR = 2'd0;
 
-  localparam int unsigned BANK_REQ_W = CMD_W + 2 + TS_W + ENTRY_W;
+  localparam int unsigned BANK_REQ_W = CMD_W + 2 + AGE_W + ENTRY_W;
   localparam int unsigned GNT_W = 1 + CMD_W + 1 + BANK_W + ENTRY_W;
 
   typedef logic [BANK_W-1:0] bank_t;
@@ -106,6 +109,9 @@ module elb_cmd_sched #(
   end
   if ($bits(gnt_t) != GNT_W) begin : g_chk_gnt_t
     $error("elb_cmd_sched: gnt_t does not match the configuration");
+  end
+  if (($bits(bank_req_i[0].ts) != AGE_W) || (AGE_W < 2)) begin : g_chk_age_w
+    $error("elb_cmd_sched: AGE_W must be the width of bank_req_t's ts field, at least 2");
   end
 
   // ------------------------------------------------------------------------------------------
@@ -214,15 +220,14 @@ module elb_cmd_sched #(
   );
 
   // ------------------------------------------------------------------------------------------
-  // Stage 1: request registers and the registered order
+  // Stage 1: the bank machines' request registers, and the registered order of their keys with
+  // the type of the registered commands applied in stage 2
   // ------------------------------------------------------------------------------------------
-  logic [NB-1:0] req_hp;
-  logic [NB-1:0][TS_W-1:0] req_ts;
-  logic [NB-1:0][1:0] req_type;
-  logic [NB-1:0] s1_valid_q;
-  elb_pkg::elb_cmd_e [NB-1:0] s1_cmd_q;
-  logic [NB-1:0] s1_write_q;
-  entry_t [NB-1:0] s1_entry_q;
+  logic [NB-1:0] s1_valid;
+  elb_pkg::elb_cmd_e [NB-1:0] s1_cmd;
+  logic [NB-1:0] s1_write;
+  entry_t [NB-1:0] s1_entry;
+  logic [NB-1:0][1:0] s1_type;
   logic [NB-1:0][NB-1:0] s1_ahead;
 
   function automatic logic [1:0] cmd_type(elb_pkg::elb_cmd_e c);
@@ -236,57 +241,32 @@ module elb_cmd_sched #(
 
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
-      req_hp[b]   = bank_req_i[b].hp;
-      req_ts[b]   = bank_req_i[b].ts;
-      req_type[b] = cmd_type(bank_req_i[b].cmd);
+      s1_valid[b] = bank_req_valid_i[b];
+      s1_cmd[b]   = bank_req_i[b].cmd;
+      s1_write[b] = bank_req_i[b].write;
+      s1_entry[b] = bank_req_i[b].entry;
+      s1_type[b]  = cmd_type(bank_req_i[b].cmd);
     end
   end
 
   elb_cmd_order #(
-      .N   (NB),
-      .TS_W(TS_W)
+      .N    (NB),
+      .AGE_W(AGE_W)
   ) u_order (
       .clk    (clk),
-      .hp_i   (req_hp),
-      .ts_i   (req_ts),
-      .type_i (req_type),
+      .real_i (key_real_i),
+      .hp_i   (key_hp_i),
+      .ts_i   (key_ts_i),
+      .type_i (s1_type),
       .ahead_o(s1_ahead)
   );
 
-  // A request made in the cycle its bank's grant is seen is dropped when it names the granted
-  // command again: any request after a row grant (the bank's state changes at the end of this
-  // cycle), a column request for the granted entry after a column grant. The bank machines never
-  // make them; the check keeps a late request change from issuing one entry twice.
-  logic [NB-1:0] s1_valid_d;
-
+  // The requests' hp and ts reached the order one cycle earlier, through the keys.
+  logic unused_req_keys;
   always_comb begin
+    unused_req_keys = 1'b0;
     for (int unsigned b = 0; b < NB; b++) begin
-      logic row_seen;
-      logic col_same;
-      row_seen = row_gnt_o.valid && (row_gnt_o.bank == bank_t'(b));
-      col_same = col_gnt.valid && (col_gnt.bank == bank_t'(b))
-              && (bank_req_i[b].entry == col_gnt.entry) && (bank_req_i[b].write == col_gnt.write)
-              && (bank_req_i[b].cmd != elb_pkg::ELB_CMD_ACT)
-              && (bank_req_i[b].cmd != elb_pkg::ELB_CMD_PRE);
-      s1_valid_d[b] = bank_req_valid_i[b] && !row_seen && !col_same;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid_q <= '0;
-    end else begin
-      s1_valid_q <= s1_valid_d;
-    end
-  end
-
-  for (genvar b = 0; b < NB; b++) begin : g_s1
-    always_ff @(posedge clk) begin
-      if (bank_req_valid_i[b]) begin
-        s1_cmd_q[b]   <= bank_req_i[b].cmd;
-        s1_write_q[b] <= bank_req_i[b].write;
-        s1_entry_q[b] <= bank_req_i[b].entry;
-      end
+      unused_req_keys ^= bank_req_i[b].hp ^ (^bank_req_i[b].ts);
     end
   end
 
@@ -302,7 +282,6 @@ module elb_cmd_sched #(
   logic [NB-1:0] col_legal;
   logic [NB-1:0] col_elig;
   logic [NB-1:0] act_free;  // an ACT of bank b is legal now by the rank rules
-  logic [NB-1:0] byp_req;
   logic [NB-1:0] col_oldest;
   logic [NB-1:0] col_oldest_q;
   logic [STARVE_W-1:0] starve_q;
@@ -311,10 +290,10 @@ module elb_cmd_sched #(
 
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
-      is_act[b] = (s1_cmd_q[b] == elb_pkg::ELB_CMD_ACT);
-      is_pre[b] = (s1_cmd_q[b] == elb_pkg::ELB_CMD_PRE);
-      is_rd[b]  = (s1_cmd_q[b] == elb_pkg::ELB_CMD_RD) || (s1_cmd_q[b] == elb_pkg::ELB_CMD_RDA);
-      is_wr[b]  = (s1_cmd_q[b] == elb_pkg::ELB_CMD_WR) || (s1_cmd_q[b] == elb_pkg::ELB_CMD_WRA);
+      is_act[b] = (s1_cmd[b] == elb_pkg::ELB_CMD_ACT);
+      is_pre[b] = (s1_cmd[b] == elb_pkg::ELB_CMD_PRE);
+      is_rd[b]  = (s1_cmd[b] == elb_pkg::ELB_CMD_RD) || (s1_cmd[b] == elb_pkg::ELB_CMD_RDA);
+      is_wr[b]  = (s1_cmd[b] == elb_pkg::ELB_CMD_WR) || (s1_cmd[b] == elb_pkg::ELB_CMD_WRA);
     end
   end
 
@@ -327,14 +306,13 @@ module elb_cmd_sched #(
       g = (b / BPG) % NBG;
       row_slot_ok = !stale_q[b] && !maint_gnt_any && rank_row_ok[r] && !maint_in_issue[r];
       act_free[b] = row_slot_ok && act_ok[r][g] && !stop[r] && !act_block_i[r];
-      row_legal[b] = s1_valid_q[b] && ((is_act[b] && act_free[b]) || (is_pre[b] && row_slot_ok));
+      row_legal[b] = s1_valid[b] && ((is_act[b] && act_free[b]) || (is_pre[b] && row_slot_ok));
       // Eligible: a column request whose rank takes column commands now; legal when its column
       // distances allow it too (and the bypass guard does not hold it back).
-      col_elig[b] = s1_valid_q[b] && (is_rd[b] || is_wr[b]) && !stale_q[b] && rank_col_ok[r]
+      col_elig[b] = s1_valid[b] && (is_rd[b] || is_wr[b]) && !stale_q[b] && rank_col_ok[r]
                  && !maint_in_issue[r] && !stop[r] && !maint_col_blk[r];
       col_legal[b] = col_elig[b] && (!col_hold || col_oldest_q[b])
                   && ((is_rd[b] && col_ok[r][g][CLS_RD]) || (is_wr[b] && col_ok[r][g][CLS_WR]));
-      byp_req[b] = act_now_i[b] && act_free[b];
     end
   end
 
@@ -372,12 +350,9 @@ module elb_cmd_sched #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Stage 2: pick over the registered order, and the idle-bank ACT bypass
+  // Stage 2: pick over the registered order
   // ------------------------------------------------------------------------------------------
-  logic [NB-1:0] row_pick;
-  logic [NB-1:0] byp_win;
   logic [NB-1:0] row_win;
-  logic byp_used;
 
   elb_cmd_pick #(
       .N(NB)
@@ -388,22 +363,10 @@ module elb_cmd_sched #(
       .row_legal_i (row_legal),
       .col_legal_i (col_legal),
       .col_elig_i  (col_elig),
-      .row_win_o   (row_pick),
+      .row_win_o   (row_win),
       .col_win_o   (col_win),
       .col_oldest_o(col_oldest)
   );
-
-  // The bypass takes only a row slot that no registered request can use: lowest index first.
-  always_comb begin
-    for (int unsigned b = 0; b < NB; b++) begin
-      logic [NB-1:0] below;
-      below = (NB'(1'b1) << b) - NB'(1'b1);
-      byp_win[b] = byp_req[b] && !(|(byp_req & below));
-    end
-  end
-
-  assign byp_used = (row_legal == '0);
-  assign row_win  = byp_used ? byp_win : row_pick;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,7 +381,6 @@ module elb_cmd_sched #(
   // ------------------------------------------------------------------------------------------
   elb_cmd_gnt #(
       .CFG        (CFG),
-      .bank_req_t (bank_req_t),
       .gnt_t      (gnt_t),
       .sched_req_t(sched_req_t),
       .col_issue_t(col_issue_t),
@@ -428,11 +390,9 @@ module elb_cmd_sched #(
       .rst_n             (rst_n),
       .row_win_i         (row_win),
       .col_win_i         (col_win),
-      .byp_used_i        (byp_used),
-      .s1_cmd_i          (s1_cmd_q),
-      .s1_write_i        (s1_write_q),
-      .s1_entry_i        (s1_entry_q),
-      .bank_req_i        (bank_req_i),
+      .s1_cmd_i          (s1_cmd),
+      .s1_write_i        (s1_write),
+      .s1_entry_i        (s1_entry),
       .maint_gnt_any_i   (maint_gnt_any),
       .row_maint_i       (row_maint),
       .maint_init_gnt_i  (maint_ready_o[elb_pkg::ELB_MAINT_INIT]),
@@ -463,11 +423,11 @@ module elb_cmd_sched #(
   else $error("elb_cmd_sched: maintenance grant not one-hot");
   a_row_win_req :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (row_win & ~(byp_used ? act_now_i : (s1_valid_q & (is_act | is_pre)))) == '0)
+      (row_win & ~(s1_valid & (is_act | is_pre))) == '0)
   else $error("elb_cmd_sched: row grant without a row request");
   a_col_win_req :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (col_win & ~(s1_valid_q & (is_rd | is_wr))) == '0)
+      (col_win & ~(s1_valid & (is_rd | is_wr))) == '0)
   else $error("elb_cmd_sched: column grant without a column request");
   a_no_stale_gnt :
   assert property (@(posedge clk) disable iff (!rst_n) ((row_win | col_win) & stale_q) == '0)
@@ -481,9 +441,6 @@ module elb_cmd_sched #(
   a_maint_row_excl :
   assert property (@(posedge clk) disable iff (!rst_n) maint_gnt_any |-> (row_win == '0))
   else $error("elb_cmd_sched: maintenance and bank row grant in one cycle");
-  a_act_now_req :
-  assert property (@(posedge clk) disable iff (!rst_n) (act_now_i & ~bank_req_valid_i) == '0)
-  else $error("elb_cmd_sched: act_now without a request");
 
   // Bank commands to ranks of recent maintenance commands, stopped and blocked ranks.
   logic [NR-1:0] win_row_rank;
@@ -497,7 +454,7 @@ module elb_cmd_sched #(
     win_col_rank = '0;
     for (int unsigned b = 0; b < NB; b++) begin
       win_row_rank[b/BPR] |= row_win[b];
-      win_act_rank[b/BPR] |= row_win[b] && (byp_used || is_act[b]);
+      win_act_rank[b/BPR] |= row_win[b] && is_act[b];
       win_col_rank[b/BPR] |= col_win[b];
     end
   end

@@ -264,7 +264,9 @@ module elb_ddrc #(
   // Bank machines <-> command scheduler (index form)
   logic [NB-1:0] bank_req_valid;
   elb_bank_req_t [NB-1:0] bank_req;
-  logic [NB-1:0] act_now;
+  logic [NB-1:0] bank_key_real;
+  logic [NB-1:0] bank_key_hp;
+  logic [NB-1:0][$bits(bank_req[0].ts)-1:0] bank_key_ts;
   elb_gnt_t row_gnt;
   elb_gnt_t col_gnt;
   logic [NR-1:0] rank_idle;
@@ -840,31 +842,38 @@ module elb_ddrc #(
   assign bank_close_req = apply_pending || (|pwr_close_req);
 
   // The candidate's row-hit bit follows an issued row command one cycle after the issue cycle
-  // (doc/units/txn.rst), and bank_hit one cycle later: HIT_LAG = issue (2) + 2 cycles.
+  // (doc/units/txn.rst), and bank_hit one cycle later: HIT_LAG = issue (2) + 2 cycles. The
+  // transaction scheduler's shown candidate moves to the next entry in the column-grant cycle
+  // already, so it serves as the next candidate too (doc/units/bank.rst, "Candidate rule").
   elb_bank_ctrl #(
       .CFG        (CFG),
       .cand_t     (elb_cand_t),
       .bank_req_t (elb_bank_req_t),
       .gnt_t      (elb_gnt_t),
       .row_issue_t(elb_row_issue_t),
-      .HIT_LAG    (4)
+      .HIT_LAG    (4),
+      .AGE_W      ($bits(bank_req[0].ts))
   ) u_bank_ctrl (
-      .clk             (core_clk),
-      .rst_n           (rst_n),
-      .csr_i           (csr),
-      .cand_valid_i    (cand_valid),
-      .cand_i          (cand),
-      .bank_hit_i      (bank_hit),
-      .close_req_i     (bank_close_req),
-      .bank_req_valid_o(bank_req_valid),
-      .bank_req_o      (bank_req),
-      .act_now_o       (act_now),
-      .row_gnt_i       (row_gnt),
-      .col_gnt_i       (col_gnt),
-      .row_issue_i     (row_issue),
-      .rank_idle_o     (rank_idle),
-      .rank_closed_o   (rank_closed),
-      .row_hit_o       (row_hit_evt)
+      .clk              (core_clk),
+      .rst_n            (rst_n),
+      .csr_i            (csr),
+      .cand_valid_i     (cand_valid),
+      .cand_i           (cand),
+      .cand_next_valid_i(cand_valid),
+      .cand_next_i      (cand),
+      .bank_hit_i       (bank_hit),
+      .close_req_i      (bank_close_req),
+      .bank_req_valid_o (bank_req_valid),
+      .bank_req_o       (bank_req),
+      .key_real_o       (bank_key_real),
+      .key_hp_o         (bank_key_hp),
+      .key_ts_o         (bank_key_ts),
+      .row_gnt_i        (row_gnt),
+      .col_gnt_i        (col_gnt),
+      .row_issue_i      (row_issue),
+      .rank_idle_o      (rank_idle),
+      .rank_closed_o    (rank_closed),
+      .row_hit_o        (row_hit_evt)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -877,14 +886,17 @@ module elb_ddrc #(
       .sched_req_t(elb_sched_req_t),
       .col_issue_t(elb_col_issue_t),
       .row_issue_t(elb_row_issue_t),
-      .maint_req_t(elb_maint_req_t)
+      .maint_req_t(elb_maint_req_t),
+      .AGE_W      ($bits(bank_req[0].ts))
   ) u_cmd_sched (
       .clk             (core_clk),
       .rst_n           (rst_n),
       .csr_i           (csr),
       .bank_req_valid_i(bank_req_valid),
       .bank_req_i      (bank_req),
-      .act_now_i       (act_now),
+      .key_real_i      (bank_key_real),
+      .key_hp_i        (bank_key_hp),
+      .key_ts_i        (bank_key_ts),
       .act_block_i     (ref_act_block),
       .row_gnt_o       (row_gnt),
       .col_gnt_o       (col_gnt),
