@@ -235,7 +235,12 @@ Same cycle and stop rules
 
 * A maintenance grant takes the row slot: no bank-machine row grant in that cycle. It also blocks
   the column grant to every rank in its ``cs`` in that cycle (a PREA, MRS or REF must not share a
-  cycle with a column command of its rank).
+  cycle with a column command of its rank; an MPR read blocks every rank). The bank-machine picks
+  run beside the maintenance arbitration, not after it: in a cycle with a maintenance grant the
+  row winner is dropped, and the column winner is dropped when it is to a blocked rank (the column
+  slot then stays empty in that cycle, even if a column command of another rank was legal).
+  Maintenance commands are rare (refresh, ZQ, power and init), so the lost slot costs no
+  measurable rate, and the pick path does not wait for the maintenance arbitration.
 * A bank-machine row command and a column command in the same cycle are always to different banks
   (each bank presents one command); DDR4 puts no constraint between them, so both are granted
   when each is legal by itself.
