@@ -292,8 +292,8 @@ within the bound it states for that key; ties of the key fall to rules 4 and 5.
 Bypass guard (column pick). Age order applies among legal requests, so an older column request
 that waits on a turnaround (read to write, write to read, rank switch) could otherwise be passed
 forever by a stream of younger commands that stay legal. A column request is *eligible* when it is
-valid and its rank takes column commands now (not stopped, not blocked by maintenance timing, not
-the rank of this cycle's maintenance grant, not granted in the cycle before); the *oldest
+valid and its rank takes column commands now (not stopped, not blocked by maintenance timing,
+not granted in the cycle before; the maintenance grant of the same cycle is not looked at); the *oldest
 eligible* request is the eligible one ahead of all other eligible ones. A 5-bit count is
 incremented in every cycle in which a column command is granted to another request while an
 oldest eligible request exists, and cleared when the oldest eligible request is granted or none
