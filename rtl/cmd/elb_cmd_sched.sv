@@ -304,13 +304,13 @@ module elb_cmd_sched #(
       logic row_slot_ok;
       r = b / BPR;
       g = (b / BPG) % NBG;
-      row_slot_ok = !stale_q[b] && !maint_gnt_any && rank_row_ok[r] && !maint_in_issue[r];
+      row_slot_ok = !stale_q[b] && rank_row_ok[r] && !maint_in_issue[r];
       act_free[b] = row_slot_ok && act_ok[r][g] && !stop[r] && !act_block_i[r];
       row_legal[b] = s1_valid[b] && ((is_act[b] && act_free[b]) || (is_pre[b] && row_slot_ok));
       // Eligible: a column request whose rank takes column commands now; legal when its column
       // distances allow it too (and the bypass guard does not hold it back).
       col_elig[b] = s1_valid[b] && (is_rd[b] || is_wr[b]) && !stale_q[b] && rank_col_ok[r]
-                 && !maint_in_issue[r] && !stop[r] && !maint_col_blk[r];
+                 && !maint_in_issue[r] && !stop[r];
       col_legal[b] = col_elig[b] && (!col_hold || col_oldest_q[b])
                   && ((is_rd[b] && col_ok[r][g][CLS_RD]) || (is_wr[b] && col_ok[r][g][CLS_WR]));
     end
@@ -322,7 +322,7 @@ module elb_cmd_sched #(
   // request; at STARVE_LIMIT only the oldest of the previous cycle may be granted: no other
   // column command issues, its distances run down and it is granted within the longest column
   // distance. The count restarts when the oldest eligible request is granted or none waits.
-  logic [NB-1:0] col_win;
+  logic [NB-1:0] col_win;  // column grant: the pick's winner unless a maintenance grant blocks it
 
   assign col_hold = (starve_q == STARVE_W'(STARVE_LIMIT));
 
@@ -352,7 +352,9 @@ module elb_cmd_sched #(
   // ------------------------------------------------------------------------------------------
   // Stage 2: pick over the registered order
   // ------------------------------------------------------------------------------------------
-  logic [NB-1:0] row_win;
+  logic [NB-1:0] row_win;  // row grant: the pick's winner unless a maintenance grant takes the slot
+  logic [NB-1:0] row_pick;
+  logic [NB-1:0] col_pick;
 
   elb_cmd_pick #(
       .N(NB)
@@ -363,10 +365,19 @@ module elb_cmd_sched #(
       .row_legal_i (row_legal),
       .col_legal_i (col_legal),
       .col_elig_i  (col_elig),
-      .row_win_o   (row_win),
-      .col_win_o   (col_win),
+      .row_win_o   (row_pick),
+      .col_win_o   (col_pick),
       .col_oldest_o(col_oldest)
   );
+
+  // The picks run beside the maintenance arbitration; its grant drops their winners at the end, so
+  // the pick path does not wait for it. A dropped column winner leaves the column slot empty.
+  always_comb begin
+    row_win = maint_gnt_any ? '0 : row_pick;
+    for (int unsigned b = 0; b < NB; b++) begin
+      col_win[b] = col_pick[b] && !maint_col_blk[b/BPR];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
