@@ -111,7 +111,11 @@ register. With its timing:
   ``v >= 1`` (8-bit fields). Timers are 9-bit down counters, so the auto-precharge bound below
   (up to 509 cycles) is held exactly, without saturation.
 * ``csr.tm`` and ``csr.sched.page_policy`` are read every cycle; they change only while the channel
-  is quiesced (applied timing registers), so a running bound never mixes two settings.
+  is quiesced (applied timing registers), so a running bound never mixes two settings. The timer
+  load values derived from ``csr.tm`` (the ``v - 3`` and ``v - 4`` forms and the row-hit lag
+  maxima) are registered once in ``elb_bank_ctrl`` and shared by all banks, so they follow
+  ``csr.tm`` one cycle later; no grant is seen within one cycle of a timing apply (the channel is
+  quiesced then and a new request needs at least three cycles to a grant).
 
 Candidate rule (interface with the transaction scheduler)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -366,7 +370,8 @@ Request path: ``cand_i`` / ``cand_next_i`` (registers) -> 2:1 select by the own 
 register (about 8 gate levels). Order-key path: the same 2:1 select and the ``entry`` compare
 against ``col_gnt_i`` -> ``key_*_o`` (about 4 gate levels) -> the command scheduler's age compare.
 The grant decode (``row_gnt_i.bank``, a register) is a ``bank_w``-bit compare per bank. Every loaded
-timer value (including ``P + rp``) is formed from registers and ``csr``. The LRU select is a
+timer value (including ``P + rp``) is formed from registers: the registered load values above and
+the bank's own timers. The LRU select is a
 ``BPR``-input AND per bank over the registered order matrix and the eligibility inputs.
 
 Notes for an independent checker
