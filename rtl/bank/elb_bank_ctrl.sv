@@ -119,37 +119,52 @@ module elb_bank_ctrl #(
 
   localparam tm_t LAG_BOUND = tm_t'(HIT_LAG + 1);
 
-  tm_t  col_act_v;
-  tm_t  pre_act_v;
-  tmr_t own_rc;
-  tmr_t own_rp;
-  tmr_t own_col_act;
-  tmr_t own_pre_act;
-  tmr_t own_rtp;
-  tmr_t own_wtp;
-  tmr_t own_rda_act;
-  tmr_t own_wra_act;
-  tmr_t rp_less1;
-  tmr_t mnt_rc;
-  tmr_t mnt_rp;
-  tmr_t mnt_col_act;
-  tmr_t mnt_pre_act;
+  // The load values are registered once for all banks: csr.tm changes only while the channel is
+  // quiesced, and no grant is seen within a cycle of that, so the one-cycle lag is never seen.
+  // The register keeps the timing registers' fan-out to the 32 banks off the timer paths.
+  typedef struct packed {
+    tmr_t own_rc;
+    tmr_t own_rp;
+    tmr_t own_col_act;
+    tmr_t own_pre_act;
+    tmr_t own_rtp;
+    tmr_t own_wtp;
+    tmr_t own_rda_act;
+    tmr_t own_wra_act;
+    tmr_t rp_less1;
+    tmr_t mnt_rc;
+    tmr_t mnt_rp;
+    tmr_t mnt_col_act;
+    tmr_t mnt_pre_act;
+  } loads_t;
+
+  tm_t col_act_v;
+  tm_t pre_act_v;
+  loads_t loads_d;
+  loads_t loads_q;
 
   assign col_act_v = tm_max(csr_i.tm.rcd, LAG_BOUND);
   assign pre_act_v = tm_max(csr_i.tm.ras, LAG_BOUND);
-  assign own_rc = sub_sat(csr_i.tm.rc, 3);
-  assign own_rp = sub_sat(csr_i.tm.rp, 3);
-  assign own_col_act = sub_sat(col_act_v, 3);
-  assign own_pre_act = sub_sat(pre_act_v, 3);
-  assign own_rtp = sub_sat(csr_i.tm.rtp, 3);
-  assign own_wtp = sub_sat(csr_i.tm.wtp, 3);
-  assign own_rda_act = sub_sat(csr_i.tm.rda_act, 3);
-  assign own_wra_act = sub_sat(csr_i.tm.wra_act, 3);
-  assign rp_less1 = sub_sat(tm_max(csr_i.tm.rp, tm_t'(1)), 1);
-  assign mnt_rc = sub_sat(csr_i.tm.rc, 4);
-  assign mnt_rp = sub_sat(csr_i.tm.rp, 4);
-  assign mnt_col_act = sub_sat(col_act_v, 4);
-  assign mnt_pre_act = sub_sat(pre_act_v, 4);
+
+  always_comb begin
+    loads_d.own_rc = sub_sat(csr_i.tm.rc, 3);
+    loads_d.own_rp = sub_sat(csr_i.tm.rp, 3);
+    loads_d.own_col_act = sub_sat(col_act_v, 3);
+    loads_d.own_pre_act = sub_sat(pre_act_v, 3);
+    loads_d.own_rtp = sub_sat(csr_i.tm.rtp, 3);
+    loads_d.own_wtp = sub_sat(csr_i.tm.wtp, 3);
+    loads_d.own_rda_act = sub_sat(csr_i.tm.rda_act, 3);
+    loads_d.own_wra_act = sub_sat(csr_i.tm.wra_act, 3);
+    loads_d.rp_less1 = sub_sat(tm_max(csr_i.tm.rp, tm_t'(1)), 1);
+    loads_d.mnt_rc = sub_sat(csr_i.tm.rc, 4);
+    loads_d.mnt_rp = sub_sat(csr_i.tm.rp, 4);
+    loads_d.mnt_col_act = sub_sat(col_act_v, 4);
+    loads_d.mnt_pre_act = sub_sat(pre_act_v, 4);
+  end
+
+  always_ff @(posedge clk) begin
+    loads_q <= loads_d;
+  end
 
   // ------------------------------------------------------------------------------------------
   // Page policy
@@ -235,19 +250,19 @@ module elb_bank_ctrl #(
         .clk              (clk),
         .rst_n            (rst_n),
         .tm_i             (csr_i.tm),
-        .own_rc_i         (own_rc),
-        .own_rp_i         (own_rp),
-        .own_col_act_i    (own_col_act),
-        .own_pre_act_i    (own_pre_act),
-        .own_rtp_i        (own_rtp),
-        .own_wtp_i        (own_wtp),
-        .own_rda_act_i    (own_rda_act),
-        .own_wra_act_i    (own_wra_act),
-        .rp_less1_i       (rp_less1),
-        .mnt_rc_i         (mnt_rc),
-        .mnt_rp_i         (mnt_rp),
-        .mnt_col_act_i    (mnt_col_act),
-        .mnt_pre_act_i    (mnt_pre_act),
+        .own_rc_i         (loads_q.own_rc),
+        .own_rp_i         (loads_q.own_rp),
+        .own_col_act_i    (loads_q.own_col_act),
+        .own_pre_act_i    (loads_q.own_pre_act),
+        .own_rtp_i        (loads_q.own_rtp),
+        .own_wtp_i        (loads_q.own_wtp),
+        .own_rda_act_i    (loads_q.own_rda_act),
+        .own_wra_act_i    (loads_q.own_wra_act),
+        .rp_less1_i       (loads_q.rp_less1),
+        .mnt_rc_i         (loads_q.mnt_rc),
+        .mnt_rp_i         (loads_q.mnt_rp),
+        .mnt_col_act_i    (loads_q.mnt_col_act),
+        .mnt_pre_act_i    (loads_q.mnt_pre_act),
         .auto_pre_i       (policy_closed),
         .policy_pre_i     (policy_pre[b]),
         .cand_valid_i     (cand_valid_i[b]),
