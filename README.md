@@ -98,7 +98,7 @@ may hold none); every test trains at bring-up; every figure names the command th
 | DFI read-slot use, two ports streaming 256 B reads | >= 90 % | 93.88 % | 19 of 17 due | `make test CFG=vision_main TEST=stream_rd SEED=1` |
 | same, dashcam_lite (one port / two ports) | >= 90 % | 60.12 % (MISS, port bound) / 94.89 % | 7 / 8 of 8.5 due | `make test CFG=dashcam_lite TEST=stream_rd SEED=1` |
 | isolated read to an idle bank, first beat beyond tRCD + CL (median / worst) | <= 16 core cycles | 13 / 13 | 9 | `make test CFG=vision_main TEST=idle_read_latency SEED=1` |
-| same, dashcam_lite | <= 16 core cycles | 13 / 13 | 6 | `make test CFG=dashcam_lite TEST=idle_read_latency SEED=1` |
+| same, dashcam_lite | <= 16 core cycles | 13 / 14 | 6 | `make test CFG=dashcam_lite TEST=idle_read_latency SEED=1` |
 | DQ utilization, camera mix (firmware address map) | >= 70 % | 80.36 % | 12 of 17 due | `make test CFG=vision_main TEST=cam_mix SEED=3` |
 | row-hit rate, camera mix | | 78.01 % | 12 | `make test CFG=vision_main TEST=cam_mix SEED=3` |
 | DQ utilization, camera mix with the reset address map (no map programming) | >= 70 % | 69.81 % (MISS) | 12 of 17 due | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_MAP_RESET +DV_CAM_LAYOUT=0"` |
@@ -236,9 +236,16 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
 - Command scheduler: conservative around maintenance commands (a maintenance grant waits for the
   whole rank to be idle; bank commands wait three cycles after a maintenance command of their
   rank); the RDA/WRA-to-ACT bound may be up to two cycles longer than DDR4 needs; the training MPR
-  read loads no column timer (the sequencer waits for each burst). The isolated-read path takes
-  one cycle more than the architecture's budget line for the command pick (measured total 13
-  beyond tRCD + CL, target 16).
+  read loads no column timer (the sequencer waits for each burst); the picks run beside the
+  maintenance arbitration, so a maintenance grant leaves the column slot empty when the column
+  winner is to its ranks. The isolated read takes 3 core cycles from the candidate to the ACT on
+  the DFI pins (registered ACT request, pick and grant register, issue register), the
+  architecture's budget line.
+- The unit testbenches `cmd_sched` and `bank` were written from the earlier specifications of the
+  command scheduler and the bank machines (an idle-bank ACT bypass `act_now`, requests without a
+  register): they do not compile against the present interfaces and stand in
+  `dv/unit/known_fail.txt` until they are rewritten from `doc/units/cmd.rst` and
+  `doc/units/bank.rst`; meanwhile `make regress-build` stops at their build.
 - `elb_txn_sched` is 1,004 lines, above the coding standard's 600, though most of it is
   declarations and port connections of its submodules (its own logic is the time stamp, the
   retirement decode, per-entry eligibility and the insertion muxes of internal requests).
