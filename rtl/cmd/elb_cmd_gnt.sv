@@ -3,8 +3,9 @@
 // Function: loads the stage-2 winners of elb_cmd_sched into the registered index-form grants
 //   (row_gnt_o, col_gnt_o: one-hot AND-OR selects of bank index, command, pool and entry from
 //   the bank machines' request registers), the row-slot command in issue form (row_pre_o: a
-//   maintenance grant or the bank's cs, bank, bg, ba, without the ACT row), and one cycle later the issue registers row_issue_o / col_issue_o
-//   with the pool-read payload (ACT row from row_rd_i, column request from col_rd_i).
+//   maintenance grant or the bank's cs, bank, bg, ba, without the ACT row), and one cycle later
+//   the issue registers row_issue_o / col_issue_o with the pool-read payload (ACT row from
+//   row_rd_i, column request from col_rd_i).
 // Latency: pick in g, grants and row_pre_o in g + 1, issue registers in g + 2.
 // Handshakes: none; the winners are one-hot or zero (checked in elb_cmd_sched).
 module elb_cmd_gnt #(
