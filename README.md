@@ -97,7 +97,7 @@ may hold none); every test trains at bring-up; every figure names the command th
 | DFI read-slot use, one port streaming 256 B reads | >= 90 % | 62.50 % (MISS: port bound 62.5 %) | 0 of 17 due | `make test CFG=vision_main TEST=stream_rd SEED=1` |
 | DFI read-slot use, two ports streaming 256 B reads | >= 90 % | 93.88 % | 19 of 17 due | `make test CFG=vision_main TEST=stream_rd SEED=1` |
 | same, dashcam_lite (one port / two ports) | >= 90 % | 60.12 % (MISS, port bound) / 94.89 % | 7 / 8 of 8.5 due | `make test CFG=dashcam_lite TEST=stream_rd SEED=1` |
-| isolated read to an idle bank, first beat beyond tRCD + CL (median / worst) | <= 16 core cycles | 13 / 13 | 9 | `make test CFG=vision_main TEST=idle_read_latency SEED=1` |
+| isolated read to an idle bank, first beat beyond tRCD + CL (median / worst) | <= 16 core cycles | 14 / 14 | 9 | `make test CFG=vision_main TEST=idle_read_latency SEED=1` |
 | same, dashcam_lite | <= 16 core cycles | 13 / 14 | 6 | `make test CFG=dashcam_lite TEST=idle_read_latency SEED=1` |
 | DQ utilization, camera mix (firmware address map) | >= 70 % | 80.36 % | 12 of 17 due | `make test CFG=vision_main TEST=cam_mix SEED=3` |
 | row-hit rate, camera mix | | 78.01 % | 12 | `make test CFG=vision_main TEST=cam_mix SEED=3` |
