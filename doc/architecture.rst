@@ -339,9 +339,9 @@ split and address map                                       1              port,
 arbitration and pool insert                                 1              arb, txn
 bank select, ACT pick and DFI output register               2              txn, bank, cmd, dfi
 PHY model, command path and read path together (default)    2              test bench
-read-data align and ECC correct                             2              dfi, ecc
+read-data align and two-stage ECC decode                    3              dfi, ecc
 return buffer and R async FIFO to aclk                      4              dbuf, port
-sum (with 1 cycle margin)                                   15
+sum of the rows                                             16
 ==========================================================  =============  ==================
 
 Display port at top QoS with five ports saturating: worst read latency within 250 core cycles,

@@ -183,7 +183,8 @@ Read path
 * Output: in the cycle after the one in which its fourth word arrived, ``dec_valid_o`` is high for
   one cycle with ``dec_o`` = FIFO head's ``port``, ``buf_idx``, ``addr`` and the burst (beat ``b``
   at ``data[b*beat_w +: beat_w]``); the head is popped. Depth: 1 cycle, which with the decoder's
-  ``ELB_DEC_LAT`` = 1 gives the 2 cycles of the budget stage "read-data align and ECC correct".
+  ``ELB_DEC_LAT`` = 2 gives the 3 cycles of the budget stage "read-data align and two-stage ECC
+  decode".
 * A valid word while no read is in flight is dropped (assertion ``a_rd_spurious``).
 * Training reads: the in-flight entry of an MPR RD carries a ``train`` bit. Its completed burst
   leaves on ``train_valid_o`` (one pulse, the same cycle and data register as ``dec_o.data``) to

@@ -15,8 +15,9 @@ in the wrong position, decodes as uncorrectable. It has two fixed-latency pipeli
 * encode, on the DFI write path: write data from the write data SRAM (``elb_wrd_t``) to the coded
   burst with byte masks (``elb_wrd_coded_t``), ``ELB_ENC_LAT`` = 1 register stage;
 * decode, on the DFI read path: raw burst (``elb_rd_raw_t``) to the corrected granule for the
-  return buffers (``elb_rd_fill_t``), ``ELB_DEC_LAT`` = 1 register stage, with the CE/UE fault
-  pulses and the ECC log record.
+  return buffers (``elb_rd_fill_t``), ``ELB_DEC_LAT`` = 2 register stages (stage 1: the syndrome
+  of every beat, with the address folding; stage 2: correct, classify and log), with the CE/UE
+  fault pulses and the ECC log record.
 
 It also holds the patrol scrubber (``elb_ecc_scrub``), which walks a programmed range of granules
 with reads of the lowest priority, and the error log (``elb_ecc_log``), which keeps the first and
@@ -36,11 +37,16 @@ module             function
                    ``fold_check`` (address and beat contribution to the check bits), the
                    elaboration check of the code
 ``elb_ecc_enc``    combinational encoder of one beat: data, fold contribution and poison in, 8 check
-                   bits out. Used by the write path, by the decoder and by the boot self-test
-``elb_ecc_dec``    combinational decoder of one beat: syndrome, single-error correction, CE/UE
-``elb_ecc``        the unit: 8 encoders and 8 decoders (one per beat), the pipeline registers,
-                   masks, ``csr.init.ecc_en``, fault pulses and the log record, the write-data
-                   error injection, the inputs of the boot self-test
+                   bits out. Used by the write path and by decode stage 1 (the syndrome is the
+                   recomputed check bits XOR the received ones)
+``elb_ecc_dec``    combinational correction of one beat from its data and syndrome (decode stage
+                   2): single-error correction, CE/UE
+``elb_ecc_dpipe``  the two-stage decode pipeline of a granule: stage 1 the 8 syndromes with the
+                   address fold, stage 2 correction, granule class, error class, fault pulses
+                   and the log record, and the self-test's decode result
+``elb_ecc``        the unit: 8 encoders (one per beat) with the encode register and masks, the
+                   decode pipeline, the write-data error injection, the inputs of the boot
+                   self-test, the merge pipeline and the write-back capture
 ``elb_ecc_bist``   ECC boot self-test sequencer: drives the encoder and decoder inputs of
                    ``elb_ecc`` with known patterns and injected errors, checks the results
 ``elb_ecc_scrub``  patrol scrubber: address walk, read rate, reads in flight, pass and error counts
@@ -267,8 +273,8 @@ Read path (decode)
 ``dec_valid_i`` / ``dec_i`` (``elb_rd_raw_t``: ``src``, ``port``, ``buf_idx``, ``addr``, 8 coded
 beats) from the DFI read path, one burst per cycle at most, no backpressure. ``dec_valid_o`` /
 ``dec_o`` (``elb_rd_fill_t``: ``src``, ``port``, ``buf_idx``, ``ce``, ``ue``, ``data``) follow
-exactly ``ELB_DEC_LAT`` = 1 cycle later (registered), together with ``flt_ce_o``, ``flt_ue_o`` and
-``ecc_log_o``. ``src`` (``elb_pkg::elb_src_e``) is the read's source: ``ELB_SRC_PORT`` (a port
+exactly ``ELB_DEC_LAT`` = 2 cycles later (two register stages, below), together with
+``flt_ce_o``, ``flt_ue_o`` and ``ecc_log_o``. ``src`` (``elb_pkg::elb_src_e``) is the read's source: ``ELB_SRC_PORT`` (a port
 read: the return buffer takes the granule), ``ELB_SRC_RMW`` (a read-modify-write read:
 ``buf_idx`` is its write's slot; the merge pipeline takes it), ``ELB_SRC_SCRUB`` (a patrol scrub
 read: only the scrub result and the write-back capture take it). Internal reads never enter a
@@ -278,6 +284,28 @@ log record by the rules below.
 * ``csr.init.ecc_en`` = 1: decoding as above.
 * ``csr.init.ecc_en`` = 0: the data bits pass uncorrected, ``ce`` = ``ue`` = 0, no fault pulse and
   no log record.
+
+``csr.init.ecc_en`` is sampled with the burst into stage 1 and travels with it, so a burst is
+decoded by the enable of the cycle it entered the decoder.
+
+Decode stages
+~~~~~~~~~~~~~
+
+==========  ==================================================================================
+stage       register contents (all with enables, only the valid bits reset)
+==========  ==================================================================================
+1           per beat the syndrome ``s[b] = H_d * d'[b] XOR c'[b] XOR fold(addr, b)`` (8 x 8 bits)
+            and the received data bits; ``src``, ``port``, ``buf_idx``, ``addr``; the sampled
+            ``ecc_en``; valid (reset), self-test valid (reset)
+2           the corrected granule with ``ce``, ``ue`` (``dec_o``), ``dec_valid_o``, the fault
+            pulses and ``ecc_log_o`` (reset); the self-test's class and corrected data
+==========  ==================================================================================
+
+Stage 2 decides from the registered syndromes alone: the compare with the 64 data columns and the
+8 check columns, the correcting XOR, the granule OR of the beat classes, the poison and fold-space
+tests of the error class and the first-beat select of the log. The address of a burst is
+registered with stage 1 and is the address of the log record; the write-back capture takes the
+address that stage 2 passes on with the fill (section "Write-back of corrected data").
 
 Fault pulses and log record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -324,7 +352,8 @@ A poisoned granule read at a wrong address has ``P`` XOR a fold contribution in 
 lies in ``S``: it is classed ``ADDR``, not ``POISON``.
 
 Outside the pulse cycle all fields of ``ecc_log_o`` are 0. The error log (``elb_ecc_log``, below)
-keeps the records and counts. From the raw burst to the fault pulse the latency is one cycle.
+keeps the records and counts. From the raw burst to the fault pulse the latency is two cycles
+(``ELB_DEC_LAT``).
 
 Read-modify-write merge (``elb_ecc_rmw``)
 -----------------------------------------
@@ -425,8 +454,9 @@ write rewrites the whole granule.
   mirror of the DFI read path's in-flight FIFO (32 entries: the address of every read issued to
   the DFI, in issue order, popped with each completed burst, discarded or not, and emptied by its
   flush); a write column command marks every mirror entry of its address dirty. A read whose entry
-  is dirty when it completes, or whose address a write column command names in the two cycles to
-  its fill, is not written back (dropped). After the capture, a write column command to the
+  is dirty when it completes, or whose address a write column command names in the
+  ``1 + ELB_DEC_LAT`` = 3 cycles to its fill (the DFI read path's output register and the two
+  decode stages), is not written back (dropped). After the capture, a write column command to the
   captured address drops the held line before its slot is granted and marks the write-back stale
   after it; the transaction scheduler retires a stale write-back in its insertion stage.
 * **Slot and data**: the holder requests a write slot from the data buffers' internal write
@@ -443,17 +473,29 @@ Pipeline, rates and timing
 path                                  depth and rate
 ====================================  =======================================================
 ``enc_valid_i`` -> ``enc_valid_o``    1 cycle (``ELB_ENC_LAT``), 1 burst per cycle
-``dec_valid_i`` -> ``dec_valid_o``    1 cycle (``ELB_DEC_LAT``), 1 burst (8 beats) per cycle
+``dec_valid_i`` -> ``dec_valid_o``    2 cycles (``ELB_DEC_LAT``), 1 burst (8 beats) per cycle
 RMW fill -> ``done_valid_o``          4 cycles with a free read port, 1 merge per 2 cycles
 ====================================  =======================================================
 
-The decode stage is the ``ECC correct`` part of the "read-data align and ECC correct" stage of the
-isolated-read budget (2 cycles with the DFI read-data aligner). Critical path (decode): the XOR
-tree of the largest row (30 data bits, the check bit and the fold contribution: 32 inputs, 5 XOR
-levels) in parallel with the 28-input address fold tree (5 levels), one XOR, the 8-bit compares
-against the 72 columns (3 levels), the correcting XOR, then the granule OR of 8 beats and the
-first-beat select for the log (3 to 4 levels) into the output registers: about 16 gate levels,
-well inside 2.5 ns at the ASAP7 slow corner. The encoder is one XOR tree of 32 inputs per check bit.
+The two decode stages are the "two-stage ECC decode" part of the stage "read-data align and
+two-stage ECC decode" of the isolated-read budget (3 cycles with the DFI read-data aligner's
+output register). The decoder adds ``ELB_DEC_LAT`` = 2 cycles to every read, nothing else.
+
+Critical paths (decode), each ending in a register:
+
+* stage 1: the bypass of the boot self-test's input (a 2:1 select), then per check bit the XOR
+  tree of the largest row (30 data bits and the received check bit: 31 inputs, 5 XOR levels) in
+  parallel with the 28-input address fold tree (5 levels), and one XOR with the constant beat
+  fold: about 7 gate levels into the syndrome register;
+* stage 2: the 8-bit compares of the registered syndrome against the 64 data columns and 8 check
+  columns (3 levels), the correcting XOR and the ECC-enable select into the data register; in
+  parallel the beat class (an OR of 72 compares, 3 levels), the granule OR over 8 beats, the
+  poison and fold-space tests and the first-beat select of the log syndrome (3 to 4 levels): about
+  8 to 10 gate levels into the output registers.
+
+The return buffers' RAM write (``doc/units/dbuf.rst``) starts at the stage 2 register, so no
+decode logic is in the path into the RAM macros. The encoder is one XOR tree of 32 inputs per
+check bit.
 
 Parameters and elaboration checks
 ---------------------------------
@@ -468,7 +510,8 @@ not a fold column). ``elb_ecc_enc`` and ``elb_ecc_dec``: ``DATA_W`` of 32 or 64.
 Reset
 -----
 
-``rst_n`` clears ``enc_valid_o``, ``dec_valid_o``, the fault pulses and ``ecc_log_o`` (all fields),
+``rst_n`` clears ``enc_valid_o``, the stage 1 valid bits, ``dec_valid_o``, the fault pulses and
+``ecc_log_o`` (all fields),
 the merge pipeline's arming bits, FIFO, stage valids and done pulse, and the write-back capture's
 state, stale mark and in-flight mirror (valid and dirty bits, pointers). The data registers
 (lines, addresses, slots) have enables and no reset.
@@ -481,7 +524,8 @@ asserted at the end of ``elb_ecc``: per beat, CE and UE never both set, a correc
 most one data bit, and data changes only with a CE; per granule, ``ce`` and ``ue`` never both set;
 ``flt_ce_o`` / ``flt_ue_o`` only with ``dec_valid_o``, never together and equal to the granule's
 ``ce`` / ``ue``; ``ecc_log_o.valid`` exactly with a fault pulse; no fault pulse for a granule read
-while ``ecc_en`` was 0; ``enc_valid_o`` and ``dec_valid_o`` exactly one cycle after their inputs;
+while ``ecc_en`` was 0; ``enc_valid_o`` exactly one cycle and ``dec_valid_o`` exactly two cycles
+after their inputs;
 every granule the encoder takes has all strobes set unless its slot read had a parity error
 (``a_enc_full``). ``elb_ecc_rmw``: no FIFO overflow, merge-read data exactly one cycle after each
 read, a merge only with a FIFO head, the read request held until ready, no slot armed twice.
@@ -505,10 +549,12 @@ Error injection and boot self-test
 * Boot self-test (``elb_ecc_bist``, started by the init sequencer with ``bist_start_i``): while it
   runs it replaces both inputs of the datapath, so the real encoders and decoders are tested; its
   bursts raise no ``enc_valid_o``, ``dec_valid_o``, fault pulse or log record, and it needs the
-  normal inputs idle (assertion ``a_bist_alone``; true during initialization). 16 steps of 4
-  cycles: four patterns (zeros, ones, 0xAA.., 0x55..) at step-dependent addresses, each clean, with
-  one data bit, one check bit and two data bits of one beat inverted between encoder and decoder;
-  the decoder's class is taken before ``csr.init.ecc_en``. ``bist_done_o``, ``bist_fail_o``,
+  normal inputs idle (assertion ``a_bist_alone``; true during initialization). 16 steps of
+  ``2 + ELB_DEC_LAT`` = 4 cycles (the pattern into the encoder; the registered coded burst, with
+  the step's error bits inverted, into decode stage 1; stage 2; the compare of the stage 2
+  result), 64 cycles in all: four patterns (zeros, ones, 0xAA.., 0x55..) at step-dependent
+  addresses, each clean, with one data bit, one check bit and two data bits of one beat inverted
+  between encoder and decoder; the decoder's class is taken before ``csr.init.ecc_en``. ``bist_done_o``, ``bist_fail_o``,
   ``bist_step_o`` (first failing step) and ``flt_bist_o`` (one pulse at the first mismatch).
 
 Patrol scrubber (``elb_ecc_scrub``)

@@ -69,8 +69,8 @@ the handshake).
      - CE
      - decoder (ecc): single-bit error corrected
      - 1
-     - ``t + 2``, ``t`` the cycle of the burst's last ``dfi_rddata_valid`` word (DFI read path
-       1, decoder 1)
+     - ``t + 3``, ``t`` the cycle of the burst's last ``dfi_rddata_valid`` word (DFI read path
+       1, decoder ``ELB_DEC_LAT`` = 2)
    * - ``ECC_UE``
      - UE
      - decoder (ecc): double-bit or address error, poison pattern
