@@ -39,8 +39,11 @@ module             function
 ``elb_ecc_enc``    combinational encoder of one beat: data, fold contribution and poison in, 8 check
                    bits out. Used by the write path and by decode stage 1 (the syndrome is the
                    recomputed check bits XOR the received ones)
-``elb_ecc_dec``    combinational correction of one beat from its data and syndrome (decode stage
-                   2): single-error correction, CE/UE
+``elb_ecc_cor``    combinational correction of one beat from its data and registered syndrome
+                   (decode stage 2): single-error correction, CE/UE
+``elb_ecc_dec``    the two decode stages of one beat without the register between them
+                   (``elb_ecc_enc`` for the syndrome, ``elb_ecc_cor``): a beat decoded in one
+                   cycle, for the merge unit testbench
 ``elb_ecc_dpipe``  the two-stage decode pipeline of a granule: stage 1 the 8 syndromes with the
                    address fold, stage 2 correction, granule class, error class, fault pulses
                    and the log record, and the self-test's decode result
@@ -505,7 +508,8 @@ Parameters and elaboration checks
 ``dq_data_w`` of 32 or 64, the struct widths against the configuration, at most 62 fold bits, and
 the code itself (``elb_ecc_pkg::code_ok``: data columns distinct, of odd weight three or more,
 outside ``S``; fold columns distinct, nonzero, inside ``S``; ``P`` inside ``S``, of odd weight and
-not a fold column). ``elb_ecc_enc`` and ``elb_ecc_dec``: ``DATA_W`` of 32 or 64.
+not a fold column). ``elb_ecc_enc``, ``elb_ecc_cor`` and ``elb_ecc_dec``: ``DATA_W`` of 32 or 64.
+``elb_ecc_dpipe`` and ``elb_ecc``: ``ELB_DEC_LAT`` = 2 (the stages are built for it).
 
 Reset
 -----
@@ -519,18 +523,20 @@ state, stale mark and in-flight mirror (valid and dirty bits, pointers). The dat
 Assertions
 ----------
 
-``elb_ecc_enc`` and ``elb_ecc_dec`` are combinational and have no clock; their properties are
-asserted at the end of ``elb_ecc``: per beat, CE and UE never both set, a correction inverts at
-most one data bit, and data changes only with a CE; per granule, ``ce`` and ``ue`` never both set;
-``flt_ce_o`` / ``flt_ue_o`` only with ``dec_valid_o``, never together and equal to the granule's
-``ce`` / ``ue``; ``ecc_log_o.valid`` exactly with a fault pulse; no fault pulse for a granule read
-while ``ecc_en`` was 0; ``enc_valid_o`` exactly one cycle and ``dec_valid_o`` exactly two cycles
-after their inputs;
-every granule the encoder takes has all strobes set unless its slot read had a parity error
-(``a_enc_full``). ``elb_ecc_rmw``: no FIFO overflow, merge-read data exactly one cycle after each
-read, a merge only with a FIFO head, the read request held until ready, no slot armed twice.
-``elb_ecc_wb``: a completed burst always has a mirror entry, the mirror never overflows, the slot
-write held until ready, a slot grant only with a request.
+``elb_ecc_enc``, ``elb_ecc_cor`` and ``elb_ecc_dec`` are combinational and have no clock; the
+decode properties are asserted at the end of ``elb_ecc_dpipe``: per beat, CE and UE never both
+set, a correction inverts at most one data bit, and data changes only with a CE; per granule,
+``ce`` and ``ue`` never both set; ``flt_ce_o`` / ``flt_ue_o`` only with ``dec_valid_o``, never
+together and equal to the granule's ``ce`` / ``ue``; ``ecc_log_o.valid`` exactly with a fault
+pulse; no fault pulse for a granule read while ``ecc_en`` was 0; ``dec_valid_o`` exactly two
+cycles after ``dec_valid_i``; never a read and a self-test burst together. At the end of
+``elb_ecc``: ``enc_valid_o`` exactly one cycle after ``enc_valid_i``; every granule the encoder
+takes has all strobes set unless its slot read had a parity error (``a_enc_full``); no traffic
+during the self-test. ``elb_ecc_rmw``: no FIFO overflow, merge-read data exactly one cycle after
+each read, a merge only with a FIFO head, the read request held until ready, no slot armed twice.
+``elb_ecc_wb``: a completed burst always has a mirror entry, the mirror never overflows, every
+fill follows its decoder input by two cycles, the slot write held until ready, a slot grant only
+with a request.
 
 Scrubber connection
 -------------------

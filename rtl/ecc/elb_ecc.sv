@@ -16,7 +16,8 @@
 //   Read-modify-write merge (elb_ecc_rmw): the decoded line of an RMW read is merged with its
 //   write's slot through the data buffers' merge port.
 // Latency: enc_valid_i -> enc_valid_o ELB_ENC_LAT = 1 cycle; dec_valid_i -> dec_valid_o,
-//   flt_ce_o, flt_ue_o, ecc_log_o ELB_DEC_LAT = 1 cycle. One burst per cycle on each path.
+//   flt_ce_o, flt_ue_o, ecc_log_o ELB_DEC_LAT = 2 cycles (elb_ecc_dpipe: syndrome; correct,
+//   classify and log). One burst per cycle on each path.
 // Handshakes: none; both paths are fixed-latency pipelines without backpressure.
 module elb_ecc #(
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,
@@ -135,8 +136,8 @@ module elb_ecc #(
   if (!elb_ecc_pkg::code_ok(DATA_W, FOLD_W)) begin : g_chk_code
     $error("elb_ecc: SECDED code check failed for %0d data and %0d fold bits", DATA_W, FOLD_W);
   end
-  if ((elb_pkg::ELB_ENC_LAT != 1) || (elb_pkg::ELB_DEC_LAT != 1)) begin : g_chk_lat
-    $error("elb_ecc: the pipelines are built for ELB_ENC_LAT = ELB_DEC_LAT = 1");
+  if ((elb_pkg::ELB_ENC_LAT != 1) || (elb_pkg::ELB_DEC_LAT != 2)) begin : g_chk_lat
+    $error("elb_ecc: the pipelines are built for ELB_ENC_LAT = 1 and ELB_DEC_LAT = 2");
   end
   if (ADDR_W > LOG_ADDR_W) begin : g_chk_log_addr
     $error("elb_ecc: DRAM address wider than the log address field");
@@ -177,9 +178,10 @@ module elb_ecc #(
   logic [GRAN_BITS-1:0] bist_data_q;
 
   elb_ecc_bist #(
-      .DATA_W(DATA_W),
-      .BEAT_W(BEAT_W),
-      .ADDR_W(ADDR_W)
+      .DATA_W (DATA_W),
+      .BEAT_W (BEAT_W),
+      .ADDR_W (ADDR_W),
+      .DEC_LAT(elb_pkg::ELB_DEC_LAT)
   ) u_bist (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -294,135 +296,36 @@ module elb_ecc #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Decode
+  // Decode: two stages (syndrome; correct, classify and log)
   // ------------------------------------------------------------------------------------------
-  chk_t dec_addr_fold;
-  logic [GRAN_BITS-1:0] dec_raw_data;
-  logic [GRAN_BITS-1:0] dec_corr_data;
-  chk_t [NBEAT-1:0] dec_syndrome;
-  logic [NBEAT-1:0] dec_beat_ce;
-  logic [NBEAT-1:0] dec_beat_ue;
-  logic [NBEAT-1:0] dec_beat_err;
-  logic dec_any_ue;
-  logic dec_any_ce;
-  logic dec_ce;
-  logic dec_ue;
-  chk_t dec_first_syndrome;
-  rd_fill_t dec_d;
-  elb_pkg::elb_ecc_log_t log_d;
+  logic dec_s1_valid;
+  dram_addr_t dec_s1_addr;
+  dram_addr_t dec_addr;
 
-  assign dec_addr_fold = elb_ecc_pkg::fold_check(
-      FROWS, elb_ecc_pkg::elb_ecc_fold_t'({dec_in.addr, 3'b000})
+  elb_ecc_dpipe #(
+      .CFG        (CFG),
+      .rd_raw_t   (rd_raw_t),
+      .rd_fill_t  (rd_fill_t),
+      .dram_addr_t(dram_addr_t)
+  ) u_dpipe (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ecc_en_i    (csr_i.init.ecc_en),
+      .valid_i     (dec_valid_i),
+      .bist_valid_i(bist_dec_valid),
+      .raw_i       (dec_in),
+      .s1_valid_o  (dec_s1_valid),
+      .s1_addr_o   (dec_s1_addr),
+      .valid_o     (dec_valid_o),
+      .fill_o      (dec_o),
+      .addr_o      (dec_addr),
+      .flt_ce_o    (flt_ce_o),
+      .flt_ue_o    (flt_ue_o),
+      .log_o       (ecc_log_o),
+      .bist_ce_o   (bist_ce_q),
+      .bist_ue_o   (bist_ue_q),
+      .bist_data_o (bist_data_q)
   );
-
-  for (genvar b = 0; b < NBEAT; b++) begin : g_dec
-    assign dec_raw_data[b*DATA_W+:DATA_W] = dec_in.data[b*BEAT_W+:DATA_W];
-
-    elb_ecc_dec #(
-        .DATA_W(DATA_W)
-    ) u_dec (
-        .data_i    (dec_raw_data[b*DATA_W+:DATA_W]),
-        .check_i   (dec_in.data[b*BEAT_W+DATA_W+:CHK_W]),
-        .fold_i    (dec_addr_fold ^ beat_fold(b)),
-        .data_o    (dec_corr_data[b*DATA_W+:DATA_W]),
-        .syndrome_o(dec_syndrome[b]),
-        .ce_o      (dec_beat_ce[b]),
-        .ue_o      (dec_beat_ue[b])
-    );
-
-    assign dec_beat_err[b] = |dec_syndrome[b];
-  end
-
-  // Granule class: any UE beat makes the granule UE; CE only without a UE beat.
-  assign dec_any_ue = |dec_beat_ue;
-  assign dec_any_ce = |dec_beat_ce;
-  assign dec_ue = csr_i.init.ecc_en && dec_any_ue;
-  assign dec_ce = csr_i.init.ecc_en && dec_any_ce && !dec_any_ue;
-
-  // Syndrome of the lowest-numbered beat in error (searched from the top so the lowest wins).
-  always_comb begin
-    dec_first_syndrome = '0;
-    for (int b = NBEAT - 1; b >= 0; b--) begin
-      if (dec_beat_err[b]) begin
-        dec_first_syndrome = dec_syndrome[b];
-      end
-    end
-  end
-
-  // Error class from the syndromes of all beats (doc/units/ecc.rst, "Error class"): poison when
-  // every beat carries the poison pattern, address mismatch when every beat's syndrome is a
-  // nonzero element of the fold space (the syndrome of an address or beat-index difference).
-  logic [NBEAT-1:0] dec_beat_poison;
-  logic [NBEAT-1:0] dec_beat_fold;
-  elb_pkg::elb_ecc_cls_e dec_cls;
-
-  for (genvar b = 0; b < NBEAT; b++) begin : g_cls
-    assign dec_beat_poison[b] = (dec_syndrome[b] == elb_ecc_pkg::ELB_ECC_POISON);
-    assign dec_beat_fold[b]   = dec_beat_err[b] && elb_ecc_pkg::in_fold_space(dec_syndrome[b]);
-  end
-
-  always_comb begin
-    if (!dec_ue) begin
-      dec_cls = elb_pkg::ELB_ECC_CLS_CE;
-    end else if (&dec_beat_poison) begin
-      dec_cls = elb_pkg::ELB_ECC_CLS_POISON;
-    end else if (&dec_beat_fold) begin
-      dec_cls = elb_pkg::ELB_ECC_CLS_ADDR;
-    end else begin
-      dec_cls = elb_pkg::ELB_ECC_CLS_UE;
-    end
-  end
-
-  always_comb begin
-    dec_d = '0;
-    dec_d.src = dec_in.src;
-    dec_d.port = dec_in.port;
-    dec_d.buf_idx = dec_in.buf_idx;
-    dec_d.ce = dec_ce;
-    dec_d.ue = dec_ue;
-    dec_d.data = csr_i.init.ecc_en ? dec_corr_data : dec_raw_data;
-  end
-
-  always_comb begin
-    log_d = '0;
-    if (dec_valid_i && (dec_ce || dec_ue)) begin
-      log_d.valid = 1'b1;
-      log_d.ue = dec_ue;
-      log_d.cls = dec_cls;
-      log_d.addr = LOG_ADDR_W'(dec_in.addr);
-      log_d.beat = dec_beat_err;
-      log_d.syndrome = dec_first_syndrome;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dec_valid_o <= 1'b0;
-      flt_ce_o <= 1'b0;
-      flt_ue_o <= 1'b0;
-      ecc_log_o <= '0;
-    end else begin
-      dec_valid_o <= dec_valid_i;
-      flt_ce_o <= dec_valid_i && dec_ce;
-      flt_ue_o <= dec_valid_i && dec_ue;
-      ecc_log_o <= log_d;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dec_valid_i) begin
-      dec_o <= dec_d;
-    end
-  end
-
-  // Self-test result: the decoder's class before the ECC enable, and the corrected data.
-  always_ff @(posedge clk) begin
-    if (bist_dec_valid) begin
-      bist_ce_q   <= dec_any_ce && !dec_any_ue;
-      bist_ue_q   <= dec_any_ue;
-      bist_data_q <= dec_corr_data;
-    end
-  end
 
   // ------------------------------------------------------------------------------------------
   // Read-modify-write merge of decoded RMW reads into their write's slot
@@ -473,8 +376,11 @@ module elb_ecc #(
       .rd_flush_i  (rd_flush_i),
       .dec_valid_i (dec_valid_i),
       .dec_addr_i  (dec_i.addr),
+      .s1_valid_i  (dec_s1_valid),
+      .s1_addr_i   (dec_s1_addr),
       .fill_valid_i(dec_valid_o),
       .fill_i      (dec_o),
+      .fill_addr_i (dec_addr),
       .slot_req_o  (wb_slot_req_o),
       .slot_gnt_i  (wb_slot_gnt_i),
       .slot_idx_i  (wb_slot_idx_i),
@@ -495,13 +401,10 @@ module elb_ecc #(
   // Assertions
   // ------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [GRAN_BITS-1:0] dec_flip;
-
   a_enc_full :
   assert property (@(posedge clk) disable iff (!rst_n)
       (enc_valid_i && !enc_i.perr) |-> (&enc_i.strb))
   else $error("elb_ecc: a granule with strobes not all set reaches the encoder");
-  assign dec_flip = dec_corr_data ^ dec_raw_data;
 
   a_bist_alone :
   assert property (@(posedge clk) disable iff (!rst_n) bist_active |-> !enc_valid_i && !dec_valid_i)
@@ -514,64 +417,6 @@ module elb_ecc #(
   a_enc_no_spurious :
   assert property (@(posedge clk) disable iff (!rst_n) !enc_valid_i |=> !enc_valid_o)
   else $error("elb_ecc: enc_valid_o without enc_valid_i");
-
-  a_dec_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_valid_i |=> dec_valid_o)
-  else $error("elb_ecc: dec_valid_o missing one cycle after dec_valid_i");
-
-  a_dec_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) !dec_valid_i |=> !dec_valid_o)
-  else $error("elb_ecc: dec_valid_o without dec_valid_i");
-
-  a_ce_ue_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_valid_o |-> !(dec_o.ce && dec_o.ue))
-  else $error("elb_ecc: granule both CE and UE");
-
-  a_flt_with_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (flt_ce_o || flt_ue_o) |-> dec_valid_o)
-  else $error("elb_ecc: fault pulse without a decoded granule");
-
-  a_flt_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(flt_ce_o && flt_ue_o))
-  else $error("elb_ecc: CE and UE pulse together");
-
-  a_flt_matches_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dec_valid_o |-> ((flt_ce_o == dec_o.ce) && (flt_ue_o == dec_o.ue)))
-  else $error("elb_ecc: fault pulses differ from the granule class");
-
-  a_log_with_flt :
-  assert property (@(posedge clk) disable iff (!rst_n) ecc_log_o.valid == (flt_ce_o || flt_ue_o))
-  else $error("elb_ecc: log record not exactly with a fault pulse");
-
-  a_log_cls :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ecc_log_o.valid |-> (ecc_log_o.ue == (ecc_log_o.cls != elb_pkg::ELB_ECC_CLS_CE)))
-  else $error("elb_ecc: log class disagrees with the UE flag");
-
-  a_no_fault_when_off :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (dec_valid_i && !csr_i.init.ecc_en) |=> !(flt_ce_o || flt_ue_o))
-  else $error("elb_ecc: fault reported with ECC disabled");
-
-  for (genvar b = 0; b < NBEAT; b++) begin : g_chk_beat
-    a_beat_class :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      dec_valid_i |-> !(dec_beat_ce[b] && dec_beat_ue[b]))
-    else $error("elb_ecc: beat %0d both CE and UE", b);
-
-    logic [DATA_W-1:0] beat_flip;
-    assign beat_flip = dec_flip[b*DATA_W+:DATA_W];
-
-    a_beat_one_flip :
-    assert property (@(posedge clk) disable iff (!rst_n) dec_valid_i |-> $onehot0(beat_flip))
-    else $error("elb_ecc: beat %0d corrected in more than one bit", b);
-
-    a_beat_flip_only_ce :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (dec_valid_i && !dec_beat_ce[b]) |-> (beat_flip == '0))
-    else $error("elb_ecc: beat %0d changed without a CE", b);
-  end
 `endif
 
 endmodule : elb_ecc

@@ -7,13 +7,16 @@
 //   errors must decode as UE. The first mismatch pulses flt_o and sets fail_o with its step;
 //   the sequence runs to the end either way; done_o is high from the end until the next start.
 //   inj_i (BIST_CTRL.INJECT) also inverts bit 0 of every coded burst, so step 0 fails.
-// Latency: 4 cycles per step (encode, coded burst registered, decode, compare): 64 cycles.
+// Latency: 2 + DEC_LAT cycles per step (encode; the registered coded burst with the step's
+//   error bits into the decoder; DEC_LAT decode stages, the last overlapping the compare):
+//   with DEC_LAT = 2, 4 cycles per step and 64 cycles in all.
 // Handshakes: start_i pulse; enc_valid_o / dec_valid_o drive the encoder and decoder inputs of
 //   elb_ecc for one cycle each (active_o: elb_ecc takes them instead of its normal inputs).
 module elb_ecc_bist #(
     parameter int unsigned DATA_W = 64,  // data bits per beat
     parameter int unsigned BEAT_W = 72,  // coded beat
     parameter int unsigned ADDR_W = 30,  // folded DRAM address
+    parameter int unsigned DEC_LAT = 2,  // decoder input -> registered decode result
     localparam int unsigned NBEAT = elb_pkg::ELB_BURST_LEN,
     localparam int unsigned GRAN_BITS = DATA_W * NBEAT,
     localparam int unsigned BURST_W = BEAT_W * NBEAT
@@ -49,8 +52,8 @@ module elb_ecc_bist #(
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_ENC,    // pattern into the encoder
-    ST_XFER,   // coded burst registered: invert the error bits
-    ST_DEC,    // corrupted burst into the decoder
+    ST_DEC,    // registered coded burst with the error bits inverted into the decoder
+    ST_WAIT,   // decode stages after the first
     ST_CHECK,  // decoded result registered: compare
     ST_DONE
   } state_e;
@@ -58,13 +61,18 @@ module elb_ecc_bist #(
   if (DATA_W < 32 || BEAT_W <= DATA_W) begin : g_chk_w
     $error("elb_ecc_bist: unsupported beat widths");
   end
+  if (DEC_LAT < 1 || DEC_LAT > 4) begin : g_chk_lat
+    $error("elb_ecc_bist: DEC_LAT must be 1 to 4");
+  end
+
+  localparam int unsigned WAIT_W = 2;
 
   state_e state_q;
   logic [STEP_W-1:0] step_q;
   logic fail_q;
   logic [7:0] fail_step_q;
   logic flt_q;
-  logic [BURST_W-1:0] err_burst_q;
+  logic [WAIT_W-1:0] wait_q;
 
   // ------------------------------------------------------------------------------------------
   // Step contents (constants of the step number)
@@ -126,12 +134,21 @@ module elb_ecc_bist #(
       fail_q <= 1'b0;
       fail_step_q <= '0;
       flt_q <= 1'b0;
+      wait_q <= '0;
     end else begin
       flt_q <= 1'b0;
       case (state_q)
-        ST_ENC:  state_q <= ST_XFER;
-        ST_XFER: state_q <= ST_DEC;
-        ST_DEC:  state_q <= ST_CHECK;
+        ST_ENC:  state_q <= ST_DEC;
+        ST_DEC: begin
+          wait_q  <= WAIT_W'(DEC_LAT - 1);
+          state_q <= (DEC_LAT == 1) ? ST_CHECK : ST_WAIT;
+        end
+        ST_WAIT: begin
+          wait_q <= wait_q - WAIT_W'(1);
+          if (wait_q == WAIT_W'(1)) begin
+            state_q <= ST_CHECK;
+          end
+        end
         ST_CHECK: begin
           if (!pass && !fail_q) begin
             fail_q <= 1'b1;
@@ -152,11 +169,6 @@ module elb_ecc_bist #(
     end
   end
 
-  // Datapath: the corrupted coded burst, written in the cycle after the encode.
-  always_ff @(posedge clk) begin
-    if (state_q == ST_XFER) err_burst_q <= enc_coded_i ^ err_mask ^ BURST_W'(inj_i);
-  end
-
   assign active_o = (state_q != ST_IDLE) && (state_q != ST_DONE);
   assign done_o = (state_q == ST_DONE);
   assign fail_o = fail_q;
@@ -166,7 +178,8 @@ module elb_ecc_bist #(
   assign enc_data_o = pattern;
   assign addr_o = ADDR_W'(32'(step_q) * 32'h2F1);
   assign dec_valid_o = (state_q == ST_DEC);
-  assign dec_data_o = err_burst_q;
+  // The registered coded burst of the encode cycle with the step's error bits inverted.
+  assign dec_data_o = enc_coded_i ^ err_mask ^ BURST_W'(inj_i);
 
 `ifndef SYNTHESIS
   a_start_idle :

@@ -1,12 +1,15 @@
-// elb_ecc_dec: SECDED decoder of one beat (combinational), codes of doc/units/ecc.rst.
+// elb_ecc_dec: SECDED decoder of one beat (combinational), codes of doc/units/ecc.rst: the two
+// decode stages of elb_ecc_dpipe without the register between them.
 //
-// Function: syndrome_o = recomputed check bits (elb_ecc_enc, no poison) XOR check_i. Zero:
-//   clean. Equal to the column of data bit j: data bit j is inverted, ce_o. Equal to a unit
-//   vector: a check bit was wrong, data unchanged, ce_o. Any other nonzero value (double
-//   errors, address differences, the poison pattern, three or more errors not aliasing to a
-//   column): ue_o, data unchanged. ce_o and ue_o are never both set.
+// Function: syndrome_o = recomputed check bits (elb_ecc_enc, no poison) XOR check_i (stage 1).
+//   Correction from the syndrome (elb_ecc_cor, stage 2): zero: clean; the column of data bit j:
+//   data bit j is inverted, ce_o; a unit vector: a check bit was wrong, data unchanged, ce_o;
+//   any other nonzero value (double errors, address differences, the poison pattern, three or
+//   more errors not aliasing to a column): ue_o, data unchanged. ce_o and ue_o never both set.
+//   The decode pipeline instantiates the two stages itself; this module is their combinational
+//   composition for a beat decoded in one cycle (the merge unit testbench's decoder).
 // Latency: combinational (syndrome tree, 8-bit compares, correcting XOR).
-// Handshakes: none. The clocked checks of these outputs are in elb_ecc.
+// Handshakes: none.
 module elb_ecc_dec #(
     parameter int unsigned DATA_W = 64
 ) (
@@ -22,16 +25,12 @@ module elb_ecc_dec #(
 );
 
   localparam int unsigned CHK_W = elb_ecc_pkg::ELB_ECC_CHK_W;
-  localparam elb_ecc_pkg::elb_ecc_dcols_t COLS = elb_ecc_pkg::data_cols();
 
   if ((DATA_W != 32) && (DATA_W != 64)) begin : g_chk_data_w
     $error("elb_ecc_dec: DATA_W must be 32 or 64, got %0d", DATA_W);
   end
 
-  logic [ CHK_W-1:0] recomputed;
-  logic [ CHK_W-1:0] syndrome;
-  logic [DATA_W-1:0] data_hit;
-  logic [ CHK_W-1:0] check_hit;
+  logic [CHK_W-1:0] recomputed;
 
   elb_ecc_enc #(
       .DATA_W(DATA_W)
@@ -42,24 +41,16 @@ module elb_ecc_dec #(
       .check_o (recomputed)
   );
 
-  assign syndrome = recomputed ^ check_i;
+  assign syndrome_o = recomputed ^ check_i;
 
-  // Compare the syndrome with every data column and every check-bit unit vector.
-  always_comb begin
-    for (int unsigned j = 0; j < DATA_W; j++) begin
-      data_hit[j] = (syndrome == COLS[j]);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned i = 0; i < CHK_W; i++) begin
-      check_hit[i] = (syndrome == ({{(CHK_W - 1) {1'b0}}, 1'b1} << i));
-    end
-  end
-
-  assign data_o = data_i ^ data_hit;
-  assign syndrome_o = syndrome;
-  assign ce_o = (|data_hit) || (|check_hit);
-  assign ue_o = (|syndrome) && !ce_o;
+  elb_ecc_cor #(
+      .DATA_W(DATA_W)
+  ) u_cor (
+      .data_i    (data_i),
+      .syndrome_i(syndrome_o),
+      .data_o    (data_o),
+      .ce_o      (ce_o),
+      .ue_o      (ue_o)
+  );
 
 endmodule : elb_ecc_dec

@@ -10,7 +10,8 @@
 //   the slot is granted drops the line; after the grant it marks the write-back stale, and the
 //   transaction scheduler retires a stale write-back in its insertion stage (the slot is then
 //   freed by the drop).
-// Latency: fill in t -> slot request from t + 1 -> data write after the grant -> offer after the
+// Latency: burst completed in t -> fill in t + 3 (the write check spans t + 1 to t + 3);
+//   fill in t -> slot request from t + 1 -> data write after the grant -> offer after the
 //   data write; each step waits for its handshake.
 // Handshakes: slot_req_o level / slot_gnt_i pulse; wd valid/ready; wb valid/ready (valid held,
 //   payload stable until ready). lost_o: one-cycle pulse per CE line not written back here.
@@ -32,11 +33,14 @@ module elb_ecc_wb #(
     input  col_issue_t                     col_issue_i,
     input  logic                           rd_pop_i,
     input  logic                           rd_flush_i,
-    // Decoder input address (a cycle before the fill) and the decoded granule
+    // Addresses of the decoder's input and first stage, the decoded granule and its address
     input  logic                           dec_valid_i,
     input  dram_addr_t                     dec_addr_i,
+    input  logic                           s1_valid_i,
+    input  dram_addr_t                     s1_addr_i,
     input  logic                           fill_valid_i,
     input  rd_fill_t                       fill_i,
+    input  dram_addr_t                     fill_addr_i,
     // Write slot of the internal requester and the data write into it
     output logic                           slot_req_o,
     input  logic                           slot_gnt_i,
@@ -76,7 +80,6 @@ module elb_ecc_wb #(
   // write, in the cycle of the write.
   logic rd_issue;
   logic wr_issue;
-  dram_addr_t dec_addr_q;
   logic [IF_DEPTH-1:0] mv_q;
   logic [IF_DEPTH-1:0] md_q;
   dram_addr_t [IF_DEPTH-1:0] ma_q;
@@ -86,6 +89,7 @@ module elb_ecc_wb #(
   logic clean_pop;
   logic clean1_q;
   logic clean2_q;
+  logic clean3_q;
   logic clean_fill;
 
   assign rd_issue = col_issue_i.valid && ((col_issue_i.cmd == elb_pkg::ELB_CMD_RD)
@@ -133,19 +137,22 @@ module elb_ecc_wb #(
     end
   end
 
-  // The decoded granule of a burst completed in t is the fill of t + 2 (DFI output register,
-  // decoder register): a write of its address issued in t + 1 or t + 2 also counts.
+  // The decoded granule of a burst completed in t is the fill of t + 1 + ELB_DEC_LAT = t + 3
+  // (DFI output register, two decode stages): a write of its address issued in t + 1 to t + 3
+  // also counts, compared with the burst's address where it is in that cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clean1_q <= 1'b0;
       clean2_q <= 1'b0;
+      clean3_q <= 1'b0;
     end else begin
       clean1_q <= rd_pop_i && !rd_flush_i && clean_pop;
       clean2_q <= clean1_q && !(wr_issue && (col_issue_i.req.addr == dec_addr_i));
+      clean3_q <= clean2_q && !(wr_issue && (col_issue_i.req.addr == s1_addr_i));
     end
   end
 
-  assign clean_fill = clean2_q && !(wr_issue && (col_issue_i.req.addr == dec_addr_q));
+  assign clean_fill = clean3_q && !(wr_issue && (col_issue_i.req.addr == fill_addr_i));
 
   // ------------------------------------------------------------------------------------------
   // Holder
@@ -165,12 +172,6 @@ module elb_ecc_wb #(
   assign capture = ce_fill && (state_q == ST_IDLE) && csr_i.rmw.wb_en
       && (csr_i.rmw.wb_quota != '0) && clean_fill;
   assign hit_wr = wr_issue && (col_issue_i.req.addr == addr_q);
-
-  always_ff @(posedge clk) begin
-    if (dec_valid_i) begin
-      dec_addr_q <= dec_addr_i;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,7 +213,7 @@ module elb_ecc_wb #(
 
   always_ff @(posedge clk) begin
     if (capture) begin
-      addr_q <= dec_addr_q;
+      addr_q <= fill_addr_i;
       port_q <= (fill_i.src == elb_pkg::ELB_SRC_PORT) ? fill_i.port : '0;
       data_q <= fill_i.data;
     end
@@ -247,7 +248,7 @@ module elb_ecc_wb #(
 
   // Register fields other than the write-back's; fill fields of the return buffers.
   logic unused;
-  assign unused = ^{csr_i, fill_i, col_issue_i};
+  assign unused = ^{csr_i, fill_i, col_issue_i, dec_valid_i, s1_valid_i};
 
 `ifndef SYNTHESIS
   a_pop_inflight :
@@ -258,6 +259,15 @@ module elb_ecc_wb #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (rd_issue && !rd_flush_i) |-> (!mv_q[mwp_q] || rd_pop_i))
   else $error("elb_ecc_wb: more reads in flight than the mirror holds");
+
+  // The write check's window follows the burst through the decoder's stages.
+  a_fill_chain :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid_i |-> ($past(
+      s1_valid_i
+  ) && $past(
+      dec_valid_i, 2
+  )))
+  else $error("elb_ecc_wb: fill not two cycles after its decoder input");
 
   a_wd_hold :
   assert property (@(posedge clk) disable iff (!rst_n) (wd_valid_o && !wd_ready_i) |=> wd_valid_o)

@@ -34,7 +34,7 @@ package elb_pkg;
   // Fixed pipeline depths that units schedule against (core cycles).
   localparam int unsigned ELB_WRD_LAT = 2;  // write-data read request -> data out of elb_dbuf
   localparam int unsigned ELB_ENC_LAT = 1;  // data in -> coded burst out of the ECC encoder
-  localparam int unsigned ELB_DEC_LAT = 1;  // coded burst in -> corrected granule out of decoder
+  localparam int unsigned ELB_DEC_LAT = 2;  // coded burst in -> corrected granule out of decoder
 
   // ------------------------------------------------------------------------------------------
   // Configuration
