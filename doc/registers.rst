@@ -200,7 +200,9 @@ Status, interrupts and faults
   error log" and "Patrol scrubber"
 * Read-modify-write and write-back (offsets 0xC00 to 0xC14): partial writes always become
   read-modify-writes; ``RMW_CTRL.WB_EN`` and ``WB_QUOTA`` govern only the write-back of corrected
-  data (``WB_QUOTA`` = 0 also turns it off). The slots of the write-back requester come from the
+  data (``WB_QUOTA`` = 0 also turns it off; it resets to 4, the depth of the write-back queue,
+  so that every queued write-back can hold its slot). The slots of the write-back requester come
+  from the
   same write data SRAM as the ports' (``PORT_CFG.WR_QUOTA``): software keeps the sum of the quotas
   that it wants guaranteed at or below the slots of the configuration. ``RMW_STATUS.WAIT`` is at
   most 4 (the read-modify-write bound, ``doc/units/txn.rst``, "Read-modify-write"). The counters
@@ -272,7 +274,14 @@ completed passes, results, and corrected and uncorrectable results (saturating; 
 ``FAULT_CNT`` and ``ECC_CNT``, like any read's. To scrub the whole memory once per period ``T``
 (core cycles) of ``G`` granules, software programs ``SCRUB_INTERVAL = floor(T / G)``; for
 ``vision_main`` (``2^28`` granules) once a day that is 128,000 (``SCRUB_START`` = 0, ``SCRUB_END`` =
-``0x0FFF_FFFF``).
+``0x0FFF_FFFF``). Under port read load a scrub read waits only while no port read does, unless
+``SCRUB_AGE_LIMIT`` (core cycles) is nonzero: a read that has waited that long is raised to normal
+priority at the read pool, so that a pass completes within the bound of ``doc/units/ecc.rst``,
+"Escalation and the pass bound" (``G * (max(SCRUB_INTERVAL, T + 1) + SCRUB_AGE_LIMIT + Φ + 1) +
+T``, with ``T`` the read's worst service time and ``Φ`` the longest time the read pool keeps no
+more than ``RD_HP_RESERVE`` entries free). The raised read never takes a reserved high-priority
+entry. For the daily pass above, ``SCRUB_AGE_LIMIT`` = 4,096 keeps the pass within about
+25.4 hours.
 
 Transaction scheduler: grouping and drain runs
 ----------------------------------------------

@@ -23,9 +23,10 @@ It also holds the patrol scrubber (``elb_ecc_scrub``), which walks a programmed 
 with reads of the lowest priority, and the error log (``elb_ecc_log``), which keeps the first and
 the last error record, counts per error class and the unit's interrupts. Beside them, the
 read-modify-write merge pipeline (``elb_ecc_rmw``) merges the decoded line of a read-modify-write
-read with the new bytes of its write's slot, and the write-back capture (``elb_ecc_wb``) keeps the
-corrected line of a correctable read until the write-back requester has written it into a slot
-(section "Read-modify-write merge", "Write-back of corrected data").
+read with the new bytes of its write's slot, and the write-back queue (``elb_ecc_wb``) keeps the
+corrected lines of up to four correctable reads until the write-back requester has written each
+into a slot and offered it to the write pool (section "Read-modify-write merge", "Write-back of
+corrected data").
 
 Modules
 ~~~~~~~
@@ -57,9 +58,9 @@ module             function
 ``elb_ecc_rmw``    read-modify-write merge pipeline: arming per slot, the decoded-line FIFO, the
                    slot read through the data buffers' merge port, the per-byte merge, the merged
                    write and the merge-done event to the transaction scheduler
-``elb_ecc_wb``     write-back capture: the corrected line and address of a correctable port or
-                   scrub read, the in-flight write check, the slot request and data write of the
-                   write-back requester
+``elb_ecc_wb``     write-back queue: the corrected lines and addresses of up to ``ELB_WB_DEPTH``
+                   correctable port or scrub reads, the in-flight write check, the slot requests,
+                   data writes and offers of the write-back requester, the count of lost ones
 =================  ================================================================================
 
 Codes
@@ -447,27 +448,79 @@ Write-back of corrected data (``elb_ecc_wb``)
 ---------------------------------------------
 
 A port or scrub read (``src`` ``ELB_SRC_PORT`` or ``ELB_SRC_SCRUB``) whose granule is CE schedules
-a write-back of the corrected line when ``RMW_CTRL.WB_EN`` is set. An RMW read needs none: its
-write rewrites the whole granule.
+a write-back of the corrected line when ``RMW_CTRL.WB_EN`` is set and ``RMW_CTRL.WB_QUOTA`` is
+not 0. An RMW read needs none: its write rewrites the whole granule. Never for an uncorrectable
+read.
 
-* **Capture**: one line and its address (``dec_i.addr``, registered with the fill) are held; a CE
-  fill while the holder is busy or write-back is disabled is not written back (counted as dropped).
-* **In-flight check**: a write of the granule issued between the read's column command and the
-  capture may have overwritten it, so the corrected line would be stale. The capture keeps a
-  mirror of the DFI read path's in-flight FIFO (32 entries: the address of every read issued to
-  the DFI, in issue order, popped with each completed burst, discarded or not, and emptied by its
-  flush); a write column command marks every mirror entry of its address dirty. A read whose entry
-  is dirty when it completes, or whose address a write column command names in the
-  ``1 + ELB_DEC_LAT`` = 3 cycles to its fill (the DFI read path's output register and the two
-  decode stages), is not written back (dropped). After the capture, a write column command to the
-  captured address drops the held line before its slot is granted and marks the write-back stale
-  after it; the transaction scheduler retires a stale write-back in its insertion stage.
-* **Slot and data**: the holder requests a write slot from the data buffers' internal write
-  requester (quota ``RMW_CTRL.WB_QUOTA``), writes the line into it with all strobes set, then
-  offers the write to the write pool (``doc/units/txn.rst``, "Write-back requester"), which
-  inserts it at a lower priority than port writes and drops it when a write to the same granule
-  is queued at its insertion stage.
-* Never for an uncorrectable read.
+Queue
+~~~~~
+
+The capture keeps up to ``ELB_WB_DEPTH`` = 4 write-backs (``elb_pkg``) in a queue in capture order.
+Each entry holds the corrected line, its address (the fill's address from decode stage 2), the
+port of the read (0 for a scrub read) and, once granted, its write slot, and is in one of the
+states
+
+==========  ===================================================================================
+state       meaning and transition
+==========  ===================================================================================
+*held*      captured, no slot yet. The oldest held entry requests a write slot from the data
+            buffers' internal write requester (quota ``RMW_CTRL.WB_QUOTA``); the grant moves it
+            to *slotted*.
+*slotted*   the entry holds its slot; the oldest slotted entry writes its line into the slot
+            with all strobes set (valid/ready to the data buffers); the transfer moves it to
+            *written*.
+*written*   the oldest entry of the queue, once written, is offered to the write pool
+            (``doc/units/txn.rst``, "Write-back requester"); the transfer frees the entry.
+*dropped*   a write column command named its address while it was *held*: it leaves in order,
+            one entry per cycle at each stage, without a slot, a data write or an offer.
+==========  ===================================================================================
+
+The three stages work in queue order, each on its own oldest entry, so several entries hold slots
+at once: up to ``min(ELB_WB_DEPTH, WB_QUOTA)`` (the quota counts every slot the requester holds,
+also those of write-backs already in the write pool; ``WB_QUOTA`` resets to 4, the queue depth).
+One write-back enters the write pool per cycle at most.
+
+Capture and drops
+~~~~~~~~~~~~~~~~~
+
+* **Capture**: a CE fill of a port or scrub read is captured into a free entry when write-back is
+  on, the in-flight check below finds no newer write, and no *live* entry (held, slotted or
+  written, not stale) has its address. A fill whose address a live entry already has is not
+  captured and not counted: that entry writes back the same corrected line (a write of the granule
+  between the two reads would have dropped it or made it stale, so it would not be live).
+* **Queue full**: a CE fill that would be captured while all ``ELB_WB_DEPTH`` entries are in use
+  (dropped entries included until they leave) is not written back; this is the only drop for want
+  of room.
+* **In-flight check** (a newer write before the capture): a write of the granule issued between
+  the read's column command and the capture may have overwritten it, so the corrected line would
+  be stale. The capture keeps a mirror of the DFI read path's in-flight FIFO (32 entries: the
+  address of every read issued to the DFI, in issue order, popped with each completed burst,
+  discarded or not, and emptied by its flush); a write column command marks every mirror entry of
+  its address dirty. A read whose entry is dirty when it completes, or whose address a write
+  column command names in the ``1 + ELB_DEC_LAT`` = 3 cycles to its fill (the DFI read path's
+  output register and the two decode stages), is not written back (dropped).
+* **Newer write after the capture**, for every entry of the queue: each entry compares its
+  address with every write column command. A *held* entry it names is *dropped*; a *slotted* or
+  *written* entry it names is marked stale (also in the cycle of the offer's transfer), and the
+  transaction scheduler retires a stale write-back in its insertion stage and frees its slot. A
+  write to the granule that is queued in the write pool (not yet issued) when the write-back is
+  inserted drops it there (WAW compare of the insertion stage). Writes inserted after the
+  write-back wait for it (WAW), so a write-back never overwrites a newer write.
+
+``WB_DROP_CNT`` counts every write-back not written for these reasons: a CE fill refused for a
+full queue or by the in-flight check, an entry *dropped* while held, and the write-backs the
+transaction scheduler retires (stale or WAW). The queue reports its own drops on ``lost_o``, one pulse
+per cycle, never in the cycle after an offer's transfer (the cycle in which the transaction
+scheduler may retire that write-back, which the same counter counts); drops that meet in one cycle
+(a refused fill and a dropped entry) or wait for such a cycle are kept in a pending count (at most
+``ELB_WB_DEPTH + 2``), so each drop is counted once and ``WB_DROP_CNT`` may lag its cause by a few
+cycles. ``RMW_STATUS.WB_PEND`` is 1 while some entry is
+in use.
+
+Timing: a capture in the cycle of its fill (the entry is used from the next cycle); slot request
+from the next cycle; the stages are registered states per entry and three in-order pointers, the
+data and offer multiplexers select one of 4 entries by pointer; each entry's address compare
+(28 bits) with the issued write and with the fill is one compare per entry.
 
 Pipeline, rates and timing
 --------------------------
@@ -516,8 +569,9 @@ Reset
 
 ``rst_n`` clears ``enc_valid_o``, the stage 1 valid bits, ``dec_valid_o``, the fault pulses and
 ``ecc_log_o`` (all fields),
-the merge pipeline's arming bits, FIFO, stage valids and done pulse, and the write-back capture's
-state, stale mark and in-flight mirror (valid and dirty bits, pointers). The data registers
+the merge pipeline's arming bits, FIFO, stage valids and done pulse, and the write-back queue's
+entry states, stale marks, pointers, entry count and pending lost count, and the in-flight
+mirror (valid and dirty bits, pointers). The data registers
 (lines, addresses, slots) have enables and no reset.
 
 Assertions
@@ -650,10 +704,59 @@ takes at least ``G * N`` cycles; for the whole ``vision_main`` capacity (``2^28`
 24 hours at 400 MHz, ``N`` = 128,000 (one read per 320 us, under 0.001 % of the read slots).
 
 A new read is offered only while ``hold_i`` is low, the scrubber is on, fewer than two reads are in
-flight and the rank of ``cur`` is enabled. Each offered read waits in the read pool behind every
-port read (lowest priority), so traffic and refresh delay it, never the reverse. Scrub reads are
-queued requests like any other: a rank in power-down or self-refresh wakes for them, so a short
-interval keeps idle ranks awake.
+flight and the rank of ``cur`` is enabled. An offered read enters the read pool at the lowest
+priority: it takes only an insertion cycle in which no port read was waiting, so port traffic
+delays it, never the reverse, until it escalates (below). Scrub reads are queued requests like
+any other: a rank in power-down or self-refresh wakes for them, so a short interval keeps idle
+ranks awake.
+
+Escalation and the pass bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``SCRUB_AGE_LIMIT`` = ``L`` (core cycles, 24 bits, reset 0 = off). A scrub read offered in cycle
+``o`` and not taken by cycle ``o + L - 1`` is **escalated** from cycle ``o + L`` until it is
+taken: it is raised to normal priority at the read pool's insertion (the transaction scheduler's
+scrub port, ``doc/units/txn.rst``, "Read-pool insertion slot"): it claims the next internal
+insertion slot even while a port read waits, ahead of a pending read-modify-write read, and while
+exactly ``RD_HP_RESERVE + 1`` read entries are free port reads wait for it, so that the last
+entry outside the high-priority reserve goes to it. It never takes a reserved high-priority entry:
+it enters only while more than ``RD_HP_RESERVE`` entries are free. It enters with class
+``NORMAL``. In the pool every scrub read ranks as a normal read from its insertion: the pool's
+pick has no level below normal (its levels are priority, grouping and row hit, and a scrub read is
+never ``prio`` by its class), so a scrub read in the pool older than ``L`` is already at normal
+priority there and the promotion timer applies to it as to any read.
+
+Taken together: an escalated read is in the read pool at the latest one cycle after the first
+cycle from ``o + L`` on in which more than ``RD_HP_RESERVE`` read entries are free.
+
+Bound on a pass, with ``L`` > 0 and ``hold_i`` low throughout, for a pass of ``G`` granules
+(``G = SCRUB_END - SCRUB_START + 1`` within enabled ranks) at ``SCRUB_INTERVAL`` = ``I``:
+
+* ``T``: the worst time from a scrub read's insertion into the read pool to its result at the
+  scrub port: the read pool's worst service time of a normal read (``doc/units/txn.rst``: the
+  promotion timer, the read-wait bound of a write drain, refresh) plus the read latency from its
+  column command (command path, CL, DFI read path and the ``ELB_DEC_LAT`` = 2 decode stages).
+* ``Φ``: the longest run of consecutive cycles in which at most ``RD_HP_RESERVE`` read entries are
+  free. Every read in the pool retires within the pool's worst service time, so ``Φ`` is at most
+  that time unless high-priority (``HIGH``, ``REG``) port reads refill the reserve as it frees;
+  while they keep it full no normal read, port or scrub, can enter (the reserve is theirs), and
+  the bound does not hold for that time.
+
+Read ``k`` of the pass is offered at ``o_k`` and taken at ``x_k <= o_k + L + Φ + 1``. The next
+offer comes at ``o_(k+1) <= x_k + max(I, T + 1)`` (the interval from the transfer; the room in
+flight, two reads, once the result of read ``k - 1``, taken before ``x_k``, has returned). So
+consecutive scrub reads are taken at most ``D = max(I, T + 1) + L + Φ + 1`` cycles apart, and a
+pass completes (the result of its last read) within
+
+::
+
+   T_pass <= G * (max(I, T + 1) + L + Φ + 1) + T
+
+core cycles of the offer of its first read. Example (``vision_main``, whole capacity ``G = 2^28``,
+``I`` = 128,000, ``L`` = 4,096, ``T`` and ``Φ`` a few thousand cycles at most): ``D`` is below
+136,200 cycles, a pass within about 25.4 hours at 400 MHz. With ``L`` = 0 a scrub read may wait
+indefinitely under a steady port read load (the programmed interval is then a minimum spacing,
+not a guarantee).
 
 Counts and status
 ~~~~~~~~~~~~~~~~~

@@ -595,7 +595,7 @@ for a patrol scrub read. ``src`` goes with the entry into ``row_rd_o`` / ``col_r
 through the command scheduler, the safety replay buffer, the DFI in-flight FIFO and the ECC
 decoder (``elb_sched_req_t.src``, ``elb_rd_raw_t.src``, ``elb_rd_fill_t.src``). The data of an
 internal read never enters a port's return buffer, and the safety monitor releases no return-
-buffer entry for it. Internal reads have class ``LOW``. An RMW read has the ``port`` and ``id``
+buffer entry for it. Internal reads have class ``LOW`` (an escalated scrub read ``NORMAL``). An RMW read has the ``port`` and ``id``
 of its write and ``buf_idx`` = the write's slot, so the statistics and the interference monitor
 count its column command with the write's port; a scrub read has ``port`` = 0, ``id`` = 0 and
 ``buf_idx`` = 0. In the grouping state an internal read counts as the source (read pool, its
@@ -612,14 +612,30 @@ Read-pool insertion slot
 
 Internal reads enter the read pool through the same insertion port as port reads, in a cycle
 reserved for them one cycle ahead: a register ``intl_slot`` is set at the end of cycle ``t - 1``
-when an RMW read request is pending, or when a scrub read is requested, no port read was offered
-in ``t - 1`` and more than ``csr.port.rd_hp_reserve`` read entries are free. In cycle ``t``
+when an RMW read request is pending, or when a scrub read is requested, not taken in ``t - 1``,
+and either (lowest priority) no port read was offered in ``t - 1`` and more than
+``csr.port.rd_hp_reserve`` read entries are free, or (escalated, below) more than
+``rd_hp_reserve`` read entries stay free after the insertion of ``t - 1``. In cycle ``t``
 ``ins_rd_ready_o`` = ``rd_ready & !intl_slot`` (still a register function), and an internal
 insertion happens when ``intl_slot & rd_ready``: the RMW request if one is pending, else the scrub
-read (``scrub_rd_ready_o`` = ``intl_slot & rd_ready & !rmw_pending``, registers only). A port read
-is therefore delayed by at most one cycle per internal read; a scrub read never takes a cycle in
-which a port read was waiting, and takes no reserved high-priority entry. Under a steady port
-read load a scrub read may wait indefinitely (best effort).
+read; an escalated scrub read goes before a pending RMW request. The scrub read enters only while
+more than ``rd_hp_reserve`` entries are free in cycle ``t`` (``scrub_rd_ready_o`` =
+``intl_slot & rd_ready & (rd_free > rd_hp_reserve) & (!rmw_pending | escalated)``, registers
+only). A port read is therefore delayed by at most one cycle per internal read. A scrub read
+that is not escalated never takes a cycle in which a port read was waiting; no scrub read takes a
+reserved high-priority entry.
+
+Scrub escalation (``csr.scrub.age_limit`` = ``L``, 0 = off): a counter of the cycles the offered
+scrub read has waited (cleared when no read is offered and when it is taken) makes the read
+*escalated* once it reaches ``L``, that is from the ``L``-th cycle after the offer on. An escalated
+scrub read claims the slot as above even while port reads are offered, has class ``NORMAL`` (in the
+pool it ranks as every normal read, never ``prio``), and while exactly ``rd_hp_reserve + 1`` entries
+are free ``ins_rd_ready_o`` is also low, so that the last entry outside the reserve goes to it
+and not to a port read offered in the same cycle; high-priority port reads still take the reserved
+entries. An escalated read is inserted at the latest one cycle after the first cycle (from its
+escalation on) with more than ``rd_hp_reserve`` free entries; the scrub pass bound that follows is
+in ``doc/units/ecc.rst``, "Escalation and the pass bound". With ``L`` = 0 a scrub read may wait
+indefinitely under a steady port read load (best effort).
 
 While some partial write has no RMW read yet (*need*, or waiting behind an older write of its
 granule), ``ins_rd_ready_o`` is also low when exactly one read entry is free: the last entry is
@@ -683,7 +699,8 @@ Scrub port
 
 ``scrub_rd_valid_i`` / ``scrub_rd_addr_i`` / ``scrub_rd_ready_o``: valid/ready, valid held with a
 stable address until ready; one granule read of source ``ELB_SRC_SCRUB`` at the lowest priority
-(insertion slot rule above; class ``LOW``; never ``prio``). ``scrub_done_valid_o`` pulses for one
+until it escalates (insertion slot rule above; class ``LOW``, ``NORMAL`` when escalated; never
+``prio``). ``scrub_done_valid_o`` pulses for one
 cycle with ``scrub_done_ce_o`` / ``scrub_done_ue_o`` (the decoder's granule class; both 0 for a
 clean granule, never both 1) in the cycle the decoder's output shows a scrub fill, that is in the
 issue order of the scrub reads (the DFI returns reads in issue order). A scrub read that is CE is

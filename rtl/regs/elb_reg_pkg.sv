@@ -7,7 +7,7 @@
 package elb_reg_pkg;
 
   localparam int unsigned ELB_REG_ADDR_W = 12;
-  localparam int unsigned ELB_REG_NUM = 416;
+  localparam int unsigned ELB_REG_NUM = 417;
 
   // ID at 0x000
   localparam int unsigned ELB_REG_ID_IDX = 0;
@@ -1158,8 +1158,13 @@ package elb_reg_pkg;
   localparam logic [11:0] ELB_REG_SCRUB_UE_OFFSET = 12'hC64;
   localparam int unsigned ELB_REG_SCRUB_UE_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_UE_COUNT_W = 32;
+  // SCRUB_AGE_LIMIT at 0xc68
+  localparam int unsigned ELB_REG_SCRUB_AGE_LIMIT_IDX = 407;
+  localparam logic [11:0] ELB_REG_SCRUB_AGE_LIMIT_OFFSET = 12'hC68;
+  localparam int unsigned ELB_REG_SCRUB_AGE_LIMIT_VALUE_LSB = 0;
+  localparam int unsigned ELB_REG_SCRUB_AGE_LIMIT_VALUE_W = 24;
   // ECC_IRQ_STATUS at 0xc80
-  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_IDX = 407;
+  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_IDX = 408;
   localparam logic [11:0] ELB_REG_ECC_IRQ_STATUS_OFFSET = 12'hC80;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_CE_LSB = 0;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_CE_W = 1;
@@ -1172,7 +1177,7 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_SCRUB_PASS_LSB = 4;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_SCRUB_PASS_W = 1;
   // ECC_IRQ_ENABLE at 0xc84
-  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_IDX = 408;
+  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_IDX = 409;
   localparam logic [11:0] ELB_REG_ECC_IRQ_ENABLE_OFFSET = 12'hC84;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_CE_LSB = 0;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_CE_W = 1;
@@ -1185,19 +1190,19 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_SCRUB_PASS_LSB = 4;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_SCRUB_PASS_W = 1;
   // ECC_LOG_CTRL at 0xc88
-  localparam int unsigned ELB_REG_ECC_LOG_CTRL_IDX = 409;
+  localparam int unsigned ELB_REG_ECC_LOG_CTRL_IDX = 410;
   localparam logic [11:0] ELB_REG_ECC_LOG_CTRL_OFFSET = 12'hC88;
   localparam int unsigned ELB_REG_ECC_LOG_CTRL_CLEAR_LSB = 0;
   localparam int unsigned ELB_REG_ECC_LOG_CTRL_CLEAR_W = 1;
   // ECC_CNT[4] at 0xc90
-  localparam int unsigned ELB_REG_ECC_CNT_IDX = 410;
+  localparam int unsigned ELB_REG_ECC_CNT_IDX = 411;
   localparam logic [11:0] ELB_REG_ECC_CNT_OFFSET = 12'hC90;
   localparam int unsigned ELB_REG_ECC_CNT_N0 = 4;
   localparam int unsigned ELB_REG_ECC_CNT_STRIDE0 = 4;
   localparam int unsigned ELB_REG_ECC_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_ECC_CNT_COUNT_W = 32;
   // ECC_LAST_STATUS at 0xca0
-  localparam int unsigned ELB_REG_ECC_LAST_STATUS_IDX = 414;
+  localparam int unsigned ELB_REG_ECC_LAST_STATUS_IDX = 415;
   localparam logic [11:0] ELB_REG_ECC_LAST_STATUS_OFFSET = 12'hCA0;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_VALID_LSB = 0;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_VALID_W = 1;
@@ -1208,7 +1213,7 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_SYNDROME_LSB = 16;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_SYNDROME_W = 8;
   // ECC_LAST_ADDR at 0xca4
-  localparam int unsigned ELB_REG_ECC_LAST_ADDR_IDX = 415;
+  localparam int unsigned ELB_REG_ECC_LAST_ADDR_IDX = 416;
   localparam logic [11:0] ELB_REG_ECC_LAST_ADDR_OFFSET = 12'hCA4;
   localparam int unsigned ELB_REG_ECC_LAST_ADDR_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_ECC_LAST_ADDR_ADDR_W = 32;
@@ -1622,15 +1627,16 @@ package elb_reg_pkg;
       12'hC5C,  // 404 SCRUB_GRANULES
       12'hC60,  // 405 SCRUB_CE
       12'hC64,  // 406 SCRUB_UE
-      12'hC80,  // 407 ECC_IRQ_STATUS
-      12'hC84,  // 408 ECC_IRQ_ENABLE
-      12'hC88,  // 409 ECC_LOG_CTRL
-      12'hC90,  // 410 ECC_CNT[0]
-      12'hC94,  // 411 ECC_CNT[1]
-      12'hC98,  // 412 ECC_CNT[2]
-      12'hC9C,  // 413 ECC_CNT[3]
-      12'hCA0,  // 414 ECC_LAST_STATUS
-      12'hCA4   // 415 ECC_LAST_ADDR
+      12'hC68,  // 407 SCRUB_AGE_LIMIT
+      12'hC80,  // 408 ECC_IRQ_STATUS
+      12'hC84,  // 409 ECC_IRQ_ENABLE
+      12'hC88,  // 410 ECC_LOG_CTRL
+      12'hC90,  // 411 ECC_CNT[0]
+      12'hC94,  // 412 ECC_CNT[1]
+      12'hC98,  // 413 ECC_CNT[2]
+      12'hC9C,  // 414 ECC_CNT[3]
+      12'hCA0,  // 415 ECC_LAST_STATUS
+      12'hCA4   // 416 ECC_LAST_ADDR
   };
   // Reset value of the RW fields (W1C and WO fields reset to 0; RO are hardware values)
   localparam logic [31:0] ELB_REG_RESET_TABLE [ELB_REG_NUM] = '{
@@ -2025,7 +2031,7 @@ package elb_reg_pkg;
       32'h00000000,  // 388 TRAIN_EYE[7]
       32'h00000000,  // 389 TRAIN_EYE[8]
       32'h00000000,  // 390 TRAIN_CYCLES
-      32'h00000201,  // 391 RMW_CTRL
+      32'h00000401,  // 391 RMW_CTRL
       32'h00000000,  // 392 RMW_STATUS
       32'h00000000,  // 393 RMW_CNT
       32'h00000000,  // 394 RMW_UE_CNT
@@ -2041,15 +2047,16 @@ package elb_reg_pkg;
       32'h00000000,  // 404 SCRUB_GRANULES
       32'h00000000,  // 405 SCRUB_CE
       32'h00000000,  // 406 SCRUB_UE
-      32'h00000000,  // 407 ECC_IRQ_STATUS
-      32'h00000000,  // 408 ECC_IRQ_ENABLE
-      32'h00000000,  // 409 ECC_LOG_CTRL
-      32'h00000000,  // 410 ECC_CNT[0]
-      32'h00000000,  // 411 ECC_CNT[1]
-      32'h00000000,  // 412 ECC_CNT[2]
-      32'h00000000,  // 413 ECC_CNT[3]
-      32'h00000000,  // 414 ECC_LAST_STATUS
-      32'h00000000   // 415 ECC_LAST_ADDR
+      32'h00000000,  // 407 SCRUB_AGE_LIMIT
+      32'h00000000,  // 408 ECC_IRQ_STATUS
+      32'h00000000,  // 409 ECC_IRQ_ENABLE
+      32'h00000000,  // 410 ECC_LOG_CTRL
+      32'h00000000,  // 411 ECC_CNT[0]
+      32'h00000000,  // 412 ECC_CNT[1]
+      32'h00000000,  // 413 ECC_CNT[2]
+      32'h00000000,  // 414 ECC_CNT[3]
+      32'h00000000,  // 415 ECC_LAST_STATUS
+      32'h00000000   // 416 ECC_LAST_ADDR
   };
   // Bits of RW fields
   localparam logic [31:0] ELB_REG_RW_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2460,15 +2467,16 @@ package elb_reg_pkg;
       32'h00000000,  // 404 SCRUB_GRANULES
       32'h00000000,  // 405 SCRUB_CE
       32'h00000000,  // 406 SCRUB_UE
-      32'h00000000,  // 407 ECC_IRQ_STATUS
-      32'h0000001F,  // 408 ECC_IRQ_ENABLE
-      32'h00000000,  // 409 ECC_LOG_CTRL
-      32'h00000000,  // 410 ECC_CNT[0]
-      32'h00000000,  // 411 ECC_CNT[1]
-      32'h00000000,  // 412 ECC_CNT[2]
-      32'h00000000,  // 413 ECC_CNT[3]
-      32'h00000000,  // 414 ECC_LAST_STATUS
-      32'h00000000   // 415 ECC_LAST_ADDR
+      32'h00FFFFFF,  // 407 SCRUB_AGE_LIMIT
+      32'h00000000,  // 408 ECC_IRQ_STATUS
+      32'h0000001F,  // 409 ECC_IRQ_ENABLE
+      32'h00000000,  // 410 ECC_LOG_CTRL
+      32'h00000000,  // 411 ECC_CNT[0]
+      32'h00000000,  // 412 ECC_CNT[1]
+      32'h00000000,  // 413 ECC_CNT[2]
+      32'h00000000,  // 414 ECC_CNT[3]
+      32'h00000000,  // 415 ECC_LAST_STATUS
+      32'h00000000   // 416 ECC_LAST_ADDR
   };
   // Bits of RO fields
   localparam logic [31:0] ELB_REG_RO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2879,15 +2887,16 @@ package elb_reg_pkg;
       32'hFFFFFFFF,  // 404 SCRUB_GRANULES
       32'hFFFFFFFF,  // 405 SCRUB_CE
       32'hFFFFFFFF,  // 406 SCRUB_UE
-      32'h00000000,  // 407 ECC_IRQ_STATUS
-      32'h00000000,  // 408 ECC_IRQ_ENABLE
-      32'h00000000,  // 409 ECC_LOG_CTRL
-      32'hFFFFFFFF,  // 410 ECC_CNT[0]
-      32'hFFFFFFFF,  // 411 ECC_CNT[1]
-      32'hFFFFFFFF,  // 412 ECC_CNT[2]
-      32'hFFFFFFFF,  // 413 ECC_CNT[3]
-      32'h00FFFF30,  // 414 ECC_LAST_STATUS
-      32'hFFFFFFFF   // 415 ECC_LAST_ADDR
+      32'h00000000,  // 407 SCRUB_AGE_LIMIT
+      32'h00000000,  // 408 ECC_IRQ_STATUS
+      32'h00000000,  // 409 ECC_IRQ_ENABLE
+      32'h00000000,  // 410 ECC_LOG_CTRL
+      32'hFFFFFFFF,  // 411 ECC_CNT[0]
+      32'hFFFFFFFF,  // 412 ECC_CNT[1]
+      32'hFFFFFFFF,  // 413 ECC_CNT[2]
+      32'hFFFFFFFF,  // 414 ECC_CNT[3]
+      32'h00FFFF30,  // 415 ECC_LAST_STATUS
+      32'hFFFFFFFF   // 416 ECC_LAST_ADDR
   };
   // Bits of W1C fields
   localparam logic [31:0] ELB_REG_W1C_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3298,15 +3307,16 @@ package elb_reg_pkg;
       32'h00000000,  // 404 SCRUB_GRANULES
       32'h00000000,  // 405 SCRUB_CE
       32'h00000000,  // 406 SCRUB_UE
-      32'h0000001F,  // 407 ECC_IRQ_STATUS
-      32'h00000000,  // 408 ECC_IRQ_ENABLE
-      32'h00000000,  // 409 ECC_LOG_CTRL
-      32'h00000000,  // 410 ECC_CNT[0]
-      32'h00000000,  // 411 ECC_CNT[1]
-      32'h00000000,  // 412 ECC_CNT[2]
-      32'h00000000,  // 413 ECC_CNT[3]
-      32'h00000001,  // 414 ECC_LAST_STATUS
-      32'h00000000   // 415 ECC_LAST_ADDR
+      32'h00000000,  // 407 SCRUB_AGE_LIMIT
+      32'h0000001F,  // 408 ECC_IRQ_STATUS
+      32'h00000000,  // 409 ECC_IRQ_ENABLE
+      32'h00000000,  // 410 ECC_LOG_CTRL
+      32'h00000000,  // 411 ECC_CNT[0]
+      32'h00000000,  // 412 ECC_CNT[1]
+      32'h00000000,  // 413 ECC_CNT[2]
+      32'h00000000,  // 414 ECC_CNT[3]
+      32'h00000001,  // 415 ECC_LAST_STATUS
+      32'h00000000   // 416 ECC_LAST_ADDR
   };
   // Bits of WO fields
   localparam logic [31:0] ELB_REG_WO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3717,15 +3727,16 @@ package elb_reg_pkg;
       32'h00000000,  // 404 SCRUB_GRANULES
       32'h00000000,  // 405 SCRUB_CE
       32'h00000000,  // 406 SCRUB_UE
-      32'h00000000,  // 407 ECC_IRQ_STATUS
-      32'h00000000,  // 408 ECC_IRQ_ENABLE
-      32'h00000001,  // 409 ECC_LOG_CTRL
-      32'h00000000,  // 410 ECC_CNT[0]
-      32'h00000000,  // 411 ECC_CNT[1]
-      32'h00000000,  // 412 ECC_CNT[2]
-      32'h00000000,  // 413 ECC_CNT[3]
-      32'h00000000,  // 414 ECC_LAST_STATUS
-      32'h00000000   // 415 ECC_LAST_ADDR
+      32'h00000000,  // 407 SCRUB_AGE_LIMIT
+      32'h00000000,  // 408 ECC_IRQ_STATUS
+      32'h00000000,  // 409 ECC_IRQ_ENABLE
+      32'h00000001,  // 410 ECC_LOG_CTRL
+      32'h00000000,  // 411 ECC_CNT[0]
+      32'h00000000,  // 412 ECC_CNT[1]
+      32'h00000000,  // 413 ECC_CNT[2]
+      32'h00000000,  // 414 ECC_CNT[3]
+      32'h00000000,  // 415 ECC_LAST_STATUS
+      32'h00000000   // 416 ECC_LAST_ADDR
   };
   // Registers of the shadowed timing set
   localparam logic [0:0] ELB_REG_SHADOW_TABLE [ELB_REG_NUM] = '{
@@ -4136,15 +4147,16 @@ package elb_reg_pkg;
       1'h0,  // 404 SCRUB_GRANULES
       1'h0,  // 405 SCRUB_CE
       1'h0,  // 406 SCRUB_UE
-      1'h0,  // 407 ECC_IRQ_STATUS
-      1'h0,  // 408 ECC_IRQ_ENABLE
-      1'h0,  // 409 ECC_LOG_CTRL
-      1'h0,  // 410 ECC_CNT[0]
-      1'h0,  // 411 ECC_CNT[1]
-      1'h0,  // 412 ECC_CNT[2]
-      1'h0,  // 413 ECC_CNT[3]
-      1'h0,  // 414 ECC_LAST_STATUS
-      1'h0   // 415 ECC_LAST_ADDR
+      1'h0,  // 407 SCRUB_AGE_LIMIT
+      1'h0,  // 408 ECC_IRQ_STATUS
+      1'h0,  // 409 ECC_IRQ_ENABLE
+      1'h0,  // 410 ECC_LOG_CTRL
+      1'h0,  // 411 ECC_CNT[0]
+      1'h0,  // 412 ECC_CNT[1]
+      1'h0,  // 413 ECC_CNT[2]
+      1'h0,  // 414 ECC_CNT[3]
+      1'h0,  // 415 ECC_LAST_STATUS
+      1'h0   // 416 ECC_LAST_ADDR
   };
 
 endpackage : elb_reg_pkg
