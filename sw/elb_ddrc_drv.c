@@ -232,3 +232,20 @@ int elb_ddrc_retime(const elb_ddrc_io_t *io, const elb_ddrc_timing_t *tm,
   wr(io, ELB_DDRC_PORT_EN_OFFSET, ports);
   return rc;
 }
+
+void elb_ddrc_scrub_start(const elb_ddrc_io_t *io, uint32_t first, uint32_t last,
+                          uint32_t interval, uint32_t age_limit)
+{
+  /* Off first: turned on again, the walk starts at SCRUB_START. */
+  wr(io, ELB_DDRC_SCRUB_INTERVAL_OFFSET, 0u);
+  wr(io, ELB_DDRC_SCRUB_START_OFFSET, first);
+  wr(io, ELB_DDRC_SCRUB_END_OFFSET, last);
+  wr(io, ELB_DDRC_SCRUB_AGE_LIMIT_OFFSET, FLD(age_limit, ELB_DDRC_SCRUB_AGE_LIMIT_VALUE));
+  wr(io, ELB_DDRC_SCRUB_INTERVAL_OFFSET, FLD(interval, ELB_DDRC_SCRUB_INTERVAL_VALUE));
+}
+
+void elb_ddrc_wb_config(const elb_ddrc_io_t *io, int enable, uint32_t quota)
+{
+  wr(io, ELB_DDRC_RMW_CTRL_OFFSET,
+     FLD(enable ? 1u : 0u, ELB_DDRC_RMW_CTRL_WB_EN) | FLD(quota, ELB_DDRC_RMW_CTRL_WB_QUOTA));
+}

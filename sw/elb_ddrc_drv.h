@@ -107,4 +107,16 @@ typedef struct {
 void elb_ddrc_stat_read(const elb_ddrc_io_t *io, int clear_live, uint32_t nports,
                         elb_ddrc_stat_t *st);
 
+/* Patrol scrubber (doc/units/ecc.rst, "Patrol scrubber"): reads the packed granule addresses
+ * first to last, one every interval core cycles (0: scrubber off). A read that has waited
+ * age_limit core cycles at the lowest priority is raised to normal priority at the read pool (0:
+ * never raised; under port read load a pass then has no time bound). The scrubber is stopped
+ * first, so the walk restarts at first. */
+void elb_ddrc_scrub_start(const elb_ddrc_io_t *io, uint32_t first, uint32_t last,
+                          uint32_t interval, uint32_t age_limit);
+
+/* Write-back of corrected reads: on or off, and the write data slots its requester may hold
+ * (at least the queue depth of 4 lets every queued write-back hold its slot). */
+void elb_ddrc_wb_config(const elb_ddrc_io_t *io, int enable, uint32_t quota);
+
 #endif /* ELB_DDRC_DRV_H */

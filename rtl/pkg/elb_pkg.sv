@@ -684,6 +684,8 @@ package elb_pkg;
 
   // Read-modify-write reads queued or in flight whose merge has not completed, at most.
   localparam int unsigned ELB_RMW_MAX = 4;
+  // Write-backs of corrected reads held by the ECC unit's queue (power of two), at most.
+  localparam int unsigned ELB_WB_DEPTH = 4;
 
   typedef struct packed {
     logic       wb_en;     // write back the corrected line of a correctable port or scrub read
@@ -720,6 +722,7 @@ package elb_pkg;
 
   typedef struct packed {
     logic [ELB_SCRUB_INT_W-1:0]  interval;    // core cycles from one read to the next, 0 = off
+    logic [ELB_SCRUB_INT_W-1:0]  age_limit;   // core cycles of waiting before escalation, 0 = off
     logic [ELB_SCRUB_ADDR_W-1:0] start_addr;  // first granule of the range
     logic [ELB_SCRUB_ADDR_W-1:0] end_addr;    // last granule of the range
     logic                        scrub_clr;   // SCRUB_CTRL.CLEAR: zero the scrub counts

@@ -723,6 +723,8 @@ module elb_regs_file
     // ECC scrubber and error log
     csr_o.scrub.interval =
         rw_val[ELB_REG_SCRUB_INTERVAL_IDX][ELB_REG_SCRUB_INTERVAL_VALUE_LSB +: ELB_SCRUB_INT_W];
+    csr_o.scrub.age_limit =
+        rw_val[ELB_REG_SCRUB_AGE_LIMIT_IDX][ELB_REG_SCRUB_AGE_LIMIT_VALUE_LSB +: ELB_SCRUB_INT_W];
     csr_o.scrub.start_addr = rw_val[ELB_REG_SCRUB_START_IDX];
     csr_o.scrub.end_addr = rw_val[ELB_REG_SCRUB_END_IDX];
     csr_o.scrub.irq_en =

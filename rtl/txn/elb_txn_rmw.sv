@@ -4,7 +4,8 @@
 // counters and status of read-modify-write and write-back.
 // Function: a partial write past its insertion stage and without WAW wait requests its RMW read
 //   (lowest entry first, at most ELB_RMW_MAX in wait); the request register and a scrub read
-//   compete for the read insertion slot reserved one cycle ahead (intl_slot_q); the merge-done
+//   compete for the read insertion slot reserved one cycle ahead (intl_slot_q), a scrub read
+//   waiting csr.scrub.age_limit cycles first (escalated, never into the reserve); the merge-done
 //   event of a slot sets its write's full flag. A write-back is offered to the write pool in a
 //   cycle without a port write; one that finds a queued write of its granule in its insertion
 //   stage is retired there (dropped).
@@ -191,15 +192,46 @@ module elb_txn_rmw #(
   // Read insertion slot of internal reads, reserved one cycle ahead
   // ------------------------------------------------------------------------------------------
   // A scrub read takes a slot only after a cycle without a port read offer and while more than
-  // the high-priority reserve of read entries is free, so it never goes ahead of a port read.
+  // the high-priority reserve of read entries is free, so it never goes ahead of a port read,
+  // until it has waited csr.scrub.age_limit cycles (escalated): then it claims the next slot
+  // even while port reads wait, goes before a pending RMW read, and keeps the last entry outside
+  // the reserve from port reads. It never takes a reserved entry: it enters only while more than
+  // the reserve is free in its insertion cycle.
+  localparam int unsigned AGE_W = elb_pkg::ELB_SCRUB_INT_W;
+
   logic intl_slot_q;
   logic req_next;
   logic scrub_claim;
   logic scrub_fire;
+  logic [AGE_W-1:0] scrub_age_q;
+  logic scrub_esc;
+  logic scrub_room;
+  logic scrub_first;
+  logic scrub_keep;
+  logic [RCNT_W-1:0] free_next;
+
+  assign scrub_esc = scrub_rd_valid_i && (csr_i.scrub.age_limit != '0)
+      && (scrub_age_q >= csr_i.scrub.age_limit);
+  assign scrub_room = (32'(rd_free_i) > 32'(csr_i.port.rd_hp_reserve));
+  assign scrub_first = scrub_esc && scrub_room;
+  assign scrub_keep = scrub_esc && (32'(rd_free_i) == 32'(csr_i.port.rd_hp_reserve) + 1);
+  // Free entries after this cycle's insertion (retirements aside): one insertion per cycle.
+  assign free_next = rd_free_i - RCNT_W'(intl_fire_o) - RCNT_W'(ins_rd_valid_i && port_rd_ready_o);
 
   assign req_next = req_load || (req_valid_q && !rmw_fire);
-  assign scrub_claim = scrub_rd_valid_i && !ins_rd_valid_i
-      && (32'(rd_free_i) > 32'(csr_i.port.rd_hp_reserve));
+  assign scrub_claim = scrub_rd_valid_i && !scrub_fire && ((!ins_rd_valid_i && scrub_room)
+      || (scrub_esc && (32'(free_next) > 32'(csr_i.port.rd_hp_reserve))));
+
+  // Cycles the offered scrub read has waited: cleared without an offer and when it is taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_age_q <= '0;
+    end else if (!scrub_rd_valid_i || scrub_fire) begin
+      scrub_age_q <= '0;
+    end else if (scrub_age_q != '1) begin
+      scrub_age_q <= scrub_age_q + AGE_W'(1);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,16 +246,16 @@ module elb_txn_rmw #(
   logic keep_last;
 
   assign keep_last = (|(wr_valid_i & ~wr_full_i & ~sent_q)) && (rd_free_i == RCNT_W'(1));
-  assign port_rd_ready_o = rd_ready_i && !intl_slot_q && !keep_last;
-  assign rmw_fire = intl_slot_q && rd_ready_i && req_valid_q;
-  assign scrub_rd_ready_o = intl_slot_q && rd_ready_i && !req_valid_q;
+  assign port_rd_ready_o = rd_ready_i && !intl_slot_q && !keep_last && !scrub_keep;
+  assign rmw_fire = intl_slot_q && rd_ready_i && req_valid_q && !scrub_first;
+  assign scrub_rd_ready_o = intl_slot_q && rd_ready_i && scrub_room && (!req_valid_q || scrub_esc);
   assign scrub_fire = scrub_rd_ready_o && scrub_rd_valid_i;
   assign intl_fire_o = rmw_fire || scrub_fire;
 
   always_comb begin
     intl_req_o = '0;
     intl_req_o.cls = elb_pkg::ELB_CLS_LOW;
-    if (req_valid_q) begin
+    if (req_valid_q && !scrub_first) begin
       // The RMW read belongs to its write's port and ID (statistics, interference monitor).
       intl_req_o.addr = req_addr_q;
       intl_req_o.port = req_port_q;
@@ -232,6 +264,7 @@ module elb_txn_rmw #(
       intl_src_o = elb_pkg::ELB_SRC_RMW;
     end else begin
       intl_req_o.addr = scrub_rd_addr_i;
+      intl_req_o.cls = scrub_esc ? elb_pkg::ELB_CLS_NORMAL : elb_pkg::ELB_CLS_LOW;
       intl_src_o = elb_pkg::ELB_SRC_SCRUB;
     end
   end
@@ -370,6 +403,11 @@ module elb_txn_rmw #(
   a_wb_late_new :
   assert property (@(posedge clk) disable iff (!rst_n) wb_late_q |-> (|wb_new))
   else $error("elb_txn_rmw: stale write-back without its insertion stage");
+
+  a_scrub_no_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scrub_fire |-> (32'(rd_free_i) > 32'(csr_i.port.rd_hp_reserve)))
+  else $error("elb_txn_rmw: scrub read takes a reserved high-priority entry");
 
   a_intl_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(rmw_fire && scrub_fire))
