@@ -865,19 +865,23 @@ Assertions
 The first record is held while valid and not cleared; the counts never decrease except at a clear;
 the interrupt level follows status and enable one cycle later.
 
-What was run (scrubber and error log)
--------------------------------------
+What was run (ECC unit)
+-----------------------
 
-On this revision: the unit testbench ``ecc_scrub`` (``make utest UTEST=ecc_scrub``, seeds 1 to 8,
-both configurations in each run; written by the scrubber's designer from this specification);
-the error-log section of ``ecc_error`` (first and last record, class, counts and interrupts of a
-CE, a UE, a planted address-mismatch and a planted poison pattern) in both configurations; the
-top-level ``scrub`` test (written by others from this specification) with the scrubber connected
-to the scrub port: in ``dashcam_lite`` it passes with seed 1 and fails with seeds 2 and 3, in
-``vision_main`` it fails with seed 1: one to five of its eight corrected granules are not written
-back within the first pass under its port traffic (the scrubber's pass completes and its counts
-agree with the log's), and in ``vision_main`` the read-modify-write unit's ``a_wait_bound``
-assertion later stops the run (the test's known-failure reasons). Not run: scrubbing with CA parity alerts (a scrub read replayed after an
+On this revision, each with seed 1: the top-level ``smoke``, ``ecc_error``, ``ecc_writeback``,
+``rmw_ue``, ``rmw_mix``, ``partial_write``, ``scrub``, ``bist_fail``, ``fault_inject_data``,
+``fault_inject``, ``fault_detect``, ``refresh_rmw``, ``ca_parity_replay`` and
+``idle_read_latency`` in ``dashcam_lite`` (all pass); in ``vision_main`` the same tests but
+``fault_detect``, with the two-stage decode and before the scrub escalation and the write-back
+queue (all pass but ``rmw_mix``, which misses its latency and rate figures as before, by one more
+cycle); the unit testbenches ``ecc_rmw`` (seeds 1 to 3) and ``ecc_scrub`` (seeds 1 and 2). With
+the queue, ``ecc_writeback`` writes back all eight corrected granules of its back-to-back reads
+(three with the one-granule holder) and counts exactly its eight racing write-backs in
+``WB_DROP_CNT``. Isolated-read latency beyond tRCD + CL: 14 / 14 core cycles (median / worst) in
+``vision_main``, 13 / 14 in ``dashcam_lite`` (13 / 13 and 13 / 13 with one decode stage).
+
+No top-level test programs ``SCRUB_AGE_LIMIT``: escalation and the pass bound are not tested by a
+test of the suite. Not run: scrubbing with CA parity alerts (a scrub read replayed after an
 alert may report its result twice through the scrub port; the scrubber ignores a result with no
 read in flight, but with two in flight it would count one result too many), scrubbing in power-down
 or self-refresh, the saturation of the 32-bit counts.

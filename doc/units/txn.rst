@@ -685,9 +685,9 @@ issue by the normal rules, so several partial writes are in *merged* state at on
 open row with idle queues, the core cycles from the write's insertion to its merged write's column
 grant are: insertion stage 1, request register 1, RMW read insertion 1 and its empty-bank
 candidate 1, bank request and command pick 2, read issue to data ``(col_phase + rddata_en) / R +
-tphy_rdlat`` (about 8 in ``vision_main``, model default), read-data align 1 and decode 1, merge 4,
-candidate of the merged write 3 (stage 1, stage 2, shown), pick 2: about 26 core cycles, so with 4
-in flight at most about one RMW per 6.5 core cycles to open rows. These figures are the design's
+tphy_rdlat`` (about 8 in ``vision_main``, model default), read-data align 1 and decode 2
+(``ELB_DEC_LAT``), merge 4, candidate of the merged write 3 (stage 1, stage 2, shown), pick 2: about
+27 core cycles, so with 4 in flight at most about one RMW per 6.75 core cycles to open rows. These figures are the design's
 estimate; no test measures them yet.
 
 Uncorrectable RMW read. The merge poisons the slot (``doc/units/ecc.rst``, "Poison");

@@ -97,8 +97,8 @@ may hold none); every test trains at bring-up; every figure names the command th
 | DFI read-slot use, one port streaming 256 B reads | >= 90 % | 62.50 % (MISS: port bound 62.5 %) | 0 of 17 due | `make test CFG=vision_main TEST=stream_rd SEED=1` |
 | DFI read-slot use, two ports streaming 256 B reads | >= 90 % | 93.88 % | 19 of 17 due | `make test CFG=vision_main TEST=stream_rd SEED=1` |
 | same, dashcam_lite (one port / two ports) | >= 90 % | 60.12 % (MISS, port bound) / 94.89 % | 7 / 8 of 8.5 due | `make test CFG=dashcam_lite TEST=stream_rd SEED=1` |
-| isolated read to an idle bank, first beat beyond tRCD + CL (median / worst) | <= 16 core cycles | 13 / 13 | 9 | `make test CFG=vision_main TEST=idle_read_latency SEED=1` |
-| same, dashcam_lite | <= 16 core cycles | 13 / 13 | 6 | `make test CFG=dashcam_lite TEST=idle_read_latency SEED=1` |
+| isolated read to an idle bank, first beat beyond tRCD + CL (median / worst) | <= 16 core cycles | 14 / 14 | 9 | `make test CFG=vision_main TEST=idle_read_latency SEED=1` |
+| same, dashcam_lite | <= 16 core cycles | 13 / 14 | 6 | `make test CFG=dashcam_lite TEST=idle_read_latency SEED=1` |
 | DQ utilization, camera mix (firmware address map) | >= 70 % | 80.36 % | 12 of 17 due | `make test CFG=vision_main TEST=cam_mix SEED=3` |
 | row-hit rate, camera mix | | 78.01 % | 12 | `make test CFG=vision_main TEST=cam_mix SEED=3` |
 | DQ utilization, camera mix with the reset address map (no map programming) | >= 70 % | 69.81 % (MISS) | 12 of 17 due | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_MAP_RESET +DV_CAM_LAYOUT=0"` |
@@ -107,7 +107,7 @@ may hold none); every test trains at bring-up; every figure names the command th
 | source grouping: row-hit rate FR-FCFS / grouping, mean same-source run | | 96.97 % / 96.97 %, run 1.00 -> 2.74 (cap 4) | 12 (whole run) | `make test CFG=vision_main TEST=grouping SEED=1` |
 | worst normal read under continuous writes (drain limits 16 writes, 64 cycles), reads overlapping a refresh excepted | within the bound of doc/units/txn.rst | 94 against 139 core cycles (32 without writes; 11 reads overlapping a refresh excepted) | | `make test CFG=vision_main TEST=drain_read_wait SEED=1` |
 | LOW port with a read reservation of 1.05 GB/s, other ports saturating (regulator on / off) | >= reservation | 1.737 / 1.375 GB/s | 52 (whole run) | `make test CFG=vision_main TEST=min_bw SEED=1` |
-| read-modify-write, insertion to the merged write's grant / rate to open rows | about 26 cycles / one per 6.5 cycles (specification's estimate) | 29 / one per 7.84 cycles (MISS) | | `make test CFG=vision_main TEST=rmw_mix SEED=1` |
+| read-modify-write, insertion to the merged write's grant / rate to open rows | about 27 cycles / one per 6.75 cycles (specification's estimate) | 30 / one per 8.28 cycles (MISS) | | `make test CFG=vision_main TEST=rmw_mix SEED=1` |
 | training (write leveling, read gate, read eye; 128 taps each, all lanes in parallel) | every lane within one tap of the true delay | met on every lane, 8,174 core cycles from the start to the interrupt | | `make test CFG=vision_main TEST=training SEED=1` |
 | back-to-back column commands to alternate bank groups at tCCD_S | one per core cycle | 8000 in 8000 cycles | | `make utest UTEST=cmd_sched SEED=1` |
 
@@ -159,8 +159,10 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   (-773.9 ps on the scheduler branch; second attempt at this clock, the first did not complete).
   The fixes are register stages in the column-grant to candidate to bank-machine to command-pick
   loop and in the read pick's stage 2 (each a cycle that the specifications of the transaction
-  scheduler, bank machines and command scheduler must take first), and in the ECC decoder's path
-  into the return buffers' macros.
+  scheduler, bank machines and command scheduler must take first). The ECC decoder's path into
+  the return buffers' macros now starts at the second of two decode registers; a unit synthesis
+  of `elb_ecc` at vision_main (`syn/unit_synth.sh`, slow corner, no wires) gives 759 ps for stage
+  1 and 794 ps for stage 2 against 2,500 ps; `make synth` has not been run on it.
 - Transaction scheduler area at vision_main: 416,028 cells (411,451 on the scheduler branch), of
   which about 130,000 are the per-bank candidate bit reads (time stamp and five bits read by index
   from 96 entries for 32 banks) and about 125,000 the two picks; the index form keeps payloads out,
@@ -178,21 +180,32 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
 - Camera mix with the register reset map (no map programming) reaches 69.81 % against 70 % with
   refresh on (second attempt at the figure; 68.63 % before); with the firmware map 80.36 %.
   `cam_mix` prints one map per run (the reset map by plusarg).
-- Read-modify-write misses the specification's estimate (29 against about 26 core cycles per RMW
-  to an open row, one per 7.84 against one per 6.5 cycles with four in flight): `rmw_mix` fails in
-  vision_main on those bounds only (every beat passes); dashcam_lite prints 29 and one per 8.53.
+- Read-modify-write misses the specification's estimate (30 against about 27 core cycles per RMW
+  to an open row, one per 8.28 against one per 6.75 cycles with four in flight; the two-stage ECC
+  decode added one cycle to both the measurement and the estimate): `rmw_mix` fails in
+  vision_main on those bounds only (every beat passes; the test still compares with the earlier
+  estimate of 26 and 6.5); dashcam_lite prints 30 and one per 8.78.
 - Read-modify-write: an uncorrectable read inside a read-modify-write poisons the granule and
   raises ECC_UE, but the write's B response was already OKAY (writes are posted).
-- Write-back of corrected data holds one granule at a time: a corrected read arriving while it is
-  busy is not written back (counted in WB_DROP_CNT); a later read or scrub pass corrects it.
+- Write-back of corrected data queues four granules: a corrected read arriving while all four
+  entries are in use is not written back (counted in WB_DROP_CNT); a later read or scrub pass
+  corrects it. WB_DROP_CNT may lag a drop by a few cycles (the queue reports its drops one per
+  cycle, never in the cycle of a drop in the write pool's insertion stage).
 - A read-modify-write whose read is declared lost by the DFI read watchdog leaves its write pending
   until software re-initializes; a scrub read inside a CA parity alert window can report its
   result twice (the scrubber's counts then differ by one; not run).
 - Read-modify-write reads and write-backs are counted in the per-port statistics and the
   interference monitor of the port they serve; scrub reads in those of port 0.
-- Under a steady port read load a scrub read may wait indefinitely (lowest priority, best effort);
-  the programmed interval is a minimum spacing, not a guarantee. Scrub reads wake ranks from
-  power-down and self-refresh.
+- With `SCRUB_AGE_LIMIT` = 0 (its reset value) a scrub read may wait indefinitely under a steady
+  port read load (lowest priority, best effort). With a limit the pass bound of doc/units/ecc.rst
+  holds only while high-priority port reads do not keep the read pool's reserve full, and it
+  takes the read pool's worst service time as given (the transaction scheduler's specification
+  states its parts, not one closed figure). No top-level test programs `SCRUB_AGE_LIMIT` yet, so
+  escalation and the bound are not tested in CI. Scrub reads wake ranks from power-down and
+  self-refresh.
+- `elb_ecc_dec` (one beat decoded in one cycle) is instantiated only by the `ecc_rmw` unit
+  testbench; the design uses its two parts, `elb_ecc_enc` and `elb_ecc_cor`, in the two decode
+  stages.
 - Training trains the first enabled rank only (the PHY's taps are per byte lane, so every rank
   uses them); the sweeps are serial and fixed (3 steps x 128 taps, one MPR read in flight, no early
   end); a CA parity alert during training is not handled (an MPR read lost that way times out and
@@ -237,8 +250,8 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   whole rank to be idle; bank commands wait three cycles after a maintenance command of their
   rank); the RDA/WRA-to-ACT bound may be up to two cycles longer than DDR4 needs; the training MPR
   read loads no column timer (the sequencer waits for each burst). The isolated-read path takes
-  one cycle more than the architecture's budget line for the command pick (measured total 13
-  beyond tRCD + CL, target 16).
+  one cycle more than the architecture's budget line for the command pick (measured total 14
+  beyond tRCD + CL in vision_main with the two-stage ECC decode, target 16).
 - `elb_txn_sched` is 1,004 lines, above the coding standard's 600, though most of it is
   declarations and port connections of its submodules (its own logic is the time stamp, the
   retirement decode, per-entry eligibility and the insertion muxes of internal requests).
