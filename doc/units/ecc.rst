@@ -15,16 +15,18 @@ in the wrong position, decodes as uncorrectable. It has two fixed-latency pipeli
 * encode, on the DFI write path: write data from the write data SRAM (``elb_wrd_t``) to the coded
   burst with byte masks (``elb_wrd_coded_t``), ``ELB_ENC_LAT`` = 1 register stage;
 * decode, on the DFI read path: raw burst (``elb_rd_raw_t``) to the corrected granule for the
-  return buffers (``elb_rd_fill_t``), ``ELB_DEC_LAT`` = 1 register stage, with the CE/UE fault
-  pulses and the ECC log record.
+  return buffers (``elb_rd_fill_t``), ``ELB_DEC_LAT`` = 2 register stages (stage 1: the syndrome
+  of every beat, with the address folding; stage 2: correct, classify and log), with the CE/UE
+  fault pulses and the ECC log record.
 
 It also holds the patrol scrubber (``elb_ecc_scrub``), which walks a programmed range of granules
 with reads of the lowest priority, and the error log (``elb_ecc_log``), which keeps the first and
 the last error record, counts per error class and the unit's interrupts. Beside them, the
 read-modify-write merge pipeline (``elb_ecc_rmw``) merges the decoded line of a read-modify-write
-read with the new bytes of its write's slot, and the write-back capture (``elb_ecc_wb``) keeps the
-corrected line of a correctable read until the write-back requester has written it into a slot
-(section "Read-modify-write merge", "Write-back of corrected data").
+read with the new bytes of its write's slot, and the write-back queue (``elb_ecc_wb``) keeps the
+corrected lines of up to four correctable reads until the write-back requester has written each
+into a slot and offered it to the write pool (section "Read-modify-write merge", "Write-back of
+corrected data").
 
 Modules
 ~~~~~~~
@@ -36,11 +38,19 @@ module             function
                    ``fold_check`` (address and beat contribution to the check bits), the
                    elaboration check of the code
 ``elb_ecc_enc``    combinational encoder of one beat: data, fold contribution and poison in, 8 check
-                   bits out. Used by the write path, by the decoder and by the boot self-test
-``elb_ecc_dec``    combinational decoder of one beat: syndrome, single-error correction, CE/UE
-``elb_ecc``        the unit: 8 encoders and 8 decoders (one per beat), the pipeline registers,
-                   masks, ``csr.init.ecc_en``, fault pulses and the log record, the write-data
-                   error injection, the inputs of the boot self-test
+                   bits out. Used by the write path and by decode stage 1 (the syndrome is the
+                   recomputed check bits XOR the received ones)
+``elb_ecc_cor``    combinational correction of one beat from its data and registered syndrome
+                   (decode stage 2): single-error correction, CE/UE
+``elb_ecc_dec``    the two decode stages of one beat without the register between them
+                   (``elb_ecc_enc`` for the syndrome, ``elb_ecc_cor``): a beat decoded in one
+                   cycle, for the merge unit testbench
+``elb_ecc_dpipe``  the two-stage decode pipeline of a granule: stage 1 the 8 syndromes with the
+                   address fold, stage 2 correction, granule class, error class, fault pulses
+                   and the log record, and the self-test's decode result
+``elb_ecc``        the unit: 8 encoders (one per beat) with the encode register and masks, the
+                   decode pipeline, the write-data error injection, the inputs of the boot
+                   self-test, the merge pipeline and the write-back capture
 ``elb_ecc_bist``   ECC boot self-test sequencer: drives the encoder and decoder inputs of
                    ``elb_ecc`` with known patterns and injected errors, checks the results
 ``elb_ecc_scrub``  patrol scrubber: address walk, read rate, reads in flight, pass and error counts
@@ -48,9 +58,9 @@ module             function
 ``elb_ecc_rmw``    read-modify-write merge pipeline: arming per slot, the decoded-line FIFO, the
                    slot read through the data buffers' merge port, the per-byte merge, the merged
                    write and the merge-done event to the transaction scheduler
-``elb_ecc_wb``     write-back capture: the corrected line and address of a correctable port or
-                   scrub read, the in-flight write check, the slot request and data write of the
-                   write-back requester
+``elb_ecc_wb``     write-back queue: the corrected lines and addresses of up to ``ELB_WB_DEPTH``
+                   correctable port or scrub reads, the in-flight write check, the slot requests,
+                   data writes and offers of the write-back requester, the count of lost ones
 =================  ================================================================================
 
 Codes
@@ -267,8 +277,8 @@ Read path (decode)
 ``dec_valid_i`` / ``dec_i`` (``elb_rd_raw_t``: ``src``, ``port``, ``buf_idx``, ``addr``, 8 coded
 beats) from the DFI read path, one burst per cycle at most, no backpressure. ``dec_valid_o`` /
 ``dec_o`` (``elb_rd_fill_t``: ``src``, ``port``, ``buf_idx``, ``ce``, ``ue``, ``data``) follow
-exactly ``ELB_DEC_LAT`` = 1 cycle later (registered), together with ``flt_ce_o``, ``flt_ue_o`` and
-``ecc_log_o``. ``src`` (``elb_pkg::elb_src_e``) is the read's source: ``ELB_SRC_PORT`` (a port
+exactly ``ELB_DEC_LAT`` = 2 cycles later (two register stages, below), together with
+``flt_ce_o``, ``flt_ue_o`` and ``ecc_log_o``. ``src`` (``elb_pkg::elb_src_e``) is the read's source: ``ELB_SRC_PORT`` (a port
 read: the return buffer takes the granule), ``ELB_SRC_RMW`` (a read-modify-write read:
 ``buf_idx`` is its write's slot; the merge pipeline takes it), ``ELB_SRC_SCRUB`` (a patrol scrub
 read: only the scrub result and the write-back capture take it). Internal reads never enter a
@@ -278,6 +288,28 @@ log record by the rules below.
 * ``csr.init.ecc_en`` = 1: decoding as above.
 * ``csr.init.ecc_en`` = 0: the data bits pass uncorrected, ``ce`` = ``ue`` = 0, no fault pulse and
   no log record.
+
+``csr.init.ecc_en`` is sampled with the burst into stage 1 and travels with it, so a burst is
+decoded by the enable of the cycle it entered the decoder.
+
+Decode stages
+~~~~~~~~~~~~~
+
+==========  ==================================================================================
+stage       register contents (all with enables, only the valid bits reset)
+==========  ==================================================================================
+1           per beat the syndrome ``s[b] = H_d * d'[b] XOR c'[b] XOR fold(addr, b)`` (8 x 8 bits)
+            and the received data bits; ``src``, ``port``, ``buf_idx``, ``addr``; the sampled
+            ``ecc_en``; valid (reset), self-test valid (reset)
+2           the corrected granule with ``ce``, ``ue`` (``dec_o``), ``dec_valid_o``, the fault
+            pulses and ``ecc_log_o`` (reset); the self-test's class and corrected data
+==========  ==================================================================================
+
+Stage 2 decides from the registered syndromes alone: the compare with the 64 data columns and the
+8 check columns, the correcting XOR, the granule OR of the beat classes, the poison and fold-space
+tests of the error class and the first-beat select of the log. The address of a burst is
+registered with stage 1 and is the address of the log record; the write-back capture takes the
+address that stage 2 passes on with the fill (section "Write-back of corrected data").
 
 Fault pulses and log record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -324,7 +356,8 @@ A poisoned granule read at a wrong address has ``P`` XOR a fold contribution in 
 lies in ``S``: it is classed ``ADDR``, not ``POISON``.
 
 Outside the pulse cycle all fields of ``ecc_log_o`` are 0. The error log (``elb_ecc_log``, below)
-keeps the records and counts. From the raw burst to the fault pulse the latency is one cycle.
+keeps the records and counts. From the raw burst to the fault pulse the latency is two cycles
+(``ELB_DEC_LAT``).
 
 Read-modify-write merge (``elb_ecc_rmw``)
 -----------------------------------------
@@ -415,26 +448,79 @@ Write-back of corrected data (``elb_ecc_wb``)
 ---------------------------------------------
 
 A port or scrub read (``src`` ``ELB_SRC_PORT`` or ``ELB_SRC_SCRUB``) whose granule is CE schedules
-a write-back of the corrected line when ``RMW_CTRL.WB_EN`` is set. An RMW read needs none: its
-write rewrites the whole granule.
+a write-back of the corrected line when ``RMW_CTRL.WB_EN`` is set and ``RMW_CTRL.WB_QUOTA`` is
+not 0. An RMW read needs none: its write rewrites the whole granule. Never for an uncorrectable
+read.
 
-* **Capture**: one line and its address (``dec_i.addr``, registered with the fill) are held; a CE
-  fill while the holder is busy or write-back is disabled is not written back (counted as dropped).
-* **In-flight check**: a write of the granule issued between the read's column command and the
-  capture may have overwritten it, so the corrected line would be stale. The capture keeps a
-  mirror of the DFI read path's in-flight FIFO (32 entries: the address of every read issued to
-  the DFI, in issue order, popped with each completed burst, discarded or not, and emptied by its
-  flush); a write column command marks every mirror entry of its address dirty. A read whose entry
-  is dirty when it completes, or whose address a write column command names in the two cycles to
-  its fill, is not written back (dropped). After the capture, a write column command to the
-  captured address drops the held line before its slot is granted and marks the write-back stale
-  after it; the transaction scheduler retires a stale write-back in its insertion stage.
-* **Slot and data**: the holder requests a write slot from the data buffers' internal write
-  requester (quota ``RMW_CTRL.WB_QUOTA``), writes the line into it with all strobes set, then
-  offers the write to the write pool (``doc/units/txn.rst``, "Write-back requester"), which
-  inserts it at a lower priority than port writes and drops it when a write to the same granule
-  is queued at its insertion stage.
-* Never for an uncorrectable read.
+Queue
+~~~~~
+
+The capture keeps up to ``ELB_WB_DEPTH`` = 4 write-backs (``elb_pkg``) in a queue in capture order.
+Each entry holds the corrected line, its address (the fill's address from decode stage 2), the
+port of the read (0 for a scrub read) and, once granted, its write slot, and is in one of the
+states
+
+==========  ===================================================================================
+state       meaning and transition
+==========  ===================================================================================
+*held*      captured, no slot yet. The oldest held entry requests a write slot from the data
+            buffers' internal write requester (quota ``RMW_CTRL.WB_QUOTA``); the grant moves it
+            to *slotted*.
+*slotted*   the entry holds its slot; the oldest slotted entry writes its line into the slot
+            with all strobes set (valid/ready to the data buffers); the transfer moves it to
+            *written*.
+*written*   the oldest entry of the queue, once written, is offered to the write pool
+            (``doc/units/txn.rst``, "Write-back requester"); the transfer frees the entry.
+*dropped*   a write column command named its address while it was *held*: it leaves in order,
+            one entry per cycle at each stage, without a slot, a data write or an offer.
+==========  ===================================================================================
+
+The three stages work in queue order, each on its own oldest entry, so several entries hold slots
+at once: up to ``min(ELB_WB_DEPTH, WB_QUOTA)`` (the quota counts every slot the requester holds,
+also those of write-backs already in the write pool; ``WB_QUOTA`` resets to 4, the queue depth).
+One write-back enters the write pool per cycle at most.
+
+Capture and drops
+~~~~~~~~~~~~~~~~~
+
+* **Capture**: a CE fill of a port or scrub read is captured into a free entry when write-back is
+  on, the in-flight check below finds no newer write, and no *live* entry (held, slotted or
+  written, not stale) has its address. A fill whose address a live entry already has is not
+  captured and not counted: that entry writes back the same corrected line (a write of the granule
+  between the two reads would have dropped it or made it stale, so it would not be live).
+* **Queue full**: a CE fill that would be captured while all ``ELB_WB_DEPTH`` entries are in use
+  (dropped entries included until they leave) is not written back; this is the only drop for want
+  of room.
+* **In-flight check** (a newer write before the capture): a write of the granule issued between
+  the read's column command and the capture may have overwritten it, so the corrected line would
+  be stale. The capture keeps a mirror of the DFI read path's in-flight FIFO (32 entries: the
+  address of every read issued to the DFI, in issue order, popped with each completed burst,
+  discarded or not, and emptied by its flush); a write column command marks every mirror entry of
+  its address dirty. A read whose entry is dirty when it completes, or whose address a write
+  column command names in the ``1 + ELB_DEC_LAT`` = 3 cycles to its fill (the DFI read path's
+  output register and the two decode stages), is not written back (dropped).
+* **Newer write after the capture**, for every entry of the queue: each entry compares its
+  address with every write column command. A *held* entry it names is *dropped*; a *slotted* or
+  *written* entry it names is marked stale (also in the cycle of the offer's transfer), and the
+  transaction scheduler retires a stale write-back in its insertion stage and frees its slot. A
+  write to the granule that is queued in the write pool (not yet issued) when the write-back is
+  inserted drops it there (WAW compare of the insertion stage). Writes inserted after the
+  write-back wait for it (WAW), so a write-back never overwrites a newer write.
+
+``WB_DROP_CNT`` counts every write-back not written for these reasons: a CE fill refused for a
+full queue or by the in-flight check, an entry *dropped* while held, and the write-backs the
+transaction scheduler retires (stale or WAW). The queue reports its own drops on ``lost_o``, one pulse
+per cycle, never in the cycle after an offer's transfer (the cycle in which the transaction
+scheduler may retire that write-back, which the same counter counts); drops that meet in one cycle
+(a refused fill and a dropped entry) or wait for such a cycle are kept in a pending count (at most
+``ELB_WB_DEPTH + 2``), so each drop is counted once and ``WB_DROP_CNT`` may lag its cause by a few
+cycles. ``RMW_STATUS.WB_PEND`` is 1 while some entry is
+in use.
+
+Timing: a capture in the cycle of its fill (the entry is used from the next cycle); slot request
+from the next cycle; the stages are registered states per entry and three in-order pointers, the
+data and offer multiplexers select one of 4 entries by pointer; each entry's address compare
+(28 bits) with the issued write and with the fill is one compare per entry.
 
 Pipeline, rates and timing
 --------------------------
@@ -443,17 +529,29 @@ Pipeline, rates and timing
 path                                  depth and rate
 ====================================  =======================================================
 ``enc_valid_i`` -> ``enc_valid_o``    1 cycle (``ELB_ENC_LAT``), 1 burst per cycle
-``dec_valid_i`` -> ``dec_valid_o``    1 cycle (``ELB_DEC_LAT``), 1 burst (8 beats) per cycle
+``dec_valid_i`` -> ``dec_valid_o``    2 cycles (``ELB_DEC_LAT``), 1 burst (8 beats) per cycle
 RMW fill -> ``done_valid_o``          4 cycles with a free read port, 1 merge per 2 cycles
 ====================================  =======================================================
 
-The decode stage is the ``ECC correct`` part of the "read-data align and ECC correct" stage of the
-isolated-read budget (2 cycles with the DFI read-data aligner). Critical path (decode): the XOR
-tree of the largest row (30 data bits, the check bit and the fold contribution: 32 inputs, 5 XOR
-levels) in parallel with the 28-input address fold tree (5 levels), one XOR, the 8-bit compares
-against the 72 columns (3 levels), the correcting XOR, then the granule OR of 8 beats and the
-first-beat select for the log (3 to 4 levels) into the output registers: about 16 gate levels,
-well inside 2.5 ns at the ASAP7 slow corner. The encoder is one XOR tree of 32 inputs per check bit.
+The two decode stages are the "two-stage ECC decode" part of the stage "read-data align and
+two-stage ECC decode" of the isolated-read budget (3 cycles with the DFI read-data aligner's
+output register). The decoder adds ``ELB_DEC_LAT`` = 2 cycles to every read, nothing else.
+
+Critical paths (decode), each ending in a register:
+
+* stage 1: the bypass of the boot self-test's input (a 2:1 select), then per check bit the XOR
+  tree of the largest row (30 data bits and the received check bit: 31 inputs, 5 XOR levels) in
+  parallel with the 28-input address fold tree (5 levels), and one XOR with the constant beat
+  fold: about 7 gate levels into the syndrome register;
+* stage 2: the 8-bit compares of the registered syndrome against the 64 data columns and 8 check
+  columns (3 levels), the correcting XOR and the ECC-enable select into the data register; in
+  parallel the beat class (an OR of 72 compares, 3 levels), the granule OR over 8 beats, the
+  poison and fold-space tests and the first-beat select of the log syndrome (3 to 4 levels): about
+  8 to 10 gate levels into the output registers.
+
+The return buffers' RAM write (``doc/units/dbuf.rst``) starts at the stage 2 register, so no
+decode logic is in the path into the RAM macros. The encoder is one XOR tree of 32 inputs per
+check bit.
 
 Parameters and elaboration checks
 ---------------------------------
@@ -463,30 +561,36 @@ Parameters and elaboration checks
 ``dq_data_w`` of 32 or 64, the struct widths against the configuration, at most 62 fold bits, and
 the code itself (``elb_ecc_pkg::code_ok``: data columns distinct, of odd weight three or more,
 outside ``S``; fold columns distinct, nonzero, inside ``S``; ``P`` inside ``S``, of odd weight and
-not a fold column). ``elb_ecc_enc`` and ``elb_ecc_dec``: ``DATA_W`` of 32 or 64.
+not a fold column). ``elb_ecc_enc``, ``elb_ecc_cor`` and ``elb_ecc_dec``: ``DATA_W`` of 32 or 64.
+``elb_ecc_dpipe`` and ``elb_ecc``: ``ELB_DEC_LAT`` = 2 (the stages are built for it).
 
 Reset
 -----
 
-``rst_n`` clears ``enc_valid_o``, ``dec_valid_o``, the fault pulses and ``ecc_log_o`` (all fields),
-the merge pipeline's arming bits, FIFO, stage valids and done pulse, and the write-back capture's
-state, stale mark and in-flight mirror (valid and dirty bits, pointers). The data registers
+``rst_n`` clears ``enc_valid_o``, the stage 1 valid bits, ``dec_valid_o``, the fault pulses and
+``ecc_log_o`` (all fields),
+the merge pipeline's arming bits, FIFO, stage valids and done pulse, and the write-back queue's
+entry states, stale marks, pointers, entry count and pending lost count, and the in-flight
+mirror (valid and dirty bits, pointers). The data registers
 (lines, addresses, slots) have enables and no reset.
 
 Assertions
 ----------
 
-``elb_ecc_enc`` and ``elb_ecc_dec`` are combinational and have no clock; their properties are
-asserted at the end of ``elb_ecc``: per beat, CE and UE never both set, a correction inverts at
-most one data bit, and data changes only with a CE; per granule, ``ce`` and ``ue`` never both set;
-``flt_ce_o`` / ``flt_ue_o`` only with ``dec_valid_o``, never together and equal to the granule's
-``ce`` / ``ue``; ``ecc_log_o.valid`` exactly with a fault pulse; no fault pulse for a granule read
-while ``ecc_en`` was 0; ``enc_valid_o`` and ``dec_valid_o`` exactly one cycle after their inputs;
-every granule the encoder takes has all strobes set unless its slot read had a parity error
-(``a_enc_full``). ``elb_ecc_rmw``: no FIFO overflow, merge-read data exactly one cycle after each
-read, a merge only with a FIFO head, the read request held until ready, no slot armed twice.
-``elb_ecc_wb``: a completed burst always has a mirror entry, the mirror never overflows, the slot
-write held until ready, a slot grant only with a request.
+``elb_ecc_enc``, ``elb_ecc_cor`` and ``elb_ecc_dec`` are combinational and have no clock; the
+decode properties are asserted at the end of ``elb_ecc_dpipe``: per beat, CE and UE never both
+set, a correction inverts at most one data bit, and data changes only with a CE; per granule,
+``ce`` and ``ue`` never both set; ``flt_ce_o`` / ``flt_ue_o`` only with ``dec_valid_o``, never
+together and equal to the granule's ``ce`` / ``ue``; ``ecc_log_o.valid`` exactly with a fault
+pulse; no fault pulse for a granule read while ``ecc_en`` was 0; ``dec_valid_o`` exactly two
+cycles after ``dec_valid_i``; never a read and a self-test burst together. At the end of
+``elb_ecc``: ``enc_valid_o`` exactly one cycle after ``enc_valid_i``; every granule the encoder
+takes has all strobes set unless its slot read had a parity error (``a_enc_full``); no traffic
+during the self-test. ``elb_ecc_rmw``: no FIFO overflow, merge-read data exactly one cycle after
+each read, a merge only with a FIFO head, the read request held until ready, no slot armed twice.
+``elb_ecc_wb``: a completed burst always has a mirror entry, the mirror never overflows, every
+fill follows its decoder input by two cycles, the slot write held until ready, a slot grant only
+with a request.
 
 Scrubber connection
 -------------------
@@ -505,10 +609,12 @@ Error injection and boot self-test
 * Boot self-test (``elb_ecc_bist``, started by the init sequencer with ``bist_start_i``): while it
   runs it replaces both inputs of the datapath, so the real encoders and decoders are tested; its
   bursts raise no ``enc_valid_o``, ``dec_valid_o``, fault pulse or log record, and it needs the
-  normal inputs idle (assertion ``a_bist_alone``; true during initialization). 16 steps of 4
-  cycles: four patterns (zeros, ones, 0xAA.., 0x55..) at step-dependent addresses, each clean, with
-  one data bit, one check bit and two data bits of one beat inverted between encoder and decoder;
-  the decoder's class is taken before ``csr.init.ecc_en``. ``bist_done_o``, ``bist_fail_o``,
+  normal inputs idle (assertion ``a_bist_alone``; true during initialization). 16 steps of
+  ``2 + ELB_DEC_LAT`` = 4 cycles (the pattern into the encoder; the registered coded burst, with
+  the step's error bits inverted, into decode stage 1; stage 2; the compare of the stage 2
+  result), 64 cycles in all: four patterns (zeros, ones, 0xAA.., 0x55..) at step-dependent
+  addresses, each clean, with one data bit, one check bit and two data bits of one beat inverted
+  between encoder and decoder; the decoder's class is taken before ``csr.init.ecc_en``. ``bist_done_o``, ``bist_fail_o``,
   ``bist_step_o`` (first failing step) and ``flt_bist_o`` (one pulse at the first mismatch).
 
 Patrol scrubber (``elb_ecc_scrub``)
@@ -598,10 +704,59 @@ takes at least ``G * N`` cycles; for the whole ``vision_main`` capacity (``2^28`
 24 hours at 400 MHz, ``N`` = 128,000 (one read per 320 us, under 0.001 % of the read slots).
 
 A new read is offered only while ``hold_i`` is low, the scrubber is on, fewer than two reads are in
-flight and the rank of ``cur`` is enabled. Each offered read waits in the read pool behind every
-port read (lowest priority), so traffic and refresh delay it, never the reverse. Scrub reads are
-queued requests like any other: a rank in power-down or self-refresh wakes for them, so a short
-interval keeps idle ranks awake.
+flight and the rank of ``cur`` is enabled. An offered read enters the read pool at the lowest
+priority: it takes only an insertion cycle in which no port read was waiting, so port traffic
+delays it, never the reverse, until it escalates (below). Scrub reads are queued requests like
+any other: a rank in power-down or self-refresh wakes for them, so a short interval keeps idle
+ranks awake.
+
+Escalation and the pass bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``SCRUB_AGE_LIMIT`` = ``L`` (core cycles, 24 bits, reset 0 = off). A scrub read offered in cycle
+``o`` and not taken by cycle ``o + L - 1`` is **escalated** from cycle ``o + L`` until it is
+taken: it is raised to normal priority at the read pool's insertion (the transaction scheduler's
+scrub port, ``doc/units/txn.rst``, "Read-pool insertion slot"): it claims the next internal
+insertion slot even while a port read waits, ahead of a pending read-modify-write read, and while
+exactly ``RD_HP_RESERVE + 1`` read entries are free port reads wait for it, so that the last
+entry outside the high-priority reserve goes to it. It never takes a reserved high-priority entry:
+it enters only while more than ``RD_HP_RESERVE`` entries are free. It enters with class
+``NORMAL``. In the pool every scrub read ranks as a normal read from its insertion: the pool's
+pick has no level below normal (its levels are priority, grouping and row hit, and a scrub read is
+never ``prio`` by its class), so a scrub read in the pool older than ``L`` is already at normal
+priority there and the promotion timer applies to it as to any read.
+
+Taken together: an escalated read is in the read pool at the latest one cycle after the first
+cycle from ``o + L`` on in which more than ``RD_HP_RESERVE`` read entries are free.
+
+Bound on a pass, with ``L`` > 0 and ``hold_i`` low throughout, for a pass of ``G`` granules
+(``G = SCRUB_END - SCRUB_START + 1`` within enabled ranks) at ``SCRUB_INTERVAL`` = ``I``:
+
+* ``T``: the worst time from a scrub read's insertion into the read pool to its result at the
+  scrub port: the read pool's worst service time of a normal read (``doc/units/txn.rst``: the
+  promotion timer, the read-wait bound of a write drain, refresh) plus the read latency from its
+  column command (command path, CL, DFI read path and the ``ELB_DEC_LAT`` = 2 decode stages).
+* ``Φ``: the longest run of consecutive cycles in which at most ``RD_HP_RESERVE`` read entries are
+  free. Every read in the pool retires within the pool's worst service time, so ``Φ`` is at most
+  that time unless high-priority (``HIGH``, ``REG``) port reads refill the reserve as it frees;
+  while they keep it full no normal read, port or scrub, can enter (the reserve is theirs), and
+  the bound does not hold for that time.
+
+Read ``k`` of the pass is offered at ``o_k`` and taken at ``x_k <= o_k + L + Φ + 1``. The next
+offer comes at ``o_(k+1) <= x_k + max(I, T + 1)`` (the interval from the transfer; the room in
+flight, two reads, once the result of read ``k - 1``, taken before ``x_k``, has returned). So
+consecutive scrub reads are taken at most ``D = max(I, T + 1) + L + Φ + 1`` cycles apart, and a
+pass completes (the result of its last read) within
+
+::
+
+   T_pass <= G * (max(I, T + 1) + L + Φ + 1) + T
+
+core cycles of the offer of its first read. Example (``vision_main``, whole capacity ``G = 2^28``,
+``I`` = 128,000, ``L`` = 4,096, ``T`` and ``Φ`` a few thousand cycles at most): ``D`` is below
+136,200 cycles, a pass within about 25.4 hours at 400 MHz. With ``L`` = 0 a scrub read may wait
+indefinitely under a steady port read load (the programmed interval is then a minimum spacing,
+not a guarantee).
 
 Counts and status
 ~~~~~~~~~~~~~~~~~
@@ -710,19 +865,23 @@ Assertions
 The first record is held while valid and not cleared; the counts never decrease except at a clear;
 the interrupt level follows status and enable one cycle later.
 
-What was run (scrubber and error log)
--------------------------------------
+What was run (ECC unit)
+-----------------------
 
-On this revision: the unit testbench ``ecc_scrub`` (``make utest UTEST=ecc_scrub``, seeds 1 to 8,
-both configurations in each run; written by the scrubber's designer from this specification);
-the error-log section of ``ecc_error`` (first and last record, class, counts and interrupts of a
-CE, a UE, a planted address-mismatch and a planted poison pattern) in both configurations; the
-top-level ``scrub`` test (written by others from this specification) with the scrubber connected
-to the scrub port: in ``dashcam_lite`` it passes with seed 1 and fails with seeds 2 and 3, in
-``vision_main`` it fails with seed 1: one to five of its eight corrected granules are not written
-back within the first pass under its port traffic (the scrubber's pass completes and its counts
-agree with the log's), and in ``vision_main`` the read-modify-write unit's ``a_wait_bound``
-assertion later stops the run (the test's known-failure reasons). Not run: scrubbing with CA parity alerts (a scrub read replayed after an
+On this revision, each with seed 1: the top-level ``smoke``, ``ecc_error``, ``ecc_writeback``,
+``rmw_ue``, ``rmw_mix``, ``partial_write``, ``scrub``, ``bist_fail``, ``fault_inject_data``,
+``fault_inject``, ``fault_detect``, ``refresh_rmw``, ``ca_parity_replay`` and
+``idle_read_latency`` in ``dashcam_lite`` (all pass); in ``vision_main`` the same tests but
+``fault_detect``, with the two-stage decode and before the scrub escalation and the write-back
+queue (all pass but ``rmw_mix``, which misses its latency and rate figures as before, by one more
+cycle); the unit testbenches ``ecc_rmw`` (seeds 1 to 3) and ``ecc_scrub`` (seeds 1 and 2). With
+the queue, ``ecc_writeback`` writes back all eight corrected granules of its back-to-back reads
+(three with the one-granule holder) and counts exactly its eight racing write-backs in
+``WB_DROP_CNT``. Isolated-read latency beyond tRCD + CL: 14 / 14 core cycles (median / worst) in
+``vision_main``, 13 / 14 in ``dashcam_lite`` (13 / 13 and 13 / 13 with one decode stage).
+
+No top-level test programs ``SCRUB_AGE_LIMIT``: escalation and the pass bound are not tested by a
+test of the suite. Not run: scrubbing with CA parity alerts (a scrub read replayed after an
 alert may report its result twice through the scrub port; the scrubber ignores a result with no
 read in flight, but with two in flight it would count one result too many), scrubbing in power-down
 or self-refresh, the saturation of the 32-bit counts.
