@@ -64,8 +64,14 @@ AXI4
 Six (``vision_main``) or two (``dashcam_lite``) AXI4 slave ports with the full AW, W, B, AR and R
 channels (ID, LEN, SIZE, BURST, LOCK, CACHE, PROT, QOS, STRB, RESP, LAST). INCR, WRAP and FIXED
 bursts of up to 256 beats and every size up to the data width are accepted; exclusive accesses are
-supported by a per-port monitor. ``AxCACHE`` and ``AxPROT`` are accepted and not used.
-Responses: OKAY, EXOKAY, SLVERR (decode error, uncorrectable or poisoned data, read timeout).
+supported by a per-port monitor. ``AxCACHE`` is accepted and not used. ``AxPROT`` feeds the
+address firewall: ``AxPROT[1]`` = 0 marks a secure access, which regions with ``FW_ATTR.SEC`` set
+require; the interconnect must drive the master's real AxPROT (a port whose AxPROT inputs are tied
+reaches only what the tie value allows). The firewall checks each access against up to 16
+(``vision_main``) or 8 (``dashcam_lite``) regions with read and write permission per port
+(doc/registers.rst, "Address firewall"); at reset it allows every access, so an SoC that does not
+use it needs no programming. Responses: OKAY, EXOKAY, SLVERR (decode error, firewall denial,
+uncorrectable or poisoned data, read timeout).
 
 APB4
 ----

@@ -185,7 +185,8 @@ Status, interrupts and faults
 * ``FAULT_CNT[c]``: number of events of class ``c``, saturating at 2^32 - 1; several detectors of
   one class in one cycle (for instance two ports) count as several events.
 * ``FAULT_CLASS`` gives each class's kind: uncorrectable classes (``elb_pkg::ELB_FAULT_IS_UE``) drive
-  ``fault_ue``, the others ``fault_ce``.
+  ``fault_ue``, the others ``fault_ce``; the kind of ``FIREWALL`` (bit 12) is programmed in
+  ``FW_CTRL.FAULT_UE`` (below, "Address firewall").
 * Outputs: ``fault_ce`` = any set ``FAULT_STATUS`` bit of a correctable class, ``fault_ue`` = any set
   bit of an uncorrectable class, ``irq`` = any bit set in both ``{FAULT_STATUS, IRQ_STATUS[2:0]}`` and
   ``IRQ_ENABLE``, or in both ``ECC_IRQ_STATUS`` and ``ECC_IRQ_ENABLE`` (error log, below), or
@@ -205,6 +206,58 @@ Status, interrupts and faults
   that it wants guaranteed at or below the slots of the configuration. ``RMW_STATUS.WAIT`` is at
   most 4 (the read-modify-write bound, ``doc/units/txn.rst``, "Read-modify-write"). The counters
   clear with ``CNT_CTRL.CLEAR``.
+
+Address firewall
+----------------
+
+Offsets 0xE00 to 0xF3F. The firewall checks every granule of every port against a table of
+regions before it can reach the scheduler (``doc/units/port.rst``, "Firewall", gives the decision
+rules and the timing).
+
+* **Regions**: ``FW_CTRL.REGIONS`` regions (16 in ``vision_main``, 8 in ``dashcam_lite``); region
+  ``r`` is ``FW_BASE[r]``, ``FW_LIMIT[r]`` and ``FW_ATTR[r]`` at 0xE00 + 16 r. The registers of
+  regions at or above ``FW_CTRL.REGIONS`` read 0 and ignore writes. ``FW_BASE`` and ``FW_LIMIT``
+  hold 4 KB page numbers (system address bits 39:12; the limit is the region's last page,
+  inclusive); ``FW_BASE[0]`` and ``FW_LIMIT[0]`` read 0 and ignore writes, as region 0 is the
+  background and contains every address. A region with ``LIMIT < BASE`` contains nothing.
+* **Decision** per granule: the highest-numbered region with ``FW_ATTR.EN`` set that contains the
+  granule decides; it allows a read of port ``p`` when ``FW_ATTR.RD`` bit ``p`` is set, a write
+  when ``FW_ATTR.WR`` bit ``p`` is set, and only a secure access (AxPROT[1] = 0) when
+  ``FW_ATTR.SEC`` is set. No enabled region: denied. Addresses are system (AXI) addresses,
+  before the address map.
+* **Reset**: region 0 enabled with every permission and ``SEC`` = 0, the other regions disabled,
+  no lock: the firewall is open and allows everything.
+* **Denied access**: a read granule returns data 0 with SLVERR on its beats, a write granule is
+  not written and its burst's BRESP is SLVERR. Neither reaches DRAM.
+* **Effect of a write**: the region registers are not shadowed; a write takes effect in the core
+  cycle after the register file performs it. Granules already checked keep their verdict; a burst
+  in progress may be checked partly against the old and partly against the new table (software
+  stops a port's traffic for a clean switch).
+* **Locks**: ``FW_ATTR[r].LOCK`` locks the three registers of region ``r``; ``FW_CTRL.LOCK``
+  locks every region register and ``FW_CTRL``. The write that sets a lock bit takes effect with
+  all its fields; from then on writes to the locked registers are ignored until the core reset,
+  are answered without ``pslverr``, and each one increments ``FW_LOCK_CNT`` (saturating; cleared
+  only by reset, not by ``CNT_CTRL.CLEAR``).
+* **Violation log**: ``FW_FIRST_*`` records the first violation after a clear and holds it,
+  ``FW_LAST_*`` the latest one; both are valid while ``FW_LOG_STATUS.VALID`` is 1. A record has
+  the system byte address of the denied granule's first beat (AxADDR for a burst's first
+  granule), the port, the AXI ID, the direction, the deciding region and AxPROT. Violations of
+  several ports in one core cycle are ordered port 0 read, port 0 write, port 1 read, and so on:
+  the first in that order may become ``FW_FIRST``, the last becomes ``FW_LAST``. ``FW_CNT`` counts
+  every violation (a violation is one denied granule), saturating. Writing 1 to
+  ``FW_LOG_STATUS.VALID`` clears ``VALID`` and ``FW_CNT``; a violation in the cycle of the clear
+  is logged after it.
+* **Fault and interrupt**: a violation is fault class ``FIREWALL`` (``FAULT_STATUS`` bit 12,
+  ``FAULT_CNT[12]``, one event per port and cycle). Its class is programmable:
+  ``FW_CTRL.FAULT_UE`` = 0 (reset) makes it correctable (``fault_ce``), 1 uncorrectable
+  (``fault_ue``); ``FAULT_CLASS.UE`` bit 12 shows the setting. Its interrupt is the fault
+  interrupt, enabled by ``IRQ_ENABLE.FAULT`` bit 12 (register bit 28), cleared through
+  ``FAULT_STATUS``. A change of ``FAULT_UE`` while ``FAULT_STATUS.FIREWALL`` is set moves the
+  level from one output to the other three cycles later.
+* **Programming order**: regions 1 and up first (base, limit, then the attributes with ``EN``),
+  then region 0's attributes if the background is to be narrowed (for example ``RD`` = ``WR`` = 0
+  for deny-by-default), then the locks. Programming while the ports are disabled (before
+  ``PORT_EN``) avoids any access seeing a half-written table.
 
 Counters
 --------
@@ -437,7 +490,8 @@ The driver ``sw/elb_ddrc_drv.c`` follows this order (the only one supported):
    of ``TRAIN_CTRL`` (unless ``INIT_CFG.SKIP_TRAINING``).
 3. Wait for the interrupt and check ``IRQ_STATUS.TRAIN_DONE`` (and that ``FAULT_STATUS.INIT`` and
    ``FAULT_STATUS.BIST`` are 0: a failed self-test holds init done low); clear it.
-4. Write ``PORT_EN``.
+4. Program the address firewall, where used (``elb_fw_region_set`` of the driver for each
+   region, then the locks; "Address firewall" above), and write ``PORT_EN``.
 
 A later change of timing: disable the ports, write the shadow registers, write
 ``TIMING_APPLY.REQ``, wait until ``TIMING_APPLY.PENDING`` = 0, enable the ports. While the apply is

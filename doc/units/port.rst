@@ -7,7 +7,8 @@ requests (one BL8 column access: 64 B in ``vision_main``, 32 B in ``dashcam_lite
 granule to its DRAM address, reserves the data space of every granule (a write-data slot or a
 return-buffer entry) and offers the granules to the port arbiter. On the way back it rebuilds the
 AXI R beats from returned granules and posts B responses. It runs the port's exclusive-access
-monitor and answers decode errors itself. The top instantiates one ``elb_port`` per port.
+monitor, checks every granule against the address firewall's regions and answers decode errors
+and denied accesses itself. The top instantiates one ``elb_port`` per port.
 
 .. contents::
    :local:
@@ -31,12 +32,13 @@ write-data slot index bits             ``wslot_w``         5                   3
 return-buffer entries, index bits      ``rob_depth``       32, 5               8, 3
 exclusive reservations                 ``excl_entries``    4                   2
 AXI channel FIFO depth                 ``axi_fifo_depth``  8                   8
+firewall regions                       ``NR``              16                  8
 =====================================  ==================  ==================  ==================
 
 Elaboration checks: ``elb_pkg::elb_cfg_ok(CFG)``; ``BPG`` at least 2 (the bus is narrower than a
 granule); ``PORT_IDX < CFG.num_ports``; ``axi_fifo_depth`` at least 8 (full rate through the
-asynchronous FIFOs); the widths of ``req_t``, ``wd_t``, ``rob_out_t`` and ``dram_addr_t`` against
-the configuration.
+asynchronous FIFOs); ``CFG.fw_regions`` from 1 to 16 (``elb_pkg::elb_cfg_ok``); the widths of
+``req_t``, ``wd_t``, ``rob_out_t`` and ``dram_addr_t`` against the configuration.
 
 Interfaces
 ----------
@@ -51,7 +53,8 @@ asynchronous ``aresetn``.
 * Supported: INCR, WRAP and FIXED bursts, lengths 1 to 256, every size up to the bus width,
   unaligned start addresses, byte strobes, IDs of ``CFG.axi_id_w`` bits, AxQOS (passed to the
   arbiter as ``req.qos``), AxLOCK (exclusive access).
-* AxCACHE and AxPROT are accepted and not used (no address firewall in this release).
+* AxPROT is carried with the burst into ``core_clk`` and by each of its granules, for the
+  firewall (section "Firewall"; AxPROT[1] is the secure bit). AxCACHE is accepted and not used.
 * ``s_axi_awready`` / ``s_axi_arready`` are low while ``csr.port.port_en[PORT_IDX]`` is 0 or
   ``accept_hold_i`` is 1 (both synchronized into ``aclk``; requests already accepted complete,
   with their W beats; the AW and AR handshakes are the burst boundaries), while the channel FIFO is
@@ -75,7 +78,8 @@ signal                   dir    type                meaning
 ``clk``, ``rst_n``       in     logic               core clock, core reset (already synchronized)
 ``test_mode_i``          in     logic               scan: reset synchronizers and the port's
                                                     derived FIFO reset pass the reset inputs
-``csr_i``                in     ``elb_csr_t``       ``map``, ``port.port_en``, ``port.excl_en``
+``csr_i``                in     ``elb_csr_t``       ``map``, ``port.port_en``, ``port.excl_en``,
+                                                    ``fw`` (region table)
 ``rd_req_valid_o``       out    logic               read granule offered to the arbiter
 ``rd_req_o``             out    ``req_t``           ``port``, ``id``, ``qos``, ``cls`` = LOW,
                                                     ``addr``, ``buf_idx`` = return-buffer index,
@@ -105,6 +109,10 @@ signal                   dir    type                meaning
 ``snoop_valid_i``        in     logic               a write was inserted into the write pool
 ``snoop_addr_i``         in     ``dram_addr_t``     its granule address
 ``flt_decerr_o``         out    logic               one pulse per burst with a decode error
+``flt_fw_o``             out    logic               a firewall violation (read, write or both)
+                                                    in this cycle (section "Firewall")
+``fw_evt_o``             out    ``elb_fw_evt_t``    registered violation records, ``[0]`` read,
+                                                    ``[1]`` write, each with its valid bit
 ``st_ar_o``              out    ``[fifo_w:0]``      AR entries that arrived in ``core_clk`` at the
                                                      last edge (the AR FIFO's read-side arrivals)
 ``st_flush_o``           out    logic               the port's flush after an ``aresetn``
@@ -170,7 +178,10 @@ Structure
 module                     function
 =========================  =========================================================================
 ``elb_port``               unit top: connects the parts, the two ``elb_addr_map`` instances
-                           (``rtl/arb``), the request fields, the decode-error fault pulse
+                           (``rtl/arb``), the request fields, the decode-error fault pulse, the
+                           burst's AxPROT beside each split, the firewall events
+``elb_port_fw``            firewall compare of one direction (one lane): region hits, deciding
+                           region, verdict; two instances, beside the two address maps
 ``elb_port_cdc``           the five ``elb_fifo_async`` instances, W beat packing and R beat
                            unpacking in ``aclk``, the ``aclk`` reset synchronizer, the ``port_en``
                            synchronizer, the port reset and flush control
@@ -187,6 +198,8 @@ module                     function
 ``elb_port_rresp``         return-buffer entry table, decode-error granule, R beat rebuild
 ``elb_port_excl``          exclusive monitor: ``excl_entries`` reservations, snoop clear
 ``elb_port_beat_step``     combinational: address of the next beat inside a granule
+``elb_port_fw_log``        not inside ``elb_port``: one instance at the top collects the firewall
+                           events of all ports (first and last record, count, lock count)
 =========================  =========================================================================
 
 Burst split
@@ -269,7 +282,7 @@ stage                                     depth                        state
 ========================================  ===========================  ==========================
 AR async FIFO (handshake to head shown)   2 to 3 ``core_clk`` edges    8 entries
 split (first granule)                     0 (combinational)            IDLE / BUSY
-address map                               1 register                   ``elb_addr_map``
+address map and firewall (in parallel)    1 register                   ``elb_addr_map``
 read issue: reservation and ``rd_req``    0 (combinational)            reservation held flag
 return buffer (outside the port)          see ``doc/units/dbuf.rst``
 R rebuild into the R async FIFO           0 (written at the edge)      R rebuild state
@@ -282,6 +295,10 @@ Read issue (``elb_port_rd_issue``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A granule at the address map output is handled in one of three ways:
+
+Here "decode error" stands for every granule answered without a DRAM access: a decode error
+(``out_decerr_o``), an AR parity error and a firewall denial (section "Firewall");
+``flt_decerr_o`` counts only the first kind.
 
 1. **Blocked** while a decode-error granule is pending in ``elb_port_rresp`` and the granule has a
    decode error itself or has the pending granule's ID (it keeps the R order of that ID; see
@@ -337,7 +354,7 @@ W async FIFO (pairs of beats)             2 to 3 ``core_clk`` edges    8 entries
 W assembly                                0 (merged at the close)      current granule
 ``wd`` output register                    1                            1 granule
 done FIFO (after the ``wd`` transfer)     0 (fall-through)             2 entries
-address map                               1 register                   ``elb_addr_map``
+address map and firewall (in parallel)    1 register                   ``elb_addr_map``
 write issue: ``wr_req``                   0 (combinational)            burst response
 B staging FIFO                            0 (fall-through)             2 entries
 B async FIFO                              2 to 3 ``aclk`` edges        8 entries
@@ -380,8 +397,8 @@ Write issue and B (``elb_port_wr_issue``)
 A granule at the write address map output is:
 
 * **dropped locally** (``wslot_free_valid_o`` with its slot, no DRAM write) when it has a decode
-  error, when its burst is an unsupported exclusive write (drop flag), or when it is an exclusive
-  write whose check fails in this cycle;
+  error (also an AW parity error or a firewall denial), when its burst is an unsupported
+  exclusive write (drop flag), or when it is an exclusive write whose check fails in this cycle;
 * otherwise **offered** on ``wr_req``; its transfer puts it into the write pool.
 
 B: when a burst's last granule is transferred or dropped, its response (ID, BRESP) enters the
@@ -391,9 +408,9 @@ offered. Since the whole write path keeps AW order, B responses leave in AW orde
 order per ID), each after every granule of its burst is in the pool or dropped, and after the
 burst's last W beat.
 
-BRESP: SLVERR when any granule of the burst had a decode error; else EXOKAY for a successful
-exclusive write; else OKAY (also for a failed or unsupported exclusive write, which writes
-nothing).
+BRESP: SLVERR when any granule of the burst had a decode error or was denied; else EXOKAY for a
+successful exclusive write; else OKAY (also for a failed or unsupported exclusive write, which
+writes nothing).
 
 Exclusive access
 ----------------
@@ -477,13 +494,212 @@ combinational and changes state only on transfers, so a withdrawal is functional
 valid-hold assertion on the write side allows it. The later granules of a locked burst are never
 withdrawn.
 
+Firewall
+--------
+
+Every port checks each granule against a table of address regions before the granule can reach
+the arbiter. The table is the same for all ports (registers ``FW_BASE``, ``FW_LIMIT``,
+``FW_ATTR``, doc/registers.rst, "Address firewall"); each region gives read and write permission
+per port. ``elb_port_fw`` is the compare, one instance per port with one lane per direction.
+
+Regions
+~~~~~~~
+
+``NR = CFG.fw_regions`` regions (16 in ``vision_main``, 8 in ``dashcam_lite``), numbered 0 to
+``NR - 1``. Each region ``r`` has:
+
+=============  ==========================================================================
+field          meaning
+=============  ==========================================================================
+``EN``         the region takes part in the decision
+``BASE``       first 4 KB page of the region: system address bits 39:12 of its first byte
+``LIMIT``      last 4 KB page of the region, inclusive (bits 39:12 of its last byte)
+``RD[p]``      port ``p`` may read the region
+``WR[p]``      port ``p`` may write the region
+``SEC``        secure only: an access with AxPROT[1] = 1 (non-secure) is denied
+``LOCK``       the region's registers ignore writes until reset (doc/registers.rst)
+=============  ==========================================================================
+
+Region 0 is the background: it has no ``BASE`` and ``LIMIT`` and contains every address.
+Region ``r >= 1`` contains page ``P`` when ``BASE <= P <= LIMIT`` (unsigned; a region with
+``LIMIT < BASE`` contains nothing). Reset state: region 0 enabled, ``RD`` and ``WR`` set for every
+port, ``SEC`` = 0; every other region disabled. So at reset nothing is denied and the port
+behaves as without a firewall.
+
+Decision
+~~~~~~~~
+
+The check uses the **system address**, the AXI address before the address map, so regions are
+ranges of the SoC's address space and do not depend on the map registers. The unit of the
+decision is the granule the split emits (granule-aligned address ``G``, ``GB`` bytes).
+
+* **Containing.** A region contains a granule when the granule's whole byte range
+  ``[G, G + GB - 1]`` lies in ``[BASE * 4096, LIMIT * 4096 + 4095]``. Region bounds are 4 KB
+  aligned and a granule never crosses a 4 KB boundary, so this is the same as the granule's page
+  ``P = G[AW-1:12]`` lying in ``[BASE, LIMIT]``; only the page is compared. A granule counts as a
+  whole: a narrow beat inside it is decided by the granule's page like every other byte of it.
+* **Deciding region.** The highest-numbered enabled region that contains the granule decides
+  (region 0, when enabled, contains every granule). When no enabled region contains it (region 0
+  disabled), it is denied and the log shows region 0.
+* **Permission.** With ``d`` the deciding region, a read granule of port ``p`` is allowed when
+  ``RD[p]`` of ``d`` is set, a write granule when ``WR[p]`` of ``d`` is set, and in both cases
+  only when ``SEC`` of ``d`` is 0 or the burst's AxPROT[1] is 0 (secure). AxPROT[0]
+  (privileged) and AxPROT[2] (instruction) are carried and logged but not checked. A lower
+  region never overrides a denial of a higher one.
+* **Precedence.** A granule whose AW or AR FIFO entry had a parity error is answered as a decode
+  error (section "Async FIFO parity"), and a granule at or above the capacity is a decode error;
+  neither is counted as a firewall violation, whatever the table says. A region may extend past
+  the capacity; that part is decode errors.
+* **Exclusive write bursts of several granules** (at most 128 bytes aligned to their size, so in
+  one 4 KB page) take the verdict of their first granule for all their granules, so that the
+  collect-and-lock sequence of "Exclusive access" never sees a burst in part denied.
+* **Other bursts** are decided granule by granule. Every granule of one burst lies in one 4 KB
+  page (the split keeps an INCR burst inside its page), so under an unchanged table a burst is
+  allowed or denied as a whole; only a table change while the burst is split can divide it
+  (below, "Region changes").
+
+Pipeline and timing
+~~~~~~~~~~~~~~~~~~~
+
+The read lane sits beside the read address map, the write lane beside the write address map.
+Each lane is combinational on the system address at the map's input (the split's record for
+reads, the done FIFO's head for writes) and on the burst's AxPROT; its result (deny, deciding
+region) is written into the address map's output register together with the DRAM address (it
+travels in the map's payload). So the firewall adds **no cycle** to either path: the isolated
+read still reaches ``rd_req_valid_o`` in the cycle after the AR FIFO shows the burst, and the
+read latency budget of doc/architecture.rst is unchanged. The rate stays one read and one write
+granule per core cycle per port; a stall at the map output holds the verdict with the granule.
+
+Logic of one lane: per region two ``PW``-bit magnitude compares of the page (``PW = AW - 12``:
+22 bits in ``vision_main``, 20 in ``dashcam_lite``), in parallel, against ``BASE`` and
+``LIMIT``; register bits above ``PW`` are reduced to two flags per region from the registers
+alone (a base above the address space: the region contains nothing; a limit above it: no upper
+bound). Per region the hit is ``EN`` AND both compares; the permission bit of the region for
+this port and direction AND the secure check are formed from the registers and AxPROT[1] beside
+the compares. A highest-index select over the ``NR`` hits (a priority mask, 4 levels for 16
+regions) takes the deciding region's permission and encodes its index. Depth, counted in 2-input
+gate levels: about 7 for a 22-bit compare (a log-depth comparator), 1 for the hit, 4 for the
+highest-index mask and 2 for the OR of the selected permission, about 14 in all; the map's
+bit select beside it is a 64:1 mux (6 levels) and an XOR. The lane's inputs (split record or
+done FIFO head, registers) are all flops or short paths from flops. This is an estimate; the
+compare has not yet been through synthesis.
+
+Area: ``NR`` x 2 page compares per lane, two lanes per port: ``vision_main`` 6 x 2 x 16 x 2 =
+384 compares of 22 bits, ``dashcam_lite`` 2 x 2 x 8 x 2 = 64 of 20 bits, plus a ``NR``-input
+select per lane. The register table is shared by all ports and both lanes; the per-port
+permission bits are taken from it by the port's index (constant wiring). Nothing scales with pool
+entries, banks or payload width. The two directions have a lane each instead of sharing one:
+a port can offer a read and a write granule in the same cycle (single-granule bursts on AR and AW
+together), and one shared lane would halve that rate.
+
+Denied granules
+~~~~~~~~~~~~~~~
+
+A denied granule never reaches the arbiter or the pools; it takes the decode-error path of
+"Read issue" and "Write issue and B":
+
+* **Read**: it takes no return-buffer entry; it moves into the pending decode-error register of
+  ``elb_port_rresp`` and its beats are answered with data 0 and SLVERR (RLAST as usual). The
+  per-ID order of that path holds: later granules of the same ID wait behind it at the map
+  output, other IDs pass. The other granules of the burst keep their own verdict, data and
+  response. A denied exclusive read sets no reservation (its beats are SLVERR, not EXOKAY), so
+  a following exclusive write fails.
+* **Write**: its W beats are taken and placed into its slot as for every granule (the slot was
+  given at the split; the verdict is made when the granule's data is complete); then its slot
+  is freed on ``wslot_free`` and nothing enters the write pool (no DRAM write, no snoop of the
+  exclusive monitors). Its burst's B is SLVERR, posted after the burst's last granule as for a
+  decode error. Granules of the same burst that were allowed are written. A denied exclusive
+  write (every granule denied by the first one's verdict) writes nothing, answers SLVERR and
+  leaves the reservations as they were.
+* A denied access is therefore answered like a decode error on the AXI side; the log and the
+  fault class tell them apart.
+
+Region changes
+~~~~~~~~~~~~~~
+
+The region registers are not shadowed: a register write takes effect in the core cycle after
+the register file performs it (doc/units/regs.rst), for every granule compared from that cycle
+on. A granule already compared keeps its verdict (it is in the map output register or past it).
+A read granule is compared when the split emits it; a write granule when its data is complete
+and it reaches the write map, so a write whose W data arrives after the change is checked
+against the new table. A burst being split while the table changes may have its first granules
+decided by the old table and the rest by the new one (except an exclusive write burst of several
+granules). Software that needs a clean switch for a port stops its traffic first (``PORT_EN``
+or the masters), changes the regions, and restarts it.
+
+Violation log and fault
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A **violation** is one denied granule, taken at the map output (a denied read moving into the
+pending decode-error register, a denied write dropped). Each port reports up to one read and one
+write violation per core cycle on ``fw_evt_o`` (registered, one cycle after the map output), with
+the record:
+
+==============  ===========================================================================
+field           value
+==============  ===========================================================================
+address         system byte address of the granule's first beat (``G`` plus the beat map
+                offset; AxADDR for a burst's first granule), bits up to 39
+port            the port index
+ID              the AXI ID
+direction       0 read, 1 write
+region          the deciding region (0 when no enabled region contains the granule)
+AxPROT          the burst's AxPROT; bit 1 is the secure bit (1 = non-secure access)
+==============  ===========================================================================
+
+``elb_port_fw_log`` (one instance at the top) collects the events of all ports. In one cycle
+several ports, and both directions of a port, may report; their order is port 0 read, port 0
+write, port 1 read, port 1 write, and so on.
+
+* ``FW_FIRST_*``: the first violation after the log was cleared (the earliest in that order in
+  the cycle of the first violations); held until ``FW_LOG_STATUS.VALID`` is written with 1.
+* ``FW_LAST_*``: the last violation (the latest in that order of the last cycle with
+  violations); valid while ``FW_LOG_STATUS.VALID`` is 1.
+* ``FW_CNT``: the number of violations since the clear, every one counted (up to two per port and
+  cycle), saturating at 2^32 - 1.
+* Clear: writing 1 to ``FW_LOG_STATUS.VALID`` clears ``VALID`` and ``FW_CNT``; violations of the
+  clear's cycle are logged after the clear (the first of them becomes ``FW_FIRST``).
+* Records and count are visible in the registers two core cycles after the violation (the port's
+  event register and the log's register).
+
+Fault: class ``FIREWALL`` (12) of the safety monitor (doc/units/safety.rst, "Fault reporting"),
+one source bit per port (``flt_fw_o``, in the cycle of the violation, like ``flt_decerr_o``): a
+port's read and write violations of one cycle are one event in ``FAULT_CNT[12]``, while
+``FW_CNT`` counts both. Its class (correctable or uncorrectable) is ``FW_CTRL.FAULT_UE``; its
+interrupt is the fault interrupt of the class, enabled by ``IRQ_ENABLE.FAULT`` bit 12.
+
+Modules and interfaces
+~~~~~~~~~~~~~~~~~~~~~~
+
+``elb_port_fw`` (one lane, combinational, no clock): parameters ``CFG``, ``PORT_IDX`` and
+``WRITE`` (0 read lane, 1 write lane); inputs ``fw_i`` (``elb_pkg::elb_fw_cfg_t``, the table as
+``csr.fw``), ``addr_i`` (``[AW-1:0]``, the granule's system address; bits below 12 are not used)
+and ``prot_i`` (``[2:0]``, the burst's AxPROT); outputs ``deny_o`` and ``region_o``
+(``[ELB_FW_REGION_W-1:0]``, the deciding region, 0 when none). Regions at or above
+``CFG.fw_regions`` and the ``BASE`` / ``LIMIT`` of region 0 are not looked at. Elaboration
+check: ``1 <= CFG.fw_regions <= ELB_MAX_FW_REGIONS`` (16) and ``CFG.axi_addr_w`` above 12.
+
+``elb_fw_cfg_t`` (``elb_pkg``): ``region[16]`` of ``elb_fw_region_t`` {``wr[8]``, ``rd[8]``,
+``lock``, ``sec``, ``en``, ``limit[28]``, ``base[28]``} (page numbers, address bits 39:12),
+``fault_ue``, ``log_clr`` (pulse), ``lock_ign`` (pulse).
+
+``elb_fw_evt_t`` (``elb_pkg``): ``valid``, ``addr[40]``, ``port[3]``, ``write``, ``prot[3]``,
+``region[4]``, ``id[16]`` (fields wider than the configuration are zero-extended).
+
+``elb_port_fw_log`` (core clock, at the top): parameter ``CFG``; inputs ``evt_i``
+(``[NP-1:0][1:0]`` of ``elb_fw_evt_t``, index 0 read, 1 write), ``clr_i`` (``csr.fw.log_clr``),
+``lock_ign_i`` (``csr.fw.lock_ign``); output ``sts_o`` (``elb_fw_sts_t``: ``valid``, ``first``,
+``last``, ``cnt``, ``lock_cnt``), registered: an event at its input in cycle ``t`` is in
+``sts_o`` at ``t + 1``.
+
 Asynchronous crossings
 ----------------------
 
 ================  ==========  ============================================  =====================
 FIFO              direction   entry                                         bits (vision / dash)
 ================  ==========  ============================================  =====================
-AW, AR            to core     ID, address, len, size, burst, lock, QoS      60 / 52
+AW, AR            to core     ID, address, len, size, burst, lock, QoS,     63 / 55
+                              AxPROT
 W                 to core     two beats {data, strobes}, ``two``, ``last``  578 / 146
 B                 to aclk     ID, BRESP                                     10 / 4
 R                 to aclk     ID, two beats of data, ``two``, ``last``,     524 / 134
@@ -567,6 +783,10 @@ Errors and responses
 ===================================================  ==============================================
 case                                                 response
 ===================================================  ==============================================
+read granule denied by the firewall                  as a decode error of that granule;
+                                                     ``flt_fw_o``, logged, no ``flt_decerr_o``
+write granule denied by the firewall                 W beats taken, slot freed, nothing written;
+                                                     BRESP SLVERR; ``flt_fw_o``, logged
 read of an address at or above the capacity          SLVERR on every beat of the granule, data 0,
                                                      no DRAM access, no return-buffer entry; in
                                                      order with the ID's other granules;
@@ -675,7 +895,9 @@ granule completed only after its beats (or in a flush), WLAST on the burst's las
 ``rob_alloc``, ``rd_req``, ``wr_req`` valid held with a stable payload (``wr_req`` except the
 exclusive withdrawal); a slot freed only for a dropped granule; ``rob_out`` only for a valid table
 line; R FIFO written only when ready; the exclusive monitor holds at most one reservation per ID
-and its victim pointer in range.
+and its victim pointer in range; a firewall-denied granule is never offered on ``rd_req`` or
+``wr_req``, the deciding region index is below ``CFG.fw_regions``, and the firewall events come
+only from granules taken at the map outputs.
 
 Known limitations
 -----------------

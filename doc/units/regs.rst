@@ -139,6 +139,28 @@ synthesis removes). ``csr_o`` is assembled from the storage with the field const
 are conditioned on the way: ``csr.init.rank_en`` is masked to the configured ranks,
 ``csr.maint.ref_postpone`` and ``ref_pullin`` are limited to 8.
 
+Address firewall registers (``FW_BASE``, ``FW_LIMIT``, ``FW_ATTR``, ``FW_CTRL``; doc/registers.rst,
+"Address firewall"):
+
+* Storage: the generic RW storage, except that ``FW_BASE[0]``, ``FW_LIMIT[0]`` and the three
+  registers of every region at or above ``CFG.fw_regions`` have no flops (their RW mask is taken as
+  0 in the file: they read 0 and a write changes nothing, without ``pslverr``). So the table has
+  ``CFG.fw_regions`` x 64 - 56 flops of base, limit and attributes.
+* Locks: a write to a region register is performed only when neither ``FW_CTRL.LOCK`` nor the
+  region's ``FW_ATTR.LOCK`` is set; a write to ``FW_CTRL`` only when ``FW_CTRL.LOCK`` is not set.
+  The lock bits are read from the storage in the action stage, so the write that sets a lock is
+  performed and every later one is refused. A refused write answers without error and pulses
+  ``csr.fw.lock_ign`` (one cycle), which the firewall log counts in ``FW_LOCK_CNT``. A read is
+  never refused.
+* ``csr.fw`` carries the table as stored (no conditioning beyond the absent registers reading 0),
+  ``fault_ue``, the log clear pulse (``FW_LOG_STATUS.VALID`` written with 1) and ``lock_ign``;
+  the table is not shadowed, so a write reaches the ports' compares in the cycle after the action
+  stage.
+* Read-back of ``FW_CTRL.REGIONS`` is ``CFG.fw_regions``; ``FAULT_CLASS`` bit 12 is
+  ``FW_CTRL.FAULT_UE``; the log registers (``FW_LOG_STATUS``, ``FW_CNT``, ``FW_LOCK_CNT``,
+  ``FW_FIRST_*``, ``FW_LAST_*``) show ``sts.fw`` from the firewall log ``elb_port_fw_log``
+  (``doc/units/port.rst``, "Violation log and fault").
+
 Apply engine (``elb_regs_apply``)
 ---------------------------------
 

@@ -41,8 +41,10 @@ port): several events of one class in one cycle count as several. The path is a 
   set), counter increased by the number of source bits (``FAULT_CNT[c]``, saturating at all ones,
   cleared by ``CNT_CTRL.CLEAR``);
 * ``t + 3``: ``fault_ce`` (any set status bit of a correctable class), ``fault_ue`` (any set status
-  bit of an uncorrectable class; the class is ``FAULT_CLASS``, ``elb_pkg::ELB_FAULT_IS_UE``) and
-  the fault interrupt (any set status bit with its ``IRQ_ENABLE.FAULT`` bit);
+  bit of an uncorrectable class; the class is ``FAULT_CLASS``: ``elb_pkg::ELB_FAULT_IS_UE`` for
+  the fixed classes, and for the programmable class ``FIREWALL`` the register bit
+  ``FW_CTRL.FAULT_UE``) and the fault interrupt (any set status bit with its ``IRQ_ENABLE.FAULT``
+  bit);
 * ``t + 4``: ``irq`` (the register block ORs the fault interrupt with its own interrupts in its
   output register).
 
@@ -158,8 +160,23 @@ the handshake).
      - 1
      - ``INIT_TIMEOUT`` cycles after entering the wait (``dfi_init_start`` rising, or the
        previous grant), plus 2
+   * - ``FIREWALL``
+     - CE at reset, programmable (``FW_CTRL.FAULT_UE``)
+     - port: a granule denied by the address firewall (``doc/units/port.rst``, "Firewall"),
+       read or write; a port's read and write denials in one cycle are one event
+     - 1 per port
+     - in the cycle the denied granule is taken at the address map output, as for ``DECERR``:
+       for a read at most 6 cycles after the AR handshake, for a write at most 6 cycles after the
+       last W handshake of the denied granule, on an otherwise idle port
 
-Classes 12 to 15 have no source.
+Classes 13 to 15 have no source.
+
+Programmable class. ``elb_safety_flt`` takes the kind of each class from ``IS_UE`` except for
+the classes in its parameter ``PROG_CLS`` (``elb_pkg::ELB_FAULT_PROG``: ``FIREWALL`` only), whose
+kind comes from its input ``prog_ue_i`` (``csr.fw.fault_ue``). The kind is applied at the output
+register, so a class's status bit that is already set moves from ``fault_ce`` to ``fault_ue`` (or
+back) in the cycle after the kind changes; the latency from a source bit stays 3 cycles. The
+parameter's default is no programmable class.
 
 CA parity and replay
 --------------------
@@ -509,7 +526,8 @@ Registers (offsets 0x800 to 0x8FF, and the fault rows)
 ------------------------------------------------------
 
 ``FAULT_STATUS``, ``FAULT_CNT[16]``, ``FAULT_CLASS``, ``FAULT_INJECT`` and ``IRQ_ENABLE.FAULT`` keep
-their offsets; their values now come from or go to the safety unit. Offsets 0x800, 0x818 and
+their offsets (the class of ``FIREWALL`` is ``FW_CTRL.FAULT_UE``, doc/registers.rst, "Address
+firewall"); their values now come from or go to the safety unit. Offsets 0x800, 0x818 and
 0x81C are unused (the update and low-power watchdogs take their bounds from ``CTRLUPD_TIME.MAX``,
 ``PHYUPD_RESP``, ``PHYUPD_MAX[t]`` and ``PWR_LP.WAKE_MAX``).
 

@@ -7,7 +7,7 @@
 package elb_reg_pkg;
 
   localparam int unsigned ELB_REG_ADDR_W = 12;
-  localparam int unsigned ELB_REG_NUM = 416;
+  localparam int unsigned ELB_REG_NUM = 474;
 
   // ID at 0x000
   localparam int unsigned ELB_REG_ID_IDX = 0;
@@ -114,8 +114,10 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_FAULT_STATUS_DECERR_W = 1;
   localparam int unsigned ELB_REG_FAULT_STATUS_INIT_LSB = 11;
   localparam int unsigned ELB_REG_FAULT_STATUS_INIT_W = 1;
-  localparam int unsigned ELB_REG_FAULT_STATUS_RSVD_LSB = 12;
-  localparam int unsigned ELB_REG_FAULT_STATUS_RSVD_W = 4;
+  localparam int unsigned ELB_REG_FAULT_STATUS_FIREWALL_LSB = 12;
+  localparam int unsigned ELB_REG_FAULT_STATUS_FIREWALL_W = 1;
+  localparam int unsigned ELB_REG_FAULT_STATUS_RSVD_LSB = 13;
+  localparam int unsigned ELB_REG_FAULT_STATUS_RSVD_W = 3;
   // FAULT_INJECT at 0x02c
   localparam int unsigned ELB_REG_FAULT_INJECT_IDX = 9;
   localparam logic [11:0] ELB_REG_FAULT_INJECT_OFFSET = 12'h02C;
@@ -1212,6 +1214,105 @@ package elb_reg_pkg;
   localparam logic [11:0] ELB_REG_ECC_LAST_ADDR_OFFSET = 12'hCA4;
   localparam int unsigned ELB_REG_ECC_LAST_ADDR_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_ECC_LAST_ADDR_ADDR_W = 32;
+  // FW_BASE[16] at 0xe00
+  localparam int unsigned ELB_REG_FW_BASE_IDX = 416;
+  localparam logic [11:0] ELB_REG_FW_BASE_OFFSET = 12'hE00;
+  localparam int unsigned ELB_REG_FW_BASE_N0 = 16;
+  localparam int unsigned ELB_REG_FW_BASE_STRIDE0 = 16;
+  localparam int unsigned ELB_REG_FW_BASE_PAGE_LSB = 0;
+  localparam int unsigned ELB_REG_FW_BASE_PAGE_W = 28;
+  // FW_LIMIT[16] at 0xe04
+  localparam int unsigned ELB_REG_FW_LIMIT_IDX = 432;
+  localparam logic [11:0] ELB_REG_FW_LIMIT_OFFSET = 12'hE04;
+  localparam int unsigned ELB_REG_FW_LIMIT_N0 = 16;
+  localparam int unsigned ELB_REG_FW_LIMIT_STRIDE0 = 16;
+  localparam int unsigned ELB_REG_FW_LIMIT_PAGE_LSB = 0;
+  localparam int unsigned ELB_REG_FW_LIMIT_PAGE_W = 28;
+  // FW_ATTR[16] at 0xe08
+  localparam int unsigned ELB_REG_FW_ATTR_IDX = 448;
+  localparam logic [11:0] ELB_REG_FW_ATTR_OFFSET = 12'hE08;
+  localparam int unsigned ELB_REG_FW_ATTR_N0 = 16;
+  localparam int unsigned ELB_REG_FW_ATTR_STRIDE0 = 16;
+  localparam int unsigned ELB_REG_FW_ATTR_EN_LSB = 0;
+  localparam int unsigned ELB_REG_FW_ATTR_EN_W = 1;
+  localparam int unsigned ELB_REG_FW_ATTR_SEC_LSB = 1;
+  localparam int unsigned ELB_REG_FW_ATTR_SEC_W = 1;
+  localparam int unsigned ELB_REG_FW_ATTR_LOCK_LSB = 7;
+  localparam int unsigned ELB_REG_FW_ATTR_LOCK_W = 1;
+  localparam int unsigned ELB_REG_FW_ATTR_RD_LSB = 16;
+  localparam int unsigned ELB_REG_FW_ATTR_RD_W = 8;
+  localparam int unsigned ELB_REG_FW_ATTR_WR_LSB = 24;
+  localparam int unsigned ELB_REG_FW_ATTR_WR_W = 8;
+  // FW_CTRL at 0xf00
+  localparam int unsigned ELB_REG_FW_CTRL_IDX = 464;
+  localparam logic [11:0] ELB_REG_FW_CTRL_OFFSET = 12'hF00;
+  localparam int unsigned ELB_REG_FW_CTRL_LOCK_LSB = 0;
+  localparam int unsigned ELB_REG_FW_CTRL_LOCK_W = 1;
+  localparam int unsigned ELB_REG_FW_CTRL_FAULT_UE_LSB = 8;
+  localparam int unsigned ELB_REG_FW_CTRL_FAULT_UE_W = 1;
+  localparam int unsigned ELB_REG_FW_CTRL_REGIONS_LSB = 16;
+  localparam int unsigned ELB_REG_FW_CTRL_REGIONS_W = 5;
+  // FW_LOG_STATUS at 0xf04
+  localparam int unsigned ELB_REG_FW_LOG_STATUS_IDX = 465;
+  localparam logic [11:0] ELB_REG_FW_LOG_STATUS_OFFSET = 12'hF04;
+  localparam int unsigned ELB_REG_FW_LOG_STATUS_VALID_LSB = 0;
+  localparam int unsigned ELB_REG_FW_LOG_STATUS_VALID_W = 1;
+  // FW_CNT at 0xf08
+  localparam int unsigned ELB_REG_FW_CNT_IDX = 466;
+  localparam logic [11:0] ELB_REG_FW_CNT_OFFSET = 12'hF08;
+  localparam int unsigned ELB_REG_FW_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_FW_CNT_COUNT_W = 32;
+  // FW_LOCK_CNT at 0xf0c
+  localparam int unsigned ELB_REG_FW_LOCK_CNT_IDX = 467;
+  localparam logic [11:0] ELB_REG_FW_LOCK_CNT_OFFSET = 12'hF0C;
+  localparam int unsigned ELB_REG_FW_LOCK_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_FW_LOCK_CNT_COUNT_W = 32;
+  // FW_FIRST_ADDR_LO at 0xf10
+  localparam int unsigned ELB_REG_FW_FIRST_ADDR_LO_IDX = 468;
+  localparam logic [11:0] ELB_REG_FW_FIRST_ADDR_LO_OFFSET = 12'hF10;
+  localparam int unsigned ELB_REG_FW_FIRST_ADDR_LO_ADDR_LSB = 0;
+  localparam int unsigned ELB_REG_FW_FIRST_ADDR_LO_ADDR_W = 32;
+  // FW_FIRST_ADDR_HI at 0xf14
+  localparam int unsigned ELB_REG_FW_FIRST_ADDR_HI_IDX = 469;
+  localparam logic [11:0] ELB_REG_FW_FIRST_ADDR_HI_OFFSET = 12'hF14;
+  localparam int unsigned ELB_REG_FW_FIRST_ADDR_HI_ADDR_LSB = 0;
+  localparam int unsigned ELB_REG_FW_FIRST_ADDR_HI_ADDR_W = 8;
+  // FW_FIRST_INFO at 0xf18
+  localparam int unsigned ELB_REG_FW_FIRST_INFO_IDX = 470;
+  localparam logic [11:0] ELB_REG_FW_FIRST_INFO_OFFSET = 12'hF18;
+  localparam int unsigned ELB_REG_FW_FIRST_INFO_PORT_LSB = 0;
+  localparam int unsigned ELB_REG_FW_FIRST_INFO_PORT_W = 3;
+  localparam int unsigned ELB_REG_FW_FIRST_INFO_WRITE_LSB = 3;
+  localparam int unsigned ELB_REG_FW_FIRST_INFO_WRITE_W = 1;
+  localparam int unsigned ELB_REG_FW_FIRST_INFO_PROT_LSB = 4;
+  localparam int unsigned ELB_REG_FW_FIRST_INFO_PROT_W = 3;
+  localparam int unsigned ELB_REG_FW_FIRST_INFO_REGION_LSB = 8;
+  localparam int unsigned ELB_REG_FW_FIRST_INFO_REGION_W = 4;
+  localparam int unsigned ELB_REG_FW_FIRST_INFO_ID_LSB = 16;
+  localparam int unsigned ELB_REG_FW_FIRST_INFO_ID_W = 16;
+  // FW_LAST_ADDR_LO at 0xf20
+  localparam int unsigned ELB_REG_FW_LAST_ADDR_LO_IDX = 471;
+  localparam logic [11:0] ELB_REG_FW_LAST_ADDR_LO_OFFSET = 12'hF20;
+  localparam int unsigned ELB_REG_FW_LAST_ADDR_LO_ADDR_LSB = 0;
+  localparam int unsigned ELB_REG_FW_LAST_ADDR_LO_ADDR_W = 32;
+  // FW_LAST_ADDR_HI at 0xf24
+  localparam int unsigned ELB_REG_FW_LAST_ADDR_HI_IDX = 472;
+  localparam logic [11:0] ELB_REG_FW_LAST_ADDR_HI_OFFSET = 12'hF24;
+  localparam int unsigned ELB_REG_FW_LAST_ADDR_HI_ADDR_LSB = 0;
+  localparam int unsigned ELB_REG_FW_LAST_ADDR_HI_ADDR_W = 8;
+  // FW_LAST_INFO at 0xf28
+  localparam int unsigned ELB_REG_FW_LAST_INFO_IDX = 473;
+  localparam logic [11:0] ELB_REG_FW_LAST_INFO_OFFSET = 12'hF28;
+  localparam int unsigned ELB_REG_FW_LAST_INFO_PORT_LSB = 0;
+  localparam int unsigned ELB_REG_FW_LAST_INFO_PORT_W = 3;
+  localparam int unsigned ELB_REG_FW_LAST_INFO_WRITE_LSB = 3;
+  localparam int unsigned ELB_REG_FW_LAST_INFO_WRITE_W = 1;
+  localparam int unsigned ELB_REG_FW_LAST_INFO_PROT_LSB = 4;
+  localparam int unsigned ELB_REG_FW_LAST_INFO_PROT_W = 3;
+  localparam int unsigned ELB_REG_FW_LAST_INFO_REGION_LSB = 8;
+  localparam int unsigned ELB_REG_FW_LAST_INFO_REGION_W = 4;
+  localparam int unsigned ELB_REG_FW_LAST_INFO_ID_LSB = 16;
+  localparam int unsigned ELB_REG_FW_LAST_INFO_ID_W = 16;
 
   // Byte offset of each register
   localparam logic [11:0] ELB_REG_OFFSET_TABLE [ELB_REG_NUM] = '{
@@ -1630,7 +1731,65 @@ package elb_reg_pkg;
       12'hC98,  // 412 ECC_CNT[2]
       12'hC9C,  // 413 ECC_CNT[3]
       12'hCA0,  // 414 ECC_LAST_STATUS
-      12'hCA4   // 415 ECC_LAST_ADDR
+      12'hCA4,  // 415 ECC_LAST_ADDR
+      12'hE00,  // 416 FW_BASE[0]
+      12'hE10,  // 417 FW_BASE[1]
+      12'hE20,  // 418 FW_BASE[2]
+      12'hE30,  // 419 FW_BASE[3]
+      12'hE40,  // 420 FW_BASE[4]
+      12'hE50,  // 421 FW_BASE[5]
+      12'hE60,  // 422 FW_BASE[6]
+      12'hE70,  // 423 FW_BASE[7]
+      12'hE80,  // 424 FW_BASE[8]
+      12'hE90,  // 425 FW_BASE[9]
+      12'hEA0,  // 426 FW_BASE[10]
+      12'hEB0,  // 427 FW_BASE[11]
+      12'hEC0,  // 428 FW_BASE[12]
+      12'hED0,  // 429 FW_BASE[13]
+      12'hEE0,  // 430 FW_BASE[14]
+      12'hEF0,  // 431 FW_BASE[15]
+      12'hE04,  // 432 FW_LIMIT[0]
+      12'hE14,  // 433 FW_LIMIT[1]
+      12'hE24,  // 434 FW_LIMIT[2]
+      12'hE34,  // 435 FW_LIMIT[3]
+      12'hE44,  // 436 FW_LIMIT[4]
+      12'hE54,  // 437 FW_LIMIT[5]
+      12'hE64,  // 438 FW_LIMIT[6]
+      12'hE74,  // 439 FW_LIMIT[7]
+      12'hE84,  // 440 FW_LIMIT[8]
+      12'hE94,  // 441 FW_LIMIT[9]
+      12'hEA4,  // 442 FW_LIMIT[10]
+      12'hEB4,  // 443 FW_LIMIT[11]
+      12'hEC4,  // 444 FW_LIMIT[12]
+      12'hED4,  // 445 FW_LIMIT[13]
+      12'hEE4,  // 446 FW_LIMIT[14]
+      12'hEF4,  // 447 FW_LIMIT[15]
+      12'hE08,  // 448 FW_ATTR[0]
+      12'hE18,  // 449 FW_ATTR[1]
+      12'hE28,  // 450 FW_ATTR[2]
+      12'hE38,  // 451 FW_ATTR[3]
+      12'hE48,  // 452 FW_ATTR[4]
+      12'hE58,  // 453 FW_ATTR[5]
+      12'hE68,  // 454 FW_ATTR[6]
+      12'hE78,  // 455 FW_ATTR[7]
+      12'hE88,  // 456 FW_ATTR[8]
+      12'hE98,  // 457 FW_ATTR[9]
+      12'hEA8,  // 458 FW_ATTR[10]
+      12'hEB8,  // 459 FW_ATTR[11]
+      12'hEC8,  // 460 FW_ATTR[12]
+      12'hED8,  // 461 FW_ATTR[13]
+      12'hEE8,  // 462 FW_ATTR[14]
+      12'hEF8,  // 463 FW_ATTR[15]
+      12'hF00,  // 464 FW_CTRL
+      12'hF04,  // 465 FW_LOG_STATUS
+      12'hF08,  // 466 FW_CNT
+      12'hF0C,  // 467 FW_LOCK_CNT
+      12'hF10,  // 468 FW_FIRST_ADDR_LO
+      12'hF14,  // 469 FW_FIRST_ADDR_HI
+      12'hF18,  // 470 FW_FIRST_INFO
+      12'hF20,  // 471 FW_LAST_ADDR_LO
+      12'hF24,  // 472 FW_LAST_ADDR_HI
+      12'hF28   // 473 FW_LAST_INFO
   };
   // Reset value of the RW fields (W1C and WO fields reset to 0; RO are hardware values)
   localparam logic [31:0] ELB_REG_RESET_TABLE [ELB_REG_NUM] = '{
@@ -2049,7 +2208,65 @@ package elb_reg_pkg;
       32'h00000000,  // 412 ECC_CNT[2]
       32'h00000000,  // 413 ECC_CNT[3]
       32'h00000000,  // 414 ECC_LAST_STATUS
-      32'h00000000   // 415 ECC_LAST_ADDR
+      32'h00000000,  // 415 ECC_LAST_ADDR
+      32'h00000000,  // 416 FW_BASE[0]
+      32'h00000000,  // 417 FW_BASE[1]
+      32'h00000000,  // 418 FW_BASE[2]
+      32'h00000000,  // 419 FW_BASE[3]
+      32'h00000000,  // 420 FW_BASE[4]
+      32'h00000000,  // 421 FW_BASE[5]
+      32'h00000000,  // 422 FW_BASE[6]
+      32'h00000000,  // 423 FW_BASE[7]
+      32'h00000000,  // 424 FW_BASE[8]
+      32'h00000000,  // 425 FW_BASE[9]
+      32'h00000000,  // 426 FW_BASE[10]
+      32'h00000000,  // 427 FW_BASE[11]
+      32'h00000000,  // 428 FW_BASE[12]
+      32'h00000000,  // 429 FW_BASE[13]
+      32'h00000000,  // 430 FW_BASE[14]
+      32'h00000000,  // 431 FW_BASE[15]
+      32'h00000000,  // 432 FW_LIMIT[0]
+      32'h00000000,  // 433 FW_LIMIT[1]
+      32'h00000000,  // 434 FW_LIMIT[2]
+      32'h00000000,  // 435 FW_LIMIT[3]
+      32'h00000000,  // 436 FW_LIMIT[4]
+      32'h00000000,  // 437 FW_LIMIT[5]
+      32'h00000000,  // 438 FW_LIMIT[6]
+      32'h00000000,  // 439 FW_LIMIT[7]
+      32'h00000000,  // 440 FW_LIMIT[8]
+      32'h00000000,  // 441 FW_LIMIT[9]
+      32'h00000000,  // 442 FW_LIMIT[10]
+      32'h00000000,  // 443 FW_LIMIT[11]
+      32'h00000000,  // 444 FW_LIMIT[12]
+      32'h00000000,  // 445 FW_LIMIT[13]
+      32'h00000000,  // 446 FW_LIMIT[14]
+      32'h00000000,  // 447 FW_LIMIT[15]
+      32'hFFFF0001,  // 448 FW_ATTR[0]
+      32'h00000000,  // 449 FW_ATTR[1]
+      32'h00000000,  // 450 FW_ATTR[2]
+      32'h00000000,  // 451 FW_ATTR[3]
+      32'h00000000,  // 452 FW_ATTR[4]
+      32'h00000000,  // 453 FW_ATTR[5]
+      32'h00000000,  // 454 FW_ATTR[6]
+      32'h00000000,  // 455 FW_ATTR[7]
+      32'h00000000,  // 456 FW_ATTR[8]
+      32'h00000000,  // 457 FW_ATTR[9]
+      32'h00000000,  // 458 FW_ATTR[10]
+      32'h00000000,  // 459 FW_ATTR[11]
+      32'h00000000,  // 460 FW_ATTR[12]
+      32'h00000000,  // 461 FW_ATTR[13]
+      32'h00000000,  // 462 FW_ATTR[14]
+      32'h00000000,  // 463 FW_ATTR[15]
+      32'h00000000,  // 464 FW_CTRL
+      32'h00000000,  // 465 FW_LOG_STATUS
+      32'h00000000,  // 466 FW_CNT
+      32'h00000000,  // 467 FW_LOCK_CNT
+      32'h00000000,  // 468 FW_FIRST_ADDR_LO
+      32'h00000000,  // 469 FW_FIRST_ADDR_HI
+      32'h00000000,  // 470 FW_FIRST_INFO
+      32'h00000000,  // 471 FW_LAST_ADDR_LO
+      32'h00000000,  // 472 FW_LAST_ADDR_HI
+      32'h00000000   // 473 FW_LAST_INFO
   };
   // Bits of RW fields
   localparam logic [31:0] ELB_REG_RW_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2468,7 +2685,65 @@ package elb_reg_pkg;
       32'h00000000,  // 412 ECC_CNT[2]
       32'h00000000,  // 413 ECC_CNT[3]
       32'h00000000,  // 414 ECC_LAST_STATUS
-      32'h00000000   // 415 ECC_LAST_ADDR
+      32'h00000000,  // 415 ECC_LAST_ADDR
+      32'h0FFFFFFF,  // 416 FW_BASE[0]
+      32'h0FFFFFFF,  // 417 FW_BASE[1]
+      32'h0FFFFFFF,  // 418 FW_BASE[2]
+      32'h0FFFFFFF,  // 419 FW_BASE[3]
+      32'h0FFFFFFF,  // 420 FW_BASE[4]
+      32'h0FFFFFFF,  // 421 FW_BASE[5]
+      32'h0FFFFFFF,  // 422 FW_BASE[6]
+      32'h0FFFFFFF,  // 423 FW_BASE[7]
+      32'h0FFFFFFF,  // 424 FW_BASE[8]
+      32'h0FFFFFFF,  // 425 FW_BASE[9]
+      32'h0FFFFFFF,  // 426 FW_BASE[10]
+      32'h0FFFFFFF,  // 427 FW_BASE[11]
+      32'h0FFFFFFF,  // 428 FW_BASE[12]
+      32'h0FFFFFFF,  // 429 FW_BASE[13]
+      32'h0FFFFFFF,  // 430 FW_BASE[14]
+      32'h0FFFFFFF,  // 431 FW_BASE[15]
+      32'h0FFFFFFF,  // 432 FW_LIMIT[0]
+      32'h0FFFFFFF,  // 433 FW_LIMIT[1]
+      32'h0FFFFFFF,  // 434 FW_LIMIT[2]
+      32'h0FFFFFFF,  // 435 FW_LIMIT[3]
+      32'h0FFFFFFF,  // 436 FW_LIMIT[4]
+      32'h0FFFFFFF,  // 437 FW_LIMIT[5]
+      32'h0FFFFFFF,  // 438 FW_LIMIT[6]
+      32'h0FFFFFFF,  // 439 FW_LIMIT[7]
+      32'h0FFFFFFF,  // 440 FW_LIMIT[8]
+      32'h0FFFFFFF,  // 441 FW_LIMIT[9]
+      32'h0FFFFFFF,  // 442 FW_LIMIT[10]
+      32'h0FFFFFFF,  // 443 FW_LIMIT[11]
+      32'h0FFFFFFF,  // 444 FW_LIMIT[12]
+      32'h0FFFFFFF,  // 445 FW_LIMIT[13]
+      32'h0FFFFFFF,  // 446 FW_LIMIT[14]
+      32'h0FFFFFFF,  // 447 FW_LIMIT[15]
+      32'hFFFF0083,  // 448 FW_ATTR[0]
+      32'hFFFF0083,  // 449 FW_ATTR[1]
+      32'hFFFF0083,  // 450 FW_ATTR[2]
+      32'hFFFF0083,  // 451 FW_ATTR[3]
+      32'hFFFF0083,  // 452 FW_ATTR[4]
+      32'hFFFF0083,  // 453 FW_ATTR[5]
+      32'hFFFF0083,  // 454 FW_ATTR[6]
+      32'hFFFF0083,  // 455 FW_ATTR[7]
+      32'hFFFF0083,  // 456 FW_ATTR[8]
+      32'hFFFF0083,  // 457 FW_ATTR[9]
+      32'hFFFF0083,  // 458 FW_ATTR[10]
+      32'hFFFF0083,  // 459 FW_ATTR[11]
+      32'hFFFF0083,  // 460 FW_ATTR[12]
+      32'hFFFF0083,  // 461 FW_ATTR[13]
+      32'hFFFF0083,  // 462 FW_ATTR[14]
+      32'hFFFF0083,  // 463 FW_ATTR[15]
+      32'h00000101,  // 464 FW_CTRL
+      32'h00000000,  // 465 FW_LOG_STATUS
+      32'h00000000,  // 466 FW_CNT
+      32'h00000000,  // 467 FW_LOCK_CNT
+      32'h00000000,  // 468 FW_FIRST_ADDR_LO
+      32'h00000000,  // 469 FW_FIRST_ADDR_HI
+      32'h00000000,  // 470 FW_FIRST_INFO
+      32'h00000000,  // 471 FW_LAST_ADDR_LO
+      32'h00000000,  // 472 FW_LAST_ADDR_HI
+      32'h00000000   // 473 FW_LAST_INFO
   };
   // Bits of RO fields
   localparam logic [31:0] ELB_REG_RO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2887,7 +3162,65 @@ package elb_reg_pkg;
       32'hFFFFFFFF,  // 412 ECC_CNT[2]
       32'hFFFFFFFF,  // 413 ECC_CNT[3]
       32'h00FFFF30,  // 414 ECC_LAST_STATUS
-      32'hFFFFFFFF   // 415 ECC_LAST_ADDR
+      32'hFFFFFFFF,  // 415 ECC_LAST_ADDR
+      32'h00000000,  // 416 FW_BASE[0]
+      32'h00000000,  // 417 FW_BASE[1]
+      32'h00000000,  // 418 FW_BASE[2]
+      32'h00000000,  // 419 FW_BASE[3]
+      32'h00000000,  // 420 FW_BASE[4]
+      32'h00000000,  // 421 FW_BASE[5]
+      32'h00000000,  // 422 FW_BASE[6]
+      32'h00000000,  // 423 FW_BASE[7]
+      32'h00000000,  // 424 FW_BASE[8]
+      32'h00000000,  // 425 FW_BASE[9]
+      32'h00000000,  // 426 FW_BASE[10]
+      32'h00000000,  // 427 FW_BASE[11]
+      32'h00000000,  // 428 FW_BASE[12]
+      32'h00000000,  // 429 FW_BASE[13]
+      32'h00000000,  // 430 FW_BASE[14]
+      32'h00000000,  // 431 FW_BASE[15]
+      32'h00000000,  // 432 FW_LIMIT[0]
+      32'h00000000,  // 433 FW_LIMIT[1]
+      32'h00000000,  // 434 FW_LIMIT[2]
+      32'h00000000,  // 435 FW_LIMIT[3]
+      32'h00000000,  // 436 FW_LIMIT[4]
+      32'h00000000,  // 437 FW_LIMIT[5]
+      32'h00000000,  // 438 FW_LIMIT[6]
+      32'h00000000,  // 439 FW_LIMIT[7]
+      32'h00000000,  // 440 FW_LIMIT[8]
+      32'h00000000,  // 441 FW_LIMIT[9]
+      32'h00000000,  // 442 FW_LIMIT[10]
+      32'h00000000,  // 443 FW_LIMIT[11]
+      32'h00000000,  // 444 FW_LIMIT[12]
+      32'h00000000,  // 445 FW_LIMIT[13]
+      32'h00000000,  // 446 FW_LIMIT[14]
+      32'h00000000,  // 447 FW_LIMIT[15]
+      32'h00000000,  // 448 FW_ATTR[0]
+      32'h00000000,  // 449 FW_ATTR[1]
+      32'h00000000,  // 450 FW_ATTR[2]
+      32'h00000000,  // 451 FW_ATTR[3]
+      32'h00000000,  // 452 FW_ATTR[4]
+      32'h00000000,  // 453 FW_ATTR[5]
+      32'h00000000,  // 454 FW_ATTR[6]
+      32'h00000000,  // 455 FW_ATTR[7]
+      32'h00000000,  // 456 FW_ATTR[8]
+      32'h00000000,  // 457 FW_ATTR[9]
+      32'h00000000,  // 458 FW_ATTR[10]
+      32'h00000000,  // 459 FW_ATTR[11]
+      32'h00000000,  // 460 FW_ATTR[12]
+      32'h00000000,  // 461 FW_ATTR[13]
+      32'h00000000,  // 462 FW_ATTR[14]
+      32'h00000000,  // 463 FW_ATTR[15]
+      32'h001F0000,  // 464 FW_CTRL
+      32'h00000000,  // 465 FW_LOG_STATUS
+      32'hFFFFFFFF,  // 466 FW_CNT
+      32'hFFFFFFFF,  // 467 FW_LOCK_CNT
+      32'hFFFFFFFF,  // 468 FW_FIRST_ADDR_LO
+      32'h000000FF,  // 469 FW_FIRST_ADDR_HI
+      32'hFFFF0F7F,  // 470 FW_FIRST_INFO
+      32'hFFFFFFFF,  // 471 FW_LAST_ADDR_LO
+      32'h000000FF,  // 472 FW_LAST_ADDR_HI
+      32'hFFFF0F7F   // 473 FW_LAST_INFO
   };
   // Bits of W1C fields
   localparam logic [31:0] ELB_REG_W1C_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3306,7 +3639,65 @@ package elb_reg_pkg;
       32'h00000000,  // 412 ECC_CNT[2]
       32'h00000000,  // 413 ECC_CNT[3]
       32'h00000001,  // 414 ECC_LAST_STATUS
-      32'h00000000   // 415 ECC_LAST_ADDR
+      32'h00000000,  // 415 ECC_LAST_ADDR
+      32'h00000000,  // 416 FW_BASE[0]
+      32'h00000000,  // 417 FW_BASE[1]
+      32'h00000000,  // 418 FW_BASE[2]
+      32'h00000000,  // 419 FW_BASE[3]
+      32'h00000000,  // 420 FW_BASE[4]
+      32'h00000000,  // 421 FW_BASE[5]
+      32'h00000000,  // 422 FW_BASE[6]
+      32'h00000000,  // 423 FW_BASE[7]
+      32'h00000000,  // 424 FW_BASE[8]
+      32'h00000000,  // 425 FW_BASE[9]
+      32'h00000000,  // 426 FW_BASE[10]
+      32'h00000000,  // 427 FW_BASE[11]
+      32'h00000000,  // 428 FW_BASE[12]
+      32'h00000000,  // 429 FW_BASE[13]
+      32'h00000000,  // 430 FW_BASE[14]
+      32'h00000000,  // 431 FW_BASE[15]
+      32'h00000000,  // 432 FW_LIMIT[0]
+      32'h00000000,  // 433 FW_LIMIT[1]
+      32'h00000000,  // 434 FW_LIMIT[2]
+      32'h00000000,  // 435 FW_LIMIT[3]
+      32'h00000000,  // 436 FW_LIMIT[4]
+      32'h00000000,  // 437 FW_LIMIT[5]
+      32'h00000000,  // 438 FW_LIMIT[6]
+      32'h00000000,  // 439 FW_LIMIT[7]
+      32'h00000000,  // 440 FW_LIMIT[8]
+      32'h00000000,  // 441 FW_LIMIT[9]
+      32'h00000000,  // 442 FW_LIMIT[10]
+      32'h00000000,  // 443 FW_LIMIT[11]
+      32'h00000000,  // 444 FW_LIMIT[12]
+      32'h00000000,  // 445 FW_LIMIT[13]
+      32'h00000000,  // 446 FW_LIMIT[14]
+      32'h00000000,  // 447 FW_LIMIT[15]
+      32'h00000000,  // 448 FW_ATTR[0]
+      32'h00000000,  // 449 FW_ATTR[1]
+      32'h00000000,  // 450 FW_ATTR[2]
+      32'h00000000,  // 451 FW_ATTR[3]
+      32'h00000000,  // 452 FW_ATTR[4]
+      32'h00000000,  // 453 FW_ATTR[5]
+      32'h00000000,  // 454 FW_ATTR[6]
+      32'h00000000,  // 455 FW_ATTR[7]
+      32'h00000000,  // 456 FW_ATTR[8]
+      32'h00000000,  // 457 FW_ATTR[9]
+      32'h00000000,  // 458 FW_ATTR[10]
+      32'h00000000,  // 459 FW_ATTR[11]
+      32'h00000000,  // 460 FW_ATTR[12]
+      32'h00000000,  // 461 FW_ATTR[13]
+      32'h00000000,  // 462 FW_ATTR[14]
+      32'h00000000,  // 463 FW_ATTR[15]
+      32'h00000000,  // 464 FW_CTRL
+      32'h00000001,  // 465 FW_LOG_STATUS
+      32'h00000000,  // 466 FW_CNT
+      32'h00000000,  // 467 FW_LOCK_CNT
+      32'h00000000,  // 468 FW_FIRST_ADDR_LO
+      32'h00000000,  // 469 FW_FIRST_ADDR_HI
+      32'h00000000,  // 470 FW_FIRST_INFO
+      32'h00000000,  // 471 FW_LAST_ADDR_LO
+      32'h00000000,  // 472 FW_LAST_ADDR_HI
+      32'h00000000   // 473 FW_LAST_INFO
   };
   // Bits of WO fields
   localparam logic [31:0] ELB_REG_WO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3725,7 +4116,65 @@ package elb_reg_pkg;
       32'h00000000,  // 412 ECC_CNT[2]
       32'h00000000,  // 413 ECC_CNT[3]
       32'h00000000,  // 414 ECC_LAST_STATUS
-      32'h00000000   // 415 ECC_LAST_ADDR
+      32'h00000000,  // 415 ECC_LAST_ADDR
+      32'h00000000,  // 416 FW_BASE[0]
+      32'h00000000,  // 417 FW_BASE[1]
+      32'h00000000,  // 418 FW_BASE[2]
+      32'h00000000,  // 419 FW_BASE[3]
+      32'h00000000,  // 420 FW_BASE[4]
+      32'h00000000,  // 421 FW_BASE[5]
+      32'h00000000,  // 422 FW_BASE[6]
+      32'h00000000,  // 423 FW_BASE[7]
+      32'h00000000,  // 424 FW_BASE[8]
+      32'h00000000,  // 425 FW_BASE[9]
+      32'h00000000,  // 426 FW_BASE[10]
+      32'h00000000,  // 427 FW_BASE[11]
+      32'h00000000,  // 428 FW_BASE[12]
+      32'h00000000,  // 429 FW_BASE[13]
+      32'h00000000,  // 430 FW_BASE[14]
+      32'h00000000,  // 431 FW_BASE[15]
+      32'h00000000,  // 432 FW_LIMIT[0]
+      32'h00000000,  // 433 FW_LIMIT[1]
+      32'h00000000,  // 434 FW_LIMIT[2]
+      32'h00000000,  // 435 FW_LIMIT[3]
+      32'h00000000,  // 436 FW_LIMIT[4]
+      32'h00000000,  // 437 FW_LIMIT[5]
+      32'h00000000,  // 438 FW_LIMIT[6]
+      32'h00000000,  // 439 FW_LIMIT[7]
+      32'h00000000,  // 440 FW_LIMIT[8]
+      32'h00000000,  // 441 FW_LIMIT[9]
+      32'h00000000,  // 442 FW_LIMIT[10]
+      32'h00000000,  // 443 FW_LIMIT[11]
+      32'h00000000,  // 444 FW_LIMIT[12]
+      32'h00000000,  // 445 FW_LIMIT[13]
+      32'h00000000,  // 446 FW_LIMIT[14]
+      32'h00000000,  // 447 FW_LIMIT[15]
+      32'h00000000,  // 448 FW_ATTR[0]
+      32'h00000000,  // 449 FW_ATTR[1]
+      32'h00000000,  // 450 FW_ATTR[2]
+      32'h00000000,  // 451 FW_ATTR[3]
+      32'h00000000,  // 452 FW_ATTR[4]
+      32'h00000000,  // 453 FW_ATTR[5]
+      32'h00000000,  // 454 FW_ATTR[6]
+      32'h00000000,  // 455 FW_ATTR[7]
+      32'h00000000,  // 456 FW_ATTR[8]
+      32'h00000000,  // 457 FW_ATTR[9]
+      32'h00000000,  // 458 FW_ATTR[10]
+      32'h00000000,  // 459 FW_ATTR[11]
+      32'h00000000,  // 460 FW_ATTR[12]
+      32'h00000000,  // 461 FW_ATTR[13]
+      32'h00000000,  // 462 FW_ATTR[14]
+      32'h00000000,  // 463 FW_ATTR[15]
+      32'h00000000,  // 464 FW_CTRL
+      32'h00000000,  // 465 FW_LOG_STATUS
+      32'h00000000,  // 466 FW_CNT
+      32'h00000000,  // 467 FW_LOCK_CNT
+      32'h00000000,  // 468 FW_FIRST_ADDR_LO
+      32'h00000000,  // 469 FW_FIRST_ADDR_HI
+      32'h00000000,  // 470 FW_FIRST_INFO
+      32'h00000000,  // 471 FW_LAST_ADDR_LO
+      32'h00000000,  // 472 FW_LAST_ADDR_HI
+      32'h00000000   // 473 FW_LAST_INFO
   };
   // Registers of the shadowed timing set
   localparam logic [0:0] ELB_REG_SHADOW_TABLE [ELB_REG_NUM] = '{
@@ -4144,7 +4593,65 @@ package elb_reg_pkg;
       1'h0,  // 412 ECC_CNT[2]
       1'h0,  // 413 ECC_CNT[3]
       1'h0,  // 414 ECC_LAST_STATUS
-      1'h0   // 415 ECC_LAST_ADDR
+      1'h0,  // 415 ECC_LAST_ADDR
+      1'h0,  // 416 FW_BASE[0]
+      1'h0,  // 417 FW_BASE[1]
+      1'h0,  // 418 FW_BASE[2]
+      1'h0,  // 419 FW_BASE[3]
+      1'h0,  // 420 FW_BASE[4]
+      1'h0,  // 421 FW_BASE[5]
+      1'h0,  // 422 FW_BASE[6]
+      1'h0,  // 423 FW_BASE[7]
+      1'h0,  // 424 FW_BASE[8]
+      1'h0,  // 425 FW_BASE[9]
+      1'h0,  // 426 FW_BASE[10]
+      1'h0,  // 427 FW_BASE[11]
+      1'h0,  // 428 FW_BASE[12]
+      1'h0,  // 429 FW_BASE[13]
+      1'h0,  // 430 FW_BASE[14]
+      1'h0,  // 431 FW_BASE[15]
+      1'h0,  // 432 FW_LIMIT[0]
+      1'h0,  // 433 FW_LIMIT[1]
+      1'h0,  // 434 FW_LIMIT[2]
+      1'h0,  // 435 FW_LIMIT[3]
+      1'h0,  // 436 FW_LIMIT[4]
+      1'h0,  // 437 FW_LIMIT[5]
+      1'h0,  // 438 FW_LIMIT[6]
+      1'h0,  // 439 FW_LIMIT[7]
+      1'h0,  // 440 FW_LIMIT[8]
+      1'h0,  // 441 FW_LIMIT[9]
+      1'h0,  // 442 FW_LIMIT[10]
+      1'h0,  // 443 FW_LIMIT[11]
+      1'h0,  // 444 FW_LIMIT[12]
+      1'h0,  // 445 FW_LIMIT[13]
+      1'h0,  // 446 FW_LIMIT[14]
+      1'h0,  // 447 FW_LIMIT[15]
+      1'h0,  // 448 FW_ATTR[0]
+      1'h0,  // 449 FW_ATTR[1]
+      1'h0,  // 450 FW_ATTR[2]
+      1'h0,  // 451 FW_ATTR[3]
+      1'h0,  // 452 FW_ATTR[4]
+      1'h0,  // 453 FW_ATTR[5]
+      1'h0,  // 454 FW_ATTR[6]
+      1'h0,  // 455 FW_ATTR[7]
+      1'h0,  // 456 FW_ATTR[8]
+      1'h0,  // 457 FW_ATTR[9]
+      1'h0,  // 458 FW_ATTR[10]
+      1'h0,  // 459 FW_ATTR[11]
+      1'h0,  // 460 FW_ATTR[12]
+      1'h0,  // 461 FW_ATTR[13]
+      1'h0,  // 462 FW_ATTR[14]
+      1'h0,  // 463 FW_ATTR[15]
+      1'h0,  // 464 FW_CTRL
+      1'h0,  // 465 FW_LOG_STATUS
+      1'h0,  // 466 FW_CNT
+      1'h0,  // 467 FW_LOCK_CNT
+      1'h0,  // 468 FW_FIRST_ADDR_LO
+      1'h0,  // 469 FW_FIRST_ADDR_HI
+      1'h0,  // 470 FW_FIRST_INFO
+      1'h0,  // 471 FW_LAST_ADDR_LO
+      1'h0,  // 472 FW_LAST_ADDR_HI
+      1'h0   // 473 FW_LAST_INFO
   };
 
 endpackage : elb_reg_pkg
