@@ -78,8 +78,9 @@ signal                   dir    type                meaning
 ``clk``, ``rst_n``       in     logic               core clock, core reset (already synchronized)
 ``test_mode_i``          in     logic               scan: reset synchronizers and the port's
                                                     derived FIFO reset pass the reset inputs
-``csr_i``                in     ``elb_csr_t``       ``map``, ``port.port_en``, ``port.excl_en``,
-                                                    ``fw`` (region table)
+``csr_i``                in     ``elb_csr_t``       ``map``, ``port.port_en``, ``port.excl_en``
+``fw_i``                 in     ``elb_fw_cfg_t``    firewall region table (register block's
+                                                    ``fw_o``)
 ``rd_req_valid_o``       out    logic               read granule offered to the arbiter
 ``rd_req_o``             out    ``req_t``           ``port``, ``id``, ``qos``, ``cls`` = LOW,
                                                     ``addr``, ``buf_idx`` = return-buffer index,
@@ -671,13 +672,13 @@ interrupt is the fault interrupt of the class, enabled by ``IRQ_ENABLE.FAULT`` b
 Modules and interfaces
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``elb_port_fw`` (one lane, combinational, no clock): parameters ``CFG``, ``PORT_IDX`` and
-``WRITE`` (0 read lane, 1 write lane); inputs ``fw_i`` (``elb_pkg::elb_fw_cfg_t``, the table as
-``csr.fw``), ``addr_i`` (``[AW-1:0]``, the granule's system address; bits below 12 are not used)
-and ``prot_i`` (``[2:0]``, the burst's AxPROT); outputs ``deny_o`` and ``region_o``
+``elb_port_fw`` (one lane, combinational, no clock): parameters ``CFG``, ``PORT_IDX`` and ``WRITE``
+(0 read lane, 1 write lane); inputs ``fw_i`` (``elb_pkg::elb_fw_cfg_t``, the table from the register
+block's ``fw_o``), ``addr_i`` (``[AW-1:0]``, the granule's system address; bits below 12 are not
+used) and ``prot_i`` (``[2:0]``, the burst's AxPROT); outputs ``deny_o`` and ``region_o``
 (``[ELB_FW_REGION_W-1:0]``, the deciding region, 0 when none). Regions at or above
-``CFG.fw_regions`` and the ``BASE`` / ``LIMIT`` of region 0 are not looked at. Elaboration
-check: ``1 <= CFG.fw_regions <= ELB_MAX_FW_REGIONS`` (16) and ``CFG.axi_addr_w`` above 12.
+``CFG.fw_regions`` and the ``BASE`` / ``LIMIT`` of region 0 are not looked at. Elaboration check:
+``1 <= CFG.fw_regions <= ELB_MAX_FW_REGIONS`` (16) and ``CFG.axi_addr_w`` above 12.
 
 ``elb_fw_cfg_t`` (``elb_pkg``): ``region[16]`` of ``elb_fw_region_t`` {``wr[8]``, ``rd[8]``,
 ``lock``, ``sec``, ``en``, ``limit[28]``, ``base[28]``} (page numbers, address bits 39:12),
@@ -686,11 +687,11 @@ check: ``1 <= CFG.fw_regions <= ELB_MAX_FW_REGIONS`` (16) and ``CFG.axi_addr_w``
 ``elb_fw_evt_t`` (``elb_pkg``): ``valid``, ``addr[40]``, ``port[3]``, ``write``, ``prot[3]``,
 ``region[4]``, ``id[16]`` (fields wider than the configuration are zero-extended).
 
-``elb_port_fw_log`` (core clock, at the top): parameter ``CFG``; inputs ``evt_i``
-(``[NP-1:0][1:0]`` of ``elb_fw_evt_t``, index 0 read, 1 write), ``clr_i`` (``csr.fw.log_clr``),
-``lock_ign_i`` (``csr.fw.lock_ign``); output ``sts_o`` (``elb_fw_sts_t``: ``valid``, ``first``,
-``last``, ``cnt``, ``lock_cnt``), registered: an event at its input in cycle ``t`` is in
-``sts_o`` at ``t + 1``.
+``elb_port_fw_log`` (core clock, at the top): parameter ``CFG``; inputs ``evt_i`` (``[NP-1:0][1:0]``
+of ``elb_fw_evt_t``, index 0 read, 1 write), ``clr_i`` (``fw_o.log_clr`` of the register block),
+``lock_ign_i`` (``fw_o.lock_ign``); output ``sts_o`` (``elb_fw_sts_t``: ``valid``, ``first``,
+``last``, ``cnt``, ``lock_cnt``), registered: an event at its input in cycle ``t`` is in ``sts_o``
+at ``t + 1``.
 
 Asynchronous crossings
 ----------------------

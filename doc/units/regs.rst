@@ -150,12 +150,13 @@ Address firewall registers (``FW_BASE``, ``FW_LIMIT``, ``FW_ATTR``, ``FW_CTRL``;
   region's ``FW_ATTR.LOCK`` is set; a write to ``FW_CTRL`` only when ``FW_CTRL.LOCK`` is not set.
   The lock bits are read from the storage in the action stage, so the write that sets a lock is
   performed and every later one is refused. A refused write answers without error and pulses
-  ``csr.fw.lock_ign`` (one cycle), which the firewall log counts in ``FW_LOCK_CNT``. A read is
+  ``fw_o.lock_ign`` (one cycle), which the firewall log counts in ``FW_LOCK_CNT``. A read is
   never refused.
-* ``csr.fw`` carries the table as stored (no conditioning beyond the absent registers reading 0),
-  ``fault_ue``, the log clear pulse (``FW_LOG_STATUS.VALID`` written with 1) and ``lock_ign``;
-  the table is not shadowed, so a write reaches the ports' compares in the cycle after the action
-  stage.
+* ``fw_o`` (``elb_pkg::elb_fw_cfg_t``, an output of ``elb_regs`` beside ``csr_o``, read only by the
+  ports, the firewall log and the safety monitor) carries the table as stored (no conditioning
+  beyond the absent registers reading 0), ``fault_ue``, the log clear pulse (``FW_LOG_STATUS.VALID``
+  written with 1) and ``lock_ign``; the table is not shadowed, so a write reaches the ports'
+  compares in the cycle after the action stage.
 * Read-back of ``FW_CTRL.REGIONS`` is ``CFG.fw_regions``; ``FAULT_CLASS`` bit 12 is
   ``FW_CTRL.FAULT_UE``; the log registers (``FW_LOG_STATUS``, ``FW_CNT``, ``FW_LOCK_CNT``,
   ``FW_FIRST_*``, ``FW_LAST_*``) show ``sts.fw`` from the firewall log ``elb_port_fw_log``

@@ -171,12 +171,12 @@ the handshake).
 
 Classes 13 to 15 have no source.
 
-Programmable class. ``elb_safety_flt`` takes the kind of each class from ``IS_UE`` except for
-the classes in its parameter ``PROG_CLS`` (``elb_pkg::ELB_FAULT_PROG``: ``FIREWALL`` only), whose
-kind comes from its input ``prog_ue_i`` (``csr.fw.fault_ue``). The kind is applied at the output
-register, so a class's status bit that is already set moves from ``fault_ce`` to ``fault_ue`` (or
-back) in the cycle after the kind changes; the latency from a source bit stays 3 cycles. The
-parameter's default is no programmable class.
+Programmable class. ``elb_safety_flt`` takes the kind of each class from ``IS_UE`` except for the
+classes in its parameter ``PROG_CLS`` (``elb_pkg::ELB_FAULT_PROG``: ``FIREWALL`` only), whose kind
+comes from its input ``prog_ue_i`` (``elb_safety`` input ``fw_fault_ue_i``, the register block's
+``fw_o.fault_ue``). The kind is applied at the output register, so a class's status bit that is
+already set moves from ``fault_ce`` to ``fault_ue`` (or back) in the cycle after the kind changes;
+the latency from a source bit stays 3 cycles. The parameter's default is no programmable class.
 
 CA parity and replay
 --------------------
