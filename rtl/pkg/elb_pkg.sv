@@ -30,6 +30,8 @@ package elb_pkg;
   localparam int unsigned ELB_TAP_W = 7;
   localparam int unsigned ELB_DFI_ADDR_W = 18;
   localparam int unsigned ELB_BURST_LEN = 8;
+  localparam int unsigned ELB_MAX_FW_REGIONS = 16;  // address firewall regions
+  localparam int unsigned ELB_MAX_ID_W = 16;  // AXI ID bits
 
   // Fixed pipeline depths that units schedule against (core cycles).
   localparam int unsigned ELB_WRD_LAT = 2;  // write-data read request -> data out of elb_dbuf
@@ -69,6 +71,7 @@ package elb_pkg;
     int unsigned cnt_w;           // statistics counter width
     int unsigned replay_depth;    // CA-parity replay buffer entries
     int unsigned mem_type;        // elb_mem_e
+    int unsigned fw_regions;      // address firewall regions (region 0 is the background)
   } elb_cfg_t;
 
   localparam elb_cfg_t ELB_CFG_VISION_MAIN = '{
@@ -95,7 +98,8 @@ package elb_pkg;
       ts_w: 12,
       cnt_w: 32,
       replay_depth: 32,
-      mem_type: 0
+      mem_type: 0,
+      fw_regions: 16
   };
 
   localparam elb_cfg_t ELB_CFG_DASHCAM_LITE = '{
@@ -122,7 +126,8 @@ package elb_pkg;
       ts_w: 12,
       cnt_w: 32,
       replay_depth: 16,
-      mem_type: 0
+      mem_type: 0,
+      fw_regions: 8
   };
 
   // Selects a shipped configuration by name (for tool command lines, which cannot pass a struct).
@@ -245,13 +250,14 @@ package elb_pkg;
     ok &= (c.row_phase != c.col_phase);
     ok &= (c.axi_data_w >= 32) && (c.axi_data_w <= gran_bits(c));
     ok &= ((1 << $clog2(c.axi_data_w)) == c.axi_data_w);
-    ok &= (c.axi_id_w >= 1) && (c.axi_id_w <= 16);
+    ok &= (c.axi_id_w >= 1) && (c.axi_id_w <= ELB_MAX_ID_W);
     ok &= (c.axi_addr_w >= 20) && (c.axi_addr_w <= 40);
     ok &= (c.rd_pool >= 4) && (c.wr_pool >= 4);
     ok &= ((1 << $clog2(c.axi_fifo_depth)) == c.axi_fifo_depth);
     ok &= (c.rob_depth >= 2);
     ok &= (num_lanes(c) <= ELB_MAX_LANES);
     ok &= (gcol_w(c) <= ELB_MAX_GCOL_W);
+    ok &= (c.fw_regions >= 1) && (c.fw_regions <= ELB_MAX_FW_REGIONS);
     return ok;
   endfunction
 
@@ -336,7 +342,7 @@ package elb_pkg;
     ELB_FLT_BIST         = 4'd9,   // ECC boot self-test failed
     ELB_FLT_DECERR       = 4'd10,  // AXI access outside the programmed capacity
     ELB_FLT_INIT         = 4'd11,  // initialization or training failed
-    ELB_FLT_RSVD12       = 4'd12,
+    ELB_FLT_FIREWALL     = 4'd12,  // access denied by the address firewall
     ELB_FLT_RSVD13       = 4'd13,
     ELB_FLT_RSVD14       = 4'd14,
     ELB_FLT_RSVD15       = 4'd15
@@ -344,6 +350,9 @@ package elb_pkg;
 
   // Fault classes that drive fault_ue (the others drive fault_ce).
   localparam logic [ELB_NUM_FAULTS-1:0] ELB_FAULT_IS_UE = 16'b0000_1011_1101_0110;
+  // Fault classes whose kind is programmed (FW_CTRL.FAULT_UE for FIREWALL); IS_UE is their reset
+  // kind.
+  localparam logic [ELB_NUM_FAULTS-1:0] ELB_FAULT_PROG = 16'b0001_0000_0000_0000;
 
   // ------------------------------------------------------------------------------------------
   // Register outputs into the units (applied values). Timing fields are command-to-command
@@ -730,6 +739,49 @@ package elb_pkg;
     logic                        cnt_clr;     // ECC_LOG_CTRL.CLEAR: zero the class counts
   } elb_scrub_cfg_t;
 
+  // Address firewall (rtl/port): region table, log records and status.
+  localparam int unsigned ELB_FW_PAGE_LOG = 12;  // 4 KB region granularity
+  localparam int unsigned ELB_FW_ADDR_W = 40;  // system address bits in the registers
+  localparam int unsigned ELB_FW_PAGE_W = ELB_FW_ADDR_W - ELB_FW_PAGE_LOG;  // page number bits
+  localparam int unsigned ELB_FW_REGION_W = $clog2(ELB_MAX_FW_REGIONS);
+  localparam int unsigned ELB_FW_PORT_W = $clog2(ELB_MAX_PORTS);
+
+  typedef struct packed {
+    logic [ELB_MAX_PORTS-1:0] wr;     // write permission per port
+    logic [ELB_MAX_PORTS-1:0] rd;     // read permission per port
+    logic                     lock;   // region registers locked (in the register file)
+    logic                     sec;    // secure only: AxPROT[1] = 1 is denied
+    logic                     en;     // the region takes part in the decision
+    logic [ELB_FW_PAGE_W-1:0] limit;  // last 4 KB page, inclusive
+    logic [ELB_FW_PAGE_W-1:0] base;   // first 4 KB page
+  } elb_fw_region_t;
+
+  typedef struct packed {
+    elb_fw_region_t [ELB_MAX_FW_REGIONS-1:0] region;
+    logic                                    fault_ue;  // kind of fault class FIREWALL
+    logic                                    log_clr;   // FW_LOG_STATUS.VALID written 1 (pulse)
+    logic                                    lock_ign;  // a write to a locked register (pulse)
+  } elb_fw_cfg_t;
+
+  // One violation: a denied granule (fields wider than the configuration are zero-extended).
+  typedef struct packed {
+    logic                       valid;
+    logic [ELB_FW_ADDR_W-1:0]   addr;    // system byte address of the granule's first beat
+    logic [ELB_FW_PORT_W-1:0]   port;
+    logic                       write;
+    logic [2:0]                 prot;    // AxPROT of the burst
+    logic [ELB_FW_REGION_W-1:0] region;  // deciding region (0 when none)
+    logic [ELB_MAX_ID_W-1:0]    id;
+  } elb_fw_evt_t;
+
+  typedef struct packed {
+    logic        valid;     // a violation since the last clear
+    elb_fw_evt_t first;     // the first one since the clear
+    elb_fw_evt_t last;      // the latest one
+    logic [31:0] cnt;       // violations since the clear, saturating
+    logic [31:0] lock_cnt;  // writes to locked registers since reset, saturating
+  } elb_fw_sts_t;
+
   typedef struct packed {
     elb_timing_t tm;
     elb_dfi_cfg_t dfi;
@@ -866,6 +918,7 @@ package elb_pkg;
     elb_train_sts_t train;
     elb_rmw_sts_t rmw;
     elb_scrub_sts_t scrub;
+    elb_fw_sts_t fw;
   } elb_sts_t;
 
   // Events from the units into the register block's counters and status (one core cycle each).

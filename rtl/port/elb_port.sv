@@ -5,8 +5,9 @@
 //   by elb_addr_map, given their data space (write-data slot before W beats are placed,
 //   return-buffer entry before the read request leaves) and offered to the port arbiter. R is
 //   rebuilt from returned granules in per-ID order, B posted in AW order once every granule of
-//   the burst is in the pool. Decode errors are answered here (SLVERR, no DRAM access);
-//   exclusive accesses use the port's monitor.
+//   the burst is in the pool. Decode errors and firewall denials (elb_port_fw beside each
+//   address map) are answered here (SLVERR, no DRAM access); exclusive accesses use the
+//   port's monitor.
 // Latency: AR handshake -> rd_req_valid_o: AR FIFO (2-3 core edges) + address map (1);
 //   rob_out -> R FIFO written at the next edge, RVALID 2-3 aclk edges later.
 // Handshakes: valid/ready everywhere; see the unit specification for the combinational paths,
@@ -31,101 +32,107 @@ module elb_port #(
     localparam int unsigned ARC_W = $clog2(CFG.axi_fifo_depth) + 1
 ) (
     // AXI4 slave, aclk domain
-    input  logic                          aclk,
-    input  logic                          aresetn,
-    input  logic              [   IW-1:0] s_axi_awid,
-    input  logic              [   AW-1:0] s_axi_awaddr,
-    input  logic              [      7:0] s_axi_awlen,
-    input  logic              [      2:0] s_axi_awsize,
-    input  logic              [      1:0] s_axi_awburst,
-    input  logic                          s_axi_awlock,
-    input  logic              [      3:0] s_axi_awcache,
-    input  logic              [      2:0] s_axi_awprot,
-    input  logic              [      3:0] s_axi_awqos,
-    input  logic                          s_axi_awvalid,
-    output logic                          s_axi_awready,
-    input  logic              [   DW-1:0] s_axi_wdata,
-    input  logic              [   SW-1:0] s_axi_wstrb,
-    input  logic                          s_axi_wlast,
-    input  logic                          s_axi_wvalid,
-    output logic                          s_axi_wready,
-    output logic              [   IW-1:0] s_axi_bid,
-    output logic              [      1:0] s_axi_bresp,
-    output logic                          s_axi_bvalid,
-    input  logic                          s_axi_bready,
-    input  logic              [   IW-1:0] s_axi_arid,
-    input  logic              [   AW-1:0] s_axi_araddr,
-    input  logic              [      7:0] s_axi_arlen,
-    input  logic              [      2:0] s_axi_arsize,
-    input  logic              [      1:0] s_axi_arburst,
-    input  logic                          s_axi_arlock,
-    input  logic              [      3:0] s_axi_arcache,
-    input  logic              [      2:0] s_axi_arprot,
-    input  logic              [      3:0] s_axi_arqos,
-    input  logic                          s_axi_arvalid,
-    output logic                          s_axi_arready,
-    output logic              [   IW-1:0] s_axi_rid,
-    output logic              [   DW-1:0] s_axi_rdata,
-    output logic              [      1:0] s_axi_rresp,
-    output logic                          s_axi_rlast,
-    output logic                          s_axi_rvalid,
-    input  logic                          s_axi_rready,
+    input  logic                             aclk,
+    input  logic                             aresetn,
+    input  logic                 [   IW-1:0] s_axi_awid,
+    input  logic                 [   AW-1:0] s_axi_awaddr,
+    input  logic                 [      7:0] s_axi_awlen,
+    input  logic                 [      2:0] s_axi_awsize,
+    input  logic                 [      1:0] s_axi_awburst,
+    input  logic                             s_axi_awlock,
+    input  logic                 [      3:0] s_axi_awcache,
+    input  logic                 [      2:0] s_axi_awprot,
+    input  logic                 [      3:0] s_axi_awqos,
+    input  logic                             s_axi_awvalid,
+    output logic                             s_axi_awready,
+    input  logic                 [   DW-1:0] s_axi_wdata,
+    input  logic                 [   SW-1:0] s_axi_wstrb,
+    input  logic                             s_axi_wlast,
+    input  logic                             s_axi_wvalid,
+    output logic                             s_axi_wready,
+    output logic                 [   IW-1:0] s_axi_bid,
+    output logic                 [      1:0] s_axi_bresp,
+    output logic                             s_axi_bvalid,
+    input  logic                             s_axi_bready,
+    input  logic                 [   IW-1:0] s_axi_arid,
+    input  logic                 [   AW-1:0] s_axi_araddr,
+    input  logic                 [      7:0] s_axi_arlen,
+    input  logic                 [      2:0] s_axi_arsize,
+    input  logic                 [      1:0] s_axi_arburst,
+    input  logic                             s_axi_arlock,
+    input  logic                 [      3:0] s_axi_arcache,
+    input  logic                 [      2:0] s_axi_arprot,
+    input  logic                 [      3:0] s_axi_arqos,
+    input  logic                             s_axi_arvalid,
+    output logic                             s_axi_arready,
+    output logic                 [   IW-1:0] s_axi_rid,
+    output logic                 [   DW-1:0] s_axi_rdata,
+    output logic                 [      1:0] s_axi_rresp,
+    output logic                             s_axi_rlast,
+    output logic                             s_axi_rvalid,
+    input  logic                             s_axi_rready,
     // Core clock, reset, scan and registers
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          test_mode_i,
-    input  elb_pkg::elb_csr_t             csr_i,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             test_mode_i,
+    input  elb_pkg::elb_csr_t                csr_i,
+    // Address firewall region table (register block)
+    input  elb_pkg::elb_fw_cfg_t             fw_i,
     // Requests to the port arbiter
-    output logic                          rd_req_valid_o,
-    output req_t                          rd_req_o,
-    input  logic                          rd_req_ready_i,
-    output logic                          wr_req_valid_o,
-    output req_t                          wr_req_o,
-    input  logic                          wr_req_ready_i,
+    output logic                             rd_req_valid_o,
+    output req_t                             rd_req_o,
+    input  logic                             rd_req_ready_i,
+    output logic                             wr_req_valid_o,
+    output req_t                             wr_req_o,
+    input  logic                             wr_req_ready_i,
     // Multi-granule exclusive write in progress (registered): grant this port's writes only
-    output logic                          wr_lock_o,
+    output logic                             wr_lock_o,
     // Write-data slots and SRAM write (elb_dbuf)
-    output logic                          wslot_req_o,
-    input  logic                          wslot_gnt_i,
-    input  logic              [ WS_W-1:0] wslot_idx_i,
-    output logic                          wslot_free_valid_o,
-    output logic              [ WS_W-1:0] wslot_free_idx_o,
-    output logic                          wd_valid_o,
-    output wd_t                           wd_o,
-    input  logic                          wd_ready_i,
+    output logic                             wslot_req_o,
+    input  logic                             wslot_gnt_i,
+    input  logic                 [ WS_W-1:0] wslot_idx_i,
+    output logic                             wslot_free_valid_o,
+    output logic                 [ WS_W-1:0] wslot_free_idx_o,
+    output logic                             wd_valid_o,
+    output wd_t                              wd_o,
+    input  logic                             wd_ready_i,
     // Return buffer (elb_dbuf)
-    output logic                          rob_alloc_valid_o,
-    output logic              [   IW-1:0] rob_alloc_id_o,
-    input  logic                          rob_alloc_ready_i,
-    input  logic              [ROB_W-1:0] rob_alloc_idx_i,
-    input  logic                          rob_out_valid_i,
-    input  rob_out_t                      rob_out_i,
-    output logic                          rob_out_ready_o,
+    output logic                             rob_alloc_valid_o,
+    output logic                 [   IW-1:0] rob_alloc_id_o,
+    input  logic                             rob_alloc_ready_i,
+    input  logic                 [ROB_W-1:0] rob_alloc_idx_i,
+    input  logic                             rob_out_valid_i,
+    input  rob_out_t                         rob_out_i,
+    output logic                             rob_out_ready_o,
     // Exclusive snoop: writes inserted into the write pool
-    input  logic                          snoop_valid_i,
-    input  dram_addr_t                    snoop_addr_i,
+    input  logic                             snoop_valid_i,
+    input  dram_addr_t                       snoop_addr_i,
     // Fault: one pulse per burst with a decode error
-    output logic                          flt_decerr_o,
+    output logic                             flt_decerr_o,
+    // Firewall: a violation in this cycle (fault source); violation records, [0] read, [1]
+    // write, registered
+    output logic                             flt_fw_o,
+    output elb_pkg::elb_fw_evt_t [      1:0] fw_evt_o,
     // Quiesce: hold AW and AR acceptance; idle (hold in effect, every burst answered), activity
-    input  logic                          accept_hold_i,
-    output logic                          port_idle_o,
-    output logic                          port_busy_o,
+    input  logic                             accept_hold_i,
+    output logic                             port_idle_o,
+    output logic                             port_busy_o,
     // Parity error of an AXI async FIFO entry (core_clk, one-cycle pulse); parity injection
     // armed per FIFO (elb_pkg::elb_afifo_e) and made
-    output logic                          flt_perr_o,
-    input  logic              [      4:0] afifo_inv_arm_i,
-    output logic                          afifo_inv_done_o,
+    output logic                             flt_perr_o,
+    input  logic                 [      4:0] afifo_inv_arm_i,
+    output logic                             afifo_inv_done_o,
     // Statistics events, one cycle each (doc/units/port.rst, "Interfaces"): AR arrivals in
     // core_clk, flush, first read granule reserved / decode error, granule to the arbiter and its
     // AXI bytes
-    output logic              [ARC_W-1:0] st_ar_o,
-    output logic                          st_flush_o,
-    output logic                          st_alloc_first_o,
-    output logic                          st_derr_first_o,
-    output logic                          st_rd_o,
-    output logic                          st_wr_o,
-    output logic              [      7:0] st_rd_bytes_o,
-    output logic              [      7:0] st_wr_bytes_o
+    output logic                 [ARC_W-1:0] st_ar_o,
+    output logic                             st_flush_o,
+    output logic                             st_alloc_first_o,
+    output logic                             st_derr_first_o,
+    output logic                             st_rd_o,
+    output logic                             st_wr_o,
+    output logic                 [      7:0] st_rd_bytes_o,
+    output logic                 [      7:0] st_wr_bytes_o
 );
 
   // ------------------------------------------------------------------------------------------
@@ -137,6 +144,7 @@ module elb_port #(
   localparam int unsigned NBW = GOW + 1;
   localparam int unsigned PORT_W = elb_pkg::port_w(CFG);
   localparam int unsigned BUF_W = elb_pkg::buf_idx_w(CFG);
+  localparam int unsigned FRW = elb_pkg::ELB_FW_REGION_W;
   localparam int unsigned DRAM_W = elb_pkg::rank_w(
       CFG
   ) + elb_pkg::bg_w(
@@ -147,7 +155,8 @@ module elb_port #(
       CFG
   );
 
-  // AXI address request (AW, AR)
+  // AXI address request (AW, AR): as split, and as carried by the async FIFO (with AxPROT,
+  // which goes beside the split)
   typedef struct packed {
     logic [IW-1:0] id;
     logic [AW-1:0] addr;
@@ -157,6 +166,17 @@ module elb_port #(
     logic          lock;
     logic [3:0]    qos;
   } ax_t;
+
+  typedef struct packed {
+    logic [IW-1:0] id;
+    logic [AW-1:0] addr;
+    logic [7:0]    len;
+    logic [2:0]    size;
+    logic [1:0]    burst;
+    logic          lock;
+    logic [2:0]    prot;
+    logic [3:0]    qos;
+  } axf_t;
 
   // Beat map of one granule
   typedef struct packed {
@@ -177,6 +197,7 @@ module elb_port #(
     logic          excl_bad;  // exclusive access requested but not supported
     logic [3:0]    len4;      // AxLEN[3:0], for the exclusive match
     logic          perr;      // the AW or AR FIFO entry had a parity error: a decode error
+    logic [2:0]    prot;      // AxPROT of the burst (firewall)
   } gpl_t;
 
   typedef struct packed {
@@ -202,6 +223,24 @@ module elb_port #(
     logic [AW-1:0] addr;
     wpl_t          pl;
   } wrec_t;
+
+  // Firewall verdict, registered in the address map's output register with the granule
+  typedef struct packed {
+    logic           deny;    // denied (ignored under a decode error or a parity error)
+    logic [FRW-1:0] region;  // deciding region
+    logic [AW-1:0]  saddr;   // system byte address of the granule's first beat, for the log
+  } fwres_t;
+
+  // Address map payloads: the granule's record and its firewall verdict
+  typedef struct packed {
+    fwres_t fw;
+    gpl_t   g;
+  } rmpl_t;
+
+  typedef struct packed {
+    fwres_t fw;
+    wpl_t   w;
+  } wmpl_t;
 
   // Async FIFO entries
   typedef struct packed {
@@ -261,9 +300,9 @@ module elb_port #(
     $error("elb_port: req_t does not match the configuration");
   end
 
-  // AxCACHE and AxPROT have no use in this release (no address firewall).
+  // AxCACHE has no use in this controller.
   logic unused_axi;
-  assign unused_axi = ^{s_axi_awcache, s_axi_awprot, s_axi_arcache, s_axi_arprot};
+  assign unused_axi = ^{s_axi_awcache, s_axi_arcache};
 
   // ------------------------------------------------------------------------------------------
   // Clock-domain crossing, reset and flush
@@ -272,9 +311,11 @@ module elb_port #(
   logic drained;
   logic aw_valid;
   logic aw_ready;
+  axf_t aw_f;
   ax_t aw;
   logic ar_valid;
   logic ar_ready;
+  axf_t ar_f;
   ax_t ar;
   logic aw_perr;
   logic ar_perr;
@@ -291,7 +332,7 @@ module elb_port #(
 
   elb_port_cdc #(
       .CFG    (CFG),
-      .ax_t   (ax_t),
+      .ax_t   (axf_t),
       .wpair_t(wpair_t),
       .rpair_t(rpair_t),
       .b_t    (b_t)
@@ -304,6 +345,7 @@ module elb_port #(
       .s_axi_awsize (s_axi_awsize),
       .s_axi_awburst(s_axi_awburst),
       .s_axi_awlock (s_axi_awlock),
+      .s_axi_awprot (s_axi_awprot),
       .s_axi_awqos  (s_axi_awqos),
       .s_axi_awvalid(s_axi_awvalid),
       .s_axi_awready(s_axi_awready),
@@ -322,6 +364,7 @@ module elb_port #(
       .s_axi_arsize (s_axi_arsize),
       .s_axi_arburst(s_axi_arburst),
       .s_axi_arlock (s_axi_arlock),
+      .s_axi_arprot (s_axi_arprot),
       .s_axi_arqos  (s_axi_arqos),
       .s_axi_arvalid(s_axi_arvalid),
       .s_axi_arready(s_axi_arready),
@@ -341,10 +384,10 @@ module elb_port #(
       .flush_o      (flush),
       .drained_i    (drained),
       .aw_valid_o   (aw_valid),
-      .aw_o         (aw),
+      .aw_o         (aw_f),
       .aw_ready_i   (aw_ready),
       .ar_valid_o   (ar_valid),
-      .ar_o         (ar),
+      .ar_o         (ar_f),
       .ar_ready_i   (ar_ready),
       .w_valid_o    (w_valid),
       .w_o          (w),
@@ -364,6 +407,28 @@ module elb_port #(
       .ar_arrived_o (st_ar_o)
   );
 
+  // The splits take the request without AxPROT.
+  always_comb begin
+    aw = '{
+        id: aw_f.id,
+        addr: aw_f.addr,
+        len: aw_f.len,
+        size: aw_f.size,
+        burst: aw_f.burst,
+        lock: aw_f.lock,
+        qos: aw_f.qos
+    };
+    ar = '{
+        id: ar_f.id,
+        addr: ar_f.addr,
+        len: ar_f.len,
+        size: ar_f.size,
+        burst: ar_f.burst,
+        lock: ar_f.lock,
+        qos: ar_f.qos
+    };
+  end
+
   // ------------------------------------------------------------------------------------------
   // Read path: split -> address map -> read issue; R rebuild
   // ------------------------------------------------------------------------------------------
@@ -376,6 +441,8 @@ module elb_port #(
   dram_addr_t rmap_addr;
   logic rmap_decerr;
   gpl_t rmap_pl;
+  fwres_t rmap_fw;
+  rmpl_t rmap_out;
 
   elb_port_split #(
       .CFG   (CFG),
@@ -396,10 +463,50 @@ module elb_port #(
       .idle_o     (rsplit_idle)
   );
 
+  // AxPROT of the burst beside the split: from the AR FIFO head while the split is idle (it
+  // takes the head in the cycle it is shown), from the register taken with it while busy.
+  logic [2:0] ar_prot_q;
+  logic [2:0] rsplit_prot;
+  logic rd_fw_deny;
+  logic [FRW-1:0] rd_fw_region;
+  rmpl_t rmap_in;
+
+  assign rsplit_prot = rsplit_idle ? ar_f.prot : ar_prot_q;
+
+  always_ff @(posedge clk) begin
+    if (ar_valid && ar_ready) begin
+      ar_prot_q <= ar_f.prot;
+    end
+  end
+
+  // Firewall read lane, in parallel with the address map's bit selection.
+  elb_port_fw #(
+      .CFG     (CFG),
+      .PORT_IDX(PORT_IDX),
+      .WRITE   (1'b0)
+  ) u_rd_fw (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .fw_i    (fw_i),
+      .addr_i  (rsplit.addr),
+      .prot_i  (rsplit_prot),
+      .deny_o  (rd_fw_deny),
+      .region_o(rd_fw_region)
+  );
+
+  always_comb begin
+    rmap_in = '0;
+    rmap_in.g = rsplit.pl;
+    rmap_in.g.prot = rsplit_prot;
+    rmap_in.fw.deny = rd_fw_deny;
+    rmap_in.fw.region = rd_fw_region;
+    rmap_in.fw.saddr = {rsplit.addr[AW-1:GOW], rsplit.pl.bmap.offs};
+  end
+
   elb_addr_map #(
       .CFG        (CFG),
       .dram_addr_t(dram_addr_t),
-      .payload_t  (gpl_t)
+      .payload_t  (rmpl_t)
   ) u_rd_map (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -407,13 +514,16 @@ module elb_port #(
       .in_valid_i   (rsplit_valid),
       .in_ready_o   (rsplit_ready),
       .in_addr_i    (rsplit.addr),
-      .in_payload_i (rsplit.pl),
+      .in_payload_i (rmap_in),
       .out_valid_o  (rmap_valid),
       .out_ready_i  (rmap_ready),
       .out_addr_o   (rmap_addr),
       .out_decerr_o (rmap_decerr),
-      .out_payload_o(rmap_pl)
+      .out_payload_o(rmap_out)
   );
+
+  assign rmap_pl = rmap_out.g;
+  assign rmap_fw = rmap_out.fw;
 
   logic tbl_we;
   logic [ROB_W-1:0] tbl_idx;
@@ -422,10 +532,10 @@ module elb_port #(
   logic derr_push;
   logic excl_set;
   logic rd_decerr;
-  logic rd_noaccess;  // decode error or AR parity error: answered here, no DRAM access
+  logic rd_noaccess;  // decode error, AR parity error or firewall denial: no DRAM access
   logic rresp_idle;
 
-  assign rd_noaccess = rmap_decerr || rmap_pl.perr;
+  assign rd_noaccess = rmap_decerr || rmap_pl.perr || rmap_fw.deny;
 
   elb_port_rd_issue #(
       .CFG        (CFG),
@@ -506,6 +616,25 @@ module elb_port #(
   dram_addr_t wmap_addr;
   logic wmap_decerr;
   wpl_t wmap_pl;
+  fwres_t wmap_fw;
+  wmpl_t wmap_out;
+  logic [2:0] aw_prot_q;
+  logic [2:0] wsplit_prot;
+  gran_t wsplit_g;
+
+  // AxPROT of the burst beside the split, as for reads; it travels with each write granule.
+  assign wsplit_prot = wsplit_idle ? aw_f.prot : aw_prot_q;
+
+  always_ff @(posedge clk) begin
+    if (aw_valid && aw_ready) begin
+      aw_prot_q <= aw_f.prot;
+    end
+  end
+
+  always_comb begin
+    wsplit_g = wsplit;
+    wsplit_g.pl.prot = wsplit_prot;
+  end
 
   elb_port_split #(
       .CFG   (CFG),
@@ -539,7 +668,7 @@ module elb_port #(
       .flush_i    (flush),
       .in_valid_i (wsplit_valid),
       .in_ready_o (wsplit_ready),
-      .in_i       (wsplit),
+      .in_i       (wsplit_g),
       .wslot_req_o(wslot_req_o),
       .wslot_gnt_i(wslot_gnt_i),
       .wslot_idx_i(wslot_idx_i),
@@ -556,10 +685,51 @@ module elb_port #(
       .idle_o     (wdata_idle)
   );
 
+  // Firewall write lane, in parallel with the write address map's bit selection. The granules
+  // of a multi-granule exclusive write take the verdict of the burst's first granule, so that
+  // its collect-and-lock sequence never sees a burst in part denied.
+  logic wr_fw_deny_lane;
+  logic [FRW-1:0] wr_fw_region_lane;
+  logic wr_excl_multi;
+  logic wr_excl_deny_q;
+  logic [FRW-1:0] wr_excl_region_q;
+  wmpl_t wmap_in;
+
+  elb_port_fw #(
+      .CFG     (CFG),
+      .PORT_IDX(PORT_IDX),
+      .WRITE   (1'b1)
+  ) u_wr_fw (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .fw_i    (fw_i),
+      .addr_i  (wdone.addr),
+      .prot_i  (wdone.pl.g.prot),
+      .deny_o  (wr_fw_deny_lane),
+      .region_o(wr_fw_region_lane)
+  );
+
+  assign wr_excl_multi = wdone.pl.g.excl && !wdone.pl.g.first;
+
+  always_ff @(posedge clk) begin
+    if (wdone_valid && wdone_ready && wdone.pl.g.first) begin
+      wr_excl_deny_q   <= wr_fw_deny_lane;
+      wr_excl_region_q <= wr_fw_region_lane;
+    end
+  end
+
+  always_comb begin
+    wmap_in = '0;
+    wmap_in.w = wdone.pl;
+    wmap_in.fw.deny = wr_excl_multi ? wr_excl_deny_q : wr_fw_deny_lane;
+    wmap_in.fw.region = wr_excl_multi ? wr_excl_region_q : wr_fw_region_lane;
+    wmap_in.fw.saddr = {wdone.addr[AW-1:GOW], wdone.pl.g.bmap.offs};
+  end
+
   elb_addr_map #(
       .CFG        (CFG),
       .dram_addr_t(dram_addr_t),
-      .payload_t  (wpl_t)
+      .payload_t  (wmpl_t)
   ) u_wr_map (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -567,13 +737,16 @@ module elb_port #(
       .in_valid_i   (wdone_valid),
       .in_ready_o   (wdone_ready),
       .in_addr_i    (wdone.addr),
-      .in_payload_i (wdone.pl),
+      .in_payload_i (wmap_in),
       .out_valid_o  (wmap_valid),
       .out_ready_i  (wmap_ready),
       .out_addr_o   (wmap_addr),
       .out_decerr_o (wmap_decerr),
-      .out_payload_o(wmap_pl)
+      .out_payload_o(wmap_out)
   );
+
+  assign wmap_pl = wmap_out.w;
+  assign wmap_fw = wmap_out.fw;
 
   logic excl_pass;
   logic excl_clear;
@@ -583,9 +756,9 @@ module elb_port #(
 
   assign unused_excl_chk = ^excl_chk;
   logic wr_decerr;
-  logic wr_noaccess;  // decode error or AW parity error: W beats dropped, B SLVERR
+  logic wr_noaccess;  // decode error, AW parity error or firewall denial: dropped, B SLVERR
 
-  assign wr_noaccess = wmap_decerr || wmap_pl.g.perr;
+  assign wr_noaccess = wmap_decerr || wmap_pl.g.perr || wmap_fw.deny;
 
   elb_port_wr_issue #(
       .CFG        (CFG),
@@ -655,6 +828,65 @@ module elb_port #(
       && rresp_idle;
 
   // ------------------------------------------------------------------------------------------
+  // Firewall violations: a denied granule taken at a map output, unless it is a decode error or
+  // a parity error (answered as such). The fault source is combinational like flt_decerr_o; the
+  // records for the log are registered.
+  // ------------------------------------------------------------------------------------------
+  logic rd_fw_viol;
+  logic wr_fw_viol;
+  elb_pkg::elb_fw_evt_t rd_fw_rec;
+  elb_pkg::elb_fw_evt_t wr_fw_rec;
+  logic [1:0] fw_evt_valid_q;
+  elb_pkg::elb_fw_evt_t [1:0] fw_evt_q;
+
+  assign rd_fw_viol = rmap_valid && rmap_ready && rmap_fw.deny && !rmap_decerr && !rmap_pl.perr;
+  assign wr_fw_viol = wmap_valid && wmap_ready && wmap_fw.deny && !wmap_decerr && !wmap_pl.g.perr;
+  assign flt_fw_o   = rd_fw_viol || wr_fw_viol;
+
+  always_comb begin
+    rd_fw_rec = '0;
+    rd_fw_rec.valid = 1'b1;
+    rd_fw_rec.addr = elb_pkg::ELB_FW_ADDR_W'(rmap_fw.saddr);
+    rd_fw_rec.port = elb_pkg::ELB_FW_PORT_W'(PORT_IDX);
+    rd_fw_rec.write = 1'b0;
+    rd_fw_rec.prot = rmap_pl.prot;
+    rd_fw_rec.region = rmap_fw.region;
+    rd_fw_rec.id = elb_pkg::ELB_MAX_ID_W'(rmap_pl.id);
+    wr_fw_rec = '0;
+    wr_fw_rec.valid = 1'b1;
+    wr_fw_rec.addr = elb_pkg::ELB_FW_ADDR_W'(wmap_fw.saddr);
+    wr_fw_rec.port = elb_pkg::ELB_FW_PORT_W'(PORT_IDX);
+    wr_fw_rec.write = 1'b1;
+    wr_fw_rec.prot = wmap_pl.g.prot;
+    wr_fw_rec.region = wmap_fw.region;
+    wr_fw_rec.id = elb_pkg::ELB_MAX_ID_W'(wmap_pl.g.id);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fw_evt_valid_q <= '0;
+    end else begin
+      fw_evt_valid_q <= {wr_fw_viol, rd_fw_viol};
+    end
+  end
+
+  // Records: datapath, loaded with their event.
+  always_ff @(posedge clk) begin
+    if (rd_fw_viol) begin
+      fw_evt_q[0] <= rd_fw_rec;
+    end
+    if (wr_fw_viol) begin
+      fw_evt_q[1] <= wr_fw_rec;
+    end
+  end
+
+  always_comb begin
+    fw_evt_o = fw_evt_q;
+    fw_evt_o[0].valid = fw_evt_valid_q[0];
+    fw_evt_o[1].valid = fw_evt_valid_q[1];
+  end
+
+  // ------------------------------------------------------------------------------------------
   // Decode-error fault: one pulse per burst; a read and a write burst in the same cycle give
   // two pulses in consecutive cycles. A burst answered for a parity error is reported as
   // RAM_PARITY (flt_perr_o), not here.
@@ -662,8 +894,8 @@ module elb_port #(
   logic [1:0] flt_pend_q;
   logic [2:0] flt_total;
 
-  assign flt_total = 3'(flt_pend_q) + 3'(rd_decerr && !rmap_pl.perr) +
-      3'(wr_decerr && !wmap_pl.g.perr);
+  assign flt_total = 3'(flt_pend_q) + 3'(rd_decerr && rmap_decerr && !rmap_pl.perr) +
+      3'(wr_decerr && wmap_decerr && !wmap_pl.g.perr);
   assign st_wr_o = wr_req_valid_o && wr_req_ready_i;
   assign st_wr_bytes_o = 8'(wmap_pl.g.bmap.nbeats) << wmap_pl.g.bmap.size;
 
@@ -689,6 +921,21 @@ module elb_port #(
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_req_valid_o |-> (wr_req_o.port == PORT_W'(PORT_IDX)))
   else $error("elb_port: write request with a wrong port index");
+  // A denied granule never reaches the arbiter.
+  a_rd_fw_no_req :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rmap_valid && rmap_fw.deny) |-> !rd_req_valid_o)
+  else $error("elb_port: denied read granule offered to the arbiter");
+  a_wr_fw_no_req :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (wmap_valid && wmap_fw.deny) |-> !wr_req_valid_o)
+  else $error("elb_port: denied write granule offered to the arbiter");
+  // A violation record names a configured region.
+  a_fw_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rd_fw_viol -> (int'(rmap_fw.region) < CFG.fw_regions)) &&
+    (wr_fw_viol -> (int'(wmap_fw.region) < CFG.fw_regions)))
+  else $error("elb_port: violation with a region outside the configuration");
   // Decode-error pulses are never lost (the pending count stays below its bound).
   a_flt_bound :
   assert property (@(posedge clk) disable iff (!rst_n) flt_total <= 3'd3)

@@ -1,8 +1,8 @@
 // elb_port_cdc: clock-domain crossing of one port: the five AXI channel async FIFOs, W beat
 // packing and R beat unpacking in aclk, and the port's reset and flush control.
-// Function: AW, AR (one request per entry) and W (two beats per entry) cross into core_clk, B
-//   and R (two beats per entry) into aclk, each through an elb_fifo_async of axi_fifo_depth
-//   entries. awready/arready also need port_en and no accept_hold_i (synchronized into aclk).
+// Function: AW, AR (one request per entry, AxPROT included) and W (two beats per entry) cross
+//   into core_clk, B and R (two beats per entry) into aclk, each through an elb_fifo_async of
+//   axi_fifo_depth entries. awready/arready also need port_en and no accept_hold_i.
 //   Idle and busy flops (aclk, from the outstanding-burst counts) cross as port_idle_o/busy_o.
 // Reset and flush: hold_q (core_clk) is set asynchronously by rst_n or by any aresetn pulse and
 //   cleared when the core side is drained (drained_i) during flush_o. !hold_q is the core-side
@@ -38,6 +38,7 @@ module elb_port_cdc #(
     input  logic   [   2:0] s_axi_awsize,
     input  logic   [   1:0] s_axi_awburst,
     input  logic            s_axi_awlock,
+    input  logic   [   2:0] s_axi_awprot,
     input  logic   [   3:0] s_axi_awqos,
     input  logic            s_axi_awvalid,
     output logic            s_axi_awready,
@@ -56,6 +57,7 @@ module elb_port_cdc #(
     input  logic   [   2:0] s_axi_arsize,
     input  logic   [   1:0] s_axi_arburst,
     input  logic            s_axi_arlock,
+    input  logic   [   2:0] s_axi_arprot,
     input  logic   [   3:0] s_axi_arqos,
     input  logic            s_axi_arvalid,
     output logic            s_axi_arready,
@@ -226,6 +228,7 @@ module elb_port_cdc #(
     aw_in.size = s_axi_awsize;
     aw_in.burst = s_axi_awburst;
     aw_in.lock = s_axi_awlock;
+    aw_in.prot = s_axi_awprot;
     aw_in.qos = s_axi_awqos;
     ar_in = '0;
     ar_in.id = s_axi_arid;
@@ -234,6 +237,7 @@ module elb_port_cdc #(
     ar_in.size = s_axi_arsize;
     ar_in.burst = s_axi_arburst;
     ar_in.lock = s_axi_arlock;
+    ar_in.prot = s_axi_arprot;
     ar_in.qos = s_axi_arqos;
   end
 

@@ -93,7 +93,7 @@ module elb_port_rd_issue #(
 
   // The beat map and the other flags are for the entry table (elb_port_rresp) and the monitor.
   logic unused_pl;
-  assign unused_pl = ^{in_i.bmap, in_i.first, in_i.excl_bad, in_i.len4, in_i.perr};
+  assign unused_pl = ^{in_i.bmap, in_i.first, in_i.excl_bad, in_i.len4, in_i.perr, in_i.prot};
 
   always_comb begin
     rd_req_o = '0;

@@ -162,7 +162,7 @@ module elb_port_rresp #(
 
   // QoS, the first flag and the exclusive-match fields are not needed for the beats.
   logic unused_line;
-  assign unused_line = ^{line.qos, line.first, line.excl_bad, line.len4, line.perr};
+  assign unused_line = ^{line.qos, line.first, line.excl_bad, line.len4, line.perr, line.prot};
   assign stale_line = use_rob && ts_q[out_idx];
   assign discard = flush_i || stale_line;
 

@@ -8,4 +8,6 @@ rtl/port/elb_port_rd_issue.sv
 rtl/port/elb_port_wr_issue.sv
 rtl/port/elb_port_rresp.sv
 rtl/port/elb_port_excl.sv
+rtl/port/elb_port_fw.sv
+rtl/port/elb_port_fw_log.sv
 rtl/port/elb_port.sv

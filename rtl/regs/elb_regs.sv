@@ -20,41 +20,43 @@ module elb_regs
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN
 ) (
     // APB4 slave (pclk domain)
-    input  logic                              pclk,
-    input  logic                              presetn,
-    input  logic       [  ELB_APB_ADDR_W-1:0] paddr,
-    input  logic                              psel,
-    input  logic                              penable,
-    input  logic                              pwrite,
-    input  logic       [  ELB_APB_DATA_W-1:0] pwdata,
-    input  logic       [ELB_APB_DATA_W/8-1:0] pstrb,
-    input  logic       [                 2:0] pprot,
-    output logic       [  ELB_APB_DATA_W-1:0] prdata,
-    output logic                              pready,
-    output logic                              pslverr,
+    input  logic                               pclk,
+    input  logic                               presetn,
+    input  logic        [  ELB_APB_ADDR_W-1:0] paddr,
+    input  logic                               psel,
+    input  logic                               penable,
+    input  logic                               pwrite,
+    input  logic        [  ELB_APB_DATA_W-1:0] pwdata,
+    input  logic        [ELB_APB_DATA_W/8-1:0] pstrb,
+    input  logic        [                 2:0] pprot,
+    output logic        [  ELB_APB_DATA_W-1:0] prdata,
+    output logic                               pready,
+    output logic                               pslverr,
     // Core clock, reset and scan mode
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              test_mode_i,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               test_mode_i,
     // Programmed values into the units
-    output elb_csr_t                          csr_o,
+    output elb_csr_t                           csr_o,
+    // Address firewall region table and log pulses (ports, firewall log, safety monitor)
+    output elb_fw_cfg_t                        fw_o,
     // Init sequencer
-    output logic                              init_start_o,
-    input  logic                              init_busy_i,
-    input  logic                              init_done_i,
-    input  logic                              train_done_i,
+    output logic                               init_start_o,
+    input  logic                               init_busy_i,
+    input  logic                               init_done_i,
+    input  logic                               train_done_i,
     // Quiesced state of the channel (power-state manager; a requested apply waits for it)
-    input  logic                              quiesced_i,
+    input  logic                               quiesced_i,
     // A timing apply waits for the quiesced state (the bank machines close idle banks)
-    output logic                              apply_pending_o,
+    output logic                               apply_pending_o,
     // Events and fault pulses
-    input  elb_event_t                        evt_i,
+    input  elb_event_t                         evt_i,
     // Unit status (read-only register values)
-    input  elb_sts_t                          sts_i,
+    input  elb_sts_t                           sts_i,
     // Counter clear (CNT_CTRL.CLEAR, one-cycle pulse) for counters kept in the units
-    output logic                              cnt_clr_o,
+    output logic                               cnt_clr_o,
     // Interrupt output
-    output logic                              irq_o
+    output logic                               irq_o
 );
 
   localparam int unsigned NSH = elb_reg_pkg::ELB_REG_DFI_CTRL_IDX -
@@ -216,6 +218,7 @@ module elb_regs
       .rsp_rdata_o    (dst_rsp.rdata),
       .rsp_err_o      (dst_rsp.err),
       .csr_o          (csr_file),
+      .fw_o           (fw_o),
       .shadow_o       (shadow),
       .irq_en_o       (irq_en),
       .shadow_wr_o    (shadow_wr),

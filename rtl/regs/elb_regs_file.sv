@@ -18,45 +18,47 @@ module elb_regs_file
     localparam int unsigned NSH = ELB_REG_DFI_CTRL_IDX - ELB_REG_T_RCD_IDX + 1
 ) (
     // Clock and reset
-    input  logic                                 clk,
-    input  logic                                 rst_n,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
     // Access from the APB crossing
-    input  logic                                 req_valid_i,
-    input  logic      [ELB_REG_ADDR_W-1:2]       req_addr_i,
-    input  logic                                 req_write_i,
-    input  logic      [              31:0]       req_wdata_i,
-    input  logic      [               3:0]       req_strb_i,
-    output logic                                 rsp_valid_o,
-    output logic      [              31:0]       rsp_rdata_o,
-    output logic                                 rsp_err_o,
+    input  logic                                   req_valid_i,
+    input  logic        [ELB_REG_ADDR_W-1:2]       req_addr_i,
+    input  logic                                   req_write_i,
+    input  logic        [              31:0]       req_wdata_i,
+    input  logic        [               3:0]       req_strb_i,
+    output logic                                   rsp_valid_o,
+    output logic        [              31:0]       rsp_rdata_o,
+    output logic                                   rsp_err_o,
     // Programmed values (csr_o.tm and csr_o.dfi are zero here)
-    output elb_csr_t                             csr_o,
-    output logic      [           NSH-1:0][31:0] shadow_o,
-    output logic      [               2:0]       irq_en_o,
+    output elb_csr_t                               csr_o,
+    // Address firewall region table, its fault kind and the log pulses
+    output elb_fw_cfg_t                            fw_o,
+    output logic        [           NSH-1:0][31:0] shadow_o,
+    output logic        [               2:0]       irq_en_o,
     // Actions (one-cycle pulses)
-    output logic                                 shadow_wr_o,
-    output logic                                 apply_req_o,
-    output logic                                 init_req_o,
-    output logic                                 cnt_clr_o,
-    output logic                                 stat_snap_o,
-    output logic                                 stat_snap_clr_o,
-    output logic      [               2:0]       irq_clr_o,
+    output logic                                   shadow_wr_o,
+    output logic                                   apply_req_o,
+    output logic                                   init_req_o,
+    output logic                                   cnt_clr_o,
+    output logic                                   stat_snap_o,
+    output logic                                   stat_snap_clr_o,
+    output logic        [               2:0]       irq_clr_o,
     // Hardware values read back
-    input  logic                                 init_busy_i,
-    input  logic                                 init_done_i,
-    input  logic                                 train_done_i,
-    input  logic                                 quiesced_i,
-    input  logic                                 apply_pending_i,
-    input  logic                                 applied_i,
-    input  logic      [               2:0]       irq_sts_i,
-    input  logic      [ ELB_MAX_PORTS-1:0][31:0] rd_cnt_i,
-    input  logic      [ ELB_MAX_PORTS-1:0][31:0] wr_cnt_i,
-    input  logic      [              31:0]       hit_cnt_i,
-    input  logic      [              31:0]       miss_cnt_i,
+    input  logic                                   init_busy_i,
+    input  logic                                   init_done_i,
+    input  logic                                   train_done_i,
+    input  logic                                   quiesced_i,
+    input  logic                                   apply_pending_i,
+    input  logic                                   applied_i,
+    input  logic        [               2:0]       irq_sts_i,
+    input  logic        [ ELB_MAX_PORTS-1:0][31:0] rd_cnt_i,
+    input  logic        [ ELB_MAX_PORTS-1:0][31:0] wr_cnt_i,
+    input  logic        [              31:0]       hit_cnt_i,
+    input  logic        [              31:0]       miss_cnt_i,
     // Statistics counter snapshots
-    input  elb_stat_t                            stat_i,
+    input  elb_stat_t                              stat_i,
     // Unit status (read-only register values; fault status and counters in sts_i.safety)
-    input  elb_sts_t                             sts_i
+    input  elb_sts_t                               sts_i
 );
 
   localparam int unsigned IDX_W = $clog2(ELB_REG_NUM);
@@ -73,7 +75,8 @@ module elb_regs_file
   localparam logic [ELB_REG_NUM-1:0] WRITABLE = writable_regs();
 
   // Elaboration checks of the layout this file relies on.
-  if (ELB_REG_FAULT_STATUS_ECC_CE_LSB != 0 || ELB_REG_FAULT_STATUS_RSVD_LSB != 12 ||
+  if (ELB_REG_FAULT_STATUS_ECC_CE_LSB != 0 || ELB_REG_FAULT_STATUS_RSVD_LSB != 13 ||
+      ELB_REG_FAULT_STATUS_FIREWALL_LSB != int'(ELB_FLT_FIREWALL) ||
       ELB_REG_W1C_MASK_TABLE[ELB_REG_FAULT_STATUS_IDX] != 32'h0000_FFFF) begin : g_chk_fault
     $error("elb_regs_file: FAULT_STATUS must hold one bit per fault class at bits 15:0");
   end
@@ -91,6 +94,14 @@ module elb_regs_file
   if (ELB_REG_TRAIN_TAP_N0 != ELB_MAX_LANES || ELB_REG_TRAIN_EYE_N0 != ELB_MAX_LANES ||
       ELB_REG_TRAIN_TAP_WRLVL_W != ELB_TAP_W) begin : g_chk_train
     $error("elb_regs_file: training registers do not match the elb_pkg lane and tap bounds");
+  end
+  if (ELB_REG_FW_BASE_N0 != ELB_MAX_FW_REGIONS || ELB_REG_FW_LIMIT_N0 != ELB_MAX_FW_REGIONS ||
+      ELB_REG_FW_ATTR_N0 != ELB_MAX_FW_REGIONS || ELB_REG_FW_BASE_PAGE_W != ELB_FW_PAGE_W ||
+      ELB_REG_FW_LIMIT_PAGE_W != ELB_FW_PAGE_W || ELB_REG_FW_ATTR_RD_W != ELB_MAX_PORTS ||
+      ELB_REG_FW_ATTR_WR_W != ELB_MAX_PORTS || ELB_REG_FW_FIRST_INFO_REGION_W != ELB_FW_REGION_W ||
+      ELB_REG_FW_FIRST_INFO_ID_W != ELB_MAX_ID_W || ELB_REG_FW_FIRST_INFO_PORT_W != ELB_FW_PORT_W ||
+      ELB_REG_FW_FIRST_ADDR_HI_ADDR_W != ELB_FW_ADDR_W - 32) begin : g_chk_fw
+    $error("elb_regs_file: firewall registers do not match the elb_pkg bounds");
   end
   if (CFG.cnt_w < 1 || CFG.cnt_w > 32) begin : g_chk_cnt
     $error("elb_regs_file: cnt_w must be 1 to 32");
@@ -155,6 +166,20 @@ module elb_regs_file
   // Written bits under the byte strobes.
   assign wbits   = wdata_q & bmask_q;
 
+  // Firewall registers without storage: the bounds of region 0 (the background) and every
+  // register of a region at or above the configured number. They read 0 and ignore writes.
+  function automatic bit fw_absent(input int unsigned i);
+    for (int unsigned r = 0; r < ELB_MAX_FW_REGIONS; r++) begin
+      if ((i == ELB_REG_FW_BASE_IDX + r) || (i == ELB_REG_FW_LIMIT_IDX + r)) begin
+        return (r == 0) || (r >= CFG.fw_regions);
+      end
+      if (i == ELB_REG_FW_ATTR_IDX + r) begin
+        return (r >= CFG.fw_regions);
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // RW storage: one word per register, flops only where the RW mask is set (the other bits have
   // a constant next value equal to their reset value and are removed by synthesis).
   logic [31:0] rw_val[ELB_REG_NUM];
@@ -185,13 +210,31 @@ module elb_regs_file
     end
   end
 
+  // Firewall locks: a locked register refuses writes (read from the storage in this stage, so
+  // the write that sets a lock is performed and the later ones are refused).
+  logic [ELB_REG_NUM-1:0] reg_locked;
+  logic fw_glock;
+
+  assign fw_glock = rw_val[ELB_REG_FW_CTRL_IDX][ELB_REG_FW_CTRL_LOCK_LSB];
+
+  always_comb begin
+    reg_locked = '0;
+    reg_locked[ELB_REG_FW_CTRL_IDX] = fw_glock;
+    for (int unsigned r = 0; r < ELB_MAX_FW_REGIONS; r++) begin
+      reg_locked[ELB_REG_FW_BASE_IDX+r] =
+          fw_glock || rw_val[ELB_REG_FW_ATTR_IDX+r][ELB_REG_FW_ATTR_LOCK_LSB];
+      reg_locked[ELB_REG_FW_LIMIT_IDX+r] = reg_locked[ELB_REG_FW_BASE_IDX+r];
+      reg_locked[ELB_REG_FW_ATTR_IDX+r] = reg_locked[ELB_REG_FW_BASE_IDX+r];
+    end
+  end
+
   for (genvar i = 0; i < ELB_REG_NUM; i++) begin : g_rw
-    localparam logic [31:0] RW_M = ELB_REG_RW_MASK_TABLE[i];
+    localparam logic [31:0] RW_M = fw_absent(i) ? 32'h0 : ELB_REG_RW_MASK_TABLE[i];
     if (RW_M != 32'h0) begin : g_store
       logic [31:0] q;
       logic [31:0] q_sw;
       logic sw_wr;
-      assign sw_wr = wr_go && (idx_q == IDX_W'(i));
+      assign sw_wr = wr_go && (idx_q == IDX_W'(i)) && !reg_locked[i];
       assign q_sw  = sw_wr ? (((q & ~(bmask_q & RW_M)) | (wbits & RW_M)) & RW_M) : q;
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -228,6 +271,14 @@ module elb_regs_file
       irq_clr_o[2] = wbits[ELB_REG_IRQ_STATUS_APPLY_DONE_LSB];
     end
   end
+
+  // Firewall: refused write (lock) and log clear pulses.
+  logic fw_lock_ign;
+  logic fw_log_clr;
+
+  assign fw_lock_ign = wr_go && reg_locked[idx_q];
+  assign fw_log_clr = wr_go && (idx_q == IDX_W'(ELB_REG_FW_LOG_STATUS_IDX)) &&
+      wbits[ELB_REG_FW_LOG_STATUS_VALID_LSB];
 
   // W1C pulses of the safety monitor's status registers (into csr_o.safety).
   logic [ELB_NUM_FAULTS-1:0] fault_clr;
@@ -284,6 +335,7 @@ module elb_regs_file
   logic [31:0] hw_val [ELB_REG_NUM];
   logic [31:0] rd_val;
 
+
   always_comb begin
     for (int unsigned i = 0; i < ELB_REG_NUM; i++) begin
       hw_val[i] = '0;
@@ -291,6 +343,8 @@ module elb_regs_file
     // Constants of the layout (identification, fault kinds)
     hw_val[ELB_REG_ID_IDX] = ELB_REG_RESET_TABLE[ELB_REG_ID_IDX];
     hw_val[ELB_REG_FAULT_CLASS_IDX] = ELB_REG_RESET_TABLE[ELB_REG_FAULT_CLASS_IDX];
+    hw_val[ELB_REG_FAULT_CLASS_IDX][ELB_REG_FAULT_STATUS_FIREWALL_LSB] =
+        rw_val[ELB_REG_FW_CTRL_IDX][ELB_REG_FW_CTRL_FAULT_UE_LSB];
     hw_val[ELB_REG_HW_CFG_IDX][ELB_REG_HW_CFG_NUM_PORTS_LSB +: ELB_REG_HW_CFG_NUM_PORTS_W] =
         ELB_REG_HW_CFG_NUM_PORTS_W'(CFG.num_ports);
     hw_val[ELB_REG_HW_CFG_IDX][ELB_REG_HW_CFG_NUM_RANKS_LSB +: ELB_REG_HW_CFG_NUM_RANKS_W] =
@@ -489,6 +543,34 @@ module elb_regs_file
     hw_val[ELB_REG_ECC_LAST_STATUS_IDX][ELB_REG_ECC_LAST_STATUS_SYNDROME_LSB+:8] =
         sts_i.scrub.log.last.syndrome;
     hw_val[ELB_REG_ECC_LAST_ADDR_IDX] = sts_i.scrub.log.last.addr[31:0];
+
+    // Address firewall: configuration and violation log
+    hw_val[ELB_REG_FW_CTRL_IDX][ELB_REG_FW_CTRL_REGIONS_LSB+:ELB_REG_FW_CTRL_REGIONS_W] =
+        ELB_REG_FW_CTRL_REGIONS_W'(CFG.fw_regions);
+    hw_val[ELB_REG_FW_LOG_STATUS_IDX][ELB_REG_FW_LOG_STATUS_VALID_LSB] = sts_i.fw.valid;
+    hw_val[ELB_REG_FW_CNT_IDX] = sts_i.fw.cnt;
+    hw_val[ELB_REG_FW_LOCK_CNT_IDX] = sts_i.fw.lock_cnt;
+    hw_val[ELB_REG_FW_FIRST_ADDR_LO_IDX] = sts_i.fw.first.addr[31:0];
+    hw_val[ELB_REG_FW_FIRST_ADDR_HI_IDX][ELB_FW_ADDR_W-33:0] =
+        sts_i.fw.first.addr[ELB_FW_ADDR_W-1:32];
+    hw_val[ELB_REG_FW_FIRST_INFO_IDX][ELB_REG_FW_FIRST_INFO_PORT_LSB+:ELB_FW_PORT_W] =
+        sts_i.fw.first.port;
+    hw_val[ELB_REG_FW_FIRST_INFO_IDX][ELB_REG_FW_FIRST_INFO_WRITE_LSB] = sts_i.fw.first.write;
+    hw_val[ELB_REG_FW_FIRST_INFO_IDX][ELB_REG_FW_FIRST_INFO_PROT_LSB+:3] = sts_i.fw.first.prot;
+    hw_val[ELB_REG_FW_FIRST_INFO_IDX][ELB_REG_FW_FIRST_INFO_REGION_LSB+:ELB_FW_REGION_W] =
+        sts_i.fw.first.region;
+    hw_val[ELB_REG_FW_FIRST_INFO_IDX][ELB_REG_FW_FIRST_INFO_ID_LSB+:ELB_MAX_ID_W] =
+        sts_i.fw.first.id;
+    hw_val[ELB_REG_FW_LAST_ADDR_LO_IDX] = sts_i.fw.last.addr[31:0];
+    hw_val[ELB_REG_FW_LAST_ADDR_HI_IDX][ELB_FW_ADDR_W-33:0] =
+        sts_i.fw.last.addr[ELB_FW_ADDR_W-1:32];
+    hw_val[ELB_REG_FW_LAST_INFO_IDX][ELB_REG_FW_LAST_INFO_PORT_LSB+:ELB_FW_PORT_W] =
+        sts_i.fw.last.port;
+    hw_val[ELB_REG_FW_LAST_INFO_IDX][ELB_REG_FW_LAST_INFO_WRITE_LSB] = sts_i.fw.last.write;
+    hw_val[ELB_REG_FW_LAST_INFO_IDX][ELB_REG_FW_LAST_INFO_PROT_LSB+:3] = sts_i.fw.last.prot;
+    hw_val[ELB_REG_FW_LAST_INFO_IDX][ELB_REG_FW_LAST_INFO_REGION_LSB+:ELB_FW_REGION_W] =
+        sts_i.fw.last.region;
+    hw_val[ELB_REG_FW_LAST_INFO_IDX][ELB_REG_FW_LAST_INFO_ID_LSB+:ELB_MAX_ID_W] = sts_i.fw.last.id;
   end
 
   // Status fields not shown in a register yet.
@@ -737,6 +819,24 @@ module elb_regs_file
     csr_o.fault_inject = rw_val[ELB_REG_FAULT_INJECT_IDX][ELB_REG_FAULT_INJECT_REQ_LSB+:16];
   end
 
+  // Address firewall: the table as stored (absent registers read 0), not shadowed
+  always_comb begin
+    fw_o = '0;
+    for (int unsigned r = 0; r < ELB_MAX_FW_REGIONS; r++) begin
+      fw_o.region[r].base = rw_val[ELB_REG_FW_BASE_IDX+r][ELB_REG_FW_BASE_PAGE_LSB+:ELB_FW_PAGE_W];
+      fw_o.region[r].limit =
+          rw_val[ELB_REG_FW_LIMIT_IDX+r][ELB_REG_FW_LIMIT_PAGE_LSB+:ELB_FW_PAGE_W];
+      fw_o.region[r].en = rw_val[ELB_REG_FW_ATTR_IDX+r][ELB_REG_FW_ATTR_EN_LSB];
+      fw_o.region[r].sec = rw_val[ELB_REG_FW_ATTR_IDX+r][ELB_REG_FW_ATTR_SEC_LSB];
+      fw_o.region[r].lock = rw_val[ELB_REG_FW_ATTR_IDX+r][ELB_REG_FW_ATTR_LOCK_LSB];
+      fw_o.region[r].rd = rw_val[ELB_REG_FW_ATTR_IDX+r][ELB_REG_FW_ATTR_RD_LSB+:ELB_MAX_PORTS];
+      fw_o.region[r].wr = rw_val[ELB_REG_FW_ATTR_IDX+r][ELB_REG_FW_ATTR_WR_LSB+:ELB_MAX_PORTS];
+    end
+    fw_o.fault_ue = rw_val[ELB_REG_FW_CTRL_IDX][ELB_REG_FW_CTRL_FAULT_UE_LSB];
+    fw_o.log_clr  = fw_log_clr;
+    fw_o.lock_ign = fw_lock_ign;
+  end
+
 `ifndef SYNTHESIS
   // One access at a time: no new request while one is in the pipeline.
   a_one_access :
@@ -755,6 +855,16 @@ module elb_regs_file
   a_pulse_apply :
   assert property (@(posedge clk) disable iff (!rst_n) apply_req_o |=> !apply_req_o)
   else $error("elb_regs_file: apply request longer than one cycle");
+
+  // A locked firewall region keeps its registers through a write.
+  for (genvar r = 0; r < ELB_MAX_FW_REGIONS; r++) begin : g_sva_fw
+    a_fw_lock_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      reg_locked[ELB_REG_FW_ATTR_IDX+r] |=> $stable(
+        fw_o.region[r]
+    ))
+    else $error("elb_regs_file: locked firewall region %0d changed", r);
+  end
 `endif
 
 endmodule : elb_regs_file

@@ -29,6 +29,8 @@ module elb_safety #(
     input  logic                                                           rst_n,
     // Register outputs, counter clear, software init start
     input  elb_pkg::elb_csr_t                                              csr_i,
+    // Kind of fault class FIREWALL (FW_CTRL.FAULT_UE; 1 = uncorrectable)
+    input  logic                                                           fw_fault_ue_i,
     input  logic                                                           cnt_clr_i,
     input  logic                                                           init_start_i,
     // Fault detector bits of the other units, per class and source
@@ -528,11 +530,20 @@ module elb_safety #(
     end
   end
 
+  // The programmable class's kind on its bit; the other bits are not read.
+  logic [NF-1:0] fw_prog_ue;
+
+  always_comb begin
+    fw_prog_ue = '0;
+    fw_prog_ue[elb_pkg::ELB_FLT_FIREWALL] = fw_fault_ue_i;
+  end
+
   elb_safety_flt #(
       .NF   (NF),
       .NS   (NS),
       .CW   (CFG.cnt_w),
-      .IS_UE(elb_pkg::ELB_FAULT_IS_UE)
+      .IS_UE   (elb_pkg::ELB_FAULT_IS_UE),
+      .PROG_CLS(elb_pkg::ELB_FAULT_PROG)
   ) u_flt (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -540,6 +551,7 @@ module elb_safety #(
       .clr_i     (csr_i.safety.fault_clr),
       .cnt_clr_i (cnt_clr_i),
       .irq_en_i  (csr_i.safety.fault_irq_en),
+      .prog_ue_i (fw_prog_ue),
       .sts_o     (fault_sts),
       .cnt_o     (fault_cnt),
       .fault_ce_o(fault_ce_o),

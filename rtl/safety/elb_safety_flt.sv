@@ -3,8 +3,9 @@
 //   several events of a class in one cycle count as several. Per class: a status bit (set by any
 //   event, cleared by clr_i; an event in the cycle of the clear keeps it set), a saturating
 //   counter increased by the number of events (cleared by cnt_clr_i). fault_ce_o / fault_ue_o
-//   are the OR of the set status bits of the correctable / uncorrectable classes (IS_UE);
-//   irq_o is the OR of the set status bits whose irq_en_i bit is set.
+//   are the OR of the set status bits of the correctable / uncorrectable classes (IS_UE; for
+//   the programmable classes PROG_CLS, prog_ue_i instead); irq_o is the OR of the set status
+//   bits whose irq_en_i bit is set.
 // Latency: src_i in cycle t -> input register t+1 -> status and counter t+2 -> fault_ce_o,
 //   fault_ue_o, irq_o at t+3, the same for every class.
 // Handshakes: none; inputs are one-cycle events or levels, outputs are registered levels.
@@ -12,7 +13,8 @@ module elb_safety_flt #(
     parameter int unsigned NF = elb_pkg::ELB_NUM_FAULTS,  // fault classes
     parameter int unsigned NS = elb_pkg::ELB_FLT_SRC,  // detector bits per class
     parameter int unsigned CW = 32,  // counter width
-    parameter logic [NF-1:0] IS_UE = elb_pkg::ELB_FAULT_IS_UE  // class drives fault_ue
+    parameter logic [NF-1:0] IS_UE = elb_pkg::ELB_FAULT_IS_UE,  // class drives fault_ue
+    parameter logic [NF-1:0] PROG_CLS = '0  // classes whose kind is prog_ue_i, not IS_UE
 ) (
     // Clock and reset
     input  logic                  clk,
@@ -23,6 +25,8 @@ module elb_safety_flt #(
     input  logic [NF-1:0]         clr_i,
     input  logic                  cnt_clr_i,
     input  logic [NF-1:0]         irq_en_i,
+    // Kind of the programmable classes (1 = uncorrectable), read only under PROG_CLS
+    input  logic [NF-1:0]         prog_ue_i,
     // Status and counters read back
     output logic [NF-1:0]         sts_o,
     output logic [NF-1:0][CW-1:0] cnt_o,
@@ -106,14 +110,18 @@ module elb_safety_flt #(
   // ------------------------------------------------------------------------------------------
   // Output register
   // ------------------------------------------------------------------------------------------
+  logic [NF-1:0] is_ue;  // kind of each class in this cycle
+
+  assign is_ue = (IS_UE & ~PROG_CLS) | (prog_ue_i & PROG_CLS);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault_ce_o <= 1'b0;
       fault_ue_o <= 1'b0;
       irq_o <= 1'b0;
     end else begin
-      fault_ce_o <= |(sts_q & ~IS_UE);
-      fault_ue_o <= |(sts_q & IS_UE);
+      fault_ce_o <= |(sts_q & ~is_ue);
+      fault_ue_o <= |(sts_q & is_ue);
       irq_o <= |(sts_q & irq_en_i);
     end
   end
@@ -127,7 +135,14 @@ module elb_safety_flt #(
     a_event_sets :
     assert property (@(posedge clk) disable iff (!rst_n) (|src_i[c]) |=> ##1 sts_q[c])
     else $error("elb_safety_flt: event of class %0d not in the status", c);
-    if (IS_UE[c]) begin : g_ue
+    if (PROG_CLS[c]) begin : g_prog
+      // The kind programmed when the status is set decides the output a cycle later.
+      a_prog_out :
+      assert property (@(posedge clk) disable iff (!rst_n) (|src_i[c]) |=> ##2 ($past(
+          prog_ue_i[c]
+      ) ? fault_ue_o : fault_ce_o))
+      else $error("elb_safety_flt: programmable class %0d did not raise its output", c);
+    end else if (IS_UE[c]) begin : g_ue
       a_ue_out :
       assert property (@(posedge clk) disable iff (!rst_n) (|src_i[c]) |=> ##2 fault_ue_o)
       else $error("elb_safety_flt: class %0d did not raise fault_ue", c);

@@ -161,6 +161,9 @@ module elb_ddrc #(
   // Unit interconnect
   // ------------------------------------------------------------------------------------------
   elb_pkg::elb_csr_t csr;
+  elb_pkg::elb_fw_cfg_t fw_cfg;  // address firewall table (not in csr: only three units read it)
+  elb_pkg::elb_fw_sts_t fw_sts;
+  elb_pkg::elb_fw_evt_t [NP-1:0][1:0] fw_evt;
   elb_pkg::elb_event_t evt;
   elb_pkg::elb_ecc_log_t ecc_log;
   elb_pkg::elb_sts_t sts;
@@ -327,6 +330,7 @@ module elb_ddrc #(
 
   // Fault and event pulses from the units
   logic [NP-1:0] flt_decerr;
+  logic [NP-1:0] flt_fw;
   logic [NP-1:0] flt_port_perr;
   logic [NP-1:0] flt_rd_timeout;
   logic flt_wr_timeout;
@@ -398,6 +402,7 @@ module elb_ddrc #(
       .rst_n          (rst_n),
       .test_mode_i    (test_mode),
       .csr_o          (csr),
+      .fw_o           (fw_cfg),
       .init_start_o   (init_start),
       .init_busy_i    (init_busy),
       .init_done_i    (init_done),
@@ -411,6 +416,7 @@ module elb_ddrc #(
   );
 
   // Unit status into the register block; a unit drives its own part.
+  assign sts.fw = fw_sts;
   assign sts.sched = txn_sts;
   assign sts.pwr = pwr_sts;
   assign sts.safety = safety_sts;
@@ -640,6 +646,7 @@ module elb_ddrc #(
         .rst_n             (rst_n),
         .test_mode_i       (test_mode),
         .csr_i             (csr),
+        .fw_i              (fw_cfg),
         .rd_req_valid_o    (port_rd_valid[p]),
         .rd_req_o          (port_rd_req[p]),
         .rd_req_ready_i    (port_rd_ready[p]),
@@ -665,6 +672,8 @@ module elb_ddrc #(
         .snoop_valid_i     (snoop_valid),
         .snoop_addr_i      (snoop_addr),
         .flt_decerr_o      (flt_decerr[p]),
+        .flt_fw_o          (flt_fw[p]),
+        .fw_evt_o          (fw_evt[p]),
         .accept_hold_i     (pwr_accept_hold),
         .port_idle_o       (port_idle[p]),
         .port_busy_o       (port_busy[p]),
@@ -1138,6 +1147,20 @@ module elb_ddrc #(
   assign sts.scrub.log  = ecc_log_sts;
 
   // ------------------------------------------------------------------------------------------
+  // Address firewall violation log (all ports)
+  // ------------------------------------------------------------------------------------------
+  elb_port_fw_log #(
+      .CFG(CFG)
+  ) u_fw_log (
+      .clk       (core_clk),
+      .rst_n     (rst_n),
+      .evt_i     (fw_evt),
+      .clr_i     (fw_cfg.log_clr),
+      .lock_ign_i(fw_cfg.lock_ign),
+      .sts_o     (fw_sts)
+  );
+
+  // ------------------------------------------------------------------------------------------
   // Safety monitor: fault reporting, CA parity replay (command mux in front of the DFI
   // interface), DFI watchdogs, error injection
   // ------------------------------------------------------------------------------------------
@@ -1151,6 +1174,7 @@ module elb_ddrc #(
     flt_src[elb_pkg::ELB_FLT_RD_TIMEOUT][NP-1:0] = flt_rd_timeout;
     flt_src[elb_pkg::ELB_FLT_WR_TIMEOUT][0] = flt_wr_timeout;
     flt_src[elb_pkg::ELB_FLT_DECERR][NP-1:0] = flt_decerr;
+    flt_src[elb_pkg::ELB_FLT_FIREWALL][NP-1:0] = flt_fw;
     flt_src[elb_pkg::ELB_FLT_INIT][0] = flt_init;
     flt_src[elb_pkg::ELB_FLT_REF_DEADLINE][0] = flt_ref_deadline;
     flt_src[elb_pkg::ELB_FLT_BIST][0] = flt_bist;
@@ -1165,6 +1189,7 @@ module elb_ddrc #(
       .clk                (core_clk),
       .rst_n              (rst_n),
       .csr_i              (csr),
+      .fw_fault_ue_i      (fw_cfg.fault_ue),
       .cnt_clr_i          (cnt_clr),
       .init_start_i       (init_start),
       .flt_src_i          (flt_src),
