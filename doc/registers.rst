@@ -246,7 +246,7 @@ rules and the timing).
   the first in that order may become ``FW_FIRST``, the last becomes ``FW_LAST``. ``FW_CNT`` counts
   every violation (a violation is one denied granule), saturating. Writing 1 to
   ``FW_LOG_STATUS.VALID`` clears ``VALID`` and ``FW_CNT``; a violation in the cycle of the clear
-  is logged after it.
+  is logged after it. ``CNT_CTRL.CLEAR`` does not clear ``FW_CNT`` (it clears ``FAULT_CNT[12]``).
 * **Fault and interrupt**: a violation is fault class ``FIREWALL`` (``FAULT_STATUS`` bit 12,
   ``FAULT_CNT[12]``, one event per port and cycle). Its class is programmable:
   ``FW_CTRL.FAULT_UE`` = 0 (reset) makes it correctable (``fault_ce``), 1 uncorrectable

@@ -232,3 +232,70 @@ int elb_ddrc_retime(const elb_ddrc_io_t *io, const elb_ddrc_timing_t *tm,
   wr(io, ELB_DDRC_PORT_EN_OFFSET, ports);
   return rc;
 }
+
+/* Address firewall ------------------------------------------------------------------------- */
+
+#define FW_PAGE_LOG 12u
+#define FW_PAGE_MASK ((1ull << FW_PAGE_LOG) - 1u)
+
+int elb_ddrc_fw_region_set(const elb_ddrc_io_t *io, uint32_t r, const elb_ddrc_fw_region_t *reg)
+{
+  uint32_t regions = (rd(io, ELB_DDRC_FW_CTRL_OFFSET) & ELB_DDRC_FW_CTRL_REGIONS_MASK) >>
+                     ELB_DDRC_FW_CTRL_REGIONS_SHIFT;
+  uint32_t attr;
+
+  if (r >= regions || r >= ELB_DDRC_FW_ATTR_COUNT) {
+    return ELB_DDRC_ERR_ARG;
+  }
+  if (r != 0u && (((reg->base & FW_PAGE_MASK) != 0u) ||
+                  ((reg->limit & FW_PAGE_MASK) != FW_PAGE_MASK) || (reg->limit < reg->base))) {
+    return ELB_DDRC_ERR_ARG;
+  }
+  attr = FLD(reg->enable ? 1u : 0u, ELB_DDRC_FW_ATTR_EN) |
+         FLD(reg->secure_only ? 1u : 0u, ELB_DDRC_FW_ATTR_SEC) |
+         FLD(reg->lock ? 1u : 0u, ELB_DDRC_FW_ATTR_LOCK) |
+         FLD(reg->rd_ports, ELB_DDRC_FW_ATTR_RD) | FLD(reg->wr_ports, ELB_DDRC_FW_ATTR_WR);
+  if (r != 0u) {
+    /* Disable first, so that the region never decides with half-written bounds. */
+    wr(io, ELB_DDRC_FW_ATTR_OFFSET(r), 0u);
+    wr(io, ELB_DDRC_FW_BASE_OFFSET(r), FLD((uint32_t)(reg->base >> FW_PAGE_LOG),
+                                           ELB_DDRC_FW_BASE_PAGE));
+    wr(io, ELB_DDRC_FW_LIMIT_OFFSET(r), FLD((uint32_t)(reg->limit >> FW_PAGE_LOG),
+                                            ELB_DDRC_FW_LIMIT_PAGE));
+  }
+  wr(io, ELB_DDRC_FW_ATTR_OFFSET(r), attr);
+  return (rd(io, ELB_DDRC_FW_ATTR_OFFSET(r)) == attr) ? ELB_DDRC_OK : ELB_DDRC_ERR_LOCKED;
+}
+
+static void fw_rec_read(const elb_ddrc_io_t *io, uint32_t lo, uint32_t hi, uint32_t info,
+                        elb_ddrc_fw_rec_t *rec)
+{
+  uint32_t w = rd(io, info);
+
+  rec->addr = ((uint64_t)rd(io, hi) << 32) | rd(io, lo);
+  rec->port = (w & ELB_DDRC_FW_FIRST_INFO_PORT_MASK) >> ELB_DDRC_FW_FIRST_INFO_PORT_SHIFT;
+  rec->write = (w & ELB_DDRC_FW_FIRST_INFO_WRITE_MASK) >> ELB_DDRC_FW_FIRST_INFO_WRITE_SHIFT;
+  rec->prot = (w & ELB_DDRC_FW_FIRST_INFO_PROT_MASK) >> ELB_DDRC_FW_FIRST_INFO_PROT_SHIFT;
+  rec->region = (w & ELB_DDRC_FW_FIRST_INFO_REGION_MASK) >> ELB_DDRC_FW_FIRST_INFO_REGION_SHIFT;
+  rec->id = (w & ELB_DDRC_FW_FIRST_INFO_ID_MASK) >> ELB_DDRC_FW_FIRST_INFO_ID_SHIFT;
+}
+
+void elb_ddrc_fw_log_read(const elb_ddrc_io_t *io, int clear, elb_ddrc_fw_log_t *log)
+{
+  log->valid = (rd(io, ELB_DDRC_FW_LOG_STATUS_OFFSET) & ELB_DDRC_FW_LOG_STATUS_VALID_MASK) != 0u;
+  fw_rec_read(io, ELB_DDRC_FW_FIRST_ADDR_LO_OFFSET, ELB_DDRC_FW_FIRST_ADDR_HI_OFFSET,
+              ELB_DDRC_FW_FIRST_INFO_OFFSET, &log->first);
+  fw_rec_read(io, ELB_DDRC_FW_LAST_ADDR_LO_OFFSET, ELB_DDRC_FW_LAST_ADDR_HI_OFFSET,
+              ELB_DDRC_FW_LAST_INFO_OFFSET, &log->last);
+  log->count = rd(io, ELB_DDRC_FW_CNT_OFFSET);
+  log->lock_count = rd(io, ELB_DDRC_FW_LOCK_CNT_OFFSET);
+  if (clear) {
+    wr(io, ELB_DDRC_FW_LOG_STATUS_OFFSET, ELB_DDRC_FW_LOG_STATUS_VALID_MASK);
+  }
+}
+
+void elb_ddrc_fw_lock_all(const elb_ddrc_io_t *io, int ue)
+{
+  wr(io, ELB_DDRC_FW_CTRL_OFFSET,
+     ELB_DDRC_FW_CTRL_LOCK_MASK | FLD(ue ? 1u : 0u, ELB_DDRC_FW_CTRL_FAULT_UE));
+}

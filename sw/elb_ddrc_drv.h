@@ -79,6 +79,8 @@ typedef struct {
 #define ELB_DDRC_ERR_TIMEOUT (-1) /* no training-done interrupt / apply within the limit */
 #define ELB_DDRC_ERR_INIT (-2)    /* FAULT_STATUS.INIT or .BIST set: initialization failed */
 #define ELB_DDRC_ERR_ID (-3)      /* ID register does not identify Elbe-DDRC */
+#define ELB_DDRC_ERR_ARG (-4)     /* argument outside the configuration or misaligned */
+#define ELB_DDRC_ERR_LOCKED (-5)  /* firewall register locked: the write was ignored */
 
 /* Writes the shadowed timing set (active only after an apply or init start). */
 void elb_ddrc_write_timing(const elb_ddrc_io_t *io, const elb_ddrc_timing_t *tm,
@@ -106,5 +108,51 @@ typedef struct {
  * intervals) and reads the snapshot of the first nports ports into st. */
 void elb_ddrc_stat_read(const elb_ddrc_io_t *io, int clear_live, uint32_t nports,
                         elb_ddrc_stat_t *st);
+
+/* One address firewall region (doc/registers.rst, "Address firewall"). Addresses are system
+ * (AXI) byte addresses: base is 4 KB aligned, limit is the region's last byte (limit + 1 is 4 KB
+ * aligned). Region 0 is the background: its base and limit are ignored. */
+typedef struct {
+  uint64_t base;
+  uint64_t limit;
+  uint8_t rd_ports;    /* read permission, bit per port */
+  uint8_t wr_ports;    /* write permission, bit per port */
+  uint8_t secure_only; /* deny accesses with AxPROT[1] = 1 (non-secure) */
+  uint8_t enable;
+  uint8_t lock;        /* lock the region's registers until reset */
+} elb_ddrc_fw_region_t;
+
+/* Programs region r: base and limit first, then the attributes (enable and lock last, in the
+ * same write), and reads the attributes back. Returns ELB_DDRC_ERR_ARG for a region at or above
+ * FW_CTRL.REGIONS or misaligned bounds, ELB_DDRC_ERR_LOCKED when the region (or the whole table)
+ * is locked and kept its old values. A region written while its port traffic runs takes effect
+ * at once, granule by granule; stop the traffic first for a clean switch. */
+int elb_ddrc_fw_region_set(const elb_ddrc_io_t *io, uint32_t r, const elb_ddrc_fw_region_t *reg);
+
+/* One logged violation (a denied granule). */
+typedef struct {
+  uint64_t addr;   /* system byte address of the granule's first beat */
+  uint32_t port;
+  uint32_t write;  /* 1 write, 0 read */
+  uint32_t prot;   /* AxPROT; bit 1 = non-secure */
+  uint32_t region; /* deciding region (0 when none) */
+  uint32_t id;     /* AXI ID */
+} elb_ddrc_fw_rec_t;
+
+typedef struct {
+  int valid;           /* a violation since the last clear: first and last hold records */
+  uint32_t count;      /* violations since the last clear, saturating */
+  uint32_t lock_count; /* writes refused by a lock since reset, saturating */
+  elb_ddrc_fw_rec_t first, last;
+} elb_ddrc_fw_log_t;
+
+/* Reads the violation log; clear != 0 then clears it (FW_LOG_STATUS.VALID). The registers are
+ * read one after the other: a violation between the reads may show in last and count but not
+ * in a record read before it, and one between the last read and the clear is lost from the
+ * count (it still raises the FIREWALL fault). */
+void elb_ddrc_fw_log_read(const elb_ddrc_io_t *io, int clear, elb_ddrc_fw_log_t *log);
+
+/* Sets the global firewall lock (FW_CTRL.LOCK, with the fault kind ue != 0: uncorrectable). */
+void elb_ddrc_fw_lock_all(const elb_ddrc_io_t *io, int ue);
 
 #endif /* ELB_DDRC_DRV_H */

@@ -909,3 +909,11 @@ Known limitations
 * Granules of one beat (single-beat bursts, the one-beat ends of unaligned INCR bursts) run at one
   beat per core cycle, the pool's insertion rate of one granule per cycle per direction.
 * A core reset alone loses the master's bursts in flight (no response).
+* Firewall: a denied write granule still takes a write-data slot and the SRAM write port before
+  it is dropped (the verdict is made when its data is complete); a port's denied write traffic
+  therefore uses its slot quota like allowed traffic. Denied read granules are answered one at
+  a time through the pending decode-error register, below the rate of allowed reads, and hold
+  back later granules of their ID meanwhile.
+* Firewall: a region change while a burst is split can divide the burst between the old and the
+  new table (section "Region changes"); the register file's locks protect the table after boot,
+  ``pprot`` of the APB access is not checked.

@@ -68,7 +68,9 @@ scripts with ASAP7 (see `doc/integration.rst`).
 Built and running end to end at the top level in both configurations: port front end (AXI4
 slave, async FIFOs with parity and marking of the affected data, burst split, write-slot and
 return-buffer reservation, exclusive monitor for every burst the AXI exclusive rules allow, SLVERR
-for decode errors, uncorrectable data, read timeouts and lost reads, Q-channel accept hold), address
+for decode errors, uncorrectable data, read timeouts and lost reads, Q-channel accept hold, address
+firewall of 16 / 8 regions with per-port read and write permission, secure-only regions, locks and
+a violation log), address
 mapper with a recommended DDR4 reset map, port arbiter with QoS classes, minimum-bandwidth
 regulators and the interference monitor, transaction scheduler in index form (per-bank candidates
 as entry indices, pool reads for the granted commands, source grouping with a cap and the FR-FCFS
@@ -155,6 +157,16 @@ elab 1,116 s, tests 624 s; 54 CPU minutes in all.
 Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.txt` or
 `dv/unit/known_fail.txt`; they run in the regression without failing it.
 
+- Address firewall: no test of its own in the suite yet (the firewall is open at reset, so the
+  existing tests run it only in its allow-all state); its region compare is not yet through
+  synthesis, so its logic depth (about 14 gate levels beside the address map's select) is an
+  estimate.
+- Address firewall: a denied write granule takes a write-data slot and the SRAM write port before
+  it is dropped; denied reads are answered one granule at a time through the decode-error path;
+  a region change while a burst is split can divide the burst between the old and the new table;
+  the APB access's `pprot` is not checked (the locks protect the table after boot).
+- The unit testbench `safety_flt` does not connect the new `prog_ue_i` input of `elb_safety_flt`
+  (its class parameter `PROG_CLS` defaults to none, so the bench checks the fixed classes as before).
 - `make synth CFG=vision_main` misses core_clk: -910.1 ps before placement on this revision
   (-773.9 ps on the scheduler branch; second attempt at this clock, the first did not complete).
   The fixes are register stages in the column-grant to candidate to bank-machine to command-pick
