@@ -158,9 +158,9 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
 `dv/unit/known_fail.txt`; they run in the regression without failing it.
 
 - Address firewall: no test of its own in the suite yet (the firewall is open at reset, so the
-  existing tests run it only in its allow-all state); its region compare is not yet through
-  synthesis, so its logic depth (about 14 gate levels beside the address map's select) is an
-  estimate.
+  existing tests run it only in its allow-all state); its region compare has not been through
+  `make synth` (one `vision_main` lane mapped alone by ABC on the ASAP7 slow-corner libraries,
+  no wires: 2,547 cells, 864 ps, 19 cells deep; about 30,000 cells for the twelve lanes).
 - Address firewall: a denied write granule takes a write-data slot and the SRAM write port before
   it is dropped; denied reads are answered one granule at a time through the decode-error path;
   a region change while a burst is split can divide the burst between the old and the new table;
