@@ -588,7 +588,8 @@ manager report none of their own), the refresh deadline from the refresh unit's 
 write-data and RAM parity injection (the return-buffer injection without bypass, the AXI async
 FIFO injection by channel and port), replay-buffer parity, parity on the AXI async FIFOs with the
 marking of the affected data, the ECC boot self-test (``elb_ecc_bist``, run by the init
-sequencer), the lost-read handling, the maintenance gate.
+sequencer), the lost-read handling, the maintenance gate, the fault class ``FIREWALL`` with its
+programmable kind (its detector is the port front end's address firewall).
 
 Run on this revision: lint (Verilator and slang on both configurations); on dashcam_lite the
 top-level tests of the CI list (``partial_write`` fails as listed); ``fault_detect``, which
