@@ -145,7 +145,8 @@ Address firewall registers (``FW_BASE``, ``FW_LIMIT``, ``FW_ATTR``, ``FW_CTRL``;
 * Storage: the generic RW storage, except that ``FW_BASE[0]``, ``FW_LIMIT[0]`` and the three
   registers of every region at or above ``CFG.fw_regions`` have no flops (their RW mask is taken as
   0 in the file: they read 0 and a write changes nothing, without ``pslverr``). So the table has
-  ``CFG.fw_regions`` x 64 - 56 flops of base, limit and attributes.
+  ``CFG.fw_regions`` x 75 - 56 flops of base, limit and attributes (1,144 in ``vision_main``, 544 in
+  ``dashcam_lite``), and 2 in ``FW_CTRL``.
 * Locks: a write to a region register is performed only when neither ``FW_CTRL.LOCK`` nor the
   region's ``FW_ATTR.LOCK`` is set; a write to ``FW_CTRL`` only when ``FW_CTRL.LOCK`` is not set.
   The lock bits are read from the storage in the action stage, so the write that sets a lock is
