@@ -550,7 +550,13 @@ Critical paths (decode), each ending in a register:
   8 to 10 gate levels into the output registers.
 
 The return buffers' RAM write (``doc/units/dbuf.rst``) starts at the stage 2 register, so no
-decode logic is in the path into the RAM macros. The encoder is one XOR tree of 32 inputs per
+decode logic is in the path into the RAM macros. Measured by a unit synthesis of ``elb_ecc`` at
+``vision_main`` (``syn/unit_synth.sh``, slow-corner RVT cells, no wires, ideal clock, inputs at the
+clock edge) and OpenSTA at 2,500 ps: stage 1 759 ps from ``dec_i`` to the syndrome register,
+stage 2 794 ps from the stage 1 registers; ``elb_ecc`` 49,668 cells (``elb_ecc_dpipe`` 7,075 with
+1,734 flops, ``elb_ecc_wb`` with its four-entry queue 16,384 with 3,196 flops); the worst path of
+the unit, 1,643 ps, is the encode path from the self-test's state through the encoder input
+select, unbuffered there (a high-fanout net the flow buffers). The encoder is one XOR tree of 32 inputs per
 check bit.
 
 Parameters and elaboration checks
@@ -881,7 +887,11 @@ the queue, ``ecc_writeback`` writes back all eight corrected granules of its bac
 ``vision_main``, 13 / 14 in ``dashcam_lite`` (13 / 13 and 13 / 13 with one decode stage).
 
 No top-level test programs ``SCRUB_AGE_LIMIT``: escalation and the pass bound are not tested by a
-test of the suite. Not run: scrubbing with CA parity alerts (a scrub read replayed after an
+test of the suite. They were run once outside it, with the register's reset value set to 16 in a
+separate build: ``scrub`` in ``dashcam_lite`` (seeds 1 to 3) completed its two passes under its
+port traffic in 78 us of simulated time against 227 us without escalation, with no assertion
+failing; seeds 2 and 3 then fail the test's own check of at most two results after its stop
+(131 for 128: the faster walk takes one more read before the stop write lands). Not run: scrubbing with CA parity alerts (a scrub read replayed after an
 alert may report its result twice through the scrub port; the scrubber ignores a result with no
 read in flight, but with two in flight it would count one result too many), scrubbing in power-down
 or self-refresh, the saturation of the 32-bit counts.
