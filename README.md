@@ -201,7 +201,9 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   holds only while high-priority port reads do not keep the read pool's reserve full, and it
   takes the read pool's worst service time as given (the transaction scheduler's specification
   states its parts, not one closed figure). No top-level test programs `SCRUB_AGE_LIMIT` yet, so
-  escalation and the bound are not tested in CI. Scrub reads wake ranks from power-down and
+  escalation and the bound are not tested in CI; run once outside the suite (limit 16), `scrub`
+  completed its passes about three times sooner, and its check of at most two scrub results after
+  its stop then fails with seeds 2 and 3 (131 for 128), a tolerance that assumes no escalation. Scrub reads wake ranks from power-down and
   self-refresh.
 - `elb_ecc_dec` (one beat decoded in one cycle) is instantiated only by the `ecc_rmw` unit
   testbench; the design uses its two parts, `elb_ecc_enc` and `elb_ecc_cor`, in the two decode
