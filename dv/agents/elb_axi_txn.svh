@@ -33,6 +33,11 @@ class elb_axi_txn;
   // The test declares that this write answers SLVERR on B (a fault it injected, such as a parity
   // error of its AXI async FIFO entry); the scoreboard then expects SLVERR and no write.
   bit exp_slverr;
+  // Firewall decision of every granule the burst touches (elb_ref_firewall), taken by the
+  // scoreboard at the address handshake: granule address, deciding region, allowed.
+  bit [63:0] fw_gran[$];
+  int unsigned fw_region[$];
+  bit fw_ok[$];
   string tag;  // traffic profile that made it (for statistics)
 
   function new();
@@ -61,6 +66,23 @@ class elb_axi_txn;
     end
   endfunction
 
+  // The firewall denies at least one granule of the burst.
+  function bit fw_any_denied();
+    foreach (fw_ok[i]) if (!fw_ok[i]) return 1;
+    return 0;
+  endfunction
+
+  // The firewall denies the granule at granule address ga.
+  function bit fw_denied(bit [63:0] ga);
+    foreach (fw_gran[i]) if (fw_gran[i] == ga) return !fw_ok[i];
+    return 0;
+  endfunction
+
+  // AxPROT[1]: 1 for a non-secure access.
+  function bit nonsecure();
+    return prot[1];
+  endfunction
+
   function string burst_name();
     case (burst)
       2'd0: return "FIXED";
@@ -72,7 +94,7 @@ class elb_axi_txn;
 
   function string sprint();
     return $sformatf(
-        "%s#%0d p%0d id=%0h addr=%0h len=%0d size=%0d %s%s qos=%0d",
+        "%s#%0d p%0d id=%0h addr=%0h len=%0d size=%0d %s%s qos=%0d prot=%0d",
         str_if(
             write, "WR", "RD"
         ),
@@ -86,7 +108,8 @@ class elb_axi_txn;
         str_if(
             lock, " EXCL", ""
         ),
-        qos
+        qos,
+        prot
     );
   endfunction
 endclass

@@ -9,6 +9,7 @@ class elb_traffic;
   int unsigned id_hi = 0;
   bit [3:0] qos = 4'd0;
   int unsigned limit = 0;  // bursts to make (0 = unlimited)
+  int unsigned nonsec_pct = 0;  // percent of bursts sent non-secure (AxPROT[1] = 1)
   int unsigned made = 0;
 
   function new(elb_dv_cfg c, int unsigned p, string t);
@@ -30,6 +31,7 @@ class elb_traffic;
     if (t != null) begin
       made++;
       t.port = port;
+      if (nonsec_pct != 0) t.prot[1] = ($urandom_range(99) < nonsec_pct);
       if (t.tag == "") t.tag = tag;
     end
     return t;

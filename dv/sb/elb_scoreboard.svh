@@ -4,11 +4,17 @@
 // rules, and the data of every active byte lane for the beat's address and size. B: BID names an
 // outstanding write of that ID (in order per ID), BRESP from the decode-error and exclusive rules.
 // Every R beat and every B is one checked item; it passes when all its checks pass.
+// Firewall (fwall set by a firewall test): every granule of a burst is decided at its address
+// handshake; a denied read granule answers SLVERR with zero data on each of its beats, a write
+// with a denied granule answers SLVERR on B and writes only its allowed granules.
 class elb_scoreboard;
   elb_dv_cfg cfg;
   elb_ref_model model;
   elb_perf_mon perf;
   elb_cov_axi cov;
+  elb_ref_firewall fwall;  // null: no firewall model, every access allowed
+  elb_cov_firewall fw_cov;
+  int unsigned n_fw_rbeats;  // R beats of denied granules checked
 
   elb_axi_txn rd_q[int unsigned][$];  // outstanding reads per (port, ID), AR order
   elb_axi_txn wr_q[int unsigned][$];  // outstanding writes per (port, ID), AW order
@@ -38,6 +44,7 @@ class elb_scoreboard;
     n_fail = 0;
     n_printed = 0;
     n_rbeats_unknown = 0;
+    n_fw_rbeats = 0;
     foreach (resv_cnt[i]) resv_cnt[i] = 0;
   endfunction
 
@@ -102,6 +109,15 @@ class elb_scoreboard;
     check_legal(t);
     wr_q[key(t.port, t.id)].push_back(t);
     model.write_begin(t, recs);
+    if (fwall != null) begin
+      fw_decide(t);
+      // Denied granules are never written.
+      for (int i = recs.size() - 1; i >= 0; i--) begin
+        if (!t.fw_denied(recs[i].gaddr)) continue;
+        model.get(recs[i].gaddr).remove(recs[i]);
+        recs.delete(i);
+      end
+    end
     wr_recs[t.uid] = recs;
     // Any write to a reserved granule may clear the reservation.
     elb_axi_burst::granules(t, cfg.gran_bytes, gl);
@@ -139,7 +155,7 @@ class elb_scoreboard;
     end else if (t.lock) begin
       expect_excl_write(t, exp_a, exp_b);
     end
-    if (t.exp_slverr) begin
+    if (t.exp_slverr || t.fw_any_denied()) begin
       exp_a = RESP_SLVERR;
       exp_b = RESP_SLVERR;
     end
@@ -157,6 +173,8 @@ class elb_scoreboard;
       done_ok = !(t.lock && resp != RESP_EXOKAY) && resp != RESP_SLVERR;
       if (t.lock && !cfg.excl_en) done_ok = (resp == RESP_OKAY);
       if (t.lock && cfg.excl_en && !excl_ok(t)) done_ok = 0;
+      // The allowed granules of a burst the firewall denies in part are written.
+      if (t.fw_any_denied() && !t.lock) done_ok = 1;
       model.write_end(wr_recs[t.uid], done_ok, now);
       if (done_ok) note_write_done(t, now);
       wr_recs.delete(t.uid);
@@ -225,7 +243,8 @@ class elb_scoreboard;
     t.rdata  = new[t.beats()];
     t.rresp  = new[t.beats()];
     rd_q[key(t.port, t.id)].push_back(t);
-    if (excl_ok(t) && !cfg.is_decerr(t.addr)) begin
+    if (fwall != null) fw_decide(t);
+    if (excl_ok(t) && !cfg.is_decerr(t.addr) && !t.fw_any_denied()) begin
       elb_excl_resv r;
       int unsigned  k;
       k = key(t.port, t.id);
@@ -256,7 +275,7 @@ class elb_scoreboard;
                          longint unsigned now);
     int unsigned k, n, lo, hi;
     elb_axi_txn t;
-    bit ok, decerr;
+    bit ok, decerr, fw_deny;
     bit [63:0] a, base;
     int unsigned st;
     string msg;
@@ -283,10 +302,23 @@ class elb_scoreboard;
     end
     a = elb_axi_burst::beat_addr(t, n);
     elb_axi_burst::beat_lanes(t, n, cfg.bus_bytes, lo, hi);
-    base   = (a / 64'(cfg.bus_bytes)) * 64'(cfg.bus_bytes);
+    base = (a / 64'(cfg.bus_bytes)) * 64'(cfg.bus_bytes);
     decerr = cfg.is_decerr(t.addr);
+    fw_deny = t.fw_denied(model.gran_of(a));
     // Response code
-    if (decerr) begin
+    if (fw_deny) begin
+      n_fw_rbeats++;
+      if (resp != RESP_SLVERR) begin
+        ok = 0;
+        msg = {
+          msg, $sformatf(" RRESP %0d on a granule the firewall denies (expected SLVERR)", resp)
+        };
+      end
+      if (data != '0) begin
+        ok  = 0;
+        msg = {msg, " nonzero data on a granule the firewall denies"};
+      end
+    end else if (decerr) begin
       st = 0;
       if (resp != RESP_SLVERR) begin
         ok  = 0;
@@ -329,7 +361,7 @@ class elb_scoreboard;
       end
     end
     // Data of the active lanes (only where the response carries data)
-    if (!decerr && (resp == RESP_OKAY || resp == RESP_EXOKAY)) begin
+    if (!decerr && !fw_deny && (resp == RESP_OKAY || resp == RESP_EXOKAY)) begin
       for (int unsigned b = lo; b <= hi; b++) begin
         bit [7:0] vals[$];
         bit unknown, match;
@@ -368,6 +400,12 @@ class elb_scoreboard;
       return 1;
     end
     return 0;
+  endfunction
+
+  // Firewall decision of every granule of t, with its coverage.
+  function void fw_decide(elb_axi_txn t);
+    fwall.decide(t, cfg.gran_bytes);
+    if (fw_cov != null) fw_cov.sample_burst(t, fwall);
   endfunction
 
   static function string vals_str(ref bit [7:0] vals[$]);

@@ -46,11 +46,13 @@ package elb_dv_pkg;
   `include "elb_ref_gran.svh"
   `include "elb_ref_model.svh"
   `include "elb_ref_secded.svh"
+  `include "elb_ref_firewall.svh"
   `include "elb_cov_axi.svh"
   `include "elb_cov_dfi.svh"
   `include "elb_cov_fault.svh"
   `include "elb_cov_ctl.svh"
   `include "elb_cov_ecc.svh"
+  `include "elb_cov_firewall.svh"
   `include "elb_perf_mon.svh"
   `include "elb_excl_resv.svh"
   `include "elb_scoreboard.svh"
@@ -60,6 +62,8 @@ package elb_dv_pkg;
   `include "elb_apb_agent.svh"
   `include "elb_mr_calc.svh"
   `include "elb_fw.svh"
+  `include "elb_firewall_rec.svh"
+  `include "elb_firewall_fw.svh"
   `include "elb_traffic.svh"
   `include "elb_traffic_random.svh"
   `include "elb_traffic_raster.svh"
@@ -127,6 +131,9 @@ package elb_dv_pkg;
   `include "elb_test_fault_detect.svh"
   // Self-test failure
   `include "elb_test_bist_fail.svh"
+  // Address firewall
+  `include "elb_test_firewall.svh"
+  `include "elb_test_firewall_lock.svh"
   // Test selection by name (+TEST=<name>); null for an unknown name.
   function automatic elb_test_base create_test(string name, elb_tb_env env);
     elb_test_smoke t_smoke;
@@ -175,6 +182,9 @@ package elb_dv_pkg;
     elb_test_fault_detect t_fd;
     // Self-test failure
     elb_test_bist_fail t_bf;
+    // Address firewall
+    elb_test_firewall t_fwl;
+    elb_test_firewall_lock t_fwk;
     case (name)
       "refresh": begin
         t_ref = new(env);
@@ -342,6 +352,15 @@ package elb_dv_pkg;
       "bist_fail": begin
         t_bf = new(env);
         return t_bf;
+      end
+      // Address firewall
+      "firewall": begin
+        t_fwl = new(env);
+        return t_fwl;
+      end
+      "firewall_lock": begin
+        t_fwk = new(env);
+        return t_fwk;
       end
       default: return null;
     endcase
