@@ -10,6 +10,7 @@ class elb_traffic;
   bit [3:0] qos = 4'd0;
   int unsigned limit = 0;  // bursts to make (0 = unlimited)
   int unsigned nonsec_pct = 0;  // percent of bursts sent non-secure (AxPROT[1] = 1)
+  bit prot_any = 0;  // AxPROT[0] and AxPROT[2] random too
   int unsigned made = 0;
 
   function new(elb_dv_cfg c, int unsigned p, string t);
@@ -32,6 +33,10 @@ class elb_traffic;
       made++;
       t.port = port;
       if (nonsec_pct != 0) t.prot[1] = ($urandom_range(99) < nonsec_pct);
+      if (prot_any) begin
+        t.prot[0] = 1'($urandom_range(1));
+        t.prot[2] = 1'($urandom_range(1));
+      end
       if (t.tag == "") t.tag = tag;
     end
     return t;

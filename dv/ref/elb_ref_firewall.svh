@@ -6,7 +6,8 @@
 // the granule decides (region 0 covers everything), by the read or write permission of the
 // port and, for a secure-only region, by AxPROT[1] (a non-secure access is denied). Addresses
 // are compared in 4 KB pages. The mirror also keeps the violation log the controller should
-// show: the count of denied granules and bursts and the denied bursts in handshake order.
+// show: the count of denied granule accesses and bursts and the denied bursts in handshake
+// order. A granule at or above the capacity is a decode error, never a firewall violation.
 class elb_ref_firewall;
   localparam int unsigned MAX_REGIONS = 16;
   localparam int unsigned PAGE_SHIFT = 12;
@@ -92,18 +93,47 @@ class elb_ref_firewall;
     return write ? wr_perm[region][p] : rd_perm[region][p];
   endfunction
 
-  // Decides every granule of burst t (fills t.fw_*) and logs a denied burst.
-  function void decide(elb_axi_txn t, int unsigned gran_bytes);
-    bit [63:0] gl[$];
-    elb_axi_burst::granules(t, gran_bytes, gl);
+  // The granule accesses of burst t in the split's order (port specification, "Burst split",
+  // "Walk"): runs of consecutive beats in one granule, at most gran_bytes beats each (a WRAP
+  // burst from an address inside a granule visits that granule twice, first and last); the
+  // address of each access's first beat (AxADDR for the first).
+  static function void accesses(elb_axi_txn t, int unsigned gran_bytes, ref bit [63:0] first[$]);
+    bit [63:0] g_prev;
+    int unsigned run;
+    first.delete();
+    run = 0;
+    g_prev = '0;
+    for (int unsigned n = 0; n < t.beats(); n++) begin
+      bit [63:0] a, g;
+      a = elb_axi_burst::beat_addr(t, n);
+      g = (a / 64'(gran_bytes)) * 64'(gran_bytes);
+      if (n == 0 || g != g_prev || run == gran_bytes) begin
+        first.push_back(a);
+        run = 0;
+      end
+      run++;
+      g_prev = g;
+    end
+  endfunction
+
+  // Decides every granule access of burst t (fills t.fw_*) and logs a denied burst. A granule at
+  // or above the capacity is a decode error and never a firewall violation.
+  function void decide(elb_axi_txn t, elb_dv_cfg cfg);
+    bit [63:0] fa[$];
+    accesses(t, cfg.gran_bytes, fa);
     t.fw_gran.delete();
+    t.fw_addr.delete();
     t.fw_region.delete();
     t.fw_ok.delete();
-    foreach (gl[i]) begin
+    foreach (fa[i]) begin
       int unsigned r;
       bit ok;
-      ok = allowed(t.port, t.write, t.nonsecure(), gl[i], r);
-      t.fw_gran.push_back(gl[i]);
+      bit [63:0] ga;
+      ga = (fa[i] / 64'(cfg.gran_bytes)) * 64'(cfg.gran_bytes);
+      ok = allowed(t.port, t.write, t.nonsecure(), ga, r);
+      if (cfg.is_decerr(ga)) ok = 1;
+      t.fw_gran.push_back(ga);
+      t.fw_addr.push_back(fa[i]);
       t.fw_region.push_back(r);
       t.fw_ok.push_back(ok);
       if (ok) n_allowed_gran++;

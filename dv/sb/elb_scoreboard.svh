@@ -119,8 +119,10 @@ class elb_scoreboard;
       end
     end
     wr_recs[t.uid] = recs;
-    // Any write to a reserved granule may clear the reservation.
+    // Any write to a reserved granule may clear the reservation (a denied one never reaches
+    // the pool and snoops nothing).
     elb_axi_burst::granules(t, cfg.gran_bytes, gl);
+    if (t.fw_any_denied()) gl.delete();
     foreach (resv[k]) begin
       if (t.lock && resv[k].port == t.port && resv[k].id == t.id) continue;
       foreach (gl[i]) if (resv[k].covers(gl[i])) resv[k].maybe_clear = 1;
@@ -152,7 +154,7 @@ class elb_scoreboard;
     if (cfg.is_decerr(t.addr)) begin
       exp_a = RESP_SLVERR;
       exp_b = RESP_SLVERR;
-    end else if (t.lock) begin
+    end else if (t.lock && !t.fw_any_denied()) begin
       expect_excl_write(t, exp_a, exp_b);
     end
     if (t.exp_slverr || t.fw_any_denied()) begin
@@ -404,7 +406,7 @@ class elb_scoreboard;
 
   // Firewall decision of every granule of t, with its coverage.
   function void fw_decide(elb_axi_txn t);
-    fwall.decide(t, cfg.gran_bytes);
+    fwall.decide(t, cfg);
     if (fw_cov != null) fw_cov.sample_burst(t, fwall);
   endfunction
 

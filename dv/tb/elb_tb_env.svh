@@ -16,6 +16,9 @@ class elb_tb_env;
   elb_axi_agent axi[DV_MAX_PORTS];
   elb_apb_agent apb;
   elb_fw fw;
+  // Address firewall: the model's region table mirror (reset state: region 0 allows every
+  // access), deciding every granule the scoreboard sees, and its coverage
+  elb_ref_firewall fwall;
   elb_mem_cmd mem_q[$];
   string test_name;
   int unsigned seed;
@@ -102,6 +105,9 @@ class elb_tb_env;
     cov_ctl = new();
     sb.perf = perf;
     sb.cov = cov_axi;
+    fwall = new(elb_firewall_fw::regions_of(cfg), cfg.num_ports);
+    sb.fwall = fwall;
+    sb.fw_cov = new();
     for (int unsigned p = 0; p < cfg.num_ports; p++) begin
       axi[p] = new(p, cfg, sb);
       g_axi_agent[p] = axi[p];
@@ -422,6 +428,7 @@ class elb_tb_env;
       axi[p].rd_out = 0;
     end
     sb.drop_all();
+    fwall.reset();
     apb.flush();
     repeat (hold) @(posedge vif.core_clk);
     reset_edge();
