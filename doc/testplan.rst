@@ -88,6 +88,15 @@ Reference model rules
   poisons a granule whose old content is uncorrectable or unknown.
 * Resets: a port reset drops the port's bursts in flight; their writes may or may not take
   effect (either value is accepted afterwards); a controller reset clears the DRAM image.
+* Address firewall: the model keeps a mirror of the region table (``elb_ref_firewall``), which
+  the firmware model's firewall helpers (``elb_firewall_fw``) update as the register map says a
+  write is taken (at once, or ignored under a lock). Every granule access of every burst (the
+  split's walk: a WRAP burst from inside a granule visits it twice) is decided at the burst's
+  address handshake: a denied read access answers SLVERR with data 0 on each of its beats, a
+  write with a denied access answers SLVERR on B and writes only its allowed granules; a granule
+  at or above the capacity is a decode error, never a violation; a denied exclusive read sets no
+  reservation, a denied exclusive write writes nothing and leaves the reservations. In every test
+  the table is in its reset state (region 0 allows everything) unless the test programs it.
 
 Running
 -------
@@ -295,6 +304,14 @@ test                       what it does and checks
                            names exactly that lane, ``FAULT_STATUS.INIT`` set, no
                            training-done interrupt or status. A third start with the lane
                            restored trains again and traffic checks
+``firewall``               address firewall (section "Address firewall" below): reset state;
+                           directed denials and allowed neighbours one burst at a time (log
+                           records, ``FW_CNT``, ``FAULT_CNT``, class output within the
+                           detection bound plus 3, both fault kinds); four random rounds of
+                           random tables and random traffic on every port, every granule
+                           decided by the model; the table opened again
+``firewall_lock``          firewall locks: region lock, global lock, ignored writes counted in
+                           ``FW_LOCK_CNT``, absent registers, core reset clearing them
 =========================  ===================================================================
 
 Every test trains: the firmware model enables every training step (``TRAIN_CTRL``), waits for
@@ -373,11 +390,61 @@ async FIFO parity, init timeout, lost                                 ``cg_det.x
 read
 Minimum-bandwidth regulators             min_bw                       figures printed
 Interference monitor and boost           interference                 figures printed
+Address firewall: regions, overlaps,     firewall, firewall_lock,     ``cg_fw_gran``,
+permissions per port, secure-only,       unit ``port_fw``             ``cg_fw_burst``
+violation log, fault class, locks
 Multi-granule exclusives, competing      excl_access
 writes, bursts breaking the AXI
 exclusive rules
 Source grouping                          planned (later units)
 =======================================  ===========================  ==========================
+
+Address firewall
+----------------
+
+Written from the port specification ("Firewall"), the register map ("Address firewall") and the
+safety monitor's fault table (class ``FIREWALL``); the register layout is typed into the firmware
+model's helpers (``elb_firewall_fw``) from the register map, not taken from the design's
+generated tables.
+
+* ``firewall``, both configurations. Reset state: ``FW_CTRL`` (no lock, correctable kind, the
+  configuration's region count, ``FAULT_CLASS`` bit 12), every region (region 0 enabled with every
+  permission) and the empty log. Directed cases, one burst at a time on an idle controller: read
+  and write permission, secure-only regions against AxPROT[1], disabled regions, ``LIMIT`` below
+  ``BASE``, region 0 disabled (deny by default, region 0 logged), a region nested in another, the
+  first and last granule of a region and the granules beside it, WRAP from inside a granule (its
+  start granule visited twice: two violations), FIXED, narrow unaligned INCR over three
+  granules, exclusive reads and writes, a region over the end of the capacity (decode errors there,
+  no violation). Each denial: ``FW_FIRST`` and ``FW_LAST`` (address of the first beat of the first
+  and last denied access, port, ID, direction, AxPROT, region), ``FW_CNT`` and
+  ``FAULT_CNT[FIREWALL]`` one per access, ``FAULT_STATUS``, ``irq``, and the class output no
+  earlier than the cause and no later than the detection bound (6 cycles from the AR handshake or
+  from the last W handshake of a one-granule write) plus the reporting latency of 3; with
+  ``FW_CTRL.FAULT_UE`` the output is ``fault_ue``, and a change of the kind with the status set
+  moves the level. Random rounds: a random table (regions disabled, adjacent, overlapping or
+  anywhere in a 24-page window, random permissions and secure bits; region 0 open, narrowed or
+  disabled), 60 random bursts per port (every type, narrow, unaligned, random AxPROT) under R
+  and B backpressure; ``FW_CNT`` equal to the model's count, ``FAULT_CNT`` between half of it and
+  all of it (a port's read and write in one cycle are one event), the first record one of the
+  denials whose address handshake precedes every denied burst's response, the last one of those
+  whose response follows every denied burst's address handshake; the last round at the end of
+  the capacity. Then the table opened again: nothing denied.
+* ``firewall_lock``, both configurations: a region lock set together with new permissions (the
+  write takes effect), rewrites of the locked region ignored and counted, other regions still
+  written; the global lock (set with the uncorrectable kind), rewrites of every region and of
+  ``FW_CTRL`` ignored and counted, ``FW_LOCK_CNT`` kept by ``CNT_CTRL.CLEAR``, the log clear
+  still working; region 0's ``BASE`` and ``LIMIT`` and the registers beyond the configuration's
+  regions read 0 and ignore writes; the core reset restores every register and the count, and
+  the table can be programmed and locked again. After every step the registers against the
+  mirror and probe traffic on every port (a read and a write per page, secure and non-secure).
+* Every other test runs with the table in its reset state, with every burst decided by the
+  model (all allowed).
+* Not reachable with legal AXI bursts: a burst whose granules are decided by different regions
+  (regions are on 4 KB boundaries and no legal burst crosses one), so ``cg_fw_burst``'s bins
+  ``several`` and ``mixed`` stay empty; the nearest cases, bursts at a region's first and last
+  granule and beside them, are directed. A burst decided in part by an old and in part by a new
+  table (a table change while the burst is split) is not tested: the tests change the table
+  only with the ports idle, as the register map asks of software.
 
 Races of the requirements
 -------------------------
@@ -489,6 +556,14 @@ testbench         what it checks
                   a second delivery, port and scrub fills), random merge-port ready; merged
                   bytes, poison, re-encoded check bits, FIFO order, done and done_ue, latency 4
                   and one merge per two cycles
+``port_fw``       the firewall's compare lane, every port and both directions, both
+                  configurations, against the testbench's own decision function: random
+                  tables (overlapping, adjacent and disabled regions, LIMIT below BASE, BASE or
+                  LIMIT above the address space, the whole space, region 0 disabled, data in
+                  the registers that are not looked at), addresses at the first and last
+                  granule of each region's first and last page, the pages beside them, the
+                  address space's first and last granule; verdict and region every cycle, and
+                  every case class hit
 ================  ==========================================================================
 
 Known failures
@@ -535,6 +610,14 @@ covergroup     points and crosses
 ``cg_wb``      corrected lines for write-back: inserted into the write pool, dropped at the
                insertion (a newer write), not captured (holder busy)
 ``cg_scrub``   scrubber passes completed: the first, and further wraps
+``cg_fw_``     every granule access the firewall model decides: deciding region, port, secure or
+``gran``       non-secure, read or write, allowed or denied, where in its region (first page,
+               last page, a one-page region, inside); crosses region x verdict, region x
+               direction, port x verdict, security x verdict, direction x verdict, direction x
+               security x verdict, position x verdict
+``cg_fw_``     per burst: regions deciding its accesses (one, several) and verdicts (uniform,
+``burst``      mixed); several and mixed cannot be hit by a legal burst (regions are on 4 KB
+               boundaries, which no legal AXI burst crosses) under an unchanged table
 =============  =================================================================================
 
 Last coverage run: ``make coverage`` on the CI list (both configurations merged; 34 runs

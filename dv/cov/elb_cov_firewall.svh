@@ -16,7 +16,7 @@ class elb_cov_firewall;
   int unsigned n_regions;  // regions deciding one burst
   bit mixed;  // a burst with allowed and denied granules
 
-  covergroup cg_gran;
+  covergroup cg_fw_gran;
     cp_region: coverpoint region {bins r[] = {[0 : 15]};}
     cp_port: coverpoint port {bins p[] = {[0 : 7]};}
     cp_sec: coverpoint nonsec {bins secure = {0}; bins nonsecure = {1};}
@@ -34,14 +34,14 @@ class elb_cov_firewall;
     x_edge_ok: cross cp_edge, cp_ok;
   endgroup
 
-  covergroup cg_burst;
+  covergroup cg_fw_burst;
     cp_span: coverpoint n_regions {bins one = {1}; bins several = {[2 : 16]};}
     cp_mixed: coverpoint mixed {bins uniform = {0}; bins mixed = {1};}
   endgroup
 
   function new();
-    cg_gran  = new;
-    cg_burst = new;
+    cg_fw_gran  = new;
+    cg_fw_burst = new;
   endfunction
 
   function void sample_burst(elb_axi_txn t, elb_ref_firewall m);
@@ -62,13 +62,13 @@ class elb_cov_firewall;
         if (pg == m.base_pg[region]) where |= 1;
         if (pg == m.limit_pg[region]) where |= 2;
       end
-      cg_gran.sample();
+      cg_fw_gran.sample();
       seen[region] = 1;
       if (ok) any_ok = 1;
       else any_denied = 1;
     end
     n_regions = seen.num();
     mixed = any_ok && any_denied;
-    cg_burst.sample();
+    cg_fw_burst.sample();
   endfunction
 endclass
