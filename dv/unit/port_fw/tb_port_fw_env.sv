@@ -277,12 +277,13 @@ module tb_port_fw_env #(
               n_fail++;
               if (n_fail <= 20)
                 $display(
-                    "port_fw %s: ERROR port %0d %s addr %0h prot %0d: deny %b region %0d, %s %0d %0d",
+                    "port_fw %s: ERROR port %0d %s addr %0h prot %0d: %s %b region %0d, %s %0d %0d",
                     NAME,
                     p,
                     (d == 0) ? "read" : "write",
                     addr[p][d],
                     prot[p][d],
+                    "deny",
                     deny[p][d],
                     region[p][d],
                     "expected",
