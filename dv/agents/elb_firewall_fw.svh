@@ -84,11 +84,10 @@ class elb_firewall_fw;
     endcase
   endtask
 
+  // FW_ATTR value (RD and WR hold 8 bits whatever the port count).
   function bit [31:0] attr(bit en, bit [7:0] rd, bit [7:0] wr, bit sec_only, bit lock);
-    bit [7:0] pmask;
-    pmask = 8'((1 << cfg.num_ports) - 1);
     return (32'(en) << ATTR_EN) | (32'(sec_only) << ATTR_SEC) | (32'(lock) << ATTR_LOCK) |
-        (32'(rd & pmask) << ATTR_RD) | (32'(wr & pmask) << ATTR_WR);
+        (32'(rd) << ATTR_RD) | (32'(wr) << ATTR_WR);
   endfunction
 
   // Programs region r in the specification's order: base, limit, then the attributes with EN

@@ -65,6 +65,7 @@ class elb_test_firewall extends elb_test_safety_base;
                           bit lock = 0);
     elb_traffic g = new(env.cfg, p, name);
     elb_axi_txn t = new();
+    t.port = p;
     t.write = write;
     t.id = id;
     t.addr = a;
@@ -91,13 +92,47 @@ class elb_test_firewall extends elb_test_safety_base;
     return fwr.fault_ue ? env.fault_ue_rise_q.size() : env.fault_ce_rise_q.size();
   endfunction
 
-  // The firewall class's output (fault_ue or fault_ce by FW_CTRL.FAULT_UE): rise n0 on within
-  // [t0, t0 + bound], the interrupt, FAULT_STATUS, FAULT_CNT; the status cleared after.
+  // The firewall class's output (fault_ue or fault_ce by FW_CTRL.FAULT_UE): its rise n0 on
+  // within [t0, t0 + bound] and the other output low, the interrupt, FAULT_STATUS, FAULT_CNT
+  // above cnt0; then the status cleared and the output low again.
   task expect_fw_fault(int unsigned cnt0, longint unsigned t0, int unsigned bound, int unsigned n0,
                        string what);
-    if (fwr.fault_ue)
-      expect_fault(fwr.FLT_FIREWALL, cnt0, t0, bound, env.fault_ue_rise_q, n0, what);
-    else expect_fault(fwr.FLT_FIREWALL, cnt0, t0, bound, env.fault_ce_rise_q, n0, what);
+    bit [31:0] st;
+    int unsigned cnt;
+    bit ok, ue;
+    string out;
+    ue  = fwr.fault_ue;
+    out = str_if(ue, "fault_ue", "fault_ce");
+    if (ue) wait_grow(env.fault_ue_rise_q, n0, bound + 64, ok);
+    else wait_grow(env.fault_ce_rise_q, n0, bound + 64, ok);
+    if (!ok) begin
+      env.error($sformatf("%s: %s did not rise", what, out));
+    end else begin
+      longint unsigned rise;
+      rise = ue ? env.fault_ue_rise_q[n0] : env.fault_ce_rise_q[n0];
+      if (rise < t0 || rise > t0 + bound)
+        env.error(
+            $sformatf(
+            "%s: %s at %0d cycles from the cause, bound %0d", what, out, int'(rise - t0), bound));
+      else env.sb.n_pass++;
+      if (bound < 1000)
+        note($sformatf("%s: %s %0d cycles after the cause (bound %0d)", what, out, rise - t0, bound
+             ));
+    end
+    env.wait_core(4);
+    check(env.vif.irq, $sformatf("%s: irq low with the class's interrupt enabled", what));
+    check(ue ? !env.vif.fault_ce : !env.vif.fault_ue, $sformatf(
+          "%s: the other class output (%s) is high", what, str_if(ue, "fault_ce", "fault_ue")));
+    fault_status(st);
+    check(st[fwr.FLT_FIREWALL], $sformatf("%s: FAULT_STATUS %08h without FIREWALL", what, st));
+    fault_count(fwr.FLT_FIREWALL, cnt);
+    check(cnt > cnt0, $sformatf("%s: FAULT_CNT[FIREWALL] %0d, was %0d", what, cnt, cnt0));
+    clear_faults(32'(1) << fwr.FLT_FIREWALL);
+    env.wait_core(8);
+    fault_status(st);
+    check(!st[fwr.FLT_FIREWALL], $sformatf("%s: FAULT_STATUS.FIREWALL not cleared", what));
+    check(ue ? !env.vif.fault_ue : !env.vif.fault_ce, $sformatf(
+          "%s: %s still high after the clear", what, out));
   endtask
 
   // Sends t alone on an idle controller and checks the model's verdict, the log, the counts and

@@ -143,6 +143,7 @@ class elb_test_firewall_lock extends elb_test_safety_base;
               32'(1) << elb_reg_pkg::ELB_REG_CNT_CTRL_CLEAR_LSB);
     check_table("table locked and rewritten, counters cleared");
     probe("table locked");
+    fwr.clear_log();
     fwr.read_log(first, last, n);
     check(!first.valid && n == 0, $sformatf(
           "log clear under the global lock: FW_LOG_STATUS.VALID %0d, FW_CNT %0d", first.valid, n));
