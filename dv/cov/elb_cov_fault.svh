@@ -23,6 +23,7 @@ class elb_cov_fault;
       bins bist = {9};
       bins decerr = {10};
       bins init = {11};
+      bins firewall = {12};
     }
     cp_out: coverpoint out {bins ce = {2'b01}; bins ue = {2'b10}; bins both = {2'b11};}
     cp_irq: coverpoint irq {bins off = {0}; bins on = {1};}
