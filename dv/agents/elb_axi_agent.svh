@@ -100,7 +100,7 @@ class elb_axi_agent;
   endfunction
 
   function void w_beat(elb_axi_txn t, int unsigned n);
-    t.t_wlast = now_ps();
+    t.t_wbeat.push_back(now_ps());
     sb.write_beat(port, $countones(t.strb[n]), now_ps());
   endfunction
 

@@ -33,12 +33,13 @@ class elb_axi_txn;
   // The test declares that this write answers SLVERR on B (a fault it injected, such as a parity
   // error of its AXI async FIFO entry); the scoreboard then expects SLVERR and no write.
   bit exp_slverr;
-  longint unsigned t_wlast;  // handshake of the last W beat sent so far
+  longint unsigned t_wbeat[$];  // W handshake of each beat sent so far
   // Firewall decision of every granule access of the burst in the split's order
   // (elb_ref_firewall), taken by the scoreboard at the address handshake: granule address,
   // address of the access's first beat, deciding region, allowed.
   bit [63:0] fw_gran[$];
   bit [63:0] fw_addr[$];
+  int unsigned fw_beats[$];  // beats of each access
   int unsigned fw_region[$];
   bit fw_ok[$];
   string tag;  // traffic profile that made it (for statistics)

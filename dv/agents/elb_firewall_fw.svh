@@ -246,11 +246,19 @@ class elb_firewall_fw;
     return rec_is_piece(rec, t, k);
   endfunction
 
-  // Core cycle of the cause of t's first denial (the first core-clock edge after the AR
-  // handshake, or after the last W handshake of a one-granule write) and the detection bound.
+  // Core cycle of the cause of t's first denial, the first core-clock edge after the AR
+  // handshake of a read, or after the last W handshake of the first denied access of a write
+  // (its W beats come before the later accesses' beats), and the detection bound from it.
   function longint unsigned cause_cycle(elb_axi_txn t);
     longint unsigned ps;
-    ps = t.write ? t.t_wlast : t.t_addr;
+    int unsigned n;
+    n = 0;
+    foreach (t.fw_ok[i]) begin
+      n += t.fw_beats[i];
+      if (!t.fw_ok[i]) break;
+    end
+    ps = t.t_addr;
+    if (t.write) ps = (n > 0 && n <= t.t_wbeat.size()) ? t.t_wbeat[n-1] : t.t_done;
     return (ps + cfg.core_ps / 2 - 1) / cfg.core_ps;
   endfunction
 

@@ -97,10 +97,12 @@ class elb_ref_firewall;
   // "Walk"): runs of consecutive beats in one granule, at most gran_bytes beats each (a WRAP
   // burst from an address inside a granule visits that granule twice, first and last); the
   // address of each access's first beat (AxADDR for the first).
-  static function void accesses(elb_axi_txn t, int unsigned gran_bytes, ref bit [63:0] first[$]);
+  static function void accesses(elb_axi_txn t, int unsigned gran_bytes, ref bit [63:0] first[$],
+                                ref int unsigned nbeats[$]);
     bit [63:0] g_prev;
     int unsigned run;
     first.delete();
+    nbeats.delete();
     run = 0;
     g_prev = '0;
     for (int unsigned n = 0; n < t.beats(); n++) begin
@@ -109,9 +111,11 @@ class elb_ref_firewall;
       g = (a / 64'(gran_bytes)) * 64'(gran_bytes);
       if (n == 0 || g != g_prev || run == gran_bytes) begin
         first.push_back(a);
+        nbeats.push_back(0);
         run = 0;
       end
       run++;
+      nbeats[$]++;
       g_prev = g;
     end
   endfunction
@@ -120,7 +124,7 @@ class elb_ref_firewall;
   // or above the capacity is a decode error and never a firewall violation.
   function void decide(elb_axi_txn t, elb_dv_cfg cfg);
     bit [63:0] fa[$];
-    accesses(t, cfg.gran_bytes, fa);
+    accesses(t, cfg.gran_bytes, fa, t.fw_beats);
     t.fw_gran.delete();
     t.fw_addr.delete();
     t.fw_region.delete();

@@ -47,10 +47,6 @@ class elb_test_firewall extends elb_test_safety_base;
     else env.error(msg);
   endfunction
 
-  function longint unsigned edge_after(longint unsigned t);
-    return (t + env.cfg.core_ps / 2 - 1) / env.cfg.core_ps;
-  endfunction
-
   function bit [63:0] pg(int unsigned i);
     return (base >> 12) + 64'(i);
   endfunction
@@ -184,15 +180,10 @@ class elb_test_firewall extends elb_test_safety_base;
           t.sprint(),
           t.fw_addr[$]
           ));
-    // Detection bound from the AR handshake, or from the last W handshake of a one-access
-    // write; a write of several accesses is only bounded by its AW handshake and its B.
-    if (!t.write || npieces == 1) begin
-      t0 = fwr.cause_cycle(t);
-      bound = fwr.detect_bound(t) + FAULT_OUT_LAT;
-    end else begin
-      t0 = edge_after(t.t_addr);
-      bound = int'(edge_after(t.t_done) - t0) + FAULT_OUT_LAT;
-    end
+    // Detection bound from the AR handshake, or from the last W handshake of the first denied
+    // access of a write.
+    t0 = fwr.cause_cycle(t);
+    bound = fwr.detect_bound(t) + FAULT_OUT_LAT;
     expect_fw_fault(cnt0, t0, bound, n0, what);
     fault_count(fwr.FLT_FIREWALL, cnt1);
     check(cnt1 == cnt0 + npieces, $sformatf(
