@@ -3,9 +3,9 @@
 // registers of region r, FW_CTRL.LOCK every region register and FW_CTRL; the write that sets a
 // lock takes effect with all its fields; every later write to a locked register is ignored,
 // answered without PSLVERR and counted in FW_LOCK_CNT (not cleared by CNT_CTRL.CLEAR); only
-// the core reset clears the locks, the table and FW_LOCK_CNT. Also: region 0's base and limit,
-// and the registers of regions beyond the configuration's count, read 0 and ignore writes; the
-// log clear works under the global lock. After each step every region, FW_CTRL and
+// the core reset clears the locks, the table and FW_LOCK_CNT (an APB reset alone keeps them).
+// Also: region 0's base and limit, and the registers of regions beyond the configuration's
+// count, read 0 and ignore writes; the log clear works under the global lock. After each step every region, FW_CTRL and
 // FW_LOCK_CNT read back as the reference model's mirror, and checked traffic on every port
 // (a read and a write per page, secure and non-secure) shows that the decisions follow it.
 class elb_test_firewall_lock extends elb_test_safety_base;
@@ -143,6 +143,9 @@ class elb_test_firewall_lock extends elb_test_safety_base;
               32'(1) << elb_reg_pkg::ELB_REG_CNT_CTRL_CLEAR_LSB);
     check_table("table locked and rewritten, counters cleared");
     probe("table locked");
+    // An APB reset alone (presetn) keeps the locks: they last until the core reset.
+    env.reset_apb(4);
+    check_table("after an APB reset");
     fwr.clear_log();
     fwr.read_log(first, last, n);
     check(!first.valid && n == 0, $sformatf(
