@@ -261,3 +261,10 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   detector cover points have no counts yet); the 90 % line and branch coverage, formal and mutation
   targets are not set up (one SymbiYosys harness, `dv/formal/arb_min_bw`, proves the regulator's
   assertions and has no make target).
+- Address firewall verification: no legal AXI burst is decided by more than one region (region
+  bounds are on 4 KB boundaries, which no legal burst crosses), so the firewall coverage's bins of
+  a burst over several regions and of a burst in part denied stay empty; the tests change the
+  region table only with the ports idle, so a burst checked partly against an old and partly
+  against a new table is not tested. In the random rounds of `firewall` the first and last log
+  records are checked against the denials that may have come first or last by their handshake
+  times (the order of violations within one core cycle is not observed).
