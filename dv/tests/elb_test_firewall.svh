@@ -387,6 +387,7 @@ class elb_test_firewall extends elb_test_safety_base;
     int unsigned cnt, exp_cnt, fcnt;
     longint unsigned first_done, last_addr;
     bit first_ok, last_ok;
+    int unsigned n_first, n_last;
     bit [31:0] st;
     fwr.read_log(first, last, cnt);
     fault_count(fwr.FLT_FIREWALL, fcnt);
@@ -424,11 +425,16 @@ class elb_test_firewall extends elb_test_safety_base;
     // every denied burst's address handshake.
     first_ok = 0;
     last_ok  = 0;
+    n_first  = 0;
+    n_last   = 0;
     foreach (fwm.denied_q[i]) begin
       elb_axi_txn t = fwm.denied_q[i];
+      if (t.t_addr <= first_done) n_first++;
+      if (t.t_done >= last_addr) n_last++;
       if (t.t_addr <= first_done && fwr.rec_is(first, t, 0)) first_ok = 1;
       if (t.t_done >= last_addr && fwr.rec_is(last, t, 1)) last_ok = 1;
     end
+    note($sformatf("%s: %0d denials may have come first, %0d last", what, n_first, n_last));
     check(
         first_ok, $sformatf(
         "%s: first record %s is none of the denials that may have come first", what, first.sprint()
