@@ -446,6 +446,17 @@ generated tables.
   table (a table change while the burst is split) is not tested: the tests change the table
   only with the ports idle, as the register map asks of software.
 
+Last run, with the firewall design merged (not yet on the main line): ``firewall`` passes in both
+configurations on seeds 1 and 2 (``dashcam_lite`` also seed 3), ``firewall_lock`` in both on
+seed 1 (``dashcam_lite`` also seed 2); ``port_fw`` passes seeds 1 to 4 and fails, as it must,
+with the region compare's upper or lower bound made strict; the ``dashcam_lite`` CI list passes
+with only its listed known failure; of the ``vision_main`` list ``smoke``,
+``single_port_random``, ``all_ports_random``, ``reset_traffic``, ``random_init``,
+``raw_cross_port``, ``ecc_error``, ``partial_write``, ``excl_access``, ``decode_error``,
+``read_timeout``, ``apb_regs``, ``fault_inject``, ``fault_detect``, ``counters`` and
+``bist_fail`` were run and pass, the others were not run. ``make coverage`` was not run, so the
+firewall cover points have no counts yet.
+
 Races of the requirements
 -------------------------
 
