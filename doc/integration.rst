@@ -112,10 +112,11 @@ See ``doc/architecture.rst``, "Configurations".
 Build, lint, test and synthesis
 -------------------------------
 
-The flow uses Verilator 5.052, slang 11, Yosys 0.69 with ``read_slang``, Verible, and for
-implementation the OpenROAD flow scripts with the ASAP7 platform (``FLOW_HOME``). These come with
-the project's machine image; ``.ci/run`` checks for them and fails when one is missing, and
-installs the Debian packages it calls directly.
+The flow uses Verilator 5.052, slang 11, Yosys 0.69 with ``read_slang``, SymbiYosys with the
+Yices SMT solver (``make formal``), Verible, and for implementation the OpenROAD flow scripts
+with the ASAP7 platform (``FLOW_HOME``). These come with the project's machine image;
+``.ci/run`` checks for them and fails when one is missing, and installs the Debian packages it
+calls directly.
 
 ==================================================  ============================================
 command                                             what it does
@@ -135,6 +136,13 @@ command                                             what it does
 ``make elab``                                       Yosys elaboration of both configurations; fails
                                                     on latches, loops, undriven or multiply driven
                                                     nets
+``make formal``                                     SymbiYosys proofs of ``dv/formal/`` by
+                                                    k-induction, one line per proof; fails on any
+                                                    proof that is not PASS
+``make mutants``                                    the 30 planted faults of
+                                                    ``dv/mutants/mutants.txt``, each on a copy of
+                                                    the tree against its test; fails on an error
+                                                    row or an unwaived survivor
 ``make synth CFG=<cfg>``, ``make pnr CFG=<cfg>``    ASAP7 synthesis and place and route
 ==================================================  ============================================
 

@@ -491,6 +491,95 @@ testbench         what it checks
                   and one merge per two cycles
 ================  ==========================================================================
 
+Formal proofs
+-------------
+
+``make formal`` proves the properties below with SymbiYosys by k-induction (``mode prove``), one
+harness per folder of ``dv/formal/`` (a ``.sby`` file and a harness module ``fv_<name>``), two
+proofs at a time (``NPROC``). It prints one line per proof (name, result, time) and fails on
+any proof that is not PASS: a failed or undecided induction, a tool error, a missing tool and a
+time-out all fail it. Each property is written once, as a clocked assertion of one expression at
+the end of the module (the form Yosys proves), so the same assertion runs in every Verilator
+test that has the module. A harness drives free inputs, assumes reset in the first cycle and the
+module's input rules, and adds only what the induction needs (invariants it asserts in every
+cycle, hierarchical to the module's state). Modules of ``rtl/common`` are read with their whole
+assertion section; the credit and tFAW properties of ``elb_dbuf_wslot``, ``elb_dbuf_rob`` and
+``elb_cmd_rank_timing`` sit in a section of their own that the harness reads with ``FORMAL``
+and ``SYNTHESIS`` defined.
+
+==============  =================================================================================
+proof           module, parameters, properties
+==============  =================================================================================
+``arb_rr``      ``elb_arb_rr``, N = 5: grant one-hot or zero, only to a requester,
+                work-conserving; no starvation: a requester that keeps requesting is granted
+                within N - 1 grants accepted by others (a wait counter per requester, proved
+                with the bound on the pointer distance)
+``arb_wrr``     ``elb_arb_wrr``, N = 3, 2-bit weights changing at any time: as above, with the
+                bound (N - 1) x (2^WEIGHT_W - 1); turn holder at the pointer, turn length below
+                the largest weight
+``age_matrix``  ``elb_age_matrix``, N = 4, two queries: strict total order of the valid entries
+                (irreflexive, antisymmetric and total, transitive both as triples and as "the
+                older has fewer older entries"), each query's result one-hot, found when its
+                mask has a valid entry, and older than every other valid entry of the mask; the
+                harness checks the order of one arbitrary pair against its allocation order
+``fifo_sync``   ``elb_fifo_sync``, DEPTH = 3, registered and fall-through: count within
+                0..DEPTH, pointers agree with the count, no write when full, no read when
+                empty, output valid held and payload stable until taken, data order of a
+                tracked word (the first stored while none is tracked, followed to the output)
+``fifo_async``  ``elb_fifo_async``, DEPTH = 4, two synchronizer stages, with ``elb_sync_bit``
+                and ``elb_rst_sync``: the two clocks are free inputs of a multiclock proof (any
+                ratio and phase), resets at any time; Gray pointers change one bit per edge,
+                occupancy within DEPTH on each side, no write when full, no read when empty,
+                read valid and data held until taken, synchronizer delay, reset release order
+``dbuf_wslot``  ``elb_dbuf_wslot``, 3 ports, 4 slots, quotas changing at any time: each port's
+                slot count stays within 0..NS, is never decremented below zero and equals the
+                busy slots it owns (a credit is taken by one grant and returned by one free);
+                grants only below the quota and of a free slot
+``dbuf_rob``    ``elb_dbuf_rob``, reduced configuration (4 entries): the reservation count
+                (reservations minus frees) stays within 0..N, equals the reserved entries and
+                agrees with ``alloc_ready_o``; a reservation takes a free entry, a free
+                returns a reserved one (each credit returned exactly once); entries of the
+                output pipeline are reserved, issued, not yet sent and distinct
+``cmd_faw``     ``elb_cmd_rank_timing``, ``vision_main`` (two ranks): a free ACT request is
+                picked only when ``act_ok_o`` allows it and reaches the grant input one cycle
+                later; every ACT comes at least max(tFAW, 1) cycles after the fourth latest ACT
+                of its rank (no tFAW window holds five). tFAW is constant after reset and at
+                most 15 core cycles (the shipped configurations program 9 and 14)
+``arb_min_bw``  ``elb_arb_min_bw``: a regulated transfer only with a token, token count within
+                the bucket depth, an inactive regulator holds nothing, accumulator below the
+                window, tokens move by one per cycle
+==============  =================================================================================
+
+Planted faults
+--------------
+
+``make mutants`` checks that the tests find real faults. ``dv/mutants/mutants.txt`` is a table
+of 30 deliberate one-line RTL faults: per row the file, line, old text, new text, the fault
+kind, the test that must catch it and the expected result (killed). The lines are drawn once by
+``dv/mutants/gen_mutants.py`` (the seed and the exact ``shuf`` commands are in the table's
+header): it lists the logic lines of ``rtl/<unit>/*.sv`` (not ``rtl/pkg`` and not the generated
+register package; no comments, declarations, assertion code, reset conditions or elaboration
+checks) that hold an operator or constant of its fault list, splits them into control lines
+(if and case conditions, reset values, lines naming a handshake, enable, state, counter or
+pointer signal) and datapath lines (the rest), and draws 15 from each with ``shuf`` and a fixed
+random source. Run on another tree with the same seed it draws again from that tree and writes
+the old text as it stands there.
+
+``dv/mutants/run_mutants.py`` applies each row to a copy of ``rtl/``, ``dv/``, ``lint/`` and the
+Makefile under ``build/<user>/mutants/<id>/`` (a row whose line does not hold the old text
+exactly is an error: the table is stale), builds the named test there and runs it with the
+plusargs of ``make test`` or ``make utest``. A row is killed when the test fails by its own
+checks (exit status, assertion, scoreboard or checker error, the testbench's cycle watchdog, no
+passing summary line); a build error or a wall-clock time-out is an error row, never a kill. The
+target prints mutant, result, time and test per row and a summary, and fails on an error row, on
+a survivor that is not waived, and on more than two waivers (a waiver gives its reason in the
+row's note). The test of a row is a unit testbench where one compiles the line's file, else a
+top-level test of ``dashcam_lite``; a row drawn on a new tree has the test ``auto``, and
+``run_mutants.py --fill`` tries the unit testbenches that compile the file and then a short list
+of ``dashcam_lite`` tests of the unit (one top-level build for all of them) and records the
+first that kills. A survivor gets a new or stronger test, or is shown equivalent with eqy (a
+harness in ``dv/mutants/``).
+
 Known failures
 --------------
 
