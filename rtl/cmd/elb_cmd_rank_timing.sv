@@ -303,4 +303,61 @@ module elb_cmd_rank_timing #(
   else $error("elb_cmd_rank_timing: ACT with other than one chip select");
 `endif
 
+  // tFAW window, one clocked expression per rank: proved by the formal harness
+  // (dv/formal/cmd_faw reads this file with FORMAL and SYNTHESIS defined) and simulated.
+  // faw_age_q[r][k] counts the cycles since the (k+1)-th latest ACT of rank r on the grant
+  // inputs (saturating; cleared to the maximum when csr_i.tm.faw changes); an ACT must come at
+  // least max(tFAW, 1) cycles after the fourth latest, so no window of tFAW cycles holds five.
+`ifdef FORMAL
+  `define ELB_FAW_CHK
+`elsif SYNTHESIS
+`else
+  `define ELB_FAW_CHK
+`endif
+`ifdef ELB_FAW_CHK
+  dist_t [NR-1:0][FAW_SLOTS-1:0] faw_age_q;
+  dist_t faw_prev_q;
+  logic faw_changed;
+
+  function automatic dist_t age_step(input dist_t a);
+    return (a == '1) ? a : a + dist_t'(1);
+  endfunction
+
+  assign faw_changed = (csr_i.tm.faw != faw_prev_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      faw_prev_q <= '0;
+      faw_age_q  <= '1;
+    end else begin
+      faw_prev_q <= csr_i.tm.faw;
+      for (int unsigned r = 0; r < NR; r++) begin
+        if (faw_changed) begin
+          faw_age_q[r] <= '1;
+        end else if (act_valid && act_cs[r]) begin
+          faw_age_q[r][0] <= dist_t'(1);
+          for (int unsigned k = 1; k < FAW_SLOTS; k++) begin
+            faw_age_q[r][k] <= age_step(faw_age_q[r][k-1]);
+          end
+        end else begin
+          for (int unsigned k = 0; k < FAW_SLOTS; k++) begin
+            faw_age_q[r][k] <= age_step(faw_age_q[r][k]);
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NR; r++) begin : g_faw_chk
+    a_faw_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(act_valid && act_cs[r]) || faw_changed
+      || (faw_age_q[r][FAW_SLOTS-1] >= dist_max(
+        csr_i.tm.faw, dist_t'(1)
+    )))
+    else $error("elb_cmd_rank_timing: fifth ACT of rank %0d inside the tFAW window", r);
+  end
+  `undef ELB_FAW_CHK
+`endif
+
 endmodule : elb_cmd_rank_timing

@@ -125,29 +125,99 @@ module elb_age_matrix #(
   assign valid_o = valid_q;
 
 `ifndef SYNTHESIS
+  // Each property is one clocked expression, so that the formal harness (dv/formal/age_matrix)
+  // proves it as written; the pairwise checks are reduced to one flag per property.
+  // older_cnt[i] is the number of valid entries older than valid entry i. The order is
+  // transitive exactly when every older entry has the smaller count (a cycle would need a count
+  // smaller than itself); the three-entry form also runs where N is at most CHK_TRIPLE_N.
+  localparam int unsigned CHK_TRIPLE_N = 16;
+  localparam int unsigned CNT_W = $clog2(N + 1);
+
+  logic [ N-1:0][CNT_W-1:0] older_cnt;
+  logic                     order_total_ok;  // irreflexive, antisymmetric and total
+  logic                     order_rank_ok;  // transitive (count form)
+  logic                     order_trans_ok;  // transitive (three-entry form)
+  logic [NQ-1:0]            oldest_ok;  // one-hot, found, in the mask, older than the rest
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      older_cnt[i] = '0;
+      for (int unsigned j = 0; j < N; j++) begin
+        older_cnt[i] += CNT_W'(older_o[j][i]);
+      end
+    end
+  end
+
+  always_comb begin
+    order_total_ok = 1'b1;
+    order_rank_ok  = 1'b1;
+    for (int unsigned i = 0; i < N; i++) begin
+      order_total_ok &= !older_o[i][i];
+      for (int unsigned j = 0; j < N; j++) begin
+        if (i != j) begin
+          order_total_ok &= !(valid_q[i] && valid_q[j]) || (older_o[i][j] != older_o[j][i]);
+          order_rank_ok &= !older_o[i][j] || (older_cnt[i] < older_cnt[j]);
+        end
+      end
+    end
+  end
+
+  if (N <= CHK_TRIPLE_N) begin : g_triple
+    always_comb begin
+      order_trans_ok = 1'b1;
+      for (int unsigned i = 0; i < N; i++) begin
+        for (int unsigned j = 0; j < N; j++) begin
+          for (int unsigned k = 0; k < N; k++) begin
+            order_trans_ok &= !(older_o[i][j] && older_o[j][k]) || older_o[i][k];
+          end
+        end
+      end
+    end
+  end else begin : g_no_triple
+    assign order_trans_ok = 1'b1;
+  end
+
+  always_comb begin
+    for (int unsigned q = 0; q < NQ; q++) begin
+      oldest_ok[q] = ((oldest_o[q] & (oldest_o[q] - vec_t'(1))) == '0)
+          && (!(|(query_i[q] & valid_q)) || (|oldest_o[q]));
+      for (int unsigned i = 0; i < N; i++) begin
+        if (oldest_o[q][i]) begin
+          oldest_ok[q] &= valid_q[i] && query_i[q][i]
+              && ((valid_q & query_i[q] & ~older_o[i] & ~(vec_t'(1) << i)) == '0);
+        end
+      end
+    end
+  end
+
   a_alloc_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alloc_i |-> (!valid_q[alloc_idx_i] || free_i[alloc_idx_i]))
+    !alloc_i || !valid_q[alloc_idx_i] || free_i[alloc_idx_i])
   else $error("elb_age_matrix: allocation of an entry that stays valid");
 
   a_alloc_idx_range :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_i |-> (32'(alloc_idx_i) < N))
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_i || (32'(alloc_idx_i) < N))
   else $error("elb_age_matrix: allocation index out of range");
 
   a_free_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (free_i & ~valid_q) == '0)
   else $error("elb_age_matrix: free of an entry that is not valid");
 
-  for (genvar q = 0; q < NQ; q++) begin : g_query_chk
-    a_oldest_onehot :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(oldest_o[q]))
-    else $error("elb_age_matrix: query %0d result not one-hot", q);
+  a_order_total :
+  assert property (@(posedge clk) disable iff (!rst_n) order_total_ok)
+  else $error("elb_age_matrix: valid entries not strictly ordered");
 
-    a_oldest_found :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (|(query_i[q] & valid_q)) |-> (|oldest_o[q]))
-    else $error("elb_age_matrix: query %0d has valid entries but no oldest", q);
-  end
+  a_order_rank :
+  assert property (@(posedge clk) disable iff (!rst_n) order_rank_ok)
+  else $error("elb_age_matrix: order not transitive (an older entry has no smaller count)");
+
+  a_order_transitive :
+  assert property (@(posedge clk) disable iff (!rst_n) order_trans_ok)
+  else $error("elb_age_matrix: order of three entries not transitive");
+
+  a_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) &oldest_ok)
+  else $error("elb_age_matrix: a query does not select the oldest valid entry of its mask");
 `endif
 
 endmodule

@@ -93,8 +93,46 @@ module elb_arb_rr #(
   assign gnt_idx_o = gnt_idx;
 
 `ifndef SYNTHESIS
+  // Each property is one clocked expression, so that the formal harness (dv/formal/arb_rr)
+  // proves it as written.
+  // No starvation: wait_q[i] counts the grants accepted by other requesters while requester i
+  // requests; it is cleared when i drops its request or its grant is accepted. The pointer
+  // passes every requester between itself and i at most once before i, so wait_q[i] stays
+  // below N. The pointer is the number of zeros below the ones of mask_q (N counts as 0), and
+  // wait_q[i] plus the distance from the pointer up to i never exceeds N - 1.
+  localparam int unsigned WAIT_W = $clog2(N + 1);
+
+  logic        [N-1:0][WAIT_W-1:0] wait_q;
+  vec_t                            mask_low;
+  int unsigned                     ptr_pos;
+  logic                            mask_thermo;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N; i++) begin
+        if (!req_i[i] || (advance_i && gnt_o[i])) begin
+          wait_q[i] <= '0;
+        end else if (advance_i && (wait_q[i] != '1)) begin
+          wait_q[i] <= wait_q[i] + WAIT_W'(1);
+        end
+      end
+    end
+  end
+
+  assign mask_low    = ~mask_q;
+  assign mask_thermo = ((mask_low >> 1) & ~mask_low) == '0;
+
+  always_comb begin
+    ptr_pos = 0;
+    for (int unsigned i = 0; i < N; i++) begin
+      ptr_pos += 32'(mask_low[i]);
+    end
+  end
+
   a_gnt_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gnt_o))
+  assert property (@(posedge clk) disable iff (!rst_n) (gnt_o & (gnt_o - vec_t'(1))) == '0)
   else $error("elb_arb_rr: grant not one-hot");
 
   a_gnt_subset :
@@ -102,12 +140,31 @@ module elb_arb_rr #(
   else $error("elb_arb_rr: grant to a requester that does not request");
 
   a_work_conserving :
-  assert property (@(posedge clk) disable iff (!rst_n) (|req_i) |-> (|gnt_o))
+  assert property (@(posedge clk) disable iff (!rst_n) !(|req_i) || (|gnt_o))
   else $error("elb_arb_rr: requests pending but no grant");
 
   a_advance_with_gnt :
-  assert property (@(posedge clk) disable iff (!rst_n) advance_i |-> (|gnt_o))
+  assert property (@(posedge clk) disable iff (!rst_n) !advance_i || (|gnt_o))
   else $error("elb_arb_rr: advance_i without a grant");
+
+  // The priority mask is ones from the pointer up.
+  a_mask_thermo :
+  assert property (@(posedge clk) disable iff (!rst_n) mask_thermo)
+  else $error("elb_arb_rr: priority mask is not contiguous from the top");
+
+  for (genvar i = 0; i < N; i++) begin : g_wait_chk
+    int unsigned ptr_dist;
+
+    assign ptr_dist = (i >= ptr_pos) ? (i - ptr_pos) : (i + N - ptr_pos);
+
+    a_no_starve :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_q[i]) < N)
+    else $error("elb_arb_rr: requester %0d waited %0d accepted grants", i, wait_q[i]);
+
+    a_wait_dist :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_q[i]) + ptr_dist < N)
+    else $error("elb_arb_rr: requester %0d waits more than the pointer distance allows", i);
+  end
 `endif
 
 endmodule

@@ -127,25 +127,96 @@ module elb_arb_wrr #(
   assign gnt_idx_o = gnt_idx;
 
 `ifndef SYNTHESIS
-  a_gnt_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gnt_o))
-  else $error("elb_arb_wrr: grant not one-hot");
+  // Each property is one clocked expression, so that the formal harness (dv/formal/arb_wrr)
+  // proves it as written.
+  // No starvation: wait_q[i] counts the grants accepted by other requesters while requester i
+  // requests; it is cleared when i drops its request or its grant is accepted. Every other
+  // requester has at most one turn of at most MAX_W grants before i, so wait_q[i] stays within
+  // (N - 1) * MAX_W. Inductive form: the pointer is the number of zeros below the ones of mask_q
+  // (N counts as 0), the turn holder sits at the pointer, and wait_q[i] - (grants of the
+  // holder's turn) + MAX_W * (distance from the pointer up to i) never exceeds the bound.
+  localparam int unsigned MAX_W = (2 ** WEIGHT_W) - 1;
+  localparam int unsigned WAIT_BOUND = (N - 1) * MAX_W;
+  localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2);
 
-  a_holder_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(holder_q))
-  else $error("elb_arb_wrr: turn holder not one-hot");
+  logic        [N-1:0][WAIT_W-1:0] wait_q;
+  vec_t                            mask_low;
+  int unsigned                     ptr_pos;
+  logic                            mask_thermo;
+  vec_t                            ptr_onehot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N; i++) begin
+        if (!req_i[i] || (advance_i && gnt_o[i])) begin
+          wait_q[i] <= '0;
+        end else if (advance_i && (wait_q[i] != '1)) begin
+          wait_q[i] <= wait_q[i] + WAIT_W'(1);
+        end
+      end
+    end
+  end
+
+  assign mask_low    = ~mask_q;
+  assign mask_thermo = ((mask_low >> 1) & ~mask_low) == '0;
+  assign ptr_onehot  = (mask_q == '0) ? vec_t'(1) : first_set(mask_q);
+
+  always_comb begin
+    ptr_pos = 0;
+    for (int unsigned i = 0; i < N; i++) begin
+      ptr_pos += 32'(mask_low[i]);
+    end
+  end
+
+  a_gnt_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) (gnt_o & (gnt_o - vec_t'(1))) == '0)
+  else $error("elb_arb_wrr: grant not one-hot");
 
   a_gnt_subset :
   assert property (@(posedge clk) disable iff (!rst_n) (gnt_o & ~req_i) == '0)
   else $error("elb_arb_wrr: grant to a requester that does not request");
 
   a_work_conserving :
-  assert property (@(posedge clk) disable iff (!rst_n) (|req_i) |-> (|gnt_o))
+  assert property (@(posedge clk) disable iff (!rst_n) !(|req_i) || (|gnt_o))
   else $error("elb_arb_wrr: requests pending but no grant");
 
   a_advance_with_gnt :
-  assert property (@(posedge clk) disable iff (!rst_n) advance_i |-> (|gnt_o))
+  assert property (@(posedge clk) disable iff (!rst_n) !advance_i || (|gnt_o))
   else $error("elb_arb_wrr: advance_i without a grant");
+
+  // The priority mask is ones from the pointer up; a turn holder is the requester at the
+  // pointer, and a turn has had fewer than MAX_W grants.
+  a_mask_thermo :
+  assert property (@(posedge clk) disable iff (!rst_n) mask_thermo)
+  else $error("elb_arb_wrr: priority mask is not contiguous from the top");
+
+  a_holder_at_ptr :
+  assert property (@(posedge clk) disable iff (!rst_n) (holder_q == '0) || (holder_q == ptr_onehot))
+  else $error("elb_arb_wrr: turn holder is not the requester at the pointer");
+
+  a_used_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(used_q) < MAX_W) && ((holder_q != '0) || (used_q == '0)))
+  else $error("elb_arb_wrr: grants of the turn out of range");
+
+  for (genvar i = 0; i < N; i++) begin : g_wait_chk
+    int unsigned ptr_dist;
+    int unsigned turn_used;
+
+    assign ptr_dist  = (i >= ptr_pos) ? (i - ptr_pos) : (i + N - ptr_pos);
+    assign turn_used = (holder_q[i] || (holder_q == '0)) ? 0 : 32'(used_q);
+
+    a_no_starve :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_q[i]) <= WAIT_BOUND)
+    else $error("elb_arb_wrr: requester %0d waited %0d accepted grants", i, wait_q[i]);
+
+    a_wait_dist :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      32'(wait_q[i]) + MAX_W * ptr_dist <= WAIT_BOUND + turn_used)
+    else $error("elb_arb_wrr: requester %0d waits more than the pointer distance allows", i);
+  end
 `endif
 
 endmodule

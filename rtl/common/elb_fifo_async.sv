@@ -257,33 +257,94 @@ module elb_fifo_async #(
   end
 
 `ifndef SYNTHESIS
-  // Occupancy as each side sees it never exceeds DEPTH (no overflow, no underflow).
+  // Each property is one clocked expression, so that the formal harness (dv/formal/fifo_async)
+  // proves it as written; "held" checks compare with registered copies of the last edge.
+  // Pointer distances are modulo 2^PTR_W; all are at most DEPTH, so none is ambiguous.
   ptr_t wr_level;
   ptr_t rd_level;
-  // Previous pointer values and stalled handshakes, for the checks below.
   ptr_t wr_gray_d;
   ptr_t rd_gray_d;
-  ptr_t wr_gray_step;
-  ptr_t rd_gray_step;
   logic wr_stall;
   logic rd_stall;
+  logic wr_stall_q;
+  logic rd_stall_q;
+  T     wr_data_q;
+  T     rd_data_q;
 
   assign wr_level = wr_bin_q - gray_to_bin(wr_rd_gray_sync);
   assign rd_level = gray_to_bin(rd_wr_gray_sync) - rd_bin_q;
+  assign wr_stall = wr_valid_i && !wr_ready_o;
+  assign rd_stall = rd_valid_o && !rd_ready_i;
+
+  always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
+    if (!wr_side_rst_n) begin
+      wr_gray_d  <= '0;
+      wr_stall_q <= 1'b0;
+    end else begin
+      wr_gray_d  <= wr_gray_q;
+      wr_stall_q <= wr_stall;
+    end
+  end
+
+  always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
+    if (!rd_side_rst_n) begin
+      rd_gray_d  <= '0;
+      rd_stall_q <= 1'b0;
+    end else begin
+      rd_gray_d  <= rd_gray_q;
+      rd_stall_q <= rd_stall;
+    end
+  end
 
   always_ff @(posedge wr_clk) begin
-    wr_gray_d <= wr_gray_q;
+    wr_data_q <= wr_data_i;
   end
 
   always_ff @(posedge rd_clk) begin
-    rd_gray_d <= rd_gray_q;
+    rd_data_q <= rd_data_o;
   end
 
-  assign wr_gray_step = wr_gray_q ^ wr_gray_d;
-  assign rd_gray_step = rd_gray_q ^ rd_gray_d;
-  assign wr_stall     = wr_valid_i && !wr_ready_o;
-  assign rd_stall     = rd_valid_o && !rd_ready_i;
+  // Pointer chains: each synchronizer stage holds an earlier value of its source pointer, so
+  // the read pointer <= the write pointer's synchronized stages (oldest last) <= the write
+  // pointer, and likewise the read pointer's stages toward the write side.
+  ptr_t [SYNC_STAGES-1:0] wr_chain;  // write pointer's stages in rd_clk, stage 0 first
+  ptr_t [SYNC_STAGES-1:0] rd_chain;  // read pointer's stages in wr_clk
+  ptr_t                   occupancy;
+  logic                   chain_ok;
 
+  for (genvar b = 0; b < PTR_W; b++) begin : g_chain_bit
+    for (genvar k = 0; k < SYNC_STAGES; k++) begin : g_stage
+      assign wr_chain[k][b] = g_ptr_sync[b].u_sync_wr_ptr.sync_q[k];
+      assign rd_chain[k][b] = g_ptr_sync[b].u_sync_rd_ptr.sync_q[k];
+    end
+  end
+
+  assign occupancy = wr_bin_q - rd_bin_q;
+
+  always_comb begin
+    chain_ok = (occupancy <= ptr_t'(DEPTH));
+    chain_ok &= (wr_gray_q == bin_to_gray(wr_bin_q)) && (rd_gray_q == bin_to_gray(rd_bin_q));
+    chain_ok &= (gray_to_bin(wr_chain[0]) - rd_bin_q) <= occupancy;
+    chain_ok &= occupancy <= (wr_bin_q - gray_to_bin(rd_chain[0]));
+    chain_ok &= (wr_bin_q - gray_to_bin(rd_chain[SYNC_STAGES-1])) <= ptr_t'(DEPTH);
+    for (int unsigned k = 1; k < SYNC_STAGES; k++) begin
+      chain_ok &= (gray_to_bin(wr_chain[k]) - rd_bin_q) <= (gray_to_bin(wr_chain[k-1]) - rd_bin_q);
+      chain_ok &= (wr_bin_q - gray_to_bin(rd_chain[k-1])) <= (wr_bin_q - gray_to_bin(rd_chain[k]));
+    end
+    // Between edges, the registered copies are the pointers' values before their last edge.
+    chain_ok &= (gray_to_bin(wr_gray_q) - gray_to_bin(wr_gray_d)) <= ptr_t'(1);
+    chain_ok &= (gray_to_bin(rd_gray_q) - gray_to_bin(rd_gray_d)) <= ptr_t'(1);
+  end
+
+  a_wr_chain :
+  assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n) chain_ok)
+  else $error("elb_fifo_async: pointers and their synchronized copies out of order");
+
+  a_rd_chain :
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) chain_ok)
+  else $error("elb_fifo_async: pointers and their synchronized copies out of order");
+
+  // Occupancy as each side sees it never exceeds DEPTH; no write when full, no read when empty.
   a_wr_level :
   assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n) wr_level <= ptr_t'(DEPTH))
   else $error("elb_fifo_async: write side occupancy above DEPTH");
@@ -292,31 +353,44 @@ module elb_fifo_async #(
   assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) rd_level <= ptr_t'(DEPTH))
   else $error("elb_fifo_async: read side occupancy above DEPTH");
 
+  a_no_overflow :
+  assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n)
+    !wr_push || (occupancy < ptr_t'(DEPTH)))
+  else $error("elb_fifo_async: write into a full FIFO");
+
+  a_no_underflow :
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) !rd_pop || (occupancy != '0))
+  else $error("elb_fifo_async: read from an empty FIFO");
+
   // Gray pointers change by at most one bit per edge (what makes the crossing safe).
   a_wr_gray_step :
-  assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n) $onehot0(wr_gray_step))
+  assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n)
+    ((wr_gray_q ^ wr_gray_d) & ((wr_gray_q ^ wr_gray_d) - ptr_t'(1))) == '0)
   else $error("elb_fifo_async: write Gray pointer changed in more than one bit");
 
   a_rd_gray_step :
-  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) $onehot0(rd_gray_step))
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n)
+    ((rd_gray_q ^ rd_gray_d) & ((rd_gray_q ^ rd_gray_d) - ptr_t'(1))) == '0)
   else $error("elb_fifo_async: read Gray pointer changed in more than one bit");
 
   // Write handshake: valid held until ready, payload stable meanwhile.
   a_wr_valid_hold :
-  assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n) wr_stall |=> wr_valid_i)
+  assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n) !wr_stall_q || wr_valid_i)
   else $error("elb_fifo_async: wr_valid_i dropped before wr_ready_o");
 
   a_wr_data_stable :
-  assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n) wr_stall |=> $stable(wr_data_i))
+  assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n)
+    !wr_stall_q || (wr_data_i == wr_data_q))
   else $error("elb_fifo_async: wr_data_i changed while waiting for wr_ready_o");
 
   // Read handshake: the FIFO holds valid and data until taken.
   a_rd_valid_hold :
-  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) rd_stall |=> rd_valid_o)
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) !rd_stall_q || rd_valid_o)
   else $error("elb_fifo_async: rd_valid_o dropped before rd_ready_i");
 
   a_rd_data_stable :
-  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) rd_stall |=> $stable(rd_data_o))
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n)
+    !rd_stall_q || (rd_data_o == rd_data_q))
   else $error("elb_fifo_async: rd_data_o changed while waiting for rd_ready_i");
 `endif
 

@@ -121,46 +121,130 @@ module elb_fifo_sync #(
   end
 
 `ifndef SYNTHESIS
-  // Stalled handshakes outside a flush, for the hold checks.
+  // Each property is one clocked expression, so that the formal harness (dv/formal/fifo_sync)
+  // proves it as written; "held" checks compare with registered copies of the last cycle.
   logic in_stall;
   logic out_stall;
+  logic in_stall_q;
+  logic out_stall_q;
+  T     in_data_q;
+  T     out_data_q;
 
   assign in_stall  = in_valid_i && !in_ready_o && !flush_i;
   assign out_stall = out_valid_o && !out_ready_i && !flush_i;
 
-  // No overflow and no underflow. The range check exists only where the counter can exceed
-  // DEPTH at all (DEPTH + 1 not a power of two).
-  if ((2 ** CNT_W) - 1 > DEPTH) begin : g_count_range
-    a_count_range :
-    assert property (@(posedge clk) disable iff (!rst_n) count_q <= FULL_CNT)
-    else $error("elb_fifo_sync: count above DEPTH");
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_stall_q  <= 1'b0;
+      out_stall_q <= 1'b0;
+    end else begin
+      in_stall_q  <= in_stall;
+      out_stall_q <= out_stall;
+    end
   end
 
+  always_ff @(posedge clk) begin
+    in_data_q  <= in_data_i;
+    out_data_q <= out_data_o;
+  end
+
+  // Data order: the first word stored while none is tracked is followed through the FIFO. The
+  // words ahead of it leave first; then it is shown with its payload unchanged until it leaves.
+  // A flush ends the tracking.
+  logic        trk_q;
+  T            trk_data_q;
+  ptr_t        trk_slot_q;
+  cnt_t        trk_ahead_q;
+  logic        trk_start;
+  logic        trk_leave;
+  T            trk_stored;
+  int unsigned trk_pos;
+  int unsigned wr_pos;
+
+  assign trk_start = store && !trk_q && !flush_i;
+  assign trk_leave = trk_q && unstore && (trk_ahead_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_q       <= 1'b0;
+      trk_ahead_q <= '0;
+    end else if (flush_i || trk_leave) begin
+      trk_q       <= 1'b0;
+      trk_ahead_q <= '0;
+    end else if (trk_start) begin
+      trk_q       <= 1'b1;
+      trk_ahead_q <= count_q - cnt_t'(unstore);
+    end else if (trk_q && unstore) begin
+      trk_ahead_q <= trk_ahead_q - cnt_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trk_start) begin
+      trk_data_q <= in_data_i;
+      trk_slot_q <= wr_ptr_q;
+    end
+  end
+
+  assign trk_stored = mem_q[trk_slot_q];
+
+  // Slot of the tracked word from the read pointer, and the write pointer from the read pointer
+  // and the count (both modulo DEPTH).
+  assign trk_pos = (32'(rd_ptr_q) + 32'(trk_ahead_q) >= DEPTH) ?
+      32'(rd_ptr_q) + 32'(trk_ahead_q) - DEPTH : 32'(rd_ptr_q) + 32'(trk_ahead_q);
+  assign wr_pos = (32'(rd_ptr_q) + 32'(count_q) >= DEPTH) ?
+      32'(rd_ptr_q) + 32'(count_q) - DEPTH : 32'(rd_ptr_q) + 32'(count_q);
+
+  // No overflow and no underflow; pointers and count agree.
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q) <= DEPTH)
+  else $error("elb_fifo_sync: count above DEPTH");
+
+  a_ptr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(wr_ptr_q) < DEPTH) && (32'(rd_ptr_q) < DEPTH) && (wr_pos == 32'(wr_ptr_q)))
+  else $error("elb_fifo_sync: pointers disagree with the count");
+
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) store |-> !full)
+  assert property (@(posedge clk) disable iff (!rst_n) !store || !full)
   else $error("elb_fifo_sync: write into a full FIFO");
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) unstore |-> !empty)
+  assert property (@(posedge clk) disable iff (!rst_n) !unstore || !empty)
   else $error("elb_fifo_sync: read from an empty FIFO");
 
   // Input handshake: valid held until ready, payload stable meanwhile (flush may withdraw it).
   a_in_valid_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) in_stall |=> in_valid_i)
+  assert property (@(posedge clk) disable iff (!rst_n) !in_stall_q || in_valid_i)
   else $error("elb_fifo_sync: in_valid_i dropped before in_ready_o");
 
   a_in_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) in_stall |=> $stable(in_data_i))
+  assert property (@(posedge clk) disable iff (!rst_n) !in_stall_q || (in_data_i == in_data_q))
   else $error("elb_fifo_sync: in_data_i changed while waiting for in_ready_o");
 
   // Output handshake: valid held until ready, payload stable meanwhile (unless flushed).
   a_out_valid_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) out_stall |=> out_valid_o)
+  assert property (@(posedge clk) disable iff (!rst_n) !out_stall_q || out_valid_o)
   else $error("elb_fifo_sync: out_valid_o dropped before out_ready_i");
 
   a_out_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) out_stall |=> $stable(out_data_o))
+  assert property (@(posedge clk) disable iff (!rst_n) !out_stall_q || (out_data_o == out_data_q))
   else $error("elb_fifo_sync: out_data_o changed while waiting for out_ready_i");
+
+  // Data order of the tracked word.
+  a_trk_pos :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !trk_q || ((trk_ahead_q < count_q) && (trk_pos == 32'(trk_slot_q))))
+  else $error("elb_fifo_sync: tracked word not where the count places it");
+
+  a_trk_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) !trk_q || (trk_stored == trk_data_q))
+  else $error("elb_fifo_sync: tracked word changed in the storage");
+
+  a_trk_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !trk_q || (trk_ahead_q != '0) || (out_valid_o && (out_data_o == trk_data_q)))
+  else $error("elb_fifo_sync: word out of order or changed at the output");
 `endif
 
 endmodule

@@ -52,14 +52,43 @@ module elb_rst_sync #(
   assign rst_n_o = test_mode_i ? arst_n_i : rst_q;
 
 `ifndef SYNTHESIS
-  // While the asynchronous request is active, the output is active.
+  // Each property is one clocked expression, so that the formal harness (dv/formal/fifo_async)
+  // proves it as written. The copies of the last edge are cleared with the reset input.
+  logic rst_n_o_q;
+  logic arst_n_q;
+
+  always_ff @(posedge clk or negedge arst_n_i) begin
+    if (!arst_n_i) begin
+      rst_n_o_q <= 1'b0;
+      arst_n_q  <= 1'b0;
+    end else begin
+      rst_n_o_q <= rst_n_o;
+      arst_n_q  <= arst_n_i;
+    end
+  end
+
+  // The release moves through the stages in order (ones fill from stage 0), and the released
+  // state implies a full chain and a high reset input at the last edge (what the release check
+  // relies on between edges).
+  logic state_ok;
+
+  always_comb begin
+    state_ok = !rst_q || (arst_n_q && (&sync_q));
+    for (int unsigned i = 1; i < STAGES - 1; i++) begin
+      state_ok &= !sync_q[i] || sync_q[i-1];
+    end
+  end
+
+  a_release_state :
+  assert property (@(posedge clk) test_mode_i || state_ok)
+  else $error("elb_rst_sync: release state out of order");
+
   a_assert_follows :
-  assert property (@(posedge clk) !arst_n_i |-> !rst_n_o)
+  assert property (@(posedge clk) arst_n_i || !rst_n_o)
   else $error("elb_rst_sync: rst_n_o released while arst_n_i is low");
 
-  // In functional mode the release comes at least one clock after arst_n_i was seen high.
   a_release_sync :
-  assert property (@(posedge clk) (!test_mode_i && $rose(rst_n_o)) |-> $past(arst_n_i))
+  assert property (@(posedge clk) test_mode_i || !rst_n_o || rst_n_o_q || arst_n_q)
   else $error("elb_rst_sync: rst_n_o released without a synchronized arst_n_i release");
 `endif
 

@@ -39,23 +39,29 @@ module elb_sync_bit #(
   assign q_o = sync_q[STAGES-1];
 
 `ifndef SYNTHESIS
-  // In simulation the chain is an exact STAGES-cycle delay once it has been refilled after
-  // reset; the counter tells when that is.
-  int unsigned cycles_since_reset;
-  logic        chain_full;
+  // One clocked expression, so that the formal harness (dv/formal/fifo_async) proves it as
+  // written: every stage sampled after the reset holds d_i of as many edges ago, so q_o is d_i
+  // delayed by STAGES edges once the chain has filled.
+  logic [STAGES-1:0] d_hist_q;  // d_i at the last STAGES edges, newest in bit 0
+  logic [STAGES-1:0] hist_valid_q;  // bit k: d_hist_q[k] was sampled after the reset
+  logic              hist_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cycles_since_reset <= 0;
-    end else if (cycles_since_reset < STAGES) begin
-      cycles_since_reset <= cycles_since_reset + 1;
+      hist_valid_q <= '0;
+    end else begin
+      hist_valid_q <= {hist_valid_q[STAGES-2:0], 1'b1};
     end
   end
 
-  assign chain_full = (cycles_since_reset >= STAGES);
+  always_ff @(posedge clk) begin
+    d_hist_q <= {d_hist_q[STAGES-2:0], d_i};
+  end
+
+  assign hist_ok = ((sync_q ^ d_hist_q) & hist_valid_q) == '0;
 
   a_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) chain_full |-> q_o == $past(d_i, STAGES))
+  assert property (@(posedge clk) disable iff (!rst_n) hist_ok)
   else $error("elb_sync_bit: q_o is not d_i delayed by STAGES cycles");
 `endif
 

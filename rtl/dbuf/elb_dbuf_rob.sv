@@ -517,4 +517,108 @@ module elb_dbuf_rob #(
   else $error("elb_dbuf_rob: out_o changed while waiting");
 `endif
 
+  // Reservation credit properties, each one clocked expression: proved by the formal harness
+  // (dv/formal/dbuf_rob reads this file with FORMAL and SYNTHESIS defined) and simulated.
+  // resv_cnt_q counts reservations minus freed entries, as a credit counter of the port would;
+  // it stays within 0..N and equals the reserved entries: an entry is reserved only while free
+  // and freed only while reserved, so each credit is returned exactly once.
+`ifdef FORMAL
+  `define ELB_ROB_CREDIT_CHK
+`elsif SYNTHESIS
+`else
+  `define ELB_ROB_CREDIT_CHK
+`endif
+`ifdef ELB_ROB_CREDIT_CHK
+  localparam int unsigned RESV_W = $clog2(N + 1);
+
+  logic [RESV_W-1:0] resv_cnt_q;
+  logic [RESV_W-1:0] resv_valid;
+  logic [RESV_W-1:0] resv_freed;
+
+  always_comb begin
+    resv_valid = '0;
+    resv_freed = '0;
+    for (int unsigned e = 0; e < N; e++) begin
+      resv_valid += RESV_W'(valid_q[e]);
+      resv_freed += RESV_W'(free_mask[e]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resv_cnt_q <= '0;
+    end else begin
+      resv_cnt_q <= resv_cnt_q + RESV_W'(alloc) - resv_freed;
+    end
+  end
+
+  // Entries in the output pipeline (pick stage, stored words of the output FIFO) are reserved,
+  // issued, not yet sent and pairwise distinct, so an output transfer frees a reserved entry
+  // once; a release frees only a sent entry that is reserved and not yet released. A reserved
+  // entry is sent only after its issue, is in the pipeline from its issue until it is sent or
+  // freed, and is marked lost only with its release.
+  localparam int unsigned PIPE_N = OUT_DEPTH + 1;
+
+  logic        [PIPE_N-1:0] pipe_busy;
+  idx_t        [PIPE_N-1:0] pipe_idx;
+  logic                     pipe_ok;
+  logic        [     N-1:0] in_pipe;
+
+  int unsigned              fifo_rd;
+  int unsigned              fifo_cnt;
+  int unsigned              fifo_wr;
+
+  assign fifo_rd = 32'(u_out_fifo.rd_ptr_q);
+  assign fifo_cnt = 32'(u_out_fifo.count_q);
+  assign fifo_wr  = (fifo_rd + fifo_cnt >= OUT_DEPTH) ? fifo_rd + fifo_cnt - OUT_DEPTH
+                                                       : fifo_rd + fifo_cnt;
+
+  always_comb begin
+    pipe_busy[0] = pick_valid_q;
+    pipe_idx[0]  = pick_idx_q;
+    for (int unsigned j = 0; j < OUT_DEPTH; j++) begin
+      pipe_busy[j+1] = ((j >= fifo_rd) ? j - fifo_rd : j + OUT_DEPTH - fifo_rd) < fifo_cnt;
+      pipe_idx[j+1]  = u_out_fifo.mem_q[j].idx;
+    end
+    in_pipe = '0;
+    for (int unsigned a = 0; a < PIPE_N; a++) begin
+      if (pipe_busy[a]) begin
+        in_pipe[pipe_idx[a]] = 1'b1;
+      end
+    end
+    pipe_ok = ((valid_q & sent_q & ~issued_q) == '0) && ((valid_q & lost_q & ~rel_q) == '0)
+        && ((valid_q & issued_q & ~sent_q & ~in_pipe) == '0) && (fifo_cnt <= OUT_DEPTH)
+        && (fifo_rd < OUT_DEPTH) && (32'(u_out_fifo.wr_ptr_q) == fifo_wr);
+    for (int unsigned a = 0; a < PIPE_N; a++) begin
+      pipe_ok &= !pipe_busy[a] || (valid_q[pipe_idx[a]] && issued_q[pipe_idx[a]]
+          && !sent_q[pipe_idx[a]]);
+      for (int unsigned b = a + 1; b < PIPE_N; b++) begin
+        pipe_ok &= !(pipe_busy[a] && pipe_busy[b]) || (pipe_idx[a] != pipe_idx[b]);
+      end
+    end
+  end
+
+  a_resv_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_ok)
+  else $error("elb_dbuf_rob: output pipeline holds an entry twice or one not reserved");
+
+  a_resv_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(resv_cnt_q) <= N) && (resv_freed <= resv_cnt_q) && (resv_cnt_q == resv_valid))
+  else $error("elb_dbuf_rob: reservation count out of range or not the reserved entries");
+
+  a_resv_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_ready_o == (32'(resv_cnt_q) < N))
+  else $error("elb_dbuf_rob: reservation ready disagrees with the free entries");
+
+  a_resv_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (alloc_mask & valid_q) == '0)
+  else $error("elb_dbuf_rob: reservation of an entry that is reserved");
+
+  a_resv_free_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (free_mask & ~valid_q) == '0)
+  else $error("elb_dbuf_rob: free of an entry that is not reserved");
+  `undef ELB_ROB_CREDIT_CHK
+`endif
+
 endmodule : elb_dbuf_rob

@@ -233,4 +233,51 @@ module elb_dbuf_wslot #(
   end
 `endif
 
+  // Credit properties, each one clocked expression: proved by the formal harness
+  // (dv/formal/dbuf_wslot reads this file with FORMAL and SYNTHESIS defined) and simulated.
+  // held_q[p] always equals the busy slots that port p owns: a credit is taken by one grant and
+  // returned by one free.
+`ifdef FORMAL
+  `define ELB_WSLOT_CREDIT_CHK
+`elsif SYNTHESIS
+`else
+  `define ELB_WSLOT_CREDIT_CHK
+`endif
+`ifdef ELB_WSLOT_CREDIT_CHK
+  for (genvar p = 0; p < NP; p++) begin : g_credit_chk
+    cnt_t owned;
+
+    always_comb begin
+      owned = '0;
+      for (int unsigned s = 0; s < NS; s++) begin
+        owned += cnt_t'(!free_q[s] && (owner_q[s] == port_t'(p)));
+      end
+    end
+
+    a_credit_range :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(held_q[p]) <= NS)
+    else $error("elb_dbuf_wslot: credits of port %0d above the slot count", p);
+
+    a_credit_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(held_q[p]) + 32'(arb_gnt[p])) >=
+        (32'(port_free_valid_i[p]) + 32'(wr_free_of_port[p]) + 32'(late_free_of_port[p])))
+    else $error("elb_dbuf_wslot: port %0d returns more credits than it holds", p);
+
+    a_credit_owned :
+    assert property (@(posedge clk) disable iff (!rst_n) held_q[p] == owned)
+    else $error("elb_dbuf_wslot: credits of port %0d differ from the slots it owns", p);
+
+    a_credit_quota :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !arb_gnt[p] || (32'(held_q[p]) < 32'(quota_i[p])))
+    else $error("elb_dbuf_wslot: port %0d granted beyond its quota", p);
+  end
+
+  a_credit_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !grant || free_q[first_free])
+  else $error("elb_dbuf_wslot: granted slot is not free");
+  `undef ELB_WSLOT_CREDIT_CHK
+`endif
+
 endmodule : elb_dbuf_wslot
