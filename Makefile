@@ -9,6 +9,8 @@
 #   make utest UTEST=<name> SEED=<n>           one unit testbench (dv/unit/<name>/)
 #   make elab                                  Yosys (read_slang) elaboration checks, both configs
 #   make coverage                              functional coverage over the CI list (not CI)
+#   make formal                                SymbiYosys proofs of dv/formal (k-induction)
+#   make mutants                               the planted-fault table of dv/mutants
 #   make synth CFG=<cfg> / make pnr CFG=<cfg>  ASAP7 synthesis / place and route (OpenROAD flow)
 # Build output goes to build/<user>/<cfg>/, so several users can build side by side.
 
@@ -48,7 +50,7 @@ VL_UNIT_FLAGS := --cc --exe --main --timing --assert --verilate-jobs 1 -Wno-fata
 OPT_SIM ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 SUBMAKE_J = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(NPROC))
 .PHONY: all lint lint-verilator lint-slang lint-format test regress regress-build regress-long \
-  regress-unit utest utest-build elab coverage synth pnr clean
+  regress-unit utest utest-build elab coverage formal mutants synth pnr clean
 
 all: lint regress elab
 
@@ -167,6 +169,18 @@ coverage:
 	  python3 dv/cov/cov_report.py $(COV_ROOT)/merged.dat > $(COV_ROOT)/report.txt || rc=1; \
 	  cat $(COV_ROOT)/report.txt; \
 	  exit $$rc
+
+# ------------------------------------------------------------------------------------------------
+# Formal proofs and planted faults
+# ------------------------------------------------------------------------------------------------
+# Every harness of dv/formal, NPROC proofs at a time; fails on any proof that is not PASS.
+formal:
+	@ELB_JOBS=$(NPROC) bash dv/formal/run_formal.sh $(BUILD_ROOT)/formal
+
+# Each row of dv/mutants/mutants.txt applied to a copy of the tree and run against its test,
+# NPROC at a time; fails on a survivor that is not waived and on any error row.
+mutants:
+	@ELB_JOBS=$(NPROC) python3 dv/mutants/run_mutants.py --build $(BUILD_ROOT)/mutants
 
 # ------------------------------------------------------------------------------------------------
 # Elaboration check and implementation
