@@ -565,20 +565,30 @@ pointer signal) and datapath lines (the rest), and draws 15 from each with ``shu
 random source. Run on another tree with the same seed it draws again from that tree and writes
 the old text as it stands there.
 
-``dv/mutants/run_mutants.py`` applies each row to a copy of ``rtl/``, ``dv/``, ``lint/`` and the
-Makefile under ``build/<user>/mutants/<id>/`` (a row whose line does not hold the old text
-exactly is an error: the table is stale), builds the named test there and runs it with the
-plusargs of ``make test`` or ``make utest``. A row is killed when the test fails by its own
-checks (exit status, assertion, scoreboard or checker error, the testbench's cycle watchdog, no
-passing summary line); a build error or a wall-clock time-out is an error row, never a kill. The
-target prints mutant, result, time and test per row and a summary, and fails on an error row, on
-a survivor that is not waived, and on more than two waivers (a waiver gives its reason in the
-row's note). The test of a row is a unit testbench where one compiles the line's file, else a
-top-level test of ``dashcam_lite``; a row drawn on a new tree has the test ``auto``, and
-``run_mutants.py --fill`` tries the unit testbenches that compile the file and then a short list
-of ``dashcam_lite`` tests of the unit (one top-level build for all of them) and records the
-first that kills. A survivor gets a new or stronger test, or is shown equivalent with eqy (a
-harness in ``dv/mutants/``).
+``dv/mutants/run_mutants.py`` checks that each row's line holds its old text exactly (else the
+row is an error: the table is stale) and groups the rows by the binary of their test (a unit
+testbench, or the top-level testbench of a configuration). Each group gets one copy of
+``rtl/``, ``dv/``, ``lint/`` and the Makefile under ``build/<user>/mutants/`` and one build, in
+which every fault is compiled in behind a run-time select: on the fault's line, the expression
+that holds it (the right-hand side of the assignment, the if or case condition, the port
+connection; a statement that goes on over the next lines is joined onto the line and those lines
+are left empty) becomes ``((elb_mut_pkg::sel == K) ? (new) : (old))``, with ``K`` the row's
+number, set by the plusarg ``+ELB_MUT=K`` (``dv/mutants/elb_mut_pkg.sv``, compiled into the
+copies only). A fault outside such an expression (a parameter value, the continuation line of an
+expression) gets a copy of its own with the line replaced by its new text, and a build of its
+own. One build per binary is what keeps the target within its time: a top-level build takes
+most of the time of a run. Each test first runs with ``+ELB_MUT=0`` and must pass there (else its
+rows are errors), then once per row. A row is killed when the test fails by its own checks (exit
+status, assertion, scoreboard or checker error, the testbench's cycle watchdog, no passing
+summary line); a build error or a wall-clock time-out is an error row, never a kill. The target
+prints mutant, result, time and test per row, the build times and a summary, and fails on an
+error row, on a survivor that is not waived, and on more than two waivers (a waiver gives its
+reason in the row's note). The test of a row is a unit testbench where one compiles the line's
+file, else a top-level test of ``dashcam_lite``; a row drawn on a new tree has the test ``auto``,
+and ``run_mutants.py --fill`` tries, in rounds, the unit testbenches that compile the file (for
+a common cell, those whose units instantiate it) and then a short list of ``dashcam_lite`` tests
+of the unit, and records the first that kills. A survivor gets a new or stronger test, or is
+shown equivalent with eqy (a harness in ``dv/mutants/``).
 
 Known failures
 --------------
