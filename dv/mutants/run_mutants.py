@@ -1,17 +1,25 @@
 #!/usr/bin/env python3
-"""Apply each planted fault of dv/mutants/mutants.txt to a copy of the tree and run its test.
+"""Apply the planted faults of dv/mutants/mutants.txt to copies of the tree and run their tests.
 
-For each row: rtl/, dv/, lint/ and the Makefile are copied into <build>/<id>/src, the row's old
-text is replaced by its new text on its line (the row is an error when the line does not hold
-the old text exactly: a stale table), the test's binary is built in the copy with its own build
-folder and the test is run with the plusargs of make test / make utest. Killed: the test ran
-and failed (exit status, an assertion, a checker or scoreboard error, the testbench's cycle
-watchdog, or no passing summary line). A build error or a wall-clock time-out is an error row,
-never a kill. A row whose test is "auto" tries the unit's candidate tests in order (unit
-testbenches that compile the file, then dashcam_lite top-level tests, one top build for all of
-them) and, with --fill, records the first that kills in the table. Prints a table (mutant,
-test, result, time) and a summary; fails on an error row, on a survivor that is not waived and
-on more than two waivers. Rows run ELB_JOBS at a time, each build with one compiler job.
+Every row's line must hold the row's old text exactly (else the row is an error: a stale table).
+Rows are grouped by the binary of their test (a unit testbench, or the top-level testbench of a
+configuration). Each group gets one copy of rtl/, dv/, lint/ and the Makefile under
+<build>/<binary>/src and one build, in which every fault of the group is compiled in behind a
+run-time select: on its line, the expression that holds the fault (the right-hand side of the
+assignment, the if or case condition, or the port connection) becomes
+"((elb_mut_pkg::sel == K) ? (new expression) : (old expression))", with K the row's number and
+sel set by the plusarg +ELB_MUT=K (dv/mutants/elb_mut_pkg.sv). A row whose fault is not in such
+an expression on one line (a parameter, a statement over several lines) gets a copy and a build
+of its own with the line replaced by its new text. Each test first runs with +ELB_MUT=0 and
+must pass there (else its rows are errors); then once per row.
+
+Killed: the test ran and failed (exit status, an assertion, a checker or scoreboard error, the
+testbench's cycle watchdog, no passing summary line). A build error or a wall-clock time-out is
+an error row, never a kill. A row whose test is "auto" tries the candidates of its file in
+rounds (unit testbenches that compile the file, then dashcam_lite top-level tests of the unit)
+and, with --fill, the first that kills is written into the table. Prints a table (mutant,
+result, time, test) and a summary; fails on an error row, on a survivor that is not waived and
+on more than two waivers. ELB_JOBS builds or runs at a time, each build with one compiler job.
 Python 3, standard library.
 """
 
@@ -21,14 +29,16 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.txt"
+SEL_PKG = "dv/mutants/elb_mut_pkg.sv"
 COPY = ["rtl", "dv", "lint", "Makefile"]
-BUILD_TMO = int(os.environ.get("ELB_MUTANT_BUILD_TIMEOUT", "1500"))
+BUILD_TMO = int(os.environ.get("ELB_MUTANT_BUILD_TIMEOUT", "3600"))
 RUN_TMO = int(os.environ.get("ELB_MUTANT_RUN_TIMEOUT", "900"))
 MAX_WAIVERS = 2
 SMALL_CFG = "dashcam_lite"
@@ -47,6 +57,9 @@ TOP_TESTS = {
 DEFAULT_TOP = ["smoke", "single_port_random", "all_ports_random"]
 
 
+# ------------------------------------------------------------------------------------------------
+# Table
+# ------------------------------------------------------------------------------------------------
 def read_table():
     head, rows = [], []
     for line in TABLE.read_text().splitlines():
@@ -75,26 +88,137 @@ def known_failures():
 
 
 def unit_benches(path):
-    """Unit testbenches that compile the file: those that list it first, then through a list."""
+    """Unit testbenches that compile the file: those that list it, then those that compile it
+    through a file list and whose other units instantiate its module."""
+    unit = path.split("/")[1]
+    module = Path(path).stem
     direct, listed = [], []
     for fl in sorted((ROOT / "dv" / "unit").glob("*/files.f")):
         words = fl.read_text().split()
         if path in words:
             direct.append(fl.parent.name)
-        elif f"rtl/{path.split('/')[1]}/{path.split('/')[1]}.f" in words:
-            listed.append(fl.parent.name)
+        elif f"rtl/{unit}/{unit}.f" in words:
+            users = [w for w in words if re.match(r"rtl/\w+/\w+\.f$", w) and
+                     w != f"rtl/{unit}/{unit}.f"]
+            own = users if users else [f"rtl/{unit}/{unit}.f"]
+            text = " ".join((ROOT / Path(u).parent / x).read_text()
+                            for u in own for x in (ROOT / u).read_text().split()
+                            if x.endswith(".sv") and (ROOT / Path(u).parent / x).exists())
+            text += " ".join((ROOT / x).read_text() for u in own
+                             for x in (ROOT / u).read_text().split()
+                             if x.endswith(".sv") and (ROOT / x).exists())
+            if re.search(rf"\b{module}\b\s*#?\s*\(", text) or unit != "common":
+                listed.append(fl.parent.name)
     return direct + listed
 
 
 def candidates(path):
-    unit = path.split("/")[1]
     skip = known_failures()
     tests = [f"utest:{n}:1" for n in unit_benches(path) if n not in skip]
-    tops = TOP_TESTS.get(unit, DEFAULT_TOP)
+    tops = TOP_TESTS.get(path.split("/")[1], DEFAULT_TOP)
     tests += [f"{SMALL_CFG}:{t}:1" for t in tops if f"{SMALL_CFG}:{t}" not in skip]
     return tests
 
 
+# ------------------------------------------------------------------------------------------------
+# Faults behind a run-time select
+# ------------------------------------------------------------------------------------------------
+def close_paren(s, i):
+    """Index of the parenthesis that closes the one at s[i], or -1."""
+    depth = 0
+    for j in range(i, len(s)):
+        if s[j] == "(":
+            depth += 1
+        elif s[j] == ")":
+            depth -= 1
+            if depth == 0:
+                return j
+    return -1
+
+
+def spans(code):
+    """Expression spans (start, end) of a line: if/case conditions, port connections, and the
+    right-hand side of an assignment that ends on the line."""
+    out = []
+    for m in re.finditer(r"\b(if|case)\s*\(", code):
+        j = close_paren(code, m.end() - 1)
+        if j > 0:
+            out.append((m.end(), j))
+    m = re.match(r"\s*\.([a-z]\w*)\s*\(", code)
+    if m:
+        j = close_paren(code, m.end() - 1)
+        if j > 0:
+            out.append((m.end(), j))
+    depth = 0
+    for i, ch in enumerate(code):
+        depth += (ch in "([{") - (ch in ")]}")
+        if depth == 0 and ch == "=" and code[i - 1] not in "=!<>" and code[i + 1:i + 2] != "=":
+            k = code.rfind(";")
+            if k > i:
+                out.append((i + 1, k))
+            break
+        if depth == 0 and code[i:i + 2] == "<=" and code[i + 2:i + 3] != "=":
+            if re.match(r"\s*[\w\[\]\.: ]+$", code[:i]) or re.search(r"\)\s*[\w\[\]\.]+\s*$",
+                                                                      code[:i]):
+                k = code.rfind(";")
+                if k > i:
+                    out.append((i + 2, k))
+                break
+    return out
+
+
+def guarded(lines, num, old, new, k):
+    """Edits {line number: text} that put the fault of line num behind the select, or None when
+    no expression span holds it. A statement that goes on over the next lines is joined onto
+    line num and those lines are left empty, so that no line number moves."""
+    line = lines[num - 1]
+    if line.strip() != old:
+        return None
+    lead = line[:len(line) - len(line.lstrip())]
+    p = 0
+    while p < min(len(old), len(new)) and old[p] == new[p]:
+        p += 1
+    q = 0
+    while q < min(len(old), len(new)) - p and old[-1 - q] == new[-1 - q]:
+        q += 1
+    a, b = p, len(old) - q
+    if "//" in old[:b]:
+        return None
+    code = old.split("//", 1)[0].rstrip()
+    tail, extra = "", 0
+    def complete(t):
+        if re.search(r"(;|\bbegin(\s*:\s*\w+)?|,)\s*$", t):
+            return True
+        return bool(re.match(r"\s*((\}\s*)?(else\s+)?if|case)\s*\(|\s*\.", t)) and \
+            t.count("(") == t.count(")")
+
+    while not complete(code + tail) and extra < 6:
+        extra += 1
+        if num + extra > len(lines):
+            return None
+        tail += " " + lines[num + extra - 1].split("//", 1)[0].strip()
+    full_old, full_new = code + tail, new.split("//", 1)[0].rstrip() + tail
+    best = None
+    for s, e in spans(full_old):
+        if s <= a and b <= e and (best is None or e - s < best[1] - best[0]):
+            best = (s, e)
+    if best is None:
+        return None
+    s, e = best
+    e_new = e + len(full_new) - len(full_old)
+    if full_new[:s] != full_old[:s] or full_new[e_new:] != full_old[e:]:
+        return None
+    sel = (f"((elb_mut_pkg::sel == {k}) ? ({full_new[s:e_new].strip()})"
+           f" : ({full_old[s:e].strip()}))")
+    edits = {num: lead + full_old[:s] + sel + full_old[e:]}
+    for i in range(1, extra + 1):
+        edits[num + i] = ""
+    return edits
+
+
+# ------------------------------------------------------------------------------------------------
+# Copies, builds, runs
+# ------------------------------------------------------------------------------------------------
 def sh(cmd, cwd, log, tmo):
     with open(log, "w") as f:
         try:
@@ -104,63 +228,128 @@ def sh(cmd, cwd, log, tmo):
             return None
 
 
+def binary_of(test):
+    kind, name, _ = test.split(":")
+    return f"unit/{name}" if kind == "utest" else kind
+
+
+def make_copy(dest, binary, edits):
+    """Copies the tree to dest/src, applies edits {(file, line): text} and adds the select."""
+    if dest.exists():
+        shutil.rmtree(dest)
+    src = dest / "src"
+    src.mkdir(parents=True)
+    for p in COPY:
+        (shutil.copytree if (ROOT / p).is_dir() else shutil.copy)(ROOT / p, src / p)
+    for (path, num), text in edits.items():
+        lines = (src / path).read_text().split("\n")
+        lines[num - 1] = text
+        (src / path).write_text("\n".join(lines))
+    if binary.startswith("unit/"):
+        name = binary.split("/")[1]
+        flist, tb = src / binary.replace("unit/", "dv/unit/") / "files.f", \
+            src / "dv" / "unit" / name / f"tb_{name}.sv"
+    else:
+        flist, tb = src / "rtl" / "elb_ddrc.f", src / "dv" / "tb" / "elb_tb_top.sv"
+    flist.write_text(SEL_PKG + "\n" + flist.read_text())
+    lines = tb.read_text().rstrip("\n").split("\n")
+    end = max(i for i, t in enumerate(lines) if t.startswith("endmodule"))
+    lines.insert(end, '  initial void\'($value$plusargs("ELB_MUT=%d", elb_mut_pkg::sel));')
+    tb.write_text("\n".join(lines) + "\n")
+    return src
+
+
+def build(src, binary, log):
+    target = f"b/{binary}/Vtb" if binary.startswith("unit/") else f"b/{binary}/sim/Velb_tb_top"
+    rc = sh(["make", "-s", "BUILD_ROOT=b", "NPROC=1", target], src, log, BUILD_TMO)
+    if rc is None:
+        return None, "ERROR(build time-out)"
+    if rc != 0 or not (src / target).exists():
+        return None, "ERROR(build failed)"
+    return src / target, None
+
+
 def passed(test, log, rc):
     text = Path(log).read_text(errors="replace")
     kind, name = test.split(":")[0], test.split(":")[1]
     if rc != 0 or "%Error" in text or "Assertion failed" in text or "ELB_TB_ERROR" in text:
         return False
     if kind == "utest":
-        return re.search(rf"^{name}: (PASS [1-9]|[1-9][0-9]* passed, 0 failed)", text, re.M)
-    return re.search(rf"^{name}: [1-9][0-9]* passed, 0 failed", text, re.M) is not None
+        pat = rf"^{name}: (PASS [1-9]|[1-9][0-9]* passed, 0 failed)"
+    else:
+        pat = rf"^{name}: [1-9][0-9]* passed, 0 failed"
+    return re.search(pat, text, re.M) is not None
 
 
-def run_row(row, work, fill):
-    mid, path, num, old, new, test = row[0], row[2], int(row[3]), row[4], row[5], row[7]
+def run(exe, test, k, wdir):
+    kind, name, seed = test.split(":")
+    args = [str(exe), f"+SEED={seed}", f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
+            f"+ELB_MUT={k}"]
+    if kind != "utest":
+        args += [f"+TEST={name}", f"+CFG={kind}"]
+    rdir = wdir / f"run_{kind}_{name}_{k}"
+    rdir.mkdir(parents=True, exist_ok=True)
     t0 = time.time()
-    wdir = work / mid
-    src = wdir / "src"
-    if wdir.exists():
-        shutil.rmtree(wdir)
-    src.mkdir(parents=True)
-    for p in COPY:
-        (shutil.copytree if (ROOT / p).is_dir() else shutil.copy)(ROOT / p, src / p)
-    lines = (src / path).read_text().split("\n")
-    if num > len(lines) or lines[num - 1].strip() != old:
-        return mid, test, "ERROR(stale row: old text not on the line)", time.time() - t0, None
-    lines[num - 1] = lines[num - 1].replace(old, new, 1)
-    (src / path).write_text("\n".join(lines))
+    rc = sh(args, rdir, rdir / "log.txt", RUN_TMO)
+    if rc is None:
+        return "ERROR(run time-out)", time.time() - t0
+    return ("PASS" if passed(test, rdir / "log.txt", rc) else "FAIL"), time.time() - t0
 
-    tests = candidates(path) if test == "auto" else [test]
-    built = {}
-    for t in tests:
-        kind, name, seed = t.split(":")
-        if kind == "utest":
-            binary = f"b/unit/{name}/Vtb"
-            cmd = [str(src / binary), f"+SEED={seed}", f"+verilator+seed+{seed}",
-                   "+verilator+rand+reset+2"]
-        else:
-            binary = f"b/{kind}/sim/Velb_tb_top"
-            cmd = [str(src / binary), f"+TEST={name}", f"+SEED={seed}", f"+CFG={kind}",
-                   f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
-        if binary not in built:
-            rc = sh(["make", "-s", "BUILD_ROOT=b", "NPROC=1", binary], src,
-                    wdir / f"build_{kind}_{name}.log", BUILD_TMO)
-            built[binary] = rc == 0 and (src / binary).exists()
-            if rc is None:
-                return mid, t, "ERROR(build time-out)", time.time() - t0, None
-        if not built[binary]:
-            return mid, t, "ERROR(build failed)", time.time() - t0, None
-        rdir = wdir / f"run_{kind}_{name}"
-        rdir.mkdir(exist_ok=True)
-        log = wdir / f"run_{kind}_{name}.log"
-        rc = sh(cmd, rdir, log, RUN_TMO)
-        if rc is None:
-            return mid, t, "ERROR(run time-out)", time.time() - t0, None
-        if not passed(t, log, rc):
-            shutil.rmtree(src / "b", ignore_errors=True)
-            return mid, t, "KILLED", time.time() - t0, t
-    shutil.rmtree(src / "b", ignore_errors=True)
-    return mid, ",".join(tests) if test == "auto" else test, "SURVIVED", time.time() - t0, None
+
+class SharedBuilds:
+    """One build per binary with every fault that a select can hold, kept for all rounds."""
+
+    def __init__(self, work, all_edits):
+        self.work, self.all_edits = work, all_edits
+        self.done, self.locks, self.lock = {}, {}, threading.Lock()
+        self.base = {}
+
+    def get(self, binary):
+        with self.lock:
+            lk = self.locks.setdefault(binary, threading.Lock())
+        with lk:
+            if binary not in self.done:
+                dest = self.work / binary.replace("/", "_") / "shared"
+                t0 = time.time()
+                src = make_copy(dest, binary, self.all_edits)
+                exe, err = build(src, binary, dest / "build.log")
+                self.done[binary] = (exe, err, time.time() - t0, dest)
+            return self.done[binary]
+
+    def baseline(self, binary, test):
+        exe, _, _, dest = self.get(binary)
+        with self.lock:
+            lk = self.locks.setdefault((binary, test), threading.Lock())
+        with lk:
+            if (binary, test) not in self.base:
+                self.base[(binary, test)] = run(exe, test, 0, dest)[0]
+            return self.base[(binary, test)]
+
+
+def run_item(work, shared, item):
+    """item: (row, k, test, edits or None). Returns (id, result, secs, test)."""
+    r, k, test, g = item
+    binary = binary_of(test)
+    t0 = time.time()
+    if g is not None:
+        exe, err, tbuild, dest = shared.get(binary)
+        if err:
+            return r[0], err, tbuild, test
+        base = shared.baseline(binary, test)
+        if base != "PASS":
+            return r[0], f"ERROR(no pass at ELB_MUT=0: {base})", time.time() - t0, test
+        verdict, secs = run(exe, test, k, dest)
+    else:
+        dest = work / binary.replace("/", "_") / r[0]
+        line = (ROOT / r[2]).read_text().split("\n")[int(r[3]) - 1]
+        src = make_copy(dest, binary, {(r[2], int(r[3])): line.replace(r[4], r[5], 1)})
+        exe, err = build(src, binary, dest / "build.log")
+        if err:
+            return r[0], err, time.time() - t0, test
+        verdict, secs = run(exe, test, 0, dest)
+        shutil.rmtree(src / "b", ignore_errors=True)
+    result = {"FAIL": "KILLED", "PASS": "SURVIVED"}.get(verdict, verdict)
+    return r[0], result, time.time() - t0, test
 
 
 def main():
@@ -173,19 +362,67 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
     jobs = int(os.environ.get("ELB_JOBS", "2"))
     head, rows = read_table()
-    if len(rows) == 0:
+    if not rows:
         print("mutants: the table is empty")
         return 1
     sel = [r for r in rows if not args.only or r[0] in args.only]
     t0 = time.time()
-    with ThreadPoolExecutor(max_workers=jobs) as ex:
-        results = list(ex.map(lambda r: run_row(r, work, args.fill), sel))
-    waivers = sum(1 for r in rows if r[9].startswith("waived:"))
+    final = {}
+    pending = {}
+    for r in sel:
+        lines = (ROOT / r[2]).read_text().split("\n")
+        num = int(r[3])
+        if num > len(lines) or lines[num - 1].strip() != r[4]:
+            final[r[0]] = ("ERROR(stale row: old text not on the line)", 0.0, r[7])
+            continue
+        pending[r[0]] = candidates(r[2]) if r[7] == "auto" else [r[7]]
     by_id = {r[0]: r for r in rows}
+    guards = {}
+    all_edits = {}
+    for mid in pending:
+        r = by_id[mid]
+        g = guarded((ROOT / r[2]).read_text().split("\n"), int(r[3]), r[4], r[5],
+                    int(mid.lstrip("m")))
+        guards[mid] = g
+        if g is not None:
+            all_edits.update({(r[2], n): t for n, t in g.items()})
+    shared = SharedBuilds(work, all_edits)
+    tried = {}
+    # Rows whose test needs the longest build go first: top-level configurations, then units.
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        while pending:
+            items = []
+            for mid, tests in pending.items():
+                tried.setdefault(mid, []).append(tests[0])
+                items.append((by_id[mid], int(mid.lstrip("m")), tests[0], guards[mid]))
+            # Builds first (shared builds of this round's binaries, top-level ones first, and the
+            # rows of their own), so that no worker waits on a build another one runs; then the
+            # runs of the shared builds.
+            alone = [it for it in items if it[3] is None]
+            both = [it for it in items if it[3] is not None]
+            need = sorted({binary_of(it[2]) for it in both}, key=lambda b: b.startswith("unit"))
+            tasks = [("build", b) for b in need] + [("item", it) for it in alone]
+            results = list(pool.map(
+                lambda t: shared.get(t[1]) if t[0] == "build" else run_item(work, shared, t[1]),
+                tasks))
+            outs = [o for t, o in zip(tasks, results) if t[0] == "item"]
+            outs += list(pool.map(lambda it: run_item(work, shared, it), both))
+            nxt = {}
+            for mid, res, secs, test in outs:
+                if res == "SURVIVED" and len(pending[mid]) > 1:
+                    nxt[mid] = pending[mid][1:]
+                else:
+                    final[mid] = (res, secs, test if res != "SURVIVED" else ",".join(tried[mid]))
+            pending = nxt
+
+    for binary, (_, err, secs, _) in sorted(shared.done.items()):
+        print(f"build   {binary}: {err or 'built'} in {secs:.0f} s (faults behind the select)")
+    waivers = sum(1 for r in rows if r[9].startswith("waived:"))
     counts = {"KILLED": 0, "SURVIVED": 0, "WAIVED": 0, "ERROR": 0}
-    print(f"{'mutant':7s} {'result':10s} {'time':>6s}  test")
     bad = False
-    for mid, test, res, secs, killer in results:
+    print(f"{'mutant':7s} {'result':10s} {'time':>6s}  test")
+    for mid in sorted(final):
+        res, secs, test = final[mid]
         row = by_id[mid]
         if res == "SURVIVED" and row[9].startswith("waived:"):
             res = "WAIVED"
@@ -193,15 +430,15 @@ def main():
         counts[key] += 1
         bad |= key in ("SURVIVED", "ERROR")
         print(f"{mid:7s} {res:10s} {secs:5.0f}s  {test}")
-        if args.fill and killer and row[7] == "auto":
-            row[7] = killer
+        if args.fill and res == "KILLED" and row[7] == "auto":
+            row[7] = test
     if args.fill:
         write_table(head, rows)
     if waivers > MAX_WAIVERS:
         print(f"mutants: {waivers} waivers, at most {MAX_WAIVERS} allowed")
         bad = True
     print(f"mutants: {counts['KILLED']} killed, {counts['SURVIVED']} survived, "
-          f"{counts['WAIVED']} waived, {counts['ERROR']} errors of {len(results)}, "
+          f"{counts['WAIVED']} waived, {counts['ERROR']} errors of {len(final)}, "
           f"{time.time() - t0:.0f} s on {jobs} jobs")
     return 1 if bad else 0
 
