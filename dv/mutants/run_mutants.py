@@ -259,8 +259,27 @@ def make_copy(dest, binary, edits):
     return src
 
 
+def exe_path(binary):
+    return f"b/{binary}/Vtb" if binary.startswith("unit/") else f"b/{binary}/sim/Velb_tb_top"
+
+
+def stale(src):
+    """True when a file of the tree is newer than its copy or missing there (dv/mutants aside;
+    the faults' lines and the select's additions are covered by the stamp)."""
+    for p in COPY:
+        base = ROOT / p
+        files = [base] if base.is_file() else [f for f in base.rglob("*") if f.is_file()]
+        for f in files:
+            if f.is_relative_to(ROOT / "dv" / "mutants"):
+                continue
+            c = src / f.relative_to(ROOT)
+            if not c.exists() or c.stat().st_mtime < f.stat().st_mtime:
+                return True
+    return False
+
+
 def build(src, binary, log):
-    target = f"b/{binary}/Vtb" if binary.startswith("unit/") else f"b/{binary}/sim/Velb_tb_top"
+    target = exe_path(binary)
     rc = sh(["make", "-s", "BUILD_ROOT=b", "NPROC=1", target], src, log, BUILD_TMO)
     if rc is None:
         return None, "ERROR(build time-out)"
@@ -310,9 +329,16 @@ class SharedBuilds:
         with lk:
             if binary not in self.done:
                 dest = self.work / binary.replace("/", "_") / "shared"
+                stamp = repr(sorted(self.all_edits.items()))
                 t0 = time.time()
-                src = make_copy(dest, binary, self.all_edits)
-                exe, err = build(src, binary, dest / "build.log")
+                exe = dest / "src" / exe_path(binary)
+                if exe.exists() and (dest / "faults.txt").exists() and \
+                        (dest / "faults.txt").read_text() == stamp and not stale(dest / "src"):
+                    err = None  # the same faults on the same sources: the build is reused
+                else:
+                    src = make_copy(dest, binary, self.all_edits)
+                    exe, err = build(src, binary, dest / "build.log")
+                    (dest / "faults.txt").write_text(stamp)
                 self.done[binary] = (exe, err, time.time() - t0, dest)
             return self.done[binary]
 
@@ -379,8 +405,10 @@ def main():
     by_id = {r[0]: r for r in rows}
     guards = {}
     all_edits = {}
-    for mid in pending:
-        r = by_id[mid]
+    for r in rows:
+        mid = r[0]
+        if not (ROOT / r[2]).exists():
+            continue
         g = guarded((ROOT / r[2]).read_text().split("\n"), int(r[3]), r[4], r[5],
                     int(mid.lstrip("m")))
         guards[mid] = g

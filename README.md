@@ -21,7 +21,7 @@ scheduler over 96 queued requests, a DFI 1:4 PHY interface, 25.6 GB/s peak at a 
 | folder | what |
 |---|---|
 | `rtl/` | the design: a folder per unit, `pkg/` (configuration struct, structs), `common/` (cells), `top/`; file list `rtl/elb_ddrc.f` |
-| `dv/` | testbench: agents, reference model, scoreboard, memory model, tests, unit testbenches, coverage, a formal harness |
+| `dv/` | testbench: agents, reference model, scoreboard, memory model, tests, unit testbenches, coverage, formal harnesses, planted faults |
 | `doc/` | specification (reStructuredText): architecture, units, registers, integration, test plan |
 | `syn/` | SDC, OpenROAD flow settings, ASAP7 macro simulation models, elaboration check |
 | `lint/` | lint waivers, each with its reason |
@@ -46,7 +46,8 @@ The test command:
     make lint regress elab
 
 `.ci/run` installs what it uses and runs it as `make -j regress-build lint elab` (every simulator
-and unit testbench built beside lint and elab under one jobserver) followed by `make regress`.
+and unit testbench built beside lint and elab under one jobserver) followed by `make regress`,
+`make formal` and `make mutants`.
 
 | target | what it runs |
 |---|---|
@@ -58,6 +59,8 @@ and unit testbench built beside lint and elab under one jobserver) followed by `
 | `make utest UTEST=<name> SEED=<n>` | one unit testbench in `dv/unit/<name>/` |
 | `make elab` | Yosys `read_slang` of the whole design per configuration: no latch, loop, undriven or multiply driven net |
 | `make coverage` | the covergroups over a test list (`COV_LIST`, default the CI list) with Verilator's user coverage; prints every cover point's bins hit and missed; not in CI |
+| `make formal` | SymbiYosys proofs by k-induction of `dv/formal/` (arbiters, age matrix, FIFOs, credit counters, tFAW window, minimum-bandwidth regulator); one line per proof, fails on any proof not PASS |
+| `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.txt` against their tests (one build per test binary, each fault behind a run-time select); fails on an error row or an unwaived survivor |
 | `make synth CFG=<cfg>`, `make pnr CFG=<cfg>` | ASAP7 synthesis, place and route (OpenROAD flow) |
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, SymbiYosys, OpenROAD flow
@@ -258,6 +261,25 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   aim needs a cheaper build (a lower optimization level for the CI simulators, or vision_main
   linted once instead of built and linted), not a shorter test list alone.
 - Coverage: `make coverage` is not a CI target and was not run on this revision (the new ECC and
-  detector cover points have no counts yet); the 90 % line and branch coverage, formal and mutation
-  targets are not set up (one SymbiYosys harness, `dv/formal/arb_min_bw`, proves the regulator's
-  assertions and has no make target).
+  detector cover points have no counts yet); the 90 % line and branch coverage target is not set
+  up.
+- Formal: the tFAW proof assumes tFAW constant after reset and at most 15 core cycles (the shipped
+  configurations program 9 and 14); without that bound the induction did not finish in 10 minutes.
+  The credit proofs of the return buffer and the write-slot allocator and the tFAW proof need
+  invariants over the modules' internal state (pipeline contents, FIFO pointers, counter ages),
+  which their harnesses assert in every cycle.
+- Planted faults: `make mutants` fails on this revision. Of the 30 rows (seed 20261219, drawn on
+  this tree) 16 are killed, 10 survive, 2 are waived as equivalent by inspection (m21, m25; eqy
+  not run) and 2 are error rows (m23, m28: a continuation line and a parameter value need a
+  dashcam_lite build of their own; those builds were stopped for time). Survivors, each a missing
+  check: the interference interrupt with its enable off (m08); the Q-channel clock-needed output
+  with refresh off and QACTIVE with a busy port (m09, m11); the CA-parity replay flag's reset
+  value and a replay wait 12 cycles short (m10, m12); the ECC self-test's bit positions and
+  pattern (m16, m19); a return-buffer parity injection that leaves parity bit 0 set (m17);
+  training status of lanes beyond the configuration (m29); the DFI write path's default word
+  (m30). Each needs a new or stronger test. The whole run took 79 minutes on this machine (two
+  jobs, load about 25 from other builds), 28 minutes of it the one dashcam_lite build.
+- Planted faults: the runner builds each test binary once with every fault behind a run-time
+  select (`+ELB_MUT`), not one build per fault; the candidate top-level tests are `dashcam_lite`
+  only, so a fault on a line that only `vision_main` elaborates (a second rank) is not caught by
+  the candidates.
