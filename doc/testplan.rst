@@ -550,6 +550,9 @@ proof           module, parameters, properties
                 window, tokens move by one per cycle
 ==============  =================================================================================
 
+Last run: all nine proofs PASS, 20 s on two jobs (40 s with the machine loaded by other builds);
+the longest is ``cmd_faw`` (about 10 s).
+
 Planted faults
 --------------
 
@@ -589,6 +592,11 @@ and ``run_mutants.py --fill`` tries, in rounds, the unit testbenches that compil
 a common cell, those whose units instantiate it) and then a short list of ``dashcam_lite`` tests
 of the unit, and records the first that kills. A survivor gets a new or stronger test, or is
 shown equivalent with eqy (a harness in ``dv/mutants/``).
+
+Last run (seed 20261219, on this tree): 16 killed, 10 survived, 2 waived as equivalent by
+inspection (eqy not run), 2 error rows (their own top-level builds stopped for time); the
+target fails until the survivors have tests. The table's notes give each survivor's tests and
+the missing check; the README's known issues list them.
 
 Known failures
 --------------
