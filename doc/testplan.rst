@@ -551,7 +551,7 @@ proof           module, parameters, properties
 ==============  =================================================================================
 
 Last run: all nine proofs PASS, 20 s on two jobs (40 s with the machine loaded by other builds);
-the longest is ``cmd_faw`` (about 10 s).
+the longest is ``cmd_faw`` (10 to 22 s).
 
 Planted faults
 --------------
