@@ -1,0 +1,475 @@
+#!/usr/bin/env python3
+"""Apply the planted faults of dv/mutants/mutants.txt to copies of the tree and run their tests.
+
+Every row's line must hold the row's old text exactly (else the row is an error: a stale table).
+Rows are grouped by the binary of their test (a unit testbench, or the top-level testbench of a
+configuration). Each group gets one copy of rtl/, dv/, lint/ and the Makefile under
+<build>/<binary>/src and one build, in which every fault of the group is compiled in behind a
+run-time select: on its line, the expression that holds the fault (the right-hand side of the
+assignment, the if or case condition, or the port connection) becomes
+"((elb_mut_pkg::sel == K) ? (new expression) : (old expression))", with K the row's number and
+sel set by the plusarg +ELB_MUT=K (dv/mutants/elb_mut_pkg.sv). A row whose fault is not in such
+an expression on one line (a parameter, a statement over several lines) gets a copy and a build
+of its own with the line replaced by its new text. Each test first runs with +ELB_MUT=0 and
+must pass there (else its rows are errors); then once per row.
+
+Killed: the test ran and failed (exit status, an assertion, a checker or scoreboard error, the
+testbench's cycle watchdog, no passing summary line). A build error or a wall-clock time-out is
+an error row, never a kill. A row whose test is "auto" tries the candidates of its file in
+rounds (unit testbenches that compile the file, then dashcam_lite top-level tests of the unit)
+and, with --fill, the first that kills is written into the table. Prints a table (mutant,
+result, time, test) and a summary; fails on an error row, on a survivor that is not waived and
+on more than two waivers. ELB_JOBS builds or runs at a time, each build with one compiler job.
+Python 3, standard library.
+"""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import threading
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.txt"
+SEL_PKG = "dv/mutants/elb_mut_pkg.sv"
+COPY = ["rtl", "dv", "lint", "Makefile"]
+BUILD_TMO = int(os.environ.get("ELB_MUTANT_BUILD_TIMEOUT", "3600"))
+RUN_TMO = int(os.environ.get("ELB_MUTANT_RUN_TIMEOUT", "900"))
+MAX_WAIVERS = 2
+SMALL_CFG = "dashcam_lite"
+# Top-level tests tried per unit (after the unit testbenches), in order.
+TOP_TESTS = {
+    "ecc": ["ecc_error", "partial_write", "scrub"],
+    "refresh": ["refresh", "dfi_update", "smoke"],
+    "power": ["power_down", "quiesce", "sr_r_backpressure"],
+    "safety": ["ca_parity_replay", "fault_inject", "fault_detect"],
+    "regs": ["apb_regs", "counters", "smoke"],
+    "init": ["init_mr", "training", "smoke"],
+    "arb": ["display_latency", "interference", "all_ports_random"],
+    "port": ["single_port_random", "excl_access", "decode_error"],
+    "txn": ["all_ports_random", "grouping", "raw_cross_port"],
+}
+DEFAULT_TOP = ["smoke", "single_port_random", "all_ports_random"]
+
+
+# ------------------------------------------------------------------------------------------------
+# Table
+# ------------------------------------------------------------------------------------------------
+def read_table():
+    head, rows = [], []
+    for line in TABLE.read_text().splitlines():
+        if line.startswith("#") or not line.strip():
+            head.append(line)
+            continue
+        c = line.split("\t")
+        while len(c) < 10:
+            c.append("")
+        rows.append(c)
+    return head, rows
+
+
+def write_table(head, rows):
+    TABLE.write_text("\n".join(head + ["\t".join(r) for r in rows]) + "\n")
+
+
+def known_failures():
+    out = set()
+    for f, width in (("dv/tests/known_fail.txt", 2), ("dv/unit/known_fail.txt", 1)):
+        for line in (ROOT / f).read_text().splitlines():
+            w = line.split("#", 1)[0].split()
+            if len(w) >= width:
+                out.add(":".join(w[:width]))
+    return out
+
+
+def unit_benches(path):
+    """Unit testbenches that compile the file: those that list it, then those that compile it
+    through a file list and whose other units instantiate its module."""
+    unit = path.split("/")[1]
+    module = Path(path).stem
+    direct, listed = [], []
+    for fl in sorted((ROOT / "dv" / "unit").glob("*/files.f")):
+        words = fl.read_text().split()
+        if path in words:
+            direct.append(fl.parent.name)
+        elif f"rtl/{unit}/{unit}.f" in words:
+            users = [w for w in words if re.match(r"rtl/\w+/\w+\.f$", w) and
+                     w != f"rtl/{unit}/{unit}.f"]
+            own = users if users else [f"rtl/{unit}/{unit}.f"]
+            text = " ".join((ROOT / Path(u).parent / x).read_text()
+                            for u in own for x in (ROOT / u).read_text().split()
+                            if x.endswith(".sv") and (ROOT / Path(u).parent / x).exists())
+            text += " ".join((ROOT / x).read_text() for u in own
+                             for x in (ROOT / u).read_text().split()
+                             if x.endswith(".sv") and (ROOT / x).exists())
+            if re.search(rf"\b{module}\b\s*#?\s*\(", text) or unit != "common":
+                listed.append(fl.parent.name)
+    return direct + listed
+
+
+def candidates(path):
+    skip = known_failures()
+    tests = [f"utest:{n}:1" for n in unit_benches(path) if n not in skip]
+    tops = TOP_TESTS.get(path.split("/")[1], DEFAULT_TOP)
+    tests += [f"{SMALL_CFG}:{t}:1" for t in tops if f"{SMALL_CFG}:{t}" not in skip]
+    return tests
+
+
+# ------------------------------------------------------------------------------------------------
+# Faults behind a run-time select
+# ------------------------------------------------------------------------------------------------
+def close_paren(s, i):
+    """Index of the parenthesis that closes the one at s[i], or -1."""
+    depth = 0
+    for j in range(i, len(s)):
+        if s[j] == "(":
+            depth += 1
+        elif s[j] == ")":
+            depth -= 1
+            if depth == 0:
+                return j
+    return -1
+
+
+def spans(code):
+    """Expression spans (start, end) of a line: if/case conditions, port connections, and the
+    right-hand side of an assignment that ends on the line."""
+    out = []
+    for m in re.finditer(r"\b(if|case)\s*\(", code):
+        j = close_paren(code, m.end() - 1)
+        if j > 0:
+            out.append((m.end(), j))
+    m = re.match(r"\s*\.([a-z]\w*)\s*\(", code)
+    if m:
+        j = close_paren(code, m.end() - 1)
+        if j > 0:
+            out.append((m.end(), j))
+    depth = 0
+    for i, ch in enumerate(code):
+        depth += (ch in "([{") - (ch in ")]}")
+        if depth == 0 and ch == "=" and code[i - 1] not in "=!<>" and code[i + 1:i + 2] != "=":
+            k = code.rfind(";")
+            if k > i:
+                out.append((i + 1, k))
+            break
+        if depth == 0 and code[i:i + 2] == "<=" and code[i + 2:i + 3] != "=":
+            if re.match(r"\s*[\w\[\]\.: ]+$", code[:i]) or re.search(r"\)\s*[\w\[\]\.]+\s*$",
+                                                                      code[:i]):
+                k = code.rfind(";")
+                if k > i:
+                    out.append((i + 2, k))
+                break
+    return out
+
+
+def guarded(lines, num, old, new, k):
+    """Edits {line number: text} that put the fault of line num behind the select, or None when
+    no expression span holds it. A statement that goes on over the next lines is joined onto
+    line num and those lines are left empty, so that no line number moves."""
+    line = lines[num - 1]
+    if line.strip() != old:
+        return None
+    lead = line[:len(line) - len(line.lstrip())]
+    p = 0
+    while p < min(len(old), len(new)) and old[p] == new[p]:
+        p += 1
+    q = 0
+    while q < min(len(old), len(new)) - p and old[-1 - q] == new[-1 - q]:
+        q += 1
+    a, b = p, len(old) - q
+    if "//" in old[:b]:
+        return None
+    code = old.split("//", 1)[0].rstrip()
+    tail, extra = "", 0
+    def complete(t):
+        if re.search(r"(;|\bbegin(\s*:\s*\w+)?|,)\s*$", t):
+            return True
+        return bool(re.match(r"\s*((\}\s*)?(else\s+)?if|case)\s*\(|\s*\.", t)) and \
+            t.count("(") == t.count(")")
+
+    while not complete(code + tail) and extra < 6:
+        extra += 1
+        if num + extra > len(lines):
+            return None
+        tail += " " + lines[num + extra - 1].split("//", 1)[0].strip()
+    full_old, full_new = code + tail, new.split("//", 1)[0].rstrip() + tail
+    best = None
+    for s, e in spans(full_old):
+        if s <= a and b <= e and (best is None or e - s < best[1] - best[0]):
+            best = (s, e)
+    if best is None:
+        return None
+    s, e = best
+    e_new = e + len(full_new) - len(full_old)
+    if full_new[:s] != full_old[:s] or full_new[e_new:] != full_old[e:]:
+        return None
+    sel = (f"((elb_mut_pkg::sel == {k}) ? ({full_new[s:e_new].strip()})"
+           f" : ({full_old[s:e].strip()}))")
+    edits = {num: lead + full_old[:s] + sel + full_old[e:]}
+    for i in range(1, extra + 1):
+        edits[num + i] = ""
+    return edits
+
+
+# ------------------------------------------------------------------------------------------------
+# Copies, builds, runs
+# ------------------------------------------------------------------------------------------------
+def sh(cmd, cwd, log, tmo):
+    with open(log, "w") as f:
+        try:
+            return subprocess.run(cmd, cwd=cwd, stdout=f, stderr=subprocess.STDOUT,
+                                  timeout=tmo).returncode
+        except subprocess.TimeoutExpired:
+            return None
+
+
+def binary_of(test):
+    kind, name, _ = test.split(":")
+    return f"unit/{name}" if kind == "utest" else kind
+
+
+def make_copy(dest, binary, edits):
+    """Copies the tree to dest/src, applies edits {(file, line): text} and adds the select."""
+    if dest.exists():
+        shutil.rmtree(dest)
+    src = dest / "src"
+    src.mkdir(parents=True)
+    for p in COPY:
+        (shutil.copytree if (ROOT / p).is_dir() else shutil.copy)(ROOT / p, src / p)
+    for (path, num), text in edits.items():
+        lines = (src / path).read_text().split("\n")
+        lines[num - 1] = text
+        (src / path).write_text("\n".join(lines))
+    if binary.startswith("unit/"):
+        name = binary.split("/")[1]
+        flist, tb = src / binary.replace("unit/", "dv/unit/") / "files.f", \
+            src / "dv" / "unit" / name / f"tb_{name}.sv"
+    else:
+        flist, tb = src / "rtl" / "elb_ddrc.f", src / "dv" / "tb" / "elb_tb_top.sv"
+    flist.write_text(SEL_PKG + "\n" + flist.read_text())
+    lines = tb.read_text().rstrip("\n").split("\n")
+    end = max(i for i, t in enumerate(lines) if t.startswith("endmodule"))
+    lines.insert(end, '  initial void\'($value$plusargs("ELB_MUT=%d", elb_mut_pkg::sel));')
+    tb.write_text("\n".join(lines) + "\n")
+    return src
+
+
+def exe_path(binary):
+    return f"b/{binary}/Vtb" if binary.startswith("unit/") else f"b/{binary}/sim/Velb_tb_top"
+
+
+def stale(src):
+    """True when a file of the tree is newer than its copy or missing there (dv/mutants aside;
+    the faults' lines and the select's additions are covered by the stamp)."""
+    for p in COPY:
+        base = ROOT / p
+        files = [base] if base.is_file() else [f for f in base.rglob("*") if f.is_file()]
+        for f in files:
+            if f.is_relative_to(ROOT / "dv" / "mutants"):
+                continue
+            c = src / f.relative_to(ROOT)
+            if not c.exists() or c.stat().st_mtime < f.stat().st_mtime:
+                return True
+    return False
+
+
+def build(src, binary, log):
+    target = exe_path(binary)
+    rc = sh(["make", "-s", "BUILD_ROOT=b", "NPROC=1", target], src, log, BUILD_TMO)
+    if rc is None:
+        return None, "ERROR(build time-out)"
+    if rc != 0 or not (src / target).exists():
+        return None, "ERROR(build failed)"
+    return src / target, None
+
+
+def passed(test, log, rc):
+    text = Path(log).read_text(errors="replace")
+    kind, name = test.split(":")[0], test.split(":")[1]
+    if rc != 0 or "%Error" in text or "Assertion failed" in text or "ELB_TB_ERROR" in text:
+        return False
+    if kind == "utest":
+        pat = rf"^{name}: (PASS [1-9]|[1-9][0-9]* passed, 0 failed)"
+    else:
+        pat = rf"^{name}: [1-9][0-9]* passed, 0 failed"
+    return re.search(pat, text, re.M) is not None
+
+
+def run(exe, test, k, wdir):
+    kind, name, seed = test.split(":")
+    args = [str(exe), f"+SEED={seed}", f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
+            f"+ELB_MUT={k}"]
+    if kind != "utest":
+        args += [f"+TEST={name}", f"+CFG={kind}"]
+    rdir = wdir / f"run_{kind}_{name}_{k}"
+    rdir.mkdir(parents=True, exist_ok=True)
+    t0 = time.time()
+    rc = sh(args, rdir, rdir / "log.txt", RUN_TMO)
+    if rc is None:
+        return "ERROR(run time-out)", time.time() - t0
+    return ("PASS" if passed(test, rdir / "log.txt", rc) else "FAIL"), time.time() - t0
+
+
+class SharedBuilds:
+    """One build per binary with every fault that a select can hold, kept for all rounds."""
+
+    def __init__(self, work, all_edits):
+        self.work, self.all_edits = work, all_edits
+        self.done, self.locks, self.lock = {}, {}, threading.Lock()
+        self.base = {}
+
+    def get(self, binary):
+        with self.lock:
+            lk = self.locks.setdefault(binary, threading.Lock())
+        with lk:
+            if binary not in self.done:
+                dest = self.work / binary.replace("/", "_") / "shared"
+                stamp = repr(sorted(self.all_edits.items()))
+                t0 = time.time()
+                exe = dest / "src" / exe_path(binary)
+                if exe.exists() and (dest / "faults.txt").exists() and \
+                        (dest / "faults.txt").read_text() == stamp and not stale(dest / "src"):
+                    err = None  # the same faults on the same sources: the build is reused
+                else:
+                    src = make_copy(dest, binary, self.all_edits)
+                    exe, err = build(src, binary, dest / "build.log")
+                    (dest / "faults.txt").write_text(stamp)
+                self.done[binary] = (exe, err, time.time() - t0, dest)
+            return self.done[binary]
+
+    def baseline(self, binary, test):
+        exe, _, _, dest = self.get(binary)
+        with self.lock:
+            lk = self.locks.setdefault((binary, test), threading.Lock())
+        with lk:
+            if (binary, test) not in self.base:
+                self.base[(binary, test)] = run(exe, test, 0, dest)[0]
+            return self.base[(binary, test)]
+
+
+def run_item(work, shared, item):
+    """item: (row, k, test, edits or None). Returns (id, result, secs, test)."""
+    r, k, test, g = item
+    binary = binary_of(test)
+    t0 = time.time()
+    if g is not None:
+        exe, err, tbuild, dest = shared.get(binary)
+        if err:
+            return r[0], err, tbuild, test
+        base = shared.baseline(binary, test)
+        if base != "PASS":
+            return r[0], f"ERROR(no pass at ELB_MUT=0: {base})", time.time() - t0, test
+        verdict, secs = run(exe, test, k, dest)
+    else:
+        dest = work / binary.replace("/", "_") / r[0]
+        line = (ROOT / r[2]).read_text().split("\n")[int(r[3]) - 1]
+        src = make_copy(dest, binary, {(r[2], int(r[3])): line.replace(r[4], r[5], 1)})
+        exe, err = build(src, binary, dest / "build.log")
+        if err:
+            return r[0], err, time.time() - t0, test
+        verdict, secs = run(exe, test, 0, dest)
+        shutil.rmtree(src / "b", ignore_errors=True)
+    result = {"FAIL": "KILLED", "PASS": "SURVIVED"}.get(verdict, verdict)
+    return r[0], result, time.time() - t0, test
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap.add_argument("--build", default="build/mutants")
+    ap.add_argument("--only", nargs="*", help="mutant ids to run")
+    ap.add_argument("--fill", action="store_true", help="record the killing test of auto rows")
+    args = ap.parse_args()
+    work = (ROOT / args.build).resolve()
+    work.mkdir(parents=True, exist_ok=True)
+    jobs = int(os.environ.get("ELB_JOBS", "2"))
+    head, rows = read_table()
+    if not rows:
+        print("mutants: the table is empty")
+        return 1
+    sel = [r for r in rows if not args.only or r[0] in args.only]
+    t0 = time.time()
+    final = {}
+    pending = {}
+    for r in sel:
+        lines = (ROOT / r[2]).read_text().split("\n")
+        num = int(r[3])
+        if num > len(lines) or lines[num - 1].strip() != r[4]:
+            final[r[0]] = ("ERROR(stale row: old text not on the line)", 0.0, r[7])
+            continue
+        pending[r[0]] = candidates(r[2]) if r[7] == "auto" else [r[7]]
+    by_id = {r[0]: r for r in rows}
+    guards = {}
+    all_edits = {}
+    for r in rows:
+        mid = r[0]
+        if not (ROOT / r[2]).exists():
+            continue
+        g = guarded((ROOT / r[2]).read_text().split("\n"), int(r[3]), r[4], r[5],
+                    int(mid.lstrip("m")))
+        guards[mid] = g
+        if g is not None:
+            all_edits.update({(r[2], n): t for n, t in g.items()})
+    shared = SharedBuilds(work, all_edits)
+    tried = {}
+    # Rows whose test needs the longest build go first: top-level configurations, then units.
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        while pending:
+            items = []
+            for mid, tests in pending.items():
+                tried.setdefault(mid, []).append(tests[0])
+                items.append((by_id[mid], int(mid.lstrip("m")), tests[0], guards[mid]))
+            # Builds first (shared builds of this round's binaries, top-level ones first, and the
+            # rows of their own), so that no worker waits on a build another one runs; then the
+            # runs of the shared builds.
+            alone = [it for it in items if it[3] is None]
+            both = [it for it in items if it[3] is not None]
+            need = sorted({binary_of(it[2]) for it in both}, key=lambda b: b.startswith("unit"))
+            tasks = [("build", b) for b in need] + [("item", it) for it in alone]
+            results = list(pool.map(
+                lambda t: shared.get(t[1]) if t[0] == "build" else run_item(work, shared, t[1]),
+                tasks))
+            outs = [o for t, o in zip(tasks, results) if t[0] == "item"]
+            outs += list(pool.map(lambda it: run_item(work, shared, it), both))
+            nxt = {}
+            for mid, res, secs, test in outs:
+                if res == "SURVIVED" and len(pending[mid]) > 1:
+                    nxt[mid] = pending[mid][1:]
+                else:
+                    final[mid] = (res, secs, test if res != "SURVIVED" else ",".join(tried[mid]))
+            pending = nxt
+
+    for binary, (_, err, secs, _) in sorted(shared.done.items()):
+        print(f"build   {binary}: {err or 'built'} in {secs:.0f} s (faults behind the select)")
+    waivers = sum(1 for r in rows if r[9].startswith("waived:"))
+    counts = {"KILLED": 0, "SURVIVED": 0, "WAIVED": 0, "ERROR": 0}
+    bad = False
+    print(f"{'mutant':7s} {'result':10s} {'time':>6s}  test")
+    for mid in sorted(final):
+        res, secs, test = final[mid]
+        row = by_id[mid]
+        if res == "SURVIVED" and row[9].startswith("waived:"):
+            res = "WAIVED"
+        key = res.split("(")[0]
+        counts[key] += 1
+        bad |= key in ("SURVIVED", "ERROR")
+        print(f"{mid:7s} {res:10s} {secs:5.0f}s  {test}")
+        if args.fill and res == "KILLED" and row[7] == "auto":
+            row[7] = test
+    if args.fill:
+        write_table(head, rows)
+    if waivers > MAX_WAIVERS:
+        print(f"mutants: {waivers} waivers, at most {MAX_WAIVERS} allowed")
+        bad = True
+    print(f"mutants: {counts['KILLED']} killed, {counts['SURVIVED']} survived, "
+          f"{counts['WAIVED']} waived, {counts['ERROR']} errors of {len(final)}, "
+          f"{time.time() - t0:.0f} s on {jobs} jobs")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
