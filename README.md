@@ -239,9 +239,21 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   read loads no column timer (the sequencer waits for each burst). The isolated-read path takes
   one cycle more than the architecture's budget line for the command pick (measured total 13
   beyond tRCD + CL, target 16).
-- `elb_txn_sched` is 1,004 lines, above the coding standard's 600, though most of it is
-  declarations and port connections of its submodules (its own logic is the time stamp, the
-  retirement decode, per-entry eligibility and the insertion muxes of internal requests).
+- `elb_txn_sched` is 1,064 lines, above the coding standard's 600, though most of it is
+  declarations, port connections of its submodules and assertions (its own logic is the time
+  stamp, the retirement decode, per-entry eligibility and the insertion muxes of internal
+  requests).
+- Transaction scheduler unit testbench `txn_sched` fails (listed in `dv/unit/known_fail.txt`): it
+  was written from the previous specification of the candidates (shown entry moved by the column
+  grant in its own cycle, full time stamp in `cand.ts`, `more_hits` read live, the pick settled
+  within 3 cycles); its failures are of those kinds, and it is to be rewritten from the current
+  specification (doc/units/txn.rst, "Candidates").
+- Transaction scheduler: a bank whose best pick level holds one entry and whose second-best level
+  holds two or more forms no third pick position, so after a column grant the next candidate
+  register is empty for up to two cycles and that bank's third column command comes one cycle
+  later than `tCCD_L` allows; with grouping and a cap of 1, a column grant that starts a new
+  source hides every candidate not of the previous source for one load (the new source is not
+  compared), one cycle without a candidate in that bank.
 - Statistics counters: saturation is not exercised in simulation (32-bit counters); the read
   latency histogram counts core-side latency, the AXI latency is up to 21 core cycles longer.
 - A reset of the core domain alone while AXI bursts are in flight loses those bursts (no
