@@ -298,7 +298,8 @@ Timing rules (``g`` = a cycle in which ``col_rd_i`` shows a column command for e
    one entry of the best level and one of the second-best is not formed: such a bank gets its
    third column command one cycle later.
 3. **Empty-bank fast path.** A request inserted in cycle ``k`` into bank ``b`` that has no valid
-   entry in either pool (entries retired in ``k`` count as gone) is loaded into ``C[b]`` at the end
+   entry in either pool (entries that a column grant retires in ``k`` count as gone; a read
+   forwarded or a write-back dropped in ``k`` still counts) is loaded into ``C[b]`` at the end
    of ``k``, so ``cand_valid_o[b] = 1`` in ``k + 1``, and stays in ``k + 2`` and ``k + 3`` (unless
    retired, or hidden by an open-row event of its bank in ``k + 1`` or ``k + 2``), when the
    read/write rule admits it: a read when the scheduler is not draining, or no write is eligible,
