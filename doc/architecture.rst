@@ -337,19 +337,30 @@ skips its register. Each unit specification states its stage depths; the test
 ``idle_read_latency`` measures the total. The rows are upper bounds per stage; the target binds on
 the measured total.
 
-==========================================================  =============  ==================
-stage                                                       core cycles    unit
-==========================================================  =============  ==================
-AR async FIFO into core_clk                                 3              port
-split and address map                                       1              port, arb
-arbitration and pool insert                                 1              arb, txn
-bank select, registered ACT request, pick and DFI output    3              txn, bank, cmd, dfi
+=============================================================  ======  ========  ==================
+stage                                                          bound   measured  unit
+=============================================================  ======  ========  ==================
+AR async FIFO into core_clk                                    3       3 (a)     port
+split and address map                                          1                 port, arb
+arbitration and pool insert                                    1       1 (b)     arb, txn
+bank select, registered ACT request, pick and DFI output       3       3         txn, bank, cmd, dfi
 register
-PHY model, command path and read path together (default)    2              test bench
-read-data align and two-stage ECC decode                    3              dfi, ecc
-return buffer and R async FIFO to aclk                      4              dbuf, port
-sum of the rows                                             17
-==========================================================  =============  ==================
+PHY model, command path and read path together (default)       2       1.5 (c)   test bench
+read-data align and two-stage ECC decode                       3       5 (d)     dfi, ecc
+return buffer and R async FIFO to aclk                         4                 dbuf, port
+sum of the rows                                                17      13.5
+=============================================================  ======  ========  ==================
+
+Measured in ``dashcam_lite`` with ``idle_read_latency`` (seed 1, 205 reads, every one the same)
+from a cycle trace of the testbench's core-cycle counter at the AR handshake, the pool insert,
+the candidate, the bank request register, the grant register, the DFI ACT and RD commands, the
+first ``dfi_rddata_valid`` and the first R handshake; the decode was the one-stage ECC decode.
+(a) AR handshake to the pool insert, rows 1, 2 and the arbitration together; (b) the insert
+cycle to the candidate shown (empty-bank fast path); (c) DFI RD to the first
+``dfi_rddata_valid`` is 7 core cycles, of which CL is 5.5; (d) first ``dfi_rddata_valid`` to the
+first R handshake, rows 6 and 7 together. The sum of the rows, 13.5, rounds with the DFI phases
+to the measured total of 13 core cycles beyond tRCD + CL (median; worst 14); ``vision_main``
+measures 14 (median and worst) by the same test.
 
 In the third row the candidate is shown in the cycle after the pool insert (empty-bank fast path,
 ``doc/units/txn.rst``), the bank machine computes the ACT request and registers it in that cycle,
