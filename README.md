@@ -109,7 +109,7 @@ may hold none); every test trains at bring-up; every figure names the command th
 | LOW port with a read reservation of 1.05 GB/s, other ports saturating (regulator on / off) | >= reservation | 1.737 / 1.375 GB/s | 52 (whole run) | `make test CFG=vision_main TEST=min_bw SEED=1` |
 | read-modify-write, insertion to the merged write's grant / rate to open rows | about 26 cycles / one per 6.5 cycles (specification's estimate) | 29 / one per 7.84 cycles (MISS) | | `make test CFG=vision_main TEST=rmw_mix SEED=1` |
 | training (write leveling, read gate, read eye; 128 taps each, all lanes in parallel) | every lane within one tap of the true delay | met on every lane, 8,174 core cycles from the start to the interrupt | | `make test CFG=vision_main TEST=training SEED=1` |
-| back-to-back column commands to alternate bank groups at tCCD_S | one per core cycle | 8000 in 8000 cycles | | `make utest UTEST=cmd_sched SEED=1` |
+| back-to-back column commands to alternate bank groups at tCCD_S | one per core cycle | not run on this revision (8000 in 8000 cycles before the registered bank requests; the unit testbench does not compile against them, known issues) | | `make utest UTEST=cmd_sched SEED=1` |
 
 "One refresh excepted" is the requirement's: the bound applies to the display reads that overlap
 no refresh (no REF between AR and the first R beat, and the AR not within tRFC after a REF); the
