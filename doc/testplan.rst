@@ -134,6 +134,20 @@ test                       what it does and checks
 ``stream_rd``              sequential 256-byte reads by one port, then by two ports, each over
                            eight tREFI and a half; prints the DFI read-slot use of each against
                            90 %, with the port bound
+``col_rate``               column-command rate on the DFI, rank 0 with one open row per bank
+                           (written first, open page policy): (a) two ports read one bank, a
+                           column command every tCCD_L; (b) several ports read 256-byte bursts
+                           over every bank group, one every tCCD_S (every core cycle in
+                           ``vision_main``), each over at least 2,000 commands and two tREFI;
+                           (c) the same as writes. A core cycle without a column command is a
+                           lost slot when DDR4 timing allowed one to an open bank of the run
+                           with a request queued in its pool (from the insertion logs, 16 core
+                           cycles after insertion); a refresh owns the slots from the last column
+                           command before its closing precharge to its REF, and after it each
+                           bank counts from its ACT + tRCD. Fails on any lost slot, on any
+                           other precharge, and in (a) and (b) on a slot left without a queued
+                           request; (c) prints such slots as port-limited. Prints each rate
+                           against its target and the window's REF count
 ``idle_read_latency``      isolated one-granule reads to idle banks (closed page policy), one
                            every ~130 cycles over eight tREFI and a half; prints the first-beat
                            latency beyond tRCD + CL against 16 cycles for the reads that

@@ -95,6 +95,7 @@ package elb_dv_pkg;
   // Scheduler datapath
   `include "elb_test_grouping.svh"
   `include "elb_test_drain_read_wait.svh"
+  `include "elb_test_col_rate.svh"
   // Refresh, ZQ, DFI update
   `include "elb_test_refresh.svh"
   `include "elb_test_dfi_update.svh"
@@ -149,6 +150,7 @@ package elb_dv_pkg;
     // Scheduler datapath
     elb_test_grouping t_grp;
     elb_test_drain_read_wait t_drw;
+    elb_test_col_rate t_colr;
     elb_test_refresh t_ref;
     elb_test_dfi_update t_dfu;
     elb_test_refresh_rmw t_rrm;
@@ -207,6 +209,10 @@ package elb_dv_pkg;
       "random_init": begin
         t_rin = new(env);
         return t_rin;
+      end
+      "col_rate": begin
+        t_colr = new(env);
+        return t_colr;
       end
       "stream_rd": begin
         t_str = new(env);
