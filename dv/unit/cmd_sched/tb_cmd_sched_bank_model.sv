@@ -1,17 +1,22 @@
 // tb_cmd_sched_bank_model: models of the bank machines and of the two pool read ports that feed
-// the command scheduler. Each bank keeps a small queue of requests, each the content of one pool
-// entry (indices drawn from a free list per pool), and presents in index form, as level
-// information, the command its own timers (tRCD, tRP, tRAS, tRC, tRTP, write recovery, the
-// auto-precharge bound with the tRAS lockout) allow for a grant in the next cycle: ACT when
-// closed, the column command when the request hits the open row, PRE on a miss. act_now_o marks
-// an ACT that its timers allow already in the cycle of the request. A bank learns of its grant
-// on row_gnt_i / col_gnt_i one cycle after the pick and of a maintenance command on row_issue_i
-// two cycles after its grant. In the cycle it sees either, its request is suppressed, except that
-// after a column grant it presents the column command of its next queued row hit (other than the
-// granted entry) at once, as the transaction scheduler's next candidate lets a bank machine do;
-// the stage-1 request of the grant cycle itself is discarded by the scheduler. At random a bank withholds its command or presents another queued
-// request. drain_i (test bench only) makes the banks of a rank precharge and present nothing
-// else. The pool reads row_rd_o / col_rd_o return the entry a grant names, combinationally.
+// the command scheduler (doc/units/bank.rst, "Cycle conventions", "Candidate rule", "Request
+// rule"). Each bank keeps a small queue of requests, each the content of one pool entry (indices
+// drawn from a free list per pool). Per cycle it has a selected candidate, chosen at the end of
+// the cycle before (the queue head, or at random another queued request), and a next candidate
+// (another queued row hit); in a cycle in which it sees its own RD or WR grant on col_gnt_i it
+// selects the next candidate instead, unless that names the granted entry. The order keys
+// key_*_o of the cycle are the selected candidate's (real = a candidate is selected, hp, ts);
+// a policy or drain precharge has real = 0. At the end of the cycle the bank computes its request
+// from the selected candidate and its own timers (tRCD, tRP, tRAS, tRC, tRTP, write recovery,
+// the auto-precharge bound with the tRAS lockout) and loads it into its request register, which
+// bank_req_valid_o / bank_req_o show in the next cycle, legal for a grant in that cycle: ACT
+// when closed, the column command when the candidate hits the open row, PRE on a miss. A bank
+// learns of its grant on row_gnt_i / col_gnt_i one cycle after the pick and of a maintenance
+// command on row_issue_i two cycles after its grant; in the cycle it sees a row grant, an
+// auto-precharge grant or a maintenance command of the bank it requests nothing, and after an
+// RD or WR only a column command. At random a bank withholds its request. drain_i (test bench
+// only) makes the banks of a rank precharge and present nothing else. The pool reads row_rd_o /
+// col_rd_o return the entry a grant names, combinationally.
 module tb_cmd_sched_bank_model #(
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,
     parameter type bank_req_t = logic,
@@ -21,23 +26,25 @@ module tb_cmd_sched_bank_model #(
     localparam int unsigned NB = elb_pkg::num_banks(CFG),
     localparam int unsigned NR = CFG.num_ranks
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  elb_pkg::elb_csr_t                 csr_i,
-    input  tb_cmd_sched_pkg::knobs_t          knobs_i,
-    input  int                                cycle_i,
-    input  logic                     [NR-1:0] drain_i,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  elb_pkg::elb_csr_t                               csr_i,
+    input  tb_cmd_sched_pkg::knobs_t                        knobs_i,
+    input  int                                              cycle_i,
+    input  logic                     [NR-1:0]               drain_i,
     // Command scheduler side
-    output logic                     [NB-1:0] bank_req_valid_o,
-    output bank_req_t                [NB-1:0] bank_req_o,
-    output logic                     [NB-1:0] act_now_o,
-    input  gnt_t                              row_gnt_i,
-    input  gnt_t                              col_gnt_i,
-    output sched_req_t                        row_rd_o,
-    output sched_req_t                        col_rd_o,
-    input  row_issue_t                        row_issue_i,
+    output logic                     [NB-1:0]               bank_req_valid_o,
+    output bank_req_t                [NB-1:0]               bank_req_o,
+    output logic                     [NB-1:0]               key_real_o,
+    output logic                     [NB-1:0]               key_hp_o,
+    output logic                     [NB-1:0][CFG.ts_w-1:0] key_ts_o,
+    input  gnt_t                                            row_gnt_i,
+    input  gnt_t                                            col_gnt_i,
+    output sched_req_t                                      row_rd_o,
+    output sched_req_t                                      col_rd_o,
+    input  row_issue_t                                      row_issue_i,
     // Statistics
-    output int unsigned                       queued_o
+    output int unsigned                                     queued_o
 );
   import elb_pkg::*;
   import tb_cmd_sched_pkg::*;
@@ -68,13 +75,18 @@ module tb_cmd_sched_bank_model #(
   int unsigned qn[NB];
   sched_req_t q_req[NB][QD];
   bit q_ap[NB][QD];
-  int unsigned sel_q[NB];  // queue index of the presented request, QD for an idle precharge
 
-  // Requests of the next cycle: as computed, and the one that replaces it when the column
-  // command presented now is granted (seen on col_gnt_i in the next cycle).
+  // Request registers (shown in this cycle, computed at the end of the cycle before).
   logic [NB-1:0] v_q;
   bank_req_t [NB-1:0] r_q;
-  logic [NB-1:0] an_q;
+  // Selected candidate and next candidate of this cycle (chosen at the end of the cycle before),
+  // as pool entries with their auto-precharge choice.
+  bit pc_v[NB];
+  sched_req_t pc_r[NB];
+  bit pc_ap[NB];
+  bit pn_v[NB];
+  sched_req_t pn_r[NB];
+  bit pn_ap[NB];
 
   function automatic int rank_of(input int b);
     return b / int'(BPR);
@@ -148,35 +160,38 @@ module tb_cmd_sched_bank_model #(
     ));
   endfunction
 
+  // The candidate a bank uses in this cycle (doc/units/bank.rst, "Candidate rule"): the next
+  // candidate in a cycle in which it sees its own RD or WR grant (when that is not the granted
+  // entry), else the selected candidate. Valid 0 under drain (a precharge without candidate).
+  function automatic bit use_next(input int b);
+    return col_gnt_i.valid && (int'(col_gnt_i.bank) == b) &&
+        ((col_gnt_i.cmd == ELB_CMD_RD) || (col_gnt_i.cmd == ELB_CMD_WR));
+  endfunction
+
+  function automatic bit sel_valid(input int b);
+    if (drain_i[rank_of(b)]) return 1'b0;
+    if (use_next(b))
+      return pn_v[b] && !(pn_r[b].write == col_gnt_i.write && pn_r[b].entry == col_gnt_i.entry);
+    return pc_v[b];
+  endfunction
+
+  function automatic sched_req_t sel_req(input int b);
+    return use_next(b) ? pn_r[b] : pc_r[b];
+  endfunction
+
+  function automatic bit sel_ap(input int b);
+    return use_next(b) ? pn_ap[b] : pc_ap[b];
+  endfunction
+
+  // Order keys of the request computed in this cycle (doc/units/bank.rst, "Request rule": real =
+  // a selected candidate, hp and ts of that candidate).
   always_comb begin
     for (int b = 0; b < NB; b++) begin
-      bit rg;
-      bit cg;
-      bit cg_ap;
-      rg = row_gnt_i.valid && (int'(row_gnt_i.bank) == b);
-      cg = col_gnt_i.valid && (int'(col_gnt_i.bank) == b);
-      cg_ap = cg && ((col_gnt_i.cmd == ELB_CMD_RDA) || (col_gnt_i.cmd == ELB_CMD_WRA));
       bank_req_valid_o[b] = v_q[b];
       bank_req_o[b] = r_q[b];
-      act_now_o[b] = an_q[b];
-      if (cg && !cg_ap) begin
-        // After a column grant: the next queued row hit other than the granted entry, at once.
-        bank_req_valid_o[b] = 1'b0;
-        act_now_o[b] = 1'b0;
-        if (!drain_i[rank_of(b)] && open_q[b]) begin
-          for (int unsigned k = 0; k < qn[b]; k++) begin
-            if (!bank_req_valid_o[b] && q_req[b][k].addr.row == row_q[b] &&
-                !(q_req[b][k].write == col_gnt_i.write && q_req[b][k].entry == col_gnt_i.entry)) begin
-              bank_req_valid_o[b] = 1'b1;
-              bank_req_o[b] = to_req(q_req[b][k].write ? ELB_CMD_WR : ELB_CMD_RD, q_req[b][k]);
-            end
-          end
-        end
-      end
-      if (rg || cg_ap || maint_hits(b)) begin
-        bank_req_valid_o[b] = 1'b0;
-        act_now_o[b] = 1'b0;
-      end
+      key_real_o[b] = sel_valid(b);
+      key_hp_o[b] = sel_valid(b) ? sel_req(b).hp : 1'b0;
+      key_ts_o[b] = sel_valid(b) ? CFG.ts_w'(sel_req(b).ts) : '0;
     end
   end
 
@@ -189,7 +204,8 @@ module tb_cmd_sched_bank_model #(
         next_col[b] = 0;
         next_pre[b] = 0;
         qn[b] = 0;
-        sel_q[b] = 0;
+        pc_v[b] = 1'b0;
+        pn_v[b] = 1'b0;
       end
       for (int i = 0; i < int'(RN); i++) used_r[i] = 1'b0;
       for (int i = 0; i < int'(WN); i++) used_w[i] = 1'b0;
@@ -197,16 +213,30 @@ module tb_cmd_sched_bank_model #(
       free_w_q.delete();
       v_q <= '0;
       r_q <= '0;
-      an_q <= '0;
       queued_o <= 0;
     end else begin
       automatic int gg = cycle_i - 1;  // grant cycle of the grants seen in this cycle
-      automatic int tn = cycle_i + 2;  // grant cycle of the request presented next cycle
+      // The request computed now is shown by the register in the next cycle and granted there.
+      automatic int tn = cycle_i + 1;
       automatic int unsigned nq = 0;
       automatic logic [NB-1:0] v_n = '0;
-      automatic logic [NB-1:0] an_n = '0;
       automatic bank_req_t [NB-1:0] r_n = r_q;
       automatic logic [NB-1:0] seen = '0;
+      // This cycle's selected candidate and the rule-1 conditions, from the values of the cycle.
+      automatic bit s_v[NB];
+      automatic sched_req_t s_r[NB];
+      automatic bit s_ap[NB];
+      automatic bit col_only[NB];
+      automatic bit no_req[NB];
+      for (int b = 0; b < NB; b++) begin
+        s_v[b] = sel_valid(b);
+        s_r[b] = sel_req(b);
+        s_ap[b] = sel_ap(b);
+        col_only[b] = use_next(b);
+        no_req[b] = (row_gnt_i.valid && int'(row_gnt_i.bank) == b) ||
+            (col_gnt_i.valid && int'(col_gnt_i.bank) == b &&
+             (col_gnt_i.cmd == ELB_CMD_RDA || col_gnt_i.cmd == ELB_CMD_WRA)) || maint_hits(b);
+      end
       while (free_r_q.size() > 0) used_r[free_r_q.pop_front()] = 1'b0;
       while (free_w_q.size() > 0) used_w[free_w_q.pop_front()] = 1'b0;
 
@@ -303,28 +333,22 @@ module tb_cmd_sched_bank_model #(
         end
         nq += qn[b];
 
-        // Request of the next cycle, for a grant in tn.
-        if (drain_i[rank_of(b)]) begin
-          if (open_q[b] && (tn >= next_pre[b])) begin
-            v_n[b]   = 1'b1;
-            r_n[b]   = to_req(ELB_CMD_PRE, '0);
-            sel_q[b] = QD;
+        // Request computed now, for a grant in tn (doc/units/bank.rst, "Request rule").
+        if (no_req[b]) begin
+          // Rule 1: no request in the cycle a row, auto-precharge or maintenance command of the
+          // bank is seen.
+        end else if (drain_i[rank_of(b)]) begin
+          if (open_q[b] && !col_only[b] && (tn >= next_pre[b])) begin
+            v_n[b] = 1'b1;
+            r_n[b] = to_req(ELB_CMD_PRE, '0);
           end
-        end else if (qn[b] > 0) begin
-          automatic int unsigned s = 0;
-          automatic sched_req_t r;
-          automatic bit ap;
-          if (($urandom % 100) < knobs_i.swap_pct) s = $urandom % qn[b];
-          r = q_req[b][s];
-          ap = q_ap[b][s];
-          sel_q[b] = s;
+        end else if (s_v[b]) begin
+          automatic sched_req_t r = s_r[b];
+          automatic bit ap = s_ap[b];
           if (!open_q[b]) begin
-            if (tn >= next_act[b]) begin
-              v_n[b]  = 1'b1;
-              r_n[b]  = to_req(ELB_CMD_ACT, r);
-              // Allowed already for a grant in the cycle of the request, and no grant or
-              // maintenance command of this bank seen now (bank rule 1 of the cycle before).
-              an_n[b] = (tn - 1 >= next_act[b]) && !seen[b];
+            if (!col_only[b] && (tn >= next_act[b])) begin
+              v_n[b] = 1'b1;
+              r_n[b] = to_req(ELB_CMD_ACT, r);
             end
           end else if (row_q[b] == r.addr.row) begin
             if (tn >= next_col[b]) begin
@@ -332,26 +356,40 @@ module tb_cmd_sched_bank_model #(
               r_n[b] = to_req(
                   r.write ? (ap ? ELB_CMD_WRA : ELB_CMD_WR) : (ap ? ELB_CMD_RDA : ELB_CMD_RD), r);
             end
-          end else if (tn >= next_pre[b]) begin
+          end else if (!col_only[b] && (tn >= next_pre[b])) begin
             v_n[b] = 1'b1;
             r_n[b] = to_req(ELB_CMD_PRE, r);
           end
-        end else if (open_q[b] && (tn >= next_pre[b]) &&
+        end else if ((qn[b] == 0) && open_q[b] && !col_only[b] && (tn >= next_pre[b]) &&
                      (($urandom % 100) < knobs_i.idle_pre_pct)) begin
-          // Policy precharge: no entry behind it.
+          // Policy precharge: no candidate, ts 0 (doc/units/bank.rst, request rule 3).
           v_n[b] = 1'b1;
           r_n[b] = to_req(ELB_CMD_PRE, '0);
-          r_n[b].ts = $bits(r_n[b].ts)'(cycle_i + 1);
-          sel_q[b] = QD;
         end
-        if (v_n[b] && (($urandom % 100) < knobs_i.drop_pct)) begin
-          v_n[b]  = 1'b0;
-          an_n[b] = 1'b0;
+        if (v_n[b] && (($urandom % 100) < knobs_i.drop_pct)) v_n[b] = 1'b0;
+
+        // Selected and next candidate of the next cycle: the queue head (or at random another
+        // queued request), and another queued request, a row hit of the open row first.
+        pc_v[b] = (qn[b] > 0);
+        pn_v[b] = 1'b0;
+        if (qn[b] > 0) begin
+          automatic int unsigned sc = 0;
+          automatic int nx = -1;
+          if (($urandom % 100) < knobs_i.swap_pct) sc = $urandom % qn[b];
+          pc_r[b]  = q_req[b][sc];
+          pc_ap[b] = q_ap[b][sc];
+          for (int unsigned k = 0; k < qn[b]; k++)
+          if (k != sc && nx < 0 && open_q[b] && q_req[b][k].addr.row == row_q[b]) nx = int'(k);
+          for (int unsigned k = 0; k < qn[b]; k++) if (k != sc && nx < 0) nx = int'(k);
+          if (nx >= 0) begin
+            pn_v[b]  = 1'b1;
+            pn_r[b]  = q_req[b][nx];
+            pn_ap[b] = q_ap[b][nx];
+          end
         end
       end
       v_q <= v_n;
       r_q <= r_n;
-      an_q <= an_n;
       queued_o <= nq;
     end
   end

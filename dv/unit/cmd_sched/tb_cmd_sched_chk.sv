@@ -1,16 +1,20 @@
 // tb_cmd_sched_chk: independent checker of the command scheduler, written from doc/units/cmd.rst.
-// It keeps its own copy of stage 1 (the bank requests of the cycle before) and, every cycle g,
-// the reference pick: which maintenance, row and column commands are legal in g (tb_cmd_sched_ref
-// over the history of granted commands, the stale-request rule, the maintenance distances to
-// bank commands, act_block_i and maint_stop_i), the expected maintenance grant (maint_ready_o,
-// in g), the expected row grant (the stage-1 order, or the idle-bank ACT bypass from act_now_i of
-// g when no stage-1 row request is legal) and the expected column grant (order with the bypass
-// guard), and compares them with row_gnt_o / col_gnt_o in g + 1 (index form: cmd, write, bank,
-// entry) when pick_en_i is set. Every granted command is checked against the DDR4 column, ACT,
-// tFAW, maintenance and per-bank rules and then recorded. The issue registers are checked one
-// cycle after the grant registers (two after a maintenance grant): row_issue with the ACT row of
-// the pool read, col_issue with the pool-read payload. One-hot and same-cycle rules are checked
-// every cycle. Counted as passed: every cycle whose grants and issued commands all check out.
+// Stage 1 is the bank machines' request registers (legal by their own timers for a grant in the
+// cycle they show) and the pairwise order of the keys key_*_i registered at the end of the cycle
+// before ("Priority": candidate before policy precharge, hp, wrap-safe ts; type and bank index
+// applied in stage 2). Every cycle g the checker computes the reference pick: which maintenance,
+// row and column commands are legal in g (tb_cmd_sched_ref over the history of granted commands,
+// the stale-request rule, the maintenance distances to bank commands, act_block_i and
+// maint_stop_i), the expected maintenance grant (maint_ready_o, in g), the expected row grant
+// (dropped in a cycle with a maintenance grant) and the expected column grant (order with the
+// bypass guard; picked beside the maintenance arbitration and dropped when it is to a rank of
+// that cycle's maintenance grant), and compares them with row_gnt_o / col_gnt_o in g + 1 (index
+// form: cmd, write, bank, entry) when pick_en_i is set. There is no idle-bank ACT bypass. Every
+// granted command is checked against the DDR4 column, ACT, tFAW, maintenance and per-bank rules
+// and then recorded. The issue registers are checked one cycle after the grant registers (two
+// after a maintenance grant): row_issue with the ACT row of the pool read, col_issue with the
+// pool-read payload. One-hot and same-cycle rules are checked every cycle. Counted as passed:
+// every cycle whose grants and issued commands all check out.
 module tb_cmd_sched_chk #(
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,
     parameter string NAME = "cfg",
@@ -24,31 +28,33 @@ module tb_cmd_sched_chk #(
     localparam int unsigned NR = CFG.num_ranks,
     localparam int unsigned NM = elb_pkg::ELB_NUM_MAINT
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  elb_pkg::elb_csr_t                  csr_i,
-    input  int                                 cycle_i,
-    input  logic                               pick_en_i,
-    input  logic              [NB-1:0]         bank_req_valid_i,
-    input  bank_req_t         [NB-1:0]         bank_req_i,
-    input  logic              [NB-1:0]         act_now_i,
-    input  logic              [NR-1:0]         act_block_i,
-    input  gnt_t                               row_gnt_i,
-    input  gnt_t                               col_gnt_i,
-    input  sched_req_t                         row_rd_i,
-    input  sched_req_t                         col_rd_i,
-    input  logic              [NM-1:0]         maint_valid_i,
-    input  maint_req_t        [NM-1:0]         maint_i,
-    input  logic              [NM-1:0]         maint_ready_i,
-    input  logic              [NM-1:0][NR-1:0] maint_stop_i,
-    input  row_issue_t                         row_issue_i,
-    input  col_issue_t                         col_issue_i,
-    output int unsigned                        n_pass_o,
-    output int unsigned                        n_fail_o,
-    output int unsigned                        n_col_o,
-    output int unsigned                        n_row_o,
-    output int unsigned                        n_maint_o,
-    output int unsigned                        n_bypass_o
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  elb_pkg::elb_csr_t                        csr_i,
+    input  int                                       cycle_i,
+    input  logic                                     pick_en_i,
+    input  logic              [NB-1:0]               bank_req_valid_i,
+    input  bank_req_t         [NB-1:0]               bank_req_i,
+    input  logic              [NB-1:0]               key_real_i,
+    input  logic              [NB-1:0]               key_hp_i,
+    input  logic              [NB-1:0][CFG.ts_w-1:0] key_ts_i,
+    input  logic              [NR-1:0]               act_block_i,
+    input  gnt_t                                     row_gnt_i,
+    input  gnt_t                                     col_gnt_i,
+    input  sched_req_t                               row_rd_i,
+    input  sched_req_t                               col_rd_i,
+    input  logic              [NM-1:0]               maint_valid_i,
+    input  maint_req_t        [NM-1:0]               maint_i,
+    input  logic              [NM-1:0]               maint_ready_i,
+    input  logic              [NM-1:0][      NR-1:0] maint_stop_i,
+    input  row_issue_t                               row_issue_i,
+    input  col_issue_t                               col_issue_i,
+    output int unsigned                              n_pass_o,
+    output int unsigned                              n_fail_o,
+    output int unsigned                              n_col_o,
+    output int unsigned                              n_row_o,
+    output int unsigned                              n_maint_o,
+    output int unsigned                              n_drop_o
 );
   import elb_pkg::*;
   import tb_cmd_sched_pkg::*;
@@ -58,18 +64,19 @@ module tb_cmd_sched_chk #(
 
   tb_cmd_sched_ref m;
 
-  // Stage 1: the bank requests registered at the end of the cycle before.
-  logic [NB-1:0] s1_v;
-  bank_req_t [NB-1:0] s1_r;
+  // Order keys registered at the end of the cycle before (doc/units/cmd.rst, "Priority").
+  logic [NB-1:0] k_real_q;
+  logic [NB-1:0] k_hp_q;
+  logic [NB-1:0][CFG.ts_w-1:0] k_ts_q;
 
   // Expected grants of the cycle before (compared with the grant registers now).
   bit exp_valid;
   int exp_row;
   int exp_col;
-  bit exp_row_byp;
   bank_req_t exp_row_req;
   bank_req_t exp_col_req;
   int exp_oldest;
+  int exp_dropped;  // column winner dropped by the maintenance grant of its rank, or -1
   bit [63:0] exp_col_legal;
   bit [63:0] exp_row_legal;
   string exp_why[64];  // why a stage-1 request of the expected pick's cycle was not legal
@@ -97,15 +104,15 @@ module tb_cmd_sched_chk #(
   int unsigned n_col;
   int unsigned n_row;
   int unsigned n_maint;
-  int unsigned n_bypass;
+  int unsigned n_drop;  // column winners dropped by a maintenance grant of their rank
   bit cyc_ok;
 
-  assign n_pass_o   = n_pass;
-  assign n_fail_o   = n_fail;
-  assign n_col_o    = n_col;
-  assign n_row_o    = n_row;
-  assign n_maint_o  = n_maint;
-  assign n_bypass_o = n_bypass;
+  assign n_pass_o  = n_pass;
+  assign n_fail_o  = n_fail;
+  assign n_col_o   = n_col;
+  assign n_row_o   = n_row;
+  assign n_maint_o = n_maint;
+  assign n_drop_o  = n_drop;
 
   function automatic void fail(input string msg);
     n_fail++;
@@ -121,11 +128,10 @@ module tb_cmd_sched_chk #(
 
   function automatic void reset_state();
     m.reset();
-    s1_v = '0;
+    k_real_q = '0;
     exp_valid = 1'b0;
     exp_row = -1;
     exp_col = -1;
-    exp_row_byp = 1'b0;
     exp_oldest = -1;
     granted_prev = '0;
     prev_row_gnt = '0;
@@ -144,7 +150,7 @@ module tb_cmd_sched_chk #(
     n_col = 0;
     n_row = 0;
     n_maint = 0;
-    n_bypass = 0;
+    n_drop = 0;
     reset_state();
   end
 
@@ -242,7 +248,7 @@ module tb_cmd_sched_chk #(
              (exp_row >= 0) ? req_str(
                  exp_row, exp_row_req
              ) : "none",
-             exp_row_byp ? " (idle-bank ACT bypass)" : ""
+             ""
              ));
         if (dut_row >= 0)
           $display(
@@ -259,7 +265,7 @@ module tb_cmd_sched_chk #(
               col_gnt_i, exp_col, exp_col_req
           ))) begin
         fail($sformatf(
-             "column grant of cycle %0d: %s, expected %s; guard %0d/%0d",
+             "column grant of cycle %0d: %s, expected %s; guard %0d/%0d; winner dropped %0d",
              g,
              col_gnt_i.valid ? $sformatf(
                  "bank %0d %s entry %0d", dut_col, col_gnt_i.cmd.name(), col_gnt_i.entry
@@ -268,7 +274,8 @@ module tb_cmd_sched_chk #(
                  exp_col, exp_col_req
              ) : "none",
              guard_cnt,
-             guard_bank
+             guard_bank,
+             exp_dropped
              ));
         if (dut_col >= 0)
           $display(
@@ -365,26 +372,31 @@ module tb_cmd_sched_chk #(
       end
     end
     if (dut_m >= 0) mcs = 8'(maint_i[dut_m].cs);
-    // Pick keys of the stage-1 requests.
+    // Pick keys: the keys registered at the end of the cycle before, the types of the request
+    // registers of this cycle.
     for (int b = 0; b < NB; b++) begin
-      m.c_cmd[b] = s1_r[b].cmd;
-      m.c_hp[b]  = s1_r[b].hp;
-      m.c_ts[b]  = 32'(s1_r[b].ts);
+      m.c_cmd[b]  = bank_req_i[b].cmd;
+      m.c_real[b] = k_real_q[b];
+      m.c_hp[b]   = k_hp_q[b];
+      m.c_ts[b]   = 32'(k_ts_q[b]);
     end
     for (int b = 0; b < NB; b++) begin
-      automatic elb_cmd_e c = s1_r[b].cmd;
+      automatic elb_cmd_e c = bank_req_i[b].cmd;
       automatic int r = m.rank_of(b);
-      exp_s1[b]  = s1_r[b];
-      exp_why[b] = !s1_v[b] ? "(no stage-1 request)" : granted_prev[b] ? "(stale)" : "";
-      if (!s1_v[b] || granted_prev[b]) continue;
+      exp_s1[b]  = bank_req_i[b];
+      exp_why[b] = !bank_req_valid_i[b] ? "(no request)" : granted_prev[b] ? "(stale)" : "";
+      if (!bank_req_valid_i[b] || granted_prev[b]) continue;
       if ((c == ELB_CMD_ACT) || (c == ELB_CMD_PRE)) begin
         exp_why[b] = (dut_m >= 0) ? "maintenance grant" : m.bank_row_reason(b, c, g, stop);
         if ((c == ELB_CMD_ACT) && act_block_i[r]) exp_why[b] = "act_block";
         row_legal[b] = (exp_why[b] == "");
       end else if (tb_cmd_sched_ref::is_col(c)) begin
-        exp_why[b] = m.col_reason(b, c, g, stop, mcs);
+        // The column pick runs beside the maintenance arbitration: legality without this cycle's
+        // maintenance grant, the winner dropped below when it is to one of its ranks.
+        exp_why[b] = m.col_reason(b, c, g, stop, 8'h0);
         col_legal[b] = (exp_why[b] == "");
-        elig[b] = m.col_eligible(b, c, g, stop, mcs);
+        // Bypass-guard eligibility does not look at this cycle's maintenance grant either.
+        elig[b] = m.col_eligible(b, c, g, stop, 8'h0);
       end
     end
     if (guard_cnt >= GUARD_LIMIT) col_legal &= (guard_bank >= 0) ? (64'd1 << guard_bank) : '0;
@@ -393,24 +405,15 @@ module tb_cmd_sched_chk #(
     exp_row = m.pick(row_legal, 1'b1);
     exp_col = m.pick(col_legal, 1'b1);
     exp_oldest = m.pick(elig, 1'b0);
-    exp_row_byp = 1'b0;
-    if (exp_row >= 0) exp_row_req = s1_r[exp_row];
-    if (exp_col >= 0) exp_col_req = s1_r[exp_col];
-    // Idle-bank ACT bypass: no legal stage-1 row request and no maintenance grant.
-    if ((exp_row < 0) && (dut_m < 0)) begin
-      for (int b = 0; b < NB && exp_row < 0; b++) begin
-        if (act_now_i[b] && !granted_prev[b] && !act_block_i[m.rank_of(
-                b
-            )] && (m.bank_row_reason(
-                b, ELB_CMD_ACT, g, stop
-            ) == "")) begin
-          exp_row = b;
-          exp_row_req = bank_req_i[b];
-          exp_row_byp = 1'b1;
-        end
-      end
+    exp_dropped = -1;
+    if ((exp_col >= 0) && mcs[m.rank_of(exp_col)]) begin
+      exp_why[exp_col] = "column winner to the rank of a maintenance grant (dropped)";
+      exp_dropped = exp_col;
+      exp_col = -1;
+      n_drop++;
     end
-    if (exp_row_byp) n_bypass++;
+    if (exp_row >= 0) exp_row_req = bank_req_i[exp_row];
+    if (exp_col >= 0) exp_col_req = bank_req_i[exp_col];
     exp_valid = 1'b1;
     // A maintenance grant of this cycle goes into the history after the picks.
     if (dut_m >= 0) begin
@@ -466,7 +469,7 @@ module tb_cmd_sched_chk #(
     );
     for (int b = 0; b < NB; b++) begin
       if (bank_req_valid_i[b]) begin
-        s = {s, $sformatf(" %0d:%s%s", b, bank_req_i[b].cmd.name(), act_now_i[b] ? "!" : "")};
+        s = {s, $sformatf(" %0d:%s%s", b, bank_req_i[b].cmd.name(), key_real_i[b] ? "" : "~")};
       end
     end
     for (int k = 0; k < NM; k++) begin
@@ -496,22 +499,14 @@ module tb_cmd_sched_chk #(
       pick_cycle();
       if (cyc_ok) n_pass++;
       if ((trace_cfg == NAME) && (cycle_i >= trace_from) && (cycle_i <= trace_to)) trace();
-      // Stage 1 and the registers of this cycle, for the next one. Stage 1 does not take a
-      // request of a bank whose row grant shows now, nor a column request naming the entry whose
-      // column grant shows now.
-      s1_v = bank_req_valid_i;
-      s1_r = bank_req_i;
-      for (int b = 0; b < NB; b++) begin
-        if (row_gnt_i.valid && int'(row_gnt_i.bank) == b) s1_v[b] = 1'b0;
-        if (col_gnt_i.valid && int'(col_gnt_i.bank) == b && tb_cmd_sched_ref::is_col(
-                bank_req_i[b].cmd
-            ) && bank_req_i[b].write == col_gnt_i.write && bank_req_i[b].entry == col_gnt_i.entry)
-          s1_v[b] = 1'b0;
-      end
+      // Order keys of this cycle, registered for the pick of the next one.
+      k_real_q = key_real_i;
+      k_hp_q = key_hp_i;
+      k_ts_q = key_ts_i;
       prev_row_gnt = row_gnt_i;
       prev_col_gnt = col_gnt_i;
-      prev_row_rd  = row_rd_i;
-      prev_col_rd  = col_rd_i;
+      prev_row_rd = row_rd_i;
+      prev_col_rd = col_rd_i;
     end
   end
 

@@ -5,8 +5,8 @@
 // the count asserted), random timing with maintenance and act_block_i, auto-precharge inside the
 // tRAS lockout followed by maintenance, insertion stamps across the wrap, and stamps over the
 // whole range. Each phase starts from a reset. A watchdog fails a phase whose queued requests or
-// maintenance requests stop being served; a phase without a single idle-bank ACT bypass fails
-// where the traffic is light enough to have idle banks.
+// maintenance requests stop being served. The bank requests are registers with order keys one
+// cycle ahead (doc/units/cmd.rst, "Priority"); there is no idle-bank ACT bypass.
 `include "elb_typedefs.svh"
 
 module tb_cmd_sched_env #(
@@ -42,7 +42,9 @@ module tb_cmd_sched_env #(
 
   logic [NB-1:0] bank_req_valid;
   elb_bank_req_t [NB-1:0] bank_req;
-  logic [NB-1:0] act_now;
+  logic [NB-1:0] key_real;
+  logic [NB-1:0] key_hp;
+  logic [NB-1:0][CFG.ts_w-1:0] key_ts;
   logic [NR-1:0] act_block;
   elb_gnt_t row_gnt;
   elb_gnt_t col_gnt;
@@ -63,7 +65,7 @@ module tb_cmd_sched_env #(
   int unsigned n_col;
   int unsigned n_row;
   int unsigned n_maint;
-  int unsigned n_bypass;
+  int unsigned n_drop;
   int unsigned own_pass;
   int unsigned own_fail;
 
@@ -99,7 +101,9 @@ module tb_cmd_sched_env #(
       .csr_i           (csr),
       .bank_req_valid_i(bank_req_valid),
       .bank_req_i      (bank_req),
-      .act_now_i       (act_now),
+      .key_real_i      (key_real),
+      .key_hp_i        (key_hp),
+      .key_ts_i        (key_ts),
       .act_block_i     (act_block),
       .row_gnt_o       (row_gnt),
       .col_gnt_o       (col_gnt),
@@ -128,7 +132,9 @@ module tb_cmd_sched_env #(
       .drain_i         (drain),
       .bank_req_valid_o(bank_req_valid),
       .bank_req_o      (bank_req),
-      .act_now_o       (act_now),
+      .key_real_o      (key_real),
+      .key_hp_o        (key_hp),
+      .key_ts_o        (key_ts),
       .row_gnt_i       (row_gnt),
       .col_gnt_i       (col_gnt),
       .row_rd_o        (row_rd),
@@ -170,7 +176,9 @@ module tb_cmd_sched_env #(
       .pick_en_i       (pick_en),
       .bank_req_valid_i(bank_req_valid),
       .bank_req_i      (bank_req),
-      .act_now_i       (act_now),
+      .key_real_i      (key_real),
+      .key_hp_i        (key_hp),
+      .key_ts_i        (key_ts),
       .act_block_i     (act_block),
       .row_gnt_i       (row_gnt),
       .col_gnt_i       (col_gnt),
@@ -187,7 +195,7 @@ module tb_cmd_sched_env #(
       .n_col_o         (n_col),
       .n_row_o         (n_row),
       .n_maint_o       (n_maint),
-      .n_bypass_o      (n_bypass)
+      .n_drop_o        (n_drop)
   );
 
   // act_block_i: a pending refresh of a rank, toggled at random when the phase asks for it.
@@ -391,13 +399,7 @@ longest maintenance wait %0d",
 
     rst_n = 1'b0;
     repeat (2) @(posedge clk);
-    if (n_bypass == 0) begin
-      own_fail++;
-      $display("[%s] ERROR: no idle-bank ACT bypass grant in the whole run", NAME);
-    end else begin
-      own_pass++;
-    end
-    $display("[%s] %0d idle-bank ACT bypass grants", NAME, n_bypass);
+    $display("[%s] %0d column winners dropped by a maintenance grant of their rank", NAME, n_drop);
     done_o = 1'b1;
   end
 

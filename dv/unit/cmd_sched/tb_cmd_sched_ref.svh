@@ -44,6 +44,7 @@ class tb_cmd_sched_ref;
 
   // Candidates of the current cycle (filled by the checker before a pick)
   elb_pkg::elb_cmd_e c_cmd[];
+  bit c_real[];
   bit c_hp[];
   int unsigned c_ts[];
 
@@ -79,6 +80,7 @@ class tb_cmd_sched_ref;
     ap_at = new[nb];
     idle_at = new[nb];
     c_cmd = new[nb];
+    c_real = new[nb];
     c_hp = new[nb];
     c_ts = new[nb];
     reset();
@@ -593,7 +595,7 @@ zq %0d zqcs %0d xp %0d xs %0d xsdll %0d mrd %0d mod %0d cke %0d act4 %0d %0d %0d
   endfunction
 
   // ------------------------------------------------------------------------------------------
-  // Pick order over the candidates c_cmd / c_hp / c_ts
+  // Pick order over the requests: keys c_real / c_hp / c_ts, types c_cmd
   // ------------------------------------------------------------------------------------------
   static function int type_rank(input elb_pkg::elb_cmd_e c);
     case (c)
@@ -604,11 +606,13 @@ zq %0d zqcs %0d xp %0d xs %0d xsdll %0d mrd %0d mod %0d cke %0d act4 %0d %0d %0d
     endcase
   endfunction
 
-  // b is ahead of c: high priority, then the older by the wrap-safe stamp compare (computed for
-  // the pair with the lower index first), then the type, then the lower index.
+  // b is ahead of c (doc/units/cmd.rst, "Priority"): a request that serves a candidate before a
+  // policy precharge; among those, high priority, then the older by the wrap-safe stamp compare
+  // (computed for the pair with the lower index first); then the type, then the lower index.
   function bit ahead(input int b, input int c);
-    if (c_hp[b] != c_hp[c]) return c_hp[b];
-    if (c_ts[b] != c_ts[c]) begin
+    if (c_real[b] != c_real[c]) return c_real[b];
+    if (c_real[b] && (c_hp[b] != c_hp[c])) return c_hp[b];
+    if (c_real[b] && (c_ts[b] != c_ts[c])) begin
       int unsigned lo_ts;
       int unsigned hi_ts;
       int unsigned diff;
