@@ -1,19 +1,23 @@
 // tb_bank_env: one configuration of the bank machine unit test. Drives elb_bank_ctrl as the
 // transaction scheduler and the command scheduler would (tb_bank_stim): index-form candidates
-// whose row-hit bits lag the bank's row by up to HIT_LAG cycles, close_req_i, and grants in the
-// command scheduler's two-stage timing (a request of cycle q granted in q + 1 from a stage-1
-// copy, or an act_now ACT in its own cycle; the grant shown on row_gnt_i / col_gnt_i in the next
-// cycle, the command on row_issue_i / col_issue_i one cycle after that; no grant to a bank in the
-// cycle after its last grant; none to a rank within two cycles of a maintenance grant to it). It
+// and next candidates whose row-hit bits lag the bank's row by up to HIT_LAG cycles, close_req_i,
+// and grants in the command scheduler's timing (doc/units/bank.rst, "Cycle conventions"): the
+// bank's request register shown in q + 1 is granted in q + 1 at the earliest from that register,
+// never in the cycle after the bank's last grant, none to a rank within two cycles of a
+// maintenance grant to it; the grant shown on row_gnt_i / col_gnt_i in the next cycle, the
+// command on row_issue_i / col_issue_i one cycle after that. In the cycle a bank sees its own RD
+// or WR grant its candidate may still show the granted entry ("Candidate rule"). The test bench
 // keeps the reference model (tb_bank_ref) from the grants as the unit sees them, and checks every
-// cycle, at the falling edge: each bank's request against the request rule, rule 1 and the page
-// policy (command and payload, policy-precharge fields with ts_now), act_now_o, rank_idle_o and
-// row_hit_o. tb_bank_timing_chk checks the issued commands on its own. Inputs change at the rising
-// edge (registered). Phases: register reset timing under each page policy, idle-bank close under
-// every policy (the banks end closed), random timing and traffic with maintenance, close requests
-// and a reset in traffic, long timing values, the largest auto-precharge bound. Each phase also
-// requires a minimum of ACT, PRE, column, auto-precharge, policy-precharge and act_now grants, so
-// a phase that exercised nothing fails.
+// cycle, at the falling edge: each bank's request register against the request computed by the
+// request rule, rule 1 and the page policy in the cycle before (command and payload, the
+// candidate selected by the candidate rule, policy precharges with ts 0), the order keys
+// key_*_o of the cycle, rank_idle_o and row_hit_o. tb_bank_timing_chk checks the issued commands
+// on its own. Inputs change at the rising edge (registered). Phases: register reset timing under
+// each page policy, idle-bank close under every policy (the banks end closed), random timing and
+// traffic with maintenance, close requests and a reset in traffic, long timing values, the
+// largest auto-precharge bound. Each phase also requires a minimum of ACT, PRE, column,
+// auto-precharge, policy-precharge grants and of requests taken from the next candidate, so a
+// phase that exercised nothing fails.
 `include "elb_typedefs.svh"
 
 module tb_bank_env #(
@@ -49,6 +53,8 @@ module tb_bank_env #(
   // Unit inputs (registered) and their next values
   logic [NB-1:0] cand_valid;
   elb_cand_t [NB-1:0] cand;
+  logic [NB-1:0] cand_next_valid;
+  elb_cand_t [NB-1:0] cand_next;
   logic [NB-1:0] bank_hit;
   logic close_req;
   elb_gnt_t row_gnt;
@@ -57,6 +63,8 @@ module tb_bank_env #(
   elb_col_issue_t col_issue;
   logic [NB-1:0] nx_cand_valid;
   elb_cand_t [NB-1:0] nx_cand;
+  logic [NB-1:0] nx_cand_next_valid;
+  elb_cand_t [NB-1:0] nx_cand_next;
   logic [NB-1:0] nx_bank_hit;
   logic nx_close_req;
   elb_gnt_t nx_row_gnt;
@@ -69,18 +77,22 @@ module tb_bank_env #(
   // Unit outputs
   logic [NB-1:0] bank_req_valid;
   elb_bank_req_t [NB-1:0] bank_req;
-  logic [NB-1:0] act_now;
+  logic [NB-1:0] key_real;
+  logic [NB-1:0] key_hp;
+  logic [NB-1:0][ELB_TS_W-1:0] key_ts;
   logic [NR-1:0] rank_idle;
   logic row_hit;
 
-  // Stage-1 copy of the requests of the cycle before, and the banks granted in it
-  logic [NB-1:0] s1_v;
-  elb_bank_req_t [NB-1:0] s1_r;
+  // Expected request registers (computed in the cycle before), the selected candidate's
+  // more_hits and policy flag of the request of the cycle before, and the banks granted in it
+  bit [NB-1:0] exp_v_q;
+  elb_bank_req_t [NB-1:0] exp_r_q;
+  string exp_ctx_q[NB];
   bit [NB-1:0] s1_more;
+  bit [NB-1:0] more_now;
   bit [NB-1:0] s1_pol;  // the stage-1 request is a policy precharge
   bit [NB-1:0] pol_now;
   bit [NB-1:0] granted_prev;
-  logic [NB-1:0] req_prev;
   bit exp_row_hit_q1;
 
   int t;
@@ -94,7 +106,7 @@ module tb_bank_env #(
 
   // Grant statistics of the running phase
   int unsigned n_act;
-  int unsigned n_now;
+  int unsigned n_next;  // requests computed from the next candidate
   int unsigned n_pre;
   int unsigned n_col;
   int unsigned n_ap;
@@ -122,21 +134,26 @@ module tb_bank_env #(
       .row_issue_t(elb_row_issue_t),
       .HIT_LAG    (HIT_LAG)
   ) u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .csr_i           (csr),
-      .cand_valid_i    (cand_valid),
-      .cand_i          (cand),
-      .bank_hit_i      (bank_hit),
-      .close_req_i     (close_req),
-      .bank_req_valid_o(bank_req_valid),
-      .bank_req_o      (bank_req),
-      .act_now_o       (act_now),
-      .row_gnt_i       (row_gnt),
-      .col_gnt_i       (col_gnt),
-      .row_issue_i     (row_issue),
-      .rank_idle_o     (rank_idle),
-      .row_hit_o       (row_hit)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .csr_i            (csr),
+      .cand_valid_i     (cand_valid),
+      .cand_i           (cand),
+      .cand_next_valid_i(cand_next_valid),
+      .cand_next_i      (cand_next),
+      .bank_hit_i       (bank_hit),
+      .close_req_i      (close_req),
+      .bank_req_valid_o (bank_req_valid),
+      .bank_req_o       (bank_req),
+      .key_real_o       (key_real),
+      .key_hp_o         (key_hp),
+      .key_ts_o         (key_ts),
+      .row_gnt_i        (row_gnt),
+      .col_gnt_i        (col_gnt),
+      .row_issue_i      (row_issue),
+      .rank_idle_o      (rank_idle),
+      .rank_closed_o    (),
+      .row_hit_o        (row_hit)
   );
 
   tb_bank_timing_chk #(
@@ -162,6 +179,8 @@ module tb_bank_env #(
       t <= 0;
       cand_valid <= '0;
       cand <= '0;
+      cand_next_valid <= '0;
+      cand_next <= '0;
       bank_hit <= '0;
       close_req <= 1'b0;
       row_gnt <= '0;
@@ -174,6 +193,8 @@ module tb_bank_env #(
       t <= t + 1;
       cand_valid <= nx_cand_valid;
       cand <= nx_cand;
+      cand_next_valid <= nx_cand_next_valid;
+      cand_next <= nx_cand_next;
       bank_hit <= nx_bank_hit;
       close_req <= nx_close_req;
       row_gnt <= nx_row_gnt;
@@ -192,12 +213,12 @@ module tb_bank_env #(
     if (n_fail == MAX_PRINT) $display("[%s] further errors not printed", NAME);
   endfunction
 
-  // The request of a policy precharge of bank b in cycle t (doc/units/bank.rst).
+  // The request of a policy precharge (doc/units/bank.rst, request rule 3: write, hp, entry and
+  // ts 0).
   function automatic elb_bank_req_t pol_req();
     elb_bank_req_t r;
     r = '0;
     r.cmd = ELB_CMD_PRE;
-    r.ts = ELB_TS_W'(t);
     return r;
   endfunction
 
@@ -237,14 +258,59 @@ module tb_bank_env #(
   // ------------------------------------------------------------------------------------------
   // Checks of cycle t, against the reference model; then the events seen in t are applied
   // ------------------------------------------------------------------------------------------
+  // The candidate bank b uses in cycle t (doc/units/bank.rst, "Candidate rule"): in a cycle in
+  // which col_gnt_i shows an RD or WR of the bank, the next candidate when it is valid and does
+  // not name the granted entry (else none); otherwise the candidate.
+  function automatic bit sel_next(input int b);
+    return col_gnt.valid && (int'(col_gnt.bank) == b) &&
+        ((col_gnt.cmd == ELB_CMD_RD) || (col_gnt.cmd == ELB_CMD_WR));
+  endfunction
+
+  function automatic bit sel_valid(input int b);
+    if (sel_next(b))
+      return cand_next_valid[b] && !((cand_next[b].entry == col_gnt.entry) &&
+                                     (cand_next[b].write == col_gnt.write));
+    return cand_valid[b];
+  endfunction
+
+  function automatic elb_cand_t sel_cand(input int b);
+    return sel_next(b) ? cand_next[b] : cand[b];
+  endfunction
+
   task automatic check_cycle();
     automatic bit is_m = (row_issue.valid === 1'b1) && (row_issue.maint === 1'b1);
+    // The request registers of t hold the requests computed in t - 1 (request register, rule of
+    // "Cycle conventions").
+    for (int b = 0; b < NB; b++) begin
+      if (!exp_v_q[b]) begin
+        if (bank_req_valid[b] !== 1'b0) begin
+          automatic string gs = got_str(b);
+          fail($sformatf(
+               "bank %0d request register %s, expected nothing; in the cycle before: %s",
+               b,
+               gs,
+               exp_ctx_q[b]
+               ));
+        end
+      end else if ((bank_req_valid[b] !== 1'b1) || (bank_req[b] !== exp_r_q[b])) begin
+        automatic string gs = got_str(b);
+        automatic string es = req_str(exp_r_q[b]);
+        fail($sformatf(
+             "bank %0d request register %s, expected %s; in the cycle before: %s",
+             b,
+             gs,
+             es,
+             exp_ctx_q[b]
+             ));
+      end
+    end
     m.close_req = close_req;
     for (int b = 0; b < NB; b++) begin
-      m.c_valid[b] = cand_valid[b];
-      m.c_hit[b] = cand[b].row_hit;
-      m.c_write[b] = cand[b].write;
-      m.c_more[b] = cand[b].more_hits;
+      automatic elb_cand_t c = sel_cand(b);
+      m.c_valid[b] = sel_valid(b);
+      m.c_hit[b] = c.row_hit;
+      m.c_write[b] = c.write;
+      m.c_more[b] = c.more_hits;
       m.hit[b] = bank_hit[b];
       m.mhit[b] = is_m &&
           m.maint_hits(row_issue.cmd, 8'(row_issue.cs), int'(row_issue.bg), int'(row_issue.ba), b);
@@ -255,50 +321,49 @@ module tb_bank_env #(
     for (int b = 0; b < NB; b++) begin
       automatic bit pol;
       automatic bit now;
+      automatic elb_cand_t c = sel_cand(b);
       automatic elb_cmd_e ex = m.expect_cmd(b, t, pol, now);
-      pol_now[b] = pol;
-      if (ex == ELB_CMD_NOP) begin
-        if (bank_req_valid[b] !== 1'b0) begin
-          automatic string gs = got_str(b);
-          automatic string cs = ctx_str(b);
-          fail($sformatf("bank %0d requests %s, expected nothing; %s", b, gs, cs));
-        end
-      end else begin
-        automatic elb_bank_req_t er;
-        if (pol) er = pol_req();
+      pol_now[b]   = pol;
+      exp_ctx_q[b] = ctx_str(b);
+      exp_v_q[b]   = (ex != ELB_CMD_NOP);
+      exp_r_q[b]   = '0;
+      more_now[b]  = c.more_hits;
+      if (ex != ELB_CMD_NOP) begin
+        if (pol) exp_r_q[b] = pol_req();
         else begin
-          er.cmd = ex;
-          er.write = cand[b].write;
-          er.hp = cand[b].hp;
-          er.ts = cand[b].ts;
-          er.entry = cand[b].entry;
-        end
-        if ((bank_req_valid[b] !== 1'b1) || (bank_req[b] !== er)) begin
-          automatic string gs = got_str(b);
-          automatic string es = req_str(er);
-          automatic string cs = ctx_str(b);
-          fail($sformatf(
-               "bank %0d requests %s, expected %s%s; %s",
-               b,
-               gs,
-               es,
-               pol ? " (policy precharge)" : "",
-               cs
-               ));
+          exp_r_q[b].cmd = ex;
+          exp_r_q[b].write = c.write;
+          exp_r_q[b].hp = c.hp;
+          exp_r_q[b].ts = c.ts;
+          exp_r_q[b].entry = c.entry;
+          if (sel_next(b)) n_next++;
         end
       end
-      if (act_now[b] !== now) begin
+      // Order keys of the request computed now (doc/units/bank.rst, "Request rule"): they
+      // describe the request only when one is made; a policy precharge has key_real 0.
+      if (exp_v_q[b] && ((key_real[b] !== !pol) || (!pol && ((key_hp[b] !== c.hp) ||
+                                                             (key_ts[b] !== c.ts))))) begin
         automatic string cs = ctx_str(b);
-        fail($sformatf("bank %0d act_now %b, expected %0d; %s", b, act_now[b], now, cs));
+        fail($sformatf(
+             "bank %0d keys real %b hp %b ts %0h, expected real %0d hp %0d ts %0h; %s",
+             b,
+             key_real[b],
+             key_hp[b],
+             key_ts[b],
+             !pol,
+             c.hp,
+             c.ts,
+             cs
+             ));
       end
     end
     for (int r = 0; r < NR; r++) begin
       automatic bit rp = 1'b0;
       automatic bit ei;
-      for (int k = 0; k < BPR; k++) rp |= req_prev[r*BPR+k];
+      for (int k = 0; k < BPR; k++) rp |= (bank_req_valid[r*BPR+k] === 1'b1);
       ei = m.rank_idle(r, t, rp);
       if (rank_idle[r] !== ei) begin
-        automatic string why = rp ? "a request in the cycle before" : "";
+        automatic string why = rp ? "a request register valid" : "";
         for (int k = 0; k < BPR; k++) begin
           automatic int b = r * BPR + k;
           if (m.open_b[b] || !m.act_ok(b, t) || m.ev_prev[b] || m.mhit[b] || m.rgnt[b] || m.cgnt[b])
@@ -317,7 +382,6 @@ module tb_bank_env #(
     if (row_gnt.valid) void'(m.own_grant(int'(row_gnt.bank), row_gnt.cmd, t - 1, t));
     if (col_gnt.valid) exp_row_hit_q1 = m.own_grant(int'(col_gnt.bank), col_gnt.cmd, t - 1, t);
     for (int b = 0; b < NB; b++) m.ev_prev[b] = m.mhit[b] || m.rgnt[b] || m.cgnt[b];
-    req_prev = bank_req_valid;
   endtask
 
   // ------------------------------------------------------------------------------------------
@@ -337,36 +401,29 @@ module tb_bank_env #(
     automatic bit mg = st.maint_try(t);
     automatic int rows_c[$];
     automatic int cols_c[$];
-    automatic int now_c[$];
     automatic int rb = -1;
     automatic int cb = -1;
-    automatic bit byp = 1'b0;
     automatic elb_bank_req_t rr;
     automatic elb_bank_req_t cr;
     for (int b = 0; b < NB; b++) begin
       automatic int r = m.rank_of(b);
-      automatic elb_cmd_e c = s1_r[b].cmd;
+      automatic elb_cmd_e c = bank_req[b].cmd;
       automatic bit stopped = st.rank_stopped(r);
       if (granted_prev[b] || st.rank_blocked(r, t) || (mg && st.m_cs[r])) continue;
-      if (s1_v[b] === 1'b1) begin
+      // Stage 2 takes the request registers of this cycle (no idle-bank ACT bypass).
+      if (bank_req_valid[b] === 1'b1) begin
         if ((c == ELB_CMD_PRE) || ((c == ELB_CMD_ACT) && !stopped)) rows_c.push_back(b);
         if (tb_bank_stim::is_col(c) && !stopped) cols_c.push_back(b);
       end
-      if ((act_now[b] === 1'b1) && !stopped) now_c.push_back(b);
     end
     if (!mg && (rows_c.size() > 0) && tb_bank_stim::pct(int'(knobs.row_gnt_pct))) begin
       rb = rows_c[$urandom%rows_c.size()];
-      rr = s1_r[rb];
-    end else if (!mg && (now_c.size() > 0) && tb_bank_stim::pct(int'(knobs.row_gnt_pct))) begin
-      // Idle-bank ACT bypass: the ACT request of this very cycle.
-      rb  = now_c[$urandom%now_c.size()];
-      rr  = bank_req[rb];
-      byp = 1'b1;
+      rr = bank_req[rb];
     end
     if ((cols_c.size() > 0) && tb_bank_stim::pct(int'(knobs.col_gnt_pct))) begin
       cb = cols_c[$urandom%cols_c.size()];
       if (cb == rb) cb = -1;
-      else cr = s1_r[cb];
+      else cr = bank_req[cb];
     end
     nx_row_gnt   = '0;
     nx_col_gnt   = '0;
@@ -415,11 +472,10 @@ module tb_bank_env #(
         nx_row_issue.a = 18'(row);
         st.row_event(rb, t, 1'b1, row);
         n_act++;
-        if (byp) n_now++;
       end else begin
         st.row_event(rb, t, 1'b0, 0);
         n_pre++;
-        if (!byp && s1_pol[rb]) n_pol++;
+        if (s1_pol[rb]) n_pol++;
       end
     end
     if (cb >= 0) begin
@@ -449,17 +505,17 @@ module tb_bank_env #(
       if ((cr.cmd == ELB_CMD_RDA) || (cr.cmd == ELB_CMD_WRA)) n_ap++;
     end
 
-    // Stage-1 copy of this cycle's requests, for the pick of the next cycle.
-    s1_v = bank_req_valid;
-    s1_r = bank_req;
-    for (int b = 0; b < NB; b++) s1_more[b] = cand[b].more_hits;
-    s1_pol = pol_now;
+    // The request registers of the next cycle carry this cycle's policy flags and more_hits.
+    s1_pol  = pol_now;
+    s1_more = more_now;
 
-    // Candidates of the next cycle.
+    // Candidates and next candidates of the next cycle.
     st.next_inputs(t + 1);
     for (int b = 0; b < NB; b++) begin
       automatic elb_cand_t c = elb_cand_t'({$urandom, $urandom});
+      automatic elb_cand_t n = elb_cand_t'({$urandom, $urandom});
       automatic int i = b * tb_bank_stim::QD + st.cand_idx[b];
+      automatic int j = b * tb_bank_stim::QD + st.next_idx[b];
       nx_cand_valid[b] = (st.cand_idx[b] >= 0);
       if (st.cand_idx[b] >= 0) begin
         c.write = st.q_wr[i];
@@ -469,7 +525,31 @@ module tb_bank_env #(
         c.entry = ELB_ENTRY_W'(st.q_entry[i]);
         c.ts = ELB_TS_W'(st.q_ts[i]);
       end
+      nx_cand_next_valid[b] = (st.next_idx[b] >= 0);
+      if (st.next_idx[b] >= 0) begin
+        n.write = st.q_wr[j];
+        n.hp = st.q_hp[j];
+        n.row_hit = st.next_hit[b];
+        n.more_hits = st.next_more[b];
+        n.entry = ELB_ENTRY_W'(st.q_entry[j]);
+        n.ts = ELB_TS_W'(st.q_ts[j]);
+      end
+      // In the cycle the bank sees its column grant the candidate may still show the granted
+      // entry (doc/units/bank.rst, "Candidate rule"): the bank must take the next candidate.
+      if ((cb == b) && !((cr.cmd == ELB_CMD_RDA) || (cr.cmd == ELB_CMD_WRA)) && st.stale_show[b])
+      begin
+        nx_cand_next_valid[b] = nx_cand_valid[b];
+        n = c;
+        nx_cand_valid[b] = 1'b1;
+        c.write = cr.write;
+        c.hp = cr.hp;
+        c.ts = cr.ts;
+        c.entry = cr.entry;
+        c.row_hit = 1'b1;
+        c.more_hits = $urandom;
+      end
       nx_cand[b] = c;
+      nx_cand_next[b] = n;
       nx_bank_hit[b] = st.hit_n[b];
     end
     if ((knobs.close_pm != 0) && (($urandom % 1000) < knobs.close_pm)) nx_close_req = !close_req;
@@ -528,12 +608,11 @@ module tb_bank_env #(
     rst_n = 1'b0;
     m.reset();
     st.reset();
-    s1_v = '0;
-    s1_r = '0;
+    exp_v_q = '0;
+    exp_r_q = '0;
     s1_more = '0;
     s1_pol = '0;
     granted_prev = '0;
-    req_prev = '0;
     exp_row_hit_q1 = 1'b0;
     repeat (3) @(posedge clk);
     // Release between the edges: the next falling edge is cycle 0.
@@ -566,7 +645,7 @@ module tb_bank_env #(
     running = 1'b1;
     hold_reset();
     n_act = 0;
-    n_now = 0;
+    n_next = 0;
     n_rowhit = 0;
     n_pre = 0;
     n_col = 0;
@@ -604,7 +683,7 @@ module tb_bank_env #(
       end
     end
     if (traffic && (n_act == 0)) miss = {miss, " ACT"};
-    if (traffic && (n_now == 0)) miss = {miss, " act_now ACT"};
+    if (traffic && (n_next == 0)) miss = {miss, " next-candidate request"};
     if (n_pre == 0) miss = {miss, " PRE"};
     if (traffic && (n_col == 0)) miss = {miss, " column"};
     if (n_ap < min_ap) miss = {miss, " auto-precharge"};
@@ -615,9 +694,9 @@ module tb_bank_env #(
     end else begin
       own_pass++;
     end
-    $display("[%s] phase %-30s policy %0d lag %0d %5d cycles: %5d ACT (%4d act_now) %5d PRE \
+    $display("[%s] phase %-30s policy %0d lag %0d %5d cycles: %5d ACT (%4d next cand.) %5d PRE \
 (%4d policy) %5d column (%4d auto-precharge, %4d row-hit events) %4d maintenance%s, %0d errors",
-             NAME, what, k.policy, st.lag, cycles, n_act, n_now, n_pre, n_pol, n_col, n_ap,
+             NAME, what, k.policy, st.lag, cycles, n_act, n_next, n_pre, n_pol, n_col, n_ap,
              n_rowhit, n_maint, (k.rst_at != 0) ? $sformatf(", reset at %0d", k.rst_at) : "",
              n_fail + tchk_err - f0);
   endtask
@@ -638,6 +717,8 @@ module tb_bank_env #(
     col_gnt = '0;
     nx_cand_valid = '0;
     nx_cand = '0;
+    nx_cand_next_valid = '0;
+    nx_cand_next = '0;
     nx_bank_hit = '0;
     nx_row_issue = '0;
     nx_col_issue = '0;

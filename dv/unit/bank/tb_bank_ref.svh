@@ -6,9 +6,9 @@
 // maintenance commands at the end of the cycle in which they are issued (grant cycle + 2); after
 // an own command granted in g every bound is at least g + 3, except a column after a column. The
 // row-hit lag (HIT_LAG) raises the column and PRE bounds after an ACT. Per rank it keeps the use
-// order of the adaptive policy. It answers, for one cycle, the command each bank must request by
-// the request rule (with rule 1: a grant or maintenance command in flight), act_now, and the
-// expected rank_idle. Configuration sizes are constructor arguments.
+// order of the adaptive policy. It answers, for one cycle, the command each bank must compute by
+// the request rule (with rule 1: a grant or maintenance command in flight) for its request
+// register, and the expected rank_idle. Configuration sizes are constructor arguments.
 class tb_bank_ref;
   localparam int NEVER = -1000000;
 
@@ -129,9 +129,10 @@ class tb_bank_ref;
     return policy == int'(elb_pkg::ELB_PAGE_ADAPTIVE);
   endfunction
 
-  // Eligible for a policy precharge: open (state register), no candidate, no queued hit.
+  // Eligible for a policy precharge (doc/units/bank.rst, "Page policy and idle-bank close"):
+  // open (state register), no candidate, no queued hit, no grant of the bank seen in the cycle.
   function bit eligible(input int b);
-    return open_b[b] && !c_valid[b] && !hit[b];
+    return open_b[b] && !c_valid[b] && !hit[b] && !rgnt[b] && !cgnt[b];
   endfunction
 
   // Adaptive policy: bank b is the least recently used eligible bank of its rank.
@@ -148,7 +149,7 @@ class tb_bank_ref;
 
   // ------------------------------------------------------------------------------------------
   // Request rule in cycle t: the expected command of bank b, NOP for no request; pol is set
-  // for a policy precharge, now for act_now.
+  // for a policy precharge; now: the ACT would also be allowed for a grant in t (information).
   // ------------------------------------------------------------------------------------------
   function elb_pkg::elb_cmd_e expect_cmd(input int b, input int t, output bit pol, output bit now);
     bit col_only;
@@ -180,9 +181,9 @@ class tb_bank_ref;
     return c;
   endfunction
 
-  // Expected rank_idle in cycle t; req_prev: some bank of the rank requested in t - 1. The ACT
-  // of a closed bank is allowed by the condition of act_now: its bound met in t and no grant or
-  // maintenance command of the bank seen in t - 1.
+  // Expected rank_idle in cycle t (doc/units/bank.rst, "Outputs"); req_prev: a request register
+  // of the rank is valid in t. The ACT of a closed bank is allowed for a grant in t: its bound
+  // met in t and no grant or maintenance command of the bank seen in t - 1.
   function bit rank_idle(input int r, input int t, input bit req_prev);
     if (req_prev) return 1'b0;
     for (int k = 0; k < bpr; k++) begin

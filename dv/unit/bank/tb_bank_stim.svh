@@ -51,6 +51,12 @@ class tb_bank_stim;
   int cand_idx[];  // queue index, -1 for none
   bit cand_hit[];
   bit cand_more[];
+  // Next candidate (another queued request, a row hit first), and whether the candidate of a
+  // grant-seen cycle still shows the granted entry
+  int next_idx[];
+  bit next_hit[];
+  bit next_more[];
+  bit stale_show[];
   bit hit_n[];
 
   // Maintenance sequencer
@@ -105,6 +111,10 @@ class tb_bank_stim;
     cand_idx = new[nb];
     cand_hit = new[nb];
     cand_more = new[nb];
+    next_idx = new[nb];
+    next_hit = new[nb];
+    next_more = new[nb];
+    stale_show = new[nb];
     hit_n = new[nb];
     k = '0;
     n_gave_up = 0;
@@ -119,6 +129,10 @@ class tb_bank_stim;
       cand_idx[b] = -1;
       cand_hit[b] = 1'b0;
       cand_more[b] = 1'b0;
+      next_idx[b] = -1;
+      next_hit[b] = 1'b0;
+      next_more[b] = 1'b0;
+      stale_show[b] = 1'b0;
       hit_n[b] = 1'b0;
     end
     ts_ctr = $urandom;
@@ -256,6 +270,21 @@ class tb_bank_stim;
         end
         if (pct(int'(k.hit_flip_pct))) cand_more[b] = !cand_more[b];
       end
+      next_idx[b] = -1;
+      if (cand_idx[b] >= 0) begin
+        for (int j = qn[b] - 1; j >= 0; j--)
+        if ((j != cand_idx[b]) && (q_row[b*QD+j] == sr)) next_idx[b] = j;
+        if (next_idx[b] < 0)
+          for (int j = qn[b] - 1; j >= 0; j--) if (j != cand_idx[b]) next_idx[b] = j;
+      end
+      next_hit[b]  = (next_idx[b] >= 0) && (q_row[b*QD+next_idx[b]] == sr);
+      next_more[b] = 1'b0;
+      if (next_idx[b] >= 0) begin
+        for (int j = 0; j < qn[b]; j++) begin
+          if ((j != next_idx[b]) && (q_row[b*QD+j] == sr)) next_more[b] = 1'b1;
+        end
+      end
+      stale_show[b] = pct(50);
       hit_n[b] = 1'b0;
       for (int j = 0; j < qn[b]; j++) if (q_row[b*QD+j] == sr) hit_n[b] = 1'b1;
       if (pct(int'(k.hit_flip_pct))) hit_n[b] = !hit_n[b];
