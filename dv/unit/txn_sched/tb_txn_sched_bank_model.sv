@@ -1,16 +1,19 @@
 // tb_txn_sched_bank_model: bank machines and command scheduler of the transaction scheduler unit
 // test, in index form. Each bank acts on its candidate (entry index and bits): ACT when closed,
 // PRE when open and the candidate's row-hit bit is 0, a column command (RD/RDA, WR/WRA) when it
-// is 1, with rcd / rp waits; no column decision in the cycle after its own (so no bank gets
-// column grants in consecutive cycles), random stalls and idle precharges. Per cycle one row and
-// one column command are decided (random bank order) and shown one cycle later on the grant
-// registers row_gnt_o / col_gnt_o (the transaction scheduler's row_rd_i / col_rd_i); one cycle
-// after that the issue registers row_issue_o / col_issue_o carry them with the pool-read payload
-// (row_rd_i / col_rd_i of the design: the ACT row, the column request). The model learns the row
-// of its ACT from that pool read. After an ACT it waits until the row-hit bits have seen it (the
-// issue cycle plus one) before it trusts them. Rare rank maintenance in the row slot, through the
-// same two registers: PREA, REF (closed rank) and a maintenance ACT. A column hold
-// (knobs_i.col_hold) stops read columns and write columns beyond a budget.
+// is 1, with rcd / rp waits; a bank decides nothing from its candidate in the cycle its column
+// grant shows, where the candidate may still name the granted entry (doc/units/bank.rst,
+// "Candidate rule"), so it decides again three cycles after a column decision at the earliest;
+// random stalls and idle precharges. Per cycle one row and one column command are decided
+// (random bank order); as the bank machine's request register and the command scheduler's
+// stage 2 do, a decision on the candidate of cycle q shows two cycles later, in q + 2, on the
+// grant registers row_gnt_o / col_gnt_o (the transaction scheduler's row_rd_i / col_rd_i); one
+// cycle after that the issue registers row_issue_o / col_issue_o carry them with the pool-read
+// payload (row_rd_i / col_rd_i of the design: the ACT row, the column request). The model learns
+// the row of its ACT from that pool read. After an ACT it waits until the candidate register
+// has loaded the row-hit bit after the ACT's issue before it trusts it. Rare rank maintenance in
+// the row slot, through the same registers: PREA, REF (closed rank) and a maintenance ACT. A
+// column hold (knobs_i.col_hold) stops read columns and write columns beyond a budget.
 `include "elb_typedefs.svh"
 
 module tb_txn_sched_bank_model #(
@@ -59,6 +62,9 @@ module tb_txn_sched_bank_model #(
   int pre_ok[NB];
   int wr_cols;
   row_issue_t maint_q;  // maintenance command in the grant-register stage
+  row_issue_t maint_d;  // ... in the request-register stage
+  gnt_t row_d;  // decisions in the request-register stage (shown on the grants next cycle)
+  gnt_t col_d;
 
   function automatic row_issue_t row_cmd(input elb_cmd_e c, input int unsigned b, input int row,
                                          input bit maint);
@@ -99,6 +105,9 @@ module tb_txn_sched_bank_model #(
         pre_ok[b] = 0;
       end
       maint_q <= '0;
+      maint_d <= '0;
+      row_d <= '0;
+      col_d <= '0;
       row_gnt_o <= '0;
       col_gnt_o <= '0;
       row_issue_o <= '0;
@@ -174,19 +183,19 @@ module tb_txn_sched_bank_model #(
           if (!open_q[mb] && cyc >= act_ok[mb] && (col_b != int'(mb))) begin
             mi = row_cmd(ELB_CMD_ACT, mb, int'(mb * 37 + ($urandom % 3)), 1'b1);
             open_q[mb] = 1'b1;
-            col_ok[mb] = cyc + 4 + knobs_i.rcd;
-            pre_ok[mb] = cyc + 4 + knobs_i.rcd;
+            col_ok[mb] = cyc + 5 + knobs_i.rcd;
+            pre_ok[mb] = cyc + 5 + knobs_i.rcd;
           end
         end else if (closed && kind == 1) begin
           mi = row_cmd(ELB_CMD_REF, rk * BPR, 0, 1'b1);
           mi.bank = '0;
-          for (int unsigned b = rk * BPR; b < (rk + 1) * BPR; b++) act_ok[b] = cyc + 8;
+          for (int unsigned b = rk * BPR; b < (rk + 1) * BPR; b++) act_ok[b] = cyc + 9;
         end else begin
           mi = row_cmd(ELB_CMD_PREA, rk * BPR, 0, 1'b1);
           for (int unsigned b = rk * BPR; b < (rk + 1) * BPR; b++) begin
             if (int'(b) == col_b) col_b = -1;
             open_q[b] = 1'b0;
-            act_ok[b] = cyc + 1 + knobs_i.rp;
+            act_ok[b] = cyc + 2 + knobs_i.rp;
           end
         end
         row_b = -1;
@@ -195,15 +204,16 @@ module tb_txn_sched_bank_model #(
         if (want[row_b] == W_ACT) begin
           rg = gnt(ELB_CMD_ACT, row_b, cand_i[row_b]);
           open_q[row_b] = 1'b1;
-          // The row-hit bits see the ACT at the end of its issue cycle (cyc + 2).
-          col_ok[row_b] = cyc + 3 + knobs_i.rcd;
-          pre_ok[row_b] = cyc + 3 + knobs_i.rcd;
+          // The row-hit bits see the ACT at the end of its issue cycle (cyc + 3); the candidate
+          // register shows the bit from cyc + 4.
+          col_ok[row_b] = cyc + 4 + knobs_i.rcd;
+          pre_ok[row_b] = cyc + 4 + knobs_i.rcd;
         end else begin
           rg = gnt(ELB_CMD_PRE, row_b, cand_i[row_b]);
           rg.write = 1'b0;
           rg.entry = '0;
           open_q[row_b] = 1'b0;
-          act_ok[row_b] = cyc + 1 + knobs_i.rp;
+          act_ok[row_b] = cyc + 2 + knobs_i.rp;
         end
       end
       if (col_b >= 0) begin
@@ -212,16 +222,19 @@ module tb_txn_sched_bank_model #(
         ap = chance(knobs_i.ap_pct);
         if (cand_i[col_b].write) cg = gnt(ap ? ELB_CMD_WRA : ELB_CMD_WR, col_b, cand_i[col_b]);
         else cg = gnt(ap ? ELB_CMD_RDA : ELB_CMD_RD, col_b, cand_i[col_b]);
-        col_ok[col_b] = cyc + 2;
-        pre_ok[col_b] = cyc + 3;
+        col_ok[col_b] = cyc + 3;
+        pre_ok[col_b] = cyc + 4;
         if (ap) begin
           open_q[col_b] = 1'b0;
-          act_ok[col_b] = cyc + 3 + knobs_i.rp;
+          act_ok[col_b] = cyc + 4 + knobs_i.rp;
         end
       end
-      row_gnt_o <= rg;
-      col_gnt_o <= cg;
-      maint_q   <= mi;
+      row_d     <= rg;
+      col_d     <= cg;
+      maint_d   <= mi;
+      row_gnt_o <= row_d;
+      col_gnt_o <= col_d;
+      maint_q   <= maint_d;
       cyc = cyc + 1;
     end
   end

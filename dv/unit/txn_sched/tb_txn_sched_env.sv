@@ -4,8 +4,9 @@
 // with the read reserve, same-address ordering with and without forwarding, watermark drain, the
 // two watermark boundaries, drain runs limited by MAX_WRITES and by RD_WAIT, promotion / write
 // aging / write timeout with a reset in traffic, source grouping with small caps, drain requests
-// in grouping mode, light load (fast path), and the column supply rate of two banks with queued
-// row hits.
+// in grouping mode, light load (fast path), and the column supply rate of three banks with
+// queued row hits (doc/units/txn.rst, timing rule 2: one column command per bank every 3 core
+// cycles with the bank machines' registered requests, one per core cycle over three banks).
 // Each phase starts from a reset and ends by serving every queued request. A watchdog fails a
 // phase whose queued requests stop retiring.
 `include "elb_typedefs.svh"
@@ -290,7 +291,7 @@ module tb_txn_sched_env #(
 
   // ------------------------------------------------------------------------------------------
   // Column supply rate: per bank, the distance between consecutive column commands while the
-  // rate phase runs with greedy command grants.
+  // rate phase runs with greedy command grants (RATE_GAP, timing rule 2).
   // ------------------------------------------------------------------------------------------
   bit rate_on;
   int last_col[NB];
@@ -298,8 +299,10 @@ module tb_txn_sched_env #(
   int unsigned rate_gaps_bad;
   int rate_first;
   int rate_last;
-  int rate_b[2];
-  int rate_b_first[2];
+  localparam int RATE_NB = 3;
+  localparam int RATE_GAP = 3;
+  int rate_b[RATE_NB];
+  int rate_b_first[RATE_NB];
 
   always @(posedge clk) begin
     if (rst_n && rate_on && row_issue.valid && $test$plusargs("TXN_DEBUG")) begin
@@ -313,8 +316,10 @@ module tb_txn_sched_env #(
       int b;
       b = (int'(col_issue.req.addr.rank) * CFG.num_bg + int'(col_issue.req.addr.bg)) * BPG +
           int'(col_issue.req.addr.ba);
-      if (last_col[b] < 0) rate_b_first[(b==rate_b[0])?0 : 1] = cycle;
-      if (last_col[b] >= 0 && (cycle - last_col[b]) != 2) begin
+      if (last_col[b] < 0) begin
+        for (int i = 0; i < RATE_NB; i++) if (b == rate_b[i]) rate_b_first[i] = cycle;
+      end
+      if (last_col[b] >= 0 && (cycle - last_col[b]) != RATE_GAP) begin
         rate_gaps_bad++;
         $display("[%s] ERROR cycle %0d: rate: bank %0d column %0d cycles after its previous one",
                  NAME, cycle, b, cycle - last_col[b]);
@@ -450,23 +455,23 @@ cycles",
   endtask
 
   task automatic rate_phase();
-    int b0;
-    int b1;
     int unsigned n;
+    bit ok;
     knobs = base_knobs();
     csr = base_csr();
-    b0 = int'($urandom % BPG);
-    b1 = BPG + int'($urandom % BPG);
+    // Three banks: bank groups 0, 1 and 2 (with two bank groups, a second bank of group 0).
+    rate_b[0] = int'($urandom % BPG);
+    rate_b[1] = BPG + int'($urandom % BPG);
+    rate_b[2] = (CFG.num_bg > 2) ? 2 * BPG + int'($urandom % BPG) : (rate_b[0] + 1) % BPG;
     knobs.bank_mask = '0;
-    knobs.bank_mask[b0] = 1'b1;
-    knobs.bank_mask[b1] = 1'b1;
+    for (int i = 0; i < RATE_NB; i++) knobs.bank_mask[rate_b[i]] = 1'b1;
     knobs.wr_pct = 0;
     knobs.rd_pct = 100;
     knobs.hp_pct = 0;
     knobs.cls3_pct = 0;
     knobs.nrows = 1;
     knobs.ncols = 16;
-    n = (RN > 40) ? 40 : RN;
+    n = (RN > 48) ? 48 : RN;
     knobs.max_ins = n;
     knobs.hold_cycles = 80;
     knobs.greedy = 1;
@@ -475,10 +480,7 @@ cycles",
     knobs.idle_pre_pct = 0;
     knobs.prea_pct = 0;
     for (int b = 0; b < NB; b++) last_col[b] = -1;
-    rate_b[0] = b0;
-    rate_b[1] = b1;
-    rate_b_first[0] = -1;
-    rate_b_first[1] = -1;
+    for (int i = 0; i < RATE_NB; i++) rate_b_first[i] = -1;
     rate_cols = 0;
     rate_gaps_bad = 0;
     rate_first = -1;
@@ -486,18 +488,17 @@ cycles",
     rate_on = 1'b1;
     run_phase("column rate", 120, 1'b0);
     rate_on = 1'b0;
-    // Both banks start within a cycle of each other (their ACTs take consecutive row slots) and
-    // then each gets a column every second cycle, so together one column per cycle.
-    if (rate_cols == n && rate_gaps_bad == 0 && rate_b_first[0] >= 0 && rate_b_first[1] >= 0 &&
-        rate_b_first[0] <= rate_first + 1 && rate_b_first[1] <= rate_first + 1) begin
-      own_pass++;
-    end else begin
-      own_fail++;
-    end
-    $display("[%s] rate: %0d columns of two banks in %0d cycles (expected %0d), first columns \
-in %0d and %0d, %0d gaps other than 2 cycles",
-             NAME, rate_cols, rate_last - rate_first + 1, n, rate_b_first[0], rate_b_first[1],
-             rate_gaps_bad);
+    // The banks start within two cycles of each other (their ACTs take consecutive row slots)
+    // and then each gets a column every RATE_GAP cycles, so together one column per cycle.
+    ok = (rate_cols == n) && (rate_gaps_bad == 0);
+    for (int i = 0; i < RATE_NB; i++)
+      ok &= (rate_b_first[i] >= 0) && (rate_b_first[i] <= rate_first + RATE_NB - 1);
+    if (ok) own_pass++;
+    else own_fail++;
+    $display("[%s] rate: %0d columns of %0d banks in %0d cycles (expected %0d), first columns \
+in %0d, %0d and %0d, %0d gaps other than %0d cycles",
+             NAME, rate_cols, RATE_NB, rate_last - rate_first + 1, n, rate_b_first[0],
+             rate_b_first[1], rate_b_first[2], rate_gaps_bad, RATE_GAP);
   endtask
 
   initial begin

@@ -7,11 +7,14 @@
 // last-served source and the grouping run, a DRAM image of write tokens and the write-slot
 // owners. Each cycle it checks the exact outputs (free count, readies, empty, snoop, bank_hit_o,
 // rank_pend_o, status, cap_hit_o, timeout pulses, forwarding handshake, the pool reads of the
-// grants), every shown candidate (a valid entry of its bank and pool, its bits row_hit, hp,
-// more_hits and grp read live, no dependency, never the entry retired in that cycle, insertion
-// timing, the grouping-cap hide) and, when a bank's inputs have been stable long enough for the
-// stated pipeline depth, that the candidate is the model's choice by the pick levels under the
-// read/write rules; in the cycle of a column grant, that the bank shows its next candidate. The
+// grants), every shown candidate (doc/units/txn.rst, "Candidates": a register; a valid entry of
+// its bank and pool, the age key, its fields as loaded at the end of the cycle before: row_hit
+// after that cycle's events, hp, more_hits and grp from the state of that cycle, no dependency,
+// never an entry retired in the cycle before, insertion timing with the fast-path hold, the
+// grouping-cap hide decided at the load) and, when a bank's inputs have been stable long enough
+// for the stated pipeline depth, that the candidate is the model's choice by the pick levels
+// under the read/write rules; after a column grant, that the bank shows the next entry W2 in
+// the two following cycles (timing rule 2). The
 // drain runs are checked against their start and end rules (watermarks, writes per run, read
 // wait, the hold after a limit). Column grants (col_rd_i) retire entries and are checked for
 // data order: a read returns the token of the youngest earlier write of its address; a column
@@ -89,9 +92,13 @@ module tb_txn_sched_sb #(
   localparam int unsigned ROW_W = CFG.row_w;
   localparam int unsigned GHIST = 8;
   localparam int unsigned BHIST = 4;
-  // A change of a bank's state shows in its candidate at most 3 cycles after the event cycle,
-  // that is in the third cycle in which the model holds the new state.
-  localparam int unsigned PICK_WIN = 3;
+  // A change of a bank's state shows in its candidate at most 4 cycles after the event cycle,
+  // that is in the fourth cycle in which the model holds the new state (doc/units/txn.rst,
+  // timing rule 5).
+  localparam int unsigned PICK_WIN = 4;
+  // Low bits of the insertion stamp that the candidate's age key leaves at 0 (doc/units/txn.rst,
+  // "Age key").
+  localparam int unsigned AGE_LSB = 4;
   localparam int unsigned MAX_MSG = 40;
 
   // Dependency kinds of a read.
@@ -172,6 +179,8 @@ module tb_txn_sched_sb #(
   bit hold_on;
   bit exp_cap_hit;
   bit oth_prev[NB];  // another source than the last-served one had an eligible entry last cycle
+  bit oth_h2[NB];  // ... two cycles before
+  bit oth_h3[NB];  // ... three cycles before
   bit drain_now;
   bit re_now;
   bit we_now;
@@ -232,6 +241,29 @@ module tb_txn_sched_sb #(
   int unsigned c_hold;
   int unsigned c_prd;
   int unsigned c_hide;
+  int unsigned c_gshow;  // candidates still showing the entry granted in their cycle
+
+  // Loaded-field snapshot of the cycle before (the candidate register is loaded at the end of a
+  // cycle with that cycle's state; doc/units/txn.rst, "Candidates"): per entry grp and the
+  // grouping-cap hide, per write the urgency, per bank the queued row hits (saturated at 3, less
+  // a retiring hit; lo without, hi with reads on fwd_o whose write has retired).
+  bit sn_grp_r[RN];
+  bit sn_grp_w[WN];
+  bit sn_hide_r[RN];
+  bit sn_hide_w[WN];
+  bit sn_urg_w[WN];
+  int sn_cnt_lo[NB];
+  int sn_cnt_hi[NB];
+  bit sn_ok;  // the snapshot was taken in the cycle before
+  // Open-row table events per bank: the last cycle with one (fast-path hold, timing rule 3).
+  int orev_c[NB];
+  // Column grants per bank: the last cycle; the next-entry check of timing rule 2.
+  int lastcol_c[NB];
+  bit rt_v[NB];
+  int rt_g[NB];
+  int rt_pool[NB];
+  int rt_idx[NB];
+  int rt_nx[NB];
 
   // ------------------------------------------------------------------------------------------
   // Helpers
@@ -504,37 +536,11 @@ module tb_txn_sched_sb #(
     g_hist[0][2] = we_now;
   endfunction
 
-  // Next candidate W2 of bank b when W1 is entry w1 of the pool. In grouping mode it looks ahead
-  // one grant: W1's source taken as served; a run that goes on takes the oldest eligible row hit
-  // of that source, a capped bank that of another source; with none (or prio entries in the
-  // bank) W2 is the best other entry by the levels.
+  // Next entry W2 of bank b when W1 is entry w1 of the pool: the second entry of the bank in the
+  // pick order, with no look-ahead over the grouping state (doc/units/txn.rst, "Pick", "Next
+  // entry W2").
   function automatic int next_cand(input int pool, input int b, input int w1);
-    int run1;
-    int best;
-    bit cont;
-    if (!grp_on()) return next_best(pool, b, w1);
-    for (int i = 0; i < ((pool == 0) ? RN : WN); i++) begin
-      if (((pool == 0) ? (r_el[i] && r_b[i] == b) : (w_el[i] && w_b[i] == b)) && prio_of(pool, i))
-        return next_best(pool, b, w1);
-    end
-    run1 = ls_src(b, pool, (pool == 0) ? r_port[w1] : w_port[w1],
-                  (pool == 0) ? r_id[w1] : w_id[w1]) ? run_b[b] + 1 : 1;
-    cont = (run1 < int'(csr_i.sched.group_cap));
-    best = -1;
-    for (int i = 0; i < ((pool == 0) ? RN : WN); i++) begin
-      bit el;
-      bit sm;
-      int ins;
-      el = (pool == 0) ? (r_el[i] && r_b[i] == b && r_hit[i]) : (w_el[i] && w_b[i] == b && w_hit[i]);
-      if (!el || i == w1) continue;
-      sm = (pool == 0) ? (r_port[i] == r_port[w1] && r_id[i] == r_id[w1]) :
-          (w_port[i] == w_port[w1] && w_id[i] == w_id[w1]);
-      if (sm != cont) continue;
-      ins = (pool == 0) ? r_ins[i] : w_ins[i];
-      if (best < 0 || ins < ((pool == 0) ? r_ins[best] : w_ins[best])) best = i;
-    end
-    if (best < 0) return next_best(pool, b, w1);
-    return best;
+    return next_best(pool, b, w1);
   endfunction
 
   // The best eligible entry of a pool in bank b by the pick levels, other than skip; -1 if none.
@@ -658,22 +664,26 @@ hit %0d", NAME,
     for (int i = 0; i < GHIST; i++) g_hist[i] = 3'b000;
     for (int b = 0; b < NB; b++) begin
       for (int i = 0; i < BHIST; i++) b_sig[b][i] = longint'(i);
-      exp_pool[b] = -1;
-      exp_idx[b]  = -1;
-      nxt_idx[b]  = -1;
-      prev_nxt[b] = -1;
-      ob_open[b]  = 1'b0;
-      ob_row[b]   = 0;
-      ls_v[b]     = 1'b0;
-      ls_pool[b]  = 0;
-      ls_port[b]  = 0;
-      ls_id[b]    = 0;
-      run_b[b]    = 0;
+      exp_pool[b]  = -1;
+      exp_idx[b]   = -1;
+      nxt_idx[b]   = -1;
+      prev_nxt[b]  = -1;
+      ob_open[b]   = 1'b0;
+      ob_row[b]    = 0;
+      ls_v[b]      = 1'b0;
+      ls_pool[b]   = 0;
+      ls_port[b]   = 0;
+      ls_id[b]     = 0;
+      run_b[b]     = 0;
+      orev_c[b]    = -100;
+      lastcol_c[b] = -100;
+      rt_v[b]      = 1'b0;
     end
+    sn_ok = 1'b0;
     prev_w_ins = 1'b0;
     fwd_prev_v = 1'b0;
     fwd_prev_x = 1'b0;
-    fwd_load   = -1;
+    fwd_load = -1;
     tmo_lo.delete();
     tmo_hi.delete();
     tmo_ret.delete();
@@ -692,6 +702,7 @@ hit %0d", NAME,
     {c_rfull, c_wfull, c_res} = '0;
     {c_wmd, c_drq, c_opp, c_hpr, c_hitr, c_mh2} = '0;
     {c_grp, c_capev, c_runs, c_mwr, c_rdw, c_hold, c_prd, c_hide} = '0;
+    c_gshow = 0;
     model_reset();
   end
 
@@ -799,16 +810,19 @@ hit %0d", NAME,
       int pool;
       int age;
       bit ins_stage;
+      bit fast_load;
       bit exp_hit;
       bit exp_hp;
+      int key;
       if (!cand_valid_i[b]) continue;
       c = cand_i[b];
       idx = int'(c.entry);
       pool = int'(c.write);
       c_cand++;
+      // Timing rule 1: in the cycle of its column grant the candidate may still show the granted
+      // entry (the bank machine ignores it); from the next cycle it never does.
       if (retiring(pool, idx)) begin
-        fail($sformatf("bank %0d shows %s in the cycle of its column grant", b, ent_str(pool, idx)
-             ));
+        c_gshow++;
         continue;
       end
       if ((pool == 0) ? (idx >= RN || !r_v[idx]) : (idx >= WN || !w_v[idx])) begin
@@ -817,21 +831,25 @@ hit %0d", NAME,
       end
       age = cyc - ((pool == 0) ? r_ins[idx] : w_ins[idx]);
       ins_stage = (age == 1);
-      check(
-          ((pool == 0) ? r_b[idx] : w_b[idx]) == b &&
-            c.ts == TS_W'((pool == 0) ? r_ins[idx] : w_ins[idx]),
-          $sformatf(
-          "bank %0d %s: bank %0d, ts %0d, model ts %0d",
-          b,
-          ent_str(
-              pool, idx
-          ),
-          (pool == 0) ? r_b[idx] : w_b[idx],
-          c.ts,
-          TS_W'((pool == 0) ? r_ins[idx] : w_ins[idx])
-          ));
-      // Bits read live: the row-hit bit (the open-row table's answer in the insertion stage),
-      // more_hits, grp; hp with the age monitors' one-cycle window.
+      // Fast-path load (k + 1) or hold (k + 2, k + 3) of an entry inserted into an empty bank.
+      fast_load = (age >= 1) && (age <= 3) && ((pool == 0) ? (r_fast[idx] && r_adm[idx] != ADM_NO)
+                                                           : (w_fast[idx] && w_adm[idx] != ADM_NO));
+      key = ((pool == 0) ? r_ins[idx] : w_ins[idx]) & ~((1 << AGE_LSB) - 1);
+      check(((pool == 0) ? r_b[idx] : w_b[idx]) == b && c.ts == TS_W'(key), $sformatf(
+            "bank %0d %s: bank %0d, age key %0h, model %0h (insertion stamp %0h, low %0d bits 0)",
+            b,
+            ent_str(
+                pool, idx
+            ),
+            (pool == 0) ? r_b[idx] : w_b[idx],
+            c.ts,
+            TS_W'(key),
+            TS_W'((pool == 0) ? r_ins[idx] : w_ins[idx]),
+            AGE_LSB
+            ));
+      // row_hit: the entry's bit after the events of the load cycle (its value now); for the
+      // fast path the open-row table's answer after the events of the insertion cycle, kept by
+      // the hold (an open-row event of the bank hides the held candidate instead).
       if (ins_stage) begin
         automatic elb_dram_addr_t a = (pool == 0) ? r_a[idx] : w_a[idx];
         exp_hit = ob_open[b] && (ob_row[b] == int'(a.row));
@@ -841,49 +859,61 @@ hit %0d", NAME,
       check(c.row_hit == exp_hit, $sformatf(
             "bank %0d %s row_hit %0d, model %0d", b, ent_str(pool, idx), c.row_hit, exp_hit));
       c_hit++;
-      // A read still on fwd_o whose write has retired may count as a hit or not.
-      if (!(c.more_hits && !ins_stage && fgone_hit(b, pool, idx))) begin
-        check(c.more_hits == (!ins_stage && more_hits_of(b, pool, idx)), $sformatf(
-              "bank %0d %s more_hits %0d, model %0d",
+      // more_hits and grp: 0 for a fast-path load; else from the state of the load cycle (the
+      // bank's queued row hits, saturated at 3, less a retiring hit, exceed the entry's own
+      // row_hit; grp = row hit, same source and mode run).
+      if (fast_load || !sn_ok) begin
+        if (fast_load) begin
+          check(!c.more_hits && !c.grp, $sformatf(
+                "bank %0d %s fast-path candidate with more_hits %0d grp %0d",
+                b,
+                ent_str(
+                    pool, idx
+                ),
+                c.more_hits,
+                c.grp
+                ));
+        end
+      end else begin
+        automatic bit m_lo = (sn_cnt_lo[b] > int'(c.row_hit));
+        automatic bit m_hi = (sn_cnt_hi[b] > int'(c.row_hit));
+        automatic bit eg = (pool == 0) ? sn_grp_r[idx] : sn_grp_w[idx];
+        check(c.more_hits == m_lo || c.more_hits == m_hi, $sformatf(
+              "bank %0d %s more_hits %0d, model %0d (queued row hits at the load %0d)",
               b,
               ent_str(
                   pool, idx
               ),
               c.more_hits,
-              !ins_stage && more_hits_of(
-                  b, pool, idx
-              )
+              m_lo,
+              sn_cnt_lo[b]
               ));
-        if (c.more_hits != (!ins_stage && more_hits_of(b, pool, idx))) dump_state();
-      end
-      c_mh++;
-      if (!ins_stage) begin
-        automatic bit eg = grp_on() && !capped(b) && exp_hit && same_of(pool, idx);
-        check(c.grp == eg, $sformatf(
-              "bank %0d %s grp %0d, model %0d (run %0d same %0d)",
+        if (!(c.more_hits == m_lo || c.more_hits == m_hi)) dump_state();
+        c_mh++;
+        check(c.grp == eg || (c.grp == (eg && c.row_hit)), $sformatf(
+              "bank %0d %s grp %0d, model %0d at the load (run %0d)",
               b,
               ent_str(
                   pool, idx
               ),
               c.grp,
               eg,
-              run_b[b],
-              same_of(
-                  pool, idx
-              )
+              run_b[b]
               ));
-        if (eg) c_grp++;
+        if (c.grp) c_grp++;
       end
       if (pool == 0) begin
         check(r_dep[idx] == DEP_NONE, $sformatf("bank %0d shows read %0d with a RAW dependency \
 (kind %0d on write %0d)", b, idx, r_dep[idx], r_depw[idx]));
+        // hp: the class, or the promotion flag, which reaches cand.hp in the second cycle after
+        // it is set (doc/units/txn.rst, "Age monitors").
         if (c.hp && !r_hpc[idx]) begin
-          check((pthr() != 0) && (age >= pthr() + 1), $sformatf(
+          check(!fast_load && (pthr() != 0) && (age >= pthr() + 2), $sformatf(
                 "bank %0d read %0d hp at age %0d (threshold %0d)", b, idx, age, pthr()));
           c_promo++;
         end
         if (!c.hp) begin
-          check(!r_hpc[idx] && !((pthr() != 0) && (age >= pthr() + 2)), $sformatf(
+          check(!r_hpc[idx] && !((pthr() != 0) && (age >= pthr() + 3)), $sformatf(
                 "bank %0d read %0d not hp at age %0d (class high %0d, threshold %0d)",
                 b,
                 idx,
@@ -892,8 +922,8 @@ hit %0d", NAME,
                 pthr()
                 ));
         end
-        if (age < 4) begin
-          check(r_fast[idx] && (age >= 1) && (age == 3 || r_adm[idx] != ADM_NO), $sformatf(
+        if (age < 5) begin
+          check(r_fast[idx] && (age >= 1) && (age == 4 || r_adm[idx] != ADM_NO), $sformatf(
                 "bank %0d shows read %0d %0d cycles after its insertion (empty bank %0d)",
                 b,
                 idx,
@@ -909,13 +939,20 @@ hit %0d", NAME,
               w_waw[idx],
               w_held[idx]
               ));
-        exp_hp = w_urgent(idx);
-        if (c.hp != exp_hp && !(c.hp && !w_urg[idx] && pthr() != 0 && age >= pthr() + 1)) begin
+        // hp of a write: 0 for a fast-path load, else the urgency of the load cycle.
+        exp_hp = fast_load ? 1'b0 : (sn_ok ? sn_urg_w[idx] : w_urgent(idx));
+        if (c.hp != exp_hp && !(c.hp && !fast_load && pthr() != 0 && age >= pthr() + 2)) begin
           fail($sformatf(
-               "bank %0d write %0d hp %0d, model urgent %0d (age %0d)", b, idx, c.hp, exp_hp, age));
+               "bank %0d write %0d hp %0d, model urgent %0d at the load (age %0d)",
+               b,
+               idx,
+               c.hp,
+               exp_hp,
+               age
+               ));
         end
-        if (age < 4) begin
-          check(w_fast[idx] && (age >= 1) && (age == 3 || w_adm[idx] != ADM_NO), $sformatf(
+        if (age < 5) begin
+          check(w_fast[idx] && (age >= 1) && (age == 4 || w_adm[idx] != ADM_NO), $sformatf(
                 "bank %0d shows write %0d %0d cycles after its insertion (empty bank %0d)",
                 b,
                 idx,
@@ -924,10 +961,10 @@ hit %0d", NAME,
                 ));
         end
       end
-      // Grouping cap (timing rule 6): the shown entry must be hidden.
-      if (!ins_stage && must_hide(b, pool, idx)) begin
+      // Grouping cap (timing rule 6), decided at the load from the state of the load cycle.
+      if (!fast_load && sn_ok && ((pool == 0) ? sn_hide_r[idx] : sn_hide_w[idx])) begin
         fail($sformatf(
-             "bank %0d shows %s against the grouping cap %0d (run %0d)",
+             "bank %0d shows %s against the grouping cap %0d (run %0d at the load)",
              b,
              ent_str(
                  pool, idx
@@ -939,7 +976,55 @@ hit %0d", NAME,
     end
   endtask
 
-  // Timing rule 6: entry idx of the pool, shown in bank b in this cycle, is to be hidden.
+  // Snapshot of the loaded fields for the check of the next cycle (state of this cycle).
+  task automatic snapshot();
+    for (int b = 0; b < NB; b++) begin
+      sn_cnt_lo[b] = 0;
+      sn_cnt_hi[b] = 0;
+    end
+    for (int r = 0; r < RN; r++) begin
+      sn_grp_r[r]  = 1'b0;
+      sn_hide_r[r] = 1'b0;
+      if (!r_v[r]) continue;
+      if (r_hit[r] && r_dep[r] != DEP_FWD) sn_cnt_lo[r_b[r]]++;
+      if (r_hit[r] && (r_dep[r] != DEP_FWD || r_fgone[r])) sn_cnt_hi[r_b[r]]++;
+      sn_grp_r[r]  = grp_on() && !capped(r_b[r]) && r_hit[r] && same_of(0, r);
+      sn_hide_r[r] = must_hide(r_b[r], 0, r);
+    end
+    for (int w = 0; w < WN; w++) begin
+      sn_grp_w[w]  = 1'b0;
+      sn_hide_w[w] = 1'b0;
+      sn_urg_w[w]  = 1'b0;
+      if (!w_v[w]) continue;
+      if (w_hit[w]) begin
+        sn_cnt_lo[w_b[w]]++;
+        sn_cnt_hi[w_b[w]]++;
+      end
+      sn_grp_w[w]  = grp_on() && !capped(w_b[w]) && w_hit[w] && same_of(1, w);
+      sn_hide_w[w] = must_hide(w_b[w], 1, w);
+      sn_urg_w[w]  = w_urgent(w);
+    end
+    for (int b = 0; b < NB; b++) begin
+      if (sn_cnt_lo[b] > 3) sn_cnt_lo[b] = 3;
+      if (sn_cnt_hi[b] > 3) sn_cnt_hi[b] = 3;
+    end
+    if (col_retire()) begin
+      automatic int cb = int'(col_rd_i.bank);
+      automatic
+      bit
+      rh = (int'(col_rd_i.write) == 0) ?
+          (int'(col_rd_i.entry) < RN && r_hit[col_rd_i.entry]) :
+          (int'(col_rd_i.entry) < WN && w_hit[col_rd_i.entry]);
+      if (rh && cb < NB) begin
+        if (sn_cnt_lo[cb] > 0) sn_cnt_lo[cb]--;
+        if (sn_cnt_hi[cb] > 0) sn_cnt_hi[cb]--;
+      end
+    end
+    sn_ok = 1'b1;
+  endtask
+
+  // Timing rule 6: entry idx of the pool, if loaded into bank b's candidate register at the end
+  // of this cycle, is to be hidden.
   function automatic bit must_hide(input int b, input int pool, input int idx);
     int cap;
     cap = int'(csr_i.sched.group_cap);
@@ -951,25 +1036,11 @@ hit %0d", NAME,
       // The grant continues the run: the run counted after it.
       return same_of(pool, idx) && other_src_eligible(pool, b) && (run_b[b] + 1 >= cap);
     end
-    // A grant of another source G: with a cap of 1, an entry of G while another source than G
-    // has an entry of the granted pool queued in the bank.
-    if (cap != 1 || pool != int'(col_rd_i.write) || !is_grant_src(pool, idx)) return 1'b0;
-    if (pool == 0) begin
-      for (int r = 0; r < RN; r++) begin
-        if (r_v[r] && r_b[r] == b && !retiring(
-                0, r
-            ) && r_ins[r] != cyc - 1 && r_dep[r] != DEP_FWD && !is_grant_src(
-                0, r
-            ))
-          return 1'b1;
-      end
-    end else begin
-      for (int w = 0; w < WN; w++) begin
-        if (w_v[w] && w_b[w] == b && !retiring(1, w) && w_ins[w] != cyc - 1 && !is_grant_src(1, w))
-          return 1'b1;
-      end
-    end
-    return 1'b0;
+    // A grant of another source G with a cap of 1: the entry is hidden when it is not of the
+    // bank's last-served source before the grant (it may be of G; doc/units/txn.rst, timing
+    // rule 6, third case).
+    if (cap != 1) return 1'b0;
+    return !same_of(pool, idx);
   endfunction
 
   // Entry idx of the pool has the source of this cycle's column grant.
@@ -995,7 +1066,10 @@ hit %0d", NAME,
     if (cyc < int'(GHIST) + 2 || !g_stable(0, 6)) return;
     for (int b = 0; b < NB; b++) begin
       if (!b_stable(b)) continue;
+      // In the grant cycle and the two after it the register shows the granted entry or W2
+      // (timing rules 1 and 2), checked by check_timing.
       if (col_retire() && int'(col_rd_i.bank) == b) continue;
+      if (cyc - lastcol_c[b] <= 2) continue;
       c_pick++;
       if (exp_pool[b] < 0) begin
         check(!cand_valid_i[b], $sformatf(
@@ -1070,10 +1144,27 @@ cap %0d mode %0d)",
           check(!(cand_valid_i[b] && !cand_i[b].write && int'(cand_i[b].entry) == r), $sformatf(
                 "fast path: read %0d shown in bank %0d against the read/write rule", r, b));
         end
-      end else if (r_ins[r] == cyc - 2 && r_adm[r] == ADM_YES && !retiring(0, r)) begin
+      end else if ((r_ins[r] == cyc - 2 || r_ins[r] == cyc - 3) && r_adm[r] == ADM_YES && !retiring(
+              0, r
+          )) begin
+        // Fast-path hold in k + 2 and k + 3, hidden after an open-row event of the bank in
+        // k + 1 or k + 2 (timing rule 3).
         c_fast++;
-        check(cand_valid_i[b] && !cand_i[b].write && int'(cand_i[b].entry) == r, $sformatf(
-              "fast path: read %0d is not kept as bank %0d candidate in k + 2", r, b));
+        if (orev_c[b] >= r_ins[r] + 1) begin
+          check(!cand_valid_i[b], $sformatf(
+                "fast path: read %0d held in bank %0d after an open-row event in cycle %0d",
+                r,
+                b,
+                orev_c[b]
+                ));
+        end else begin
+          check(cand_valid_i[b] && !cand_i[b].write && int'(cand_i[b].entry) == r, $sformatf(
+                "fast path: read %0d is not kept as bank %0d candidate in k + %0d",
+                r,
+                b,
+                cyc - r_ins[r]
+                ));
+        end
       end
     end
     for (int w = 0; w < WN; w++) begin
@@ -1099,15 +1190,62 @@ cap %0d mode %0d)",
           check(!(cand_valid_i[b] && cand_i[b].write && int'(cand_i[b].entry) == w), $sformatf(
                 "fast path: write %0d shown in bank %0d against the read/write rule", w, b));
         end
-      end else if (w_ins[w] == cyc - 2 && w_adm[w] == ADM_YES && !retiring(1, w)) begin
+      end else if ((w_ins[w] == cyc - 2 || w_ins[w] == cyc - 3) && w_adm[w] == ADM_YES && !retiring(
+              1, w
+          )) begin
         c_fast++;
-        check(cand_valid_i[b] && cand_i[b].write && int'(cand_i[b].entry) == w, $sformatf(
-              "fast path: write %0d is not kept as bank %0d candidate in k + 2", w, b));
+        if (orev_c[b] >= w_ins[w] + 1) begin
+          check(!cand_valid_i[b], $sformatf(
+                "fast path: write %0d held in bank %0d after an open-row event in cycle %0d",
+                w,
+                b,
+                orev_c[b]
+                ));
+        end else begin
+          check(cand_valid_i[b] && cand_i[b].write && int'(cand_i[b].entry) == w, $sformatf(
+                "fast path: write %0d is not kept as bank %0d candidate in k + %0d",
+                w,
+                b,
+                cyc - w_ins[w]
+                ));
+        end
       end
     end
-    // Rate: the column grant of this cycle retires the entry the bank showed in the cycle
-    // before; with the bank stable before the grant, the bank shows the model's next candidate
-    // of that cycle now (C2 moves up), unless the grouping cap hides it.
+    // Rate (timing rule 2): after a column grant in g of the entry the bank showed, with the
+    // bank stable before the grant, the bank shows the model's next entry W2 of that state in
+    // g + 1 and g + 2 (unless the grouping cap hides it, or it is granted in g + 2).
+    for (int b = 0; b < NB; b++) begin
+      if (!rt_v[b]) continue;
+      if (cyc > rt_g[b] + 2) begin
+        rt_v[b] = 1'b0;
+        continue;
+      end
+      if (retiring(rt_pool[b], rt_nx[b])) continue;
+      c_rule2++;
+      if (cand_valid_i[b] && int'(cand_i[b].write) == rt_pool[b] &&
+          int'(cand_i[b].entry) == rt_nx[b]) begin
+        c_mh2++;
+      end else if (grp_on() && !cand_valid_i[b]) begin
+        c_hide++;  // the cap may hide W2 at its load (timing rule 6)
+      end else begin
+        fail($sformatf(
+             "bank %0d in g + %0d after the grant of %s: shows %s, expected the next entry %s",
+             b,
+             cyc - rt_g[b],
+             ent_str(
+                 rt_pool[b], rt_idx[b]
+             ),
+             cand_valid_i[b] ? ent_str(
+                 int'(cand_i[b].write), int'(cand_i[b].entry)
+             ) : "none",
+             ent_str(
+                 rt_pool[b], rt_nx[b]
+             )
+             ));
+        dump_state();
+        rt_v[b] = 1'b0;
+      end
+    end
     if (col_retire() && cyc >= int'(GHIST) + 2 && g_stable(1, 6)) begin
       int b;
       int pool;
@@ -1121,48 +1259,12 @@ cap %0d mode %0d)",
               b
           ) && prev_pool[b] == pool && prev_idx[b] == idx && nx >= 0 && !age_flag_open(
               b
-          )) begin
-        c_rule2++;
-        if (!grp_on()) begin
-          // FR-FCFS: exactly the model's next candidate.
-          check(cand_valid_i[b] && int'(cand_i[b].write) == pool && int'(cand_i[b].entry) == nx,
-                $sformatf(
-                "bank %0d in the grant cycle of %s: shows %s, expected the next \
-candidate %s",
-                b,
-                ent_str(
-                    pool, idx
-                ),
-                cand_valid_i[b] ? ent_str(
-                    int'(cand_i[b].write), int'(cand_i[b].entry)
-                ) : "none",
-                ent_str(
-                    pool, nx
-                )
-                ));
-          if (!(cand_valid_i[b] && int'(cand_i[b].entry) == nx)) dump_state();
-          else c_mh2++;
-        end else if (cand_valid_i[b]) begin
-          // Grouping: the look-ahead choice of the next candidate depends on the stage-1 state
-          // (txn.rst, "Next candidate"); checked here is the rate rule itself: another entry of
-          // the pool in the bank (its bits, eligibility and the cap hide by the candidate checks).
-          check(int'(cand_i[b].write) == pool && int'(cand_i[b].entry) != idx, $sformatf(
-                "bank %0d in the grant cycle of %s shows %s",
-                b,
-                ent_str(
-                    pool, idx
-                ),
-                ent_str(
-                    int'(cand_i[b].write), int'(cand_i[b].entry)
-                )
-                ));
-          c_mh2++;
-          if (int'(cand_i[b].entry) != nx) c_hide++;
-        end else begin
-          // No candidate in the grant cycle: allowed in grouping mode only while the cap hides
-          // the next entry (at most 3 cycles, timing rule 6).
-          c_hide++;
-        end
+          ) && lastcol_c[b] < cyc - 1) begin
+        rt_v[b] = 1'b1;
+        rt_g[b] = cyc;
+        rt_pool[b] = pool;
+        rt_idx[b] = idx;
+        rt_nx[b] = nx;
       end
     end
   endtask
@@ -1220,15 +1322,17 @@ busy %0d)", fwd_load, fwd_i.slot, s_wcol[fwd_i.slot], s_busy[fwd_i.slot]));
     idx = int'(col_rd_i.entry);
     b   = int'(col_rd_i.bank);
     // No more than the cap of consecutive grants of one source while another source's entry of
-    // the pool (not prio) was eligible in the bank in the cycle the grant was decided (the
-    // cycle before: the candidate shown then).
+    // the pool (not prio) was eligible in the bank from the load of the candidate to the
+    // decision (a bank machine's request is registered and granted two cycles after the
+    // candidate it serves, doc/units/bank.rst; the candidate register is loaded one cycle
+    // before it shows).
     if (grp_on() && src_is_last(
             b
         ) && capped(
             b
         ) && !prio_of(
             int'(col_rd_i.write), idx
-        ) && oth_prev[b]) begin
+        ) && oth_prev[b] && oth_h2[b] && oth_h3[b]) begin
       fail($sformatf("bank %0d: column grant %0d of one source beyond the grouping cap %0d while \
 another source's entry is eligible", b, run_b[b] + 1, csr_i.sched.group_cap));
     end
@@ -1436,7 +1540,9 @@ dependency", idx));
       ls_port[b] = np;
       ls_id[b] = ni;
     end
-    // Open-row table from the issued commands of this cycle.
+    if (col_retire() && int'(col_rd_i.bank) < NB) lastcol_c[col_rd_i.bank] = cyc;
+    // Open-row table from the issued commands of this cycle, and the cycle of each bank's last
+    // open-row event.
     if (row_issue_i.valid) begin
       for (int b = 0; b < NB; b++) begin
         automatic int rk = b / int'(BPR);
@@ -1448,16 +1554,28 @@ dependency", idx));
             if (int'(row_issue_i.bg) == bg && int'(row_issue_i.ba) == ba) begin
               ob_open[b] = 1'b1;
               ob_row[b]  = int'(row_issue_i.a[ROW_W-1:0]);
+              orev_c[b]  = cyc;
             end
           end
-          ELB_CMD_PRE: if (int'(row_issue_i.bg) == bg && int'(row_issue_i.ba) == ba) ob_open[b] = 0;
-          ELB_CMD_PREA, ELB_CMD_REF, ELB_CMD_SRE: ob_open[b] = 1'b0;
+          ELB_CMD_PRE: begin
+            if (int'(row_issue_i.bg) == bg && int'(row_issue_i.ba) == ba) begin
+              ob_open[b] = 0;
+              orev_c[b]  = cyc;
+            end
+          end
+          ELB_CMD_PREA, ELB_CMD_REF, ELB_CMD_SRE: begin
+            ob_open[b] = 1'b0;
+            orev_c[b]  = cyc;
+          end
           default: ;
         endcase
       end
     end
     if (col_issue_i.valid && (col_issue_i.cmd == ELB_CMD_RDA || col_issue_i.cmd == ELB_CMD_WRA))
+    begin
       ob_open[bank_of(col_issue_i.req.addr)] = 1'b0;
+      orev_c[bank_of(col_issue_i.req.addr)]  = cyc;
+    end
   endtask
 
   // Fast-path admission as the specification states it, from the state of the insertion cycle;
@@ -1785,7 +1903,12 @@ bank_hit %h",
       check_status();
       check_drain(nw);
       if (col_retire()) check_col();
-      for (int b = 0; b < NB; b++) oth_prev[b] = ls_v[b] && other_src_eligible(ls_pool[b], b);
+      snapshot();
+      for (int b = 0; b < NB; b++) begin
+        oth_h3[b]   = oth_h2[b];
+        oth_h2[b]   = oth_prev[b];
+        oth_prev[b] = ls_v[b] && other_src_eligible(ls_pool[b], b);
+      end
       // Allocation from the state at the start of the cycle; banks with an entry that stays.
       r_new = -1;
       w_new = -1;
@@ -1820,10 +1943,11 @@ bank_hit %h",
 %0d more_hits, %0d read-pool-full, %0d write-pool-full, %0d reserve uses, picks decided by: \
 %0d watermark drain, %0d drain request, %0d opportunistic write, %0d priority read, %0d row hit; \
 %0d next candidates in a grant cycle; grouping: %0d grp candidates, %0d cap events, %0d cap \
-hides or other look-ahead choices; drain: %0d runs, %0d ended by MAX_WRITES, %0d by RD_WAIT, %0d holds; %0d pool reads",
+hides; %0d granted entries still shown in their grant cycle; drain: %0d runs, %0d ended by \
+MAX_WRITES, %0d by RD_WAIT, %0d holds; %0d pool reads",
         NAME, c_cand, c_pick, c_fast, c_rule2, c_data, c_fwd, c_wait, c_war, c_waw, c_tmo, c_promo,
         c_hit, c_mh, c_rfull, c_wfull, c_res, c_wmd, c_drq, c_opp, c_hpr, c_hitr, c_mh2, c_grp,
-        c_capev, c_hide, c_runs, c_mwr, c_rdw, c_hold, c_prd);
+        c_capev, c_hide, c_gshow, c_runs, c_mwr, c_rdw, c_hold, c_prd);
   endtask
 
   function automatic int unsigned n_kind(input int k);
