@@ -457,14 +457,23 @@ testbench         what it checks
 ``age_matrix``    allocation, frees (several per cycle), oldest pick against a list model
 ``txn_sched``     transaction scheduler: pool capacity and high-priority read reserve, per-bank
                   pick order, promotion, drain watermarks and opportunistic drain, RAW
-                  forwarding and waits, WAR and WAW order, snoop, one column per cycle to a
-                  bank with queued row hits
-``bank``          bank machines: request rule, open / closed / adaptive page policies against
-                  a reference model, open-row state, with a separate DDR4 timing checker on the
-                  issued commands
-``cmd_sched``     command scheduler: two-stage pick priority, every rank and bank-group timing,
-                  tFAW, turnarounds, maintenance grants and issue stop, with an independent
-                  DDR4 timing checker; back-to-back columns at tCCD_S
+                  forwarding and waits, WAR and WAW order, snoop; the candidate register (fields
+                  as loaded at the end of the cycle before, age key, the granted entry shown in
+                  its grant cycle only, fast-path load and hold, the next entry W2 in the two
+                  cycles after a grant, the grouping-cap hide at the load); with bank requests
+                  registered as the bank machines register them, one column every 3 cycles per
+                  bank and one per cycle over three banks with queued row hits
+``bank``          bank machines: request register one cycle after the request rule, open /
+                  closed / adaptive page policies against a reference model, the next candidate
+                  in the own column-grant cycle (with the candidate still showing the granted
+                  entry), order keys, policy precharges, rank_idle, open-row state, with a
+                  separate DDR4 timing checker on the issued commands
+``cmd_sched``     command scheduler: stage 2 over the bank request registers with the order of
+                  the keys registered a cycle before (policy precharge last), every rank and
+                  bank-group timing, tFAW, turnarounds, maintenance grants dropping the row
+                  winner and a column winner of their ranks, issue stop, no idle-bank ACT
+                  bypass, with an independent DDR4 timing checker; back-to-back columns at
+                  tCCD_S
 ``rob``           return buffers alone and inside the data buffers: per-port, per-ID order,
                   other IDs passing, reservation, timeouts with late data dropped, parity errors,
                   forwarding from the write data SRAM

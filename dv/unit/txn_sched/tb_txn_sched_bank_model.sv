@@ -1,10 +1,11 @@
 // tb_txn_sched_bank_model: bank machines and command scheduler of the transaction scheduler unit
 // test, in index form. Each bank acts on its candidate (entry index and bits): ACT when closed,
 // PRE when open and the candidate's row-hit bit is 0, a column command (RD/RDA, WR/WRA) when it
-// is 1, with rcd / rp waits; a bank decides nothing from its candidate in the cycle its column
-// grant shows, where the candidate may still name the granted entry (doc/units/bank.rst,
-// "Candidate rule"), so it decides again three cycles after a column decision at the earliest;
-// random stalls and idle precharges. Per cycle one row and one column command are decided
+// is 1, with rcd / rp waits; in the cycle its RD or WR grant shows, where the candidate may
+// still name the granted entry, a bank takes the next candidate instead (when valid and not the
+// granted entry) and may then decide only a column command (doc/units/bank.rst, "Candidate
+// rule"), so one bank decides a column every second cycle at most; random stalls and idle
+// precharges. Per cycle one row and one column command are decided
 // (random bank order); as the bank machine's request register and the command scheduler's
 // stage 2 do, a decision on the candidate of cycle q shows two cycles later, in q + 2, on the
 // grant registers row_gnt_o / col_gnt_o (the transaction scheduler's row_rd_i / col_rd_i); one
@@ -32,6 +33,8 @@ module tb_txn_sched_bank_model #(
     input  logic                              en_i,
     input  logic                     [NB-1:0] cand_valid_i,
     input  cand_t                    [NB-1:0] cand_i,
+    input  logic                     [NB-1:0] cand_next_valid_i,
+    input  cand_t                    [NB-1:0] cand_next_i,
     output gnt_t                              row_gnt_o,
     output gnt_t                              col_gnt_o,
     input  sched_req_t                        row_rd_i,
@@ -114,6 +117,7 @@ module tb_txn_sched_bank_model #(
       col_issue_o <= '0;
     end else begin
       want_e want[NB];
+      cand_t sel[NB];
       int row_b;
       int col_b;
       int b0;
@@ -135,22 +139,36 @@ module tb_txn_sched_bank_model #(
       end
       row_issue_o <= ri;
       col_issue_o <= ci;
-      // Decisions of this cycle, on the candidates shown now.
+      // Decisions of this cycle, on the candidates shown now: in the cycle a bank's RD or WR
+      // grant shows, on its next candidate (a column only); none in the cycle its row or
+      // auto-precharge grant shows.
       for (int b = 0; b < NB; b++) begin
+        bit own_col;
+        bit sv;
+        own_col = col_gnt_o.valid && int'(col_gnt_o.bank) == b &&
+            (col_gnt_o.cmd == ELB_CMD_RD || col_gnt_o.cmd == ELB_CMD_WR);
+        sel[b] = own_col ? cand_next_i[b] : cand_i[b];
+        sv = own_col ? (cand_next_valid_i[b] && !(cand_next_i[b].write == col_gnt_o.write &&
+                                                  cand_next_i[b].entry == col_gnt_o.entry))
+                     : cand_valid_i[b];
         want[b] = W_NONE;
         if (!en_i || chance(knobs_i.stall_pct)) continue;
-        if (cand_valid_i[b]) begin
+        if (row_gnt_o.valid && int'(row_gnt_o.bank) == b) continue;
+        if (col_gnt_o.valid && int'(col_gnt_o.bank) == b && !own_col) continue;
+        if (sv) begin
           if (!open_q[b]) begin
-            if (cyc >= act_ok[b]) want[b] = W_ACT;
-          end else if (cand_i[b].row_hit) begin
+            if (!own_col && cyc >= act_ok[b]) want[b] = W_ACT;
+          end else if (sel[b].row_hit) begin
             // Column hold: reads wait, writes only within the budget.
-            if (cyc >= col_ok[b] && !(knobs_i.col_hold != 0 && (!cand_i[b].write ||
+            if (cyc >= col_ok[b] && !(knobs_i.col_hold != 0 && (!sel[b].write ||
                 wr_cols >= knobs_i.wr_col_budget)))
               want[b] = W_COL;
-          end else if (cyc >= pre_ok[b]) begin
+          end else if (!own_col && cyc >= pre_ok[b]) begin
             want[b] = W_PRE;
           end
-        end else if (open_q[b] && cyc >= pre_ok[b] && chance_pm(knobs_i.idle_pre_pct)) begin
+        end else if (!own_col && open_q[b] && cyc >= pre_ok[b] && chance_pm(
+                knobs_i.idle_pre_pct
+            )) begin
           want[b] = W_PRE;
         end
       end
@@ -202,14 +220,14 @@ module tb_txn_sched_bank_model #(
       end
       if (row_b >= 0) begin
         if (want[row_b] == W_ACT) begin
-          rg = gnt(ELB_CMD_ACT, row_b, cand_i[row_b]);
+          rg = gnt(ELB_CMD_ACT, row_b, sel[row_b]);
           open_q[row_b] = 1'b1;
           // The row-hit bits see the ACT at the end of its issue cycle (cyc + 3); the candidate
           // register shows the bit from cyc + 4.
           col_ok[row_b] = cyc + 4 + knobs_i.rcd;
           pre_ok[row_b] = cyc + 4 + knobs_i.rcd;
         end else begin
-          rg = gnt(ELB_CMD_PRE, row_b, cand_i[row_b]);
+          rg = gnt(ELB_CMD_PRE, row_b, sel[row_b]);
           rg.write = 1'b0;
           rg.entry = '0;
           open_q[row_b] = 1'b0;
@@ -218,11 +236,12 @@ module tb_txn_sched_bank_model #(
       end
       if (col_b >= 0) begin
         bit ap;
-        if (cand_i[col_b].write) wr_cols++;
+        if (sel[col_b].write) wr_cols++;
         ap = chance(knobs_i.ap_pct);
-        if (cand_i[col_b].write) cg = gnt(ap ? ELB_CMD_WRA : ELB_CMD_WR, col_b, cand_i[col_b]);
-        else cg = gnt(ap ? ELB_CMD_RDA : ELB_CMD_RD, col_b, cand_i[col_b]);
-        col_ok[col_b] = cyc + 3;
+        if (sel[col_b].write) cg = gnt(ap ? ELB_CMD_WRA : ELB_CMD_WR, col_b, sel[col_b]);
+        else cg = gnt(ap ? ELB_CMD_RDA : ELB_CMD_RD, col_b, sel[col_b]);
+        // The grant shows in cyc + 2, where the bank decides again from its next candidate.
+        col_ok[col_b] = cyc + 2;
         pre_ok[col_b] = cyc + 4;
         if (ap) begin
           open_q[col_b] = 1'b0;

@@ -4,9 +4,10 @@
 // with the read reserve, same-address ordering with and without forwarding, watermark drain, the
 // two watermark boundaries, drain runs limited by MAX_WRITES and by RD_WAIT, promotion / write
 // aging / write timeout with a reset in traffic, source grouping with small caps, drain requests
-// in grouping mode, light load (fast path), and the column supply rate of three banks with
-// queued row hits (doc/units/txn.rst, timing rule 2: one column command per bank every 3 core
-// cycles with the bank machines' registered requests, one per core cycle over three banks).
+// in grouping mode, light load (fast path), and the column supply rate of two banks with queued
+// row hits (doc/units/txn.rst, timing rule 2: with the bank machines' registered requests and
+// the next candidate taken in the grant cycle, one column command per bank every 2 core cycles,
+// one per core cycle over two banks).
 // Each phase starts from a reset and ends by serving every queued request. A watchdog fails a
 // phase whose queued requests stop retiring.
 `include "elb_typedefs.svh"
@@ -52,6 +53,8 @@ module tb_txn_sched_env #(
   logic [ENTRY_W_L:0] rd_free;
   logic [NB-1:0] cand_valid;
   elb_cand_t [NB-1:0] cand;
+  logic [NB-1:0] cand_next_valid;
+  elb_cand_t [NB-1:0] cand_next;
   logic [NB-1:0] bank_hit;
   elb_gnt_t row_gnt;
   elb_gnt_t col_gnt;
@@ -118,6 +121,8 @@ module tb_txn_sched_env #(
       .rd_free_o         (rd_free),
       .cand_valid_o      (cand_valid),
       .cand_o            (cand),
+      .cand_next_valid_o (cand_next_valid),
+      .cand_next_o       (cand_next),
       .bank_hit_o        (bank_hit),
       .row_rd_i          (row_gnt),
       .row_rd_o          (row_rd),
@@ -200,18 +205,20 @@ module tb_txn_sched_env #(
       .row_issue_t(elb_row_issue_t),
       .col_issue_t(elb_col_issue_t)
   ) u_banks (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .knobs_i     (knobs),
-      .en_i        (cmd_en),
-      .cand_valid_i(cand_valid),
-      .cand_i      (cand),
-      .row_gnt_o   (row_gnt),
-      .col_gnt_o   (col_gnt),
-      .row_rd_i    (row_rd),
-      .col_rd_i    (col_rd),
-      .row_issue_o (row_issue),
-      .col_issue_o (col_issue)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .knobs_i          (knobs),
+      .en_i             (cmd_en),
+      .cand_valid_i     (cand_valid),
+      .cand_i           (cand),
+      .cand_next_valid_i(cand_next_valid),
+      .cand_next_i      (cand_next),
+      .row_gnt_o        (row_gnt),
+      .col_gnt_o        (col_gnt),
+      .row_rd_i         (row_rd),
+      .col_rd_i         (col_rd),
+      .row_issue_o      (row_issue),
+      .col_issue_o      (col_issue)
   );
 
   tb_txn_sched_dbuf_model #(
@@ -254,6 +261,8 @@ module tb_txn_sched_env #(
       .rd_free_i        (rd_free),
       .cand_valid_i     (cand_valid),
       .cand_i           (cand),
+      .cand_next_valid_i(cand_next_valid),
+      .cand_next_i      (cand_next),
       .bank_hit_i       (bank_hit),
       .row_rd_i         (row_gnt),
       .row_rd_o         (row_rd),
@@ -299,8 +308,8 @@ module tb_txn_sched_env #(
   int unsigned rate_gaps_bad;
   int rate_first;
   int rate_last;
-  localparam int RATE_NB = 3;
-  localparam int RATE_GAP = 3;
+  localparam int RATE_NB = 2;
+  localparam int RATE_GAP = 2;
   int rate_b[RATE_NB];
   int rate_b_first[RATE_NB];
 
@@ -459,10 +468,9 @@ cycles",
     bit ok;
     knobs = base_knobs();
     csr = base_csr();
-    // Three banks: bank groups 0, 1 and 2 (with two bank groups, a second bank of group 0).
+    // Two banks in bank groups 0 and 1.
     rate_b[0] = int'($urandom % BPG);
     rate_b[1] = BPG + int'($urandom % BPG);
-    rate_b[2] = (CFG.num_bg > 2) ? 2 * BPG + int'($urandom % BPG) : (rate_b[0] + 1) % BPG;
     knobs.bank_mask = '0;
     for (int i = 0; i < RATE_NB; i++) knobs.bank_mask[rate_b[i]] = 1'b1;
     knobs.wr_pct = 0;
@@ -496,9 +504,9 @@ cycles",
     if (ok) own_pass++;
     else own_fail++;
     $display("[%s] rate: %0d columns of %0d banks in %0d cycles (expected %0d), first columns \
-in %0d, %0d and %0d, %0d gaps other than %0d cycles",
+in %0d and %0d, %0d gaps other than %0d cycles",
              NAME, rate_cols, RATE_NB, rate_last - rate_first + 1, n, rate_b_first[0],
-             rate_b_first[1], rate_b_first[2], rate_gaps_bad, RATE_GAP);
+             rate_b_first[1], rate_gaps_bad, RATE_GAP);
   endtask
 
   initial begin

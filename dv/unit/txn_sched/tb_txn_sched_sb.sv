@@ -14,7 +14,8 @@
 // grouping-cap hide decided at the load) and, when a bank's inputs have been stable long enough
 // for the stated pipeline depth, that the candidate is the model's choice by the pick levels
 // under the read/write rules; after a column grant, that the bank shows the next entry W2 in
-// the two following cycles (timing rule 2). The
+// the two following cycles (timing rule 2); the next candidate register (a valid, eligible
+// entry of the bank beside the candidate, the next entry in a grant cycle). The
 // drain runs are checked against their start and end rules (watermarks, writes per run, read
 // wait, the hold after a limit). Column grants (col_rd_i) retire entries and are checked for
 // data order: a read returns the token of the youngest earlier write of its address; a column
@@ -50,6 +51,8 @@ module tb_txn_sched_sb #(
     input  logic                    [ENTRY_W:0] rd_free_i,
     input  logic                    [   NB-1:0] cand_valid_i,
     input  cand_t                   [   NB-1:0] cand_i,
+    input  logic                    [   NB-1:0] cand_next_valid_i,
+    input  cand_t                   [   NB-1:0] cand_next_i,
     input  logic                    [   NB-1:0] bank_hit_i,
     input  gnt_t                                row_rd_i,
     input  sched_req_t                          row_rd_o,
@@ -242,6 +245,8 @@ module tb_txn_sched_sb #(
   int unsigned c_prd;
   int unsigned c_hide;
   int unsigned c_gshow;  // candidates still showing the entry granted in their cycle
+  int unsigned c_next;  // next candidates checked
+  int unsigned c_next_rate;  // next candidates that named the entry shown after the grant
 
   // Loaded-field snapshot of the cycle before (the candidate register is loaded at the end of a
   // cycle with that cycle's state; doc/units/txn.rst, "Candidates"): per entry grp and the
@@ -703,6 +708,8 @@ hit %0d", NAME,
     {c_wmd, c_drq, c_opp, c_hpr, c_hitr, c_mh2} = '0;
     {c_grp, c_capev, c_runs, c_mwr, c_rdw, c_hold, c_prd, c_hide} = '0;
     c_gshow = 0;
+    c_next = 0;
+    c_next_rate = 0;
     model_reset();
   end
 
@@ -972,6 +979,82 @@ hit %0d", NAME,
              csr_i.sched.group_cap,
              run_b[b]
              ));
+      end
+    end
+  endtask
+
+  // Next candidate N[b] (doc/units/txn.rst, "Candidates", "Next candidate"): valid only with
+  // C[b], of C[b]'s pool, never C[b]'s entry, a valid entry of the bank (or the entry granted in
+  // this cycle), eligible, its age key; invalid while C[b] shows a fast-path load or hold. Its
+  // more_hits and grp are not checked here.
+  task automatic check_next();
+    for (int b = 0; b < NB; b++) begin
+      cand_t c;
+      cand_t n;
+      int idx;
+      int pool;
+      int key;
+      int cage;
+      bit cfast;
+      if (!cand_next_valid_i[b]) continue;
+      c = cand_i[b];
+      n = cand_next_i[b];
+      idx = int'(n.entry);
+      pool = int'(n.write);
+      c_next++;
+      if (!cand_valid_i[b]) begin
+        fail($sformatf("bank %0d: next candidate %s without a candidate", b, ent_str(pool, idx)));
+        continue;
+      end
+      check(n.write == c.write && n.entry != c.entry, $sformatf(
+            "bank %0d: next candidate %s beside candidate %s",
+            b,
+            ent_str(
+                pool, idx
+            ),
+            ent_str(
+                int'(c.write), int'(c.entry)
+            )
+            ));
+      if (retiring(pool, idx)) continue;
+      if ((pool == 0) ? (idx >= RN || !r_v[idx]) : (idx >= WN || !w_v[idx])) begin
+        fail($sformatf("bank %0d next candidate %s is not in the pool", b, ent_str(pool, idx)));
+        continue;
+      end
+      key = ((pool == 0) ? r_ins[idx] : w_ins[idx]) & ~((1 << AGE_LSB) - 1);
+      check(((pool == 0) ? r_b[idx] : w_b[idx]) == b && n.ts == TS_W'(key), $sformatf(
+            "bank %0d next candidate %s: bank %0d, age key %0h, model %0h",
+            b,
+            ent_str(
+                pool, idx
+            ),
+            (pool == 0) ? r_b[idx] : w_b[idx],
+            n.ts,
+            TS_W'(key)
+            ));
+      if (pool == 0) begin
+        check(r_dep[idx] == DEP_NONE, $sformatf(
+              "bank %0d next candidate read %0d with a RAW dependency", b, idx));
+      end else begin
+        check(w_waw[idx] < 0 && !w_held[idx], $sformatf(
+              "bank %0d next candidate write %0d with a WAW dependency or WAR hold", b, idx));
+      end
+      if ((int'(c.write) == 0) ? (int'(c.entry) < RN && r_v[c.entry]) :
+          (int'(c.entry) < WN && w_v[c.entry])) begin
+        cage = cyc - ((int'(c.write) == 0) ? r_ins[c.entry] : w_ins[c.entry]);
+        cfast = (cage >= 1) && (cage <= 3) && ((int'(c.write) == 0) ?
+            (r_fast[c.entry] && r_adm[c.entry] != ADM_NO) :
+            (w_fast[c.entry] && w_adm[c.entry] != ADM_NO));
+        check(!cfast, $sformatf(
+              "bank %0d: next candidate %s during the fast-path load or hold of %s",
+              b,
+              ent_str(
+                  pool, idx
+              ),
+              ent_str(
+                  int'(c.write), int'(c.entry)
+              )
+              ));
       end
     end
   endtask
@@ -1260,6 +1343,26 @@ cap %0d mode %0d)",
           ) && prev_pool[b] == pool && prev_idx[b] == idx && nx >= 0 && !age_flag_open(
               b
           ) && lastcol_c[b] < cyc - 1) begin
+        // N[b] in g names the entry C[b] shows after the grant (timing rule 2).
+        if (!grp_on()) begin
+          check(
+              cand_next_valid_i[b] && int'(cand_next_i[b].write) == pool &&
+                int'(cand_next_i[b].entry) == nx,
+              $sformatf(
+              "bank %0d in the grant cycle of %s: next candidate %s, expected %s",
+              b,
+              ent_str(
+                  pool, idx
+              ),
+              cand_next_valid_i[b] ? ent_str(
+                  int'(cand_next_i[b].write), int'(cand_next_i[b].entry)
+              ) : "none",
+              ent_str(
+                  pool, nx
+              )
+              ));
+          c_next_rate++;
+        end
         rt_v[b] = 1'b1;
         rt_g[b] = cyc;
         rt_pool[b] = pool;
@@ -1896,6 +1999,7 @@ bank_hit %h",
       check_bank_hit();
       check_timeout();
       check_candidates();
+      check_next();
       check_pick();
       check_timing();
       check_fwd(fr);
@@ -1943,11 +2047,12 @@ bank_hit %h",
 %0d more_hits, %0d read-pool-full, %0d write-pool-full, %0d reserve uses, picks decided by: \
 %0d watermark drain, %0d drain request, %0d opportunistic write, %0d priority read, %0d row hit; \
 %0d next candidates in a grant cycle; grouping: %0d grp candidates, %0d cap events, %0d cap \
-hides; %0d granted entries still shown in their grant cycle; drain: %0d runs, %0d ended by \
+hides; %0d granted entries still shown in their grant cycle; %0d next candidates, %0d named \
+the entry shown after a grant; drain: %0d runs, %0d ended by \
 MAX_WRITES, %0d by RD_WAIT, %0d holds; %0d pool reads",
         NAME, c_cand, c_pick, c_fast, c_rule2, c_data, c_fwd, c_wait, c_war, c_waw, c_tmo, c_promo,
         c_hit, c_mh, c_rfull, c_wfull, c_res, c_wmd, c_drq, c_opp, c_hpr, c_hitr, c_mh2, c_grp,
-        c_capev, c_hide, c_gshow, c_runs, c_mwr, c_rdw, c_hold, c_prd);
+        c_capev, c_hide, c_gshow, c_next, c_next_rate, c_runs, c_mwr, c_rdw, c_hold, c_prd);
   endtask
 
   function automatic int unsigned n_kind(input int k);
