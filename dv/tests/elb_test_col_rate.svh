@@ -1,23 +1,21 @@
 // elb_test_col_rate: column-command rate of the scheduler path, counted on the DFI. Rank 0, one
 // row per bank, written first, so that under the open page policy every request is a row hit.
-// (a) two ports read one bank: the bank always has queued row hits and takes a column command
-//     every tCCD_L; (b) several ports read 256-byte bursts spread over every bank group: one
-//     column command every tCCD_S (every core cycle in vision_main); (c) the same pattern as
-//     writes. The targets come from the timing registers and the architecture's core-clock rule.
-// Slot rule, in DRAM clocks from the DFI event log (cycle x ratio + phase): a core cycle without
-// a column command of rank 0 is a lost slot when DDR4 timing allowed a column command there to
-// an open bank of the run (its ACT tRCD before, tCCD_L after the last column command of its bank
-// group, tCCD_S after the last one of the rank) that had a queued request (inserted into its pool
-// at least ins_lag core cycles before, by the testbench's insertion logs, and not yet issued).
-// A refresh of rank 0 owns the slots from the last column command before its closing precharge
-// to its REF; after the REF a bank counts again from its own ACT + tRCD (so the reopening ACTs,
-// spaced by tRFC, tRRD and tFAW, are the refresh's too; their distance is printed). Any other
-// precharge of a run bank in the window fails (no request of the run misses).
-// Fails on any lost slot; in (a) and (b) also on a slot that timing allowed but that the traffic
-// left without a queued request (the supply precondition), and on fewer than min_cmds commands.
-// (c) is measured as (a) and (b) where the ports keep a write queued; slots without one are
-// counted and printed as port-limited. Every R beat and B is checked by the scoreboard; the
-// written region is read back at the end.
+// (a) two ports read one bank, whose queue always holds row hits: one column command every
+//     tCCD_L; (b) several ports read 256-byte bursts over every bank group: one every tCCD_S
+//     (every core cycle in vision_main); (c) the same as writes. Targets from the timing
+//     registers and the architecture's core-clock rule; refresh postponement 1, no pull-in.
+// Slot rule, in DRAM clocks from the DFI event log: a core cycle without a column command of
+// rank 0 is a lost slot when DDR4 timing allowed one there to an open bank of the run (its ACT
+// tRCD before, tCCD_L after the last column command of its bank group, tCCD_S after the last one
+// of the rank) with a queued request (inserted into its pool at least ins_lag core cycles
+// before, by the insertion logs, and not yet issued). A refresh of rank 0 owns the span from the
+// last column command before its closing precharge to the end of its reopening (every bank of
+// the run open again, tRCD met): no slot of the closing part is lost, and after the REF a bank
+// counts from its own ACT + tRCD; the rate is taken over the intervals between column commands
+// outside these spans. Any other precharge of a run bank fails (no request misses). Fails on any
+// lost slot, and in (a) and (b) on a slot that timing allowed but the traffic left without a
+// queued request, on fewer than min_cmds commands or no REF in the window; (c) prints such
+// slots as port-limited. The scoreboard checks every beat; the written region is read back.
 class elb_test_col_rate extends elb_test_base;
   int unsigned min_cmds = 2000;  // column commands a read run must hold
   int unsigned warm = 600;  // core cycles of traffic before a run's window opens
@@ -116,6 +114,11 @@ class elb_test_col_rate extends elb_test_base;
     int unsigned ii, ei;
     int unsigned n_shown, n_bad_pre, n_legal_err;
     longint ref_first_col[$];
+    longint reopen_end[$];  // first cycle after a REF with every bank of the run open and ready
+    int reopen_wait;
+    longint cc[$];  // column command cycles of rank 0 in the window
+    int unsigned n_incl;
+    longint sum_incl;
     bit in_run[];
     ratio = env.cfg.hw.dfi_ratio;
     nb = nbank_rank();
@@ -191,6 +194,7 @@ class elb_test_col_rate extends elb_test_base;
           ref_at.push_back(e.cycle);
           last_col_before.push_back(lc);
           ref_first_col.push_back(-1);
+          reopen_end.push_back(-1);
         end
       end
     end
@@ -207,6 +211,7 @@ class elb_test_col_rate extends elb_test_base;
     // Walk the core cycles; events of cycle c are applied after the slot of c is judged.
     ii = 0;
     ei = 0;
+    reopen_wait = -1;
     for (longint c = longint'(env.dfi_ev[0].cycle); c <= longint'(w1); c++) begin
       longint s;
       bit col_here;
@@ -227,8 +232,9 @@ class elb_test_col_rate extends elb_test_base;
       if (c >= longint'(w0) && c < longint'(w1)) begin
         if (col_here) begin
           r_cmds++;
+          cc.push_back(c);
         end else if (in_ref) begin
-          r_excl++;
+          // The refresh's closing span: neither lost nor counted.
         end else begin
           bit t_ok, q_ok;
           int unsigned cand;
@@ -308,6 +314,9 @@ class elb_test_col_rate extends elb_test_base;
             foreach (open[k]) open[k] = 0;
             foreach (known[k]) known[k] = 1;
           end
+          elb_dfi_ev::EV_REF: begin
+            foreach (ref_at[r]) if (longint'(ref_at[r]) == c) reopen_wait = r;
+          end
           default: ;
         endcase
         // A precharge of a run bank in the window that is not a refresh's closing precharge.
@@ -328,7 +337,35 @@ class elb_test_col_rate extends elb_test_base;
           end
         end
       end
+      // After a REF: every bank of the run open again with tRCD met for the next slot.
+      if (reopen_wait >= 0) begin
+        bit all_open;
+        all_open = 1;
+        for (int unsigned b = 0; b < nb; b++)
+        if (in_run[b] && (!open[b] || ready[b] > s + longint'(ratio))) all_open = 0;
+        if (all_open) begin
+          reopen_end[reopen_wait] = c + 1;
+          reopen_wait = -1;
+        end
+      end
     end
+    // Rate over the intervals between consecutive column commands of the window, without those
+    // that overlap a refresh's own span (from the last column command before its closing
+    // precharge to the end of its reopening).
+    n_incl   = 0;
+    sum_incl = 0;
+    for (int i = 1; i < cc.size(); i++) begin
+      bit ex;
+      ex = 0;
+      foreach (ref_at[r])
+      if (cc[i] > last_col_before[r] && (reopen_end[r] < 0 || cc[i-1] < reopen_end[r])) ex = 1;
+      if (ex) r_excl += int'(cc[i] - cc[i-1]);
+      else begin
+        n_incl++;
+        sum_incl += cc[i] - cc[i-1];
+      end
+    end
+    // (The end of each REF's reopening is found in the walk below the events.)
     // First column command of rank 0 after each REF.
     foreach (ref_at[r]) begin
       foreach (env.dfi_ev[i]) begin
@@ -381,22 +418,28 @@ class elb_test_col_rate extends elb_test_base;
          r_cmds,
          r_refs,
          $sformatf(
-             "%0d slots excluded as the refresh's own, %0d lost, %0d without a queued request",
+             "%0d cycles excluded as the refresh's own, %0d lost, %0d without a queued request",
              r_excl,
              r_lost,
              r_short
          )
          ));
+    if (n_incl == 0) begin
+      env.error($sformatf("%s: no interval between column commands outside a refresh", what));
+      return;
+    end
     env.perf.target($sformatf("%s, column commands per core cycle", what),
-                    real'(r_cmds) / real'(r_cycles - r_excl), 1.0 / real'(tgt_cycles), 1,
-                    "cmd/cycle", $sformatf(
-                    "one per %0d core cycles; %0d cmd / (%0d cycles - %0d refresh slots); %s %0.3f",
+                    real'(n_incl) / real'(sum_incl), 1.0 / real'(tgt_cycles), 1, "cmd/cycle",
+                    $sformatf(
+                    "one per %0d core cycles; %0d intervals in %0d cycles outside the refresh %s",
                     tgt_cycles,
-                    r_cmds,
-                    r_cycles,
-                    r_excl,
-                    "over the whole window",
-                    real'(r_cmds) / real'(r_cycles)
+                    n_incl,
+                    sum_incl,
+                    $sformatf(
+                        "spans (%0d cycles); over the whole window %0.3f",
+                        r_excl,
+                        real'(r_cmds) / real'(r_cycles)
+                    )
                     ));
   endfunction
 
