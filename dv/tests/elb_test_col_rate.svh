@@ -10,12 +10,13 @@
 // of the rank) with a queued request (inserted into its pool at least ins_lag core cycles
 // before, by the insertion logs, and not yet issued). A refresh of rank 0 owns the span from the
 // last column command before its closing precharge to the end of its reopening (every bank of
-// the run open again, tRCD met): no slot of the closing part is lost, and after the REF a bank
-// counts from its own ACT + tRCD; the rate is taken over the intervals between column commands
-// outside these spans. Any other precharge of a run bank fails (no request misses). Fails on any
-// lost slot, and in (a) and (b) on a slot that timing allowed but the traffic left without a
-// queued request, on fewer than min_cmds commands or no REF in the window; (c) prints such
-// slots as port-limited. The scoreboard checks every beat; the written region is read back.
+// the run with a queued request open again, tRCD met): no slot of its closing part is lost, no
+// slot of the span counts against the supply, after the REF a bank counts from its own ACT +
+// tRCD, and the rate is taken over the intervals between column commands outside the spans.
+// Any other precharge of a run bank fails (no request misses). Fails on any lost slot, and in
+// (a) and (b) on a slot that timing allowed but the traffic left without a queued request, on
+// fewer than min_cmds commands or no REF in the window; (c) prints such slots as port-limited.
+// The scoreboard checks every beat; the written region is read back at the end.
 class elb_test_col_rate extends elb_test_base;
   int unsigned min_cmds = 2000;  // column commands a read run must hold
   int unsigned warm = 600;  // core cycles of traffic before a run's window opens
@@ -117,6 +118,7 @@ class elb_test_col_rate extends elb_test_base;
     longint reopen_end[$];  // first cycle after a REF with every bank of the run open and ready
     int reopen_wait;
     longint cc[$];  // column command cycles of rank 0 in the window
+    longint short_c[$];  // cycles allowed by timing without a queued request
     int unsigned n_incl;
     longint sum_incl;
     bit in_run[];
@@ -268,7 +270,7 @@ class elb_test_col_rate extends elb_test_base;
                         ));
             end
           end else if (t_ok) begin
-            r_short++;
+            short_c.push_back(c);
           end
         end
       end
@@ -342,12 +344,22 @@ class elb_test_col_rate extends elb_test_base;
         bit all_open;
         all_open = 1;
         for (int unsigned b = 0; b < nb; b++)
-        if (in_run[b] && (!open[b] || ready[b] > s + longint'(ratio))) all_open = 0;
+        if (in_run[b] && pend[b] > 0 && (!open[b] || ready[b] > s + longint'(ratio))) all_open = 0;
         if (all_open) begin
           reopen_end[reopen_wait] = c + 1;
           reopen_wait = -1;
         end
       end
+    end
+    // Slots without a queued request count against the supply only outside the refresh spans
+    // (while banks reopen, the queued requests may all be to banks not open yet).
+    foreach (short_c[i]) begin
+      bit in_span;
+      in_span = 0;
+      foreach (ref_at[r])
+      if (short_c[i] > last_col_before[r] && (reopen_end[r] < 0 || short_c[i] < reopen_end[r]))
+        in_span = 1;
+      if (!in_span) r_short++;
     end
     // Rate over the intervals between consecutive column commands of the window, without those
     // that overlap a refresh's own span (from the last column command before its closing
