@@ -142,12 +142,17 @@ test                       what it does and checks
                            (c) the same as writes. A core cycle without a column command is a
                            lost slot when DDR4 timing allowed one to an open bank of the run
                            with a request queued in its pool (from the insertion logs, 16 core
-                           cycles after insertion); a refresh owns the slots from the last column
-                           command before its closing precharge to its REF, and after it each
-                           bank counts from its ACT + tRCD. Fails on any lost slot, on any
-                           other precharge, and in (a) and (b) on a slot left without a queued
-                           request; (c) prints such slots as port-limited. Prints each rate
-                           against its target and the window's REF count
+                           cycles after insertion); a refresh owns the span from the last
+                           column command before its closing precharge to the end of its
+                           reopening (every bank with a queued request open again, tRCD met):
+                           no slot of its closing part is lost, none of the span counts against
+                           the supply, after the REF each bank counts from its ACT + tRCD, and
+                           the rate is taken between column commands outside the spans
+                           (refresh postponement 1, no pull-in, at least one REF per window).
+                           Fails on any lost slot, on any other precharge, and in (a) and (b)
+                           on a slot left without a queued request; (c) prints such slots as
+                           port-limited. Prints each rate against its target and the window's
+                           REF count
 ``idle_read_latency``      isolated one-granule reads to idle banks (closed page policy), one
                            every ~130 cycles over eight tREFI and a half; prints the first-beat
                            latency beyond tRCD + CL against 16 cycles for the reads that
@@ -257,7 +262,12 @@ test                       what it does and checks
                            that ports read (OKAY, data, ECC_CE, the log's address, beat and
                            syndrome against the testbench's code) leaves every stored word
                            clean with the model's data; with a full write of another port
-                           racing each corrected read, the stored word holds the newer data
+                           racing each corrected read, the stored word holds the newer data;
+                           the write-back queue: four corrected reads of one burst all written
+                           back with no drop; with ``WB_QUOTA`` 1, twelve of one burst: each
+                           granule written back or still holding its error, at least four
+                           written back, ``WB_CNT`` and ``WB_DROP_CNT`` exactly the written and
+                           dropped ones, and the full queue reached
 ``rmw_ue``                 the race of an uncorrectable read inside a read-modify-write: a
                            double-bit error planted before a partial write, or right after the
                            partial write entered the write pool and before its read reached
@@ -279,7 +289,13 @@ test                       what it does and checks
                            the double-bit granule still uncorrectable, logged (first record) and
                            faulted; after the second pass SCRUB_CE is still 8, SCRUB_UE one per
                            pass over the granule, SCRUB_GRANULES and ECC_CNT against them,
-                           ECC_IRQ_STATUS.SCRUB_PASS set; a full write repairs the granule
+                           ECC_IRQ_STATUS.SCRUB_PASS set; a full write repairs the granule;
+                           then a pass under a steady read load on every port (read pool kept
+                           full) with ``SCRUB_AGE_LIMIT`` 256: every scrub read taken at the
+                           latest one cycle after the first cycle from its offer plus the limit
+                           with more than ``RD_HP_RESERVE`` entries free, some read escalated,
+                           and the pass within the ECC specification's bound with its ``T`` and
+                           ``Phi`` measured in the run (printed against it)
 ``min_bw``                 port 0 streams reads at LOW QoS with a read regulator (window 1024,
                            rate ``1024 / (4 * NP)``, depth 4, read reserve an eighth of the
                            pool) while every other port floods random reads at NORMAL; from

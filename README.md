@@ -233,6 +233,18 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   (traffic stopped, banks closed).
 - Quiesce needs every aclk running while it is entered and left; `qactive` stays high while
   refresh runs outside self-refresh.
+- `txn_sched` unit testbench (rewritten for the candidate and next-candidate registers): the
+  candidate's `grp` is 1 where the specification's load rule (row hit, same source and run below
+  the cap in the load cycle) gives 0, 80 times in the grouping phases of seed 1; every other check
+  of the bench passes, including one column every 2 cycles per bank with the next candidate.
+- `scrub` (pass under a steady port read load with `SCRUB_AGE_LIMIT`) and `ecc_writeback` (four
+  corrected reads of one burst, the full write-back queue) are written from the ECC
+  specification's escalation and write-back queue; against a design without them they fail (no
+  scrub read taken in 296,500 core cycles under the load; two of four corrected reads written
+  back).
+- `col_rate` (c), writes: the ports do not keep a write queued in every slot (34 slots of the
+  `dashcam_lite` window without one), so the write rate is printed as port-limited; lost slots
+  with a write queued fail the test as for reads.
 - Command scheduler: conservative around maintenance commands (a maintenance grant waits for the
   whole rank to be idle; bank commands wait three cycles after a maintenance command of their
   rank); the RDA/WRA-to-ACT bound may be up to two cycles longer than DDR4 needs; the training MPR
