@@ -254,6 +254,8 @@ module tb_txn_sched_sb #(
   // a retiring hit; lo without, hi with reads on fwd_o whose write has retired).
   bit sn_grp_r[RN];
   bit sn_grp_w[WN];
+  bit sn_gs_r[RN];  // same source and run below the cap (grp without the row-hit term)
+  bit sn_gs_w[WN];
   bit sn_hide_r[RN];
   bit sn_hide_w[WN];
   bit sn_urg_w[WN];
@@ -885,6 +887,8 @@ hit %0d", NAME,
         automatic bit m_lo = (sn_cnt_lo[b] > int'(c.row_hit));
         automatic bit m_hi = (sn_cnt_hi[b] > int'(c.row_hit));
         automatic bit eg = (pool == 0) ? sn_grp_r[idx] : sn_grp_w[idx];
+        // grp's row-hit term read as the loaded row_hit field (after the load cycle's events).
+        automatic bit eg2 = ((pool == 0) ? sn_gs_r[idx] : sn_gs_w[idx]) && c.row_hit;
         check(c.more_hits == m_lo || c.more_hits == m_hi, $sformatf(
               "bank %0d %s more_hits %0d, model %0d (queued row hits at the load %0d)",
               b,
@@ -897,15 +901,17 @@ hit %0d", NAME,
               ));
         if (!(c.more_hits == m_lo || c.more_hits == m_hi)) dump_state();
         c_mh++;
-        check(c.grp == eg || (c.grp == (eg && c.row_hit)), $sformatf(
-              "bank %0d %s grp %0d, model %0d at the load (run %0d)",
+        check(c.grp == eg || c.grp == eg2, $sformatf(
+              "bank %0d %s grp %0d, model %0d at the load (run %0d%s%s)",
               b,
               ent_str(
                   pool, idx
               ),
               c.grp,
               eg,
-              run_b[b]
+              run_b[b],
+              (lastcol_c[b] == cyc - 1) ? "; column grant of the bank in the load cycle" : "",
+              (orev_c[b] == cyc - 1) ? "; open-row event of the bank in the load cycle" : ""
               ));
         if (c.grp) c_grp++;
       end
@@ -1066,15 +1072,18 @@ hit %0d", NAME,
       sn_cnt_hi[b] = 0;
     end
     for (int r = 0; r < RN; r++) begin
+      sn_gs_r[r]   = 1'b0;
       sn_grp_r[r]  = 1'b0;
       sn_hide_r[r] = 1'b0;
       if (!r_v[r]) continue;
       if (r_hit[r] && r_dep[r] != DEP_FWD) sn_cnt_lo[r_b[r]]++;
       if (r_hit[r] && (r_dep[r] != DEP_FWD || r_fgone[r])) sn_cnt_hi[r_b[r]]++;
-      sn_grp_r[r]  = grp_on() && !capped(r_b[r]) && r_hit[r] && same_of(0, r);
+      sn_gs_r[r]   = grp_on() && !capped(r_b[r]) && same_of(0, r);
+      sn_grp_r[r]  = sn_gs_r[r] && r_hit[r];
       sn_hide_r[r] = must_hide(r_b[r], 0, r);
     end
     for (int w = 0; w < WN; w++) begin
+      sn_gs_w[w]   = 1'b0;
       sn_grp_w[w]  = 1'b0;
       sn_hide_w[w] = 1'b0;
       sn_urg_w[w]  = 1'b0;
@@ -1083,7 +1092,8 @@ hit %0d", NAME,
         sn_cnt_lo[w_b[w]]++;
         sn_cnt_hi[w_b[w]]++;
       end
-      sn_grp_w[w]  = grp_on() && !capped(w_b[w]) && w_hit[w] && same_of(1, w);
+      sn_gs_w[w]   = grp_on() && !capped(w_b[w]) && same_of(1, w);
+      sn_grp_w[w]  = sn_gs_w[w] && w_hit[w];
       sn_hide_w[w] = must_hide(w_b[w], 1, w);
       sn_urg_w[w]  = w_urgent(w);
     end

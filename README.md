@@ -233,10 +233,12 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   (traffic stopped, banks closed).
 - Quiesce needs every aclk running while it is entered and left; `qactive` stays high while
   refresh runs outside self-refresh.
-- `txn_sched` unit testbench (rewritten for the candidate and next-candidate registers): the
-  candidate's `grp` is 1 where the specification's load rule (row hit, same source and run below
-  the cap in the load cycle) gives 0, 80 times in the grouping phases of seed 1; every other check
-  of the bench passes, including one column every 2 cycles per bank with the next candidate.
+- `txn_sched` unit testbench (rewritten for the candidate and next-candidate registers): twice
+  in seed 1 the candidate shows, two cycles after a column grant, another entry than the next
+  entry W2 that it showed one cycle earlier (the specification's timing rule 2 keeps W2 there
+  unless the pick's order changed; the bench's model saw no change); not yet analysed whether the
+  design or the bench is wrong. Every other check of the bench passes, including one column every
+  2 cycles per bank with the next candidate.
 - `scrub` (pass under a steady port read load with `SCRUB_AGE_LIMIT`) and `ecc_writeback` (four
   corrected reads of one burst, the full write-back queue) are written from the ECC
   specification's escalation and write-back queue; against a design without them they fail (no
