@@ -11,7 +11,15 @@
 // read clean the second time), SCRUB_UE one per pass that reached the double-bit granule,
 // SCRUB_GRANULES at least 64 per pass, ECC_CNT of class CE 8 and of class UE equal to SCRUB_UE,
 // ECC_IRQ_STATUS.SCRUB_PASS set; then the double-bit granule is overwritten by a full write and
-// reads back clean.
+// reads back clean. Last, a pass under a steady port read load (doc/units/ecc.rst, "Escalation
+// and the pass bound"): every port streams reads in the traffic window with no backpressure, so
+// that the read pool stays full, and the scrubber runs over the range with SCRUB_AGE_LIMIT L:
+// every scrub read offered in o is taken into the read pool at the latest one cycle after the
+// first cycle from o + L on with more than RD_HP_RESERVE read entries free, and the pass (offer
+// of its first read to the result of its last) stays within G * (max(I, T + 1) + L + Phi + 1) +
+// T, with T the worst insertion-to-result time of its scrub reads and Phi the longest run of
+// cycles with at most RD_HP_RESERVE entries free, both measured in the run; some read must have
+// escalated (the load delayed it past L).
 class elb_test_scrub extends elb_test_ecc_base;
   int unsigned interval = 64;
 
@@ -36,6 +44,137 @@ class elb_test_scrub extends elb_test_ecc_base;
       k += 100;
     end
     check(v >= n, $sformatf("SCRUB_PASSES %0d after %0d core cycles, expected %0d", v, k, n));
+  endtask
+
+  // One pass of the range g[] under a steady port read load with escalation (see the header).
+  task pass_under_load(bit [63:0] g[$], bit [63:0] base, int unsigned lim, int unsigned ivl);
+    elb_traffic_raster rg[DV_MAX_PORTS];
+    int unsigned np, nr, gn, rsv, k0, n_esc, phi, run;
+    longint t_worst, t_pass, bound, d;
+    bit ok;
+    np  = env.cfg.num_ports;
+    gn  = g.size();
+    rsv = env.cfg.rd_hp_reserve;
+    for (int unsigned p = 0; p < np; p++) begin
+      rg[p] = new(env.cfg, p, "load", 0, base, 4096, 4, 4096);
+      rg[p].burst_bytes = 256;
+      rg[p].y = p % 4;
+      rg[p].id_lo = 0;
+      rg[p].id_hi = 3;
+      env.axi[p].max_rd_out = 32;
+      env.axi[p].set_backpressure(100, 100, 100);
+    end
+    for (int unsigned p = 0; p < np; p++) begin
+      automatic int unsigned pp = p;
+      fork
+        env.feed(pp, rg[pp], 8);
+      join_none
+    end
+    env.wait_core(1000);
+    env.scrub_off_c.delete();
+    env.scrub_take_c.delete();
+    env.scrub_done_c.delete();
+    env.scrub_free.delete();
+    env.scrub_log_on = 1;
+    env.fw.wr(elb_reg_pkg::ELB_REG_SCRUB_AGE_LIMIT_OFFSET, lim);
+    env.fw.wr(elb_reg_pkg::ELB_REG_SCRUB_INTERVAL_OFFSET, ivl);
+    nr = 0;
+    while (env.scrub_done_c.size() < gn && nr < gn * (ivl + lim + 4000) + 20000) begin
+      env.wait_core(100);
+      nr += 100;
+    end
+    env.fw.wr(elb_reg_pkg::ELB_REG_SCRUB_INTERVAL_OFFSET, 0);
+    env.scrub_log_on = 0;
+    for (int unsigned p = 0; p < np; p++) env.feed_stop[p] = 1;
+    wait fork;
+    settle();
+    env.fw.wr(elb_reg_pkg::ELB_REG_SCRUB_AGE_LIMIT_OFFSET, 0);
+    if (env.scrub_done_c.size() < gn || env.scrub_take_c.size() < gn ||
+        env.scrub_off_c.size() < gn) begin
+      env.error($sformatf(
+                "load: %0d scrub reads offered, %0d taken, %0d results in %0d core cycles: %s %0d",
+                env.scrub_off_c.size(),
+                env.scrub_take_c.size(),
+                env.scrub_done_c.size(),
+                nr,
+                "no pass of",
+                gn
+                ));
+      return;
+    end
+    // The pass: the first gn reads from the start of the range (the walk starts at SCRUB_START
+    // when the scrubber is turned on).
+    k0 = 0;
+    n_esc = 0;
+    t_worst = 0;
+    ok = 1;
+    for (int unsigned k = 0; k < gn; k++) begin
+      longint o, x, fc;
+      o  = longint'(env.scrub_off_c[k]);
+      x  = longint'(env.scrub_take_c[k]);
+      fc = -1;
+      if (x >= o + longint'(lim)) n_esc++;
+      for (longint c = o + longint'(lim); c <= x && fc < 0; c++) begin
+        int unsigned fi;
+        fi = int'(c - longint'(env.scrub_log0));
+        if (fi < env.scrub_free.size() && env.scrub_free[fi] > rsv) fc = c;
+      end
+      if (fc >= 0 && x > fc + 1) begin
+        if (ok)
+          env.error($sformatf(
+                    "load: scrub read %0d offered in %0d, escalated from %0d, %s %0d %s %0d",
+                    k,
+                    o,
+                    o + longint'(lim),
+                    "more than",
+                    rsv,
+                    "entries free in",
+                    fc,
+                    $sformatf(
+                        "but taken only in %0d", x
+                    )
+                    ));
+        ok = 0;
+      end
+      d = longint'(env.scrub_done_c[k]) - x;
+      if (d > t_worst) t_worst = d;
+    end
+    check(ok, "load: escalated scrub reads taken within one cycle of a free normal read entry");
+    phi = 0;
+    run = 0;
+    for (longint c = longint'(env.scrub_off_c[0]); c <= longint'(env.scrub_done_c[gn-1]); c++) begin
+      int unsigned fi;
+      fi = int'(c - longint'(env.scrub_log0));
+      if (fi < env.scrub_free.size() && env.scrub_free[fi] <= rsv) begin
+        run++;
+        if (run > phi) phi = run;
+      end else run = 0;
+    end
+    t_pass = longint'(env.scrub_done_c[gn-1]) - longint'(env.scrub_off_c[0]);
+    bound = longint'(gn) * (((longint'(ivl) > t_worst + 1) ? longint'(ivl) : t_worst + 1) +
+                            longint'(lim) + longint'(phi) + 1) + t_worst;
+    note($sformatf(
+         "load: pass of %0d granules under port read load in %0d core cycles, bound %0d %s",
+         gn,
+         t_pass,
+         bound,
+         $sformatf(
+             "(I %0d, L %0d, T %0d, Phi %0d); %0d of %0d reads escalated",
+             ivl,
+             lim,
+             t_worst,
+             phi,
+             n_esc,
+             gn
+         )
+         ));
+    env.perf.target("patrol scrub pass under a steady port read load", real'(t_pass), real'(bound),
+                    0, "core cycles", $sformatf(
+                    "bound of the ECC specification with T %0d and Phi %0d measured", t_worst, phi
+                    ));
+    check(t_pass <= bound, $sformatf(
+          "load: pass of %0d core cycles above the bound %0d", t_pass, bound));
+    check(n_esc > 0, "load: no scrub read waited past the age limit: escalation not exercised");
   endtask
 
   virtual task run();
@@ -153,5 +292,6 @@ class elb_test_scrub extends elb_test_ecc_base;
     check_stored_clean(g[0], "after the repair");
     foreach (g[i]) env.axi[i%np].push(burst(i % np, 0, g[i], gb));
     finish();
+    pass_under_load(g, base, 256, interval);
   endtask
 endclass
