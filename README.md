@@ -110,6 +110,8 @@ may hold none); every test trains at bring-up; every figure names the command th
 | read-modify-write, insertion to the merged write's grant / rate to open rows | about 26 cycles / one per 6.5 cycles (specification's estimate) | 29 / one per 7.84 cycles (MISS) | | `make test CFG=vision_main TEST=rmw_mix SEED=1` |
 | training (write leveling, read gate, read eye; 128 taps each, all lanes in parallel) | every lane within one tap of the true delay | met on every lane, 8,174 core cycles from the start to the interrupt | | `make test CFG=vision_main TEST=training SEED=1` |
 | back-to-back column commands to alternate bank groups at tCCD_S | one per core cycle | 8000 in 8000 cycles | | `make utest UTEST=cmd_sched SEED=1` |
+| column commands to one bank with queued row hits (reads), refresh spans excluded | one per tCCD_L = 2 core cycles | one per 3 core cycles (MISS: 3,259 lost slots) | 3 | `make test CFG=vision_main TEST=col_rate SEED=1` |
+| column commands over alternate bank groups, reads / writes, refresh spans excluded | one per core cycle (tCCD_S) | 1.00 / 1.00 (7,778 / 7,752 commands, no lost slot) | 3 / 3 | `make test CFG=vision_main TEST=col_rate SEED=1` |
 
 "One refresh excepted" is the requirement's: the bound applies to the display reads that overlap
 no refresh (no REF between AR and the first R beat, and the AR not within tRFC after a REF); the
@@ -244,9 +246,14 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   specification's escalation and write-back queue; against a design without them they fail (no
   scrub read taken in 296,500 core cycles under the load; two of four corrected reads written
   back).
-- `col_rate` (c), writes: the ports do not keep a write queued in every slot (34 slots of the
-  `dashcam_lite` window without one), so the write rate is printed as port-limited; lost slots
-  with a write queued fail the test as for reads.
+- `col_rate` (a) fails in `vision_main`: one bank with queued row hits takes a column command
+  every 3 core cycles instead of every tCCD_L (2), because the bank machines' next-candidate inputs
+  are connected to the transaction scheduler's candidate instead of its next candidate (the
+  transaction scheduler's next-candidate outputs are unused in the top); `dashcam_lite` (tCCD_L of
+  3 core cycles) is not affected.
+- `col_rate` (c), writes: in `dashcam_lite` the two ports do not keep a write queued in every slot
+  (34 slots of the window without one), so the write rate is printed as port-limited; lost slots
+  with a write queued fail the test as for reads. In `vision_main` four ports keep one queued.
 - Command scheduler: conservative around maintenance commands (a maintenance grant waits for the
   whole rank to be idle; bank commands wait three cycles after a maintenance command of their
   rank); the RDA/WRA-to-ACT bound may be up to two cycles longer than DDR4 needs; the training MPR
