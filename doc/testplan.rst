@@ -141,7 +141,7 @@ test                       what it does and checks
                            ``vision_main``), each over at least 2,000 commands and two tREFI;
                            (c) the same as writes. A core cycle without a column command is a
                            lost slot when DDR4 timing allowed one to an open bank of the run
-                           with a request queued in its pool (from the insertion logs, 16 core
+                           with a request queued in its pool (from the insertion logs, 10 core
                            cycles after insertion); a refresh owns the span from the last
                            column command before its closing precharge to the end of its
                            reopening (every bank with a queued request open again, tRCD met):

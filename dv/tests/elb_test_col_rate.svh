@@ -20,11 +20,13 @@
 class elb_test_col_rate extends elb_test_base;
   int unsigned min_cmds = 2000;  // column commands a read run must hold
   int unsigned warm = 600;  // core cycles of traffic before a run's window opens
-  // A request counts as queued for a slot from ins_lag core cycles after its pool insertion:
-  // above the insertion-to-DFI latency of a request that becomes a bank's next candidate
-  // (insertion stage, pick stages, registered bank request, command pick, grant and issue
-  // registers; transaction scheduler and command scheduler specifications, "Latency").
-  int unsigned ins_lag = 16;
+  // A request counts as queued for a slot from ins_lag core cycles after its pool insertion in
+  // cycle k: the transaction scheduler shows a new entry as a candidate from k + 5 at the earliest
+  // (insertion stage, two pick stages, load), the bank machine registers its request in the cycle
+  // it sees it, the command scheduler grants it in the next and the DFI command follows in k + 8
+  // (transaction scheduler, bank machine and command scheduler specifications, "Latency"); two
+  // cycles of margin.
+  int unsigned ins_lag = 10;
   int unsigned row_sel = 5;  // the row of every bank of the run
   int unsigned max_show = 8;  // lost slots printed per run
 
