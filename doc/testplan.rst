@@ -143,6 +143,25 @@ test                       what it does and checks
 ``stream_rd``              sequential 256-byte reads by one port, then by two ports, each over
                            eight tREFI and a half; prints the DFI read-slot use of each against
                            90 %, with the port bound
+``col_rate``               column-command rate on the DFI, rank 0 with one open row per bank
+                           (written first, open page policy): (a) two ports read one bank, a
+                           column command every tCCD_L; (b) several ports read 256-byte bursts
+                           over every bank group, one every tCCD_S (every core cycle in
+                           ``vision_main``), each over at least 2,000 commands and two tREFI;
+                           (c) the same as writes. A core cycle without a column command is a
+                           lost slot when DDR4 timing allowed one to an open bank of the run
+                           with a request queued in its pool (from the insertion logs, 10 core
+                           cycles after insertion); a refresh owns the span from the last
+                           column command before its closing precharge to the end of its
+                           reopening (every bank with a queued request open again, tRCD met):
+                           no slot of its closing part is lost, none of the span counts against
+                           the supply, after the REF each bank counts from its ACT + tRCD, and
+                           the rate is taken between column commands outside the spans
+                           (refresh postponement 1, no pull-in, at least one REF per window).
+                           Fails on any lost slot, on any other precharge, and in (a) and (b)
+                           on a slot left without a queued request; (c) prints such slots as
+                           port-limited. Prints each rate against its target and the window's
+                           REF count
 ``idle_read_latency``      isolated one-granule reads to idle banks (closed page policy), one
                            every ~130 cycles over eight tREFI and a half; prints the first-beat
                            latency beyond tRCD + CL against 16 cycles for the reads that
@@ -252,7 +271,12 @@ test                       what it does and checks
                            that ports read (OKAY, data, ECC_CE, the log's address, beat and
                            syndrome against the testbench's code) leaves every stored word
                            clean with the model's data; with a full write of another port
-                           racing each corrected read, the stored word holds the newer data
+                           racing each corrected read, the stored word holds the newer data;
+                           the write-back queue: four corrected reads of one burst all written
+                           back with no drop; with ``WB_QUOTA`` 1, twelve of one burst: each
+                           granule written back or still holding its error, at least four
+                           written back, ``WB_CNT`` and ``WB_DROP_CNT`` exactly the written and
+                           dropped ones, and the full queue reached
 ``rmw_ue``                 the race of an uncorrectable read inside a read-modify-write: a
                            double-bit error planted before a partial write, or right after the
                            partial write entered the write pool and before its read reached
@@ -274,7 +298,13 @@ test                       what it does and checks
                            the double-bit granule still uncorrectable, logged (first record) and
                            faulted; after the second pass SCRUB_CE is still 8, SCRUB_UE one per
                            pass over the granule, SCRUB_GRANULES and ECC_CNT against them,
-                           ECC_IRQ_STATUS.SCRUB_PASS set; a full write repairs the granule
+                           ECC_IRQ_STATUS.SCRUB_PASS set; a full write repairs the granule;
+                           then a pass under a steady read load on every port (read pool kept
+                           full) with ``SCRUB_AGE_LIMIT`` 256: every scrub read taken at the
+                           latest one cycle after the first cycle from its offer plus the limit
+                           with more than ``RD_HP_RESERVE`` entries free, some read escalated,
+                           and the pass within the ECC specification's bound with its ``T`` and
+                           ``Phi`` measured in the run (printed against it)
 ``min_bw``                 port 0 streams reads at LOW QoS with a read regulator (window 1024,
                            rate ``1024 / (4 * NP)``, depth 4, read reserve an eighth of the
                            pool) while every other port floods random reads at NORMAL; from
@@ -521,14 +551,23 @@ testbench         what it checks
 ``age_matrix``    allocation, frees (several per cycle), oldest pick against a list model
 ``txn_sched``     transaction scheduler: pool capacity and high-priority read reserve, per-bank
                   pick order, promotion, drain watermarks and opportunistic drain, RAW
-                  forwarding and waits, WAR and WAW order, snoop, one column per cycle to a
-                  bank with queued row hits
-``bank``          bank machines: request rule, open / closed / adaptive page policies against
-                  a reference model, open-row state, with a separate DDR4 timing checker on the
-                  issued commands
-``cmd_sched``     command scheduler: two-stage pick priority, every rank and bank-group timing,
-                  tFAW, turnarounds, maintenance grants and issue stop, with an independent
-                  DDR4 timing checker; back-to-back columns at tCCD_S
+                  forwarding and waits, WAR and WAW order, snoop; the candidate register (fields
+                  as loaded at the end of the cycle before, age key, the granted entry shown in
+                  its grant cycle only, fast-path load and hold, the next entry W2 in the two
+                  cycles after a grant, the grouping-cap hide at the load); with bank requests
+                  registered as the bank machines register them, one column every 3 cycles per
+                  bank and one per cycle over three banks with queued row hits
+``bank``          bank machines: request register one cycle after the request rule, open /
+                  closed / adaptive page policies against a reference model, the next candidate
+                  in the own column-grant cycle (with the candidate still showing the granted
+                  entry), order keys, policy precharges, rank_idle, open-row state, with a
+                  separate DDR4 timing checker on the issued commands
+``cmd_sched``     command scheduler: stage 2 over the bank request registers with the order of
+                  the keys registered a cycle before (policy precharge last), every rank and
+                  bank-group timing, tFAW, turnarounds, maintenance grants dropping the row
+                  winner and a column winner of their ranks, issue stop, no idle-bank ACT
+                  bypass, with an independent DDR4 timing checker; back-to-back columns at
+                  tCCD_S
 ``rob``           return buffers alone and inside the data buffers: per-port, per-ID order,
                   other IDs passing, reservation, timeouts with late data dropped, parity errors,
                   forwarding from the write data SRAM
