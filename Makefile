@@ -8,7 +8,8 @@
 #   make regress-long                          further seeds and the model self-test (not CI)
 #   make utest UTEST=<name> SEED=<n>           one unit testbench (dv/unit/<name>/)
 #   make elab                                  Yosys (read_slang) elaboration checks, both configs
-#   make coverage                              functional coverage over the CI list (not CI)
+#   make coverage                              line, branch and cover-point coverage of the
+#                                              CI runs (after make regress)
 #   make synth CFG=<cfg> / make pnr CFG=<cfg>  ASAP7 synthesis / place and route (OpenROAD flow)
 # Build output goes to build/<user>/<cfg>/, so several users can build side by side.
 
@@ -41,10 +42,15 @@ VL_LINT_FLAGS := --lint-only -Wall --top-module elb_ddrc lint/verilator.vlt
 # more than N compiler jobs together. Without -j a single build uses NPROC compiler jobs.
 # C++ optimization, chosen by measured build plus run time (doc/integration.rst): -O1 on the
 # per-cycle code, -O0 on the construction and initialization code that runs once.
+# Every simulator and unit testbench is built with line and user coverage (the coverage target
+# reads the data files of the CI runs; dv/cov/coverage.vlt keeps the testbench out of the line
+# points).
+VL_COV_FLAGS := --coverage-line --coverage-user dv/cov/coverage.vlt
 VL_SIM_FLAGS := --cc --exe --main --timing --assert --verilate-jobs 1 \
-  -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique lint/verilator.vlt
+  -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique lint/verilator.vlt \
+  $(VL_COV_FLAGS)
 VL_UNIT_FLAGS := --cc --exe --main --timing --assert --verilate-jobs 1 -Wno-fatal \
-  --timescale 1ps/1ps
+  --timescale 1ps/1ps $(VL_COV_FLAGS)
 OPT_SIM ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 SUBMAKE_J = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(NPROC))
 .PHONY: all lint lint-verilator lint-slang lint-format test regress regress-build regress-long \
@@ -83,11 +89,13 @@ lint-format:
 $(BUILD_ROOT)/%/sim/Velb_tb_top: $(SIM_SRCS)
 	@rm -f $@; mkdir -p $(@D)
 	@echo "build: simulator CFG=$*"
-	@$(VERILATOR) $(VL_SIM_FLAGS) $(VL_EXTRA) --top-module elb_tb_top -f $(RTL_F) -f $(DV_F) \
-	  -GCFG_NAME='"$*"' -Mdir $(@D) -o Velb_tb_top > $(@D)/build.log 2>&1 || \
-	  { tail -40 $(@D)/build.log; exit 1; }
-	+@$(MAKE) -s $(SUBMAKE_J) -C $(@D) -f Velb_tb_top.mk $(OPT_SIM) Velb_tb_top \
-	  >> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	@t0=$$SECONDS; $(VERILATOR) $(VL_SIM_FLAGS) $(VL_EXTRA) --top-module elb_tb_top -f $(RTL_F) \
+	  -f $(DV_F) -GCFG_NAME='"$*"' -Mdir $(@D) -o Velb_tb_top > $(@D)/build.log 2>&1 || \
+	  { tail -40 $(@D)/build.log; exit 1; }; \
+	  echo "build: simulator CFG=$* verilated in $$((SECONDS - t0)) s"
+	+@t0=$$SECONDS; $(MAKE) -s $(SUBMAKE_J) -C $(@D) -f Velb_tb_top.mk $(OPT_SIM) Velb_tb_top \
+	  >> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }; \
+	  echo "build: simulator CFG=$* compiled in $$((SECONDS - t0)) s"
 
 # One unit testbench, build/<user>/unit/<name>/Vtb.
 $(BUILD_ROOT)/unit/%/Vtb: $(SIM_SRCS)
@@ -146,26 +154,39 @@ regress-unit:
 	  ELB_JOBS=$(NPROC) bash dv/unit/run_units.sh dv/unit/unit_tests.txt $(BUILD_ROOT)
 
 utest: $(BUILD_ROOT)/unit/$(UTEST)/Vtb
-	$(BUILD_ROOT)/unit/$(UTEST)/Vtb +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+	$(BUILD_ROOT)/unit/$(UTEST)/Vtb +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(BUILD_ROOT)/unit/$(UTEST)/coverage_$(SEED).dat
 
 utest-build: $(BUILD_ROOT)/unit/$(UTEST)/Vtb
 
-# Functional coverage (not in CI): the CI top-level list (or COV_LIST) on simulators built with
-# Verilator's --coverage-user (build/<user>/cov/), the data files of all runs merged by
-# verilator_coverage, and every cover point's and cross's bins hit and missed printed from the
-# merged file. Fails when a run fails or no covergroup data comes out.
-COV_ROOT = $(BUILD_ROOT)/cov
+# Coverage of the CI runs (make regress first): the data file of every run of the top-level list
+# (COV_LIST) and of the unit list (COV_UNIT_LIST), merged by verilator_coverage into
+# build/<user>/cov/merged.dat; dv/cov/cov_report.py prints line and branch coverage of rtl/ per
+# unit and for the whole (at least 90 % of each, exclusions in dv/cov/exclusions.txt, uncovered
+# lines and branches in build/<user>/cov/uncovered.txt) and every cover point's bins (a bin never
+# hit must be in dv/cov/known_miss.txt). A run without its data file fails the target.
+COV_DIR = $(BUILD_ROOT)/cov
 COV_LIST ?= dv/tests/ci_tests.txt
+COV_UNIT_LIST ?= dv/unit/unit_tests.txt
+list_rows = sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' $(1)
 
 coverage:
-	@rc=0; rm -f $(COV_ROOT)/regress/run_*/coverage.dat; \
-	  $(MAKE) -s -k -j$(NPROC) --no-print-directory BUILD_ROOT=$(COV_ROOT) VL_EXTRA=--coverage-user \
-	    $(patsubst $(BUILD_ROOT)/%,$(COV_ROOT)/%,$(call sim_bins,$(COV_LIST))) || rc=1; \
-	  ELB_JOBS=$(NPROC) bash dv/tests/run_list.sh $(COV_LIST) $(COV_ROOT) || rc=1; \
-	  verilator_coverage --write $(COV_ROOT)/merged.dat $(COV_ROOT)/regress/run_*/coverage.dat \
-	    || rc=1; \
-	  python3 dv/cov/cov_report.py $(COV_ROOT)/merged.dat > $(COV_ROOT)/report.txt || rc=1; \
-	  cat $(COV_ROOT)/report.txt; \
+	@mkdir -p $(COV_DIR); rc=0; dats=(); \
+	  while read -r c t s; do f=$(BUILD_ROOT)/regress/run_$${c}_$${t}_$${s}/coverage.dat; \
+	    if [ -s "$$f" ]; then dats+=("$$f"); \
+	    else echo "coverage: no data file of $$c $$t seed $$s ($$f; make regress first)"; rc=1; fi; \
+	  done < <($(call list_rows,$(COV_LIST))); \
+	  while read -r n s; do f=$(BUILD_ROOT)/unit/$$n/coverage_$$s.dat; \
+	    if [ -s "$$f" ]; then dats+=("$$f"); \
+	    else echo "coverage: no data file of unit $$n seed $$s ($$f; make regress first)"; rc=1; fi; \
+	  done < <($(call list_rows,$(COV_UNIT_LIST))); \
+	  [ $${#dats[@]} -gt 0 ] || { echo "coverage: no data files"; exit 1; }; \
+	  verilator_coverage --write $(COV_DIR)/merged.dat "$${dats[@]}" || rc=1; \
+	  python3 dv/cov/cov_report.py --exclusions dv/cov/exclusions.txt \
+	    --known-miss dv/cov/known_miss.txt --uncovered $(COV_DIR)/uncovered.txt \
+	    $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt || rc=1; \
+	  cat $(COV_DIR)/report.txt; \
+	  echo "coverage: $${#dats[@]} data files; report $(COV_DIR)/report.txt"; \
 	  exit $$rc
 
 # ------------------------------------------------------------------------------------------------
@@ -174,6 +195,9 @@ coverage:
 elab: $(addprefix elab-,$(CFGS))
 
 elab-%:
+	@[ -n "$$FLOW_HOME" ] && [ -d "$$FLOW_HOME/platforms/asap7/lib" ] || { echo "elab: FLOW_HOME \
+	  must point to the OpenROAD flow folder with the ASAP7 platform (its Liberty files are the \
+	  black boxes of the clock gate and the RAM macros)"; exit 1; }
 	@mkdir -p $(BUILD_ROOT)/$*/elab
 	@echo "elab: yosys read_slang CFG=$*"
 	@ELB_CFG=$* ELB_ELAB_STAT=$(BUILD_ROOT)/$*/elab/stat.txt \

@@ -310,7 +310,18 @@ memory model (``dv/models/README.rst``).
 
 The performance tests (``stream_rd``, ``idle_read_latency``, ``cam_mix``, ``display_latency``)
 measure over eight tREFI and a half, print the window with its REF and ACT counts, and fail when
-the window is shorter than eight tREFI.
+the window is shorter than eight tREFI. The window opens only once the refresh of every rank is
+in steady state under the test's load, with the firmware's limits (8 postponed, 8 pulled in):
+after bring-up an idle rank pulls refreshes in, and under load it first spends that credit and,
+under a saturating load, then postpones up to the limit, so that a window opened at once may hold
+no REF. The steady state is taken from the DFI side (the memory model's REFs per rank and its
+interval rule's debt, REFs due minus REFs issued): a rank is steady from a REF that comes at least
+half a tREFI after the rank's previous REF with a debt before it no lower than before that REF
+(the pulled-in credit is spent, or kept full at one REF per interval on a rank idle enough; the
+REFs of a pull-in run come closer together); ``display_latency`` in ``vision_main`` (five ports
+saturating) also requires that REF to be one forced by the postponement limit (debt at least P). The tests wait at most 32 tREFI
+for it (else they fail), print where each rank became steady, and fail when the window holds
+fewer than floor(window / tREFI) - 1 REFs of any rank.
 
 Features, tests and cover points
 --------------------------------
@@ -382,30 +393,53 @@ Source grouping                          planned (later units)
 Races of the requirements
 -------------------------
 
+Each race has a bin of ``cg_race`` (``dv/cov/elb_cov_race.svh``), detected in the testbench by
+its definition from DUT unit-boundary events (issued column commands with their source and
+granule, pool insertions, decoder outputs, maintenance requests) and DFI events (REF per rank,
+``dfi_alert_n``); a granule is named by its DRAM address (rank, bank group, bank, row, granule
+column).
+
 ========================================================  =====================================
-race                                                      status
+race and its bin                                          definition; tests
 ========================================================  =====================================
-A refresh deadline landing mid read-modify-write on the   written: ``refresh_rmw`` (partial
-same bank                                                 writes keep one bank busy, urgent
-                                                          refreshes; a REF between a
-                                                          read-modify-write read and its merged
-                                                          write, stored words clean)
-ALERT_n arriving during back-to-back column commands      written: ``alert_b2b`` (parity error on
-                                                          a column command of streaming reads;
-                                                          replayed order from the DFI log)
-A cross-port read-after-write while the write sits in     runs: ``raw_cross_port`` (read right
-the buffer                                                after the B, while the write is in the
-                                                          pool; racing reads accept either
-                                                          value); ``all_ports_random``
-Self-refresh requested while R is backpressured           runs: ``sr_r_backpressure`` (quiesce
-                                                          with self-refresh and idle-timer
+A refresh deadline landing mid read-modify-write on the   a REF to a rank while a granule of
+same bank (``ref_mid_rmw``)                               that rank has had its
+                                                          read-modify-write read column command
+                                                          issued and no write column command
+                                                          since; ``refresh_rmw`` (partial
+                                                          writes keep one bank busy, urgent
+                                                          refreshes; stored words clean)
+ALERT_n arriving during back-to-back column commands      the first low core cycle of
+(``alert_b2b``)                                           ``dfi_alert_n`` comes at most
+                                                          ceil(tCCD_L / ratio) core cycles
+                                                          after a column command that followed
+                                                          the one before it by at most as
+                                                          many; ``alert_b2b`` (replayed order
+                                                          from the DFI log),
+                                                          ``ca_parity_replay``
+A cross-port read-after-write while the write sits in     a read granule of one port enters the
+the buffer (``raw_xport_buf``)                            read pool while a write of another
+                                                          port to that granule is in the write
+                                                          pool (inserted, its write column
+                                                          command not issued);
+                                                          ``raw_cross_port`` (read right after
+                                                          the B; racing reads accept either
+                                                          value), ``all_ports_random``
+Self-refresh requested while R is backpressured           the power unit raises an SRE request
+(``sr_r_backpressure``)                                   to the command scheduler while some
+                                                          port's R channel holds RVALID high
+                                                          and RREADY low;
+                                                          ``sr_r_backpressure`` (quiesce with
+                                                          self-refresh and idle-timer
                                                           self-refresh, every R channel
                                                           stalled)
-An uncorrectable read inside a read-modify-write, which   runs: ``rmw_ue`` (double-bit errors
-must never write back clean ECC                           planted before the partial write and
-                                                          between its pool insertion and its
-                                                          read; the stored word is the poison
-                                                          pattern on every beat, by the
+An uncorrectable read inside a read-modify-write, which   the read of a read-modify-write
+must never write back clean ECC (``ue_in_rmw``)           (source RMW) leaves the ECC decoder
+                                                          uncorrectable; ``rmw_ue`` (double-bit
+                                                          errors planted before the partial
+                                                          write and between its pool insertion
+                                                          and its read; the stored word is the
+                                                          poison pattern on every beat, by the
                                                           testbench's own SECDED)
 ========================================================  =====================================
 
@@ -501,14 +535,37 @@ known-issues list carries the same tests with their reasons.
 Coverage collection
 -------------------
 
-The covergroups are sampled in every test. Verilator collects them only when the testbench is
-built with ``--coverage-user``; the counts are then read from the coverage data file, not from
-``get_coverage()``. ``make coverage`` (not a CI target) builds both configurations with it
-under ``build/<user>/cov/``, runs the CI top-level list, merges the data files of every run
-with ``verilator_coverage --write`` and prints, for every cover point and cross, the bins hit
-and the bins missed (``dv/cov/cov_report.py``, which reads the merged data file); the report is
-also written to ``build/<user>/cov/report.txt``. A failing run or a data file without
-covergroup bins fails the target.
+Every simulator and unit testbench is built with Verilator's ``--coverage-line`` and
+``--coverage-user`` (``dv/cov/coverage.vlt`` keeps the testbench's own code out of the line
+points; its covergroups count), so the CI runs are the coverage runs: each top-level run writes
+``coverage.dat`` in its run folder, each unit run ``build/<user>/unit/<name>/coverage_<seed>.dat``.
+``make coverage``, after ``make regress``, merges the data files of every run of both CI lists
+(``verilator_coverage --write``, ``build/<user>/cov/merged.dat``) and prints the report of
+``dv/cov/cov_report.py`` (also in ``build/<user>/cov/report.txt``). A run of the lists without its
+data file, a data file without line points or covergroup bins, a stale exclusion or an unlisted
+missed bin fails the target.
+
+Code coverage of ``rtl/``. Verilator has no branch coverage of its own: its line coverage puts a
+point on each block of statements, on each arm of an ``if``/``else`` (an implicit ``else``
+included) and on each ``case`` item (``default`` included). Here a *line* is a source line
+covered by such a point, hit when one of its points was hit; a *branch* is an ``if``/``else``
+arm or a ``case`` item, hit when its point was. The conditional operator, expressions and
+toggles are not measured. Points of every configuration, instance and parameter set that share
+a source location are one point, so a line is hit when either configuration or a unit
+testbench ran it; a generate branch elaborated in neither shipped configuration has no points
+and does not count. The report gives lines and branches per unit (``rtl/<unit>``) and for the
+whole design, and fails below 90 % of the lines or of the branches of the whole, naming every
+unit below 90 %. The uncovered lines and branches of each file are written to
+``build/<user>/cov/uncovered.txt``.
+
+Exclusions are in ``dv/cov/exclusions.txt``, one per line: ``<file>:<first>[-<last>] <reason>``.
+Only assertion code, unreachable defaults and configuration-dependent code never elaborated in
+either shipped configuration may be excluded, each with its reason; nothing is excluded to reach
+a threshold.
+
+Cover points: every bin of every cover point and cross is either hit in the CI runs or listed
+in ``dv/cov/known_miss.txt`` (``<cover point or cross> <bin> <reason>``, the names as the report
+prints them); a listed bin that is hit is reported as stale.
 
 =============  =================================================================================
 covergroup     points and crosses
@@ -535,6 +592,11 @@ covergroup     points and crosses
 ``cg_wb``      corrected lines for write-back: inserted into the write pool, dropped at the
                insertion (a newer write), not captured (holder busy)
 ``cg_scrub``   scrubber passes completed: the first, and further wraps
+``cg_pair_``   back-to-back commands of one rank: every ordered pair of ACT, PRE (PRE or PREA),
+``rank``       RD, RDA, WR, WRA, REF, ZQCS and MRS (ZQCL and self-refresh entry end a sequence)
+``cg_race``    the five races of the requirements ("Races of the requirements")
+``cg_fault``   fault class at the fault outputs x output (``fault_ce``, ``fault_ue``) and x
+               interrupt; ``cg_det``: the detector of each fault in the fault-detector tests
 =============  =================================================================================
 
 Last coverage run: ``make coverage`` on the CI list (both configurations merged; 34 runs

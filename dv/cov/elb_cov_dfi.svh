@@ -1,8 +1,9 @@
 // elb_cov_dfi: functional coverage of the DRAM command stream as decoded from DFI by
 // elb_tb_dfi_mon: each command against the state of its bank (idle or active), the legal bank
 // state transitions, pairs of consecutive commands with their relation (same bank, same bank
-// group, other bank group of the same rank, other rank), and per rank and bank group the pair of
-// its previous and next command. Plain crosses only; the bins are those of the largest shipped
+// group, other bank group of the same rank, other rank), per rank and bank group the pair of
+// its previous and next command, and per rank every ordered pair of back-to-back commands among
+// ACT, PRE (PRE or PREA), RD, RDA, WR, WRA, REF, ZQCS and MRS. Plain crosses only; the bins are those of the largest shipped
 // configuration (ranks 1, bank groups 2 and 3 are hit by vision_main only).
 class elb_cov_dfi;
   int unsigned cmd;
@@ -73,7 +74,35 @@ class elb_cov_dfi;
     x_pair_rank_bg: cross cp_prev, cp_cur, cp_rank, cp_bg;
   endgroup
 
+  // Back-to-back commands of one rank (the next command to the same rank after the previous one).
+  covergroup cg_pair_rank;
+    cp_prev: coverpoint prev_cmd {
+      bins act = {1};
+      bins pre = {2, 3};
+      bins rd = {4};
+      bins rda = {5};
+      bins wr = {6};
+      bins wra = {7};
+      bins ref_ = {8};
+      bins mrs = {9};
+      bins zqcs = {11};
+    }
+    cp_cur: coverpoint cmd {
+      bins act = {1};
+      bins pre = {2, 3};
+      bins rd = {4};
+      bins rda = {5};
+      bins wr = {6};
+      bins wra = {7};
+      bins ref_ = {8};
+      bins mrs = {9};
+      bins zqcs = {11};
+    }
+    x_pair_rank: cross cp_prev, cp_cur;
+  endgroup
+
   function new();
+    cg_pair_rank = new;
     cg_cmd = new;
     cg_pair = new;
     cg_trans = new;
@@ -92,6 +121,12 @@ class elb_cov_dfi;
     rank = r;
     bg = g;
     cg_pair_rbg.sample();
+  endfunction
+
+  function void sample_pair_rank(int unsigned p, int unsigned c);
+    prev_cmd = p;
+    cmd = c;
+    cg_pair_rank.sample();
   endfunction
 
   function void sample_cmd(int unsigned c, bit open);

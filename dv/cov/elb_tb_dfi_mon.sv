@@ -1,7 +1,8 @@
 // elb_tb_dfi_mon: decodes the DDR4 commands on the DFI command interface (per phase, per rank
-// with CS_n low: ACT_n, RAS_n/CAS_n/WE_n, A10) and tracks the open/idle state of every bank, for
-// the DFI covergroups of elb_cov_dfi (command against bank state, state transitions, consecutive
-// command pairs, and pairs per rank and bank group).
+// with CS_n low: ACT_n, RAS_n/CAS_n/WE_n, A10; a REF with CKE falling is a self-refresh entry)
+// and tracks the open/idle state of every bank, for the DFI covergroups of elb_cov_dfi (command
+// against bank state, state transitions, consecutive command pairs, pairs per rank and bank
+// group, back-to-back command pairs per rank), and reports every REF to the race coverage.
 module elb_tb_dfi_mon #(
     parameter int unsigned NPH = 4,
     parameter int unsigned NR  = 2,
@@ -17,7 +18,8 @@ module elb_tb_dfi_mon #(
     input logic [NPH-1:0]          dfi_ras_n,
     input logic [NPH-1:0]          dfi_cas_n,
     input logic [NPH-1:0]          dfi_we_n,
-    input logic [NPH-1:0][ NR-1:0] dfi_cs_n
+    input logic [NPH-1:0][ NR-1:0] dfi_cs_n,
+    input logic [NPH-1:0][ NR-1:0] dfi_cke
 );
   import elb_dv_pkg::*;
 
@@ -31,6 +33,8 @@ module elb_tb_dfi_mon #(
   bit have_prev;
   int unsigned n_cmd;
   int unsigned prev_rbg[NR][1<<BGW];  // previous bank command per rank and bank group, 0: none
+  int unsigned prev_rk[NR];  // previous command of the rank for cg_pair_rank, 0: none
+  bit cke_q[NR];  // CKE of the rank in the phase before
 
   // DDR4 command truth table (ACT_n low: ACT; else RAS_n, CAS_n, WE_n), elb_pkg::elb_cmd_e codes.
   function automatic int unsigned decode(bit act_n, bit ras_n, bit cas_n, bit we_n, bit a10);
@@ -52,20 +56,34 @@ module elb_tb_dfi_mon #(
     if (!rst_n) begin
       foreach (open[i]) open[i] = 0;
       foreach (prev_rbg[i, j]) prev_rbg[i][j] = 0;
+      foreach (prev_rk[i]) prev_rk[i] = 0;
+      foreach (cke_q[i]) cke_q[i] = 0;
       have_prev = 0;
     end else begin
       for (int unsigned ph = 0; ph < NPH; ph++) begin
         for (int unsigned r = 0; r < NR; r++) begin
           int unsigned c, b, bg, ba;
+          bit cke_was;
+          cke_was  = cke_q[r];
+          cke_q[r] = dfi_cke[ph][r];
           if (dfi_cs_n[ph][r]) continue;
           c = decode(dfi_act_n[ph], dfi_ras_n[ph], dfi_cas_n[ph], dfi_we_n[ph],
                      dfi_address[ph][10]);
+          if (c == 8 && cke_was && !dfi_cke[ph][r]) c = 12;  // SRE
           if (c == 0) continue;
           bg = int'(dfi_bg[ph]);
           ba = int'(dfi_bank[ph]);
           b  = (r * (1 << BGW) + bg) * (1 << BAW) + ba;
           n_cmd++;
+          if (c == 8 && g_env_cov_race != null) g_env_cov_race.ref_cmd(r);
           if (g_env_cov_dfi != null) begin
+            // Back-to-back pairs per rank; ZQCL (init only) and SRE end a sequence.
+            if (c inside {[1 : 9], 11}) begin
+              if (prev_rk[r] != 0) g_env_cov_dfi.sample_pair_rank(prev_rk[r], c);
+              prev_rk[r] = c;
+            end else begin
+              prev_rk[r] = 0;
+            end
             g_env_cov_dfi.sample_cmd(c, open[b]);
             if (have_prev && c inside {1, 2, 4, 5, 6, 7}) begin
               int unsigned rel;

@@ -327,6 +327,12 @@ class elb_ddr4_timing;
     end
   endfunction
 
+  // REFs due by nCK t minus REFs issued (0 while the interval rule is not running).
+  function int debt(longint t);
+    if (!ref_run || tm.refi <= 0) return 0;
+    return int'((t - ref_t0) / longint'(tm.refi) - ref_issued);
+  endfunction
+
   function void tick(longint t);
     longint due;
     if (!ref_run || tm.refi <= 0) return;

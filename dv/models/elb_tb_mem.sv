@@ -98,6 +98,11 @@ module elb_tb_mem #(
   int n_rd = 0;
   int n_wr = 0;
   int n_ref = 0;
+  // Per rank: REFs executed, and the refresh debt of the device's interval rule at the last nCK
+  // (REFs due minus REFs issued since the rule's start; negative: pulled in).
+  int n_ref_rk[NR];
+  int ref_debt_rk[NR];
+  int ref_debt_last[NR];  // the debt just before the rank's last REF
   // DQ carries a burst in this core cycle / the DFI read-data slot is used in this core cycle.
   // Both sample phase 0 of the cycle, so that a 4-nCK burst counts 4 / ratio cycles whatever
   // its phase (exact utilization from one bit per cycle).
@@ -873,6 +878,7 @@ module elb_tb_mem #(
       // Refresh debt of this nCK before its command, so that a REF on the nCK at which a ninth
       // postponed REF falls due is already late.
       rk[r].tc.tick(t);
+      ref_debt_rk[r] = rk[r].tc.debt(t);
       rk[r].pin_reset(t, dfi_reset_n[p], dfi_cke[p][r]);
       b = rk[r].step(cr, cke_prev[r], dfi_cke[p][r], par_err);
       cke_prev[r] = dfi_cke[p][r];
@@ -882,7 +888,11 @@ module elb_tb_mem #(
           ELB_DDR4_PRE, ELB_DDR4_PREA: n_pre++;
           ELB_DDR4_RD, ELB_DDR4_RDA: n_rd++;
           ELB_DDR4_WR, ELB_DDR4_WRA: n_wr++;
-          ELB_DDR4_REF: n_ref++;
+          ELB_DDR4_REF: begin
+            n_ref++;
+            n_ref_rk[r]++;
+            ref_debt_last[r] = ref_debt_rk[r];
+          end
           default: ;
         endcase
       end

@@ -5,6 +5,14 @@
 // (column commands without an ACT of their own), and read latency percentiles in core cycles
 // from the AR handshake to the first R handshake. Every figure is printed with the make target
 // that measured it, and the window with its length in tREFI and its REF and ACT counts.
+// Steady-state refresh: the tests open their window only once the refresh of every rank is in
+// steady state under their load (wait_steady_refresh of elb_test_base), from the REFs per rank
+// and the device's refresh debt (REFs due minus issued, by the memory model's interval rule):
+// a rank is steady from a REF taken at least half a tREFI after the rank's previous REF with a
+// debt before it at least that of the previous REF (the pulled-in credit is spent or, on a rank
+// idle enough to keep it, kept full at one REF per interval; a pull-in run has REFs closer
+// together); under a saturating load the REF must also be one forced by the postponement limit
+// (debt at least P). The window must then hold floor(window / tREFI) - 1 REFs per rank.
 // Refresh windows: a read overlaps one when a REF was issued between its AR handshake and its
 // first R beat, or its AR handshake fell within tRFC after a REF (any rank); lat_clean holds
 // the latencies of the reads that overlap none.
@@ -22,6 +30,18 @@ class elb_perf_mon;
   int unsigned cnt_now[5];
   int unsigned cnt_stop[5];
   longint unsigned ref_ps[$];  // times of the REF commands seen
+  // Per rank: REFs executed, at the window start and stop; time of and debt before the last
+  // REF; steady-state detection.
+  int unsigned ref_rk_now[elb_pkg::ELB_MAX_RANKS];
+  int unsigned ref_rk_start[elb_pkg::ELB_MAX_RANKS];
+  int unsigned ref_rk_stop[elb_pkg::ELB_MAX_RANKS];
+  longint unsigned ref_rk_t[elb_pkg::ELB_MAX_RANKS];
+  int ref_rk_debt[elb_pkg::ELB_MAX_RANKS];
+  bit steady_arm;
+  bit steady_sat;
+  bit steady[elb_pkg::ELB_MAX_RANKS];
+  longint unsigned steady_ps[elb_pkg::ELB_MAX_RANKS];
+  int steady_debt[elb_pkg::ELB_MAX_RANKS];
   longint unsigned rd_bytes[DV_MAX_PORTS];
   longint unsigned wr_bytes[DV_MAX_PORTS];
   int unsigned lat[$];
@@ -56,13 +76,57 @@ class elb_perf_mon;
     used = 1;
     t_start = now_ps();
     cnt_start = cnt_now;
+    ref_rk_start = ref_rk_now;
   endfunction
 
   function void stop();
     if (!active) return;
-    active   = 0;
-    t_stop   = now_ps();
+    active = 0;
+    t_stop = now_ps();
     cnt_stop = cnt_now;
+    ref_rk_stop = ref_rk_now;
+  endfunction
+
+  // Called every core cycle by the testbench top per rank with the memory model's REF count of
+  // the rank and the device's refresh debt just before the rank's last REF.
+  function void sample_rank(int unsigned r, int unsigned n_ref, int debt_last);
+    longint unsigned t;
+    if (n_ref == ref_rk_now[r]) return;
+    t = now_ps();
+    if (steady_arm && !steady[r] && t - ref_rk_t[r] >= longint'(refi_cycles()) * cfg.core_ps / 2
+        && debt_last >= ref_rk_debt[r] && (!steady_sat || debt_last >= int'(cfg.ref_postpone)))
+    begin
+      steady[r] = 1;
+      steady_ps[r] = t;
+      steady_debt[r] = debt_last;
+    end
+    ref_rk_now[r]  = n_ref;
+    ref_rk_t[r]    = t;
+    ref_rk_debt[r] = debt_last;
+  endfunction
+
+  // Starts the steady-state detection of every rank (saturating: the load pushes refresh to
+  // the postponement limit).
+  function void arm_steady(bit saturating);
+    steady_arm = 1;
+    steady_sat = saturating;
+    foreach (steady[r]) steady[r] = 0;
+  endfunction
+
+  function bit all_steady();
+    for (int unsigned r = 0; r < cfg.hw.num_ranks; r++) if (!steady[r]) return 0;
+    return 1;
+  endfunction
+
+  // REFs of rank r in the window, and the least a steady window holds.
+  function int unsigned win_refs(int unsigned r);
+    return (active ? ref_rk_now[r] : ref_rk_stop[r]) - ref_rk_start[r];
+  endfunction
+
+  function int unsigned min_refs();
+    int unsigned n;
+    n = int'(cycles / longint'(refi_cycles()));
+    return (n > 0) ? n - 1 : 0;
   endfunction
 
   // Called every core cycle by the testbench top with the memory model's bits and counters.
@@ -185,6 +249,12 @@ class elb_perf_mon;
     // Pulled-in refreshes before the window and postponed ones in it move the REF count.
     $display("[perf]   window: %0.1f REFs fall due in it (%0d ranks)",
              real'(cycles) / real'(refi_cycles()) * real'(cfg.hw.num_ranks), cfg.hw.num_ranks);
+    for (int unsigned r = 0; r < cfg.hw.num_ranks; r++) begin
+      $display("[perf]   window: rank %0d %0d REF (at least %0d); %s", r, win_refs(r), min_refs(),
+               steady[r] ? $sformatf
+               ("refresh steady from core cycle %0d (debt %0d before that REF)",
+                steady_ps[r] / cfg.core_ps, steady_debt[r]) : "refresh steady state not detected");
+    end
     $display("[perf]   DQ utilization     %6.2f %%", dq_util());
     $display("[perf]   DFI read-slot use  %6.2f %%", rd_slot_use());
     $display("[perf]   row-hit rate       %6.2f %% (%0d ACT, %0d RD, %0d WR)", row_hit_rate(),

@@ -51,6 +51,7 @@ package elb_dv_pkg;
   `include "elb_cov_fault.svh"
   `include "elb_cov_ctl.svh"
   `include "elb_cov_ecc.svh"
+  `include "elb_cov_race.svh"
   `include "elb_perf_mon.svh"
   `include "elb_excl_resv.svh"
   `include "elb_scoreboard.svh"
@@ -71,6 +72,7 @@ package elb_dv_pkg;
   elb_apb_agent g_apb_agent;
   elb_cov_dfi g_env_cov_dfi;
   elb_cov_fault g_env_cov_fault;
+  elb_cov_race g_env_cov_race;
 
   `include "elb_tb_env.svh"
   `include "elb_test_base.svh"

@@ -13,6 +13,7 @@ class elb_tb_env;
   elb_cov_ctl cov_ctl;
   elb_cov_dfi cov_dfi;
   elb_cov_fault cov_fault;  // fault classes at the fault outputs (sampled by the testbench top)
+  elb_cov_race cov_race;  // the races of the requirements (sampled by the top and the DFI monitor)
   elb_axi_agent axi[DV_MAX_PORTS];
   elb_apb_agent apb;
   elb_fw fw;
@@ -100,6 +101,9 @@ class elb_tb_env;
     cov_fault = new();
     g_env_cov_fault = cov_fault;
     cov_ctl = new();
+    cov_race = new();
+    g_env_cov_race = cov_race;
+    cov_race.ccd_max = (cfg.tm.ccd_l + cfg.hw.dfi_ratio - 1) / cfg.hw.dfi_ratio;
     sb.perf = perf;
     sb.cov = cov_axi;
     for (int unsigned p = 0; p < cfg.num_ports; p++) begin

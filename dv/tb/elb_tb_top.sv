@@ -419,7 +419,8 @@ module elb_tb_top #(
       .dfi_ras_n  (dfi_ras_n),
       .dfi_cas_n  (dfi_cas_n),
       .dfi_we_n   (dfi_we_n),
-      .dfi_cs_n   (dfi_cs_n)
+      .dfi_cs_n   (dfi_cs_n),
+      .dfi_cke    (dfi_cke)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -455,6 +456,8 @@ module elb_tb_top #(
     if (env != null) begin
       env.perf.sample_cycle(u_mem.dq_busy, u_mem.rd_slot_busy, u_mem.n_act, u_mem.n_pre, u_mem.n_rd,
                             u_mem.n_wr, u_mem.n_ref);
+      for (int unsigned r = 0; r < NR; r++)
+      env.perf.sample_rank(r, u_mem.n_ref_rk[r], u_mem.ref_debt_last[r]);
       while (env.mem_q.size() > 0) begin
         elb_mem_cmd c;
         c = env.mem_q.pop_front();
@@ -754,6 +757,52 @@ module elb_tb_top #(
       if (u_dut.evt.grp_cap_hit) env.cov_ctl.sample_grp_cap();
       if (u_dut.fill_valid) env.cov_ctl.sample_ecc(u_dut.fill.ce, u_dut.fill.ue);
     end
+  end
+
+  // Race coverage (elb_cov_race): issued column commands, port granules inserted into the pools,
+  // read granules out of the ECC decoder, the first cycle of ALERT_n low and of an SRE request
+  // of the power unit (with the R channel stalls of the ports); REFs come from u_dfi_mon.
+  logic race_sre_q;
+  logic race_alert_q;
+  always @(posedge cif.core_clk) begin
+    if (env != null && !cif.core_rst_n) env.cov_race.clear();
+    if (env != null && cif.core_rst_n) begin
+      if (u_dut.col_issue.valid === 1'b1)
+        env.cov_race.col_issue(cif.core_cycle, u_dut.col_issue.req.write,
+                               u_dut.col_issue.req.src == elb_pkg::ELB_SRC_PORT,
+                               u_dut.col_issue.req.src == elb_pkg::ELB_SRC_RMW, elb_tb_env::gkey(
+                               int'(u_dut.col_issue.req.addr.rank),
+                               int'(u_dut.col_issue.req.addr.bg),
+                               int'(u_dut.col_issue.req.addr.ba),
+                               int'(u_dut.col_issue.req.addr.row),
+                               int'(u_dut.col_issue.req.addr.col)
+                               ), int'(u_dut.col_issue.req.addr.rank));
+      if (u_dut.ins_wr_valid === 1'b1 && u_dut.ins_wr_ready === 1'b1)
+        env.cov_race.ins_wr(int'(u_dut.ins_wr.port), elb_tb_env::gkey(
+                            int'(u_dut.ins_wr.addr.rank),
+                            int'(u_dut.ins_wr.addr.bg),
+                            int'(u_dut.ins_wr.addr.ba),
+                            int'(u_dut.ins_wr.addr.row),
+                            int'(u_dut.ins_wr.addr.col)
+                            ));
+      if (u_dut.ins_rd_valid === 1'b1 && u_dut.ins_rd_ready === 1'b1)
+        env.cov_race.ins_rd(int'(u_dut.ins_rd.port), elb_tb_env::gkey(
+                            int'(u_dut.ins_rd.addr.rank),
+                            int'(u_dut.ins_rd.addr.bg),
+                            int'(u_dut.ins_rd.addr.ba),
+                            int'(u_dut.ins_rd.addr.row),
+                            int'(u_dut.ins_rd.addr.col)
+                            ));
+      if (u_dut.fill_valid === 1'b1)
+        env.cov_race.fill(u_dut.fill.src == elb_pkg::ELB_SRC_RMW, u_dut.fill.ue);
+      if (!(&dfi_alert_n) && !race_alert_q) env.cov_race.alert_fall(cif.core_cycle);
+      if (race_sre_q !== 1'b1 && u_dut.maint_valid[elb_pkg::ELB_MAINT_POWER] === 1'b1 &&
+          u_dut.maint_req[elb_pkg::ELB_MAINT_POWER].cmd == elb_pkg::ELB_CMD_SRE)
+        env.cov_race.sre_request(|(s_axi_rvalid & ~s_axi_rready));
+    end
+    race_alert_q <= !(&dfi_alert_n);
+    race_sre_q <= u_dut.maint_valid[elb_pkg::ELB_MAINT_POWER] === 1'b1 &&
+        u_dut.maint_req[elb_pkg::ELB_MAINT_POWER].cmd == elb_pkg::ELB_CMD_SRE;
   end
 
   // ODT pattern check: the memory model checks dfi_odt against the pattern firmware programs

@@ -17,7 +17,8 @@ class elb_test_base;
     $display("[%s] %s", name, msg);
   endfunction
 
-  // Performance windows cover at least eight tREFI, so that refresh weighs in every figure.
+  // Performance windows cover at least eight tREFI, so that refresh weighs in every figure, and
+  // hold at least floor(window / tREFI) - 1 REFs of every rank (refresh in steady state).
   function void check_window();
     if (!env.perf.window_ok())
       env.error($sformatf(
@@ -25,7 +26,43 @@ class elb_test_base;
                 env.perf.cycles,
                 8 * env.perf.refi_cycles()
                 ));
+    for (int unsigned r = 0; r < env.cfg.hw.num_ranks; r++) begin
+      if (env.perf.win_refs(r) < env.perf.min_refs())
+        env.error($sformatf(
+                  "performance window holds %0d REF of rank %0d, fewer than floor(%0.1f tREFI) - 1",
+                  env.perf.win_refs(
+                      r
+                  ),
+                  r,
+                  real'(env.perf.cycles) / real'(env.perf.refi_cycles())
+                  ));
+      else env.sb.n_pass++;
+    end
   endfunction
+
+  // Waits until the refresh of every rank is in steady state under the load the test has
+  // started (elb_perf_mon: pulled-in credit spent or kept full, and under a saturating load the
+  // REF forced by the postponement limit issued), at most max_refi tREFI; then opens the window.
+  task start_steady_window(bit saturating, int unsigned max_refi = 32);
+    longint unsigned k, lim;
+    env.perf.arm_steady(saturating);
+    lim = longint'(max_refi) * longint'(env.perf.refi_cycles());
+    k   = 0;
+    while (!env.perf.all_steady() && k < lim) begin
+      env.wait_core(16);
+      k += 16;
+    end
+    if (!env.perf.all_steady())
+      env.error($sformatf("refresh of some rank not in steady state after %0d tREFI", max_refi));
+    note($sformatf(
+         "refresh steady after %0d core cycles of load%s; window opens",
+         k,
+         str_if(
+             saturating, " (saturating: the first forced REF issued)", ""
+         )
+         ));
+    env.perf.start();
+  endtask
 
   // Firmware bring-up, then the memory model's checker rules for the test.
   task bring_up(bit [7:0] ports = 8'hFF);

@@ -7,8 +7,9 @@
 // and BA1, the ISP ports hold 12 write-data slots each with the drain watermarks at 16 and 4,
 // reads waiting 1024 core cycles are promoted.
 // Prints DQ utilization against 70 %, per-port bandwidth, row-hit rate and latency percentiles
-// over the measurement window of at least eight tREFI (refresh on), with its REF and ACT
-// counts; every beat is checked.
+// over the measurement window of at least eight tREFI (refresh on, opened once the refresh of
+// every rank is in steady state under the mix), with its REF and ACT counts; every beat is
+// checked.
 // With fewer ports (dashcam_lite) the first profiles in the order ISP write, display read run,
 // at rates scaled to its peak.
 class elb_test_cam_mix extends elb_test_base;
@@ -90,8 +91,7 @@ class elb_test_cam_mix extends elb_test_base;
       join_none
     end
     window = env.perf.min_window();
-    env.wait_core(500);
-    env.perf.start();
+    start_steady_window(0);
     env.wait_core(window);
     env.perf.stop();
     for (int unsigned p = 0; p < np; p++) env.feed_stop[p] = 1;

@@ -5,7 +5,9 @@
 // handshake to the first R handshake, core cycles) against the 250-cycle target of vision_main,
 // with its percentiles and the channel's DQ utilization (which shows the load was there). The
 // display port never backpressures R. Firmware settings as in cam_mix (camera_setup).
-// Every beat of every port is checked. The window covers at least eight tREFI with refresh on.
+// Every beat of every port is checked. The window covers at least eight tREFI with refresh on and
+// opens once the refresh of every rank is in steady state under the saturating load (with six
+// ports: the first REF forced by the postponement limit issued).
 // "One refresh excepted" (the requirement): the bound applies to the display reads that overlap
 // no refresh window, a read overlapping one when a REF was issued between its AR handshake and
 // its first R beat or its AR handshake fell within tRFC after a REF (any rank); the worst
@@ -83,8 +85,9 @@ class elb_test_display_latency extends elb_test_base;
       join_none
     end
     window = env.perf.min_window();
-    env.wait_core(500);
-    env.perf.start();
+    // Five saturating ports push refresh to the postponement limit; the one saturating port of
+    // two (dashcam_lite) leaves room for refreshes at their due time.
+    start_steady_window(np >= 6);
     env.wait_core(window);
     env.perf.stop();
     for (int unsigned p = 0; p < np; p++) env.feed_stop[p] = 1;

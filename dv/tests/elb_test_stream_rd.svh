@@ -2,7 +2,8 @@
 // stream disjoint halves. Prints the DFI read-slot use of each phase against the 90 % target.
 // One AXI port cannot reach it: it carries at most bus bytes x 500 MHz, 62.5 % of the DQ peak
 // (the port bound of the specification); the two-port figure shows what the scheduler sustains.
-// Each phase measures over a window of at least eight tREFI with refresh on.
+// Each phase measures over a window of at least eight tREFI with refresh on, opened once the
+// refresh of every rank is in steady state under the phase's load.
 class elb_test_stream_rd extends elb_test_base;
 
   function new(elb_tb_env e);
@@ -37,8 +38,7 @@ class elb_test_stream_rd extends elb_test_base;
         env.feed(pp, g[pp], 8);
       join_none
     end
-    env.wait_core(300);
-    env.perf.start();
+    start_steady_window(0);
     env.wait_core(env.perf.min_window());
     env.perf.stop();
     slot_use = env.perf.rd_slot_use();

@@ -49,6 +49,7 @@ run_one() {
   local c=$1 t=$2 s=$3
   local log=$logdir/${c}_${t}_${s}.log rdir=$logdir/run_${c}_${t}_${s} t0=$SECONDS rc
   mkdir -p "$rdir"
+  rm -f "$rdir/coverage.dat"
   ( cd "$rdir" && timeout "$tmo" "$bin_root/$c/sim/Velb_tb_top" +TEST="$t" +SEED="$s" +CFG="$c" \
       +verilator+seed+"$s" +verilator+rand+reset+2 ) > "$log" 2>&1
   rc=$?

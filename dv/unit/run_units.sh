@@ -28,9 +28,11 @@ make -s -k -j"$jobs" --no-print-directory BUILD_ROOT="$broot" "${bins[@]}" \
 
 run_unit() {
   local n=$1 s=$2 log=$bin_root/unit/$1/run_$2.log t0=$SECONDS rc=127
+  rm -f "$bin_root/unit/$n/coverage_$s.dat"
   if [ -x "$bin_root/unit/$n/Vtb" ]; then
     timeout "$tmo" "$bin_root/unit/$n/Vtb" +SEED="$s" +verilator+seed+"$s" \
-      +verilator+rand+reset+2 > "$log" 2>&1
+      +verilator+rand+reset+2 +verilator+coverage+file+"$bin_root/unit/$n/coverage_$s.dat" \
+      > "$log" 2>&1
     rc=$?
   fi
   echo "$rc $n $s $((SECONDS - t0))"
