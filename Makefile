@@ -33,7 +33,8 @@ YOSYS ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 
 # Sources checked by the format check: every hand-written SystemVerilog file of the project.
-SIM_SRCS := $(shell find rtl dv lint -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt')
+SIM_SRCS := $(shell find rtl dv lint -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' \
+  -o -name '*.cpp')
 FORMAT_SRCS := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | grep -v '/elb_reg_pkg.sv$$' | sort)
 
 VL_LINT_FLAGS := --lint-only -Wall --top-module elb_ddrc lint/verilator.vlt
@@ -44,9 +45,10 @@ VL_LINT_FLAGS := --lint-only -Wall --top-module elb_ddrc lint/verilator.vlt
 # per-cycle code, -O0 on the construction and initialization code that runs once.
 # Every simulator and unit testbench is built with line and user coverage (the coverage target
 # reads the data files of the CI runs; dv/cov/coverage.vlt keeps the testbench out of the line
-# points).
+# points). The top-level simulator's loop (dv/tb/elb_tb_main.cpp) writes the data of a failing
+# test too.
 VL_COV_FLAGS := --coverage-line --coverage-user dv/cov/coverage.vlt
-VL_SIM_FLAGS := --cc --exe --main --timing --assert --verilate-jobs 1 \
+VL_SIM_FLAGS := --cc --exe $(CURDIR)/dv/tb/elb_tb_main.cpp --timing --assert --verilate-jobs 1 \
   -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique lint/verilator.vlt \
   $(VL_COV_FLAGS)
 VL_UNIT_FLAGS := --cc --exe --main --timing --assert --verilate-jobs 1 -Wno-fatal \
@@ -70,12 +72,14 @@ lint-slang: $(addprefix lint-slang-,$(CFGS))
 
 lint-verilator-%:
 	@echo "lint: verilator -Wall CFG=$*"
-	@$(VERILATOR) $(VL_LINT_FLAGS) -f $(RTL_F) -GCFG_NAME='"$*"'
+	@t0=$$SECONDS; $(VERILATOR) $(VL_LINT_FLAGS) -f $(RTL_F) -GCFG_NAME='"$*"' && \
+	  echo "lint: verilator -Wall CFG=$* done in $$((SECONDS - t0)) s"
 
 lint-slang-%:
 	@echo "lint: slang CFG=$*"
-	@$(SLANG) -f $(RTL_F) --top elb_ddrc -G CFG_NAME='"$*"' -Werror -q \
-	  $$(sed -n 's/^slang-waiver: \([^ ]*\).*/\1/p' lint/slang_waivers.txt)
+	@t0=$$SECONDS; $(SLANG) -f $(RTL_F) --top elb_ddrc -G CFG_NAME='"$*"' -Werror -q \
+	  $$(sed -n 's/^slang-waiver: \([^ ]*\).*/\1/p' lint/slang_waivers.txt) && \
+	  echo "lint: slang CFG=$* done in $$((SECONDS - t0)) s"
 
 lint-format:
 	@echo "lint: verible format check on $(words $(FORMAT_SRCS)) files"
@@ -200,9 +204,10 @@ elab-%:
 	  black boxes of the clock gate and the RAM macros)"; exit 1; }
 	@mkdir -p $(BUILD_ROOT)/$*/elab
 	@echo "elab: yosys read_slang CFG=$*"
-	@ELB_CFG=$* ELB_ELAB_STAT=$(BUILD_ROOT)/$*/elab/stat.txt \
+	@t0=$$SECONDS; ELB_CFG=$* ELB_ELAB_STAT=$(BUILD_ROOT)/$*/elab/stat.txt \
 	  $(YOSYS) -q -l $(BUILD_ROOT)/$*/elab/elab.log -c syn/elab.tcl \
-	  || { tail -30 $(BUILD_ROOT)/$*/elab/elab.log; exit 1; }
+	  || { tail -30 $(BUILD_ROOT)/$*/elab/elab.log; exit 1; }; \
+	  echo "elab: yosys read_slang CFG=$* done in $$((SECONDS - t0)) s"
 
 synth pnr:
 	@bash syn/run_flow.sh $@ $(CFG) $(BUILD_ROOT)/$(CFG)/flow

@@ -128,9 +128,11 @@ command                                             what it does
                                                     ``dv/unit/unit_tests.txt``
 ``make regress-build``                              every binary of the CI lists, in one make -j
 ``make regress-long``                               further seeds and the device model's self-test
-``make coverage``                                   the CI top-level list with Verilator's user
-                                                    coverage; prints every cover point's bins
-                                                    hit and missed (not in CI)
+``make coverage``                                   after ``make regress``: line and branch
+                                                    coverage of ``rtl/`` per unit and whole, and
+                                                    every cover point's bins, from the data files
+                                                    of the CI runs (``doc/testplan.rst``,
+                                                    "Coverage collection")
 ``make utest UTEST=<name> SEED=<n>``                one unit testbench (``dv/unit/<name>/``)
 ``make elab``                                       Yosys elaboration of both configurations; fails
                                                     on latches, loops, undriven or multiply driven
@@ -140,5 +142,9 @@ command                                             what it does
 
 Build output goes to ``build/<user>/<cfg>/``. Simulator builds take their compiler jobs from
 make's jobserver: ``make -j N`` never runs more than N compiler jobs, however many simulators it
-builds; a single build without ``-j`` uses ``NPROC`` jobs (default: the cores). ``.ci/run`` runs
-``make -j<cores> regress-build lint elab`` and then ``make regress``.
+builds; a single build without ``-j`` uses ``NPROC`` jobs (default: the cores). Every simulator
+and unit testbench is built with Verilator's line and user coverage, so the CI runs are the
+coverage runs. ``.ci/run`` runs ``make -j<cores> lint elab regress-build``, then ``make regress``
+and ``make coverage``, each part timed; ``make elab`` needs ``FLOW_HOME`` (the OpenROAD flow
+folder, for the ASAP7 Liberty files of the clock gate and the RAM macros) and fails with a
+message when it is not set.

@@ -9,8 +9,10 @@ branch and every line point that is not a plain block. Points of every module an
 that share a source location are one point. Prints lines and branches per unit (rtl/<unit>) and
 for the whole design, writes the uncovered lines and branches per file to the --uncovered file,
 and fails below --min percent of lines or branches of the whole, naming every unit below it.
-Exclusions (--exclusions): "<file>:<first>[-<last>] <reason>" per line; lines and branches in the
-range do not count; a range that covers no coverage point, or has no reason, is an error.
+Exclusions (--exclusions), one per line with its reason: "<file>:<first>[-<last>] <reason>" (the
+lines and branches in the range do not count) or "construct ifndef-SYNTHESIS <reason>" (every
+`ifndef SYNTHESIS ... `endif region of the rtl/ files in the data); an exclusion that covers no
+coverage point, or has no reason, is an error.
 
 User coverage (Verilator --coverage-user): every bin of every cover point and cross; a bin never
 hit must be listed in --known-miss ("<cover point or cross> <bin> <reason>", the names as
@@ -75,6 +77,10 @@ def read_exclusions(path):
             s = line.split("#", 1)[0].strip() if line.lstrip().startswith("#") else line.strip()
             if not s:
                 continue
+            m = re.match(r"^construct\s+(ifndef-SYNTHESIS)\s+(\S.*)$", s)
+            if m:
+                excl.append([m.group(1), 0, 0, m.group(2), 0, n])
+                continue
             m = re.match(r"^(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$", s)
             if not m:
                 sys.exit(f"cov_report: {path}:{n}: not '<file>:<first>[-<last>] <reason>': {s}")
@@ -82,6 +88,29 @@ def read_exclusions(path):
             b = int(m.group(3) or a)
             excl.append([m.group(1), a, b, m.group(4), 0, n])
     return excl
+
+
+def syn_regions(f):
+    """Line ranges of the `ifndef SYNTHESIS ... `endif regions of a file."""
+    out = []
+    try:
+        text = open(f, encoding="utf-8").read().split("\n")
+    except OSError as e:
+        sys.exit(f"cov_report: {e}")
+    stack = []
+    for i, line in enumerate(text, 1):
+        s = line.strip()
+        if s.startswith("`ifdef") or s.startswith("`ifndef"):
+            stack.append((i, s.split()[:2] == ["`ifndef", "SYNTHESIS"]))
+        elif s.startswith("`else") or s.startswith("`elsif"):
+            if stack and stack[-1][1]:
+                out.append((stack[-1][0], i))
+                stack[-1] = (i, False)
+        elif s.startswith("`endif") and stack:
+            a, syn = stack.pop()
+            if syn:
+                out.append((a, i))
+    return out
 
 
 def read_known_miss(path):
@@ -133,8 +162,17 @@ def code_coverage(points, excl, args, out):
     if not lines:
         sys.exit("cov_report: no line coverage of rtl/ in the data (simulators built without "
                  "--coverage-line?)")
-    # Exclusions
+    # Constructs become line ranges of every file in the data.
+    ranged = []
     for e in excl:
+        if e[0] != "ifndef-SYNTHESIS":
+            ranged.append(e)
+            continue
+        for f in sorted(set(lines) | set(branches)):
+            for a, b in syn_regions(f):
+                ranged.append([f, a, b, e[3], 0, e[5], e])
+    # Exclusions
+    for e in ranged:
         f, a, b = e[0], e[1], e[2]
         for ln in [x for x in lines.get(f, {}) if a <= x <= b]:
             del lines[f][ln]
@@ -142,6 +180,9 @@ def code_coverage(points, excl, args, out):
         for k in [k for k in branches.get(f, {}) if a <= k[0] <= b]:
             del branches[f][k]
             e[4] += 1
+    for e in ranged:
+        if len(e) > 6:
+            e[6][4] += e[4]
     bad = [e for e in excl if e[4] == 0]
     for e in bad:
         print(f"cov_report: exclusion line {e[5]} ({e[0]}:{e[1]}-{e[2]}) covers no coverage point")
@@ -167,7 +208,9 @@ def code_coverage(points, excl, args, out):
         print(f"{unit:<14} {u[0]:>7}/{u[1]:<7} {pl:>6.2f}% {u[2]:>7}/{u[3]:<7} {pb:>6.2f}%{flag}")
     pl, pb = pct(tot[0], tot[1]), pct(tot[2], tot[3])
     print(f"{'whole':<14} {tot[0]:>7}/{tot[1]:<7} {pl:>6.2f}% {tot[2]:>7}/{tot[3]:<7} {pb:>6.2f}%")
-    print(f"exclusions: {len(excl)} ranges, {sum(e[4] for e in excl)} lines and branches excluded")
+    for e in excl:
+        what = f"{e[0]}:{e[1]}-{e[2]}" if e[0] != "ifndef-SYNTHESIS" else "ifndef-SYNTHESIS"
+        print(f"exclusion {what}: {e[4]} lines and branches ({e[3]})")
     if out:
         with open(out, "w", encoding="utf-8") as o:
             for f in sorted(set(lines) | set(branches)):

@@ -43,10 +43,14 @@ Clocks: core 400 MHz, aclk 500 MHz, pclk 100 MHz.
 
 The test command:
 
-    make lint regress elab
+    make lint regress elab coverage
 
-`.ci/run` installs what it uses and runs it as `make -j regress-build lint elab` (every simulator
-and unit testbench built beside lint and elab under one jobserver) followed by `make regress`.
+`.ci/run` installs what it uses and runs it in timed parts: `make -j lint elab regress-build`
+(every simulator and unit testbench built beside lint and elab under one jobserver), then
+`make regress` and `make coverage`. Every simulator is built with Verilator's line and user
+coverage, so the test runs are the coverage runs. `make elab` needs `FLOW_HOME` (the OpenROAD
+flow folder: the ASAP7 Liberty files of the clock gate and the RAM macros are its black boxes)
+and fails with a message when it is not set.
 
 | target | what it runs |
 |---|---|
@@ -57,7 +61,7 @@ and unit testbench built beside lint and elab under one jobserver) followed by `
 | `make regress-long` | further seeds (`dv/tests/long_tests.txt`, `dv/unit/unit_tests_long.txt`) and the device model's self-test; not in CI |
 | `make utest UTEST=<name> SEED=<n>` | one unit testbench in `dv/unit/<name>/` |
 | `make elab` | Yosys `read_slang` of the whole design per configuration: no latch, loop, undriven or multiply driven net |
-| `make coverage` | the covergroups over a test list (`COV_LIST`, default the CI list) with Verilator's user coverage; prints every cover point's bins hit and missed; not in CI |
+| `make coverage` | after `make regress`: line and branch coverage of `rtl/` per unit and whole (at least 90 %, exclusions in `dv/cov/exclusions.txt`) and every cover point's bins (misses listed in `dv/cov/known_miss.txt`), from the data files of the CI runs |
 | `make synth CFG=<cfg>`, `make pnr CFG=<cfg>` | ASAP7 synthesis, place and route (OpenROAD flow) |
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, SymbiYosys, OpenROAD flow
