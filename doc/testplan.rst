@@ -599,17 +599,14 @@ covergroup     points and crosses
                interrupt; ``cg_det``: the detector of each fault in the fault-detector tests
 =============  =================================================================================
 
-Last coverage run: ``make coverage`` on the CI list (both configurations merged; 34 runs
-passed, the two ``partial_write`` runs are known failures): 284 of 354 bins hit in 32 cover
-points and crosses. Bins not hit, and why:
-
-* ``cg_cmd``, ``cg_trans``: PREA, REF and ZQCS (refresh and power units not built); every
-  column command, ACT, MRS and ZQCL against the wrong bank state (illegal, must stay zero); PRE
-  to an idle bank (legal, not issued).
-* ``cg_pair``, ``cg_pair_rbg``: same-bank pairs that are illegal (ACT after ACT, RD or WR after
-  PRE) or legal but not produced back to back (PRE after PRE, ACT then PRE, WR then ACT); some
-  ``other_rank`` and rank 1 pairs around PRE (rank 1 exists in ``vision_main`` only).
-* ``cg_req``: WRAP of one beat or above 16 beats and FIXED above 16 beats (not legal AXI).
-* ``cg_qos``: classes normal and regulated (no test maps AxQOS to normal; the regulators are
-  not built), high writes.
-* ``cg_grp``: grouping-cap hits (source grouping not built).
+Last coverage run (partial, this revision): the report of the 18 runs of the CI lists that had
+finished when it was taken (two cores of a heavily loaded machine) together with 10
+``dashcam_lite`` runs of the same code (``smoke``, ``stream_rd``, ``idle_read_latency``,
+``cam_mix``, ``display_latency``, ``alert_b2b``, ``refresh_rmw``, ``rmw_ue``,
+``sr_r_backpressure``, ``raw_cross_port``), no unit testbench data: 94.62 % of the lines
+(5,255 of 5,554) and 86.94 % of the branches (1,904 of 2,190), with the assertion code (398 lines
+and branches) excluded; below 90 %: ``rtl/arb``, ``rtl/ecc``, ``rtl/init``, ``rtl/power``,
+``rtl/refresh``, ``rtl/regs``, ``rtl/safety`` (the power, refresh, safety and register tests of
+the list had not run). Cover points: 323 of 579 bins hit, every race bin hit; 74 missed bins
+listed in ``dv/cov/known_miss.txt``, 182 neither hit nor listed, so the target fails. The full
+CI lists must run before the missing tests are assigned.
