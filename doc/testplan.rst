@@ -600,9 +600,9 @@ covergroup     points and crosses
 =============  =================================================================================
 
 Last coverage run (partial, this revision): the report of the 18 runs of the CI lists that had
-finished when it was taken (two cores of a heavily loaded machine) together with 10
-``dashcam_lite`` runs of the same code (``smoke``, ``stream_rd``, ``idle_read_latency``,
-``cam_mix``, ``display_latency``, ``alert_b2b``, ``refresh_rmw``, ``rmw_ue``,
+finished when it was taken (two cores of a heavily loaded machine) together with 9
+``dashcam_lite`` runs of the same design and coverage code (``smoke``, ``stream_rd``,
+``idle_read_latency``, ``cam_mix``, ``alert_b2b``, ``refresh_rmw``, ``rmw_ue``,
 ``sr_r_backpressure``, ``raw_cross_port``), no unit testbench data: 94.62 % of the lines
 (5,255 of 5,554) and 86.94 % of the branches (1,904 of 2,190), with the assertion code (398 lines
 and branches) excluded; below 90 %: ``rtl/arb``, ``rtl/ecc``, ``rtl/init``, ``rtl/power``,

@@ -271,8 +271,8 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   on a less loaded machine, so the minutes do not compare; the saving still to find is in the
   build (a lower C++ optimization level, vision_main linted once instead of built and linted).
 - Coverage below target: `make coverage` fails. Partial report of this revision (the 18 CI runs
-  that had finished, both configurations, and 10 dashcam_lite runs of the same code: smoke,
-  stream_rd, idle_read_latency, cam_mix, display_latency (failed), alert_b2b, refresh_rmw, rmw_ue,
+  that had finished, both configurations, and 9 dashcam_lite runs of the same design and
+  coverage code: smoke, stream_rd, idle_read_latency, cam_mix, alert_b2b, refresh_rmw, rmw_ue,
   sr_r_backpressure, raw_cross_port; no unit testbench data): 94.62 % of lines (5,255 / 5,554),
   86.94 % of branches (1,904 / 2,190), 398 lines and branches of assertion code excluded. Units
   below 90 %: arb (85.4 % branches), ecc (88.6 %), init (85.5 %), power (83.2 % lines, 74.6 %
