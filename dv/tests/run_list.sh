@@ -13,7 +13,9 @@ list=$1
 broot=$2
 known=dv/tests/known_fail.txt
 jobs=${ELB_JOBS:-$(nproc 2>/dev/null || echo 2)}
-tmo=${ELB_TEST_TIMEOUT:-900}
+# Per-test time-out: the performance tests wait for steady-state refresh before their windows
+# (up to about 25 tREFI of vision_main traffic), which takes over 900 s on a loaded machine.
+tmo=${ELB_TEST_TIMEOUT:-1800}
 logdir=$broot/regress
 mkdir -p "$logdir"
 t_list=$SECONDS
