@@ -5,7 +5,9 @@
 
 #include "Velb_tb_top.h"
 #include "verilated.h"
+#if VM_COVERAGE
 #include "verilated_cov.h"
+#endif
 
 int main(int argc, char** argv) {
   const std::unique_ptr<VerilatedContext> ctx{new VerilatedContext};
@@ -19,6 +21,8 @@ int main(int argc, char** argv) {
     ctx->time(top->nextTimeSlot());
   }
   top->final();
+#if VM_COVERAGE
   ctx->coveragep()->write();
+#endif
   return ctx->gotError() ? 1 : 0;
 }
