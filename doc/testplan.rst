@@ -599,14 +599,14 @@ covergroup     points and crosses
                interrupt; ``cg_det``: the detector of each fault in the fault-detector tests
 =============  =================================================================================
 
-Last coverage run (partial, this revision): the report of the 18 runs of the CI lists that had
+Last coverage run (partial, this revision): the report of the 36 runs of the CI lists that had
 finished when it was taken (two cores of a heavily loaded machine) together with 9
 ``dashcam_lite`` runs of the same design and coverage code (``smoke``, ``stream_rd``,
 ``idle_read_latency``, ``cam_mix``, ``alert_b2b``, ``refresh_rmw``, ``rmw_ue``,
-``sr_r_backpressure``, ``raw_cross_port``), no unit testbench data: 94.62 % of the lines
-(5,255 of 5,554) and 86.94 % of the branches (1,904 of 2,190), with the assertion code (398 lines
-and branches) excluded; below 90 %: ``rtl/arb``, ``rtl/ecc``, ``rtl/init``, ``rtl/power``,
-``rtl/refresh``, ``rtl/regs``, ``rtl/safety`` (the power, refresh, safety and register tests of
-the list had not run). Cover points: 323 of 579 bins hit, every race bin hit; 74 missed bins
-listed in ``dv/cov/known_miss.txt``, 182 neither hit nor listed, so the target fails. The full
-CI lists must run before the missing tests are assigned.
+``sr_r_backpressure``, ``raw_cross_port``), no unit testbench data: 95.79 % of the lines
+(5,320 of 5,554) and 88.63 % of the branches (1,941 of 2,190), with the assertion code (398 lines
+and branches) excluded; below 90 %: ``rtl/ecc``, ``rtl/init``, ``rtl/power``, ``rtl/refresh``,
+``rtl/regs``, ``rtl/safety`` (not all power, refresh and safety tests of the list had run).
+Cover points: 391 of 579 bins hit, every race bin hit; 74 missed bins listed in
+``dv/cov/known_miss.txt``, 114 neither hit nor listed, so the target fails. The full CI lists
+must run before the missing tests are assigned.

@@ -101,16 +101,15 @@ command that measured it (from the runs of the CI lists on this revision, or the
 
 | figure | target | measured | REF in window (per rank) | make target |
 |---|---|---|---|---|
-| DFI read-slot use, one port streaming 256 B reads | >= 90 % | 62.50 % (MISS: port bound 62.5 %) | 0 of 17 due | `make test CFG=vision_main TEST=stream_rd SEED=1` |
-| DFI read-slot use, two ports streaming 256 B reads | >= 90 % | 93.88 % | 19 of 17 due | `make test CFG=vision_main TEST=stream_rd SEED=1` |
+| DFI read-slot use, one port streaming 256 B reads | >= 90 % | 62.50 % (MISS: port bound 62.5 %; previous revision, not re-measured: the run timed out, see known issues) | 0 of 17 due (both ranks) | `make test CFG=vision_main TEST=stream_rd SEED=1` |
+| DFI read-slot use, two ports streaming 256 B reads | >= 90 % | 93.88 % (previous revision, not re-measured) | 19 of 17 due (both ranks) | `make test CFG=vision_main TEST=stream_rd SEED=1` |
 | same, dashcam_lite (one port / two ports) | >= 90 % | 59.48 % (MISS, port bound) / 94.44 % | 8 / 8 | `make test CFG=dashcam_lite TEST=stream_rd SEED=1` |
 | isolated read to an idle bank, first beat beyond tRCD + CL (median / worst) | <= 16 core cycles | 13 / 13 | 9, 8 | `make test CFG=vision_main TEST=idle_read_latency SEED=1` |
 | same, dashcam_lite | <= 16 core cycles | 13 / 13 | 8 | `make test CFG=dashcam_lite TEST=idle_read_latency SEED=1` |
-| DQ utilization, camera mix (firmware address map) | >= 70 % | 80.36 % | 12 of 17 due | `make test CFG=vision_main TEST=cam_mix SEED=3` |
-| row-hit rate, camera mix | | 78.01 % | 12 | `make test CFG=vision_main TEST=cam_mix SEED=3` |
-| DQ utilization, camera mix with the reset address map (no map programming) | >= 70 % | 69.81 % (MISS) | 12 of 17 due | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_MAP_RESET +DV_CAM_LAYOUT=0"` |
-| display worst read latency, display at top QoS, five ports saturating, one refresh excepted | <= 250 core cycles | 60 (60 over all reads; DQ 86.8 %) | 0 of 17 due | `make test CFG=vision_main TEST=display_latency SEED=1` |
-| same, no refresh pulled in (so that the window carries refreshes) | <= 250 core cycles | 62 (160 over all reads, 15 reads overlapping a refresh excepted; DQ 87.0 %) | 3 of 17 due | `make test CFG=vision_main TEST=display_latency SEED=1 PLUSARGS=+DV_REF_PULLIN=0` |
+| DQ utilization, camera mix (firmware address map) | >= 70 % | 79.37 % | 8, 8 | `make test CFG=vision_main TEST=cam_mix SEED=3` |
+| row-hit rate, camera mix | | 77.69 % | 8, 8 | `make test CFG=vision_main TEST=cam_mix SEED=3` |
+| DQ utilization, camera mix with the reset address map (no map programming) | >= 70 % | 69.81 % (MISS; previous revision, window without the steady-state rule, not re-measured) | 12 of 17 due (both ranks) | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_MAP_RESET +DV_CAM_LAYOUT=0"` |
+| display worst read latency, display at top QoS, five ports saturating, one refresh excepted | <= 250 core cycles | 44 (184 over all reads, 86 reads overlapping a refresh excepted; DQ 82.5 %; window after the first REFs forced at the postponement limit) | 8, 8 | `make test CFG=vision_main TEST=display_latency SEED=1` |
 | source grouping: row-hit rate FR-FCFS / grouping, mean same-source run | | 96.97 % / 96.97 %, run 1.00 -> 2.74 (cap 4) | 12 (whole run) | `make test CFG=vision_main TEST=grouping SEED=1` |
 | worst normal read under continuous writes (drain limits 16 writes, 64 cycles), reads overlapping a refresh excepted | within the bound of doc/units/txn.rst | 94 against 139 core cycles (32 without writes; 11 reads overlapping a refresh excepted) | | `make test CFG=vision_main TEST=drain_read_wait SEED=1` |
 | LOW port with a read reservation of 1.05 GB/s, other ports saturating (regulator on / off) | >= reservation | 1.737 / 1.375 GB/s | 52 (whole run) | `make test CFG=vision_main TEST=min_bw SEED=1` |
@@ -181,7 +180,12 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   `stream_rd` and `display_latency` now run two to three times as many simulated cycles. The
   steady state is judged from the device side (REFs per rank and the memory model's debt); a load
   whose debt keeps rising after the window opens fails the test on its REF count rather than
-  measuring a window without refresh.
+  measuring a window without refresh. In the two-core CI measurement of this revision the
+  `vision_main` run of `stream_rd` (two phases, each waiting for steady state) exceeded the
+  test list's time-out of 900 s on the loaded machine and was killed without output, so its two
+  figures are the previous revision's; the time-out is now 1800 s. `display_latency` in
+  `vision_main` opened its window after the first REFs forced at the postponement limit (debt 8
+  on both ranks), `cam_mix` and `idle_read_latency` after REFs at their due time.
 - Camera mix with the register reset map (no map programming) reaches 69.81 % against 70 % with
   refresh on (second attempt at the figure; 68.63 % before); with the firmware map 80.36 %.
   `cam_mix` prints one map per run (the reset map by plusarg).
@@ -264,24 +268,27 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   today. Measured with `taskset -c 0,1` on a fresh clone of this revision's first commit, empty
   HOME, while the machine ran at a load average of 20 to 23 on its 8 cores: the part "lint, elab
   and builds" took 5,300 s (88 minutes; 78.7 CPU minutes; the vision_main simulator's C++ compile
-  alone 3,511 s, its verilation 531 s, its Verilator lint 446 s); the test part had finished 18 of
-  the 80 top-level runs after 25 minutes when this revision was committed, and the coverage part
-  had not run. The builds now carry line and user coverage (28.5 MB of generated C++ against 22.0
+  alone 3,511 s, its verilation 531 s, its Verilator lint 446 s); the test part had finished 40 of
+  the 80 top-level runs after 40 minutes when this revision was committed (one of them, the
+  vision_main `stream_rd`, killed by the 900 s time-out), and the coverage part had not run. The builds now carry line and user coverage (28.5 MB of generated C++ against 22.0
   MB for dashcam_lite). The previous revision's 29.0 minutes (18.6 of them builds) were measured
   on a less loaded machine, so the minutes do not compare; the saving still to find is in the
   build (a lower C++ optimization level, vision_main linted once instead of built and linted).
-- Coverage below target: `make coverage` fails. Partial report of this revision (the 18 CI runs
-  that had finished, both configurations, and 9 dashcam_lite runs of the same design and
+- Coverage below target: `make coverage` fails. Partial report of this revision (the 36 CI runs
+  of both configurations that had finished, and 9 dashcam_lite runs of the same design and
   coverage code: smoke, stream_rd, idle_read_latency, cam_mix, alert_b2b, refresh_rmw, rmw_ue,
-  sr_r_backpressure, raw_cross_port; no unit testbench data): 94.62 % of lines (5,255 / 5,554),
-  86.94 % of branches (1,904 / 2,190), 398 lines and branches of assertion code excluded. Units
-  below 90 %: arb (85.4 % branches), ecc (88.6 %), init (85.5 %), power (83.2 % lines, 74.6 %
-  branches), refresh (74.3 % / 64.0 %), regs (77.6 % branches), safety (82.5 % branches); most of
-  power, refresh and safety is exercised by tests that had not run (power_down, quiesce, refresh,
-  dfi_update, fault_inject, fault_detect), so the full list must be run before tests are
-  assigned. Cover points: 323 of 579 bins hit, all five race bins hit (raw_xport_buf in the
-  vision_main runs, the other four in the dashcam_lite runs); 74 misses are listed in
-  `dv/cov/known_miss.txt` (illegal or impossible by the DDR4 and AXI4 rules, or never produced
-  by the controller); the 182 other misses, most of them of tests that had not run, are neither
-  hit nor listed yet. Line coverage in Verilator counts each if/else arm, case item and
-  conditional-operator arm as a point; "branches" are those points (`doc/testplan.rst`).
+  sr_r_backpressure, raw_cross_port; no unit testbench data): 95.79 % of lines (5,320 / 5,554),
+  88.63 % of branches (1,941 / 2,190), 398 lines and branches of assertion code excluded. Units
+  below 90 %: ecc (89.3 % branches), init (85.5 % branches), power (85.3 % lines, 75.4 %
+  branches), refresh (78.4 % / 68.0 %), regs (80.7 % branches), safety (86.1 % branches); the
+  power, refresh and safety tests of the list (power_down, quiesce, sr_r_backpressure, refresh,
+  dfi_update, fault_inject, fault_detect) had not all run, so the full list must run before
+  tests are assigned (the uncovered lines and branches per file are in
+  `build/<user>/cov/uncovered.txt`). Cover points: 391 of 579 bins hit, all five race bins
+  (raw_xport_buf in the vision_main runs, the other four in the dashcam_lite runs); 74 misses
+  are listed in `dv/cov/known_miss.txt` (illegal or impossible by the DDR4 and AXI4 rules, or
+  never produced by the controller); 114 other misses are neither hit nor listed yet. Line
+  coverage in Verilator counts each if/else arm, case item and conditional-operator arm as a
+  point; "branches" are those points (`doc/testplan.rst`). Build cost of coverage, dashcam_lite:
+  28.5 MB of generated C++ against 22.0 MB, 14.1 against 11.6 CPU minutes to build (+21 %), and
+  `stream_rd` 19.1 against 16.4 CPU seconds to run (+16 %).
