@@ -102,7 +102,7 @@ command that measured it (from the runs of the CI lists on this revision, or the
 | figure | target | measured | REF in window (per rank) | make target |
 |---|---|---|---|---|
 | DFI read-slot use, one port streaming 256 B reads | >= 90 % | 59.70 % (MISS: port bound 62.5 %; window after the first REFs forced at the postponement limit) | 8, 15 | `make test CFG=vision_main TEST=stream_rd SEED=1` (run outside the CI measurement, see known issues) |
-| DFI read-slot use, two ports streaming 256 B reads | >= 90 % | 93.88 % (previous revision, not re-measured) | 19 of 17 due (both ranks) | `make test CFG=vision_main TEST=stream_rd SEED=1` |
+| DFI read-slot use, two ports streaming 256 B reads | >= 90 % | 95.20 % (window after the first REFs forced at the postponement limit) | 8, 15 | `make test CFG=vision_main TEST=stream_rd SEED=1` (run outside the CI measurement) |
 | same, dashcam_lite (one port / two ports) | >= 90 % | 59.48 % (MISS, port bound) / 94.44 % | 8 / 8 | `make test CFG=dashcam_lite TEST=stream_rd SEED=1` |
 | isolated read to an idle bank, first beat beyond tRCD + CL (median / worst) | <= 16 core cycles | 13 / 13 | 9, 8 | `make test CFG=vision_main TEST=idle_read_latency SEED=1` |
 | same, dashcam_lite | <= 16 core cycles | 13 / 13 | 8 | `make test CFG=dashcam_lite TEST=idle_read_latency SEED=1` |
@@ -183,8 +183,8 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   measuring a window without refresh. In the two-core CI measurement of this revision the
   `vision_main` run of `stream_rd` (two phases, each waiting for steady state) exceeded the
   test list's time-out of 900 s on the loaded machine and was killed without output; its figures
-  are from the same binary run alone without a time-out (the two-port figure is the previous
-  revision's where that run had not finished); the time-out is now 1800 s. With one port
+  are from the same binary run alone without a time-out (it passed, 169,476 checks); the
+  time-out is now 1800 s. With one port
   streaming, refresh of both ranks reaches the postponement limit before the window opens. `display_latency` in
   `vision_main` opened its window after the first REFs forced at the postponement limit (debt 8
   on both ranks), `cam_mix` and `idle_read_latency` after REFs at their due time.
