@@ -270,9 +270,10 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   today. Measured with `taskset -c 0,1` on a fresh clone of this revision's first commit, empty
   HOME, while the machine ran at a load average of 20 to 23 on its 8 cores: the part "lint, elab
   and builds" took 5,300 s (88 minutes; 78.7 CPU minutes; the vision_main simulator's C++ compile
-  alone 3,511 s, its verilation 531 s, its Verilator lint 446 s); the test part had finished 40 of
-  the 80 top-level runs after 40 minutes when this revision was committed (one of them, the
-  vision_main `stream_rd`, killed by the 900 s time-out), and the coverage part had not run. The builds now carry line and user coverage (28.5 MB of generated C++ against 22.0
+  alone 3,511 s, its verilation 531 s, its Verilator lint 446 s); the test part had finished 48 of
+  the 80 top-level runs after 46 minutes when the measurement was stopped at the end of the
+  session (one of them, the vision_main `stream_rd`, killed by the 900 s time-out; every other
+  finished run passed), and the coverage part had not run. The builds now carry line and user coverage (28.5 MB of generated C++ against 22.0
   MB for dashcam_lite). The previous revision's 29.0 minutes (18.6 of them builds) were measured
   on a less loaded machine, so the minutes do not compare; the saving still to find is in the
   build (a lower C++ optimization level, vision_main linted once instead of built and linted).
