@@ -13,7 +13,9 @@ list=$1
 broot=$2
 known=dv/tests/known_fail.txt
 jobs=${ELB_JOBS:-$(nproc 2>/dev/null || echo 2)}
-tmo=${ELB_TEST_TIMEOUT:-900}
+# Per-test time-out: the performance tests wait for steady-state refresh before their windows
+# (up to about 25 tREFI of vision_main traffic), which takes over 900 s on a loaded machine.
+tmo=${ELB_TEST_TIMEOUT:-1800}
 logdir=$broot/regress
 mkdir -p "$logdir"
 t_list=$SECONDS
@@ -49,6 +51,7 @@ run_one() {
   local c=$1 t=$2 s=$3
   local log=$logdir/${c}_${t}_${s}.log rdir=$logdir/run_${c}_${t}_${s} t0=$SECONDS rc
   mkdir -p "$rdir"
+  rm -f "$rdir/coverage.dat"
   ( cd "$rdir" && timeout "$tmo" "$bin_root/$c/sim/Velb_tb_top" +TEST="$t" +SEED="$s" +CFG="$c" \
       +verilator+seed+"$s" +verilator+rand+reset+2 ) > "$log" 2>&1
   rc=$?

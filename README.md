@@ -43,11 +43,17 @@ Clocks: core 400 MHz, aclk 500 MHz, pclk 100 MHz.
 
 The test command:
 
-    make lint regress elab
+    make lint regress elab coverage
 
 `.ci/run` installs what it uses and runs it as `make -j regress-build lint elab` (every simulator
 and unit testbench built beside lint and elab under one jobserver) followed by `make regress`,
 `make formal` and `make mutants`.
+`.ci/run` installs what it uses and runs it in timed parts: `make -j lint elab regress-build`
+(every simulator and unit testbench built beside lint and elab under one jobserver), then
+`make regress` and `make coverage`. Every simulator is built with Verilator's line and user
+coverage, so the test runs are the coverage runs. `make elab` needs `FLOW_HOME` (the OpenROAD
+flow folder: the ASAP7 Liberty files of the clock gate and the RAM macros are its black boxes)
+and fails with a message when it is not set.
 
 | target | what it runs |
 |---|---|
@@ -61,6 +67,7 @@ and unit testbench built beside lint and elab under one jobserver) followed by `
 | `make coverage` | the covergroups over a test list (`COV_LIST`, default the CI list) with Verilator's user coverage; prints every cover point's bins hit and missed; not in CI |
 | `make formal` | SymbiYosys proofs by k-induction of `dv/formal/` (arbiters, age matrix, FIFOs, credit counters, tFAW window, minimum-bandwidth regulator); one line per proof, fails on any proof not PASS |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.txt` against their tests (one build per test binary, each fault behind a run-time select); fails on an error row or an unwaived survivor |
+| `make coverage` | after `make regress`: line and branch coverage of `rtl/` per unit and whole (at least 90 %, exclusions in `dv/cov/exclusions.txt`) and every cover point's bins (misses listed in `dv/cov/known_miss.txt`), from the data files of the CI runs |
 | `make synth CFG=<cfg>`, `make pnr CFG=<cfg>` | ASAP7 synthesis, place and route (OpenROAD flow) |
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, SymbiYosys, OpenROAD flow
@@ -92,12 +99,15 @@ windows during training). Every test trains at bring-up against seeded lane dela
 model.
 
 Measured results, with refresh on (tREFI of the timing set, up to 8 refreshes postponed and 8
-pulled in), each over a window of 8.5 tREFI that the test prints with its REF and ACT counts (the
-REF count of the window is in the table: with 8 pull-ins and 8 postponements a window of 8.5 tREFI
-may hold none); every test trains at bring-up; every figure names the command that measured it
-(from the runs of the CI lists on this revision, or the command named):
+pulled in, as firmware programs it). The performance tests (`stream_rd`, `idle_read_latency`,
+`cam_mix`, `display_latency`) measure over a window of 8.5 tREFI that opens only once the refresh
+of every rank is in steady state under the test's load (pulled-in credit spent or kept full; with
+five ports saturating, the first REF forced by the postponement limit issued; the rule is in
+`doc/testplan.rst`), and fail unless the window holds at least floor(8.5) - 1 = 7 REFs of every
+rank; the table gives the REFs per rank. Every test trains at bring-up; every figure names the
+command that measured it (from the runs of the CI lists on this revision, or the command named):
 
-| figure | target | measured | REF in window | make target |
+| figure | target | measured | REF in window (per rank) | make target |
 |---|---|---|---|---|
 | DFI read-slot use, one port streaming 256 B reads | >= 90 % | 62.50 % (MISS: port bound 62.5 %) | 0 of 17 due | `make test CFG=vision_main TEST=stream_rd SEED=1` |
 | DFI read-slot use, two ports streaming 256 B reads | >= 90 % | 93.88 % | 19 of 17 due | `make test CFG=vision_main TEST=stream_rd SEED=1` |
@@ -109,6 +119,15 @@ may hold none); every test trains at bring-up; every figure names the command th
 | DQ utilization, camera mix with the reset address map (no map programming) | >= 70 % | 69.81 % (MISS) | 12 of 17 due | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_MAP_RESET +DV_CAM_LAYOUT=0"` |
 | display worst read latency, display at top QoS, five ports saturating, one refresh excepted | <= 250 core cycles | 60 (60 over all reads; DQ 86.8 %) | 0 of 17 due | `make test CFG=vision_main TEST=display_latency SEED=1` |
 | same, no refresh pulled in (so that the window carries refreshes) | <= 250 core cycles | 62 (160 over all reads, 15 reads overlapping a refresh excepted; DQ 87.0 %) | 3 of 17 due | `make test CFG=vision_main TEST=display_latency SEED=1 PLUSARGS=+DV_REF_PULLIN=0` |
+| DFI read-slot use, one port streaming 256 B reads | >= 90 % | 59.70 % (MISS: port bound 62.5 %; window after the first REFs forced at the postponement limit) | 8, 15 | `make test CFG=vision_main TEST=stream_rd SEED=1` (run outside the CI measurement, see known issues) |
+| DFI read-slot use, two ports streaming 256 B reads | >= 90 % | 95.20 % (window after the first REFs forced at the postponement limit) | 8, 15 | `make test CFG=vision_main TEST=stream_rd SEED=1` (run outside the CI measurement) |
+| same, dashcam_lite (one port / two ports) | >= 90 % | 59.48 % (MISS, port bound) / 94.44 % | 8 / 8 | `make test CFG=dashcam_lite TEST=stream_rd SEED=1` |
+| isolated read to an idle bank, first beat beyond tRCD + CL (median / worst) | <= 16 core cycles | 13 / 13 | 9, 8 | `make test CFG=vision_main TEST=idle_read_latency SEED=1` |
+| same, dashcam_lite | <= 16 core cycles | 13 / 13 | 8 | `make test CFG=dashcam_lite TEST=idle_read_latency SEED=1` |
+| DQ utilization, camera mix (firmware address map) | >= 70 % | 79.37 % | 8, 8 | `make test CFG=vision_main TEST=cam_mix SEED=3` |
+| row-hit rate, camera mix | | 77.69 % | 8, 8 | `make test CFG=vision_main TEST=cam_mix SEED=3` |
+| DQ utilization, camera mix with the reset address map (no map programming) | >= 70 % | 69.81 % (MISS; previous revision, window without the steady-state rule, not re-measured) | 12 of 17 due (both ranks) | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_MAP_RESET +DV_CAM_LAYOUT=0"` |
+| display worst read latency, display at top QoS, five ports saturating, one refresh excepted | <= 250 core cycles | 44 (184 over all reads, 86 reads overlapping a refresh excepted; DQ 82.5 %; window after the first REFs forced at the postponement limit) | 8, 8 | `make test CFG=vision_main TEST=display_latency SEED=1` |
 | source grouping: row-hit rate FR-FCFS / grouping, mean same-source run | | 96.97 % / 96.97 %, run 1.00 -> 2.74 (cap 4) | 12 (whole run) | `make test CFG=vision_main TEST=grouping SEED=1` |
 | worst normal read under continuous writes (drain limits 16 writes, 64 cycles), reads overlapping a refresh excepted | within the bound of doc/units/txn.rst | 94 against 139 core cycles (32 without writes; 11 reads overlapping a refresh excepted) | | `make test CFG=vision_main TEST=drain_read_wait SEED=1` |
 | LOW port with a read reservation of 1.05 GB/s, other ports saturating (regulator on / off) | >= reservation | 1.737 / 1.375 GB/s | 52 (whole run) | `make test CFG=vision_main TEST=min_bw SEED=1` |
@@ -152,11 +171,9 @@ scheduler branch's run before the ECC read-modify-write, training and safety cha
 24,269 / 2,777, DFI interface 21,816 / 3,708, bank machines 21,671 / 1,215, ECC 18,015 / 2,324, port
 arbiter 13,399 / 1,356, refresh 3,847 / 425, power 2,402 / 342, init 982 / 67.
 
-CI time: `.ci/run` took 505 s on this machine's 8 cores while a vision_main synthesis ran beside it
-(`make lint regress elab`: builds, lint and elab 306 s, then 80 top-level runs, of which 78 pass and
-2 are known failures, and 20 unit runs). On two cores (`taskset -c 0,1`, empty HOME, from a clean
-clone, with a synthesis running elsewhere on the machine) it took 29.0 minutes: builds, lint and
-elab 1,116 s, tests 624 s; 54 CPU minutes in all.
+CI time: `.ci/run` runs lint, elab and the simulator builds, then the tests, then coverage, each
+part timed; on two cores of this (heavily loaded) machine it did not finish within the hour (see
+the known issues).
 
 ## Known issues
 
@@ -190,11 +207,20 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
 - `make pnr` has not been run: dashcam_lite has 302,632 cells, past the 40,000 at which the layout
   goes unit by unit, and that unit-by-unit flow does not exist yet.
 - One-port streaming reaches 62.50 % of the DFI read slots against 90 %: the port bound (above).
-- Performance windows without refresh: after bring-up the idle ranks pull in up to 8 refreshes,
-  and under a saturating load a normal refresh waits up to the postponement limit, so a window of
-  8.5 tREFI may hold no REF: `stream_rd` (one port) and `display_latency` hold none in theirs
-  (legal for DDR4), so those two figures carry no refresh cost; the table gives the display figure
-  with pull-in off beside it.
+- Performance windows wait for steady-state refresh (`doc/testplan.rst`): after bring-up that
+  takes about 8 tREFI of load for the pulled-in credit to be spent, and with five ports
+  saturating about 16 tREFI until the first REF forced at the postponement limit, so
+  `stream_rd` and `display_latency` now run two to three times as many simulated cycles. The
+  steady state is judged from the device side (REFs per rank and the memory model's debt); a load
+  whose debt keeps rising after the window opens fails the test on its REF count rather than
+  measuring a window without refresh. In the two-core CI measurement of this revision the
+  `vision_main` run of `stream_rd` (two phases, each waiting for steady state) exceeded the
+  test list's time-out of 900 s on the loaded machine and was killed without output; its figures
+  are from the same binary run alone without a time-out (it passed, 169,476 checks); the
+  time-out is now 1800 s. With one port
+  streaming, refresh of both ranks reaches the postponement limit before the window opens. `display_latency` in
+  `vision_main` opened its window after the first REFs forced at the postponement limit (debt 8
+  on both ranks), `cam_mix` and `idle_read_latency` after REFs at their due time.
 - Camera mix with the register reset map (no map programming) reaches 69.81 % against 70 % with
   refresh on (second attempt at the figure; 68.63 % before); with the firmware map 80.36 %.
   `cam_mix` prints one map per run (the reset map by plusarg).
@@ -364,3 +390,32 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   against a new table is not tested. In the random rounds of `firewall` the first and last log
   records are checked against the denials that may have come first or last by their handshake
   times (the order of violations within one core cycle is not observed).
+- CI time on two cores: not within the aim of 30 minutes or the bound of 60 on this machine
+  today. Measured with `taskset -c 0,1` on a fresh clone of this revision's first commit, empty
+  HOME, while the machine ran at a load average of 20 to 23 on its 8 cores: the part "lint, elab
+  and builds" took 5,300 s (88 minutes; 78.7 CPU minutes; the vision_main simulator's C++ compile
+  alone 3,511 s, its verilation 531 s, its Verilator lint 446 s); the test part had finished 48 of
+  the 80 top-level runs after 46 minutes when the measurement was stopped at the end of the
+  session (one of them, the vision_main `stream_rd`, killed by the 900 s time-out; every other
+  finished run passed), and the coverage part had not run. The builds now carry line and user coverage (28.5 MB of generated C++ against 22.0
+  MB for dashcam_lite). The previous revision's 29.0 minutes (18.6 of them builds) were measured
+  on a less loaded machine, so the minutes do not compare; the saving still to find is in the
+  build (a lower C++ optimization level, vision_main linted once instead of built and linted).
+- Coverage below target: `make coverage` fails. Partial report of this revision (the 36 CI runs
+  of both configurations that had finished, and 9 dashcam_lite runs of the same design and
+  coverage code: smoke, stream_rd, idle_read_latency, cam_mix, alert_b2b, refresh_rmw, rmw_ue,
+  sr_r_backpressure, raw_cross_port; no unit testbench data): 95.79 % of lines (5,320 / 5,554),
+  88.63 % of branches (1,941 / 2,190), 398 lines and branches of assertion code excluded. Units
+  below 90 %: ecc (89.3 % branches), init (85.5 % branches), power (85.3 % lines, 75.4 %
+  branches), refresh (78.4 % / 68.0 %), regs (80.7 % branches), safety (86.1 % branches); the
+  power, refresh and safety tests of the list (power_down, quiesce, sr_r_backpressure, refresh,
+  dfi_update, fault_inject, fault_detect) had not all run, so the full list must run before
+  tests are assigned (the uncovered lines and branches per file are in
+  `build/<user>/cov/uncovered.txt`). Cover points: 391 of 579 bins hit, all five race bins
+  (raw_xport_buf in the vision_main runs, the other four in the dashcam_lite runs); 74 misses
+  are listed in `dv/cov/known_miss.txt` (illegal or impossible by the DDR4 and AXI4 rules, or
+  never produced by the controller); 114 other misses are neither hit nor listed yet. Line
+  coverage in Verilator counts each if/else arm, case item and conditional-operator arm as a
+  point; "branches" are those points (`doc/testplan.rst`). Build cost of coverage, dashcam_lite:
+  28.5 MB of generated C++ against 22.0 MB, 14.1 against 11.6 CPU minutes to build (+21 %), and
+  `stream_rd` 19.1 against 16.4 CPU seconds to run (+16 %).
