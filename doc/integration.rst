@@ -136,9 +136,66 @@ command                                             what it does
                                                     on latches, loops, undriven or multiply driven
                                                     nets
 ``make synth CFG=<cfg>``, ``make pnr CFG=<cfg>``    ASAP7 synthesis and place and route
+``make gl``                                         gate-level checks of the synthesized
+                                                    ``dashcam_lite`` netlist (``gl-models``,
+                                                    ``gl-xcheck``, ``gl-test``; not in CI)
 ==================================================  ============================================
 
 Build output goes to ``build/<user>/<cfg>/``. Simulator builds take their compiler jobs from
 make's jobserver: ``make -j N`` never runs more than N compiler jobs, however many simulators it
 builds; a single build without ``-j`` uses ``NPROC`` jobs (default: the cores). ``.ci/run`` runs
 ``make -j<cores> regress-build lint elab`` and then ``make regress``.
+
+Gate-level checks
+-----------------
+
+The smallest configuration's synthesized netlist passes one top-level test and, started from X in
+Icarus Verilog, leaves reset with every control output known. The three targets take the netlist
+that ``make synth CFG=dashcam_lite`` writes
+(``build/<user>/dashcam_lite/flow/results/asap7/elb_ddrc_dashcam_lite/base/1_2_yosys.v``;
+``GL_NETLIST=<file>`` overrides it, ``GL_CFG`` names the configuration). They never run
+synthesis: a missing netlist, a missing ``FLOW_HOME`` or a missing Liberty file fails them. They
+are not in CI, which has no synthesis output. Output goes to ``build/<user>/<cfg>/gl/``.
+
+``make gl-models``
+    The ASAP7 platform ships no Verilog models of its standard cells. ``syn/gl/gl_models.py``
+    has Yosys read the slow-corner RVT Liberty files of the AO, OA, INVBUF, SIMPLE and SEQ
+    libraries (``read_liberty`` without ``-lib``) and write functional models
+    (``asap7_cells.v``, a generated file, never committed). It fails when the netlist uses a
+    cell type without a model; the integrated clock gates (ICG) have none, as Yosys cannot model
+    their Liberty function, so a netlist with an ICG fails here. Then it checks every
+    sequential cell that has a model (flip-flops with and without asynchronous set and reset,
+    negative-edge and scan flip-flops, latches) against its Liberty ``ff`` or ``latch`` group:
+    a generated testbench (Icarus) drives each cell through clock edges, data values, clear,
+    preset and both together, released in either order, and compares every output with the
+    value computed from the group's ``next_state``, ``clocked_on``, ``clear``, ``preset``,
+    ``clear_preset_var1``/``2``, ``enable`` and ``data_in`` and the output pin functions. A
+    mismatch, or a cell sequence that misses one of these cases, fails the target.
+
+``make gl-xcheck``
+    ``syn/gl/gl_xcheck.py`` generates an Icarus testbench from the netlist's top port list.
+    Every flop starts at X (no initial value anywhere); ``core_clk`` runs at 400 MHz, each
+    ``aclk`` at 500 MHz, ``pclk`` at 100 MHz; every other input is held at its idle value (1 for
+    an active-low name, else 0); ``core_rst_n``, ``aresetn`` and ``presetn`` are asserted for
+    200 ns and released. From core cycle 64 to core cycle 256 after the release, every checked
+    output is sampled at each falling ``core_clk`` edge and any X or Z bit fails the target;
+    the values at cycle 256 are printed per output. Checked outputs, by rule: every output of
+    the top except the payload fields that a valid, an enable or a chip select qualifies,
+    i.e. names ending in ``id`` (not ``valid``), ``resp``, ``data``, ``last``, ``address``,
+    ``bank``, ``bg``, ``mask``, ``parity_in`` or ``wakeup`` (AXI B and R payload, ``prdata``,
+    DFI address, bank and write data, the low-power wakeup time). A new control output is
+    checked without a change to the script.
+
+``make gl-test TEST=smoke SEED=1``
+    ``syn/gl/gl_test.sh`` builds the project's testbench (``dv/``, Verilator, with the flags of
+    ``make test``) against the netlist and the cell models instead of ``rtl/``; of the RTL it
+    reads only the packages, for the configuration. The define ``ELB_GL`` leaves out the
+    testbench's probes of RTL-internal signals, all in ``dv/tb/elb_tb_top.sv``: the fault
+    coverage sampling (the safety status and the fault interrupt enables), the read-insertion
+    log, the port arbiter's transfer log, the controller-event coverage and the ECC
+    read-modify-write log and coverage. None of them checks an output; tests that read these
+    logs cannot run on the netlist, ``smoke`` does not read them. The netlist has no
+    ``CFG_NAME`` parameter: the testbench's override is not found there (Verilator
+    ``PINNOTFOUND``, waived for this build). The target then runs the test and passes when it
+    ends with its summary line and no failure.
+
