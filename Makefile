@@ -10,6 +10,8 @@
 #   make elab                                  Yosys (read_slang) elaboration checks, both configs
 #   make coverage                              functional coverage over the CI list (not CI)
 #   make synth CFG=<cfg> / make pnr CFG=<cfg>  ASAP7 synthesis / place and route (OpenROAD flow)
+#   make gl                                    gate-level checks of the dashcam_lite netlist of
+#                                              make synth (gl-models, gl-xcheck, gl-test; not CI)
 # Build output goes to build/<user>/<cfg>/, so several users can build side by side.
 
 SHELL := /bin/bash
@@ -182,6 +184,26 @@ elab-%:
 
 synth pnr:
 	@bash syn/run_flow.sh $@ $(CFG) $(BUILD_ROOT)/$(CFG)/flow
+
+# Gate-level checks of the synthesized netlist (doc/integration.rst, gate-level section). They take
+# the netlist of `make synth CFG=$(GL_CFG)` (GL_NETLIST overrides it) and never run synthesis.
+GL_CFG ?= dashcam_lite
+GL_NETLIST ?= $(BUILD_ROOT)/$(GL_CFG)/flow/results/asap7/elb_ddrc_$(GL_CFG)/base/1_2_yosys.v
+GL_DIR = $(BUILD_ROOT)/$(GL_CFG)/gl
+.PHONY: gl gl-models gl-xcheck gl-test
+gl: gl-models gl-xcheck gl-test
+
+gl-models:
+	python3 syn/gl/gl_models.py $(GL_NETLIST) $(GL_DIR)/models
+
+gl-xcheck gl-test: gl-models
+gl-xcheck:
+	python3 syn/gl/gl_xcheck.py $(GL_NETLIST) $(GL_DIR)/models/asap7_cells.v $(GL_DIR)/xcheck
+
+gl-test:
+	VERILATOR=$(VERILATOR) VL_SIM_FLAGS="$(VL_SIM_FLAGS)" OPT_SIM="$(OPT_SIM)" NPROC=$(NPROC) \
+	  bash syn/gl/gl_test.sh $(GL_NETLIST) $(GL_DIR)/models/asap7_cells.v $(GL_DIR)/test \
+	  $(GL_CFG) $(TEST) $(SEED)
 
 clean:
 	rm -rf $(BUILD_ROOT)

@@ -426,6 +426,7 @@ module elb_tb_top #(
   // Fault coverage (safety monitor): each class whose status bit has just been set, sampled
   // in the cycle the fault outputs show it (one cycle after the status)
   // ------------------------------------------------------------------------------------------
+`ifndef ELB_GL  // probes of RTL-internal signals: not in the gate-level build
   logic [elb_pkg::ELB_NUM_FAULTS-1:0] flt_sts_q;
   logic [elb_pkg::ELB_NUM_FAULTS-1:0] flt_new_q;
 
@@ -440,6 +441,7 @@ module elb_tb_top #(
       end
     end
   end
+`endif
 
   // ------------------------------------------------------------------------------------------
   // Test control
@@ -545,6 +547,7 @@ module elb_tb_top #(
   // ---- Scheduler datapath ----
   // Read-pool insertion log for tests (env.ins_log_on): the core cycle, source and granule
   // address of every read the port arbiter transfers into the transaction scheduler.
+`ifndef ELB_GL  // probes of RTL-internal signals: not in the gate-level build
   always @(posedge cif.core_clk) begin
     if (env != null && env.ins_log_on && u_dut.ins_rd_valid === 1'b1 &&
         u_dut.ins_rd_ready === 1'b1) begin
@@ -557,11 +560,13 @@ module elb_tb_top #(
                   ));
     end
   end
+`endif
 
   // ---- Port arbiter QoS ----
   // Arbiter transfer log (env.qos_log_on): reads and writes the port arbiter transfers into the
   // pools, and the regulator guarantee's load condition of port env.qos_load_port (a read
   // waiting at the arbiter, the read pool accepting) every core cycle.
+`ifndef ELB_GL  // probes of RTL-internal signals: not in the gate-level build
   always @(posedge cif.core_clk) begin
     if (env != null && env.qos_log_on && cif.core_rst_n) begin
       if (u_dut.ins_rd_valid === 1'b1 && u_dut.ins_rd_ready === 1'b1)
@@ -586,6 +591,7 @@ module elb_tb_top #(
                    u_dut.port_rd_valid[env.qos_load_port] === 1'b1 && u_dut.ins_rd_ready === 1'b1);
     end
   end
+`endif
 
   // ------------------------------------------------------------------------------------------
   // Refresh, ZQ and DFI update tests: maintenance command log, update handshake monitor, PHY
@@ -747,6 +753,7 @@ module elb_tb_top #(
 
   // Coverage of controller events at the DUT's unit boundaries (elb_cov_ctl): the class of each
   // request inserted into the pools, grouping-cap hits, the ECC outcome of each read granule.
+`ifndef ELB_GL  // probes of RTL-internal signals: not in the gate-level build
   always @(posedge cif.core_clk) begin
     if (env != null && cif.core_rst_n) begin
       if (u_dut.ins_rd_valid && u_dut.ins_rd_ready) env.cov_ctl.sample_qos(0, u_dut.ins_rd.cls);
@@ -755,6 +762,7 @@ module elb_tb_top #(
       if (u_dut.fill_valid) env.cov_ctl.sample_ecc(u_dut.fill.ce, u_dut.fill.ue);
     end
   end
+`endif
 
   // ODT pattern check: the memory model checks dfi_odt against the pattern firmware programs
   // (DFI_CTRL from env.cfg).
@@ -771,6 +779,7 @@ module elb_tb_top #(
   // of partial and full write granules, read-modify-write merges, write-backs and the
   // scrubber's completed passes
   // ------------------------------------------------------------------------------------------
+`ifndef ELB_GL  // probes of RTL-internal signals: not in the gate-level build
   always @(posedge cif.core_clk) begin
     if (env != null && cif.core_rst_n) begin
       if (u_dut.ins_wr_valid === 1'b1 && u_dut.ins_wr_ready === 1'b1) begin
@@ -799,6 +808,7 @@ module elb_tb_top #(
                     ));
     end
   end
+`endif
 
   // ------------------------------------------------------------------------------------------
   // Training: the run's true lane delays and the tap check into the PHY model (again whenever
