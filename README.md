@@ -69,6 +69,7 @@ and fails with a message when it is not set.
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.txt` against their tests (one build per test binary, each fault behind a run-time select); fails on an error row or an unwaived survivor |
 | `make coverage` | after `make regress`: line and branch coverage of `rtl/` per unit and whole (at least 90 %, exclusions in `dv/cov/exclusions.txt`) and every cover point's bins (misses listed in `dv/cov/known_miss.txt`), from the data files of the CI runs |
 | `make synth CFG=<cfg>`, `make pnr CFG=<cfg>` | ASAP7 synthesis, place and route (OpenROAD flow) |
+| `make gl` (`gl-models`, `gl-xcheck`, `gl-test`) | gate-level checks of the `dashcam_lite` netlist of `make synth` (`GL_NETLIST` overrides it): cell models from Liberty with a self-check of the flops, X check from reset in Icarus, `smoke` on the netlist in Verilator; not in CI (doc/integration.rst, gate-level checks) |
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, SymbiYosys, OpenROAD flow
 scripts with ASAP7 (see `doc/integration.rst`).
