@@ -9,7 +9,7 @@
 #   make utest UTEST=<name> SEED=<n>           one unit testbench (dv/unit/<name>/)
 #   make elab                                  Yosys (read_slang) elaboration checks, both configs
 #   make coverage                              functional coverage over the CI list (not CI)
-#   make synth CFG=<cfg> / make pnr CFG=<cfg>  ASAP7 synthesis / place and route (OpenROAD flow)
+#   make synth CFG=<cfg> / make pnr CFG=<cfg>  ASAP7 synthesis / place and route unit by unit
 # Build output goes to build/<user>/<cfg>/, so several users can build side by side.
 
 SHELL := /bin/bash
@@ -180,8 +180,13 @@ elab-%:
 	  $(YOSYS) -q -l $(BUILD_ROOT)/$*/elab/elab.log -c syn/elab.tcl \
 	  || { tail -30 $(BUILD_ROOT)/$*/elab/elab.log; exit 1; }
 
-synth pnr:
-	@bash syn/run_flow.sh $@ $(CFG) $(BUILD_ROOT)/$(CFG)/flow
+synth:
+	@bash syn/run_flow.sh synth $(CFG) $(BUILD_ROOT)/$(CFG)/flow
+
+# Layout unit by unit (syn/pnr_units.txt; PNR_UNITS names a subset), from the synthesized netlist.
+pnr:
+	@mkdir -p $(BUILD_ROOT)/$(CFG)/pnr
+	@bash syn/pnr_units.sh $(CFG) $(BUILD_ROOT)/$(CFG) $(PNR_UNITS)
 
 clean:
 	rm -rf $(BUILD_ROOT)

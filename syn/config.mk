@@ -1,13 +1,21 @@
-# OpenROAD flow settings of elb_ddrc on ASAP7, one file for both configurations.
-# syn/run_flow.sh sets ELB_CFG, ELB_VERILOG_FILES, ELB_INCLUDE_DIRS and ELB_SDC.
-export DESIGN_NAME = elb_ddrc
-export DESIGN_NICKNAME = elb_ddrc_$(ELB_CFG)
+# OpenROAD flow settings of elb_ddrc on ASAP7, one file for both configurations and for every
+# unit laid out on its own. syn/run_flow.sh sets ELB_CFG, ELB_VERILOG_FILES, ELB_INCLUDE_DIRS and
+# ELB_SDC; syn/pnr_unit.sh sets ELB_CFG, ELB_UNIT, ELB_UNIT_TOP, ELB_UNIT_NETLIST and ELB_SDC.
 export PLATFORM = asap7
-
-export VERILOG_FILES = $(ELB_VERILOG_FILES)
-export VERILOG_INCLUDE_DIRS = $(ELB_INCLUDE_DIRS)
-# CFG_NAME is a string parameter: the value reaches slang's -G with its quotes.
-export VERILOG_TOP_PARAMS = CFG_NAME {"$(ELB_CFG)"}
+ifeq ($(ELB_UNIT),)
+  export DESIGN_NAME = elb_ddrc
+  export DESIGN_NICKNAME = elb_ddrc_$(ELB_CFG)
+  export VERILOG_FILES = $(ELB_VERILOG_FILES)
+  export VERILOG_INCLUDE_DIRS = $(ELB_INCLUDE_DIRS)
+  # CFG_NAME is a string parameter: the value reaches slang's -G with its quotes.
+  export VERILOG_TOP_PARAMS = CFG_NAME {"$(ELB_CFG)"}
+else
+  # One unit: its netlist is cut from the synthesized netlist of the whole design, so synthesis
+  # is not run again.
+  export DESIGN_NAME = $(ELB_UNIT_TOP)
+  export DESIGN_NICKNAME = elb_$(ELB_CFG)_$(ELB_UNIT)
+  export SYNTH_NETLIST_FILES = $(ELB_UNIT_NETLIST)
+endif
 export SDC_FILE = $(ELB_SDC)
 
 # Front end and synthesis: slang reads the SystemVerilog; Yosys's own ABC pass inside synth is
@@ -17,7 +25,7 @@ export SYNTH_SLANG_ARGS = --unroll-limit=1000000
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 # No FSM re-encoding: syn/synth_canonicalize.tcl gives the reason.
-ELB_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+export ELB_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 export SYNTH_CANONICALIZE_TCL = $(ELB_SYN_DIR)/synth_canonicalize.tcl
 export ADDER_MAP_FILE :=
 # ABC's delay target: the fastest clock (aclk, 2.0 ns). The flow cannot read it from the SDC,
@@ -45,7 +53,13 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement.
-export CORE_UTILIZATION = 45
+# Floorplan and placement: 45 % utilization, or the die syn/pnr_unit.sh sizes for a unit whose
+# ports need a longer perimeter.
+ifeq ($(ELB_DIE_AREA),)
+  export CORE_UTILIZATION = 45
+else
+  export DIE_AREA = $(ELB_DIE_AREA)
+  export CORE_AREA = $(ELB_CORE_AREA)
+endif
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2

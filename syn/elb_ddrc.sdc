@@ -33,20 +33,15 @@ foreach clk_port [get_ports {aclk*}] {
 # ------------------------------------------------------------------------------------------------
 # Clock domain crossings
 # ------------------------------------------------------------------------------------------------
-# The clocks come from independent sources with no phase relation, so a path from one domain to
-# another has no defined setup or hold requirement: every pair of domains is an asynchronous
-# clock group. The domains meet only inside the common cells (elb_sync_bit, elb_sync_pulse,
-# elb_sync_reqack, elb_fifo_async, elb_rst_sync), whose correctness rests on their structure:
-# two or more synchronizer flops on every crossing bit, Gray pointers that change one bit per
-# source edge, FIFO entries and request payloads held stable from before the synchronized
-# pointer or request announces them until after they are read. The groups cut every crossing,
-# so timing analysis reports neither a crossing made outside those cells nor the skew between the
-# bits of one Gray pointer.
-set elb_groups {}
-foreach clk [dict keys $elb_periods] {
-  lappend elb_groups -group [get_clocks $clk]
+# Bounded, not cut (syn/elb_cdc.tcl): a path between two clocks is allowed only where it leaves or
+# enters a common crossing cell, and there it is bounded to one period of the capturing clock.
+source $::env(ELB_SYN_DIR)/elb_cdc.tcl
+elb_cdc_blanket [dict keys $elb_periods]
+for {set p 0} {$p < $np} {incr p} {
+  elb_cdc_port "g_port?$p?.u_port" aclk_$p $axi_period core_clk $core_period
 }
-set_clock_groups -asynchronous -name elb_async_domains {*}$elb_groups
+elb_cdc_reqack u_regs*u_sync? pclk $apb_period core_clk $core_period
+elb_cdc_rst_sync "" [dict keys $elb_periods]
 
 # ------------------------------------------------------------------------------------------------
 # Inputs and outputs

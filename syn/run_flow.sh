@@ -1,15 +1,14 @@
 #!/usr/bin/env bash
-# Runs the stock OpenROAD flow (ASAP7) on elb_ddrc for one configuration.
-#   syn/run_flow.sh synth|pnr <cfg> <work dir>
-# synth: synthesis, then a setup timing report at the slow corner (WC) of the unplaced netlist.
-# pnr:   the whole flow to a routed, finished layout, then its timing summary at both corners;
-#        fails on a router DRC violation or a failing setup or hold endpoint at either corner.
+# Runs the synthesis of the stock OpenROAD flow (ASAP7) on elb_ddrc for one configuration:
+#   syn/run_flow.sh synth <cfg> <work dir>
+# synthesis, then a setup timing report at the slow corner (WC) of the unplaced netlist. The
+# layout runs unit by unit from this netlist (syn/pnr_units.sh).
 # The file list rtl/elb_ddrc.f is expanded into VERILOG_FILES; every output stays in the work dir.
 # NUM_CORES is taken from the environment, else from nproc, at most 4 while the machine is busy.
 set -euo pipefail
 
 if [ $# -ne 3 ]; then
-  echo "usage: run_flow.sh synth|pnr <cfg> <work dir>" >&2
+  echo "usage: run_flow.sh synth <cfg> <work dir>" >&2
   exit 2
 fi
 step=$1
@@ -74,30 +73,6 @@ case "$step" in
       flow run RUN_SCRIPT="$report_tcl" RUN_LOG_NAME_STEM=elb_synth_timing CORNERS= CORNER=WC
     grep -A3 "Chip area" "$work/reports/asap7/elb_ddrc_$cfg/base/synth_stat.txt" | tail -4 || true
     echo "run_flow: timing report in $work/synth_timing_$cfg.rpt"
-    ;;
-  pnr)
-    flow finish
-    # Router DRC of the flow's final detailed-route metrics: any violation fails the run.
-    metrics="$work/logs/asap7/elb_ddrc_$cfg/base/5_2_route.json"
-    drc=$(python3 -c 'import json, sys
-print(json.load(open(sys.argv[1]))["detailedroute__route__drc_errors"])' "$metrics")
-    echo "run_flow: router DRC violations: $drc"
-    # The finished layout with its extracted parasitics, at the slow and the fast corner; a
-    # failing endpoint at either corner fails the run once both reports are written.
-    timing_ok=1
-    for corner in WC BC; do
-      ELB_ODB=6_final.odb ELB_ODB_SDC=6_final.sdc ELB_DATA_PINS_ONLY=0 ELB_CHECKS="max min" \
-        ELB_SIGNOFF=1 \
-        ELB_SPEF="$work/results/asap7/elb_ddrc_$cfg/base/6_final.spef" \
-        ELB_REPORT="$work/final_timing_${cfg}_$corner.rpt" \
-        flow run RUN_SCRIPT="$report_tcl" RUN_LOG_NAME_STEM="elb_final_timing_$corner" \
-        CORNERS= CORNER="$corner" || timing_ok=0
-    done
-    echo "run_flow: timing reports in $work/final_timing_${cfg}_{WC,BC}.rpt"
-    if [ "$drc" != 0 ] || [ "$timing_ok" != 1 ]; then
-      echo "run_flow: layout sign-off failed" >&2
-      exit 1
-    fi
     ;;
   *)
     echo "run_flow: unknown step '$step'" >&2

@@ -1,0 +1,110 @@
+#!/usr/bin/env bash
+# Place and route of one unit of elb_ddrc with the stock OpenROAD flow (ASAP7), for a
+# configuration too large to lay out whole:
+#   syn/pnr_unit.sh <cfg> <instance> <name> <synth dir> <work dir>
+# <instance> is a top-level instance of elb_ddrc (u_regs, g_port[0].u_port, ...), <name> its
+# short name (syn/pnr_units.txt). The unit's
+# netlist is taken from the synthesized netlist of the whole design (`make synth CFG=<cfg>`,
+# hierarchical, in <synth dir>), so every unit is laid out from the same synthesis and the same
+# configuration; the module is renamed elb_unit_<name> and laid out with syn/elb_unit.sdc (its
+# ports delayed against their clocks, its crossings bounded as at the top). Writes the flow's
+# results under <work dir>, then the timing summary of the finished layout at the slow (setup)
+# and fast (hold) corner; syn/pnr_report.py reads them. Fails when a step of the flow fails.
+set -euo pipefail
+if [ $# -ne 5 ]; then
+  echo "usage: pnr_unit.sh <cfg> <instance> <name> <synth dir> <work dir>" >&2
+  exit 2
+fi
+cfg=$1
+inst=$2
+name=$3
+root=$(cd "$(dirname "$0")/.." && pwd)
+: "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow folder}"
+synth=$4/results/asap7/elb_ddrc_$cfg/base/1_2_yosys.v
+if [ ! -f "$synth" ]; then
+  echo "pnr_unit: no synthesized netlist $synth (run make synth CFG=$cfg first)" >&2
+  exit 1
+fi
+mkdir -p "$5"
+work=$(cd "$5" && pwd)
+export TMPDIR=/tmp
+
+# The unit's module in the hierarchical netlist: elb_<unit>$elb_ddrc.<instance>.
+mod=$(grep '^module ' "$synth" | grep -F "\$elb_ddrc.$inst " | head -1 | awk '{ print $2 }' |
+  sed 's/^\\//')
+if [ -z "$mod" ]; then
+  echo "pnr_unit: instance $inst has no module of its own in $synth" >&2
+  exit 1
+fi
+top=elb_unit_$name
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+libs=$(
+  for l in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+    SIMPLE_RVT_SS_nldm_211120; do
+    [ -f "$work/$l.lib" ] || gunzip -c "$lib_dir/asap7sc7p5t_$l.lib.gz" >"$work/$l.lib"
+    echo "read_liberty -lib $work/$l.lib"
+  done
+  echo "read_liberty -lib $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+  for l in "$lib_dir"/fakeram7_*.lib "$lib_dir"/fakeregfile_*.lib; do
+    [ -f "$l" ] && echo "read_liberty -lib $l"
+  done
+)
+{
+  echo "$libs"
+  echo "read_verilog $synth"
+  echo "hierarchy -top \\$mod"
+  echo "rename \\$mod $top"
+  echo "write_verilog -noattr $work/$top.v"
+  echo "tee -q -o $work/stat.txt stat $(sed -n 's/^read_liberty -lib /-liberty /p' <<<"$libs" | tr '\n' ' ')"
+} >"$work/extract.ys"
+yosys -q -l "$work/extract.log" -s "$work/extract.ys"
+
+# Floorplan: a square die of 45 % utilization, enlarged where the unit's port bits need a longer
+# perimeter (the units take wide configuration and status buses). The pin placer puts one pin
+# on every other track of M4 and M5 (about 0.1 um of perimeter per pin); the core keeps the
+# flow's usual 1 um margin inside the die.
+side=$(python3 - "$work/stat.txt" "$work/$top.v" "$top" <<'PY'
+import math, re, sys
+stat, netlist, top = sys.argv[1:]
+areas = re.findall(r"Chip area for (top )?module .*: *([0-9.]+)", open(stat).read())
+if not areas:
+    sys.exit("pnr_unit: no chip area in " + stat)
+area = float([a for t, a in areas if t][-1] if any(t for t, _ in areas) else areas[-1][1])
+pins, inside = 0, False
+for line in open(netlist):
+    if line.startswith("module " + top + "("):
+        inside = True
+    elif inside and line.startswith("endmodule"):
+        break
+    elif inside:
+        m = re.match(r"\s*(input|output|inout)\s+(\[(\d+):(\d+)\])?", line)
+        if m:
+            pins += abs(int(m.group(3)) - int(m.group(4))) + 1 if m.group(2) else 1
+if pins == 0:
+    sys.exit("pnr_unit: no ports of " + top + " in " + netlist)
+print(math.ceil(max(math.sqrt(area / 0.45), pins * 0.1 / 4 * 1.15) + 2))
+PY
+)
+export ELB_DIE_AREA="0 0 $side $side" ELB_CORE_AREA="1 1 $((side - 1)) $((side - 1))"
+
+export ELB_CFG=$cfg ELB_UNIT=$name ELB_UNIT_TOP=$top ELB_UNIT_NETLIST=$work/$top.v
+export ELB_SDC=$root/syn/elb_unit.sdc
+export NUM_CORES=${NUM_CORES:-$(nproc)}
+flow() {
+  make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    WORK_HOME="$work" "$@"
+}
+# A fresh layout every run: the flow's make would otherwise keep steps of an earlier floorplan.
+rm -rf "$work/results" "$work/logs" "$work/objects" "$work/reports"
+flow finish
+nick=elb_${cfg}_$name
+for corner in WC BC; do
+  checks=max
+  [ "$corner" = BC ] && checks=min
+  ELB_ODB=6_final.odb ELB_ODB_SDC=6_final.sdc ELB_DATA_PINS_ONLY=0 ELB_CHECKS=$checks \
+    ELB_SIGNOFF=0 ELB_SPEF="$work/results/asap7/$nick/base/6_final.spef" \
+    ELB_REPORT="$work/final_timing_$corner.rpt" \
+    flow run RUN_SCRIPT="$root/syn/timing_report.tcl" RUN_LOG_NAME_STEM="elb_final_timing_$corner" \
+    CORNERS= CORNER="$corner"
+done
+echo "pnr_unit: $inst ($top) finished in $work"
