@@ -12,7 +12,7 @@
 #                                              CI runs (after make regress; not in CI)
 #   make formal                                SymbiYosys proofs of dv/formal (k-induction)
 #   make mutants                               the planted-fault table of dv/mutants (not in CI)
-#   make synth CFG=<cfg> / make pnr CFG=<cfg>  ASAP7 synthesis / place and route (OpenROAD flow)
+#   make synth CFG=<cfg> / make pnr CFG=<cfg>  ASAP7 synthesis / place and route unit by unit
 #   make gl                                    gate-level checks of the dashcam_lite netlist of
 #                                              make synth (gl-models, gl-xcheck, gl-test; not CI)
 # Build output goes to build/<user>/<cfg>/, so several users can build side by side.
@@ -225,8 +225,13 @@ elab-%:
 	  || { tail -30 $(BUILD_ROOT)/$*/elab/elab.log; exit 1; }; \
 	  echo "elab: yosys read_slang CFG=$* done in $$((SECONDS - t0)) s"
 
-synth pnr:
-	@bash syn/run_flow.sh $@ $(CFG) $(BUILD_ROOT)/$(CFG)/flow
+synth:
+	@bash syn/run_flow.sh synth $(CFG) $(BUILD_ROOT)/$(CFG)/flow
+
+# Layout unit by unit (syn/pnr_units.txt; PNR_UNITS names a subset), from the synthesized netlist.
+pnr:
+	@mkdir -p $(BUILD_ROOT)/$(CFG)/pnr
+	@bash syn/pnr_units.sh $(CFG) $(BUILD_ROOT)/$(CFG) $(PNR_UNITS)
 
 # Gate-level checks of the synthesized netlist (doc/integration.rst, gate-level section). They take
 # the netlist of `make synth CFG=$(GL_CFG)` (GL_NETLIST overrides it) and never run synthesis.
