@@ -178,6 +178,7 @@ module elb_txn_sched #(
   logic [RN-1:0] rd_retire;
   logic [WN-1:0] wr_retire;
   logic [WN-1:0] wr_retire_col;
+  logic [RN-1:0] rd_retire_col;
   logic [1:0] rd_retire_n;
   logic [1:0] wr_retire_n;
   logic [RN-1:0] fwd_fire;
@@ -193,7 +194,8 @@ module elb_txn_sched #(
     col_rd_idx = RD_IW'(col_rd_i.entry);
     col_wr_idx = WR_IW'(col_rd_i.entry);
     for (int unsigned i = 0; i < RN; i++) begin
-      rd_retire[i] = (col_rd && (col_rd_idx == RD_IW'(i))) || fwd_fire[i];
+      rd_retire_col[i] = col_rd && (col_rd_idx == RD_IW'(i));
+      rd_retire[i] = rd_retire_col[i] || fwd_fire[i];
     end
     for (int unsigned i = 0; i < WN; i++) begin
       wr_retire_col[i] = col_wr && (col_wr_idx == WR_IW'(i));
@@ -704,6 +706,7 @@ module elb_txn_sched #(
       .rd_valid_i       (rd_valid),
       .rd_valid_next_i  (rd_valid_next),
       .rd_retire_i      (rd_retire),
+      .rd_retire_col_i  (rd_retire_col),
       .rd_hit_next_i    (rd_hit_next),
       .rd_fwd_i         (rd_fwd),
       .rd_fwd_next_i    (rd_fwd_next),
@@ -718,7 +721,7 @@ module elb_txn_sched #(
       .wr_sb_i          (wr_sb),
       .wr_valid_i       (wr_valid),
       .wr_valid_next_i  (wr_valid_next),
-      .wr_retire_i      (wr_retire),
+      .wr_retire_col_i  (wr_retire_col),
       .wr_hit_next_i    (wr_hit_next),
       .wr_key_i         (wr_key),
       .wr_cnt_i         (wr_cnt),
