@@ -251,6 +251,11 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   are connected to the transaction scheduler's candidate instead of its next candidate (the
   transaction scheduler's next-candidate outputs are unused in the top); `dashcam_lite` (tCCD_L of
   3 core cycles) is not affected.
+- `col_rate` (b) fails in `dashcam_lite`: two slots of the window had no read queued (at least 10
+  cycles, the insertion-to-DFI latency and margin) in an open bank, so 4,874 column commands
+  took 9,750 cycles against one per 2; the 8-entry read pool does not keep the banks supplied
+  through the deeper pick (before the pick's load stage the same traffic left no such slot). No
+  slot with a queued read was lost.
 - `col_rate` (c), writes: in `dashcam_lite` the two ports do not keep a write queued in every slot
   (34 slots of the window without one), so the write rate is printed as port-limited; lost slots
   with a write queued fail the test as for reads. In `vision_main` four ports keep one queued.
