@@ -5,7 +5,7 @@
 
 Reads, for every unit, the flow's metrics of the finished layout and the timing summaries of
 syn/timing_report.tcl at the slow (WC, setup) and fast (BC, hold) corner, and prints one row per
-unit: cells, cell area, utilization, worst and total setup slack, worst hold slack, router DRC
+unit: standard cells (without fill), their area, utilization, worst and total setup slack, worst hold slack, router DRC
 violations, unrouted nets and the make target that ran it. Fails (exit 1) when a report, a
 metric or a section is missing or a line cannot be parsed, and when a unit misses sign-off
 (a failing setup or hold endpoint, a DRC violation or an unrouted net).
@@ -13,9 +13,6 @@ metric or a section is missing or a line cannot be parsed, and when a unit misse
 import json
 import re
 import sys
-
-
-UNROUTED_KEY = "detailedroute__route__net__unrouted"
 
 
 class ReportError(Exception):
@@ -38,11 +35,10 @@ def metric(metrics, path, key):
 
 def timing(path, kind):
     text = read(path)
-    m = re.search(r"^instances: (\d+) \((\d+) sequential, (\d+) macros\), cell area ([0-9.]+)",
-                  text, re.M)
+    m = re.search(r"^unrouted signal nets: (\d+)$", text, re.M)
     if not m:
-        raise ReportError(f"no instance line in {path}")
-    cells, area = int(m.group(1)), float(m.group(4))
+        raise ReportError(f"no unrouted-net line in {path}")
+    unrouted = int(m.group(1))
     section = re.search(rf"^==== {kind} \((max|min)\) ====$(.*?)(^====|\Z)", text, re.M | re.S)
     if not section:
         raise ReportError(f"no {kind} section in {path}")
@@ -56,7 +52,7 @@ def timing(path, kind):
                      body, re.M)
     if not fail:
         raise ReportError(f"no failing {kind} endpoint line in {path}")
-    return cells, area, min(slacks), int(fail.group(1)), float(fail.group(2))
+    return unrouted, min(slacks), int(fail.group(1)), float(fail.group(2))
 
 
 def unit_row(cfg, pnr_dir, unit):
@@ -68,9 +64,10 @@ def unit_row(cfg, pnr_dir, unit):
     final_path = f"{logs}/6_report.json"
     final = json.loads(read(final_path))
     util = float(metric(final, final_path, "finish__design__instance__utilization"))
-    unrouted = int(metric(route, route_path, UNROUTED_KEY))
-    cells, area, wns, nfail_s, tns = timing(f"{work}/final_timing_WC.rpt", "setup")
-    _, _, whs, nfail_h, _ = timing(f"{work}/final_timing_BC.rpt", "hold")
+    cells = int(metric(final, final_path, "finish__design__instance__count__stdcell"))
+    area = float(metric(final, final_path, "finish__design__instance__area__stdcell"))
+    unrouted, wns, nfail_s, tns = timing(f"{work}/final_timing_WC.rpt", "setup")
+    _, whs, nfail_h, _ = timing(f"{work}/final_timing_BC.rpt", "hold")
     ok = nfail_s == 0 and nfail_h == 0 and drc == 0 and unrouted == 0
     return (unit, cells, area, util * 100.0, wns, tns, whs, drc, unrouted, ok)
 
@@ -82,7 +79,7 @@ def main(argv):
     cfg, pnr_dir, units = argv[1], argv[2], argv[3:]
     print(f"layout of {cfg}, unit by unit (make pnr CFG={cfg}); slack in ps, WC setup, BC hold")
     print(f"{'unit':<12} {'cells':>8} {'area um2':>10} {'util %':>7} {'WNS':>8} {'TNS':>10} "
-          f"{'WHS':>8} {'DRC':>5} {'unrouted':>8}  result")
+          f"{'WHS':>8} {'DRC':>5} {'unrouted':>8}  result  make target")
     rc = 0
     for unit in units:
         try:
@@ -92,7 +89,8 @@ def main(argv):
             rc = 1
             continue
         print(f"{u:<12} {cells:>8} {area:>10.1f} {util:>7.1f} {wns:>8.1f} {tns:>10.1f} "
-              f"{whs:>8.1f} {drc:>5} {unrouted:>8}  {'met' if ok else 'MISS'}")
+              f"{whs:>8.1f} {drc:>5} {unrouted:>8}  {'met' if ok else 'MISS'}  "
+              f"make pnr CFG={cfg} PNR_UNITS={u}")
         if not ok:
             rc = 1
     return rc

@@ -99,6 +99,22 @@ foreach inst [$block getInsts] {
 say "design elb_ddrc, configuration $::env(ELB_CFG), $::env(ELB_ODB), corner $::env(CORNER)"
 say [format "instances: %d (%d sequential, %d macros), cell area %.1f um^2" \
   [llength [$block getInsts]] $flops $macros $total_area]
+# A finished layout: signal nets with two or more connections and no routed wire.
+if {$::env(ELB_SPEF) ne "" && [file exists $::env(ELB_SPEF)]} {
+  set unrouted 0
+  foreach net [$block getNets] {
+    if {[$net getSigType] eq "POWER" || [$net getSigType] eq "GROUND"} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
+    }
+    if {[$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  say "unrouted signal nets: $unrouted"
+}
 say "instances and area by top-level instance (over 1 % of the area):"
 foreach unit [lsort [dict keys $unit_insts]] {
   if {[dict get $unit_area $unit] > 0.01 * $total_area} {
