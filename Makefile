@@ -185,7 +185,6 @@ synth:
 
 # Layout unit by unit (syn/pnr_units.txt; PNR_UNITS names a subset), from the synthesized netlist.
 pnr:
-	@mkdir -p $(BUILD_ROOT)/$(CFG)/pnr
 	@bash syn/pnr_units.sh $(CFG) $(BUILD_ROOT)/$(CFG) $(PNR_UNITS)
 
 clean:

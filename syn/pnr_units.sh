@@ -21,6 +21,7 @@ if [ ${#names[@]} -eq 0 ]; then
   mapfile -t names < <(sed -e 's/#.*//' "$list" | awk 'NF { print $2 }')
 fi
 synth_dir=$build/flow
+mkdir -p "$build/pnr"
 if [ ! -f "$synth_dir/results/asap7/elb_ddrc_$cfg/base/1_2_yosys.v" ]; then
   bash "$root/syn/run_flow.sh" synth "$cfg" "$synth_dir" || exit 1
 fi
