@@ -24,12 +24,6 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = --unroll-limit=1000000
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
-# Every unit of syn/pnr_units.txt keeps its own module (the flow flattens small modules), so that
-# syn/pnr_unit.sh can cut it from the netlist; slang names them <module>$<instance path>.
-ELB_UNIT_MODULES = elb_port elb_port_arb elb_intf_mon elb_txn_sched elb_bank_ctrl elb_cmd_sched \
-  elb_dfi_if elb_dbuf elb_ecc elb_ecc_scrub elb_ecc_log elb_refresh elb_power elb_init elb_safety \
-  elb_regs
-export SYNTH_KEEP_MODULES = $(foreach m,$(ELB_UNIT_MODULES),$(m)$$*)
 # No FSM re-encoding: syn/synth_canonicalize.tcl gives the reason.
 export ELB_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 export SYNTH_CANONICALIZE_TCL = $(ELB_SYN_DIR)/synth_canonicalize.tcl
