@@ -255,9 +255,7 @@ def main():
     os.makedirs(out, exist_ok=True)
     models = os.path.join(out, 'asap7_cells.v')
     script = ''.join('read_liberty -ignore_miss_func %s; ' % f for f in libs)
-    # opt_clean drops the second state register that Yosys builds for the complement variable of
-    # an ff group (IQNN, IQN): it drives no pin, and it doubles the flops the simulators schedule.
-    script += 'opt_clean; write_verilog -noattr %s' % models
+    script += 'write_verilog -noattr %s' % models
     r = subprocess.run(['yosys', '-q', '-l', os.path.join(out, 'yosys_models.log'), '-p', script])
     if r.returncode:
         die('yosys could not write the cell models')
