@@ -199,3 +199,6 @@ are not in CI, which has no synthesis output. Output goes to ``build/<user>/<cfg
     ``PINNOTFOUND``, waived for this build). The target then runs the test and passes when it
     ends with its summary line and no failure.
 
+
+On the ``dashcam_lite`` netlist of this revision ``gl-models`` and ``gl-xcheck`` have been run
+and pass; ``gl-test`` has not completed (the README's known-issues list has the figures).

@@ -168,6 +168,18 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   but the per-bank reads and the per-entry bank selects still scale as entries x banks x
   (time-stamp width + 5). Splitting the pick into per-entry and per-bank modules made it map (each
   in seconds) at the cost of sharing.
+- Gate-level sign-off of dashcam_lite is not complete. On the synthesized netlist of this
+  revision (302,632 cells, hierarchical) `gl-models` passes (192 cell models, 23 sequential cells
+  checked against their Liberty groups, 13,736 checks) and the X check passes (36 control
+  outputs, 169 bits, known from core cycle 64 to 256 after reset release; Icarus compile 1,882 s,
+  run 85 s, on a machine loaded about 19 on 8 cores). `gl-test` (smoke on the netlist) has not
+  run: Verilator had not finished verilating the netlist after 27 minutes (14.5 CPU minutes,
+  3.1 GB), and the C++ build would follow.
+- The gate-level build leaves out the testbench's probes of RTL-internal signals (fault and
+  controller-event coverage, read-insertion, arbiter and ECC read-modify-write logs); tests that
+  read these logs cannot run on the netlist.
+- Cell models: Yosys cannot model the ICG clock gates of the SEQ library from their Liberty
+  function, so a netlist that uses one fails `gl-models` (the dashcam_lite netlist uses none).
 - `make pnr` has not been run: dashcam_lite has 302,632 cells, past the 40,000 at which the layout
   goes unit by unit, and that unit-by-unit flow does not exist yet.
 - One-port streaming reaches 62.50 % of the DFI read slots against 90 %: the port bound (above).
