@@ -318,16 +318,27 @@ module tb_txn_sched_sb #(
     return r_hp(r) || (r_hold[r] >= 0);
   endfunction
 
-  // Some entry of the bank may or may not carry its age flag in this cycle (age threshold + 1).
-  function automatic bit age_flag_open(input int b);
+  // Some entry of the bank may or may not carry its age flag in cycle cyc - d: the flag of an
+  // entry inserted in k is set at the end of k + T or k + T + 1 (doc/units/txn.rst, "Age
+  // monitors"), so it is undecided in k + T + 1 only.
+  function automatic bit age_flag_open(input int b, input int d);
     if (pthr() == 0) return 1'b0;
     for (int r = 0; r < RN; r++) begin
-      if (r_v[r] && r_b[r] == b && !r_hpc[r] && cyc - r_ins[r] == pthr() + 1) return 1'b1;
+      if (r_v[r] && r_b[r] == b && !r_hpc[r] && cyc - d - r_ins[r] == pthr() + 1) return 1'b1;
     end
     for (int w = 0; w < WN; w++) begin
-      if (w_v[w] && w_b[w] == b && !w_urg[w] && cyc - w_ins[w] == pthr() + 1) return 1'b1;
+      if (w_v[w] && w_b[w] == b && !w_urg[w] && cyc - d - w_ins[w] == pthr() + 1) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // Timing rule 2 compares, for a grant in g, N[b] of g and C[b] of g + 1 and g + 2, loaded from
+  // the pick results of the states of g - 3, g - 2 and g - 1 ("the pick's W2 of the result the
+  // loads of g - 1 and g use, unless ... the pick's order changed"; a promotion or write aging
+  // flag set at the end of e orders the pick from e + 4). A flag undecided in one of those three
+  // cycles may reorder the bank there without a change of the model's state before g.
+  function automatic bit pick_flag_open(input int b);
+    return age_flag_open(b, 1) || age_flag_open(b, 2) || age_flag_open(b, 3);
   endfunction
 
   // Row-hit update of one entry by the commands shown in the current cycle.
@@ -1350,7 +1361,7 @@ cap %0d mode %0d)",
       nx = prev_nxt[b];
       if (b_stable_prev(
               b
-          ) && prev_pool[b] == pool && prev_idx[b] == idx && nx >= 0 && !age_flag_open(
+          ) && prev_pool[b] == pool && prev_idx[b] == idx && nx >= 0 && !pick_flag_open(
               b
           ) && lastcol_c[b] < cyc - 1) begin
         // N[b] in g names the entry C[b] shows after the grant (timing rule 2).
