@@ -55,7 +55,8 @@ module fv_dbuf_rob (
       ts_w: 12,
       cnt_w: 32,
       replay_depth: 16,
-      mem_type: 0
+      mem_type: 0,
+      fw_regions: 1
   };
 
   typedef struct packed {
