@@ -223,7 +223,9 @@ test                       what it does and checks
                            (no AW/AR handshake and no ACT/RD/WR while quiesced, every burst
                            answered at the accept, STATUS.QUIESCED); one with self-refresh,
                            one with a timing apply while quiesced and traffic under the new
-                           timings checked by the device model's new values
+                           timings checked by the device model's new values; ``qactive``: low
+                           in self-refresh with no request (refresh enabled), high once a
+                           read is presented to the quiesced controller
 ``sr_r_backpressure``      self-refresh (quiesce with QUIESCE_CTRL.SR, then the idle timer)
                            while every R channel is stalled: entry with R held, accept only
                            after the R beats are taken, every beat delivered and checked
@@ -321,6 +323,7 @@ test                       what it does and checks
                            shadow-row model over the arbiter's transfer log and the row hits at
                            column issue from the DFI event log; per window ``GAP`` and ``BOOST``
                            follow their definition; the boost engages above the threshold;
+                           ``irq`` low in every cycle with ``IRQ_EN`` 0, boosted or not;
                            port 0's row-hit rate with and without the boost printed
 ``training``               write leveling, read gate and read data-eye training against the
                            PHY model's per-lane true delays drawn from the seed: every lane's
