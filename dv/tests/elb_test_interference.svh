@@ -13,7 +13,9 @@
 // and at column issue, so only the sums over quiet-bounded phases are exact); in every window
 // GAP = max(ALONE - SHARED, 0) and BOOST = EN & (GAP > threshold); with the boost on, port 0's
 // gap crosses the threshold (half its mean gap with the boost off) and the boost engages.
-// Printed: port 0's row-hit rate with and without the boost.
+// QOS_INTF_CTRL.IRQ_EN stays 0 throughout and no other interrupt source is enabled, so irq is
+// asserted low in every core cycle, boosted or not (the interrupt follows the boost only with
+// its enable). Printed: port 0's row-hit rate with and without the boost.
 class elb_test_interference extends elb_test_base;
   localparam int unsigned WIN = 4096;
   localparam int unsigned N_PH = 3;  // fill, boost off, boost on
@@ -33,6 +35,9 @@ class elb_test_interference extends elb_test_base;
   bit cur_en;
   int unsigned cur_thr;
   longint unsigned bound[N_PH+1];
+
+  longint unsigned n_irq;  // core cycles with irq high
+  longint unsigned first_irq;
 
   function new(elb_tb_env e);
     super.new(e, "interference");
@@ -103,6 +108,18 @@ class elb_test_interference extends elb_test_base;
     end
   endtask
 
+  // irq with QOS_INTF_CTRL.IRQ_EN off: counts the core cycles with irq high until poll_stop.
+  task irq_mon();
+    n_irq = 0;
+    while (!poll_stop) begin
+      @(posedge env.vif.core_clk);
+      if (env.vif.irq === 1'b1 || $isunknown(env.vif.irq)) begin
+        if (n_irq == 0) first_irq = env.vif.core_cycle;
+        n_irq++;
+      end
+    end
+  endtask
+
   task set_boost(bit en, int unsigned thr);
     env.fw.wr(elb_reg_pkg::ELB_REG_QOS_INTF_THRESHOLD_OFFSET, thr);
     env.fw.wr(elb_reg_pkg::ELB_REG_QOS_INTF_CTRL_OFFSET, 32'(en));
@@ -167,6 +184,7 @@ class elb_test_interference extends elb_test_base;
     poll_stop = 0;
     fork
       poller();
+      irq_mon();
     join_none
     env.fill(0, reg0, 64'h10000, 4096);
     env.fill(1, reg1, 64'h10000, 4096);
@@ -337,6 +355,11 @@ class elb_test_interference extends elb_test_base;
         "with the boost on, port 0's gap never crossed the threshold %0d: boost not exercised", thr
         ));
     check(n_boost > 0, "port 0 was never boosted with the boost on");
+    check(n_irq == 0, $sformatf(
+          "irq high or unknown in %0d core cycles (first at %0d) with QOS_INTF_CTRL.IRQ_EN 0",
+          n_irq,
+          first_irq
+          ));
     for (int unsigned ph = 1; ph < N_PH; ph++)
       note($sformatf(
            "port 0 (raster) row-hit rate with the boost %s: %.1f %% (%0d of %0d)",
