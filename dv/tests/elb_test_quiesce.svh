@@ -9,7 +9,12 @@
 // third applies a changed timing set in the quiesced state (tRCD, tRP, tRC each 2 nCK longer):
 // TIMING_APPLY completes while quiesced, the device model's checker takes the new values, and
 // the traffic after the exit runs under them. After qreq_n rises qaccept_n rises and the held
-// bursts complete; the scoreboard checks every beat.
+// bursts complete; the scoreboard checks every beat. 3. qactive (high while a port is busy, a
+// pool is not empty, or refresh needs the clock: refresh enabled with a populated rank out of
+// self-refresh): a quiesce with QUIESCE_CTRL.SR and no traffic; with every rank in self-refresh
+// and every master idle, qactive stays low for 256 core cycles although refresh is enabled; a
+// read then presented on port 0 (held, no AR handshake while quiesced) raises qactive within 64
+// core cycles; after the exit the read completes.
 class elb_test_quiesce extends elb_test_pwr_base;
   int unsigned accept_max = 60000;  // core cycles from qreq_n low to the accept
   int unsigned hold_cycles;  // time spent quiesced
@@ -136,6 +141,49 @@ class elb_test_quiesce extends elb_test_pwr_base;
     note($sformatf("quiesce %0d (self-refresh %0d, timing apply %0d) done", k, sr, apply));
   endtask
 
+  // Quiesce into self-refresh with no traffic, then one read presented to the held port.
+  task qactive_round();
+    bit ok;
+    int unsigned hs0, n_hi, n;
+    env.fw.wr(elb_reg_pkg::ELB_REG_QUIESCE_CTRL_OFFSET, 32'(1));
+    env.q_req_n = 0;
+    wait_accept(0, accept_max, ok);
+    check(ok && !env.q_deny, $sformatf(
+          "qactive round: no accept within %0d core cycles (qdeny %0d)", accept_max, env.q_deny));
+    if (!ok) begin
+      report_state(3);
+      env.q_req_n = 1;
+      return;
+    end
+    for (int unsigned r = 0; r < nr(); r++)
+      check(!env.cke[r], $sformatf("qactive round: rank %0d not in self-refresh at the accept", r));
+    env.wait_core(64);
+    n_hi = 0;
+    for (int unsigned c = 0; c < 256; c++) begin
+      env.wait_core(1);
+      if (env.q_active) n_hi++;
+    end
+    check(n_hi == 0, $sformatf(
+          "qactive high in %0d of 256 core cycles with every rank in self-refresh and no request",
+          n_hi
+          ));
+    hs0 = addr_hs_total();
+    env.axi[0].push(burst(0, 0, base, 64, 8'h1));
+    n = 0;
+    while (!env.q_active && n < 64) begin
+      env.wait_core(1);
+      n++;
+    end
+    check(env.q_active, "qactive round: qactive stayed low with a read presented on port 0");
+    check(addr_hs_total() == hs0, "qactive round: AR handshake while quiesced");
+    env.q_req_n = 1;
+    wait_accept(1, 20000, ok);
+    check(ok, "qactive round: qaccept_n did not rise after qreq_n rose");
+    finish(100000);
+    check(all_answered(), "qactive round: the read is unanswered after the exit");
+    note($sformatf("qactive round done: qactive rose %0d core cycles after the read", n));
+  endtask
+
   virtual task run();
     deny_before_init();
     bring_up();
@@ -153,5 +201,6 @@ class elb_test_quiesce extends elb_test_pwr_base;
     end
     wait fork;
     finish(100000);
+    qactive_round();
   endtask
 endclass
