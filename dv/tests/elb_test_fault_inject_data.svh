@@ -5,7 +5,11 @@
 // written granule (read corrected with ECC_CE, read SLVERR with ECC_UE), a parity injection into
 // the write data SRAM (the write's data poisoned, RAM_PARITY; its read-back ECC_UE) and into a
 // return buffer (that read of written data SLVERR, RAM_PARITY, the injection no longer pending).
+// An injection inverts the stored parity bit 0 whatever its value, so each parity case runs on
+// N_PAR granules of random data (stored bit 0 both 0 and 1 among them, with high probability).
 class elb_test_fault_inject_data extends elb_test_safety_base;
+  localparam int unsigned N_PAR = 8;  // granules per parity case
+
   function new(elb_tb_env e);
     super.new(e, "fault_inject_data");
   endfunction
@@ -138,8 +142,8 @@ class elb_test_fault_inject_data extends elb_test_safety_base;
     env.fill(0, base, 64'h2000);
     ecc_case(base + 64'(4 * gb), 1);
     ecc_case(base + 64'(8 * gb), 2);
-    wsram_parity_case(base + 64'(12 * gb));
-    rob_parity_case(base + 64'(16 * gb));
+    for (int unsigned k = 0; k < N_PAR; k++) wsram_parity_case(base + 64'((12 + 3 * k) * gb));
+    for (int unsigned k = 0; k < N_PAR; k++) rob_parity_case(base + 64'((40 + 3 * k) * gb));
     note($sformatf("%0d fault cases", n_case));
   endtask
 endclass
