@@ -50,6 +50,9 @@ class elb_tb_env;
   bit q_accept_n;  // qaccept_n, qdeny, qactive sampled every core cycle
   bit q_deny;
   bit q_active;
+  // ECC boot self-test: the class of each burst it drives into the encoder, in order
+  // (0 zeros, 1 ones, 2 0xAA.., 3 0x55.., 4 another word); RTL probe, empty at gate level
+  int unsigned bist_pat[$];
   bit cke[2];  // CKE of each rank (last phase of the core cycle)
   int unsigned n_pde[2];  // power-down and self-refresh entries seen by the device model
   int unsigned n_sre[2];

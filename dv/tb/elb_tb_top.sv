@@ -442,6 +442,23 @@ module elb_tb_top #(
       end
     end
   end
+
+  // ECC boot self-test: the class of each word it drives into the encoder
+  always @(posedge cif.core_clk) begin
+    if (cif.core_rst_n && env != null && u_dut.u_ecc.bist_enc_valid) begin
+      automatic bit z = 1'b1;
+      automatic bit o = 1'b1;
+      automatic bit a = 1'b1;
+      automatic bit f = 1'b1;
+      foreach (u_dut.u_ecc.bist_enc_data[i]) begin
+        z &= (u_dut.u_ecc.bist_enc_data[i] == 1'b0);
+        o &= (u_dut.u_ecc.bist_enc_data[i] == 1'b1);
+        a &= (u_dut.u_ecc.bist_enc_data[i] == 1'((i % 2) == 1));
+        f &= (u_dut.u_ecc.bist_enc_data[i] == 1'((i % 2) == 0));
+      end
+      env.bist_pat.push_back(z ? 0 : o ? 1 : a ? 2 : f ? 3 : 4);
+    end
+  end
 `endif
 
   // ------------------------------------------------------------------------------------------

@@ -10,6 +10,8 @@
 // the cycle before that ZQCL on the DFI (the detector table's tZQinit after the ZQCL is printed
 // beside it). Then INJECT and the fault cleared and a third start: the self-test passes, init and
 // training complete, and written data read back through every port is checked by the scoreboard.
+// At the first bring-up the words driven into the encoder are the 16 steps' patterns, four each
+// of zeros, ones, 0xAA.. and 0x55.. (an RTL probe of the testbench: the check fails at gate level).
 class elb_test_bist_fail extends elb_test_safety_base;
   localparam int unsigned CLS = elb_pkg::ELB_FLT_BIST;
   localparam int unsigned STEP_CYC = 4;  // a step is checked 4 cycles after the previous one
@@ -179,12 +181,32 @@ class elb_test_bist_fail extends elb_test_safety_base;
           "fault_ue %0d, irq %0d after the BIST fault was cleared", env.vif.fault_ue, env.vif.irq));
   endtask
 
+  // The words the self-test drove into the encoder at the bring-up (ECC specification, "Error
+  // injection and boot self-test"): 16 steps, four patterns (zeros, ones, 0xAA.., 0x55..), each
+  // in four steps (clean, one data bit, one check bit, two data bits inverted after the encoder).
+  function void check_patterns();
+    int unsigned n[5];
+    foreach (n[k]) n[k] = 0;
+    foreach (env.bist_pat[i]) n[env.bist_pat[i]]++;
+    check(env.bist_pat.size() == 16 && n[0] == 4 && n[1] == 4 && n[2] == 4 && n[3] == 4, $sformatf(
+          "self-test encoder words: %0d bursts, %0d zeros, %0d ones, %0d 0xAA, %0d 0x55, %0d other",
+          env.bist_pat.size(),
+          n[0],
+          n[1],
+          n[2],
+          n[3],
+          n[4]
+          ));
+  endfunction
+
   virtual task run();
     bit ok;
     bit [31:0] st;
     int unsigned cnt0, cnt, n_ue;
     base = 64'h0050_0000;
+    env.bist_pat.delete();
     bring_up();
+    check_patterns();
     enable_fault_irq(16'(1) << CLS);
     expect_pass("bring-up");
     // INJECT acts at the next self-test only: set now, the traffic sees no fault.
