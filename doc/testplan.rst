@@ -757,8 +757,10 @@ shown equivalent with eqy (a harness in ``dv/mutants/``).
 
 Last run (seed 20261219, on this tree): 16 killed, 10 survived, 2 waived as equivalent by
 inspection (eqy not run), 2 error rows (their own top-level builds stopped for time); the
-target fails until the survivors have tests. The table's notes give each survivor's tests and
-the missing check; the README's known issues list them.
+target fails until the survivors have tests. Checks were added since for m08 (``interference``),
+m09 and m11 (``quiesce``), m17 (``fault_inject_data``) and m19 (``bist_fail``); the runner has not
+been run on those rows. The table's notes give each survivor's tests and the missing check or
+why none is written; the README's known issues list them.
 
 Known failures
 --------------

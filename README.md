@@ -375,16 +375,23 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
   invariants over the modules' internal state (pipeline contents, FIFO pointers, counter ages),
   which their harnesses assert in every cycle.
 - Planted faults: `make mutants` fails on this revision. Of the 30 rows (seed 20261219, drawn on
-  this tree) 16 are killed, 10 survive, 2 are waived as equivalent by inspection (m21, m25; eqy
-  not run) and 2 are error rows (m23, m28: a continuation line and a parameter value need a
-  dashcam_lite build of their own; those builds were stopped for time). Survivors, each a missing
-  check: the interference interrupt with its enable off (m08); the Q-channel clock-needed output
-  with refresh off and QACTIVE with a busy port (m09, m11); the CA-parity replay flag's reset
-  value and a replay wait 12 cycles short (m10, m12); the ECC self-test's bit positions and
-  pattern (m16, m19); a return-buffer parity injection that leaves parity bit 0 set (m17);
-  training status of lanes beyond the configuration (m29); the DFI write path's default word
-  (m30). Each needs a new or stronger test. The whole run took 79 minutes on this machine (two
-  jobs, load about 25 from other builds), 28 minutes of it the one dashcam_lite build.
+  this tree) 16 were killed and 2 are waived as equivalent by inspection (m21, m25; eqy not run)
+  in the last full run; 2 are error rows (m23, m28: a continuation line and a parameter value
+  need a dashcam_lite build of their own; those builds were stopped for time). Checks were added
+  since for five of the ten survivors and pass on the design in `dashcam_lite`: the interference
+  interrupt with its enable off (m08, `interference`), qactive in self-refresh with no request
+  and with a read held at a quiesced port (m09, m11, `quiesce`), RAM parity injections on eight
+  granules each (m17, `fault_inject_data`; that seed 1 stores parity bit 0 = 1 in an injected
+  word is not shown) and the self-test's encoder patterns (m19, `bist_fail`, an RTL probe of the
+  testbench that fails at gate level). The runner has not been run on these rows, so their kills
+  are not confirmed, and the changed tests were not run in `vision_main`. Still without a test:
+  m10 (the replay flag's reset value shows only in the first cycle after reset), m12 (a replay
+  wait 12 cycles short), m16 (the specification does not define the self-test's bit
+  positions), m29 (the specification does not define the training status of lanes beyond the
+  configuration) and m30 (equivalent by inspection, eqy not run, and not waivable as two
+  waivers are used: the default word is only taken at invalid window positions). The whole run
+  took 79 minutes on this machine (two jobs, load about 25 from other builds), 28 minutes of it
+  the one dashcam_lite build.
 - Planted faults: the runner builds each test binary once with every fault behind a run-time
   select (`+ELB_MUT`), not one build per fault; the candidate top-level tests are `dashcam_lite`
   only, so a fault on a line that only `vision_main` elaborates (a second rank) is not caught by
