@@ -304,16 +304,21 @@ Verification
   hit nor listed. Branches are Verilator's line-coverage points of if/else arms, case items and
   conditional-operator arms. Build cost of coverage: +21 % CPU to build, +16 % to run.
 - Planted faults: `make mutants` fails and is not a CI part. Of the 30 rows (seed 20261219) 16 are
-  killed, 10 survive, 2 are waived as equivalent by inspection (m21, m25; eqy not run), 2 are error
-  rows (m23, m28 need a build of their own, stopped for time). Survivors, each a missing check: the
-  interference interrupt with its enable off (m08), the Q-channel clock-needed output with refresh
-  off and QACTIVE with a busy port (m09, m11), the replay flag's reset value and a replay wait 12
-  cycles short (m10, m12), the ECC self-test's bit positions and pattern (m16, m19), a
-  return-buffer parity injection that leaves parity bit 0 set (m17), training status of lanes
-  beyond the configuration (m29), the DFI write path's default word (m30, equivalent by inspection,
-  no waiver left). The runner builds each test binary once with every fault behind a run-time
-  select in the copy; its candidate top-level tests are `dashcam_lite` only. The whole run took 79
-  minutes on this machine under load.
+  killed, 10 survived the last run, 2 are waived as equivalent by inspection (m21, m25; eqy not
+  run), 2 are error rows (m23, m28 need a build of their own, stopped for time). Checks written
+  since, from the specifications, for five survivors, each passing on the design in both
+  configurations but not yet run against its fault: the interrupt held low with its enables off
+  (`interference`, m08), `qactive` low in self-refresh with no traffic and raised by a held read
+  (`quiesce`, m09, m11), the self-test's encoder patterns (`bist_fail`, m19; it reads an RTL
+  probe, so it is left out of a gate-level build), return-buffer and write-data parity injection
+  on eight random granules (`fault_inject_data`, m17; whether seed 1 hits a word whose stored
+  parity bit 0 is set is not shown). Still without a check: the replay flag's reset value and a
+  replay wait 12 cycles short (m10, m12), the self-test's bit positions (m16: the specification
+  does not define them), training status of lanes beyond the configuration (m29: not specified),
+  the DFI write path's default word (m30: equivalent by inspection, no waiver left). The runner
+  builds each test binary once with every fault behind a run-time select in the copy; its
+  candidate top-level tests are `dashcam_lite` only. The whole run took 79 minutes on this machine
+  under load.
 - Formal: the tFAW proof assumes tFAW constant after reset and at most 15 core cycles (the shipped
   configurations program 9 and 14); the credit and tFAW proofs need harness invariants over the
   modules' internal state, asserted in every cycle.
