@@ -160,7 +160,7 @@ stages 759 and 794 ps (worst path 1,643 ps, the encoder through an unbuffered se
 transaction scheduler 309,432 cells, -152.1 ps (145 failing endpoints in the candidate registers,
 before the last change to its load mask, which was not re-synthesized). The previous revision's
 `make synth CFG=vision_main`: 1,378,978 cells, core_clk -910.1 ps before placement. Layout runs unit
-by unit (`make pnr`); on this session's `dashcam_lite` netlist of the previous RTL the init unit
+by unit (`make pnr`); on a `dashcam_lite` netlist of the previous RTL the init unit
 was laid out to the end: 5,729 cells, 537.1 um^2, 0 DRC, 0 unrouted nets, worst setup slack
 +685.7 ps (WC), worst hold slack +38.2 ps (BC) (`make pnr CFG=dashcam_lite PNR_UNITS=init`). The
 clock-domain crossings are bounded in the SDC, not cut (`syn/elb_cdc.tcl`): on that netlist every
