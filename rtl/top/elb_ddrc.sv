@@ -1259,7 +1259,6 @@ module elb_ddrc #(
   );
 
   // The data buffers' parity summary is not read (the safety monitor takes the per-RAM bits).
-  // The next candidates serve bank machines that take the next entry in their column-grant cycle.
   logic unused_inputs;
   assign unused_inputs = ^{flt_dbuf_perr};
 
