@@ -69,7 +69,8 @@ stat, netlist, top = sys.argv[1:]
 areas = re.findall(r"Chip area for (top )?module .*: *([0-9.]+)", open(stat).read())
 if not areas:
     sys.exit("pnr_unit: no chip area in " + stat)
-area = float([a for t, a in areas if t][-1] if any(t for t, _ in areas) else areas[-1][1])
+top_areas = [a for is_top, a in areas if is_top]  # the hierarchy summary, when printed
+area = float((top_areas or [a for _, a in areas])[-1])
 pins, inside = 0, False
 for line in open(netlist):
     if line.startswith("module " + top + "("):
