@@ -1,6 +1,7 @@
 // elb_dfi_if: DFI interface of Elbe-DDRC (DFI 1:4 or 1:2 from CFG.dfi_ratio).
 // Function: elb_dfi_cmd puts the issued row-slot command on phase CFG.row_phase and the column
-//   command on CFG.col_phase (DES elsewhere) with CS, CKE, ODT, RESET_n and CA parity;
+//   command on CFG.col_phase + slip (DES elsewhere) with CS, CKE, ODT, RESET_n and CA parity;
+//   with write CRC on, elb_dfi_wr sends 10-UI write bursts with the CRC of each byte lane;
 //   elb_dfi_wr places dfi_wrdata_en and the write data at the programmed latencies, fetching the
 //   data from elb_dbuf through the ECC encoder early enough; elb_dfi_rd raises dfi_rddata_en,
 //   realigns returning bursts and gives each its destination from the in-flight read FIFO.
@@ -32,54 +33,55 @@ module elb_dfi_if #(
     localparam int unsigned ADDR_W = elb_pkg::ELB_DFI_ADDR_W
 ) (
     // Clock and reset
-    input  logic                                     clk,
-    input  logic                                     rst_n,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
     // Register outputs (csr.dfi)
-    input  elb_pkg::elb_csr_t                        csr_i,
+    input  elb_pkg::elb_csr_t                            csr_i,
     // Issued commands (command scheduler)
-    input  row_issue_t                               row_issue_i,
-    input  col_issue_t                               col_issue_i,
+    input  row_issue_t                                   row_issue_i,
+    input  col_issue_t                                   col_issue_i,
     // DRAM reset and CKE levels (init sequencer)
-    input  logic                                     ctl_reset_n_i,
-    input  logic              [ NR-1:0]              ctl_cke_i,
+    input  logic                                         ctl_reset_n_i,
+    input  logic                  [ NR-1:0]              ctl_cke_i,
     // Safety monitor: CA parity inversion per phase, reads in flight to discard, burst done
-    input  logic              [NPH-1:0]              par_inv_i,
-    input  logic              [    5:0]              rd_discard_i,
-    input  logic                                     rd_flush_i,
-    output logic                                     rd_pop_o,
+    input  logic                  [NPH-1:0]              par_inv_i,
+    input  logic                  [    5:0]              rd_discard_i,
+    input  logic                                         rd_flush_i,
+    output logic                                         rd_pop_o,
     // Write data: request to the data buffers, coded burst from the ECC encoder
-    output logic                                     wrd_req_valid_o,
-    output wrd_req_t                                 wrd_req_o,
-    input  logic                                     enc_valid_i,
-    input  wrd_coded_t                               enc_i,
+    output logic                                         wrd_req_valid_o,
+    output wrd_req_t                                     wrd_req_o,
+    input  logic                                         enc_valid_i,
+    input  wrd_coded_t                                   enc_i,
     // Read data: raw burst with destination to the ECC decoder
-    output logic                                     dec_valid_o,
-    output rd_raw_t                                  dec_o,
+    output logic                                         dec_valid_o,
+    output rd_raw_t                                      dec_o,
     // MPR read burst to the training sequencer (data on dec_o.data)
-    output logic                                     train_valid_o,
-    // Status
-    output logic                                     idle_o,
+    output logic                                         train_valid_o,
+    // Status: idle, write CRC injection (register block)
+    output logic                                         idle_o,
+    output elb_pkg::elb_dfi_sts_t                        sts_o,
     // DFI command interface, per phase
-    output logic              [NPH-1:0][ ADDR_W-1:0] dfi_address,
-    output logic              [NPH-1:0][DFI_BAW-1:0] dfi_bank,
-    output logic              [NPH-1:0][DFI_BGW-1:0] dfi_bg,
-    output logic              [NPH-1:0]              dfi_act_n,
-    output logic              [NPH-1:0]              dfi_ras_n,
-    output logic              [NPH-1:0]              dfi_cas_n,
-    output logic              [NPH-1:0]              dfi_we_n,
-    output logic              [NPH-1:0][     NR-1:0] dfi_cs_n,
-    output logic              [NPH-1:0][     NR-1:0] dfi_cke,
-    output logic              [NPH-1:0][     NR-1:0] dfi_odt,
-    output logic              [NPH-1:0]              dfi_reset_n,
-    output logic              [NPH-1:0]              dfi_parity_in,
+    output logic                  [NPH-1:0][ ADDR_W-1:0] dfi_address,
+    output logic                  [NPH-1:0][DFI_BAW-1:0] dfi_bank,
+    output logic                  [NPH-1:0][DFI_BGW-1:0] dfi_bg,
+    output logic                  [NPH-1:0]              dfi_act_n,
+    output logic                  [NPH-1:0]              dfi_ras_n,
+    output logic                  [NPH-1:0]              dfi_cas_n,
+    output logic                  [NPH-1:0]              dfi_we_n,
+    output logic                  [NPH-1:0][     NR-1:0] dfi_cs_n,
+    output logic                  [NPH-1:0][     NR-1:0] dfi_cke,
+    output logic                  [NPH-1:0][     NR-1:0] dfi_odt,
+    output logic                  [NPH-1:0]              dfi_reset_n,
+    output logic                  [NPH-1:0]              dfi_parity_in,
     // DFI write data interface, per phase
-    output logic              [NPH-1:0][ DFI_DW-1:0] dfi_wrdata,
-    output logic              [NPH-1:0]              dfi_wrdata_en,
-    output logic              [NPH-1:0][ DFI_MW-1:0] dfi_wrdata_mask,
+    output logic                  [NPH-1:0][ DFI_DW-1:0] dfi_wrdata,
+    output logic                  [NPH-1:0]              dfi_wrdata_en,
+    output logic                  [NPH-1:0][ DFI_MW-1:0] dfi_wrdata_mask,
     // DFI read data interface, per phase
-    output logic              [NPH-1:0]              dfi_rddata_en,
-    input  logic              [NPH-1:0][ DFI_DW-1:0] dfi_rddata,
-    input  logic              [NPH-1:0]              dfi_rddata_valid
+    output logic                  [NPH-1:0]              dfi_rddata_en,
+    input  logic                  [NPH-1:0][ DFI_DW-1:0] dfi_rddata,
+    input  logic                  [NPH-1:0]              dfi_rddata_valid
 );
 
   // ------------------------------------------------------------------------------------------
@@ -161,18 +163,20 @@ module elb_dfi_if #(
       .wrd_req_t  (wrd_req_t),
       .wrd_coded_t(wrd_coded_t)
   ) u_wr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .csr_i          (csr_i),
-      .col_issue_i    (col_issue_i),
-      .wrd_req_valid_o(wrd_req_valid_o),
-      .wrd_req_o      (wrd_req_o),
-      .enc_valid_i    (enc_valid_i),
-      .enc_i          (enc_i),
-      .dfi_wrdata_en  (dfi_wrdata_en),
-      .dfi_wrdata     (dfi_wrdata),
-      .dfi_wrdata_mask(dfi_wrdata_mask),
-      .busy_o         (wr_busy)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr_i           (csr_i),
+      .col_issue_i     (col_issue_i),
+      .wrd_req_valid_o (wrd_req_valid_o),
+      .wrd_req_o       (wrd_req_o),
+      .enc_valid_i     (enc_valid_i),
+      .enc_i           (enc_i),
+      .dfi_wrdata_en   (dfi_wrdata_en),
+      .dfi_wrdata      (dfi_wrdata),
+      .dfi_wrdata_mask (dfi_wrdata_mask),
+      .crc_inj_remain_o(sts_o.crc_inj_remain),
+      .crc_inj_made_o  (sts_o.crc_inj_made),
+      .busy_o          (wr_busy)
   );
 
   // ------------------------------------------------------------------------------------------
