@@ -419,8 +419,10 @@ fault class (``elb_fault_e``)     class  source and response
 ``BIST``                          UE     ECC boot self-test failed; init done stays low
 ``DECERR``                        CE     AXI access at or above the programmed capacity: SLVERR on
                                          every R beat or on B, no DRAM access
-``INIT``                          UE     initialization failed: dfi_init_complete or a
-                                         maintenance grant missing within ``INIT_TIMEOUT``
+``INIT``                          UE     initialization failed: a maintenance grant or a
+                                         training wait missing within ``INIT_TIMEOUT``, or
+                                         a training fault (a late dfi_init_complete is
+                                         ``DFI_TIMEOUT``)
 ================================  =====  ====================================================
 
 Every fault class has a status bit, a counter, an interrupt enable and a class that drives

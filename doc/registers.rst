@@ -177,11 +177,15 @@ Status, interrupts and faults
 * ``FAULT_STATUS`` (W1C): one bit per fault class ``elb_pkg::elb_fault_e``, kept in the safety
   monitor and set by any detector bit of the class; a detector bit in the same cycle as the clear
   wins (the bit stays set).
-* ``FAULT_STATUS.INIT`` is set by the init sequencer when ``dfi_init_complete``, the grant of one
-  of its MRS, ZQCL or training commands, or the data of a training MPR read, is missing for
-  ``INIT_TIMEOUT.VALUE`` core cycles (0 = no timeout), and when a training step fails on a lane;
-  the sequencer then stops in its error state until the next ``INIT_CTRL.START``
-  (``doc/units/init.rst``).
+* ``FAULT_STATUS.INIT`` is set by the init sequencer when the grant of one of its MRS, ZQCL or
+  training commands, the data of a training MPR read, the end of a training refresh window or of
+  an alert sequence during training is missing for ``INIT_TIMEOUT.VALUE`` core cycles (0 = no
+  timeout), when a training step fails on a lane, and when a CA parity alert during training
+  comes after ``REPLAY_CTRL.RETRY_MAX`` repeats of the step in flight or ends uncorrectable; the
+  sequencer then stops in its error state until the next ``INIT_CTRL.START``
+  (``doc/units/init.rst``). A late ``dfi_init_complete`` is not an ``INIT`` fault: its one
+  detector is the safety monitor's ``INIT`` watchdog (``DFI_TMO_INIT``, reset 2^22 - 1 core
+  cycles), which sets ``FAULT_STATUS.DFI_TIMEOUT`` and ``WDOG_STATUS.INIT``.
 * ``FAULT_CNT[c]``: number of events of class ``c``, saturating at 2^32 - 1; several detectors of
   one class in one cycle (for instance two ports) count as several events.
 * ``FAULT_CLASS`` gives each class's kind: uncorrectable classes (``elb_pkg::ELB_FAULT_IS_UE``) drive
@@ -384,18 +388,26 @@ Training
 
 The init sequencer trains after ZQCL and the ECC boot self-test (``doc/units/init.rst``,
 "Training sequencer"), unless ``INIT_CFG.SKIP_TRAINING`` = 1 (the reset value is 0) or
-``TRAIN_CTRL`` enables no step. ``TRAIN_TAP[l]`` holds the three delay taps of byte lane ``l``
-(lanes at or above ``HW_CFG`` lanes are not driven) that the PHY uses: software writes them
-(RW storage, read as written) as the programmed values or override, and a training step that
-passes on every lane loads its field of every lane with the trained value, so that the register
-then reads the trained taps. A skipped or disabled step leaves its fields as programmed; a later
+``TRAIN_CTRL`` enables no step. Every populated rank (``INIT_CFG.RANK_EN``) is trained, one after
+the other; the PHY keeps one delay set per rank and uses the set of the rank a command selects by
+its chip select. ``TRAIN_TAP[l][r]`` holds the three delay taps of byte lane ``l`` of rank ``r``
+(lanes at or above ``HW_CFG`` lanes and ranks at or above ``HW_CFG.NUM_RANKS`` are not driven) that
+the PHY uses: software writes them (RW storage, read as written) as the programmed values or
+override, and a training step that passes on every lane of rank ``r`` loads its field of every
+lane of that rank with the trained value, so that the register then reads the trained taps.
+Rank ``r``'s block of ``TRAIN_TAP`` is at 0x2D0 + 0xB00 r (lane ``l`` at + 4 l: rank 0 at 0x2D0
+to 0x2F0, rank 1 at 0xDD0 to 0xDF0) and of ``TRAIN_EYE`` at 0xD00 + 0x80 r; software reads a
+rank's results by reading its block. A skipped or disabled step leaves its fields as programmed; a later
 software write overrides a trained value at once. Software therefore programs ``TRAIN_TAP``
 before ``INIT_CTRL.START`` only for the steps it skips. ``TRAIN_STATUS`` gives the step and,
-after a fault, the failing lanes (``ERROR_LANES``) with the step they failed (``*_FAIL``) or a
-timeout flag (cleared at the next start); a fault also sets ``FAULT_STATUS.INIT``, ends the sequence in its error state and keeps
+after a fault, the failing rank (``RANK``) and lanes (``ERROR_LANES``) with the step they failed
+(``*_FAIL``), a timeout flag or an alert flag (``ALERT``: a CA parity alert during training beyond
+``REPLAY_CTRL.RETRY_MAX`` repeats of a step; ``REPEATS`` counts the repeated steps of the run),
+all cleared at the next start; a fault also sets ``FAULT_STATUS.INIT``, ends the sequence in its error state and keeps
 ``STATUS.INIT_DONE`` and ``STATUS.TRAIN_DONE`` low (``IRQ_STATUS.TRAIN_DONE`` is set only when
-every enabled step has passed). ``TRAIN_EYE[l]`` shows the edges of lane ``l``'s read eye and
-``TRAIN_CYCLES`` the length of the last training run in core cycles.
+every enabled step has passed on every populated rank). ``TRAIN_EYE[l][r]`` shows the edges of
+lane ``l``'s read eye on rank ``r`` and ``TRAIN_CYCLES`` the length of the last training run, all
+ranks, in core cycles.
 
 Power states
 ------------

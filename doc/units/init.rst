@@ -6,9 +6,16 @@ and CKE sequence with the programmed waits, mode-register programming of every p
 the DDR4 order from the registers only, and ZQ long calibration. After ZQCL the unit runs the ECC
 boot self-test of ``elb_ecc`` (``BIST_CTRL.EN``, ``doc/units/safety.rst``, "ECC boot self-test"),
 then the three training steps of ``elb_init_train`` (write leveling, read gate, read data eye;
-section "Training sequencer"), unless ``INIT_CFG.SKIP_TRAINING`` = 1 or ``TRAIN_CTRL`` enables no
-step. ``done_o`` and ``train_done_o`` rise together once every enabled step has passed on every
-lane (or training is skipped); a training fault ends in ``ERROR``.
+section "Training sequencer") on every populated rank in turn, unless ``INIT_CFG.SKIP_TRAINING`` =
+1 or ``TRAIN_CTRL`` enables no step. ``done_o`` and ``train_done_o`` rise together once every
+enabled step has passed on every lane of every populated rank (or training is skipped); a
+training fault ends in ``ERROR``. A CA parity alert during training is handled by the safety
+monitor's alert sequence, after which the training step in flight is repeated (section "CA parity
+alert during training").
+
+``dfi_init_complete`` has one detector, the safety monitor's ``INIT`` watchdog (``DFI_TMO_INIT``,
+``doc/units/safety.rst``, "DFI handshake watchdogs"); this unit waits for it without a timer of its
+own.
 
 =======================  ======================================================================
 module                   function
@@ -19,8 +26,9 @@ module                   function
                          changes, MPR reads, tap outputs, status, tap write-back
 ``elb_init_train_lane``  per-lane evaluator: MPR pattern compare, 0-to-1 edge search, first
                          passing window and its centre
-``elb_init_tmo``         timeout counter of a timed wait (``INIT_TIMEOUT``), one in
-                         ``elb_init`` and one in ``elb_init_train``
+``elb_init_tmo``         timeout counter of a timed wait (``INIT_TIMEOUT``: maintenance grants
+                         and training waits), one in ``elb_init`` and one in
+                         ``elb_init_train``
 =======================  ======================================================================
 
 .. contents::
@@ -43,7 +51,8 @@ As connected in ``rtl/top/elb_ddrc.sv`` (all in ``core_clk``):
    * - ``csr_i``
      - in
      - ``csr.init`` (waits, MR values, ranks, ``timeout_cycles``: ``INIT_TIMEOUT.VALUE``, the
-       timeout of each timed wait in core cycles, 0 = no timeout) and ``csr.tm.xpr``
+       timeout of each maintenance grant and training wait in core cycles, 0 = no timeout),
+       ``csr.tm.xpr``, ``csr.train``, ``csr.safety.retry_max`` (``REPLAY_CTRL.RETRY_MAX``)
    * - ``start_i``
      - in
      - one-cycle start pulse from the register block, issued after the timing set is committed
@@ -99,23 +108,39 @@ As connected in ``rtl/top/elb_ddrc.sv`` (all in ``core_clk``):
      - self-test finished (level until the next start), mismatch found
    * - ``flt_init_o``
      - out
-     - one-cycle fault pulse (class ``ELB_FLT_INIT``): a timeout, or a training fault
+     - one-cycle fault pulse (class ``ELB_FLT_INIT``): a grant timeout, or a training fault
+       (a lane, a training timeout, or an alert beyond the repeats)
+   * - ``alert_i``
+     - in
+     - ``active`` of the safety monitor's alert sequencer (``REPLAY_STATUS.ACTIVE``): a CA parity
+       alert is being handled, from the cycle after the alert is seen in the safety monitor's
+       input register to the resume (section "CA parity alert during training")
+   * - ``safety_stop_i``
+     - in
+     - ``safety_stop`` of the safety monitor: issue stopped after an uncorrectable CA parity error
+   * - ``training_o``
+     - out
+     - to ``train_i`` of the safety monitor: the unit is in ``TRAIN`` (no bank open, devices
+       possibly in write-leveling or MPR mode: the alert sequence sends no PREA)
    * - ``dfi_wrlvl_en_o[NL]``, ``dfi_wrlvl_strobe_o[NL]``, ``dfi_wrlvl_resp_i[NL]``,
        ``dfi_rdlvl_gate_en_o[NL]``, ``dfi_rdlvl_en_o[NL]``
      - out / in
      - DFI training signals of section "Training interface" (from ``elb_init_train``)
-   * - ``phy_wrlvl_delay_o[NL]``, ``phy_rdgate_delay_o[NL]``, ``phy_rdeye_delay_o[NL]``
+   * - ``phy_wrlvl_delay_o[NR][NL]``, ``phy_rdgate_delay_o[NR][NL]``,
+       ``phy_rdeye_delay_o[NR][NL]``
      - out
-     - per-lane delay taps (``ELB_TAP_W`` = 7 bits, registered): the sweep value during its
-       step, else the tap in use, ``csr.train.tap[l]`` (``TRAIN_TAP[l]``)
+     - delay taps per rank and lane (``ELB_TAP_W`` = 7 bits, registered): on the rank being
+       trained the sweep value during its step, else the tap in use, ``csr.train.tap[r][l]``
+       (``TRAIN_TAP[l][r]``)
    * - ``train_rd_valid_i``, ``train_rd_data_i``
      - in
      - a completed MPR read burst from the DFI read path (one-cycle pulse, the raw 8-beat burst,
        beat ``b`` at ``data[b*beat_w +: beat_w]``); it never reaches the ECC decoder
    * - ``sts_o``
      - out
-     - ``elb_train_sts_t``: training step, per-lane faults of each step, timeout, eye edges,
-       training time, and the tap write-back (``tap_wr``, ``tap``) into ``TRAIN_TAP``
+     - ``elb_train_sts_t``: training step and rank, per-lane faults of each step, timeout,
+       alert fail and repeats, eye edges per rank, training time, and the tap write-back
+       (``tap_wr``, ``tap_rank``, ``tap``) into ``TRAIN_TAP``
 
 Sequence
 --------
@@ -132,7 +157,7 @@ Sequence
    * - ``DFI_INIT``
      - RESET_n low, CKE low; ``dfi_init_start`` = 1 until ``dfi_init_complete`` is sampled high
        (at a second start: sampled high after it was sampled low in this state), then 0
-     - timeout
+     - none (the ``INIT`` watchdog)
    * - ``RESET_LOW``
      - RESET_n low, CKE low
      - reset_cycles
@@ -185,9 +210,15 @@ when it is initialized, so the handshake ends only on a ``dfi_init_complete`` sa
 it was sampled low in ``DFI_INIT`` (one flag, set on entering ``DFI_INIT`` from ``DONE`` or
 ``ERROR``, cleared by a low sample). Passing on the stale level would run RESET_n, CKE, tXPR and
 the MRS commands while the PHY still initializes, with commands on DFI before
-``dfi_init_complete``. If ``dfi_init_complete`` does not complete the handshake within the timeout
-(a PHY that never lowers it at a second start included), ``flt_init_o`` pulses and the unit goes
-to ``ERROR``.
+``dfi_init_complete``. This unit has no timer on the handshake: the one detector of a late
+``dfi_init_complete`` is the safety monitor's ``INIT`` watchdog, which counts the cycles of
+``dfi_init_start`` high with ``dfi_init_complete`` low at the DFI pins and, at ``DFI_TMO_INIT``
+(reset 2^22 - 1 core cycles, the bound this unit's timeout gave before), pulses ``DFI_TIMEOUT``
+once and sets ``WDOG_STATUS.INIT``. The sequence keeps waiting: a PHY that completes late
+continues the bring-up (software sees the fault and may start again); one that never completes
+keeps the unit in ``DFI_INIT`` until the next start or reset (a start while busy is ignored, so
+software resets the core domain). A PHY that never lowers ``dfi_init_complete`` at a second start
+is late in the same way.
 
 MR order and values. The DDR4 standard's order MR3, MR6, MR5, MR4, MR2, MR1, MR0 is a constant table
 of MR numbers; the value is always ``csr.init.mr[rank][n]`` (18 bits, A17..A0). No MR bit is
@@ -224,11 +255,18 @@ Errors and timeouts
    * - case
      - behaviour
    * - ``dfi_init_complete`` not high in time
-     - ``flt_init_o`` pulse, ``ERROR``
+     - no action of this unit: the safety monitor's ``INIT`` watchdog reports ``DFI_TIMEOUT``
+       (``WDOG_STATUS.INIT``) at ``DFI_TMO_INIT``; the sequence waits on
    * - a maintenance command not granted in time
      - ``flt_init_o`` pulse, ``ERROR`` (command dropped, ``maint_valid_o`` falls)
-   * - training: an MRS or MPR read not granted in time, or the MPR read data not back in time
+   * - training: an MRS or MPR read not granted in time, the MPR read data not back in time,
+       a refresh window or an alert sequence not ended in time
      - ``flt_init_o`` pulse, ``ERROR``; ``TRAIN_STATUS.TIMEOUT`` = 1 and ``STEP`` = ``FAIL``
+   * - training: a CA parity alert
+     - the step in flight is repeated after the alert sequence, at most
+       ``REPLAY_CTRL.RETRY_MAX`` times per step and rank; one alert more, or an uncorrectable
+       CA parity stop: ``flt_init_o`` pulse, ``ERROR``; ``TRAIN_STATUS.ALERT`` = 1, ``STEP`` =
+       ``FAIL``
    * - training: a lane fails a step
      - the step's exit MRS still issues, later steps are skipped; ``flt_init_o`` pulse,
        ``ERROR``; ``TRAIN_STATUS`` shows the lanes of the step, ``STEP`` = ``FAIL``
@@ -239,12 +277,12 @@ Errors and timeouts
 
 The timeout is the register field ``INIT_TIMEOUT.VALUE`` (``doc/registers.rst``), in core cycles,
 reset value 2^22 - 1 (about 10.5 ms at 400 MHz), so firmware that leaves it alone gets that bound.
-It is counted from entering the state (the DFI handshake, the first MRS, the first ZQCL) or from
-the previous grant (every further command): the timeout fires when ``dfi_init_complete`` is still
-low, or the request still ungranted, ``VALUE`` cycles later (in the cycle ``VALUE`` + 1 of the
-wait), and ``flt_init_o`` pulses in the next cycle. Each wait takes the value present at its
+It times the maintenance grants and the training waits, never a DFI handshake. It is counted from
+entering the state (the first MRS, the first ZQCL) or from the previous grant (every further
+command): the timeout fires when the request is still ungranted ``VALUE`` cycles later (in the
+cycle ``VALUE`` + 1 of the wait), and ``flt_init_o`` pulses in the next cycle. Each wait takes the value present at its
 start; a write to the register during a wait acts from the next wait on. ``VALUE`` = 0 turns the
-timeout off: a missing handshake then waits until reset (a start while busy is ignored, and a
+timeout off: a missing grant then waits until reset (a start while busy is ignored, and a
 later write to the register does not end a wait already running). The command scheduler holds
 each MRS grant for tMRD after the previous MRS and the ZQCL grant for tMOD after the last MRS
 (``doc/units/cmd.rst``): a ``VALUE`` below those waits in core cycles times out a working
@@ -258,7 +296,8 @@ Training interface
 This section fixes the contract between the training stages and the PHY; the PHY model of the
 testbench and the training RTL are both written from it. Training uses a subset of the DFI training
 interface (write leveling, read gate and read data-eye, all controller-evaluated) and a static
-per-lane delay-tap port of the PHY. A lane is a byte lane of the data bus, check byte included:
+delay-tap port of the PHY with one set of taps per rank and lane. A lane is a byte lane of the
+data bus, check byte included:
 ``NL`` = 9 in vision_main (72 bits), 5 in dashcam_lite (40 bits); lane ``l`` carries DQ bits
 ``8l+7 .. 8l`` of every beat.
 
@@ -268,11 +307,11 @@ per-lane delay-tap port of the PHY. A lane is a byte lane of the data bus, check
    * - signal (top level)
      - dir
      - meaning
-   * - ``phy_wrlvl_delay[l]``, ``phy_rdgate_delay[l]``, ``phy_rdeye_delay[l]``
+   * - ``phy_wrlvl_delay[r][l]``, ``phy_rdgate_delay[r][l]``, ``phy_rdeye_delay[r][l]``
      - out
-     - per-lane delay taps, 0 to 2^7 - 1, levels; the sweep drives them during training, the
-       trained (or programmed) values afterwards. The PHY uses a changed tap at most
-       ``T_SETTLE`` = 4 core cycles after the change.
+     - delay taps of rank ``r``, lane ``l``, 0 to 2^7 - 1, levels; the sweep drives those of the
+       rank being trained during its step, the trained (or programmed) values otherwise. The
+       PHY uses a changed tap at most ``T_SETTLE`` = 4 core cycles after the change.
    * - ``dfi_wrlvl_en[l]``
      - out
      - write-leveling mode of lane ``l`` (level, all lanes together)
@@ -290,8 +329,24 @@ per-lane delay-tap port of the PHY. A lane is a byte lane of the data bus, check
      - out
      - read data-eye training mode of lane ``l`` (level)
 
-Sequence, after ZQCL and the ECC boot self-test, each step enabled by ``TRAIN_CTRL``, on the first
-enabled rank (the taps are per lane, not per rank). Between two taps of a sweep the controller
+Rank selection. The PHY holds one delay set (write, gate and eye tap of every lane) per rank and
+applies the set of the rank that the DFI command selects by its chip select (``dfi_cs_n`` low for
+that rank on the command's phase):
+
+* the write data and DQS of a WR or WRA go out with the write taps of the command's rank;
+* the read burst of a RD or RDA (the training MPR reads included) is gated and sampled with the
+  gate and eye taps of the command's rank;
+* a ``dfi_wrlvl_strobe`` pulse goes out with the write taps of the rank in write-leveling mode,
+  which is the rank of the last MRS to MR1 that set A7 (the controller puts one rank at a time
+  into write-leveling mode, and only that rank answers on ``dfi_wrlvl_resp``).
+
+No DFI signal other than the chip select names the rank; the taps of the ranks not being trained
+stay at their ``TRAIN_TAP`` values while another rank is swept.
+
+Sequence, after ZQCL and the ECC boot self-test, for each populated rank ``r`` in ascending order
+(``csr.init.rank_en``), each step enabled by ``TRAIN_CTRL``: write leveling, read gate and read
+eye of rank ``r``, every command of the steps (MRS, MPR reads) with the chip select of rank ``r``
+and every sweep on the taps of rank ``r``; then the next rank. Between two taps of a sweep the controller
 may leave the mode for a refresh window (section "Refresh windows"): training enables low, the
 mode's exit MRS, REF commands, the mode's entry MRS again (write leveling: with tWLMRD before the
 next strobe), then the sweep goes on with the next tap. The PHY sees no strobe and no MPR read
@@ -299,18 +354,18 @@ in the window; the contract is otherwise unchanged.
 
 1. Write leveling. MRS MR1 with the value of its register and A7 (write-leveling enable) set, and
    A12 (Qoff) clear; ``dfi_wrlvl_en`` high on all lanes; for tap ``t`` = 0, 1, ... 127: drive
-   ``phy_wrlvl_delay[l]`` = ``t`` on all lanes, wait at least ``T_SETTLE``, pulse
+   ``phy_wrlvl_delay[r][l]`` = ``t`` on all lanes, wait at least ``T_SETTLE``, pulse
    ``dfi_wrlvl_strobe`` on all lanes, sample ``dfi_wrlvl_resp`` ``T_WLRESP`` cycles later. A lane's
    result is the first tap with response 1 that follows a tap with response 0 (the 0-to-1
    transition). ``dfi_wrlvl_en`` low, MRS MR1 with its register value.
 2. Read gate. MRS MR3 with the value of its register and A2 (MPR operation) set, A1:A0 = 00 (page
    0), A12:A11 = 00 (serial read format); ``dfi_rdlvl_gate_en`` high; for each tap ``g``: drive
-   ``phy_rdgate_delay[l]`` = ``g``, wait ``T_SETTLE``, issue one read (BL8, bank group 0, bank 0,
+   ``phy_rdgate_delay[r][l]`` = ``g``, wait ``T_SETTLE``, issue one read (BL8, bank group 0, bank 0,
    column 0, through the command scheduler's maintenance port) and compare the returned burst on
    each lane with the MPR pattern. A lane's result is the first passing tap that follows a failing
    one. ``dfi_rdlvl_gate_en`` low.
 3. Read data eye. Still in MPR mode; ``dfi_rdlvl_en`` high; for each tap ``e``: drive
-   ``phy_rdeye_delay[l]`` = ``e``, wait, one MPR read, compare per lane. A lane's result is the
+   ``phy_rdeye_delay[r][l]`` = ``e``, wait, one MPR read, compare per lane. A lane's result is the
    centre of its first passing window, ``(first + last) >> 1``. ``dfi_rdlvl_en`` low, MRS MR3 with
    its register value.
 
@@ -321,24 +376,30 @@ bypasses ECC: the check byte lane is compared like any other).
 
 A lane without a 0-to-1 transition (write leveling, read gate) or without a passing tap (read
 eye) is a training fault: ``TRAIN_STATUS`` records the lane and the step, ``FAULT_STATUS.INIT``
-is raised, and training-done does not rise. Training-done rises only after every enabled step has
-passed on every lane.
+is raised, and training-done does not rise; the ranks after the failing one are not trained.
+Training-done rises only after every enabled step has passed on every lane of every populated
+rank.
 
-The PHY model's behaviour (the testbench, written from this section): each lane has a seeded true
-write delay ``W``, gate delay ``G`` and eye centre ``E`` in taps and a half-eye ``H``; the
-write-leveling response of lane ``l`` is 1 when ``phy_wrlvl_delay[l] >= W``; an MPR read in
-gate-training mode returns the pattern on lane ``l`` when ``phy_rdgate_delay[l] >= G`` and zeros
-otherwise; in eye-training mode it returns the pattern when ``|phy_rdeye_delay[l] - E| <= H`` and
-its complement otherwise. Outside training a lane whose taps are off (write tap not within one
-of ``W``, gate tap below ``G``, eye tap farther than ``H`` from ``E``) corrupts the data it carries.
-Training must land within one tap of ``W``, ``G`` and ``E`` on every lane.
+The PHY model's behaviour (the testbench, written from this section): each rank ``r`` and lane
+``l`` has a seeded true write delay ``W[r][l]``, gate delay ``G[r][l]`` and eye centre ``E[r][l]``
+in taps and a half-eye ``H[r][l]``, the ranks seeded differently; the taps in use for a command
+are those of its rank (rank selection above). The write-leveling response of lane ``l`` is 1 when
+``phy_wrlvl_delay[r][l] >= W[r][l]``, ``r`` the rank in write-leveling mode; an MPR read to rank
+``r`` in gate-training mode returns the pattern on lane ``l`` when ``phy_rdgate_delay[r][l] >=
+G[r][l]`` and zeros otherwise; in eye-training mode it returns the pattern when
+``|phy_rdeye_delay[r][l] - E[r][l]| <= H[r][l]`` and its complement otherwise. Outside training a
+lane whose taps for the command's rank are off (write tap not within one of ``W``, gate tap below
+``G``, eye tap farther than ``H`` from ``E``) corrupts the data it carries. Training must land
+within one tap of ``W``, ``G`` and ``E`` on every lane of every rank.
 
 Training sequencer
 ------------------
 
-``elb_init_train`` carries out the steps of section "Training interface" on the first enabled
-rank (``rank_i``, one-hot, from ``elb_init``), one step after the other, every lane swept in
-parallel with one tap value; the per-lane evaluators ``elb_init_train_lane`` judge each tap of
+``elb_init_train`` carries out the steps of section "Training interface" on every populated rank
+(``ranks_i`` = ``csr.init.rank_en`` masked to the configured ranks, from ``elb_init``), rank after
+rank in ascending order and on each rank one step after the other, every lane swept in parallel
+with one tap value; ``rank`` below is the rank being trained (``rank_q``, one-hot; ``cs`` of every
+training command and the index of the taps swept); the per-lane evaluators ``elb_init_train_lane`` judge each tap of
 each lane. It starts on ``start_i`` (one cycle, in ``elb_init``'s ``TRAIN`` state) and ends with
 ``pass_o`` or ``fail_o`` (levels until the next start).
 
@@ -353,7 +414,8 @@ States
      - leaves
    * - ``IDLE``
      - taps from ``csr.train.tap``, training signals low
-     - ``start_i``: ``WL_ON`` when ``TRAIN_CTRL.WRLVL_EN``, else ``MPR_ON`` when ``RDGATE_EN`` or
+     - ``start_i``: ``rank`` = the lowest populated rank (none: ``PASS``), then the rank's first
+       step: ``WL_ON`` when ``TRAIN_CTRL.WRLVL_EN``, else ``MPR_ON`` when ``RDGATE_EN`` or
        ``RDEYE_EN``, else ``PASS``
    * - ``WL_ON``
      - MRS MR1 = ``MR[rank][1]`` with A7 = 1, A12 = 0
@@ -380,7 +442,7 @@ States
    * - ``WL_END``
      - one cycle: every lane passed: ``tap_wr`` of the write taps (``TRAIN_TAP[l].WRLVL`` = the
        result); else the failing lanes into ``ERROR_LANES`` with ``WRLVL_FAIL``
-     - fault: ``FAIL``; else ``MPR_ON`` when ``RDGATE_EN`` or ``RDEYE_EN``, else ``PASS``
+     - fault: ``FAIL``; else ``MPR_ON`` when ``RDGATE_EN`` or ``RDEYE_EN``, else ``RANK_END``
    * - ``MPR_ON``
      - MRS MR3 = ``MR[rank][3]`` with A2 = 1, A1:A0 = 00, A12:A11 = 00
      - grant: ``RD_TAP`` with tap 0 of the gate step (``RDGATE_EN``) or of the eye step;
@@ -404,7 +466,7 @@ States
      - gate step passed and ``RDEYE_EN``: ``RD_TAP`` of the eye step with tap 0; else ``MPR_OFF``
    * - ``MPR_OFF``
      - MRS MR3 = ``MR[rank][3]``
-     - grant: ``FAIL`` when a step failed, else ``PASS``; timeout: ``FAIL``
+     - grant: ``FAIL`` when a step failed, else ``RANK_END``; timeout: ``FAIL``
    * - ``WL_PAUSE``
      - training enables low; MRS MR1 = ``MR[rank][1]`` (write leveling off)
      - grant: ``REF_WIN``; timeout: ``FAIL``
@@ -415,6 +477,19 @@ States
      - ``ref_win_o`` = 1: the DRAM is in normal mode, the refresh unit issues what it owes
      - ``ref_busy_i`` low: ``WL_ON`` (from ``WL_PAUSE``) or ``MPR_ON`` (from ``MPR_PAUSE``), which
        resume the sweep at its next tap (no evaluator clear, same step); timeout: ``FAIL``
+   * - ``RANK_END``
+     - one cycle: the rank passed every enabled step
+     - a higher populated rank: ``rank`` = the next one, its first step (as from ``IDLE``);
+       else ``PASS``
+   * - ``ALERT``
+     - entered from every state between ``WL_ON`` and ``RANK_END`` when ``alert_i`` is high (a
+       state with a raised maintenance request first waits for its grant; ``WL_END`` and
+       ``RD_END`` then write nothing back); training enables low, taps of every rank from
+       ``csr.train.tap``; MPR read bursts arriving now are ignored; waits for ``alert_i`` low
+     - ``safety_stop_i``, or the step in flight already repeated ``csr.safety.retry_max`` times
+       on this rank: ``FAIL`` (``TRAIN_STATUS.ALERT``); else the step in flight again from its
+       start: ``WL_ON`` (write leveling) or ``MPR_ON`` (read gate or read eye), tap 0,
+       evaluators cleared; timeout: ``FAIL``
    * - ``PASS``
      - ``pass_o`` = 1
      - ``start_i``
@@ -444,27 +519,41 @@ Evaluation per lane (``elb_init_train_lane``), cleared at the start of each swee
   the result is the first tap with sample 1 whose previous sample is 0; no such tap: fault;
 * read eye (window): the first passing tap opens the window (``first``), each following passing
   tap extends it (``last``), the first failing tap after it closes it; later windows are
-  ignored; result ``(first + last) >> 1``; no passing tap: fault. ``TRAIN_EYE[l]`` shows
-  ``first`` and ``last`` of the last eye sweep.
+  ignored; result ``(first + last) >> 1``; no passing tap: fault. ``TRAIN_EYE[l][r]`` shows
+  ``first`` and ``last`` of rank ``r``'s last completed eye sweep (loaded in the sweep's
+  ``RD_END``, pass or fail; cleared at every start).
 
-Results. A step that passes on every lane writes its results into its field of ``TRAIN_TAP[l]``
-(``sts_o.tap_wr`` one-hot per step, ``sts_o.tap[l]``: the register block loads the field in the
-next cycle, ahead of a software write in the same cycle), so ``TRAIN_TAP[l]`` reads the trained
-taps and the taps in use are always ``TRAIN_TAP[l]``. Outside its sweep every tap output is
-``csr.train.tap[l]``: with ``INIT_CFG.SKIP_TRAINING`` = 1, or a step disabled in ``TRAIN_CTRL``,
-the programmed values are used unchanged (software programs them as an override, before the
-start); software may also write ``TRAIN_TAP`` after training to override a trained value. A step
-that fails writes nothing. The read steps run with the write tap just trained.
+Results. A step that passes on every lane writes its results into its field of
+``TRAIN_TAP[l][r]``, ``r`` the rank trained (``sts_o.tap_wr`` one-hot per step,
+``sts_o.tap_rank``, ``sts_o.tap[l]``: the register block loads the field in the next cycle,
+ahead of a software write in the same cycle), so ``TRAIN_TAP[l][r]`` reads the trained taps and
+the taps in use are always ``TRAIN_TAP[l][r]``. Outside its sweep every tap output of rank ``r``
+is ``csr.train.tap[r][l]``: with ``INIT_CFG.SKIP_TRAINING`` = 1, or a step disabled in
+``TRAIN_CTRL``, the programmed values are used unchanged (software programs them as an override,
+before the start); software may also write ``TRAIN_TAP`` after training to override a trained
+value. A step that fails writes nothing. The read steps of a rank run with the write tap just
+trained on that rank.
+
+Register layout of the results (``doc/registers.rst``, "Training"). Lane ``l`` of rank ``r``:
+``TRAIN_TAP[l][r]`` at 0x2D0 + 4 l + 0xB00 r (rank 0 at 0x2D0 to 0x2F0, rank 1 at 0xDD0 to
+0xDF0), ``TRAIN_EYE[l][r]`` at 0xD00 + 4 l + 0x80 r (rank 0 at 0xD00, rank 1 at 0xD80). Software
+reads the results of rank ``r`` by reading the nine (five in dashcam_lite) registers of its
+block; rank 0's offsets are those of a one-rank controller. ``TRAIN_STATUS`` and
+``TRAIN_CYCLES`` are one per run, over all ranks.
 
 Status (``TRAIN_STATUS``): ``STEP`` = 0 idle (never run since the last init start, or skipped),
 1 write leveling, 2 read gate, 3 read eye, 4 pass, 5 fail; ``ERROR_LANES``: per lane, the lanes
 that failed, in the step named by ``WRLVL_FAIL``, ``RDGATE_FAIL`` or ``RDEYE_FAIL`` (training
 stops at the first failing step, so one step's lanes are recorded); ``TIMEOUT``: a training
-wait timed out. All are cleared at every init start and at ``start_i``. ``TRAIN_CYCLES`` holds the core cycles from ``start_i`` to
-``pass_o`` or ``fail_o`` of the last run.
+wait timed out; ``ALERT``: the run failed on a CA parity alert (section "CA parity alert during
+training"); ``RANK``: the rank being trained, after the run the rank of its last step (the
+failing rank after a fail; ``ERROR_LANES`` are lanes of that rank); ``REPEATS``: steps repeated
+after an alert in the run, all ranks and steps, saturating at 15. All are cleared at every init
+start and at ``start_i``. ``TRAIN_CYCLES`` holds the core cycles from ``start_i`` to ``pass_o``
+or ``fail_o`` of the last run, every rank included.
 
-Timeouts. The waits for an MRS grant, an MPR read grant, the MPR read data and the end of a
-refresh window each time out after
+Timeouts. The waits for an MRS grant, an MPR read grant, the MPR read data, the end of a
+refresh window and the end of an alert sequence (``ALERT``) each time out after
 ``csr.init.timeout_cycles`` (``INIT_TIMEOUT.VALUE``, 0 = off) exactly like the other init waits:
 the counter is loaded on entering the waiting state and expires when still waiting ``VALUE``
 cycles later. The write-leveling response has no handshake (fixed ``T_WLRESP``).
@@ -481,9 +570,18 @@ burst spread, and 1 cycle of the read path's output register):
 * total for ``D`` = 11 (``vision_main`` with the reset DFI latencies and a PHY read latency of 2
   core cycles): about 2,830 + 4,860 = 7,700 core cycles (19 us). Nine tREFI (the DDR4 limit of
   postponed refreshes) are 35 us at tREFI = 3.9 us.
-* measured (``TRAIN_CYCLES``, ``make utest UTEST=init_train SEED=1``, whose maintenance-port
-  model grants at once or after up to 3 cycles and applies no tMOD): 7,705 core cycles in
-  ``vision_main`` with ``D`` = 12, 7,456 in ``dashcam_lite`` with ``D`` = 10.
+* measured on one rank before the per-rank training (``TRAIN_CYCLES``, ``make utest
+  UTEST=init_train SEED=1``, whose maintenance-port model grants at once or after up to 3 cycles
+  and applies no tMOD): 7,705 core cycles in ``vision_main`` with ``D`` = 12, 7,456 in
+  ``dashcam_lite`` with ``D`` = 10.
+* per rank: the ranks are trained one after the other, each with the whole of the above plus the
+  ``RANK_END`` cycle, so a run takes the number of populated ranks times the time of one rank:
+  about 15,400 core cycles (39 us) in ``vision_main`` with two ranks, about 7,500 in
+  ``dashcam_lite`` (one rank). The ranks are not swept in parallel: write leveling puts one rank
+  at a time into its mode, and the MPR reads of the read steps go to one rank each. The
+  top-level figure is measured by ``make test CFG=vision_main TEST=training SEED=1``
+  (``TRAIN_CYCLES``, and the test's own count from the start to the training-done interrupt);
+  ``README.md`` gives the measured value with its make target.
 
 Refresh windows
 ~~~~~~~~~~~~~~~
@@ -520,16 +618,65 @@ during training while the count is at the limit (no deadline fault), and the cou
 from DDR4's 8; the device's own count may lead the unit's by the stagger of the rank's first interval
 (``doc/units/refresh.rst``, "Interval start"), as after any initialization. Each window adds the
 exit and entry MRS (two tMOD), the REF's tRFC and for write leveling ``T_WLMRD_CYC`` to the
-training time, about once per tREFI. Measured bring-up (``make test TEST=smoke SEED=1``, training
+training time, about once per tREFI. An alert sequence during training (below) lengthens one
+``T_C`` by its duration (the safety specification's "Replay duration", a few hundred core
+cycles), still below tREFI: with at most one alert per tREFI the bound stays 1. Measured bring-up (``make test TEST=smoke SEED=1``, training
 with its windows): 11,829 core cycles in dashcam_lite, 12,185 in vision_main, against 11,493 and
 11,893 before the windows.
+
+CA parity alert during training
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With CA parity on, an MRS or MPR read of training can hit a parity error: the device ignores it
+and every command until ALERT_n rises, and pulls ALERT_n low. The safety monitor's alert sequence
+handles it as for any alert (``doc/units/safety.rst``, "Replay sequence"): stop, wait for ALERT_n
+high and an idle DFI interface, MRS of MR5 to clear the parity error status, replay of the
+recorded REF and MRS commands of the alert window in their order (the training MRS among them,
+so the device ends in the mode the sequencer had set), resume. While ``train_i`` (``training_o``
+of this unit) is high the sequence sends no PREA: no bank is open during training (no ACT issues
+between the ZQCL of init and ``DONE``), the device closes its pages itself at a parity error, and
+a device in write-leveling mode accepts only MRS. The MPR reads are not recorded and not
+replayed: the sequencer repeats the step instead.
+
+The sequencer sees the sequence on ``alert_i`` (the alert sequencer's ``active``, high from the
+cycle after the alert is in the safety monitor's input register until the resume). From the first
+cycle of ``alert_i`` in a state between ``WL_ON`` and ``RANK_END`` it takes no further sample:
+a state that has raised a maintenance request holds it until its grant (valid/ready; the safety
+monitor shows a request raised before the alert to the command scheduler until granted and holds
+back new ones), then goes to ``ALERT``; every other state goes there at once. The MPR read data
+of a read the device ignored reaches the DFI read path at least 4 cycles after the alert is seen
+(read latency ``AL + CL + PL`` exceeds ``PL + tPAR_ALERT_ON``; the safety specification, "Read data
+inside the window"), so no such burst is evaluated; bursts that arrive in ``ALERT`` are dropped.
+
+The step in flight is the step of the state the alert came in: write leveling for ``WL_ON`` to
+``WL_END`` and ``WL_PAUSE``; read gate or read eye (by the step flag) for ``MPR_ON`` to
+``MPR_OFF`` and ``MPR_PAUSE``; for ``REF_WIN`` the step that opened the window; for ``RANK_END``
+the rank's last enabled step. When ``alert_i`` falls the sequencer repeats that step from its
+start (entry MRS, tap 0, evaluators cleared; a read step re-enters MPR mode with ``MPR_ON``) on the
+same rank, with the results of the steps before it kept. Each step of each rank is repeated at
+most ``csr.safety.retry_max`` times (``REPLAY_CTRL.RETRY_MAX``, reset 3; the count restarts at
+every new step); an alert when the count is reached ends training in ``FAIL`` with
+``TRAIN_STATUS.ALERT`` = 1 and ``RANK`` and ``STEP`` = fail, and ``flt_init_o`` pulses (class
+``INIT``). If the alert sequence ends in its uncorrectable path (an alert during its own last
+replay, ALERT_n low beyond ``ALERT_TIMEOUT``, ``REPLAY_CTRL.EN`` = 0), ``safety_stop_i`` is high
+when ``alert_i`` falls and training ends the same way (``CA_PAR_UE`` reports the cause, ``INIT``
+that initialization did not complete). ``CA_PAR_CE`` of a successful sequence is reported by the
+safety monitor as for any alert. An alert seen after ``PASS`` (for the last exit MRS) is handled by
+the alert sequence alone, which replays that MRS.
+
+Cost: one repeated step costs the alert sequence (about ``tPAR_ALERT_PW`` plus the drain, the MR5
+writes and the replayed MRS; safety specification, "Replay duration") and the step's own time
+from its start (at most about 2,900 core cycles for write leveling and 2,500 for a read step in
+``vision_main``).
 
 Implementation
 ~~~~~~~~~~~~~~
 
-One state register, a 7-bit tap counter shared by the sweeps, a step flag (gate or eye), a
-6-bit wait counter, a timeout counter (``elb_init_tmo``, the init unit's reload rule), and a
-24-bit cycle counter; per lane an evaluator with a 7-bit result, ``first``, ``last`` and three flags.
+One state register, a one-hot rank register, a 7-bit tap counter shared by the sweeps, a step
+flag (gate or eye), a 2-bit repeat counter of the step in flight and a 4-bit repeat count of the
+run, a 6-bit wait counter, a timeout counter (``elb_init_tmo``, the init unit's reload rule), and
+a 24-bit cycle counter; per lane an evaluator with a 7-bit result, ``first``, ``last`` and three
+flags; per rank and lane the registered tap outputs and the latched eye edges (``TRAIN_EYE``).
 The MPR compare is one 8-bit equality per beat and lane on the registered burst of the read
 path. All outputs are registered except ``maint_o`` (decoded from the state and stable while
 requested); the tap outputs and training enables are registered from the next state, so a tap
@@ -539,7 +686,8 @@ requests onto its maintenance port in ``TRAIN``.
 Assertions: maintenance request held and stable until granted, ``cs`` one-hot; ``start_i`` only
 in ``IDLE``, ``PASS`` or ``FAIL``; ``dfi_wrlvl_strobe`` only with ``dfi_wrlvl_en``; at most one of
 the three training enables high; ``train_rd_valid_i`` only in ``RD_DATA``; ``tap_wr`` at most one
-step; ``pass_o`` and ``fail_o`` never together.
+step; ``pass_o`` and ``fail_o`` never together; the swept taps only on the rank being trained;
+no sample taken in ``ALERT``.
 
 Second start
 ------------
@@ -559,7 +707,8 @@ RESET_n falls and no bank is open. The other units at a second start:
   that its maintenance port has already taken stays requested until granted and is not held off
   by ``maint_stop_o``; ``STATUS.QUIESCED`` = 1 excludes such a request (``doc/units/power.rst``);
 * safety monitor: a stop after an uncorrectable fault ends with the start pulse; its replay
-  sequence requests nothing outside an alert;
+  sequence requests nothing outside an alert; its ``INIT`` watchdog times the DFI handshake of
+  the new start;
 * command scheduler and bank machines: ``maint_stop_o`` stops ACT and column commands; a
   bank-machine PRE stays allowed, and the bank machines keep the bank states they had at the
   start. A bank left open at the start could be precharged during ``DFI_INIT`` and would be
@@ -582,6 +731,6 @@ cycle.
 
 Assertions: the maintenance request is held with a stable payload until granted; ``maint_o.cs`` is
 one-hot; ``start_i`` is a pulse; ``flt_init_o`` is a pulse; ``done_o`` and ``busy_o`` are never both high;
-``dfi_init_start_o`` is low outside ``DFI_INIT``; ``ERROR`` is entered only on an expired timeout, a
-failed self-test or the training sequencer's fail; a wait started with ``csr.init.timeout_cycles``
+``dfi_init_start_o`` is low outside ``DFI_INIT``; ``ERROR`` is entered only on an expired grant
+timeout, a failed self-test or the training sequencer's fail (never from ``DFI_INIT``); a wait started with ``csr.init.timeout_cycles``
 = 0 never times out.

@@ -266,10 +266,13 @@ the sequencer lets the updater run:
 3. ``dfi_ctrlupd_req`` rises and is held for at least ``CTRLUPD_TIME.MIN`` cycles, and beyond that
    while ``dfi_ctrlupd_ack`` is high; it falls when both are over, or at ``CTRLUPD_TIME.MAX``
    cycles at the latest.
-4. If ``dfi_ctrlupd_ack`` is still high at ``CTRLUPD_TIME.MAX``: the request falls and the stop
-   is kept until the acknowledge falls. The fault is the safety monitor's ``CTRLUPD`` watchdog
-   (safety monitor specification, "DFI handshake watchdogs"), which watches the same pins with
-   the same ``CTRLUPD_TIME.MAX``; this unit reports no timeout of its own.
+4. When the request falls with ``dfi_ctrlupd_ack`` still high (at ``CTRLUPD_TIME.MAX``), the
+   stop is kept until the acknowledge falls, without a timer. The fault is the safety monitor's
+   ``CTRLUPD`` watchdog (safety monitor specification, "DFI handshake watchdogs"), the one
+   detector of the handshake, which watches the same pins with the same ``CTRLUPD_TIME.MAX``;
+   this unit detects nothing: its one counter on the handshake is the request's length (held
+   ``MIN`` to ``MAX`` cycles, a requirement the DFI specification puts on the controller), and it
+   compares no acknowledge against a bound.
 5. The stop falls; the interval counter restarts at the end of the window.
 
 PHY update requests
@@ -281,7 +284,8 @@ run: the same steps 1 and 2 as above, then ``dfi_phyupd_ack`` rises and is held 
 stop is released. An acknowledge later than ``PHYUPD_RESP`` still follows as soon as the channel is
 idle, and a request held longer than ``PHYUPD_MAX[type]`` is still acknowledged until it falls;
 both are faults of the safety monitor's ``PHYUPD`` and ``PHYUPD_HOLD`` watchdogs (safety monitor
-specification, "DFI handshake watchdogs"), not of this unit.
+specification, "DFI handshake watchdogs"), the one detectors of the PHY update handshake, not of
+this unit, which has no counter running during a PHY update.
 
 Refresh intervals keep counting during an update; owed refreshes are issued after it. The
 response bound includes an operation of the sequencer already past ``FLUSH`` (its PREA, tRP and the

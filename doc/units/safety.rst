@@ -156,9 +156,11 @@ the handshake).
        port
    * - ``INIT``
      - UE
-     - init: DFI init complete or a maintenance grant missing within ``INIT_TIMEOUT``
+     - init: a maintenance grant or a training wait missing within ``INIT_TIMEOUT``, or a
+       training fault (a lane, an alert beyond the repeats; ``doc/units/init.rst``); a late
+       ``dfi_init_complete`` is ``DFI_TIMEOUT`` (``INIT`` watchdog), not this class
      - 1
-     - ``INIT_TIMEOUT`` cycles after entering the wait (``dfi_init_start`` rising, or the
+     - ``INIT_TIMEOUT`` cycles after entering the wait (the first request of a state, or the
        previous grant), plus 2
    * - ``FIREWALL``
      - CE at reset, programmable (``FW_CTRL.FAULT_UE``)
@@ -255,7 +257,10 @@ On ``dfi_alert_n`` low on any phase (seen in the unit's input register in cycle 
    (the command scheduler enforces tRAS, tRTP and write recovery of the banks it knows open, and
    the bank machines and the transaction scheduler see the PREA: all banks closed). Then wait
    ``tm.rp + 3`` cycles from the grant (the issue cycle and the scheduler's two-cycle gap after a
-   maintenance command included).
+   maintenance command included). While ``train_i`` is high (the init unit trains; sampled when
+   the sequence enters this step) no PREA is sent and the sequence goes on with step 4: no bank
+   is open during training, the device closes its pages itself at a parity error, and a device in
+   write-leveling mode accepts only MRS (section "Alert during training").
 4. **Clear the device's parity error status.** MRS of MR5 with its programmed value
    (``MR[r][5]``, which has A4 = 0), one populated rank after the other through the maintenance
    port, so that a device in non-persistent parity mode checks parity again; ``tm.mod + 3`` cycles
@@ -369,6 +374,22 @@ Contracts with other units
   bit 0 of ``REF_DEADLINE``, set in the top level).
 * Power unit: ``safety_stop`` is a level; a quiesce request is denied while it is high.
 
+Alert during training
+~~~~~~~~~~~~~~~~~~~~~
+
+During training (``train_i``, the init unit's ``training_o``: its ``TRAIN`` state) the commands on
+DFI are the training MRS (MR1 with write leveling, MR3 with MPR operation, and their exits), the
+MPR reads (maintenance RD, not recorded), and REF and ZQCS in the training sequencer's refresh
+windows. The sequence runs as above with two differences: step 3 sends no PREA, and a foreign
+maintenance RD (an MPR read of training whose request was shown before the alert) granted during
+the sequence is allowed: it needs no wait of its own (its burst goes to the training sequencer,
+which drops it, and no replayed command during training uses the data bus), so it adds only the
+margin ``tm.rp + tm.mod + 6``. The replay (step 5) re-sends the recorded MRS and REF in order, so
+the device ends in the mode the training sequencer had set. ``active`` (``REPLAY_STATUS.ACTIVE``,
+the output ``rp_active_o`` to the init unit's ``alert_i``) tells the training sequencer to hold off
+and then repeat the step in flight (``doc/units/init.rst``, "CA parity alert during training");
+``safety_stop`` tells it that the sequence ended uncorrectable.
+
 Watchdogs and handshake timeouts
 --------------------------------
 
@@ -376,9 +397,10 @@ DFI handshake watchdogs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Every timed condition of a DFI handshake has exactly one detector, a watchdog of
-``elb_safety_wdog`` at the DFI pins, independent of the unit that drives the handshake (the
-refresh unit runs the update handshakes and the power-state manager the low-power handshake;
-neither reports a timeout of its own). Each watchdog counts the consecutive core cycles in which
+``elb_safety_wdog`` at the DFI pins, independent of the unit that drives the handshake (the init
+sequencer runs the initialization handshake, the refresh unit the update handshakes and the
+power-state manager the low-power handshake; none of them times a handshake for a fault, and
+none reports a timeout of its own). Each watchdog counts the consecutive core cycles in which
 its condition holds on the pins; when the condition has held for its bound ``B`` (``B`` = 0 turns
 the watchdog off) it pulses its ``DFI_TIMEOUT`` source bit once and sets its bit in
 ``WDOG_STATUS`` (W1C), and it fires again only after the condition has ended. Detection bound:
@@ -420,10 +442,25 @@ the update and low-power handshakes are the DFI timing parameters, programmed on
 refresh and power-state registers, which also drive those units' handshakes; the safety
 registers hold only the bounds of the init and read-data watchdogs.
 
-One condition is still timed twice: the init sequencer's ``INIT_TIMEOUT`` also bounds its wait for
-``dfi_init_complete`` (class ``INIT``; the timeout ends the sequence in its error state, so it is
-part of the sequencer's control and also covers its maintenance grants), beside the ``INIT``
-watchdog (``DFI_TMO_INIT``, off at reset). Merging them is left open.
+One detector per handshake, and what the driving units still count:
+
+* ``dfi_init_complete``: the ``INIT`` watchdog only (``DFI_TMO_INIT``, reset 2^22 - 1 core cycles,
+  so firmware that leaves it alone has a bound). The init sequencer waits for the handshake
+  without a timer; ``INIT_TIMEOUT`` times its maintenance grants and training waits only. A
+  late ``dfi_init_complete`` raises ``DFI_TIMEOUT`` once (``WDOG_STATUS.INIT``, ``FAULT_CNT``
+  of ``DFI_TIMEOUT`` + 1) and no ``INIT`` fault; the sequence continues when it comes.
+* Controller update: the ``CTRLUPD`` watchdog only. The refresh unit holds ``dfi_ctrlupd_req``
+  between ``CTRLUPD_TIME.MIN`` and ``CTRLUPD_TIME.MAX`` cycles, as the DFI specification requires
+  of the controller (a length it drives, with one counter of the request's cycles); it compares
+  no acknowledge against a bound and keeps its stop, without a timer, until the acknowledge falls.
+* PHY update: the ``PHYUPD`` and ``PHYUPD_HOLD`` watchdogs only; the refresh unit counts nothing
+  during a PHY update (it acknowledges once the channel is idle and releases when the request
+  falls).
+* Low power: the ``LP`` watchdog only (the power-state manager's ``PWR_LP.RESP`` is the DFI
+  response window after which it withdraws a declined request, not a fault).
+
+So each timeout raises exactly one ``DFI_TIMEOUT`` event, once per occurrence, counted once in
+``FAULT_CNT``; no other class is raised for it.
 
 An ``RDDATA`` timeout declares the reads in flight lost: the alert sequencer stops issue, flushes
 the DFI read path (``rd_flush``: in-flight FIFO and hold registers emptied, the watchdog's count of
@@ -541,7 +578,7 @@ ALERT_TIMEOUT   0x80C   VALUE (15:0, RW, 1024): longest ALERT_n low time before 
 REPLAY_STATUS   0x810   ACTIVE (0, RO), STOPPED (1, RO: ``safety_stop``), ATTEMPTS (7:4, RO: replays
                         started for the last alert), LAST_LEN (15:8, RO: entries of the last
                         replay), OCCUPANCY (23:16, RO)
-DFI_TMO_INIT    0x814   VALUE (23:0, RW, 0)
+DFI_TMO_INIT    0x814   VALUE (23:0, RW, 4194303): bound of the ``INIT`` watchdog (0 = off)
 DFI_TMO_RD      0x820   VALUE (7:0, RW, 0)
 WDOG_STATUS     0x824   INIT (0), CTRLUPD (1), PHYUPD (2), LP (3), RDDATA (4), PHYUPD_HOLD (5):
                         W1C
@@ -562,7 +599,8 @@ Interfaces
 ``elb_safety`` (core clock): ``csr_i``; ``cnt_clr_i``; ``init_start_i``; ``flt_src_i[16][8]``; ``row_issue_i`` / ``col_issue_i``
 (the command scheduler's) and ``row_issue_o`` / ``col_issue_o`` (into ``elb_dfi_if``);
 ``wrd_req_valid_i`` (fetch count); ``rd_pop_i`` (completed read bursts of the DFI read path,
-discarded or not); ``dfi_idle_i``; ``dfi_alert_n_i``; the maintenance port
+discarded or not); ``dfi_idle_i``; ``dfi_alert_n_i``; ``train_i`` (the init unit trains: no PREA in the alert
+sequence); ``rp_active_o`` (the alert sequence runs, ``REPLAY_STATUS.ACTIVE``, to the init unit); the maintenance port
 ``maint_valid_o`` / ``maint_o`` / ``maint_ready_i`` / ``maint_stop_o[NR]``; ``rd_discard_o`` to the
 DFI read path; ``wslot_rel_valid_o`` / ``wslot_rel_idx_o`` and ``rd_rel_valid_o`` / ``rd_rel_o``
 to ``elb_dbuf``; ``par_inv_o`` to the DFI command phases; the DFI handshake pins (inputs only,

@@ -7,7 +7,7 @@
 package elb_reg_pkg;
 
   localparam int unsigned ELB_REG_ADDR_W = 12;
-  localparam int unsigned ELB_REG_NUM = 475;
+  localparam int unsigned ELB_REG_NUM = 493;
 
   // ID at 0x000
   localparam int unsigned ELB_REG_ID_IDX = 0;
@@ -431,13 +431,21 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_TRAIN_STATUS_RDEYE_FAIL_W = 1;
   localparam int unsigned ELB_REG_TRAIN_STATUS_TIMEOUT_LSB = 12;
   localparam int unsigned ELB_REG_TRAIN_STATUS_TIMEOUT_W = 1;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_ALERT_LSB = 13;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_ALERT_W = 1;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_RANK_LSB = 16;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_RANK_W = 1;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_REPEATS_LSB = 20;
+  localparam int unsigned ELB_REG_TRAIN_STATUS_REPEATS_W = 4;
   localparam int unsigned ELB_REG_TRAIN_STATUS_STEP_LSB = 28;
   localparam int unsigned ELB_REG_TRAIN_STATUS_STEP_W = 3;
-  // TRAIN_TAP[9] at 0x2d0
+  // TRAIN_TAP[9][2] at 0x2d0
   localparam int unsigned ELB_REG_TRAIN_TAP_IDX = 104;
   localparam logic [11:0] ELB_REG_TRAIN_TAP_OFFSET = 12'h2D0;
   localparam int unsigned ELB_REG_TRAIN_TAP_N0 = 9;
   localparam int unsigned ELB_REG_TRAIN_TAP_STRIDE0 = 4;
+  localparam int unsigned ELB_REG_TRAIN_TAP_N1 = 2;
+  localparam int unsigned ELB_REG_TRAIN_TAP_STRIDE1 = 2816;
   localparam int unsigned ELB_REG_TRAIN_TAP_WRLVL_LSB = 0;
   localparam int unsigned ELB_REG_TRAIN_TAP_WRLVL_W = 7;
   localparam int unsigned ELB_REG_TRAIN_TAP_RDGATE_LSB = 8;
@@ -445,12 +453,12 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_TRAIN_TAP_RDEYE_LSB = 16;
   localparam int unsigned ELB_REG_TRAIN_TAP_RDEYE_W = 7;
   // MAP_RANK at 0x300
-  localparam int unsigned ELB_REG_MAP_RANK_IDX = 113;
+  localparam int unsigned ELB_REG_MAP_RANK_IDX = 122;
   localparam logic [11:0] ELB_REG_MAP_RANK_OFFSET = 12'h300;
   localparam int unsigned ELB_REG_MAP_RANK_SEL_LSB = 0;
   localparam int unsigned ELB_REG_MAP_RANK_SEL_W = 6;
   // MAP_BANK at 0x304
-  localparam int unsigned ELB_REG_MAP_BANK_IDX = 114;
+  localparam int unsigned ELB_REG_MAP_BANK_IDX = 123;
   localparam logic [11:0] ELB_REG_MAP_BANK_OFFSET = 12'h304;
   localparam int unsigned ELB_REG_MAP_BANK_BG0_LSB = 0;
   localparam int unsigned ELB_REG_MAP_BANK_BG0_W = 6;
@@ -461,7 +469,7 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_MAP_BANK_BA1_LSB = 24;
   localparam int unsigned ELB_REG_MAP_BANK_BA1_W = 6;
   // MAP_XOR at 0x308
-  localparam int unsigned ELB_REG_MAP_XOR_IDX = 115;
+  localparam int unsigned ELB_REG_MAP_XOR_IDX = 124;
   localparam logic [11:0] ELB_REG_MAP_XOR_OFFSET = 12'h308;
   localparam int unsigned ELB_REG_MAP_XOR_BG0_ROW_LSB = 0;
   localparam int unsigned ELB_REG_MAP_XOR_BG0_ROW_W = 5;
@@ -480,12 +488,12 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_MAP_XOR_BA1_EN_LSB = 31;
   localparam int unsigned ELB_REG_MAP_XOR_BA1_EN_W = 1;
   // MAP_CAPACITY at 0x30c
-  localparam int unsigned ELB_REG_MAP_CAPACITY_IDX = 116;
+  localparam int unsigned ELB_REG_MAP_CAPACITY_IDX = 125;
   localparam logic [11:0] ELB_REG_MAP_CAPACITY_OFFSET = 12'h30C;
   localparam int unsigned ELB_REG_MAP_CAPACITY_MIB_LSB = 0;
   localparam int unsigned ELB_REG_MAP_CAPACITY_MIB_W = 16;
   // MAP_ROW[6] at 0x310
-  localparam int unsigned ELB_REG_MAP_ROW_IDX = 117;
+  localparam int unsigned ELB_REG_MAP_ROW_IDX = 126;
   localparam logic [11:0] ELB_REG_MAP_ROW_OFFSET = 12'h310;
   localparam int unsigned ELB_REG_MAP_ROW_N0 = 6;
   localparam int unsigned ELB_REG_MAP_ROW_STRIDE0 = 4;
@@ -496,7 +504,7 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_MAP_ROW_SEL2_LSB = 16;
   localparam int unsigned ELB_REG_MAP_ROW_SEL2_W = 6;
   // MAP_COL[2] at 0x330
-  localparam int unsigned ELB_REG_MAP_COL_IDX = 123;
+  localparam int unsigned ELB_REG_MAP_COL_IDX = 132;
   localparam logic [11:0] ELB_REG_MAP_COL_OFFSET = 12'h330;
   localparam int unsigned ELB_REG_MAP_COL_N0 = 2;
   localparam int unsigned ELB_REG_MAP_COL_STRIDE0 = 4;
@@ -509,7 +517,7 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_MAP_COL_SEL3_LSB = 24;
   localparam int unsigned ELB_REG_MAP_COL_SEL3_W = 6;
   // PORT_CFG[8] at 0x400
-  localparam int unsigned ELB_REG_PORT_CFG_IDX = 125;
+  localparam int unsigned ELB_REG_PORT_CFG_IDX = 134;
   localparam logic [11:0] ELB_REG_PORT_CFG_OFFSET = 12'h400;
   localparam int unsigned ELB_REG_PORT_CFG_N0 = 8;
   localparam int unsigned ELB_REG_PORT_CFG_STRIDE0 = 4;
@@ -518,37 +526,37 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_PORT_CFG_ARB_WEIGHT_LSB = 8;
   localparam int unsigned ELB_REG_PORT_CFG_ARB_WEIGHT_W = 4;
   // PORT_EN at 0x420
-  localparam int unsigned ELB_REG_PORT_EN_IDX = 133;
+  localparam int unsigned ELB_REG_PORT_EN_IDX = 142;
   localparam logic [11:0] ELB_REG_PORT_EN_OFFSET = 12'h420;
   localparam int unsigned ELB_REG_PORT_EN_EN_LSB = 0;
   localparam int unsigned ELB_REG_PORT_EN_EN_W = 8;
   // QOS_CLASS at 0x424
-  localparam int unsigned ELB_REG_QOS_CLASS_IDX = 134;
+  localparam int unsigned ELB_REG_QOS_CLASS_IDX = 143;
   localparam logic [11:0] ELB_REG_QOS_CLASS_OFFSET = 12'h424;
   localparam int unsigned ELB_REG_QOS_CLASS_CLS_LSB = 0;
   localparam int unsigned ELB_REG_QOS_CLASS_CLS_W = 32;
   // RD_HP_RESERVE at 0x428
-  localparam int unsigned ELB_REG_RD_HP_RESERVE_IDX = 135;
+  localparam int unsigned ELB_REG_RD_HP_RESERVE_IDX = 144;
   localparam logic [11:0] ELB_REG_RD_HP_RESERVE_OFFSET = 12'h428;
   localparam int unsigned ELB_REG_RD_HP_RESERVE_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_RD_HP_RESERVE_VALUE_W = 7;
   // RD_TIMEOUT at 0x42c
-  localparam int unsigned ELB_REG_RD_TIMEOUT_IDX = 136;
+  localparam int unsigned ELB_REG_RD_TIMEOUT_IDX = 145;
   localparam logic [11:0] ELB_REG_RD_TIMEOUT_OFFSET = 12'h42C;
   localparam int unsigned ELB_REG_RD_TIMEOUT_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_RD_TIMEOUT_VALUE_W = 16;
   // WR_TIMEOUT at 0x430
-  localparam int unsigned ELB_REG_WR_TIMEOUT_IDX = 137;
+  localparam int unsigned ELB_REG_WR_TIMEOUT_IDX = 146;
   localparam logic [11:0] ELB_REG_WR_TIMEOUT_OFFSET = 12'h430;
   localparam int unsigned ELB_REG_WR_TIMEOUT_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_WR_TIMEOUT_VALUE_W = 16;
   // EXCL_CTRL at 0x434
-  localparam int unsigned ELB_REG_EXCL_CTRL_IDX = 138;
+  localparam int unsigned ELB_REG_EXCL_CTRL_IDX = 147;
   localparam logic [11:0] ELB_REG_EXCL_CTRL_OFFSET = 12'h434;
   localparam int unsigned ELB_REG_EXCL_CTRL_EN_LSB = 0;
   localparam int unsigned ELB_REG_EXCL_CTRL_EN_W = 1;
   // SCHED_CTRL at 0x500
-  localparam int unsigned ELB_REG_SCHED_CTRL_IDX = 139;
+  localparam int unsigned ELB_REG_SCHED_CTRL_IDX = 148;
   localparam logic [11:0] ELB_REG_SCHED_CTRL_OFFSET = 12'h500;
   localparam int unsigned ELB_REG_SCHED_CTRL_PICK_MODE_LSB = 0;
   localparam int unsigned ELB_REG_SCHED_CTRL_PICK_MODE_W = 1;
@@ -557,24 +565,24 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_SCHED_CTRL_FWD_EN_LSB = 8;
   localparam int unsigned ELB_REG_SCHED_CTRL_FWD_EN_W = 1;
   // SCHED_GROUP at 0x504
-  localparam int unsigned ELB_REG_SCHED_GROUP_IDX = 140;
+  localparam int unsigned ELB_REG_SCHED_GROUP_IDX = 149;
   localparam logic [11:0] ELB_REG_SCHED_GROUP_OFFSET = 12'h504;
   localparam int unsigned ELB_REG_SCHED_GROUP_CAP_LSB = 0;
   localparam int unsigned ELB_REG_SCHED_GROUP_CAP_W = 8;
   // SCHED_WM at 0x508
-  localparam int unsigned ELB_REG_SCHED_WM_IDX = 141;
+  localparam int unsigned ELB_REG_SCHED_WM_IDX = 150;
   localparam logic [11:0] ELB_REG_SCHED_WM_OFFSET = 12'h508;
   localparam int unsigned ELB_REG_SCHED_WM_HI_LSB = 0;
   localparam int unsigned ELB_REG_SCHED_WM_HI_W = 6;
   localparam int unsigned ELB_REG_SCHED_WM_LO_LSB = 8;
   localparam int unsigned ELB_REG_SCHED_WM_LO_W = 6;
   // SCHED_PROMOTE at 0x50c
-  localparam int unsigned ELB_REG_SCHED_PROMOTE_IDX = 142;
+  localparam int unsigned ELB_REG_SCHED_PROMOTE_IDX = 151;
   localparam logic [11:0] ELB_REG_SCHED_PROMOTE_OFFSET = 12'h50C;
   localparam int unsigned ELB_REG_SCHED_PROMOTE_CYCLES_LSB = 0;
   localparam int unsigned ELB_REG_SCHED_PROMOTE_CYCLES_W = 12;
   // REF_CTRL at 0x600
-  localparam int unsigned ELB_REG_REF_CTRL_IDX = 143;
+  localparam int unsigned ELB_REG_REF_CTRL_IDX = 152;
   localparam logic [11:0] ELB_REG_REF_CTRL_OFFSET = 12'h600;
   localparam int unsigned ELB_REG_REF_CTRL_EN_LSB = 0;
   localparam int unsigned ELB_REG_REF_CTRL_EN_W = 1;
@@ -583,39 +591,39 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_REF_CTRL_PULLIN_LSB = 8;
   localparam int unsigned ELB_REG_REF_CTRL_PULLIN_W = 4;
   // ZQCS_INTERVAL at 0x604
-  localparam int unsigned ELB_REG_ZQCS_INTERVAL_IDX = 144;
+  localparam int unsigned ELB_REG_ZQCS_INTERVAL_IDX = 153;
   localparam logic [11:0] ELB_REG_ZQCS_INTERVAL_OFFSET = 12'h604;
   localparam int unsigned ELB_REG_ZQCS_INTERVAL_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_ZQCS_INTERVAL_VALUE_W = 24;
   // CTRLUPD_INTERVAL at 0x608
-  localparam int unsigned ELB_REG_CTRLUPD_INTERVAL_IDX = 145;
+  localparam int unsigned ELB_REG_CTRLUPD_INTERVAL_IDX = 154;
   localparam logic [11:0] ELB_REG_CTRLUPD_INTERVAL_OFFSET = 12'h608;
   localparam int unsigned ELB_REG_CTRLUPD_INTERVAL_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_CTRLUPD_INTERVAL_VALUE_W = 24;
   // PD_IDLE at 0x60c
-  localparam int unsigned ELB_REG_PD_IDLE_IDX = 146;
+  localparam int unsigned ELB_REG_PD_IDLE_IDX = 155;
   localparam logic [11:0] ELB_REG_PD_IDLE_OFFSET = 12'h60C;
   localparam int unsigned ELB_REG_PD_IDLE_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_PD_IDLE_VALUE_W = 16;
   // SR_IDLE at 0x610
-  localparam int unsigned ELB_REG_SR_IDLE_IDX = 147;
+  localparam int unsigned ELB_REG_SR_IDLE_IDX = 156;
   localparam logic [11:0] ELB_REG_SR_IDLE_OFFSET = 12'h610;
   localparam int unsigned ELB_REG_SR_IDLE_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_SR_IDLE_VALUE_W = 24;
   // QUIESCE_CTRL at 0x614
-  localparam int unsigned ELB_REG_QUIESCE_CTRL_IDX = 148;
+  localparam int unsigned ELB_REG_QUIESCE_CTRL_IDX = 157;
   localparam logic [11:0] ELB_REG_QUIESCE_CTRL_OFFSET = 12'h614;
   localparam int unsigned ELB_REG_QUIESCE_CTRL_SR_LSB = 0;
   localparam int unsigned ELB_REG_QUIESCE_CTRL_SR_W = 1;
   // SCHED_DRAIN at 0x510
-  localparam int unsigned ELB_REG_SCHED_DRAIN_IDX = 149;
+  localparam int unsigned ELB_REG_SCHED_DRAIN_IDX = 158;
   localparam logic [11:0] ELB_REG_SCHED_DRAIN_OFFSET = 12'h510;
   localparam int unsigned ELB_REG_SCHED_DRAIN_MAX_WRITES_LSB = 0;
   localparam int unsigned ELB_REG_SCHED_DRAIN_MAX_WRITES_W = 8;
   localparam int unsigned ELB_REG_SCHED_DRAIN_RD_WAIT_LSB = 16;
   localparam int unsigned ELB_REG_SCHED_DRAIN_RD_WAIT_W = 16;
   // SCHED_STATUS at 0x514
-  localparam int unsigned ELB_REG_SCHED_STATUS_IDX = 150;
+  localparam int unsigned ELB_REG_SCHED_STATUS_IDX = 159;
   localparam logic [11:0] ELB_REG_SCHED_STATUS_OFFSET = 12'h514;
   localparam int unsigned ELB_REG_SCHED_STATUS_DRAIN_LSB = 0;
   localparam int unsigned ELB_REG_SCHED_STATUS_DRAIN_W = 1;
@@ -624,52 +632,52 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_SCHED_STATUS_WR_USED_LSB = 16;
   localparam int unsigned ELB_REG_SCHED_STATUS_WR_USED_W = 7;
   // REF_PULLIN_IDLE at 0x618
-  localparam int unsigned ELB_REG_REF_PULLIN_IDLE_IDX = 151;
+  localparam int unsigned ELB_REG_REF_PULLIN_IDLE_IDX = 160;
   localparam logic [11:0] ELB_REG_REF_PULLIN_IDLE_OFFSET = 12'h618;
   localparam int unsigned ELB_REG_REF_PULLIN_IDLE_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_REF_PULLIN_IDLE_VALUE_W = 16;
   // CTRLUPD_TIME at 0x61c
-  localparam int unsigned ELB_REG_CTRLUPD_TIME_IDX = 152;
+  localparam int unsigned ELB_REG_CTRLUPD_TIME_IDX = 161;
   localparam logic [11:0] ELB_REG_CTRLUPD_TIME_OFFSET = 12'h61C;
   localparam int unsigned ELB_REG_CTRLUPD_TIME_MIN_LSB = 0;
   localparam int unsigned ELB_REG_CTRLUPD_TIME_MIN_W = 16;
   localparam int unsigned ELB_REG_CTRLUPD_TIME_MAX_LSB = 16;
   localparam int unsigned ELB_REG_CTRLUPD_TIME_MAX_W = 16;
   // PHYUPD_RESP at 0x620
-  localparam int unsigned ELB_REG_PHYUPD_RESP_IDX = 153;
+  localparam int unsigned ELB_REG_PHYUPD_RESP_IDX = 162;
   localparam logic [11:0] ELB_REG_PHYUPD_RESP_OFFSET = 12'h620;
   localparam int unsigned ELB_REG_PHYUPD_RESP_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_PHYUPD_RESP_VALUE_W = 16;
   // PHYUPD_MAX[4] at 0x624
-  localparam int unsigned ELB_REG_PHYUPD_MAX_IDX = 154;
+  localparam int unsigned ELB_REG_PHYUPD_MAX_IDX = 163;
   localparam logic [11:0] ELB_REG_PHYUPD_MAX_OFFSET = 12'h624;
   localparam int unsigned ELB_REG_PHYUPD_MAX_N0 = 4;
   localparam int unsigned ELB_REG_PHYUPD_MAX_STRIDE0 = 4;
   localparam int unsigned ELB_REG_PHYUPD_MAX_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_PHYUPD_MAX_VALUE_W = 16;
   // REF_CNT[2] at 0x640
-  localparam int unsigned ELB_REG_REF_CNT_IDX = 158;
+  localparam int unsigned ELB_REG_REF_CNT_IDX = 167;
   localparam logic [11:0] ELB_REG_REF_CNT_OFFSET = 12'h640;
   localparam int unsigned ELB_REG_REF_CNT_N0 = 2;
   localparam int unsigned ELB_REG_REF_CNT_STRIDE0 = 4;
   localparam int unsigned ELB_REG_REF_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_REF_CNT_COUNT_W = 32;
   // REF_POSTPONE_CNT[2] at 0x648
-  localparam int unsigned ELB_REG_REF_POSTPONE_CNT_IDX = 160;
+  localparam int unsigned ELB_REG_REF_POSTPONE_CNT_IDX = 169;
   localparam logic [11:0] ELB_REG_REF_POSTPONE_CNT_OFFSET = 12'h648;
   localparam int unsigned ELB_REG_REF_POSTPONE_CNT_N0 = 2;
   localparam int unsigned ELB_REG_REF_POSTPONE_CNT_STRIDE0 = 4;
   localparam int unsigned ELB_REG_REF_POSTPONE_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_REF_POSTPONE_CNT_COUNT_W = 32;
   // REF_PULLIN_CNT[2] at 0x650
-  localparam int unsigned ELB_REG_REF_PULLIN_CNT_IDX = 162;
+  localparam int unsigned ELB_REG_REF_PULLIN_CNT_IDX = 171;
   localparam logic [11:0] ELB_REG_REF_PULLIN_CNT_OFFSET = 12'h650;
   localparam int unsigned ELB_REG_REF_PULLIN_CNT_N0 = 2;
   localparam int unsigned ELB_REG_REF_PULLIN_CNT_STRIDE0 = 4;
   localparam int unsigned ELB_REG_REF_PULLIN_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_REF_PULLIN_CNT_COUNT_W = 32;
   // REF_STATUS at 0x658
-  localparam int unsigned ELB_REG_REF_STATUS_IDX = 164;
+  localparam int unsigned ELB_REG_REF_STATUS_IDX = 173;
   localparam logic [11:0] ELB_REG_REF_STATUS_OFFSET = 12'h658;
   localparam int unsigned ELB_REG_REF_STATUS_OWED0_LSB = 0;
   localparam int unsigned ELB_REG_REF_STATUS_OWED0_W = 5;
@@ -680,14 +688,14 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_REF_STATUS_ZQCS_OWED_LSB = 20;
   localparam int unsigned ELB_REG_REF_STATUS_ZQCS_OWED_W = 2;
   // UPD_CNT at 0x65c
-  localparam int unsigned ELB_REG_UPD_CNT_IDX = 165;
+  localparam int unsigned ELB_REG_UPD_CNT_IDX = 174;
   localparam logic [11:0] ELB_REG_UPD_CNT_OFFSET = 12'h65C;
   localparam int unsigned ELB_REG_UPD_CNT_CTRLUPD_LSB = 0;
   localparam int unsigned ELB_REG_UPD_CNT_CTRLUPD_W = 16;
   localparam int unsigned ELB_REG_UPD_CNT_PHYUPD_LSB = 16;
   localparam int unsigned ELB_REG_UPD_CNT_PHYUPD_W = 16;
   // PWR_LP at 0x680
-  localparam int unsigned ELB_REG_PWR_LP_IDX = 166;
+  localparam int unsigned ELB_REG_PWR_LP_IDX = 175;
   localparam logic [11:0] ELB_REG_PWR_LP_OFFSET = 12'h680;
   localparam int unsigned ELB_REG_PWR_LP_EN_LSB = 0;
   localparam int unsigned ELB_REG_PWR_LP_EN_W = 1;
@@ -698,14 +706,14 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_PWR_LP_WAKE_MAX_LSB = 16;
   localparam int unsigned ELB_REG_PWR_LP_WAKE_MAX_W = 8;
   // PWR_TIMING at 0x684
-  localparam int unsigned ELB_REG_PWR_TIMING_IDX = 167;
+  localparam int unsigned ELB_REG_PWR_TIMING_IDX = 176;
   localparam logic [11:0] ELB_REG_PWR_TIMING_OFFSET = 12'h684;
   localparam int unsigned ELB_REG_PWR_TIMING_CKSRE_LSB = 0;
   localparam int unsigned ELB_REG_PWR_TIMING_CKSRE_W = 8;
   localparam int unsigned ELB_REG_PWR_TIMING_CKSRX_LSB = 8;
   localparam int unsigned ELB_REG_PWR_TIMING_CKSRX_W = 8;
   // PWR_STATUS at 0x688
-  localparam int unsigned ELB_REG_PWR_STATUS_IDX = 168;
+  localparam int unsigned ELB_REG_PWR_STATUS_IDX = 177;
   localparam logic [11:0] ELB_REG_PWR_STATUS_OFFSET = 12'h688;
   localparam int unsigned ELB_REG_PWR_STATUS_RANK0_LSB = 0;
   localparam int unsigned ELB_REG_PWR_STATUS_RANK0_W = 3;
@@ -716,57 +724,57 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_PWR_STATUS_LP_LSB = 12;
   localparam int unsigned ELB_REG_PWR_STATUS_LP_W = 3;
   // PWR_PD_CYC[2] at 0x690
-  localparam int unsigned ELB_REG_PWR_PD_CYC_IDX = 169;
+  localparam int unsigned ELB_REG_PWR_PD_CYC_IDX = 178;
   localparam logic [11:0] ELB_REG_PWR_PD_CYC_OFFSET = 12'h690;
   localparam int unsigned ELB_REG_PWR_PD_CYC_N0 = 2;
   localparam int unsigned ELB_REG_PWR_PD_CYC_STRIDE0 = 4;
   localparam int unsigned ELB_REG_PWR_PD_CYC_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_PWR_PD_CYC_COUNT_W = 32;
   // PWR_SR_CYC[2] at 0x698
-  localparam int unsigned ELB_REG_PWR_SR_CYC_IDX = 171;
+  localparam int unsigned ELB_REG_PWR_SR_CYC_IDX = 180;
   localparam logic [11:0] ELB_REG_PWR_SR_CYC_OFFSET = 12'h698;
   localparam int unsigned ELB_REG_PWR_SR_CYC_N0 = 2;
   localparam int unsigned ELB_REG_PWR_SR_CYC_STRIDE0 = 4;
   localparam int unsigned ELB_REG_PWR_SR_CYC_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_PWR_SR_CYC_COUNT_W = 32;
   // PWR_PD_CNT[2] at 0x6a0
-  localparam int unsigned ELB_REG_PWR_PD_CNT_IDX = 173;
+  localparam int unsigned ELB_REG_PWR_PD_CNT_IDX = 182;
   localparam logic [11:0] ELB_REG_PWR_PD_CNT_OFFSET = 12'h6A0;
   localparam int unsigned ELB_REG_PWR_PD_CNT_N0 = 2;
   localparam int unsigned ELB_REG_PWR_PD_CNT_STRIDE0 = 4;
   localparam int unsigned ELB_REG_PWR_PD_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_PWR_PD_CNT_COUNT_W = 32;
   // PWR_SR_CNT[2] at 0x6a8
-  localparam int unsigned ELB_REG_PWR_SR_CNT_IDX = 175;
+  localparam int unsigned ELB_REG_PWR_SR_CNT_IDX = 184;
   localparam logic [11:0] ELB_REG_PWR_SR_CNT_OFFSET = 12'h6A8;
   localparam int unsigned ELB_REG_PWR_SR_CNT_N0 = 2;
   localparam int unsigned ELB_REG_PWR_SR_CNT_STRIDE0 = 4;
   localparam int unsigned ELB_REG_PWR_SR_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_PWR_SR_CNT_COUNT_W = 32;
   // QOS_REG_WINDOW at 0x440
-  localparam int unsigned ELB_REG_QOS_REG_WINDOW_IDX = 177;
+  localparam int unsigned ELB_REG_QOS_REG_WINDOW_IDX = 186;
   localparam logic [11:0] ELB_REG_QOS_REG_WINDOW_OFFSET = 12'h440;
   localparam int unsigned ELB_REG_QOS_REG_WINDOW_CYCLES_LSB = 0;
   localparam int unsigned ELB_REG_QOS_REG_WINDOW_CYCLES_W = 16;
   // QOS_INTF_CTRL at 0x444
-  localparam int unsigned ELB_REG_QOS_INTF_CTRL_IDX = 178;
+  localparam int unsigned ELB_REG_QOS_INTF_CTRL_IDX = 187;
   localparam logic [11:0] ELB_REG_QOS_INTF_CTRL_OFFSET = 12'h444;
   localparam int unsigned ELB_REG_QOS_INTF_CTRL_EN_LSB = 0;
   localparam int unsigned ELB_REG_QOS_INTF_CTRL_EN_W = 1;
   localparam int unsigned ELB_REG_QOS_INTF_CTRL_IRQ_EN_LSB = 1;
   localparam int unsigned ELB_REG_QOS_INTF_CTRL_IRQ_EN_W = 1;
   // QOS_INTF_WINDOW at 0x448
-  localparam int unsigned ELB_REG_QOS_INTF_WINDOW_IDX = 179;
+  localparam int unsigned ELB_REG_QOS_INTF_WINDOW_IDX = 188;
   localparam logic [11:0] ELB_REG_QOS_INTF_WINDOW_OFFSET = 12'h448;
   localparam int unsigned ELB_REG_QOS_INTF_WINDOW_CYCLES_LSB = 0;
   localparam int unsigned ELB_REG_QOS_INTF_WINDOW_CYCLES_W = 16;
   // QOS_INTF_THRESHOLD at 0x44c
-  localparam int unsigned ELB_REG_QOS_INTF_THRESHOLD_IDX = 180;
+  localparam int unsigned ELB_REG_QOS_INTF_THRESHOLD_IDX = 189;
   localparam logic [11:0] ELB_REG_QOS_INTF_THRESHOLD_OFFSET = 12'h44C;
   localparam int unsigned ELB_REG_QOS_INTF_THRESHOLD_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_QOS_INTF_THRESHOLD_VALUE_W = 16;
   // QOS_REG_RD[8] at 0x460
-  localparam int unsigned ELB_REG_QOS_REG_RD_IDX = 181;
+  localparam int unsigned ELB_REG_QOS_REG_RD_IDX = 190;
   localparam logic [11:0] ELB_REG_QOS_REG_RD_OFFSET = 12'h460;
   localparam int unsigned ELB_REG_QOS_REG_RD_N0 = 8;
   localparam int unsigned ELB_REG_QOS_REG_RD_STRIDE0 = 4;
@@ -777,7 +785,7 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_QOS_REG_RD_EN_LSB = 31;
   localparam int unsigned ELB_REG_QOS_REG_RD_EN_W = 1;
   // QOS_REG_WR[8] at 0x480
-  localparam int unsigned ELB_REG_QOS_REG_WR_IDX = 189;
+  localparam int unsigned ELB_REG_QOS_REG_WR_IDX = 198;
   localparam logic [11:0] ELB_REG_QOS_REG_WR_OFFSET = 12'h480;
   localparam int unsigned ELB_REG_QOS_REG_WR_N0 = 8;
   localparam int unsigned ELB_REG_QOS_REG_WR_STRIDE0 = 4;
@@ -788,26 +796,26 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_QOS_REG_WR_EN_LSB = 31;
   localparam int unsigned ELB_REG_QOS_REG_WR_EN_W = 1;
   // QOS_REG_RD_CNT[8] at 0x4a0
-  localparam int unsigned ELB_REG_QOS_REG_RD_CNT_IDX = 197;
+  localparam int unsigned ELB_REG_QOS_REG_RD_CNT_IDX = 206;
   localparam logic [11:0] ELB_REG_QOS_REG_RD_CNT_OFFSET = 12'h4A0;
   localparam int unsigned ELB_REG_QOS_REG_RD_CNT_N0 = 8;
   localparam int unsigned ELB_REG_QOS_REG_RD_CNT_STRIDE0 = 4;
   localparam int unsigned ELB_REG_QOS_REG_RD_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_QOS_REG_RD_CNT_COUNT_W = 32;
   // QOS_REG_WR_CNT[8] at 0x4c0
-  localparam int unsigned ELB_REG_QOS_REG_WR_CNT_IDX = 205;
+  localparam int unsigned ELB_REG_QOS_REG_WR_CNT_IDX = 214;
   localparam logic [11:0] ELB_REG_QOS_REG_WR_CNT_OFFSET = 12'h4C0;
   localparam int unsigned ELB_REG_QOS_REG_WR_CNT_N0 = 8;
   localparam int unsigned ELB_REG_QOS_REG_WR_CNT_STRIDE0 = 4;
   localparam int unsigned ELB_REG_QOS_REG_WR_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_QOS_REG_WR_CNT_COUNT_W = 32;
   // QOS_INTF_STATUS at 0x700
-  localparam int unsigned ELB_REG_QOS_INTF_STATUS_IDX = 213;
+  localparam int unsigned ELB_REG_QOS_INTF_STATUS_IDX = 222;
   localparam logic [11:0] ELB_REG_QOS_INTF_STATUS_OFFSET = 12'h700;
   localparam int unsigned ELB_REG_QOS_INTF_STATUS_BOOST_LSB = 0;
   localparam int unsigned ELB_REG_QOS_INTF_STATUS_BOOST_W = 8;
   // QOS_INTF_CNT[8] at 0x720
-  localparam int unsigned ELB_REG_QOS_INTF_CNT_IDX = 214;
+  localparam int unsigned ELB_REG_QOS_INTF_CNT_IDX = 223;
   localparam logic [11:0] ELB_REG_QOS_INTF_CNT_OFFSET = 12'h720;
   localparam int unsigned ELB_REG_QOS_INTF_CNT_N0 = 8;
   localparam int unsigned ELB_REG_QOS_INTF_CNT_STRIDE0 = 4;
@@ -816,31 +824,31 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_QOS_INTF_CNT_SHARED_LSB = 16;
   localparam int unsigned ELB_REG_QOS_INTF_CNT_SHARED_W = 16;
   // QOS_INTF_GAP[8] at 0x740
-  localparam int unsigned ELB_REG_QOS_INTF_GAP_IDX = 222;
+  localparam int unsigned ELB_REG_QOS_INTF_GAP_IDX = 231;
   localparam logic [11:0] ELB_REG_QOS_INTF_GAP_OFFSET = 12'h740;
   localparam int unsigned ELB_REG_QOS_INTF_GAP_N0 = 8;
   localparam int unsigned ELB_REG_QOS_INTF_GAP_STRIDE0 = 4;
   localparam int unsigned ELB_REG_QOS_INTF_GAP_GAP_LSB = 0;
   localparam int unsigned ELB_REG_QOS_INTF_GAP_GAP_W = 16;
   // REPLAY_CTRL at 0x804
-  localparam int unsigned ELB_REG_REPLAY_CTRL_IDX = 230;
+  localparam int unsigned ELB_REG_REPLAY_CTRL_IDX = 239;
   localparam logic [11:0] ELB_REG_REPLAY_CTRL_OFFSET = 12'h804;
   localparam int unsigned ELB_REG_REPLAY_CTRL_EN_LSB = 0;
   localparam int unsigned ELB_REG_REPLAY_CTRL_EN_W = 1;
   localparam int unsigned ELB_REG_REPLAY_CTRL_RETRY_MAX_LSB = 4;
   localparam int unsigned ELB_REG_REPLAY_CTRL_RETRY_MAX_W = 4;
   // ALERT_WINDOW at 0x808
-  localparam int unsigned ELB_REG_ALERT_WINDOW_IDX = 231;
+  localparam int unsigned ELB_REG_ALERT_WINDOW_IDX = 240;
   localparam logic [11:0] ELB_REG_ALERT_WINDOW_OFFSET = 12'h808;
   localparam int unsigned ELB_REG_ALERT_WINDOW_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_ALERT_WINDOW_VALUE_W = 8;
   // ALERT_TIMEOUT at 0x80c
-  localparam int unsigned ELB_REG_ALERT_TIMEOUT_IDX = 232;
+  localparam int unsigned ELB_REG_ALERT_TIMEOUT_IDX = 241;
   localparam logic [11:0] ELB_REG_ALERT_TIMEOUT_OFFSET = 12'h80C;
   localparam int unsigned ELB_REG_ALERT_TIMEOUT_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_ALERT_TIMEOUT_VALUE_W = 16;
   // REPLAY_STATUS at 0x810
-  localparam int unsigned ELB_REG_REPLAY_STATUS_IDX = 233;
+  localparam int unsigned ELB_REG_REPLAY_STATUS_IDX = 242;
   localparam logic [11:0] ELB_REG_REPLAY_STATUS_OFFSET = 12'h810;
   localparam int unsigned ELB_REG_REPLAY_STATUS_ACTIVE_LSB = 0;
   localparam int unsigned ELB_REG_REPLAY_STATUS_ACTIVE_W = 1;
@@ -853,17 +861,17 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_REPLAY_STATUS_OCCUPANCY_LSB = 16;
   localparam int unsigned ELB_REG_REPLAY_STATUS_OCCUPANCY_W = 8;
   // DFI_TMO_INIT at 0x814
-  localparam int unsigned ELB_REG_DFI_TMO_INIT_IDX = 234;
+  localparam int unsigned ELB_REG_DFI_TMO_INIT_IDX = 243;
   localparam logic [11:0] ELB_REG_DFI_TMO_INIT_OFFSET = 12'h814;
   localparam int unsigned ELB_REG_DFI_TMO_INIT_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_DFI_TMO_INIT_VALUE_W = 24;
   // DFI_TMO_RD at 0x820
-  localparam int unsigned ELB_REG_DFI_TMO_RD_IDX = 235;
+  localparam int unsigned ELB_REG_DFI_TMO_RD_IDX = 244;
   localparam logic [11:0] ELB_REG_DFI_TMO_RD_OFFSET = 12'h820;
   localparam int unsigned ELB_REG_DFI_TMO_RD_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_DFI_TMO_RD_VALUE_W = 8;
   // WDOG_STATUS at 0x824
-  localparam int unsigned ELB_REG_WDOG_STATUS_IDX = 236;
+  localparam int unsigned ELB_REG_WDOG_STATUS_IDX = 245;
   localparam logic [11:0] ELB_REG_WDOG_STATUS_OFFSET = 12'h824;
   localparam int unsigned ELB_REG_WDOG_STATUS_INIT_LSB = 0;
   localparam int unsigned ELB_REG_WDOG_STATUS_INIT_W = 1;
@@ -878,7 +886,7 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_WDOG_STATUS_PHYUPD_HOLD_LSB = 5;
   localparam int unsigned ELB_REG_WDOG_STATUS_PHYUPD_HOLD_W = 1;
   // INJ_CTRL at 0x830
-  localparam int unsigned ELB_REG_INJ_CTRL_IDX = 237;
+  localparam int unsigned ELB_REG_INJ_CTRL_IDX = 246;
   localparam logic [11:0] ELB_REG_INJ_CTRL_OFFSET = 12'h830;
   localparam int unsigned ELB_REG_INJ_CTRL_STICKY_LSB = 0;
   localparam int unsigned ELB_REG_INJ_CTRL_STICKY_W = 1;
@@ -895,22 +903,22 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_INJ_CTRL_AFIFO_PORT_LSB = 28;
   localparam int unsigned ELB_REG_INJ_CTRL_AFIFO_PORT_W = 3;
   // INJ_DATA_MASK at 0x834
-  localparam int unsigned ELB_REG_INJ_DATA_MASK_IDX = 238;
+  localparam int unsigned ELB_REG_INJ_DATA_MASK_IDX = 247;
   localparam logic [11:0] ELB_REG_INJ_DATA_MASK_OFFSET = 12'h834;
   localparam int unsigned ELB_REG_INJ_DATA_MASK_MASK_LSB = 0;
   localparam int unsigned ELB_REG_INJ_DATA_MASK_MASK_W = 32;
   // INJ_CHECK_MASK at 0x838
-  localparam int unsigned ELB_REG_INJ_CHECK_MASK_IDX = 239;
+  localparam int unsigned ELB_REG_INJ_CHECK_MASK_IDX = 248;
   localparam logic [11:0] ELB_REG_INJ_CHECK_MASK_OFFSET = 12'h838;
   localparam int unsigned ELB_REG_INJ_CHECK_MASK_MASK_LSB = 0;
   localparam int unsigned ELB_REG_INJ_CHECK_MASK_MASK_W = 8;
   // INJ_ADDR at 0x83c
-  localparam int unsigned ELB_REG_INJ_ADDR_IDX = 240;
+  localparam int unsigned ELB_REG_INJ_ADDR_IDX = 249;
   localparam logic [11:0] ELB_REG_INJ_ADDR_OFFSET = 12'h83C;
   localparam int unsigned ELB_REG_INJ_ADDR_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_INJ_ADDR_ADDR_W = 32;
   // INJ_STATUS at 0x840
-  localparam int unsigned ELB_REG_INJ_STATUS_IDX = 241;
+  localparam int unsigned ELB_REG_INJ_STATUS_IDX = 250;
   localparam logic [11:0] ELB_REG_INJ_STATUS_OFFSET = 12'h840;
   localparam int unsigned ELB_REG_INJ_STATUS_ECC_PEND_LSB = 0;
   localparam int unsigned ELB_REG_INJ_STATUS_ECC_PEND_W = 1;
@@ -921,7 +929,7 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_INJ_STATUS_COUNT_LSB = 8;
   localparam int unsigned ELB_REG_INJ_STATUS_COUNT_W = 8;
   // PARITY_STATUS at 0x850
-  localparam int unsigned ELB_REG_PARITY_STATUS_IDX = 242;
+  localparam int unsigned ELB_REG_PARITY_STATUS_IDX = 251;
   localparam logic [11:0] ELB_REG_PARITY_STATUS_OFFSET = 12'h850;
   localparam int unsigned ELB_REG_PARITY_STATUS_WSRAM_LSB = 0;
   localparam int unsigned ELB_REG_PARITY_STATUS_WSRAM_W = 1;
@@ -932,14 +940,14 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_PARITY_STATUS_AFIFO_LSB = 3;
   localparam int unsigned ELB_REG_PARITY_STATUS_AFIFO_W = 1;
   // BIST_CTRL at 0x860
-  localparam int unsigned ELB_REG_BIST_CTRL_IDX = 243;
+  localparam int unsigned ELB_REG_BIST_CTRL_IDX = 252;
   localparam logic [11:0] ELB_REG_BIST_CTRL_OFFSET = 12'h860;
   localparam int unsigned ELB_REG_BIST_CTRL_EN_LSB = 0;
   localparam int unsigned ELB_REG_BIST_CTRL_EN_W = 1;
   localparam int unsigned ELB_REG_BIST_CTRL_INJECT_LSB = 1;
   localparam int unsigned ELB_REG_BIST_CTRL_INJECT_W = 1;
   // BIST_STATUS at 0x864
-  localparam int unsigned ELB_REG_BIST_STATUS_IDX = 244;
+  localparam int unsigned ELB_REG_BIST_STATUS_IDX = 253;
   localparam logic [11:0] ELB_REG_BIST_STATUS_OFFSET = 12'h864;
   localparam int unsigned ELB_REG_BIST_STATUS_DONE_LSB = 0;
   localparam int unsigned ELB_REG_BIST_STATUS_DONE_W = 1;
@@ -948,14 +956,14 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_BIST_STATUS_FAIL_STEP_LSB = 8;
   localparam int unsigned ELB_REG_BIST_STATUS_FAIL_STEP_W = 8;
   // STAT_CTRL at 0x900
-  localparam int unsigned ELB_REG_STAT_CTRL_IDX = 245;
+  localparam int unsigned ELB_REG_STAT_CTRL_IDX = 254;
   localparam logic [11:0] ELB_REG_STAT_CTRL_OFFSET = 12'h900;
   localparam int unsigned ELB_REG_STAT_CTRL_SNAP_LSB = 0;
   localparam int unsigned ELB_REG_STAT_CTRL_SNAP_W = 1;
   localparam int unsigned ELB_REG_STAT_CTRL_CLEAR_ON_SNAP_LSB = 8;
   localparam int unsigned ELB_REG_STAT_CTRL_CLEAR_ON_SNAP_W = 1;
   // STAT_SAT at 0x904
-  localparam int unsigned ELB_REG_STAT_SAT_IDX = 246;
+  localparam int unsigned ELB_REG_STAT_SAT_IDX = 255;
   localparam logic [11:0] ELB_REG_STAT_SAT_OFFSET = 12'h904;
   localparam int unsigned ELB_REG_STAT_SAT_PORT_BW_LSB = 0;
   localparam int unsigned ELB_REG_STAT_SAT_PORT_BW_W = 8;
@@ -968,89 +976,89 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_STAT_SAT_GRP_CAP_LSB = 28;
   localparam int unsigned ELB_REG_STAT_SAT_GRP_CAP_W = 1;
   // STAT_GRP_CAP at 0x908
-  localparam int unsigned ELB_REG_STAT_GRP_CAP_IDX = 247;
+  localparam int unsigned ELB_REG_STAT_GRP_CAP_IDX = 256;
   localparam logic [11:0] ELB_REG_STAT_GRP_CAP_OFFSET = 12'h908;
   localparam int unsigned ELB_REG_STAT_GRP_CAP_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_GRP_CAP_COUNT_W = 32;
   // STAT_LAT_EDGE[7] at 0x910
-  localparam int unsigned ELB_REG_STAT_LAT_EDGE_IDX = 248;
+  localparam int unsigned ELB_REG_STAT_LAT_EDGE_IDX = 257;
   localparam logic [11:0] ELB_REG_STAT_LAT_EDGE_OFFSET = 12'h910;
   localparam int unsigned ELB_REG_STAT_LAT_EDGE_N0 = 7;
   localparam int unsigned ELB_REG_STAT_LAT_EDGE_STRIDE0 = 4;
   localparam int unsigned ELB_REG_STAT_LAT_EDGE_EDGE_LSB = 0;
   localparam int unsigned ELB_REG_STAT_LAT_EDGE_EDGE_W = 16;
   // STAT_RANK_HIT[2] at 0x940
-  localparam int unsigned ELB_REG_STAT_RANK_HIT_IDX = 255;
+  localparam int unsigned ELB_REG_STAT_RANK_HIT_IDX = 264;
   localparam logic [11:0] ELB_REG_STAT_RANK_HIT_OFFSET = 12'h940;
   localparam int unsigned ELB_REG_STAT_RANK_HIT_N0 = 2;
   localparam int unsigned ELB_REG_STAT_RANK_HIT_STRIDE0 = 16;
   localparam int unsigned ELB_REG_STAT_RANK_HIT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_RANK_HIT_COUNT_W = 32;
   // STAT_RANK_MISS[2] at 0x944
-  localparam int unsigned ELB_REG_STAT_RANK_MISS_IDX = 257;
+  localparam int unsigned ELB_REG_STAT_RANK_MISS_IDX = 266;
   localparam logic [11:0] ELB_REG_STAT_RANK_MISS_OFFSET = 12'h944;
   localparam int unsigned ELB_REG_STAT_RANK_MISS_N0 = 2;
   localparam int unsigned ELB_REG_STAT_RANK_MISS_STRIDE0 = 16;
   localparam int unsigned ELB_REG_STAT_RANK_MISS_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_RANK_MISS_COUNT_W = 32;
   // STAT_RANK_CONFLICT[2] at 0x948
-  localparam int unsigned ELB_REG_STAT_RANK_CONFLICT_IDX = 259;
+  localparam int unsigned ELB_REG_STAT_RANK_CONFLICT_IDX = 268;
   localparam logic [11:0] ELB_REG_STAT_RANK_CONFLICT_OFFSET = 12'h948;
   localparam int unsigned ELB_REG_STAT_RANK_CONFLICT_N0 = 2;
   localparam int unsigned ELB_REG_STAT_RANK_CONFLICT_STRIDE0 = 16;
   localparam int unsigned ELB_REG_STAT_RANK_CONFLICT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_RANK_CONFLICT_COUNT_W = 32;
   // STAT_RD_GRAN[8] at 0xa00
-  localparam int unsigned ELB_REG_STAT_RD_GRAN_IDX = 261;
+  localparam int unsigned ELB_REG_STAT_RD_GRAN_IDX = 270;
   localparam logic [11:0] ELB_REG_STAT_RD_GRAN_OFFSET = 12'hA00;
   localparam int unsigned ELB_REG_STAT_RD_GRAN_N0 = 8;
   localparam int unsigned ELB_REG_STAT_RD_GRAN_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_RD_GRAN_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_RD_GRAN_COUNT_W = 32;
   // STAT_RD_BYTES[8] at 0xa04
-  localparam int unsigned ELB_REG_STAT_RD_BYTES_IDX = 269;
+  localparam int unsigned ELB_REG_STAT_RD_BYTES_IDX = 278;
   localparam logic [11:0] ELB_REG_STAT_RD_BYTES_OFFSET = 12'hA04;
   localparam int unsigned ELB_REG_STAT_RD_BYTES_N0 = 8;
   localparam int unsigned ELB_REG_STAT_RD_BYTES_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_RD_BYTES_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_RD_BYTES_COUNT_W = 32;
   // STAT_WR_GRAN[8] at 0xa08
-  localparam int unsigned ELB_REG_STAT_WR_GRAN_IDX = 277;
+  localparam int unsigned ELB_REG_STAT_WR_GRAN_IDX = 286;
   localparam logic [11:0] ELB_REG_STAT_WR_GRAN_OFFSET = 12'hA08;
   localparam int unsigned ELB_REG_STAT_WR_GRAN_N0 = 8;
   localparam int unsigned ELB_REG_STAT_WR_GRAN_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_WR_GRAN_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_WR_GRAN_COUNT_W = 32;
   // STAT_WR_BYTES[8] at 0xa0c
-  localparam int unsigned ELB_REG_STAT_WR_BYTES_IDX = 285;
+  localparam int unsigned ELB_REG_STAT_WR_BYTES_IDX = 294;
   localparam logic [11:0] ELB_REG_STAT_WR_BYTES_OFFSET = 12'hA0C;
   localparam int unsigned ELB_REG_STAT_WR_BYTES_N0 = 8;
   localparam int unsigned ELB_REG_STAT_WR_BYTES_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_WR_BYTES_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_WR_BYTES_COUNT_W = 32;
   // STAT_ROW_HIT[8] at 0xa10
-  localparam int unsigned ELB_REG_STAT_ROW_HIT_IDX = 293;
+  localparam int unsigned ELB_REG_STAT_ROW_HIT_IDX = 302;
   localparam logic [11:0] ELB_REG_STAT_ROW_HIT_OFFSET = 12'hA10;
   localparam int unsigned ELB_REG_STAT_ROW_HIT_N0 = 8;
   localparam int unsigned ELB_REG_STAT_ROW_HIT_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_ROW_HIT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_ROW_HIT_COUNT_W = 32;
   // STAT_ROW_MISS[8] at 0xa14
-  localparam int unsigned ELB_REG_STAT_ROW_MISS_IDX = 301;
+  localparam int unsigned ELB_REG_STAT_ROW_MISS_IDX = 310;
   localparam logic [11:0] ELB_REG_STAT_ROW_MISS_OFFSET = 12'hA14;
   localparam int unsigned ELB_REG_STAT_ROW_MISS_N0 = 8;
   localparam int unsigned ELB_REG_STAT_ROW_MISS_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_ROW_MISS_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_ROW_MISS_COUNT_W = 32;
   // STAT_ROW_CONFLICT[8] at 0xa18
-  localparam int unsigned ELB_REG_STAT_ROW_CONFLICT_IDX = 309;
+  localparam int unsigned ELB_REG_STAT_ROW_CONFLICT_IDX = 318;
   localparam logic [11:0] ELB_REG_STAT_ROW_CONFLICT_OFFSET = 12'hA18;
   localparam int unsigned ELB_REG_STAT_ROW_CONFLICT_N0 = 8;
   localparam int unsigned ELB_REG_STAT_ROW_CONFLICT_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_ROW_CONFLICT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_ROW_CONFLICT_COUNT_W = 32;
   // STAT_LAT_BIN[8][8] at 0xa20
-  localparam int unsigned ELB_REG_STAT_LAT_BIN_IDX = 317;
+  localparam int unsigned ELB_REG_STAT_LAT_BIN_IDX = 326;
   localparam logic [11:0] ELB_REG_STAT_LAT_BIN_OFFSET = 12'hA20;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_N0 = 8;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_STRIDE0 = 64;
@@ -1058,76 +1066,78 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_STRIDE1 = 4;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_COUNT_W = 32;
-  // TRAIN_EYE[9] at 0xd00
-  localparam int unsigned ELB_REG_TRAIN_EYE_IDX = 381;
+  // TRAIN_EYE[9][2] at 0xd00
+  localparam int unsigned ELB_REG_TRAIN_EYE_IDX = 390;
   localparam logic [11:0] ELB_REG_TRAIN_EYE_OFFSET = 12'hD00;
   localparam int unsigned ELB_REG_TRAIN_EYE_N0 = 9;
   localparam int unsigned ELB_REG_TRAIN_EYE_STRIDE0 = 4;
+  localparam int unsigned ELB_REG_TRAIN_EYE_N1 = 2;
+  localparam int unsigned ELB_REG_TRAIN_EYE_STRIDE1 = 128;
   localparam int unsigned ELB_REG_TRAIN_EYE_FIRST_LSB = 0;
   localparam int unsigned ELB_REG_TRAIN_EYE_FIRST_W = 7;
   localparam int unsigned ELB_REG_TRAIN_EYE_LAST_LSB = 8;
   localparam int unsigned ELB_REG_TRAIN_EYE_LAST_W = 7;
   // TRAIN_CYCLES at 0xd40
-  localparam int unsigned ELB_REG_TRAIN_CYCLES_IDX = 390;
+  localparam int unsigned ELB_REG_TRAIN_CYCLES_IDX = 408;
   localparam logic [11:0] ELB_REG_TRAIN_CYCLES_OFFSET = 12'hD40;
   localparam int unsigned ELB_REG_TRAIN_CYCLES_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_TRAIN_CYCLES_VALUE_W = 24;
   // RMW_CTRL at 0xc00
-  localparam int unsigned ELB_REG_RMW_CTRL_IDX = 391;
+  localparam int unsigned ELB_REG_RMW_CTRL_IDX = 409;
   localparam logic [11:0] ELB_REG_RMW_CTRL_OFFSET = 12'hC00;
   localparam int unsigned ELB_REG_RMW_CTRL_WB_EN_LSB = 0;
   localparam int unsigned ELB_REG_RMW_CTRL_WB_EN_W = 1;
   localparam int unsigned ELB_REG_RMW_CTRL_WB_QUOTA_LSB = 8;
   localparam int unsigned ELB_REG_RMW_CTRL_WB_QUOTA_W = 6;
   // RMW_STATUS at 0xc04
-  localparam int unsigned ELB_REG_RMW_STATUS_IDX = 392;
+  localparam int unsigned ELB_REG_RMW_STATUS_IDX = 410;
   localparam logic [11:0] ELB_REG_RMW_STATUS_OFFSET = 12'hC04;
   localparam int unsigned ELB_REG_RMW_STATUS_WAIT_LSB = 0;
   localparam int unsigned ELB_REG_RMW_STATUS_WAIT_W = 7;
   localparam int unsigned ELB_REG_RMW_STATUS_WB_PEND_LSB = 8;
   localparam int unsigned ELB_REG_RMW_STATUS_WB_PEND_W = 1;
   // RMW_CNT at 0xc08
-  localparam int unsigned ELB_REG_RMW_CNT_IDX = 393;
+  localparam int unsigned ELB_REG_RMW_CNT_IDX = 411;
   localparam logic [11:0] ELB_REG_RMW_CNT_OFFSET = 12'hC08;
   localparam int unsigned ELB_REG_RMW_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_RMW_CNT_COUNT_W = 32;
   // RMW_UE_CNT at 0xc0c
-  localparam int unsigned ELB_REG_RMW_UE_CNT_IDX = 394;
+  localparam int unsigned ELB_REG_RMW_UE_CNT_IDX = 412;
   localparam logic [11:0] ELB_REG_RMW_UE_CNT_OFFSET = 12'hC0C;
   localparam int unsigned ELB_REG_RMW_UE_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_RMW_UE_CNT_COUNT_W = 32;
   // WB_CNT at 0xc10
-  localparam int unsigned ELB_REG_WB_CNT_IDX = 395;
+  localparam int unsigned ELB_REG_WB_CNT_IDX = 413;
   localparam logic [11:0] ELB_REG_WB_CNT_OFFSET = 12'hC10;
   localparam int unsigned ELB_REG_WB_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_WB_CNT_COUNT_W = 32;
   // WB_DROP_CNT at 0xc14
-  localparam int unsigned ELB_REG_WB_DROP_CNT_IDX = 396;
+  localparam int unsigned ELB_REG_WB_DROP_CNT_IDX = 414;
   localparam logic [11:0] ELB_REG_WB_DROP_CNT_OFFSET = 12'hC14;
   localparam int unsigned ELB_REG_WB_DROP_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_WB_DROP_CNT_COUNT_W = 32;
   // SCRUB_INTERVAL at 0xc40
-  localparam int unsigned ELB_REG_SCRUB_INTERVAL_IDX = 397;
+  localparam int unsigned ELB_REG_SCRUB_INTERVAL_IDX = 415;
   localparam logic [11:0] ELB_REG_SCRUB_INTERVAL_OFFSET = 12'hC40;
   localparam int unsigned ELB_REG_SCRUB_INTERVAL_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_INTERVAL_VALUE_W = 24;
   // SCRUB_START at 0xc44
-  localparam int unsigned ELB_REG_SCRUB_START_IDX = 398;
+  localparam int unsigned ELB_REG_SCRUB_START_IDX = 416;
   localparam logic [11:0] ELB_REG_SCRUB_START_OFFSET = 12'hC44;
   localparam int unsigned ELB_REG_SCRUB_START_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_START_ADDR_W = 32;
   // SCRUB_END at 0xc48
-  localparam int unsigned ELB_REG_SCRUB_END_IDX = 399;
+  localparam int unsigned ELB_REG_SCRUB_END_IDX = 417;
   localparam logic [11:0] ELB_REG_SCRUB_END_OFFSET = 12'hC48;
   localparam int unsigned ELB_REG_SCRUB_END_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_END_ADDR_W = 32;
   // SCRUB_CTRL at 0xc4c
-  localparam int unsigned ELB_REG_SCRUB_CTRL_IDX = 400;
+  localparam int unsigned ELB_REG_SCRUB_CTRL_IDX = 418;
   localparam logic [11:0] ELB_REG_SCRUB_CTRL_OFFSET = 12'hC4C;
   localparam int unsigned ELB_REG_SCRUB_CTRL_CLEAR_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_CTRL_CLEAR_W = 1;
   // SCRUB_STATUS at 0xc50
-  localparam int unsigned ELB_REG_SCRUB_STATUS_IDX = 401;
+  localparam int unsigned ELB_REG_SCRUB_STATUS_IDX = 419;
   localparam logic [11:0] ELB_REG_SCRUB_STATUS_OFFSET = 12'hC50;
   localparam int unsigned ELB_REG_SCRUB_STATUS_ACTIVE_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_STATUS_ACTIVE_W = 1;
@@ -1136,37 +1146,37 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_SCRUB_STATUS_IN_FLIGHT_LSB = 4;
   localparam int unsigned ELB_REG_SCRUB_STATUS_IN_FLIGHT_W = 2;
   // SCRUB_ADDR at 0xc54
-  localparam int unsigned ELB_REG_SCRUB_ADDR_IDX = 402;
+  localparam int unsigned ELB_REG_SCRUB_ADDR_IDX = 420;
   localparam logic [11:0] ELB_REG_SCRUB_ADDR_OFFSET = 12'hC54;
   localparam int unsigned ELB_REG_SCRUB_ADDR_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_ADDR_ADDR_W = 32;
   // SCRUB_PASSES at 0xc58
-  localparam int unsigned ELB_REG_SCRUB_PASSES_IDX = 403;
+  localparam int unsigned ELB_REG_SCRUB_PASSES_IDX = 421;
   localparam logic [11:0] ELB_REG_SCRUB_PASSES_OFFSET = 12'hC58;
   localparam int unsigned ELB_REG_SCRUB_PASSES_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_PASSES_COUNT_W = 32;
   // SCRUB_GRANULES at 0xc5c
-  localparam int unsigned ELB_REG_SCRUB_GRANULES_IDX = 404;
+  localparam int unsigned ELB_REG_SCRUB_GRANULES_IDX = 422;
   localparam logic [11:0] ELB_REG_SCRUB_GRANULES_OFFSET = 12'hC5C;
   localparam int unsigned ELB_REG_SCRUB_GRANULES_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_GRANULES_COUNT_W = 32;
   // SCRUB_CE at 0xc60
-  localparam int unsigned ELB_REG_SCRUB_CE_IDX = 405;
+  localparam int unsigned ELB_REG_SCRUB_CE_IDX = 423;
   localparam logic [11:0] ELB_REG_SCRUB_CE_OFFSET = 12'hC60;
   localparam int unsigned ELB_REG_SCRUB_CE_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_CE_COUNT_W = 32;
   // SCRUB_UE at 0xc64
-  localparam int unsigned ELB_REG_SCRUB_UE_IDX = 406;
+  localparam int unsigned ELB_REG_SCRUB_UE_IDX = 424;
   localparam logic [11:0] ELB_REG_SCRUB_UE_OFFSET = 12'hC64;
   localparam int unsigned ELB_REG_SCRUB_UE_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_UE_COUNT_W = 32;
   // SCRUB_AGE_LIMIT at 0xc68
-  localparam int unsigned ELB_REG_SCRUB_AGE_LIMIT_IDX = 407;
+  localparam int unsigned ELB_REG_SCRUB_AGE_LIMIT_IDX = 425;
   localparam logic [11:0] ELB_REG_SCRUB_AGE_LIMIT_OFFSET = 12'hC68;
   localparam int unsigned ELB_REG_SCRUB_AGE_LIMIT_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_AGE_LIMIT_VALUE_W = 24;
   // ECC_IRQ_STATUS at 0xc80
-  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_IDX = 408;
+  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_IDX = 426;
   localparam logic [11:0] ELB_REG_ECC_IRQ_STATUS_OFFSET = 12'hC80;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_CE_LSB = 0;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_CE_W = 1;
@@ -1179,7 +1189,7 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_SCRUB_PASS_LSB = 4;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_SCRUB_PASS_W = 1;
   // ECC_IRQ_ENABLE at 0xc84
-  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_IDX = 409;
+  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_IDX = 427;
   localparam logic [11:0] ELB_REG_ECC_IRQ_ENABLE_OFFSET = 12'hC84;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_CE_LSB = 0;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_CE_W = 1;
@@ -1192,19 +1202,19 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_SCRUB_PASS_LSB = 4;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_SCRUB_PASS_W = 1;
   // ECC_LOG_CTRL at 0xc88
-  localparam int unsigned ELB_REG_ECC_LOG_CTRL_IDX = 410;
+  localparam int unsigned ELB_REG_ECC_LOG_CTRL_IDX = 428;
   localparam logic [11:0] ELB_REG_ECC_LOG_CTRL_OFFSET = 12'hC88;
   localparam int unsigned ELB_REG_ECC_LOG_CTRL_CLEAR_LSB = 0;
   localparam int unsigned ELB_REG_ECC_LOG_CTRL_CLEAR_W = 1;
   // ECC_CNT[4] at 0xc90
-  localparam int unsigned ELB_REG_ECC_CNT_IDX = 411;
+  localparam int unsigned ELB_REG_ECC_CNT_IDX = 429;
   localparam logic [11:0] ELB_REG_ECC_CNT_OFFSET = 12'hC90;
   localparam int unsigned ELB_REG_ECC_CNT_N0 = 4;
   localparam int unsigned ELB_REG_ECC_CNT_STRIDE0 = 4;
   localparam int unsigned ELB_REG_ECC_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_ECC_CNT_COUNT_W = 32;
   // ECC_LAST_STATUS at 0xca0
-  localparam int unsigned ELB_REG_ECC_LAST_STATUS_IDX = 415;
+  localparam int unsigned ELB_REG_ECC_LAST_STATUS_IDX = 433;
   localparam logic [11:0] ELB_REG_ECC_LAST_STATUS_OFFSET = 12'hCA0;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_VALID_LSB = 0;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_VALID_W = 1;
@@ -1215,26 +1225,26 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_SYNDROME_LSB = 16;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_SYNDROME_W = 8;
   // ECC_LAST_ADDR at 0xca4
-  localparam int unsigned ELB_REG_ECC_LAST_ADDR_IDX = 416;
+  localparam int unsigned ELB_REG_ECC_LAST_ADDR_IDX = 434;
   localparam logic [11:0] ELB_REG_ECC_LAST_ADDR_OFFSET = 12'hCA4;
   localparam int unsigned ELB_REG_ECC_LAST_ADDR_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_ECC_LAST_ADDR_ADDR_W = 32;
   // FW_BASE[16] at 0xe00
-  localparam int unsigned ELB_REG_FW_BASE_IDX = 417;
+  localparam int unsigned ELB_REG_FW_BASE_IDX = 435;
   localparam logic [11:0] ELB_REG_FW_BASE_OFFSET = 12'hE00;
   localparam int unsigned ELB_REG_FW_BASE_N0 = 16;
   localparam int unsigned ELB_REG_FW_BASE_STRIDE0 = 16;
   localparam int unsigned ELB_REG_FW_BASE_PAGE_LSB = 0;
   localparam int unsigned ELB_REG_FW_BASE_PAGE_W = 28;
   // FW_LIMIT[16] at 0xe04
-  localparam int unsigned ELB_REG_FW_LIMIT_IDX = 433;
+  localparam int unsigned ELB_REG_FW_LIMIT_IDX = 451;
   localparam logic [11:0] ELB_REG_FW_LIMIT_OFFSET = 12'hE04;
   localparam int unsigned ELB_REG_FW_LIMIT_N0 = 16;
   localparam int unsigned ELB_REG_FW_LIMIT_STRIDE0 = 16;
   localparam int unsigned ELB_REG_FW_LIMIT_PAGE_LSB = 0;
   localparam int unsigned ELB_REG_FW_LIMIT_PAGE_W = 28;
   // FW_ATTR[16] at 0xe08
-  localparam int unsigned ELB_REG_FW_ATTR_IDX = 449;
+  localparam int unsigned ELB_REG_FW_ATTR_IDX = 467;
   localparam logic [11:0] ELB_REG_FW_ATTR_OFFSET = 12'hE08;
   localparam int unsigned ELB_REG_FW_ATTR_N0 = 16;
   localparam int unsigned ELB_REG_FW_ATTR_STRIDE0 = 16;
@@ -1249,7 +1259,7 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_FW_ATTR_WR_LSB = 24;
   localparam int unsigned ELB_REG_FW_ATTR_WR_W = 8;
   // FW_CTRL at 0xf00
-  localparam int unsigned ELB_REG_FW_CTRL_IDX = 465;
+  localparam int unsigned ELB_REG_FW_CTRL_IDX = 483;
   localparam logic [11:0] ELB_REG_FW_CTRL_OFFSET = 12'hF00;
   localparam int unsigned ELB_REG_FW_CTRL_LOCK_LSB = 0;
   localparam int unsigned ELB_REG_FW_CTRL_LOCK_W = 1;
@@ -1258,32 +1268,32 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_FW_CTRL_REGIONS_LSB = 16;
   localparam int unsigned ELB_REG_FW_CTRL_REGIONS_W = 5;
   // FW_LOG_STATUS at 0xf04
-  localparam int unsigned ELB_REG_FW_LOG_STATUS_IDX = 466;
+  localparam int unsigned ELB_REG_FW_LOG_STATUS_IDX = 484;
   localparam logic [11:0] ELB_REG_FW_LOG_STATUS_OFFSET = 12'hF04;
   localparam int unsigned ELB_REG_FW_LOG_STATUS_VALID_LSB = 0;
   localparam int unsigned ELB_REG_FW_LOG_STATUS_VALID_W = 1;
   // FW_CNT at 0xf08
-  localparam int unsigned ELB_REG_FW_CNT_IDX = 467;
+  localparam int unsigned ELB_REG_FW_CNT_IDX = 485;
   localparam logic [11:0] ELB_REG_FW_CNT_OFFSET = 12'hF08;
   localparam int unsigned ELB_REG_FW_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_FW_CNT_COUNT_W = 32;
   // FW_LOCK_CNT at 0xf0c
-  localparam int unsigned ELB_REG_FW_LOCK_CNT_IDX = 468;
+  localparam int unsigned ELB_REG_FW_LOCK_CNT_IDX = 486;
   localparam logic [11:0] ELB_REG_FW_LOCK_CNT_OFFSET = 12'hF0C;
   localparam int unsigned ELB_REG_FW_LOCK_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_FW_LOCK_CNT_COUNT_W = 32;
   // FW_FIRST_ADDR_LO at 0xf10
-  localparam int unsigned ELB_REG_FW_FIRST_ADDR_LO_IDX = 469;
+  localparam int unsigned ELB_REG_FW_FIRST_ADDR_LO_IDX = 487;
   localparam logic [11:0] ELB_REG_FW_FIRST_ADDR_LO_OFFSET = 12'hF10;
   localparam int unsigned ELB_REG_FW_FIRST_ADDR_LO_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_FW_FIRST_ADDR_LO_ADDR_W = 32;
   // FW_FIRST_ADDR_HI at 0xf14
-  localparam int unsigned ELB_REG_FW_FIRST_ADDR_HI_IDX = 470;
+  localparam int unsigned ELB_REG_FW_FIRST_ADDR_HI_IDX = 488;
   localparam logic [11:0] ELB_REG_FW_FIRST_ADDR_HI_OFFSET = 12'hF14;
   localparam int unsigned ELB_REG_FW_FIRST_ADDR_HI_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_FW_FIRST_ADDR_HI_ADDR_W = 8;
   // FW_FIRST_INFO at 0xf18
-  localparam int unsigned ELB_REG_FW_FIRST_INFO_IDX = 471;
+  localparam int unsigned ELB_REG_FW_FIRST_INFO_IDX = 489;
   localparam logic [11:0] ELB_REG_FW_FIRST_INFO_OFFSET = 12'hF18;
   localparam int unsigned ELB_REG_FW_FIRST_INFO_PORT_LSB = 0;
   localparam int unsigned ELB_REG_FW_FIRST_INFO_PORT_W = 3;
@@ -1296,17 +1306,17 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_FW_FIRST_INFO_ID_LSB = 16;
   localparam int unsigned ELB_REG_FW_FIRST_INFO_ID_W = 16;
   // FW_LAST_ADDR_LO at 0xf20
-  localparam int unsigned ELB_REG_FW_LAST_ADDR_LO_IDX = 472;
+  localparam int unsigned ELB_REG_FW_LAST_ADDR_LO_IDX = 490;
   localparam logic [11:0] ELB_REG_FW_LAST_ADDR_LO_OFFSET = 12'hF20;
   localparam int unsigned ELB_REG_FW_LAST_ADDR_LO_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_FW_LAST_ADDR_LO_ADDR_W = 32;
   // FW_LAST_ADDR_HI at 0xf24
-  localparam int unsigned ELB_REG_FW_LAST_ADDR_HI_IDX = 473;
+  localparam int unsigned ELB_REG_FW_LAST_ADDR_HI_IDX = 491;
   localparam logic [11:0] ELB_REG_FW_LAST_ADDR_HI_OFFSET = 12'hF24;
   localparam int unsigned ELB_REG_FW_LAST_ADDR_HI_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_FW_LAST_ADDR_HI_ADDR_W = 8;
   // FW_LAST_INFO at 0xf28
-  localparam int unsigned ELB_REG_FW_LAST_INFO_IDX = 474;
+  localparam int unsigned ELB_REG_FW_LAST_INFO_IDX = 492;
   localparam logic [11:0] ELB_REG_FW_LAST_INFO_OFFSET = 12'hF28;
   localparam int unsigned ELB_REG_FW_LAST_INFO_PORT_LSB = 0;
   localparam int unsigned ELB_REG_FW_LAST_INFO_PORT_W = 3;
@@ -1425,377 +1435,395 @@ package elb_reg_pkg;
       12'h290,  // 101 INIT_TIMEOUT
       12'h2C0,  // 102 TRAIN_CTRL
       12'h2C4,  // 103 TRAIN_STATUS
-      12'h2D0,  // 104 TRAIN_TAP[0]
-      12'h2D4,  // 105 TRAIN_TAP[1]
-      12'h2D8,  // 106 TRAIN_TAP[2]
-      12'h2DC,  // 107 TRAIN_TAP[3]
-      12'h2E0,  // 108 TRAIN_TAP[4]
-      12'h2E4,  // 109 TRAIN_TAP[5]
-      12'h2E8,  // 110 TRAIN_TAP[6]
-      12'h2EC,  // 111 TRAIN_TAP[7]
-      12'h2F0,  // 112 TRAIN_TAP[8]
-      12'h300,  // 113 MAP_RANK
-      12'h304,  // 114 MAP_BANK
-      12'h308,  // 115 MAP_XOR
-      12'h30C,  // 116 MAP_CAPACITY
-      12'h310,  // 117 MAP_ROW[0]
-      12'h314,  // 118 MAP_ROW[1]
-      12'h318,  // 119 MAP_ROW[2]
-      12'h31C,  // 120 MAP_ROW[3]
-      12'h320,  // 121 MAP_ROW[4]
-      12'h324,  // 122 MAP_ROW[5]
-      12'h330,  // 123 MAP_COL[0]
-      12'h334,  // 124 MAP_COL[1]
-      12'h400,  // 125 PORT_CFG[0]
-      12'h404,  // 126 PORT_CFG[1]
-      12'h408,  // 127 PORT_CFG[2]
-      12'h40C,  // 128 PORT_CFG[3]
-      12'h410,  // 129 PORT_CFG[4]
-      12'h414,  // 130 PORT_CFG[5]
-      12'h418,  // 131 PORT_CFG[6]
-      12'h41C,  // 132 PORT_CFG[7]
-      12'h420,  // 133 PORT_EN
-      12'h424,  // 134 QOS_CLASS
-      12'h428,  // 135 RD_HP_RESERVE
-      12'h42C,  // 136 RD_TIMEOUT
-      12'h430,  // 137 WR_TIMEOUT
-      12'h434,  // 138 EXCL_CTRL
-      12'h500,  // 139 SCHED_CTRL
-      12'h504,  // 140 SCHED_GROUP
-      12'h508,  // 141 SCHED_WM
-      12'h50C,  // 142 SCHED_PROMOTE
-      12'h600,  // 143 REF_CTRL
-      12'h604,  // 144 ZQCS_INTERVAL
-      12'h608,  // 145 CTRLUPD_INTERVAL
-      12'h60C,  // 146 PD_IDLE
-      12'h610,  // 147 SR_IDLE
-      12'h614,  // 148 QUIESCE_CTRL
-      12'h510,  // 149 SCHED_DRAIN
-      12'h514,  // 150 SCHED_STATUS
-      12'h618,  // 151 REF_PULLIN_IDLE
-      12'h61C,  // 152 CTRLUPD_TIME
-      12'h620,  // 153 PHYUPD_RESP
-      12'h624,  // 154 PHYUPD_MAX[0]
-      12'h628,  // 155 PHYUPD_MAX[1]
-      12'h62C,  // 156 PHYUPD_MAX[2]
-      12'h630,  // 157 PHYUPD_MAX[3]
-      12'h640,  // 158 REF_CNT[0]
-      12'h644,  // 159 REF_CNT[1]
-      12'h648,  // 160 REF_POSTPONE_CNT[0]
-      12'h64C,  // 161 REF_POSTPONE_CNT[1]
-      12'h650,  // 162 REF_PULLIN_CNT[0]
-      12'h654,  // 163 REF_PULLIN_CNT[1]
-      12'h658,  // 164 REF_STATUS
-      12'h65C,  // 165 UPD_CNT
-      12'h680,  // 166 PWR_LP
-      12'h684,  // 167 PWR_TIMING
-      12'h688,  // 168 PWR_STATUS
-      12'h690,  // 169 PWR_PD_CYC[0]
-      12'h694,  // 170 PWR_PD_CYC[1]
-      12'h698,  // 171 PWR_SR_CYC[0]
-      12'h69C,  // 172 PWR_SR_CYC[1]
-      12'h6A0,  // 173 PWR_PD_CNT[0]
-      12'h6A4,  // 174 PWR_PD_CNT[1]
-      12'h6A8,  // 175 PWR_SR_CNT[0]
-      12'h6AC,  // 176 PWR_SR_CNT[1]
-      12'h440,  // 177 QOS_REG_WINDOW
-      12'h444,  // 178 QOS_INTF_CTRL
-      12'h448,  // 179 QOS_INTF_WINDOW
-      12'h44C,  // 180 QOS_INTF_THRESHOLD
-      12'h460,  // 181 QOS_REG_RD[0]
-      12'h464,  // 182 QOS_REG_RD[1]
-      12'h468,  // 183 QOS_REG_RD[2]
-      12'h46C,  // 184 QOS_REG_RD[3]
-      12'h470,  // 185 QOS_REG_RD[4]
-      12'h474,  // 186 QOS_REG_RD[5]
-      12'h478,  // 187 QOS_REG_RD[6]
-      12'h47C,  // 188 QOS_REG_RD[7]
-      12'h480,  // 189 QOS_REG_WR[0]
-      12'h484,  // 190 QOS_REG_WR[1]
-      12'h488,  // 191 QOS_REG_WR[2]
-      12'h48C,  // 192 QOS_REG_WR[3]
-      12'h490,  // 193 QOS_REG_WR[4]
-      12'h494,  // 194 QOS_REG_WR[5]
-      12'h498,  // 195 QOS_REG_WR[6]
-      12'h49C,  // 196 QOS_REG_WR[7]
-      12'h4A0,  // 197 QOS_REG_RD_CNT[0]
-      12'h4A4,  // 198 QOS_REG_RD_CNT[1]
-      12'h4A8,  // 199 QOS_REG_RD_CNT[2]
-      12'h4AC,  // 200 QOS_REG_RD_CNT[3]
-      12'h4B0,  // 201 QOS_REG_RD_CNT[4]
-      12'h4B4,  // 202 QOS_REG_RD_CNT[5]
-      12'h4B8,  // 203 QOS_REG_RD_CNT[6]
-      12'h4BC,  // 204 QOS_REG_RD_CNT[7]
-      12'h4C0,  // 205 QOS_REG_WR_CNT[0]
-      12'h4C4,  // 206 QOS_REG_WR_CNT[1]
-      12'h4C8,  // 207 QOS_REG_WR_CNT[2]
-      12'h4CC,  // 208 QOS_REG_WR_CNT[3]
-      12'h4D0,  // 209 QOS_REG_WR_CNT[4]
-      12'h4D4,  // 210 QOS_REG_WR_CNT[5]
-      12'h4D8,  // 211 QOS_REG_WR_CNT[6]
-      12'h4DC,  // 212 QOS_REG_WR_CNT[7]
-      12'h700,  // 213 QOS_INTF_STATUS
-      12'h720,  // 214 QOS_INTF_CNT[0]
-      12'h724,  // 215 QOS_INTF_CNT[1]
-      12'h728,  // 216 QOS_INTF_CNT[2]
-      12'h72C,  // 217 QOS_INTF_CNT[3]
-      12'h730,  // 218 QOS_INTF_CNT[4]
-      12'h734,  // 219 QOS_INTF_CNT[5]
-      12'h738,  // 220 QOS_INTF_CNT[6]
-      12'h73C,  // 221 QOS_INTF_CNT[7]
-      12'h740,  // 222 QOS_INTF_GAP[0]
-      12'h744,  // 223 QOS_INTF_GAP[1]
-      12'h748,  // 224 QOS_INTF_GAP[2]
-      12'h74C,  // 225 QOS_INTF_GAP[3]
-      12'h750,  // 226 QOS_INTF_GAP[4]
-      12'h754,  // 227 QOS_INTF_GAP[5]
-      12'h758,  // 228 QOS_INTF_GAP[6]
-      12'h75C,  // 229 QOS_INTF_GAP[7]
-      12'h804,  // 230 REPLAY_CTRL
-      12'h808,  // 231 ALERT_WINDOW
-      12'h80C,  // 232 ALERT_TIMEOUT
-      12'h810,  // 233 REPLAY_STATUS
-      12'h814,  // 234 DFI_TMO_INIT
-      12'h820,  // 235 DFI_TMO_RD
-      12'h824,  // 236 WDOG_STATUS
-      12'h830,  // 237 INJ_CTRL
-      12'h834,  // 238 INJ_DATA_MASK
-      12'h838,  // 239 INJ_CHECK_MASK
-      12'h83C,  // 240 INJ_ADDR
-      12'h840,  // 241 INJ_STATUS
-      12'h850,  // 242 PARITY_STATUS
-      12'h860,  // 243 BIST_CTRL
-      12'h864,  // 244 BIST_STATUS
-      12'h900,  // 245 STAT_CTRL
-      12'h904,  // 246 STAT_SAT
-      12'h908,  // 247 STAT_GRP_CAP
-      12'h910,  // 248 STAT_LAT_EDGE[0]
-      12'h914,  // 249 STAT_LAT_EDGE[1]
-      12'h918,  // 250 STAT_LAT_EDGE[2]
-      12'h91C,  // 251 STAT_LAT_EDGE[3]
-      12'h920,  // 252 STAT_LAT_EDGE[4]
-      12'h924,  // 253 STAT_LAT_EDGE[5]
-      12'h928,  // 254 STAT_LAT_EDGE[6]
-      12'h940,  // 255 STAT_RANK_HIT[0]
-      12'h950,  // 256 STAT_RANK_HIT[1]
-      12'h944,  // 257 STAT_RANK_MISS[0]
-      12'h954,  // 258 STAT_RANK_MISS[1]
-      12'h948,  // 259 STAT_RANK_CONFLICT[0]
-      12'h958,  // 260 STAT_RANK_CONFLICT[1]
-      12'hA00,  // 261 STAT_RD_GRAN[0]
-      12'hA40,  // 262 STAT_RD_GRAN[1]
-      12'hA80,  // 263 STAT_RD_GRAN[2]
-      12'hAC0,  // 264 STAT_RD_GRAN[3]
-      12'hB00,  // 265 STAT_RD_GRAN[4]
-      12'hB40,  // 266 STAT_RD_GRAN[5]
-      12'hB80,  // 267 STAT_RD_GRAN[6]
-      12'hBC0,  // 268 STAT_RD_GRAN[7]
-      12'hA04,  // 269 STAT_RD_BYTES[0]
-      12'hA44,  // 270 STAT_RD_BYTES[1]
-      12'hA84,  // 271 STAT_RD_BYTES[2]
-      12'hAC4,  // 272 STAT_RD_BYTES[3]
-      12'hB04,  // 273 STAT_RD_BYTES[4]
-      12'hB44,  // 274 STAT_RD_BYTES[5]
-      12'hB84,  // 275 STAT_RD_BYTES[6]
-      12'hBC4,  // 276 STAT_RD_BYTES[7]
-      12'hA08,  // 277 STAT_WR_GRAN[0]
-      12'hA48,  // 278 STAT_WR_GRAN[1]
-      12'hA88,  // 279 STAT_WR_GRAN[2]
-      12'hAC8,  // 280 STAT_WR_GRAN[3]
-      12'hB08,  // 281 STAT_WR_GRAN[4]
-      12'hB48,  // 282 STAT_WR_GRAN[5]
-      12'hB88,  // 283 STAT_WR_GRAN[6]
-      12'hBC8,  // 284 STAT_WR_GRAN[7]
-      12'hA0C,  // 285 STAT_WR_BYTES[0]
-      12'hA4C,  // 286 STAT_WR_BYTES[1]
-      12'hA8C,  // 287 STAT_WR_BYTES[2]
-      12'hACC,  // 288 STAT_WR_BYTES[3]
-      12'hB0C,  // 289 STAT_WR_BYTES[4]
-      12'hB4C,  // 290 STAT_WR_BYTES[5]
-      12'hB8C,  // 291 STAT_WR_BYTES[6]
-      12'hBCC,  // 292 STAT_WR_BYTES[7]
-      12'hA10,  // 293 STAT_ROW_HIT[0]
-      12'hA50,  // 294 STAT_ROW_HIT[1]
-      12'hA90,  // 295 STAT_ROW_HIT[2]
-      12'hAD0,  // 296 STAT_ROW_HIT[3]
-      12'hB10,  // 297 STAT_ROW_HIT[4]
-      12'hB50,  // 298 STAT_ROW_HIT[5]
-      12'hB90,  // 299 STAT_ROW_HIT[6]
-      12'hBD0,  // 300 STAT_ROW_HIT[7]
-      12'hA14,  // 301 STAT_ROW_MISS[0]
-      12'hA54,  // 302 STAT_ROW_MISS[1]
-      12'hA94,  // 303 STAT_ROW_MISS[2]
-      12'hAD4,  // 304 STAT_ROW_MISS[3]
-      12'hB14,  // 305 STAT_ROW_MISS[4]
-      12'hB54,  // 306 STAT_ROW_MISS[5]
-      12'hB94,  // 307 STAT_ROW_MISS[6]
-      12'hBD4,  // 308 STAT_ROW_MISS[7]
-      12'hA18,  // 309 STAT_ROW_CONFLICT[0]
-      12'hA58,  // 310 STAT_ROW_CONFLICT[1]
-      12'hA98,  // 311 STAT_ROW_CONFLICT[2]
-      12'hAD8,  // 312 STAT_ROW_CONFLICT[3]
-      12'hB18,  // 313 STAT_ROW_CONFLICT[4]
-      12'hB58,  // 314 STAT_ROW_CONFLICT[5]
-      12'hB98,  // 315 STAT_ROW_CONFLICT[6]
-      12'hBD8,  // 316 STAT_ROW_CONFLICT[7]
-      12'hA20,  // 317 STAT_LAT_BIN[0][0]
-      12'hA24,  // 318 STAT_LAT_BIN[0][1]
-      12'hA28,  // 319 STAT_LAT_BIN[0][2]
-      12'hA2C,  // 320 STAT_LAT_BIN[0][3]
-      12'hA30,  // 321 STAT_LAT_BIN[0][4]
-      12'hA34,  // 322 STAT_LAT_BIN[0][5]
-      12'hA38,  // 323 STAT_LAT_BIN[0][6]
-      12'hA3C,  // 324 STAT_LAT_BIN[0][7]
-      12'hA60,  // 325 STAT_LAT_BIN[1][0]
-      12'hA64,  // 326 STAT_LAT_BIN[1][1]
-      12'hA68,  // 327 STAT_LAT_BIN[1][2]
-      12'hA6C,  // 328 STAT_LAT_BIN[1][3]
-      12'hA70,  // 329 STAT_LAT_BIN[1][4]
-      12'hA74,  // 330 STAT_LAT_BIN[1][5]
-      12'hA78,  // 331 STAT_LAT_BIN[1][6]
-      12'hA7C,  // 332 STAT_LAT_BIN[1][7]
-      12'hAA0,  // 333 STAT_LAT_BIN[2][0]
-      12'hAA4,  // 334 STAT_LAT_BIN[2][1]
-      12'hAA8,  // 335 STAT_LAT_BIN[2][2]
-      12'hAAC,  // 336 STAT_LAT_BIN[2][3]
-      12'hAB0,  // 337 STAT_LAT_BIN[2][4]
-      12'hAB4,  // 338 STAT_LAT_BIN[2][5]
-      12'hAB8,  // 339 STAT_LAT_BIN[2][6]
-      12'hABC,  // 340 STAT_LAT_BIN[2][7]
-      12'hAE0,  // 341 STAT_LAT_BIN[3][0]
-      12'hAE4,  // 342 STAT_LAT_BIN[3][1]
-      12'hAE8,  // 343 STAT_LAT_BIN[3][2]
-      12'hAEC,  // 344 STAT_LAT_BIN[3][3]
-      12'hAF0,  // 345 STAT_LAT_BIN[3][4]
-      12'hAF4,  // 346 STAT_LAT_BIN[3][5]
-      12'hAF8,  // 347 STAT_LAT_BIN[3][6]
-      12'hAFC,  // 348 STAT_LAT_BIN[3][7]
-      12'hB20,  // 349 STAT_LAT_BIN[4][0]
-      12'hB24,  // 350 STAT_LAT_BIN[4][1]
-      12'hB28,  // 351 STAT_LAT_BIN[4][2]
-      12'hB2C,  // 352 STAT_LAT_BIN[4][3]
-      12'hB30,  // 353 STAT_LAT_BIN[4][4]
-      12'hB34,  // 354 STAT_LAT_BIN[4][5]
-      12'hB38,  // 355 STAT_LAT_BIN[4][6]
-      12'hB3C,  // 356 STAT_LAT_BIN[4][7]
-      12'hB60,  // 357 STAT_LAT_BIN[5][0]
-      12'hB64,  // 358 STAT_LAT_BIN[5][1]
-      12'hB68,  // 359 STAT_LAT_BIN[5][2]
-      12'hB6C,  // 360 STAT_LAT_BIN[5][3]
-      12'hB70,  // 361 STAT_LAT_BIN[5][4]
-      12'hB74,  // 362 STAT_LAT_BIN[5][5]
-      12'hB78,  // 363 STAT_LAT_BIN[5][6]
-      12'hB7C,  // 364 STAT_LAT_BIN[5][7]
-      12'hBA0,  // 365 STAT_LAT_BIN[6][0]
-      12'hBA4,  // 366 STAT_LAT_BIN[6][1]
-      12'hBA8,  // 367 STAT_LAT_BIN[6][2]
-      12'hBAC,  // 368 STAT_LAT_BIN[6][3]
-      12'hBB0,  // 369 STAT_LAT_BIN[6][4]
-      12'hBB4,  // 370 STAT_LAT_BIN[6][5]
-      12'hBB8,  // 371 STAT_LAT_BIN[6][6]
-      12'hBBC,  // 372 STAT_LAT_BIN[6][7]
-      12'hBE0,  // 373 STAT_LAT_BIN[7][0]
-      12'hBE4,  // 374 STAT_LAT_BIN[7][1]
-      12'hBE8,  // 375 STAT_LAT_BIN[7][2]
-      12'hBEC,  // 376 STAT_LAT_BIN[7][3]
-      12'hBF0,  // 377 STAT_LAT_BIN[7][4]
-      12'hBF4,  // 378 STAT_LAT_BIN[7][5]
-      12'hBF8,  // 379 STAT_LAT_BIN[7][6]
-      12'hBFC,  // 380 STAT_LAT_BIN[7][7]
-      12'hD00,  // 381 TRAIN_EYE[0]
-      12'hD04,  // 382 TRAIN_EYE[1]
-      12'hD08,  // 383 TRAIN_EYE[2]
-      12'hD0C,  // 384 TRAIN_EYE[3]
-      12'hD10,  // 385 TRAIN_EYE[4]
-      12'hD14,  // 386 TRAIN_EYE[5]
-      12'hD18,  // 387 TRAIN_EYE[6]
-      12'hD1C,  // 388 TRAIN_EYE[7]
-      12'hD20,  // 389 TRAIN_EYE[8]
-      12'hD40,  // 390 TRAIN_CYCLES
-      12'hC00,  // 391 RMW_CTRL
-      12'hC04,  // 392 RMW_STATUS
-      12'hC08,  // 393 RMW_CNT
-      12'hC0C,  // 394 RMW_UE_CNT
-      12'hC10,  // 395 WB_CNT
-      12'hC14,  // 396 WB_DROP_CNT
-      12'hC40,  // 397 SCRUB_INTERVAL
-      12'hC44,  // 398 SCRUB_START
-      12'hC48,  // 399 SCRUB_END
-      12'hC4C,  // 400 SCRUB_CTRL
-      12'hC50,  // 401 SCRUB_STATUS
-      12'hC54,  // 402 SCRUB_ADDR
-      12'hC58,  // 403 SCRUB_PASSES
-      12'hC5C,  // 404 SCRUB_GRANULES
-      12'hC60,  // 405 SCRUB_CE
-      12'hC64,  // 406 SCRUB_UE
-      12'hC68,  // 407 SCRUB_AGE_LIMIT
-      12'hC80,  // 408 ECC_IRQ_STATUS
-      12'hC84,  // 409 ECC_IRQ_ENABLE
-      12'hC88,  // 410 ECC_LOG_CTRL
-      12'hC90,  // 411 ECC_CNT[0]
-      12'hC94,  // 412 ECC_CNT[1]
-      12'hC98,  // 413 ECC_CNT[2]
-      12'hC9C,  // 414 ECC_CNT[3]
-      12'hCA0,  // 415 ECC_LAST_STATUS
-      12'hCA4,  // 416 ECC_LAST_ADDR
-      12'hE00,  // 417 FW_BASE[0]
-      12'hE10,  // 418 FW_BASE[1]
-      12'hE20,  // 419 FW_BASE[2]
-      12'hE30,  // 420 FW_BASE[3]
-      12'hE40,  // 421 FW_BASE[4]
-      12'hE50,  // 422 FW_BASE[5]
-      12'hE60,  // 423 FW_BASE[6]
-      12'hE70,  // 424 FW_BASE[7]
-      12'hE80,  // 425 FW_BASE[8]
-      12'hE90,  // 426 FW_BASE[9]
-      12'hEA0,  // 427 FW_BASE[10]
-      12'hEB0,  // 428 FW_BASE[11]
-      12'hEC0,  // 429 FW_BASE[12]
-      12'hED0,  // 430 FW_BASE[13]
-      12'hEE0,  // 431 FW_BASE[14]
-      12'hEF0,  // 432 FW_BASE[15]
-      12'hE04,  // 433 FW_LIMIT[0]
-      12'hE14,  // 434 FW_LIMIT[1]
-      12'hE24,  // 435 FW_LIMIT[2]
-      12'hE34,  // 436 FW_LIMIT[3]
-      12'hE44,  // 437 FW_LIMIT[4]
-      12'hE54,  // 438 FW_LIMIT[5]
-      12'hE64,  // 439 FW_LIMIT[6]
-      12'hE74,  // 440 FW_LIMIT[7]
-      12'hE84,  // 441 FW_LIMIT[8]
-      12'hE94,  // 442 FW_LIMIT[9]
-      12'hEA4,  // 443 FW_LIMIT[10]
-      12'hEB4,  // 444 FW_LIMIT[11]
-      12'hEC4,  // 445 FW_LIMIT[12]
-      12'hED4,  // 446 FW_LIMIT[13]
-      12'hEE4,  // 447 FW_LIMIT[14]
-      12'hEF4,  // 448 FW_LIMIT[15]
-      12'hE08,  // 449 FW_ATTR[0]
-      12'hE18,  // 450 FW_ATTR[1]
-      12'hE28,  // 451 FW_ATTR[2]
-      12'hE38,  // 452 FW_ATTR[3]
-      12'hE48,  // 453 FW_ATTR[4]
-      12'hE58,  // 454 FW_ATTR[5]
-      12'hE68,  // 455 FW_ATTR[6]
-      12'hE78,  // 456 FW_ATTR[7]
-      12'hE88,  // 457 FW_ATTR[8]
-      12'hE98,  // 458 FW_ATTR[9]
-      12'hEA8,  // 459 FW_ATTR[10]
-      12'hEB8,  // 460 FW_ATTR[11]
-      12'hEC8,  // 461 FW_ATTR[12]
-      12'hED8,  // 462 FW_ATTR[13]
-      12'hEE8,  // 463 FW_ATTR[14]
-      12'hEF8,  // 464 FW_ATTR[15]
-      12'hF00,  // 465 FW_CTRL
-      12'hF04,  // 466 FW_LOG_STATUS
-      12'hF08,  // 467 FW_CNT
-      12'hF0C,  // 468 FW_LOCK_CNT
-      12'hF10,  // 469 FW_FIRST_ADDR_LO
-      12'hF14,  // 470 FW_FIRST_ADDR_HI
-      12'hF18,  // 471 FW_FIRST_INFO
-      12'hF20,  // 472 FW_LAST_ADDR_LO
-      12'hF24,  // 473 FW_LAST_ADDR_HI
-      12'hF28   // 474 FW_LAST_INFO
+      12'h2D0,  // 104 TRAIN_TAP[0][0]
+      12'hDD0,  // 105 TRAIN_TAP[0][1]
+      12'h2D4,  // 106 TRAIN_TAP[1][0]
+      12'hDD4,  // 107 TRAIN_TAP[1][1]
+      12'h2D8,  // 108 TRAIN_TAP[2][0]
+      12'hDD8,  // 109 TRAIN_TAP[2][1]
+      12'h2DC,  // 110 TRAIN_TAP[3][0]
+      12'hDDC,  // 111 TRAIN_TAP[3][1]
+      12'h2E0,  // 112 TRAIN_TAP[4][0]
+      12'hDE0,  // 113 TRAIN_TAP[4][1]
+      12'h2E4,  // 114 TRAIN_TAP[5][0]
+      12'hDE4,  // 115 TRAIN_TAP[5][1]
+      12'h2E8,  // 116 TRAIN_TAP[6][0]
+      12'hDE8,  // 117 TRAIN_TAP[6][1]
+      12'h2EC,  // 118 TRAIN_TAP[7][0]
+      12'hDEC,  // 119 TRAIN_TAP[7][1]
+      12'h2F0,  // 120 TRAIN_TAP[8][0]
+      12'hDF0,  // 121 TRAIN_TAP[8][1]
+      12'h300,  // 122 MAP_RANK
+      12'h304,  // 123 MAP_BANK
+      12'h308,  // 124 MAP_XOR
+      12'h30C,  // 125 MAP_CAPACITY
+      12'h310,  // 126 MAP_ROW[0]
+      12'h314,  // 127 MAP_ROW[1]
+      12'h318,  // 128 MAP_ROW[2]
+      12'h31C,  // 129 MAP_ROW[3]
+      12'h320,  // 130 MAP_ROW[4]
+      12'h324,  // 131 MAP_ROW[5]
+      12'h330,  // 132 MAP_COL[0]
+      12'h334,  // 133 MAP_COL[1]
+      12'h400,  // 134 PORT_CFG[0]
+      12'h404,  // 135 PORT_CFG[1]
+      12'h408,  // 136 PORT_CFG[2]
+      12'h40C,  // 137 PORT_CFG[3]
+      12'h410,  // 138 PORT_CFG[4]
+      12'h414,  // 139 PORT_CFG[5]
+      12'h418,  // 140 PORT_CFG[6]
+      12'h41C,  // 141 PORT_CFG[7]
+      12'h420,  // 142 PORT_EN
+      12'h424,  // 143 QOS_CLASS
+      12'h428,  // 144 RD_HP_RESERVE
+      12'h42C,  // 145 RD_TIMEOUT
+      12'h430,  // 146 WR_TIMEOUT
+      12'h434,  // 147 EXCL_CTRL
+      12'h500,  // 148 SCHED_CTRL
+      12'h504,  // 149 SCHED_GROUP
+      12'h508,  // 150 SCHED_WM
+      12'h50C,  // 151 SCHED_PROMOTE
+      12'h600,  // 152 REF_CTRL
+      12'h604,  // 153 ZQCS_INTERVAL
+      12'h608,  // 154 CTRLUPD_INTERVAL
+      12'h60C,  // 155 PD_IDLE
+      12'h610,  // 156 SR_IDLE
+      12'h614,  // 157 QUIESCE_CTRL
+      12'h510,  // 158 SCHED_DRAIN
+      12'h514,  // 159 SCHED_STATUS
+      12'h618,  // 160 REF_PULLIN_IDLE
+      12'h61C,  // 161 CTRLUPD_TIME
+      12'h620,  // 162 PHYUPD_RESP
+      12'h624,  // 163 PHYUPD_MAX[0]
+      12'h628,  // 164 PHYUPD_MAX[1]
+      12'h62C,  // 165 PHYUPD_MAX[2]
+      12'h630,  // 166 PHYUPD_MAX[3]
+      12'h640,  // 167 REF_CNT[0]
+      12'h644,  // 168 REF_CNT[1]
+      12'h648,  // 169 REF_POSTPONE_CNT[0]
+      12'h64C,  // 170 REF_POSTPONE_CNT[1]
+      12'h650,  // 171 REF_PULLIN_CNT[0]
+      12'h654,  // 172 REF_PULLIN_CNT[1]
+      12'h658,  // 173 REF_STATUS
+      12'h65C,  // 174 UPD_CNT
+      12'h680,  // 175 PWR_LP
+      12'h684,  // 176 PWR_TIMING
+      12'h688,  // 177 PWR_STATUS
+      12'h690,  // 178 PWR_PD_CYC[0]
+      12'h694,  // 179 PWR_PD_CYC[1]
+      12'h698,  // 180 PWR_SR_CYC[0]
+      12'h69C,  // 181 PWR_SR_CYC[1]
+      12'h6A0,  // 182 PWR_PD_CNT[0]
+      12'h6A4,  // 183 PWR_PD_CNT[1]
+      12'h6A8,  // 184 PWR_SR_CNT[0]
+      12'h6AC,  // 185 PWR_SR_CNT[1]
+      12'h440,  // 186 QOS_REG_WINDOW
+      12'h444,  // 187 QOS_INTF_CTRL
+      12'h448,  // 188 QOS_INTF_WINDOW
+      12'h44C,  // 189 QOS_INTF_THRESHOLD
+      12'h460,  // 190 QOS_REG_RD[0]
+      12'h464,  // 191 QOS_REG_RD[1]
+      12'h468,  // 192 QOS_REG_RD[2]
+      12'h46C,  // 193 QOS_REG_RD[3]
+      12'h470,  // 194 QOS_REG_RD[4]
+      12'h474,  // 195 QOS_REG_RD[5]
+      12'h478,  // 196 QOS_REG_RD[6]
+      12'h47C,  // 197 QOS_REG_RD[7]
+      12'h480,  // 198 QOS_REG_WR[0]
+      12'h484,  // 199 QOS_REG_WR[1]
+      12'h488,  // 200 QOS_REG_WR[2]
+      12'h48C,  // 201 QOS_REG_WR[3]
+      12'h490,  // 202 QOS_REG_WR[4]
+      12'h494,  // 203 QOS_REG_WR[5]
+      12'h498,  // 204 QOS_REG_WR[6]
+      12'h49C,  // 205 QOS_REG_WR[7]
+      12'h4A0,  // 206 QOS_REG_RD_CNT[0]
+      12'h4A4,  // 207 QOS_REG_RD_CNT[1]
+      12'h4A8,  // 208 QOS_REG_RD_CNT[2]
+      12'h4AC,  // 209 QOS_REG_RD_CNT[3]
+      12'h4B0,  // 210 QOS_REG_RD_CNT[4]
+      12'h4B4,  // 211 QOS_REG_RD_CNT[5]
+      12'h4B8,  // 212 QOS_REG_RD_CNT[6]
+      12'h4BC,  // 213 QOS_REG_RD_CNT[7]
+      12'h4C0,  // 214 QOS_REG_WR_CNT[0]
+      12'h4C4,  // 215 QOS_REG_WR_CNT[1]
+      12'h4C8,  // 216 QOS_REG_WR_CNT[2]
+      12'h4CC,  // 217 QOS_REG_WR_CNT[3]
+      12'h4D0,  // 218 QOS_REG_WR_CNT[4]
+      12'h4D4,  // 219 QOS_REG_WR_CNT[5]
+      12'h4D8,  // 220 QOS_REG_WR_CNT[6]
+      12'h4DC,  // 221 QOS_REG_WR_CNT[7]
+      12'h700,  // 222 QOS_INTF_STATUS
+      12'h720,  // 223 QOS_INTF_CNT[0]
+      12'h724,  // 224 QOS_INTF_CNT[1]
+      12'h728,  // 225 QOS_INTF_CNT[2]
+      12'h72C,  // 226 QOS_INTF_CNT[3]
+      12'h730,  // 227 QOS_INTF_CNT[4]
+      12'h734,  // 228 QOS_INTF_CNT[5]
+      12'h738,  // 229 QOS_INTF_CNT[6]
+      12'h73C,  // 230 QOS_INTF_CNT[7]
+      12'h740,  // 231 QOS_INTF_GAP[0]
+      12'h744,  // 232 QOS_INTF_GAP[1]
+      12'h748,  // 233 QOS_INTF_GAP[2]
+      12'h74C,  // 234 QOS_INTF_GAP[3]
+      12'h750,  // 235 QOS_INTF_GAP[4]
+      12'h754,  // 236 QOS_INTF_GAP[5]
+      12'h758,  // 237 QOS_INTF_GAP[6]
+      12'h75C,  // 238 QOS_INTF_GAP[7]
+      12'h804,  // 239 REPLAY_CTRL
+      12'h808,  // 240 ALERT_WINDOW
+      12'h80C,  // 241 ALERT_TIMEOUT
+      12'h810,  // 242 REPLAY_STATUS
+      12'h814,  // 243 DFI_TMO_INIT
+      12'h820,  // 244 DFI_TMO_RD
+      12'h824,  // 245 WDOG_STATUS
+      12'h830,  // 246 INJ_CTRL
+      12'h834,  // 247 INJ_DATA_MASK
+      12'h838,  // 248 INJ_CHECK_MASK
+      12'h83C,  // 249 INJ_ADDR
+      12'h840,  // 250 INJ_STATUS
+      12'h850,  // 251 PARITY_STATUS
+      12'h860,  // 252 BIST_CTRL
+      12'h864,  // 253 BIST_STATUS
+      12'h900,  // 254 STAT_CTRL
+      12'h904,  // 255 STAT_SAT
+      12'h908,  // 256 STAT_GRP_CAP
+      12'h910,  // 257 STAT_LAT_EDGE[0]
+      12'h914,  // 258 STAT_LAT_EDGE[1]
+      12'h918,  // 259 STAT_LAT_EDGE[2]
+      12'h91C,  // 260 STAT_LAT_EDGE[3]
+      12'h920,  // 261 STAT_LAT_EDGE[4]
+      12'h924,  // 262 STAT_LAT_EDGE[5]
+      12'h928,  // 263 STAT_LAT_EDGE[6]
+      12'h940,  // 264 STAT_RANK_HIT[0]
+      12'h950,  // 265 STAT_RANK_HIT[1]
+      12'h944,  // 266 STAT_RANK_MISS[0]
+      12'h954,  // 267 STAT_RANK_MISS[1]
+      12'h948,  // 268 STAT_RANK_CONFLICT[0]
+      12'h958,  // 269 STAT_RANK_CONFLICT[1]
+      12'hA00,  // 270 STAT_RD_GRAN[0]
+      12'hA40,  // 271 STAT_RD_GRAN[1]
+      12'hA80,  // 272 STAT_RD_GRAN[2]
+      12'hAC0,  // 273 STAT_RD_GRAN[3]
+      12'hB00,  // 274 STAT_RD_GRAN[4]
+      12'hB40,  // 275 STAT_RD_GRAN[5]
+      12'hB80,  // 276 STAT_RD_GRAN[6]
+      12'hBC0,  // 277 STAT_RD_GRAN[7]
+      12'hA04,  // 278 STAT_RD_BYTES[0]
+      12'hA44,  // 279 STAT_RD_BYTES[1]
+      12'hA84,  // 280 STAT_RD_BYTES[2]
+      12'hAC4,  // 281 STAT_RD_BYTES[3]
+      12'hB04,  // 282 STAT_RD_BYTES[4]
+      12'hB44,  // 283 STAT_RD_BYTES[5]
+      12'hB84,  // 284 STAT_RD_BYTES[6]
+      12'hBC4,  // 285 STAT_RD_BYTES[7]
+      12'hA08,  // 286 STAT_WR_GRAN[0]
+      12'hA48,  // 287 STAT_WR_GRAN[1]
+      12'hA88,  // 288 STAT_WR_GRAN[2]
+      12'hAC8,  // 289 STAT_WR_GRAN[3]
+      12'hB08,  // 290 STAT_WR_GRAN[4]
+      12'hB48,  // 291 STAT_WR_GRAN[5]
+      12'hB88,  // 292 STAT_WR_GRAN[6]
+      12'hBC8,  // 293 STAT_WR_GRAN[7]
+      12'hA0C,  // 294 STAT_WR_BYTES[0]
+      12'hA4C,  // 295 STAT_WR_BYTES[1]
+      12'hA8C,  // 296 STAT_WR_BYTES[2]
+      12'hACC,  // 297 STAT_WR_BYTES[3]
+      12'hB0C,  // 298 STAT_WR_BYTES[4]
+      12'hB4C,  // 299 STAT_WR_BYTES[5]
+      12'hB8C,  // 300 STAT_WR_BYTES[6]
+      12'hBCC,  // 301 STAT_WR_BYTES[7]
+      12'hA10,  // 302 STAT_ROW_HIT[0]
+      12'hA50,  // 303 STAT_ROW_HIT[1]
+      12'hA90,  // 304 STAT_ROW_HIT[2]
+      12'hAD0,  // 305 STAT_ROW_HIT[3]
+      12'hB10,  // 306 STAT_ROW_HIT[4]
+      12'hB50,  // 307 STAT_ROW_HIT[5]
+      12'hB90,  // 308 STAT_ROW_HIT[6]
+      12'hBD0,  // 309 STAT_ROW_HIT[7]
+      12'hA14,  // 310 STAT_ROW_MISS[0]
+      12'hA54,  // 311 STAT_ROW_MISS[1]
+      12'hA94,  // 312 STAT_ROW_MISS[2]
+      12'hAD4,  // 313 STAT_ROW_MISS[3]
+      12'hB14,  // 314 STAT_ROW_MISS[4]
+      12'hB54,  // 315 STAT_ROW_MISS[5]
+      12'hB94,  // 316 STAT_ROW_MISS[6]
+      12'hBD4,  // 317 STAT_ROW_MISS[7]
+      12'hA18,  // 318 STAT_ROW_CONFLICT[0]
+      12'hA58,  // 319 STAT_ROW_CONFLICT[1]
+      12'hA98,  // 320 STAT_ROW_CONFLICT[2]
+      12'hAD8,  // 321 STAT_ROW_CONFLICT[3]
+      12'hB18,  // 322 STAT_ROW_CONFLICT[4]
+      12'hB58,  // 323 STAT_ROW_CONFLICT[5]
+      12'hB98,  // 324 STAT_ROW_CONFLICT[6]
+      12'hBD8,  // 325 STAT_ROW_CONFLICT[7]
+      12'hA20,  // 326 STAT_LAT_BIN[0][0]
+      12'hA24,  // 327 STAT_LAT_BIN[0][1]
+      12'hA28,  // 328 STAT_LAT_BIN[0][2]
+      12'hA2C,  // 329 STAT_LAT_BIN[0][3]
+      12'hA30,  // 330 STAT_LAT_BIN[0][4]
+      12'hA34,  // 331 STAT_LAT_BIN[0][5]
+      12'hA38,  // 332 STAT_LAT_BIN[0][6]
+      12'hA3C,  // 333 STAT_LAT_BIN[0][7]
+      12'hA60,  // 334 STAT_LAT_BIN[1][0]
+      12'hA64,  // 335 STAT_LAT_BIN[1][1]
+      12'hA68,  // 336 STAT_LAT_BIN[1][2]
+      12'hA6C,  // 337 STAT_LAT_BIN[1][3]
+      12'hA70,  // 338 STAT_LAT_BIN[1][4]
+      12'hA74,  // 339 STAT_LAT_BIN[1][5]
+      12'hA78,  // 340 STAT_LAT_BIN[1][6]
+      12'hA7C,  // 341 STAT_LAT_BIN[1][7]
+      12'hAA0,  // 342 STAT_LAT_BIN[2][0]
+      12'hAA4,  // 343 STAT_LAT_BIN[2][1]
+      12'hAA8,  // 344 STAT_LAT_BIN[2][2]
+      12'hAAC,  // 345 STAT_LAT_BIN[2][3]
+      12'hAB0,  // 346 STAT_LAT_BIN[2][4]
+      12'hAB4,  // 347 STAT_LAT_BIN[2][5]
+      12'hAB8,  // 348 STAT_LAT_BIN[2][6]
+      12'hABC,  // 349 STAT_LAT_BIN[2][7]
+      12'hAE0,  // 350 STAT_LAT_BIN[3][0]
+      12'hAE4,  // 351 STAT_LAT_BIN[3][1]
+      12'hAE8,  // 352 STAT_LAT_BIN[3][2]
+      12'hAEC,  // 353 STAT_LAT_BIN[3][3]
+      12'hAF0,  // 354 STAT_LAT_BIN[3][4]
+      12'hAF4,  // 355 STAT_LAT_BIN[3][5]
+      12'hAF8,  // 356 STAT_LAT_BIN[3][6]
+      12'hAFC,  // 357 STAT_LAT_BIN[3][7]
+      12'hB20,  // 358 STAT_LAT_BIN[4][0]
+      12'hB24,  // 359 STAT_LAT_BIN[4][1]
+      12'hB28,  // 360 STAT_LAT_BIN[4][2]
+      12'hB2C,  // 361 STAT_LAT_BIN[4][3]
+      12'hB30,  // 362 STAT_LAT_BIN[4][4]
+      12'hB34,  // 363 STAT_LAT_BIN[4][5]
+      12'hB38,  // 364 STAT_LAT_BIN[4][6]
+      12'hB3C,  // 365 STAT_LAT_BIN[4][7]
+      12'hB60,  // 366 STAT_LAT_BIN[5][0]
+      12'hB64,  // 367 STAT_LAT_BIN[5][1]
+      12'hB68,  // 368 STAT_LAT_BIN[5][2]
+      12'hB6C,  // 369 STAT_LAT_BIN[5][3]
+      12'hB70,  // 370 STAT_LAT_BIN[5][4]
+      12'hB74,  // 371 STAT_LAT_BIN[5][5]
+      12'hB78,  // 372 STAT_LAT_BIN[5][6]
+      12'hB7C,  // 373 STAT_LAT_BIN[5][7]
+      12'hBA0,  // 374 STAT_LAT_BIN[6][0]
+      12'hBA4,  // 375 STAT_LAT_BIN[6][1]
+      12'hBA8,  // 376 STAT_LAT_BIN[6][2]
+      12'hBAC,  // 377 STAT_LAT_BIN[6][3]
+      12'hBB0,  // 378 STAT_LAT_BIN[6][4]
+      12'hBB4,  // 379 STAT_LAT_BIN[6][5]
+      12'hBB8,  // 380 STAT_LAT_BIN[6][6]
+      12'hBBC,  // 381 STAT_LAT_BIN[6][7]
+      12'hBE0,  // 382 STAT_LAT_BIN[7][0]
+      12'hBE4,  // 383 STAT_LAT_BIN[7][1]
+      12'hBE8,  // 384 STAT_LAT_BIN[7][2]
+      12'hBEC,  // 385 STAT_LAT_BIN[7][3]
+      12'hBF0,  // 386 STAT_LAT_BIN[7][4]
+      12'hBF4,  // 387 STAT_LAT_BIN[7][5]
+      12'hBF8,  // 388 STAT_LAT_BIN[7][6]
+      12'hBFC,  // 389 STAT_LAT_BIN[7][7]
+      12'hD00,  // 390 TRAIN_EYE[0][0]
+      12'hD80,  // 391 TRAIN_EYE[0][1]
+      12'hD04,  // 392 TRAIN_EYE[1][0]
+      12'hD84,  // 393 TRAIN_EYE[1][1]
+      12'hD08,  // 394 TRAIN_EYE[2][0]
+      12'hD88,  // 395 TRAIN_EYE[2][1]
+      12'hD0C,  // 396 TRAIN_EYE[3][0]
+      12'hD8C,  // 397 TRAIN_EYE[3][1]
+      12'hD10,  // 398 TRAIN_EYE[4][0]
+      12'hD90,  // 399 TRAIN_EYE[4][1]
+      12'hD14,  // 400 TRAIN_EYE[5][0]
+      12'hD94,  // 401 TRAIN_EYE[5][1]
+      12'hD18,  // 402 TRAIN_EYE[6][0]
+      12'hD98,  // 403 TRAIN_EYE[6][1]
+      12'hD1C,  // 404 TRAIN_EYE[7][0]
+      12'hD9C,  // 405 TRAIN_EYE[7][1]
+      12'hD20,  // 406 TRAIN_EYE[8][0]
+      12'hDA0,  // 407 TRAIN_EYE[8][1]
+      12'hD40,  // 408 TRAIN_CYCLES
+      12'hC00,  // 409 RMW_CTRL
+      12'hC04,  // 410 RMW_STATUS
+      12'hC08,  // 411 RMW_CNT
+      12'hC0C,  // 412 RMW_UE_CNT
+      12'hC10,  // 413 WB_CNT
+      12'hC14,  // 414 WB_DROP_CNT
+      12'hC40,  // 415 SCRUB_INTERVAL
+      12'hC44,  // 416 SCRUB_START
+      12'hC48,  // 417 SCRUB_END
+      12'hC4C,  // 418 SCRUB_CTRL
+      12'hC50,  // 419 SCRUB_STATUS
+      12'hC54,  // 420 SCRUB_ADDR
+      12'hC58,  // 421 SCRUB_PASSES
+      12'hC5C,  // 422 SCRUB_GRANULES
+      12'hC60,  // 423 SCRUB_CE
+      12'hC64,  // 424 SCRUB_UE
+      12'hC68,  // 425 SCRUB_AGE_LIMIT
+      12'hC80,  // 426 ECC_IRQ_STATUS
+      12'hC84,  // 427 ECC_IRQ_ENABLE
+      12'hC88,  // 428 ECC_LOG_CTRL
+      12'hC90,  // 429 ECC_CNT[0]
+      12'hC94,  // 430 ECC_CNT[1]
+      12'hC98,  // 431 ECC_CNT[2]
+      12'hC9C,  // 432 ECC_CNT[3]
+      12'hCA0,  // 433 ECC_LAST_STATUS
+      12'hCA4,  // 434 ECC_LAST_ADDR
+      12'hE00,  // 435 FW_BASE[0]
+      12'hE10,  // 436 FW_BASE[1]
+      12'hE20,  // 437 FW_BASE[2]
+      12'hE30,  // 438 FW_BASE[3]
+      12'hE40,  // 439 FW_BASE[4]
+      12'hE50,  // 440 FW_BASE[5]
+      12'hE60,  // 441 FW_BASE[6]
+      12'hE70,  // 442 FW_BASE[7]
+      12'hE80,  // 443 FW_BASE[8]
+      12'hE90,  // 444 FW_BASE[9]
+      12'hEA0,  // 445 FW_BASE[10]
+      12'hEB0,  // 446 FW_BASE[11]
+      12'hEC0,  // 447 FW_BASE[12]
+      12'hED0,  // 448 FW_BASE[13]
+      12'hEE0,  // 449 FW_BASE[14]
+      12'hEF0,  // 450 FW_BASE[15]
+      12'hE04,  // 451 FW_LIMIT[0]
+      12'hE14,  // 452 FW_LIMIT[1]
+      12'hE24,  // 453 FW_LIMIT[2]
+      12'hE34,  // 454 FW_LIMIT[3]
+      12'hE44,  // 455 FW_LIMIT[4]
+      12'hE54,  // 456 FW_LIMIT[5]
+      12'hE64,  // 457 FW_LIMIT[6]
+      12'hE74,  // 458 FW_LIMIT[7]
+      12'hE84,  // 459 FW_LIMIT[8]
+      12'hE94,  // 460 FW_LIMIT[9]
+      12'hEA4,  // 461 FW_LIMIT[10]
+      12'hEB4,  // 462 FW_LIMIT[11]
+      12'hEC4,  // 463 FW_LIMIT[12]
+      12'hED4,  // 464 FW_LIMIT[13]
+      12'hEE4,  // 465 FW_LIMIT[14]
+      12'hEF4,  // 466 FW_LIMIT[15]
+      12'hE08,  // 467 FW_ATTR[0]
+      12'hE18,  // 468 FW_ATTR[1]
+      12'hE28,  // 469 FW_ATTR[2]
+      12'hE38,  // 470 FW_ATTR[3]
+      12'hE48,  // 471 FW_ATTR[4]
+      12'hE58,  // 472 FW_ATTR[5]
+      12'hE68,  // 473 FW_ATTR[6]
+      12'hE78,  // 474 FW_ATTR[7]
+      12'hE88,  // 475 FW_ATTR[8]
+      12'hE98,  // 476 FW_ATTR[9]
+      12'hEA8,  // 477 FW_ATTR[10]
+      12'hEB8,  // 478 FW_ATTR[11]
+      12'hEC8,  // 479 FW_ATTR[12]
+      12'hED8,  // 480 FW_ATTR[13]
+      12'hEE8,  // 481 FW_ATTR[14]
+      12'hEF8,  // 482 FW_ATTR[15]
+      12'hF00,  // 483 FW_CTRL
+      12'hF04,  // 484 FW_LOG_STATUS
+      12'hF08,  // 485 FW_CNT
+      12'hF0C,  // 486 FW_LOCK_CNT
+      12'hF10,  // 487 FW_FIRST_ADDR_LO
+      12'hF14,  // 488 FW_FIRST_ADDR_HI
+      12'hF18,  // 489 FW_FIRST_INFO
+      12'hF20,  // 490 FW_LAST_ADDR_LO
+      12'hF24,  // 491 FW_LAST_ADDR_HI
+      12'hF28   // 492 FW_LAST_INFO
   };
   // Reset value of the RW fields (W1C and WO fields reset to 0; RO are hardware values)
   localparam logic [31:0] ELB_REG_RESET_TABLE [ELB_REG_NUM] = '{
@@ -1903,377 +1931,395 @@ package elb_reg_pkg;
       32'h003FFFFF,  // 101 INIT_TIMEOUT
       32'h00000007,  // 102 TRAIN_CTRL
       32'h00000000,  // 103 TRAIN_STATUS
-      32'h00000000,  // 104 TRAIN_TAP[0]
-      32'h00000000,  // 105 TRAIN_TAP[1]
-      32'h00000000,  // 106 TRAIN_TAP[2]
-      32'h00000000,  // 107 TRAIN_TAP[3]
-      32'h00000000,  // 108 TRAIN_TAP[4]
-      32'h00000000,  // 109 TRAIN_TAP[5]
-      32'h00000000,  // 110 TRAIN_TAP[6]
-      32'h00000000,  // 111 TRAIN_TAP[7]
-      32'h00000000,  // 112 TRAIN_TAP[8]
-      32'h00000021,  // 113 MAP_RANK
-      32'h100F0706,  // 114 MAP_BANK
-      32'h84838180,  // 115 MAP_XOR
-      32'h00004000,  // 116 MAP_CAPACITY
-      32'h00131211,  // 117 MAP_ROW[0]
-      32'h00161514,  // 118 MAP_ROW[1]
-      32'h00191817,  // 119 MAP_ROW[2]
-      32'h001C1B1A,  // 120 MAP_ROW[3]
-      32'h001F1E1D,  // 121 MAP_ROW[4]
-      32'h00000020,  // 122 MAP_ROW[5]
-      32'h0B0A0908,  // 123 MAP_COL[0]
-      32'h000E0D0C,  // 124 MAP_COL[1]
-      32'h00000108,  // 125 PORT_CFG[0]
-      32'h00000108,  // 126 PORT_CFG[1]
-      32'h00000108,  // 127 PORT_CFG[2]
-      32'h00000108,  // 128 PORT_CFG[3]
-      32'h00000108,  // 129 PORT_CFG[4]
-      32'h00000108,  // 130 PORT_CFG[5]
-      32'h00000108,  // 131 PORT_CFG[6]
-      32'h00000108,  // 132 PORT_CFG[7]
-      32'h00000000,  // 133 PORT_EN
-      32'hAA555500,  // 134 QOS_CLASS
-      32'h00000002,  // 135 RD_HP_RESERVE
-      32'h00000000,  // 136 RD_TIMEOUT
-      32'h00000000,  // 137 WR_TIMEOUT
-      32'h00000001,  // 138 EXCL_CTRL
-      32'h00000100,  // 139 SCHED_CTRL
-      32'h00000008,  // 140 SCHED_GROUP
-      32'h00000206,  // 141 SCHED_WM
-      32'h00000000,  // 142 SCHED_PROMOTE
-      32'h00000881,  // 143 REF_CTRL
-      32'h00000000,  // 144 ZQCS_INTERVAL
-      32'h00000000,  // 145 CTRLUPD_INTERVAL
-      32'h00000000,  // 146 PD_IDLE
-      32'h00000000,  // 147 SR_IDLE
-      32'h00000000,  // 148 QUIESCE_CTRL
-      32'h00000000,  // 149 SCHED_DRAIN
-      32'h00000000,  // 150 SCHED_STATUS
-      32'h00000100,  // 151 REF_PULLIN_IDLE
-      32'h00800004,  // 152 CTRLUPD_TIME
-      32'h00000200,  // 153 PHYUPD_RESP
-      32'h00000000,  // 154 PHYUPD_MAX[0]
-      32'h00000000,  // 155 PHYUPD_MAX[1]
-      32'h00000000,  // 156 PHYUPD_MAX[2]
-      32'h00000000,  // 157 PHYUPD_MAX[3]
-      32'h00000000,  // 158 REF_CNT[0]
-      32'h00000000,  // 159 REF_CNT[1]
-      32'h00000000,  // 160 REF_POSTPONE_CNT[0]
-      32'h00000000,  // 161 REF_POSTPONE_CNT[1]
-      32'h00000000,  // 162 REF_PULLIN_CNT[0]
-      32'h00000000,  // 163 REF_PULLIN_CNT[1]
-      32'h00000000,  // 164 REF_STATUS
-      32'h00000000,  // 165 UPD_CNT
-      32'h00401000,  // 166 PWR_LP
-      32'h00000404,  // 167 PWR_TIMING
-      32'h00000000,  // 168 PWR_STATUS
-      32'h00000000,  // 169 PWR_PD_CYC[0]
-      32'h00000000,  // 170 PWR_PD_CYC[1]
-      32'h00000000,  // 171 PWR_SR_CYC[0]
-      32'h00000000,  // 172 PWR_SR_CYC[1]
-      32'h00000000,  // 173 PWR_PD_CNT[0]
-      32'h00000000,  // 174 PWR_PD_CNT[1]
-      32'h00000000,  // 175 PWR_SR_CNT[0]
-      32'h00000000,  // 176 PWR_SR_CNT[1]
-      32'h00000400,  // 177 QOS_REG_WINDOW
-      32'h00000000,  // 178 QOS_INTF_CTRL
-      32'h00001000,  // 179 QOS_INTF_WINDOW
-      32'h00000040,  // 180 QOS_INTF_THRESHOLD
-      32'h00040000,  // 181 QOS_REG_RD[0]
-      32'h00040000,  // 182 QOS_REG_RD[1]
-      32'h00040000,  // 183 QOS_REG_RD[2]
-      32'h00040000,  // 184 QOS_REG_RD[3]
-      32'h00040000,  // 185 QOS_REG_RD[4]
-      32'h00040000,  // 186 QOS_REG_RD[5]
-      32'h00040000,  // 187 QOS_REG_RD[6]
-      32'h00040000,  // 188 QOS_REG_RD[7]
-      32'h00040000,  // 189 QOS_REG_WR[0]
-      32'h00040000,  // 190 QOS_REG_WR[1]
-      32'h00040000,  // 191 QOS_REG_WR[2]
-      32'h00040000,  // 192 QOS_REG_WR[3]
-      32'h00040000,  // 193 QOS_REG_WR[4]
-      32'h00040000,  // 194 QOS_REG_WR[5]
-      32'h00040000,  // 195 QOS_REG_WR[6]
-      32'h00040000,  // 196 QOS_REG_WR[7]
-      32'h00000000,  // 197 QOS_REG_RD_CNT[0]
-      32'h00000000,  // 198 QOS_REG_RD_CNT[1]
-      32'h00000000,  // 199 QOS_REG_RD_CNT[2]
-      32'h00000000,  // 200 QOS_REG_RD_CNT[3]
-      32'h00000000,  // 201 QOS_REG_RD_CNT[4]
-      32'h00000000,  // 202 QOS_REG_RD_CNT[5]
-      32'h00000000,  // 203 QOS_REG_RD_CNT[6]
-      32'h00000000,  // 204 QOS_REG_RD_CNT[7]
-      32'h00000000,  // 205 QOS_REG_WR_CNT[0]
-      32'h00000000,  // 206 QOS_REG_WR_CNT[1]
-      32'h00000000,  // 207 QOS_REG_WR_CNT[2]
-      32'h00000000,  // 208 QOS_REG_WR_CNT[3]
-      32'h00000000,  // 209 QOS_REG_WR_CNT[4]
-      32'h00000000,  // 210 QOS_REG_WR_CNT[5]
-      32'h00000000,  // 211 QOS_REG_WR_CNT[6]
-      32'h00000000,  // 212 QOS_REG_WR_CNT[7]
-      32'h00000000,  // 213 QOS_INTF_STATUS
-      32'h00000000,  // 214 QOS_INTF_CNT[0]
-      32'h00000000,  // 215 QOS_INTF_CNT[1]
-      32'h00000000,  // 216 QOS_INTF_CNT[2]
-      32'h00000000,  // 217 QOS_INTF_CNT[3]
-      32'h00000000,  // 218 QOS_INTF_CNT[4]
-      32'h00000000,  // 219 QOS_INTF_CNT[5]
-      32'h00000000,  // 220 QOS_INTF_CNT[6]
-      32'h00000000,  // 221 QOS_INTF_CNT[7]
-      32'h00000000,  // 222 QOS_INTF_GAP[0]
-      32'h00000000,  // 223 QOS_INTF_GAP[1]
-      32'h00000000,  // 224 QOS_INTF_GAP[2]
-      32'h00000000,  // 225 QOS_INTF_GAP[3]
-      32'h00000000,  // 226 QOS_INTF_GAP[4]
-      32'h00000000,  // 227 QOS_INTF_GAP[5]
-      32'h00000000,  // 228 QOS_INTF_GAP[6]
-      32'h00000000,  // 229 QOS_INTF_GAP[7]
-      32'h00000031,  // 230 REPLAY_CTRL
-      32'h0000000C,  // 231 ALERT_WINDOW
-      32'h00000400,  // 232 ALERT_TIMEOUT
-      32'h00000000,  // 233 REPLAY_STATUS
-      32'h00000000,  // 234 DFI_TMO_INIT
-      32'h00000000,  // 235 DFI_TMO_RD
-      32'h00000000,  // 236 WDOG_STATUS
-      32'h00010000,  // 237 INJ_CTRL
-      32'h00000001,  // 238 INJ_DATA_MASK
-      32'h00000000,  // 239 INJ_CHECK_MASK
-      32'h00000000,  // 240 INJ_ADDR
-      32'h00000000,  // 241 INJ_STATUS
-      32'h00000000,  // 242 PARITY_STATUS
-      32'h00000001,  // 243 BIST_CTRL
-      32'h00000000,  // 244 BIST_STATUS
-      32'h00000000,  // 245 STAT_CTRL
-      32'h00000000,  // 246 STAT_SAT
-      32'h00000000,  // 247 STAT_GRP_CAP
-      32'h00000020,  // 248 STAT_LAT_EDGE[0]
-      32'h00000030,  // 249 STAT_LAT_EDGE[1]
-      32'h00000040,  // 250 STAT_LAT_EDGE[2]
-      32'h00000060,  // 251 STAT_LAT_EDGE[3]
-      32'h00000080,  // 252 STAT_LAT_EDGE[4]
-      32'h000000C0,  // 253 STAT_LAT_EDGE[5]
-      32'h00000100,  // 254 STAT_LAT_EDGE[6]
-      32'h00000000,  // 255 STAT_RANK_HIT[0]
-      32'h00000000,  // 256 STAT_RANK_HIT[1]
-      32'h00000000,  // 257 STAT_RANK_MISS[0]
-      32'h00000000,  // 258 STAT_RANK_MISS[1]
-      32'h00000000,  // 259 STAT_RANK_CONFLICT[0]
-      32'h00000000,  // 260 STAT_RANK_CONFLICT[1]
-      32'h00000000,  // 261 STAT_RD_GRAN[0]
-      32'h00000000,  // 262 STAT_RD_GRAN[1]
-      32'h00000000,  // 263 STAT_RD_GRAN[2]
-      32'h00000000,  // 264 STAT_RD_GRAN[3]
-      32'h00000000,  // 265 STAT_RD_GRAN[4]
-      32'h00000000,  // 266 STAT_RD_GRAN[5]
-      32'h00000000,  // 267 STAT_RD_GRAN[6]
-      32'h00000000,  // 268 STAT_RD_GRAN[7]
-      32'h00000000,  // 269 STAT_RD_BYTES[0]
-      32'h00000000,  // 270 STAT_RD_BYTES[1]
-      32'h00000000,  // 271 STAT_RD_BYTES[2]
-      32'h00000000,  // 272 STAT_RD_BYTES[3]
-      32'h00000000,  // 273 STAT_RD_BYTES[4]
-      32'h00000000,  // 274 STAT_RD_BYTES[5]
-      32'h00000000,  // 275 STAT_RD_BYTES[6]
-      32'h00000000,  // 276 STAT_RD_BYTES[7]
-      32'h00000000,  // 277 STAT_WR_GRAN[0]
-      32'h00000000,  // 278 STAT_WR_GRAN[1]
-      32'h00000000,  // 279 STAT_WR_GRAN[2]
-      32'h00000000,  // 280 STAT_WR_GRAN[3]
-      32'h00000000,  // 281 STAT_WR_GRAN[4]
-      32'h00000000,  // 282 STAT_WR_GRAN[5]
-      32'h00000000,  // 283 STAT_WR_GRAN[6]
-      32'h00000000,  // 284 STAT_WR_GRAN[7]
-      32'h00000000,  // 285 STAT_WR_BYTES[0]
-      32'h00000000,  // 286 STAT_WR_BYTES[1]
-      32'h00000000,  // 287 STAT_WR_BYTES[2]
-      32'h00000000,  // 288 STAT_WR_BYTES[3]
-      32'h00000000,  // 289 STAT_WR_BYTES[4]
-      32'h00000000,  // 290 STAT_WR_BYTES[5]
-      32'h00000000,  // 291 STAT_WR_BYTES[6]
-      32'h00000000,  // 292 STAT_WR_BYTES[7]
-      32'h00000000,  // 293 STAT_ROW_HIT[0]
-      32'h00000000,  // 294 STAT_ROW_HIT[1]
-      32'h00000000,  // 295 STAT_ROW_HIT[2]
-      32'h00000000,  // 296 STAT_ROW_HIT[3]
-      32'h00000000,  // 297 STAT_ROW_HIT[4]
-      32'h00000000,  // 298 STAT_ROW_HIT[5]
-      32'h00000000,  // 299 STAT_ROW_HIT[6]
-      32'h00000000,  // 300 STAT_ROW_HIT[7]
-      32'h00000000,  // 301 STAT_ROW_MISS[0]
-      32'h00000000,  // 302 STAT_ROW_MISS[1]
-      32'h00000000,  // 303 STAT_ROW_MISS[2]
-      32'h00000000,  // 304 STAT_ROW_MISS[3]
-      32'h00000000,  // 305 STAT_ROW_MISS[4]
-      32'h00000000,  // 306 STAT_ROW_MISS[5]
-      32'h00000000,  // 307 STAT_ROW_MISS[6]
-      32'h00000000,  // 308 STAT_ROW_MISS[7]
-      32'h00000000,  // 309 STAT_ROW_CONFLICT[0]
-      32'h00000000,  // 310 STAT_ROW_CONFLICT[1]
-      32'h00000000,  // 311 STAT_ROW_CONFLICT[2]
-      32'h00000000,  // 312 STAT_ROW_CONFLICT[3]
-      32'h00000000,  // 313 STAT_ROW_CONFLICT[4]
-      32'h00000000,  // 314 STAT_ROW_CONFLICT[5]
-      32'h00000000,  // 315 STAT_ROW_CONFLICT[6]
-      32'h00000000,  // 316 STAT_ROW_CONFLICT[7]
-      32'h00000000,  // 317 STAT_LAT_BIN[0][0]
-      32'h00000000,  // 318 STAT_LAT_BIN[0][1]
-      32'h00000000,  // 319 STAT_LAT_BIN[0][2]
-      32'h00000000,  // 320 STAT_LAT_BIN[0][3]
-      32'h00000000,  // 321 STAT_LAT_BIN[0][4]
-      32'h00000000,  // 322 STAT_LAT_BIN[0][5]
-      32'h00000000,  // 323 STAT_LAT_BIN[0][6]
-      32'h00000000,  // 324 STAT_LAT_BIN[0][7]
-      32'h00000000,  // 325 STAT_LAT_BIN[1][0]
-      32'h00000000,  // 326 STAT_LAT_BIN[1][1]
-      32'h00000000,  // 327 STAT_LAT_BIN[1][2]
-      32'h00000000,  // 328 STAT_LAT_BIN[1][3]
-      32'h00000000,  // 329 STAT_LAT_BIN[1][4]
-      32'h00000000,  // 330 STAT_LAT_BIN[1][5]
-      32'h00000000,  // 331 STAT_LAT_BIN[1][6]
-      32'h00000000,  // 332 STAT_LAT_BIN[1][7]
-      32'h00000000,  // 333 STAT_LAT_BIN[2][0]
-      32'h00000000,  // 334 STAT_LAT_BIN[2][1]
-      32'h00000000,  // 335 STAT_LAT_BIN[2][2]
-      32'h00000000,  // 336 STAT_LAT_BIN[2][3]
-      32'h00000000,  // 337 STAT_LAT_BIN[2][4]
-      32'h00000000,  // 338 STAT_LAT_BIN[2][5]
-      32'h00000000,  // 339 STAT_LAT_BIN[2][6]
-      32'h00000000,  // 340 STAT_LAT_BIN[2][7]
-      32'h00000000,  // 341 STAT_LAT_BIN[3][0]
-      32'h00000000,  // 342 STAT_LAT_BIN[3][1]
-      32'h00000000,  // 343 STAT_LAT_BIN[3][2]
-      32'h00000000,  // 344 STAT_LAT_BIN[3][3]
-      32'h00000000,  // 345 STAT_LAT_BIN[3][4]
-      32'h00000000,  // 346 STAT_LAT_BIN[3][5]
-      32'h00000000,  // 347 STAT_LAT_BIN[3][6]
-      32'h00000000,  // 348 STAT_LAT_BIN[3][7]
-      32'h00000000,  // 349 STAT_LAT_BIN[4][0]
-      32'h00000000,  // 350 STAT_LAT_BIN[4][1]
-      32'h00000000,  // 351 STAT_LAT_BIN[4][2]
-      32'h00000000,  // 352 STAT_LAT_BIN[4][3]
-      32'h00000000,  // 353 STAT_LAT_BIN[4][4]
-      32'h00000000,  // 354 STAT_LAT_BIN[4][5]
-      32'h00000000,  // 355 STAT_LAT_BIN[4][6]
-      32'h00000000,  // 356 STAT_LAT_BIN[4][7]
-      32'h00000000,  // 357 STAT_LAT_BIN[5][0]
-      32'h00000000,  // 358 STAT_LAT_BIN[5][1]
-      32'h00000000,  // 359 STAT_LAT_BIN[5][2]
-      32'h00000000,  // 360 STAT_LAT_BIN[5][3]
-      32'h00000000,  // 361 STAT_LAT_BIN[5][4]
-      32'h00000000,  // 362 STAT_LAT_BIN[5][5]
-      32'h00000000,  // 363 STAT_LAT_BIN[5][6]
-      32'h00000000,  // 364 STAT_LAT_BIN[5][7]
-      32'h00000000,  // 365 STAT_LAT_BIN[6][0]
-      32'h00000000,  // 366 STAT_LAT_BIN[6][1]
-      32'h00000000,  // 367 STAT_LAT_BIN[6][2]
-      32'h00000000,  // 368 STAT_LAT_BIN[6][3]
-      32'h00000000,  // 369 STAT_LAT_BIN[6][4]
-      32'h00000000,  // 370 STAT_LAT_BIN[6][5]
-      32'h00000000,  // 371 STAT_LAT_BIN[6][6]
-      32'h00000000,  // 372 STAT_LAT_BIN[6][7]
-      32'h00000000,  // 373 STAT_LAT_BIN[7][0]
-      32'h00000000,  // 374 STAT_LAT_BIN[7][1]
-      32'h00000000,  // 375 STAT_LAT_BIN[7][2]
-      32'h00000000,  // 376 STAT_LAT_BIN[7][3]
-      32'h00000000,  // 377 STAT_LAT_BIN[7][4]
-      32'h00000000,  // 378 STAT_LAT_BIN[7][5]
-      32'h00000000,  // 379 STAT_LAT_BIN[7][6]
-      32'h00000000,  // 380 STAT_LAT_BIN[7][7]
-      32'h00000000,  // 381 TRAIN_EYE[0]
-      32'h00000000,  // 382 TRAIN_EYE[1]
-      32'h00000000,  // 383 TRAIN_EYE[2]
-      32'h00000000,  // 384 TRAIN_EYE[3]
-      32'h00000000,  // 385 TRAIN_EYE[4]
-      32'h00000000,  // 386 TRAIN_EYE[5]
-      32'h00000000,  // 387 TRAIN_EYE[6]
-      32'h00000000,  // 388 TRAIN_EYE[7]
-      32'h00000000,  // 389 TRAIN_EYE[8]
-      32'h00000000,  // 390 TRAIN_CYCLES
-      32'h00000401,  // 391 RMW_CTRL
-      32'h00000000,  // 392 RMW_STATUS
-      32'h00000000,  // 393 RMW_CNT
-      32'h00000000,  // 394 RMW_UE_CNT
-      32'h00000000,  // 395 WB_CNT
-      32'h00000000,  // 396 WB_DROP_CNT
-      32'h00000000,  // 397 SCRUB_INTERVAL
-      32'h00000000,  // 398 SCRUB_START
-      32'h00000000,  // 399 SCRUB_END
-      32'h00000000,  // 400 SCRUB_CTRL
-      32'h00000000,  // 401 SCRUB_STATUS
-      32'h00000000,  // 402 SCRUB_ADDR
-      32'h00000000,  // 403 SCRUB_PASSES
-      32'h00000000,  // 404 SCRUB_GRANULES
-      32'h00000000,  // 405 SCRUB_CE
-      32'h00000000,  // 406 SCRUB_UE
-      32'h00000000,  // 407 SCRUB_AGE_LIMIT
-      32'h00000000,  // 408 ECC_IRQ_STATUS
-      32'h00000000,  // 409 ECC_IRQ_ENABLE
-      32'h00000000,  // 410 ECC_LOG_CTRL
-      32'h00000000,  // 411 ECC_CNT[0]
-      32'h00000000,  // 412 ECC_CNT[1]
-      32'h00000000,  // 413 ECC_CNT[2]
-      32'h00000000,  // 414 ECC_CNT[3]
-      32'h00000000,  // 415 ECC_LAST_STATUS
-      32'h00000000,  // 416 ECC_LAST_ADDR
-      32'h00000000,  // 417 FW_BASE[0]
-      32'h00000000,  // 418 FW_BASE[1]
-      32'h00000000,  // 419 FW_BASE[2]
-      32'h00000000,  // 420 FW_BASE[3]
-      32'h00000000,  // 421 FW_BASE[4]
-      32'h00000000,  // 422 FW_BASE[5]
-      32'h00000000,  // 423 FW_BASE[6]
-      32'h00000000,  // 424 FW_BASE[7]
-      32'h00000000,  // 425 FW_BASE[8]
-      32'h00000000,  // 426 FW_BASE[9]
-      32'h00000000,  // 427 FW_BASE[10]
-      32'h00000000,  // 428 FW_BASE[11]
-      32'h00000000,  // 429 FW_BASE[12]
-      32'h00000000,  // 430 FW_BASE[13]
-      32'h00000000,  // 431 FW_BASE[14]
-      32'h00000000,  // 432 FW_BASE[15]
-      32'h00000000,  // 433 FW_LIMIT[0]
-      32'h00000000,  // 434 FW_LIMIT[1]
-      32'h00000000,  // 435 FW_LIMIT[2]
-      32'h00000000,  // 436 FW_LIMIT[3]
-      32'h00000000,  // 437 FW_LIMIT[4]
-      32'h00000000,  // 438 FW_LIMIT[5]
-      32'h00000000,  // 439 FW_LIMIT[6]
-      32'h00000000,  // 440 FW_LIMIT[7]
-      32'h00000000,  // 441 FW_LIMIT[8]
-      32'h00000000,  // 442 FW_LIMIT[9]
-      32'h00000000,  // 443 FW_LIMIT[10]
-      32'h00000000,  // 444 FW_LIMIT[11]
-      32'h00000000,  // 445 FW_LIMIT[12]
-      32'h00000000,  // 446 FW_LIMIT[13]
-      32'h00000000,  // 447 FW_LIMIT[14]
-      32'h00000000,  // 448 FW_LIMIT[15]
-      32'hFFFF0001,  // 449 FW_ATTR[0]
-      32'h00000000,  // 450 FW_ATTR[1]
-      32'h00000000,  // 451 FW_ATTR[2]
-      32'h00000000,  // 452 FW_ATTR[3]
-      32'h00000000,  // 453 FW_ATTR[4]
-      32'h00000000,  // 454 FW_ATTR[5]
-      32'h00000000,  // 455 FW_ATTR[6]
-      32'h00000000,  // 456 FW_ATTR[7]
-      32'h00000000,  // 457 FW_ATTR[8]
-      32'h00000000,  // 458 FW_ATTR[9]
-      32'h00000000,  // 459 FW_ATTR[10]
-      32'h00000000,  // 460 FW_ATTR[11]
-      32'h00000000,  // 461 FW_ATTR[12]
-      32'h00000000,  // 462 FW_ATTR[13]
-      32'h00000000,  // 463 FW_ATTR[14]
-      32'h00000000,  // 464 FW_ATTR[15]
-      32'h00000000,  // 465 FW_CTRL
-      32'h00000000,  // 466 FW_LOG_STATUS
-      32'h00000000,  // 467 FW_CNT
-      32'h00000000,  // 468 FW_LOCK_CNT
-      32'h00000000,  // 469 FW_FIRST_ADDR_LO
-      32'h00000000,  // 470 FW_FIRST_ADDR_HI
-      32'h00000000,  // 471 FW_FIRST_INFO
-      32'h00000000,  // 472 FW_LAST_ADDR_LO
-      32'h00000000,  // 473 FW_LAST_ADDR_HI
-      32'h00000000   // 474 FW_LAST_INFO
+      32'h00000000,  // 104 TRAIN_TAP[0][0]
+      32'h00000000,  // 105 TRAIN_TAP[0][1]
+      32'h00000000,  // 106 TRAIN_TAP[1][0]
+      32'h00000000,  // 107 TRAIN_TAP[1][1]
+      32'h00000000,  // 108 TRAIN_TAP[2][0]
+      32'h00000000,  // 109 TRAIN_TAP[2][1]
+      32'h00000000,  // 110 TRAIN_TAP[3][0]
+      32'h00000000,  // 111 TRAIN_TAP[3][1]
+      32'h00000000,  // 112 TRAIN_TAP[4][0]
+      32'h00000000,  // 113 TRAIN_TAP[4][1]
+      32'h00000000,  // 114 TRAIN_TAP[5][0]
+      32'h00000000,  // 115 TRAIN_TAP[5][1]
+      32'h00000000,  // 116 TRAIN_TAP[6][0]
+      32'h00000000,  // 117 TRAIN_TAP[6][1]
+      32'h00000000,  // 118 TRAIN_TAP[7][0]
+      32'h00000000,  // 119 TRAIN_TAP[7][1]
+      32'h00000000,  // 120 TRAIN_TAP[8][0]
+      32'h00000000,  // 121 TRAIN_TAP[8][1]
+      32'h00000021,  // 122 MAP_RANK
+      32'h100F0706,  // 123 MAP_BANK
+      32'h84838180,  // 124 MAP_XOR
+      32'h00004000,  // 125 MAP_CAPACITY
+      32'h00131211,  // 126 MAP_ROW[0]
+      32'h00161514,  // 127 MAP_ROW[1]
+      32'h00191817,  // 128 MAP_ROW[2]
+      32'h001C1B1A,  // 129 MAP_ROW[3]
+      32'h001F1E1D,  // 130 MAP_ROW[4]
+      32'h00000020,  // 131 MAP_ROW[5]
+      32'h0B0A0908,  // 132 MAP_COL[0]
+      32'h000E0D0C,  // 133 MAP_COL[1]
+      32'h00000108,  // 134 PORT_CFG[0]
+      32'h00000108,  // 135 PORT_CFG[1]
+      32'h00000108,  // 136 PORT_CFG[2]
+      32'h00000108,  // 137 PORT_CFG[3]
+      32'h00000108,  // 138 PORT_CFG[4]
+      32'h00000108,  // 139 PORT_CFG[5]
+      32'h00000108,  // 140 PORT_CFG[6]
+      32'h00000108,  // 141 PORT_CFG[7]
+      32'h00000000,  // 142 PORT_EN
+      32'hAA555500,  // 143 QOS_CLASS
+      32'h00000002,  // 144 RD_HP_RESERVE
+      32'h00000000,  // 145 RD_TIMEOUT
+      32'h00000000,  // 146 WR_TIMEOUT
+      32'h00000001,  // 147 EXCL_CTRL
+      32'h00000100,  // 148 SCHED_CTRL
+      32'h00000008,  // 149 SCHED_GROUP
+      32'h00000206,  // 150 SCHED_WM
+      32'h00000000,  // 151 SCHED_PROMOTE
+      32'h00000881,  // 152 REF_CTRL
+      32'h00000000,  // 153 ZQCS_INTERVAL
+      32'h00000000,  // 154 CTRLUPD_INTERVAL
+      32'h00000000,  // 155 PD_IDLE
+      32'h00000000,  // 156 SR_IDLE
+      32'h00000000,  // 157 QUIESCE_CTRL
+      32'h00000000,  // 158 SCHED_DRAIN
+      32'h00000000,  // 159 SCHED_STATUS
+      32'h00000100,  // 160 REF_PULLIN_IDLE
+      32'h00800004,  // 161 CTRLUPD_TIME
+      32'h00000200,  // 162 PHYUPD_RESP
+      32'h00000000,  // 163 PHYUPD_MAX[0]
+      32'h00000000,  // 164 PHYUPD_MAX[1]
+      32'h00000000,  // 165 PHYUPD_MAX[2]
+      32'h00000000,  // 166 PHYUPD_MAX[3]
+      32'h00000000,  // 167 REF_CNT[0]
+      32'h00000000,  // 168 REF_CNT[1]
+      32'h00000000,  // 169 REF_POSTPONE_CNT[0]
+      32'h00000000,  // 170 REF_POSTPONE_CNT[1]
+      32'h00000000,  // 171 REF_PULLIN_CNT[0]
+      32'h00000000,  // 172 REF_PULLIN_CNT[1]
+      32'h00000000,  // 173 REF_STATUS
+      32'h00000000,  // 174 UPD_CNT
+      32'h00401000,  // 175 PWR_LP
+      32'h00000404,  // 176 PWR_TIMING
+      32'h00000000,  // 177 PWR_STATUS
+      32'h00000000,  // 178 PWR_PD_CYC[0]
+      32'h00000000,  // 179 PWR_PD_CYC[1]
+      32'h00000000,  // 180 PWR_SR_CYC[0]
+      32'h00000000,  // 181 PWR_SR_CYC[1]
+      32'h00000000,  // 182 PWR_PD_CNT[0]
+      32'h00000000,  // 183 PWR_PD_CNT[1]
+      32'h00000000,  // 184 PWR_SR_CNT[0]
+      32'h00000000,  // 185 PWR_SR_CNT[1]
+      32'h00000400,  // 186 QOS_REG_WINDOW
+      32'h00000000,  // 187 QOS_INTF_CTRL
+      32'h00001000,  // 188 QOS_INTF_WINDOW
+      32'h00000040,  // 189 QOS_INTF_THRESHOLD
+      32'h00040000,  // 190 QOS_REG_RD[0]
+      32'h00040000,  // 191 QOS_REG_RD[1]
+      32'h00040000,  // 192 QOS_REG_RD[2]
+      32'h00040000,  // 193 QOS_REG_RD[3]
+      32'h00040000,  // 194 QOS_REG_RD[4]
+      32'h00040000,  // 195 QOS_REG_RD[5]
+      32'h00040000,  // 196 QOS_REG_RD[6]
+      32'h00040000,  // 197 QOS_REG_RD[7]
+      32'h00040000,  // 198 QOS_REG_WR[0]
+      32'h00040000,  // 199 QOS_REG_WR[1]
+      32'h00040000,  // 200 QOS_REG_WR[2]
+      32'h00040000,  // 201 QOS_REG_WR[3]
+      32'h00040000,  // 202 QOS_REG_WR[4]
+      32'h00040000,  // 203 QOS_REG_WR[5]
+      32'h00040000,  // 204 QOS_REG_WR[6]
+      32'h00040000,  // 205 QOS_REG_WR[7]
+      32'h00000000,  // 206 QOS_REG_RD_CNT[0]
+      32'h00000000,  // 207 QOS_REG_RD_CNT[1]
+      32'h00000000,  // 208 QOS_REG_RD_CNT[2]
+      32'h00000000,  // 209 QOS_REG_RD_CNT[3]
+      32'h00000000,  // 210 QOS_REG_RD_CNT[4]
+      32'h00000000,  // 211 QOS_REG_RD_CNT[5]
+      32'h00000000,  // 212 QOS_REG_RD_CNT[6]
+      32'h00000000,  // 213 QOS_REG_RD_CNT[7]
+      32'h00000000,  // 214 QOS_REG_WR_CNT[0]
+      32'h00000000,  // 215 QOS_REG_WR_CNT[1]
+      32'h00000000,  // 216 QOS_REG_WR_CNT[2]
+      32'h00000000,  // 217 QOS_REG_WR_CNT[3]
+      32'h00000000,  // 218 QOS_REG_WR_CNT[4]
+      32'h00000000,  // 219 QOS_REG_WR_CNT[5]
+      32'h00000000,  // 220 QOS_REG_WR_CNT[6]
+      32'h00000000,  // 221 QOS_REG_WR_CNT[7]
+      32'h00000000,  // 222 QOS_INTF_STATUS
+      32'h00000000,  // 223 QOS_INTF_CNT[0]
+      32'h00000000,  // 224 QOS_INTF_CNT[1]
+      32'h00000000,  // 225 QOS_INTF_CNT[2]
+      32'h00000000,  // 226 QOS_INTF_CNT[3]
+      32'h00000000,  // 227 QOS_INTF_CNT[4]
+      32'h00000000,  // 228 QOS_INTF_CNT[5]
+      32'h00000000,  // 229 QOS_INTF_CNT[6]
+      32'h00000000,  // 230 QOS_INTF_CNT[7]
+      32'h00000000,  // 231 QOS_INTF_GAP[0]
+      32'h00000000,  // 232 QOS_INTF_GAP[1]
+      32'h00000000,  // 233 QOS_INTF_GAP[2]
+      32'h00000000,  // 234 QOS_INTF_GAP[3]
+      32'h00000000,  // 235 QOS_INTF_GAP[4]
+      32'h00000000,  // 236 QOS_INTF_GAP[5]
+      32'h00000000,  // 237 QOS_INTF_GAP[6]
+      32'h00000000,  // 238 QOS_INTF_GAP[7]
+      32'h00000031,  // 239 REPLAY_CTRL
+      32'h0000000C,  // 240 ALERT_WINDOW
+      32'h00000400,  // 241 ALERT_TIMEOUT
+      32'h00000000,  // 242 REPLAY_STATUS
+      32'h003FFFFF,  // 243 DFI_TMO_INIT
+      32'h00000000,  // 244 DFI_TMO_RD
+      32'h00000000,  // 245 WDOG_STATUS
+      32'h00010000,  // 246 INJ_CTRL
+      32'h00000001,  // 247 INJ_DATA_MASK
+      32'h00000000,  // 248 INJ_CHECK_MASK
+      32'h00000000,  // 249 INJ_ADDR
+      32'h00000000,  // 250 INJ_STATUS
+      32'h00000000,  // 251 PARITY_STATUS
+      32'h00000001,  // 252 BIST_CTRL
+      32'h00000000,  // 253 BIST_STATUS
+      32'h00000000,  // 254 STAT_CTRL
+      32'h00000000,  // 255 STAT_SAT
+      32'h00000000,  // 256 STAT_GRP_CAP
+      32'h00000020,  // 257 STAT_LAT_EDGE[0]
+      32'h00000030,  // 258 STAT_LAT_EDGE[1]
+      32'h00000040,  // 259 STAT_LAT_EDGE[2]
+      32'h00000060,  // 260 STAT_LAT_EDGE[3]
+      32'h00000080,  // 261 STAT_LAT_EDGE[4]
+      32'h000000C0,  // 262 STAT_LAT_EDGE[5]
+      32'h00000100,  // 263 STAT_LAT_EDGE[6]
+      32'h00000000,  // 264 STAT_RANK_HIT[0]
+      32'h00000000,  // 265 STAT_RANK_HIT[1]
+      32'h00000000,  // 266 STAT_RANK_MISS[0]
+      32'h00000000,  // 267 STAT_RANK_MISS[1]
+      32'h00000000,  // 268 STAT_RANK_CONFLICT[0]
+      32'h00000000,  // 269 STAT_RANK_CONFLICT[1]
+      32'h00000000,  // 270 STAT_RD_GRAN[0]
+      32'h00000000,  // 271 STAT_RD_GRAN[1]
+      32'h00000000,  // 272 STAT_RD_GRAN[2]
+      32'h00000000,  // 273 STAT_RD_GRAN[3]
+      32'h00000000,  // 274 STAT_RD_GRAN[4]
+      32'h00000000,  // 275 STAT_RD_GRAN[5]
+      32'h00000000,  // 276 STAT_RD_GRAN[6]
+      32'h00000000,  // 277 STAT_RD_GRAN[7]
+      32'h00000000,  // 278 STAT_RD_BYTES[0]
+      32'h00000000,  // 279 STAT_RD_BYTES[1]
+      32'h00000000,  // 280 STAT_RD_BYTES[2]
+      32'h00000000,  // 281 STAT_RD_BYTES[3]
+      32'h00000000,  // 282 STAT_RD_BYTES[4]
+      32'h00000000,  // 283 STAT_RD_BYTES[5]
+      32'h00000000,  // 284 STAT_RD_BYTES[6]
+      32'h00000000,  // 285 STAT_RD_BYTES[7]
+      32'h00000000,  // 286 STAT_WR_GRAN[0]
+      32'h00000000,  // 287 STAT_WR_GRAN[1]
+      32'h00000000,  // 288 STAT_WR_GRAN[2]
+      32'h00000000,  // 289 STAT_WR_GRAN[3]
+      32'h00000000,  // 290 STAT_WR_GRAN[4]
+      32'h00000000,  // 291 STAT_WR_GRAN[5]
+      32'h00000000,  // 292 STAT_WR_GRAN[6]
+      32'h00000000,  // 293 STAT_WR_GRAN[7]
+      32'h00000000,  // 294 STAT_WR_BYTES[0]
+      32'h00000000,  // 295 STAT_WR_BYTES[1]
+      32'h00000000,  // 296 STAT_WR_BYTES[2]
+      32'h00000000,  // 297 STAT_WR_BYTES[3]
+      32'h00000000,  // 298 STAT_WR_BYTES[4]
+      32'h00000000,  // 299 STAT_WR_BYTES[5]
+      32'h00000000,  // 300 STAT_WR_BYTES[6]
+      32'h00000000,  // 301 STAT_WR_BYTES[7]
+      32'h00000000,  // 302 STAT_ROW_HIT[0]
+      32'h00000000,  // 303 STAT_ROW_HIT[1]
+      32'h00000000,  // 304 STAT_ROW_HIT[2]
+      32'h00000000,  // 305 STAT_ROW_HIT[3]
+      32'h00000000,  // 306 STAT_ROW_HIT[4]
+      32'h00000000,  // 307 STAT_ROW_HIT[5]
+      32'h00000000,  // 308 STAT_ROW_HIT[6]
+      32'h00000000,  // 309 STAT_ROW_HIT[7]
+      32'h00000000,  // 310 STAT_ROW_MISS[0]
+      32'h00000000,  // 311 STAT_ROW_MISS[1]
+      32'h00000000,  // 312 STAT_ROW_MISS[2]
+      32'h00000000,  // 313 STAT_ROW_MISS[3]
+      32'h00000000,  // 314 STAT_ROW_MISS[4]
+      32'h00000000,  // 315 STAT_ROW_MISS[5]
+      32'h00000000,  // 316 STAT_ROW_MISS[6]
+      32'h00000000,  // 317 STAT_ROW_MISS[7]
+      32'h00000000,  // 318 STAT_ROW_CONFLICT[0]
+      32'h00000000,  // 319 STAT_ROW_CONFLICT[1]
+      32'h00000000,  // 320 STAT_ROW_CONFLICT[2]
+      32'h00000000,  // 321 STAT_ROW_CONFLICT[3]
+      32'h00000000,  // 322 STAT_ROW_CONFLICT[4]
+      32'h00000000,  // 323 STAT_ROW_CONFLICT[5]
+      32'h00000000,  // 324 STAT_ROW_CONFLICT[6]
+      32'h00000000,  // 325 STAT_ROW_CONFLICT[7]
+      32'h00000000,  // 326 STAT_LAT_BIN[0][0]
+      32'h00000000,  // 327 STAT_LAT_BIN[0][1]
+      32'h00000000,  // 328 STAT_LAT_BIN[0][2]
+      32'h00000000,  // 329 STAT_LAT_BIN[0][3]
+      32'h00000000,  // 330 STAT_LAT_BIN[0][4]
+      32'h00000000,  // 331 STAT_LAT_BIN[0][5]
+      32'h00000000,  // 332 STAT_LAT_BIN[0][6]
+      32'h00000000,  // 333 STAT_LAT_BIN[0][7]
+      32'h00000000,  // 334 STAT_LAT_BIN[1][0]
+      32'h00000000,  // 335 STAT_LAT_BIN[1][1]
+      32'h00000000,  // 336 STAT_LAT_BIN[1][2]
+      32'h00000000,  // 337 STAT_LAT_BIN[1][3]
+      32'h00000000,  // 338 STAT_LAT_BIN[1][4]
+      32'h00000000,  // 339 STAT_LAT_BIN[1][5]
+      32'h00000000,  // 340 STAT_LAT_BIN[1][6]
+      32'h00000000,  // 341 STAT_LAT_BIN[1][7]
+      32'h00000000,  // 342 STAT_LAT_BIN[2][0]
+      32'h00000000,  // 343 STAT_LAT_BIN[2][1]
+      32'h00000000,  // 344 STAT_LAT_BIN[2][2]
+      32'h00000000,  // 345 STAT_LAT_BIN[2][3]
+      32'h00000000,  // 346 STAT_LAT_BIN[2][4]
+      32'h00000000,  // 347 STAT_LAT_BIN[2][5]
+      32'h00000000,  // 348 STAT_LAT_BIN[2][6]
+      32'h00000000,  // 349 STAT_LAT_BIN[2][7]
+      32'h00000000,  // 350 STAT_LAT_BIN[3][0]
+      32'h00000000,  // 351 STAT_LAT_BIN[3][1]
+      32'h00000000,  // 352 STAT_LAT_BIN[3][2]
+      32'h00000000,  // 353 STAT_LAT_BIN[3][3]
+      32'h00000000,  // 354 STAT_LAT_BIN[3][4]
+      32'h00000000,  // 355 STAT_LAT_BIN[3][5]
+      32'h00000000,  // 356 STAT_LAT_BIN[3][6]
+      32'h00000000,  // 357 STAT_LAT_BIN[3][7]
+      32'h00000000,  // 358 STAT_LAT_BIN[4][0]
+      32'h00000000,  // 359 STAT_LAT_BIN[4][1]
+      32'h00000000,  // 360 STAT_LAT_BIN[4][2]
+      32'h00000000,  // 361 STAT_LAT_BIN[4][3]
+      32'h00000000,  // 362 STAT_LAT_BIN[4][4]
+      32'h00000000,  // 363 STAT_LAT_BIN[4][5]
+      32'h00000000,  // 364 STAT_LAT_BIN[4][6]
+      32'h00000000,  // 365 STAT_LAT_BIN[4][7]
+      32'h00000000,  // 366 STAT_LAT_BIN[5][0]
+      32'h00000000,  // 367 STAT_LAT_BIN[5][1]
+      32'h00000000,  // 368 STAT_LAT_BIN[5][2]
+      32'h00000000,  // 369 STAT_LAT_BIN[5][3]
+      32'h00000000,  // 370 STAT_LAT_BIN[5][4]
+      32'h00000000,  // 371 STAT_LAT_BIN[5][5]
+      32'h00000000,  // 372 STAT_LAT_BIN[5][6]
+      32'h00000000,  // 373 STAT_LAT_BIN[5][7]
+      32'h00000000,  // 374 STAT_LAT_BIN[6][0]
+      32'h00000000,  // 375 STAT_LAT_BIN[6][1]
+      32'h00000000,  // 376 STAT_LAT_BIN[6][2]
+      32'h00000000,  // 377 STAT_LAT_BIN[6][3]
+      32'h00000000,  // 378 STAT_LAT_BIN[6][4]
+      32'h00000000,  // 379 STAT_LAT_BIN[6][5]
+      32'h00000000,  // 380 STAT_LAT_BIN[6][6]
+      32'h00000000,  // 381 STAT_LAT_BIN[6][7]
+      32'h00000000,  // 382 STAT_LAT_BIN[7][0]
+      32'h00000000,  // 383 STAT_LAT_BIN[7][1]
+      32'h00000000,  // 384 STAT_LAT_BIN[7][2]
+      32'h00000000,  // 385 STAT_LAT_BIN[7][3]
+      32'h00000000,  // 386 STAT_LAT_BIN[7][4]
+      32'h00000000,  // 387 STAT_LAT_BIN[7][5]
+      32'h00000000,  // 388 STAT_LAT_BIN[7][6]
+      32'h00000000,  // 389 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 390 TRAIN_EYE[0][0]
+      32'h00000000,  // 391 TRAIN_EYE[0][1]
+      32'h00000000,  // 392 TRAIN_EYE[1][0]
+      32'h00000000,  // 393 TRAIN_EYE[1][1]
+      32'h00000000,  // 394 TRAIN_EYE[2][0]
+      32'h00000000,  // 395 TRAIN_EYE[2][1]
+      32'h00000000,  // 396 TRAIN_EYE[3][0]
+      32'h00000000,  // 397 TRAIN_EYE[3][1]
+      32'h00000000,  // 398 TRAIN_EYE[4][0]
+      32'h00000000,  // 399 TRAIN_EYE[4][1]
+      32'h00000000,  // 400 TRAIN_EYE[5][0]
+      32'h00000000,  // 401 TRAIN_EYE[5][1]
+      32'h00000000,  // 402 TRAIN_EYE[6][0]
+      32'h00000000,  // 403 TRAIN_EYE[6][1]
+      32'h00000000,  // 404 TRAIN_EYE[7][0]
+      32'h00000000,  // 405 TRAIN_EYE[7][1]
+      32'h00000000,  // 406 TRAIN_EYE[8][0]
+      32'h00000000,  // 407 TRAIN_EYE[8][1]
+      32'h00000000,  // 408 TRAIN_CYCLES
+      32'h00000401,  // 409 RMW_CTRL
+      32'h00000000,  // 410 RMW_STATUS
+      32'h00000000,  // 411 RMW_CNT
+      32'h00000000,  // 412 RMW_UE_CNT
+      32'h00000000,  // 413 WB_CNT
+      32'h00000000,  // 414 WB_DROP_CNT
+      32'h00000000,  // 415 SCRUB_INTERVAL
+      32'h00000000,  // 416 SCRUB_START
+      32'h00000000,  // 417 SCRUB_END
+      32'h00000000,  // 418 SCRUB_CTRL
+      32'h00000000,  // 419 SCRUB_STATUS
+      32'h00000000,  // 420 SCRUB_ADDR
+      32'h00000000,  // 421 SCRUB_PASSES
+      32'h00000000,  // 422 SCRUB_GRANULES
+      32'h00000000,  // 423 SCRUB_CE
+      32'h00000000,  // 424 SCRUB_UE
+      32'h00000000,  // 425 SCRUB_AGE_LIMIT
+      32'h00000000,  // 426 ECC_IRQ_STATUS
+      32'h00000000,  // 427 ECC_IRQ_ENABLE
+      32'h00000000,  // 428 ECC_LOG_CTRL
+      32'h00000000,  // 429 ECC_CNT[0]
+      32'h00000000,  // 430 ECC_CNT[1]
+      32'h00000000,  // 431 ECC_CNT[2]
+      32'h00000000,  // 432 ECC_CNT[3]
+      32'h00000000,  // 433 ECC_LAST_STATUS
+      32'h00000000,  // 434 ECC_LAST_ADDR
+      32'h00000000,  // 435 FW_BASE[0]
+      32'h00000000,  // 436 FW_BASE[1]
+      32'h00000000,  // 437 FW_BASE[2]
+      32'h00000000,  // 438 FW_BASE[3]
+      32'h00000000,  // 439 FW_BASE[4]
+      32'h00000000,  // 440 FW_BASE[5]
+      32'h00000000,  // 441 FW_BASE[6]
+      32'h00000000,  // 442 FW_BASE[7]
+      32'h00000000,  // 443 FW_BASE[8]
+      32'h00000000,  // 444 FW_BASE[9]
+      32'h00000000,  // 445 FW_BASE[10]
+      32'h00000000,  // 446 FW_BASE[11]
+      32'h00000000,  // 447 FW_BASE[12]
+      32'h00000000,  // 448 FW_BASE[13]
+      32'h00000000,  // 449 FW_BASE[14]
+      32'h00000000,  // 450 FW_BASE[15]
+      32'h00000000,  // 451 FW_LIMIT[0]
+      32'h00000000,  // 452 FW_LIMIT[1]
+      32'h00000000,  // 453 FW_LIMIT[2]
+      32'h00000000,  // 454 FW_LIMIT[3]
+      32'h00000000,  // 455 FW_LIMIT[4]
+      32'h00000000,  // 456 FW_LIMIT[5]
+      32'h00000000,  // 457 FW_LIMIT[6]
+      32'h00000000,  // 458 FW_LIMIT[7]
+      32'h00000000,  // 459 FW_LIMIT[8]
+      32'h00000000,  // 460 FW_LIMIT[9]
+      32'h00000000,  // 461 FW_LIMIT[10]
+      32'h00000000,  // 462 FW_LIMIT[11]
+      32'h00000000,  // 463 FW_LIMIT[12]
+      32'h00000000,  // 464 FW_LIMIT[13]
+      32'h00000000,  // 465 FW_LIMIT[14]
+      32'h00000000,  // 466 FW_LIMIT[15]
+      32'hFFFF0001,  // 467 FW_ATTR[0]
+      32'h00000000,  // 468 FW_ATTR[1]
+      32'h00000000,  // 469 FW_ATTR[2]
+      32'h00000000,  // 470 FW_ATTR[3]
+      32'h00000000,  // 471 FW_ATTR[4]
+      32'h00000000,  // 472 FW_ATTR[5]
+      32'h00000000,  // 473 FW_ATTR[6]
+      32'h00000000,  // 474 FW_ATTR[7]
+      32'h00000000,  // 475 FW_ATTR[8]
+      32'h00000000,  // 476 FW_ATTR[9]
+      32'h00000000,  // 477 FW_ATTR[10]
+      32'h00000000,  // 478 FW_ATTR[11]
+      32'h00000000,  // 479 FW_ATTR[12]
+      32'h00000000,  // 480 FW_ATTR[13]
+      32'h00000000,  // 481 FW_ATTR[14]
+      32'h00000000,  // 482 FW_ATTR[15]
+      32'h00000000,  // 483 FW_CTRL
+      32'h00000000,  // 484 FW_LOG_STATUS
+      32'h00000000,  // 485 FW_CNT
+      32'h00000000,  // 486 FW_LOCK_CNT
+      32'h00000000,  // 487 FW_FIRST_ADDR_LO
+      32'h00000000,  // 488 FW_FIRST_ADDR_HI
+      32'h00000000,  // 489 FW_FIRST_INFO
+      32'h00000000,  // 490 FW_LAST_ADDR_LO
+      32'h00000000,  // 491 FW_LAST_ADDR_HI
+      32'h00000000   // 492 FW_LAST_INFO
   };
   // Bits of RW fields
   localparam logic [31:0] ELB_REG_RW_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2381,377 +2427,395 @@ package elb_reg_pkg;
       32'h00FFFFFF,  // 101 INIT_TIMEOUT
       32'h00000007,  // 102 TRAIN_CTRL
       32'h00000000,  // 103 TRAIN_STATUS
-      32'h007F7F7F,  // 104 TRAIN_TAP[0]
-      32'h007F7F7F,  // 105 TRAIN_TAP[1]
-      32'h007F7F7F,  // 106 TRAIN_TAP[2]
-      32'h007F7F7F,  // 107 TRAIN_TAP[3]
-      32'h007F7F7F,  // 108 TRAIN_TAP[4]
-      32'h007F7F7F,  // 109 TRAIN_TAP[5]
-      32'h007F7F7F,  // 110 TRAIN_TAP[6]
-      32'h007F7F7F,  // 111 TRAIN_TAP[7]
-      32'h007F7F7F,  // 112 TRAIN_TAP[8]
-      32'h0000003F,  // 113 MAP_RANK
-      32'h3F3F3F3F,  // 114 MAP_BANK
-      32'h9F9F9F9F,  // 115 MAP_XOR
-      32'h0000FFFF,  // 116 MAP_CAPACITY
-      32'h003F3F3F,  // 117 MAP_ROW[0]
-      32'h003F3F3F,  // 118 MAP_ROW[1]
-      32'h003F3F3F,  // 119 MAP_ROW[2]
-      32'h003F3F3F,  // 120 MAP_ROW[3]
-      32'h003F3F3F,  // 121 MAP_ROW[4]
-      32'h003F3F3F,  // 122 MAP_ROW[5]
-      32'h3F3F3F3F,  // 123 MAP_COL[0]
-      32'h3F3F3F3F,  // 124 MAP_COL[1]
-      32'h00000F3F,  // 125 PORT_CFG[0]
-      32'h00000F3F,  // 126 PORT_CFG[1]
-      32'h00000F3F,  // 127 PORT_CFG[2]
-      32'h00000F3F,  // 128 PORT_CFG[3]
-      32'h00000F3F,  // 129 PORT_CFG[4]
-      32'h00000F3F,  // 130 PORT_CFG[5]
-      32'h00000F3F,  // 131 PORT_CFG[6]
-      32'h00000F3F,  // 132 PORT_CFG[7]
-      32'h000000FF,  // 133 PORT_EN
-      32'hFFFFFFFF,  // 134 QOS_CLASS
-      32'h0000007F,  // 135 RD_HP_RESERVE
-      32'h0000FFFF,  // 136 RD_TIMEOUT
-      32'h0000FFFF,  // 137 WR_TIMEOUT
-      32'h00000001,  // 138 EXCL_CTRL
-      32'h00000131,  // 139 SCHED_CTRL
-      32'h000000FF,  // 140 SCHED_GROUP
-      32'h00003F3F,  // 141 SCHED_WM
-      32'h00000FFF,  // 142 SCHED_PROMOTE
-      32'h00000FF1,  // 143 REF_CTRL
-      32'h00FFFFFF,  // 144 ZQCS_INTERVAL
-      32'h00FFFFFF,  // 145 CTRLUPD_INTERVAL
-      32'h0000FFFF,  // 146 PD_IDLE
-      32'h00FFFFFF,  // 147 SR_IDLE
-      32'h00000001,  // 148 QUIESCE_CTRL
-      32'hFFFF00FF,  // 149 SCHED_DRAIN
-      32'h00000000,  // 150 SCHED_STATUS
-      32'h0000FFFF,  // 151 REF_PULLIN_IDLE
-      32'hFFFFFFFF,  // 152 CTRLUPD_TIME
-      32'h0000FFFF,  // 153 PHYUPD_RESP
-      32'h0000FFFF,  // 154 PHYUPD_MAX[0]
-      32'h0000FFFF,  // 155 PHYUPD_MAX[1]
-      32'h0000FFFF,  // 156 PHYUPD_MAX[2]
-      32'h0000FFFF,  // 157 PHYUPD_MAX[3]
-      32'h00000000,  // 158 REF_CNT[0]
-      32'h00000000,  // 159 REF_CNT[1]
-      32'h00000000,  // 160 REF_POSTPONE_CNT[0]
-      32'h00000000,  // 161 REF_POSTPONE_CNT[1]
-      32'h00000000,  // 162 REF_PULLIN_CNT[0]
-      32'h00000000,  // 163 REF_PULLIN_CNT[1]
-      32'h00000000,  // 164 REF_STATUS
-      32'h00000000,  // 165 UPD_CNT
-      32'h00FFFFF1,  // 166 PWR_LP
-      32'h0000FFFF,  // 167 PWR_TIMING
-      32'h00000000,  // 168 PWR_STATUS
-      32'h00000000,  // 169 PWR_PD_CYC[0]
-      32'h00000000,  // 170 PWR_PD_CYC[1]
-      32'h00000000,  // 171 PWR_SR_CYC[0]
-      32'h00000000,  // 172 PWR_SR_CYC[1]
-      32'h00000000,  // 173 PWR_PD_CNT[0]
-      32'h00000000,  // 174 PWR_PD_CNT[1]
-      32'h00000000,  // 175 PWR_SR_CNT[0]
-      32'h00000000,  // 176 PWR_SR_CNT[1]
-      32'h0000FFFF,  // 177 QOS_REG_WINDOW
-      32'h00000003,  // 178 QOS_INTF_CTRL
-      32'h0000FFFF,  // 179 QOS_INTF_WINDOW
-      32'h0000FFFF,  // 180 QOS_INTF_THRESHOLD
-      32'h80FFFFFF,  // 181 QOS_REG_RD[0]
-      32'h80FFFFFF,  // 182 QOS_REG_RD[1]
-      32'h80FFFFFF,  // 183 QOS_REG_RD[2]
-      32'h80FFFFFF,  // 184 QOS_REG_RD[3]
-      32'h80FFFFFF,  // 185 QOS_REG_RD[4]
-      32'h80FFFFFF,  // 186 QOS_REG_RD[5]
-      32'h80FFFFFF,  // 187 QOS_REG_RD[6]
-      32'h80FFFFFF,  // 188 QOS_REG_RD[7]
-      32'h80FFFFFF,  // 189 QOS_REG_WR[0]
-      32'h80FFFFFF,  // 190 QOS_REG_WR[1]
-      32'h80FFFFFF,  // 191 QOS_REG_WR[2]
-      32'h80FFFFFF,  // 192 QOS_REG_WR[3]
-      32'h80FFFFFF,  // 193 QOS_REG_WR[4]
-      32'h80FFFFFF,  // 194 QOS_REG_WR[5]
-      32'h80FFFFFF,  // 195 QOS_REG_WR[6]
-      32'h80FFFFFF,  // 196 QOS_REG_WR[7]
-      32'h00000000,  // 197 QOS_REG_RD_CNT[0]
-      32'h00000000,  // 198 QOS_REG_RD_CNT[1]
-      32'h00000000,  // 199 QOS_REG_RD_CNT[2]
-      32'h00000000,  // 200 QOS_REG_RD_CNT[3]
-      32'h00000000,  // 201 QOS_REG_RD_CNT[4]
-      32'h00000000,  // 202 QOS_REG_RD_CNT[5]
-      32'h00000000,  // 203 QOS_REG_RD_CNT[6]
-      32'h00000000,  // 204 QOS_REG_RD_CNT[7]
-      32'h00000000,  // 205 QOS_REG_WR_CNT[0]
-      32'h00000000,  // 206 QOS_REG_WR_CNT[1]
-      32'h00000000,  // 207 QOS_REG_WR_CNT[2]
-      32'h00000000,  // 208 QOS_REG_WR_CNT[3]
-      32'h00000000,  // 209 QOS_REG_WR_CNT[4]
-      32'h00000000,  // 210 QOS_REG_WR_CNT[5]
-      32'h00000000,  // 211 QOS_REG_WR_CNT[6]
-      32'h00000000,  // 212 QOS_REG_WR_CNT[7]
-      32'h00000000,  // 213 QOS_INTF_STATUS
-      32'h00000000,  // 214 QOS_INTF_CNT[0]
-      32'h00000000,  // 215 QOS_INTF_CNT[1]
-      32'h00000000,  // 216 QOS_INTF_CNT[2]
-      32'h00000000,  // 217 QOS_INTF_CNT[3]
-      32'h00000000,  // 218 QOS_INTF_CNT[4]
-      32'h00000000,  // 219 QOS_INTF_CNT[5]
-      32'h00000000,  // 220 QOS_INTF_CNT[6]
-      32'h00000000,  // 221 QOS_INTF_CNT[7]
-      32'h00000000,  // 222 QOS_INTF_GAP[0]
-      32'h00000000,  // 223 QOS_INTF_GAP[1]
-      32'h00000000,  // 224 QOS_INTF_GAP[2]
-      32'h00000000,  // 225 QOS_INTF_GAP[3]
-      32'h00000000,  // 226 QOS_INTF_GAP[4]
-      32'h00000000,  // 227 QOS_INTF_GAP[5]
-      32'h00000000,  // 228 QOS_INTF_GAP[6]
-      32'h00000000,  // 229 QOS_INTF_GAP[7]
-      32'h000000F1,  // 230 REPLAY_CTRL
-      32'h000000FF,  // 231 ALERT_WINDOW
-      32'h0000FFFF,  // 232 ALERT_TIMEOUT
-      32'h00000000,  // 233 REPLAY_STATUS
-      32'h00FFFFFF,  // 234 DFI_TMO_INIT
-      32'h000000FF,  // 235 DFI_TMO_RD
-      32'h00000000,  // 236 WDOG_STATUS
-      32'h77FF0373,  // 237 INJ_CTRL
-      32'hFFFFFFFF,  // 238 INJ_DATA_MASK
-      32'h000000FF,  // 239 INJ_CHECK_MASK
-      32'hFFFFFFFF,  // 240 INJ_ADDR
-      32'h00000000,  // 241 INJ_STATUS
-      32'h00000000,  // 242 PARITY_STATUS
-      32'h00000003,  // 243 BIST_CTRL
-      32'h00000000,  // 244 BIST_STATUS
-      32'h00000100,  // 245 STAT_CTRL
-      32'h00000000,  // 246 STAT_SAT
-      32'h00000000,  // 247 STAT_GRP_CAP
-      32'h0000FFFF,  // 248 STAT_LAT_EDGE[0]
-      32'h0000FFFF,  // 249 STAT_LAT_EDGE[1]
-      32'h0000FFFF,  // 250 STAT_LAT_EDGE[2]
-      32'h0000FFFF,  // 251 STAT_LAT_EDGE[3]
-      32'h0000FFFF,  // 252 STAT_LAT_EDGE[4]
-      32'h0000FFFF,  // 253 STAT_LAT_EDGE[5]
-      32'h0000FFFF,  // 254 STAT_LAT_EDGE[6]
-      32'h00000000,  // 255 STAT_RANK_HIT[0]
-      32'h00000000,  // 256 STAT_RANK_HIT[1]
-      32'h00000000,  // 257 STAT_RANK_MISS[0]
-      32'h00000000,  // 258 STAT_RANK_MISS[1]
-      32'h00000000,  // 259 STAT_RANK_CONFLICT[0]
-      32'h00000000,  // 260 STAT_RANK_CONFLICT[1]
-      32'h00000000,  // 261 STAT_RD_GRAN[0]
-      32'h00000000,  // 262 STAT_RD_GRAN[1]
-      32'h00000000,  // 263 STAT_RD_GRAN[2]
-      32'h00000000,  // 264 STAT_RD_GRAN[3]
-      32'h00000000,  // 265 STAT_RD_GRAN[4]
-      32'h00000000,  // 266 STAT_RD_GRAN[5]
-      32'h00000000,  // 267 STAT_RD_GRAN[6]
-      32'h00000000,  // 268 STAT_RD_GRAN[7]
-      32'h00000000,  // 269 STAT_RD_BYTES[0]
-      32'h00000000,  // 270 STAT_RD_BYTES[1]
-      32'h00000000,  // 271 STAT_RD_BYTES[2]
-      32'h00000000,  // 272 STAT_RD_BYTES[3]
-      32'h00000000,  // 273 STAT_RD_BYTES[4]
-      32'h00000000,  // 274 STAT_RD_BYTES[5]
-      32'h00000000,  // 275 STAT_RD_BYTES[6]
-      32'h00000000,  // 276 STAT_RD_BYTES[7]
-      32'h00000000,  // 277 STAT_WR_GRAN[0]
-      32'h00000000,  // 278 STAT_WR_GRAN[1]
-      32'h00000000,  // 279 STAT_WR_GRAN[2]
-      32'h00000000,  // 280 STAT_WR_GRAN[3]
-      32'h00000000,  // 281 STAT_WR_GRAN[4]
-      32'h00000000,  // 282 STAT_WR_GRAN[5]
-      32'h00000000,  // 283 STAT_WR_GRAN[6]
-      32'h00000000,  // 284 STAT_WR_GRAN[7]
-      32'h00000000,  // 285 STAT_WR_BYTES[0]
-      32'h00000000,  // 286 STAT_WR_BYTES[1]
-      32'h00000000,  // 287 STAT_WR_BYTES[2]
-      32'h00000000,  // 288 STAT_WR_BYTES[3]
-      32'h00000000,  // 289 STAT_WR_BYTES[4]
-      32'h00000000,  // 290 STAT_WR_BYTES[5]
-      32'h00000000,  // 291 STAT_WR_BYTES[6]
-      32'h00000000,  // 292 STAT_WR_BYTES[7]
-      32'h00000000,  // 293 STAT_ROW_HIT[0]
-      32'h00000000,  // 294 STAT_ROW_HIT[1]
-      32'h00000000,  // 295 STAT_ROW_HIT[2]
-      32'h00000000,  // 296 STAT_ROW_HIT[3]
-      32'h00000000,  // 297 STAT_ROW_HIT[4]
-      32'h00000000,  // 298 STAT_ROW_HIT[5]
-      32'h00000000,  // 299 STAT_ROW_HIT[6]
-      32'h00000000,  // 300 STAT_ROW_HIT[7]
-      32'h00000000,  // 301 STAT_ROW_MISS[0]
-      32'h00000000,  // 302 STAT_ROW_MISS[1]
-      32'h00000000,  // 303 STAT_ROW_MISS[2]
-      32'h00000000,  // 304 STAT_ROW_MISS[3]
-      32'h00000000,  // 305 STAT_ROW_MISS[4]
-      32'h00000000,  // 306 STAT_ROW_MISS[5]
-      32'h00000000,  // 307 STAT_ROW_MISS[6]
-      32'h00000000,  // 308 STAT_ROW_MISS[7]
-      32'h00000000,  // 309 STAT_ROW_CONFLICT[0]
-      32'h00000000,  // 310 STAT_ROW_CONFLICT[1]
-      32'h00000000,  // 311 STAT_ROW_CONFLICT[2]
-      32'h00000000,  // 312 STAT_ROW_CONFLICT[3]
-      32'h00000000,  // 313 STAT_ROW_CONFLICT[4]
-      32'h00000000,  // 314 STAT_ROW_CONFLICT[5]
-      32'h00000000,  // 315 STAT_ROW_CONFLICT[6]
-      32'h00000000,  // 316 STAT_ROW_CONFLICT[7]
-      32'h00000000,  // 317 STAT_LAT_BIN[0][0]
-      32'h00000000,  // 318 STAT_LAT_BIN[0][1]
-      32'h00000000,  // 319 STAT_LAT_BIN[0][2]
-      32'h00000000,  // 320 STAT_LAT_BIN[0][3]
-      32'h00000000,  // 321 STAT_LAT_BIN[0][4]
-      32'h00000000,  // 322 STAT_LAT_BIN[0][5]
-      32'h00000000,  // 323 STAT_LAT_BIN[0][6]
-      32'h00000000,  // 324 STAT_LAT_BIN[0][7]
-      32'h00000000,  // 325 STAT_LAT_BIN[1][0]
-      32'h00000000,  // 326 STAT_LAT_BIN[1][1]
-      32'h00000000,  // 327 STAT_LAT_BIN[1][2]
-      32'h00000000,  // 328 STAT_LAT_BIN[1][3]
-      32'h00000000,  // 329 STAT_LAT_BIN[1][4]
-      32'h00000000,  // 330 STAT_LAT_BIN[1][5]
-      32'h00000000,  // 331 STAT_LAT_BIN[1][6]
-      32'h00000000,  // 332 STAT_LAT_BIN[1][7]
-      32'h00000000,  // 333 STAT_LAT_BIN[2][0]
-      32'h00000000,  // 334 STAT_LAT_BIN[2][1]
-      32'h00000000,  // 335 STAT_LAT_BIN[2][2]
-      32'h00000000,  // 336 STAT_LAT_BIN[2][3]
-      32'h00000000,  // 337 STAT_LAT_BIN[2][4]
-      32'h00000000,  // 338 STAT_LAT_BIN[2][5]
-      32'h00000000,  // 339 STAT_LAT_BIN[2][6]
-      32'h00000000,  // 340 STAT_LAT_BIN[2][7]
-      32'h00000000,  // 341 STAT_LAT_BIN[3][0]
-      32'h00000000,  // 342 STAT_LAT_BIN[3][1]
-      32'h00000000,  // 343 STAT_LAT_BIN[3][2]
-      32'h00000000,  // 344 STAT_LAT_BIN[3][3]
-      32'h00000000,  // 345 STAT_LAT_BIN[3][4]
-      32'h00000000,  // 346 STAT_LAT_BIN[3][5]
-      32'h00000000,  // 347 STAT_LAT_BIN[3][6]
-      32'h00000000,  // 348 STAT_LAT_BIN[3][7]
-      32'h00000000,  // 349 STAT_LAT_BIN[4][0]
-      32'h00000000,  // 350 STAT_LAT_BIN[4][1]
-      32'h00000000,  // 351 STAT_LAT_BIN[4][2]
-      32'h00000000,  // 352 STAT_LAT_BIN[4][3]
-      32'h00000000,  // 353 STAT_LAT_BIN[4][4]
-      32'h00000000,  // 354 STAT_LAT_BIN[4][5]
-      32'h00000000,  // 355 STAT_LAT_BIN[4][6]
-      32'h00000000,  // 356 STAT_LAT_BIN[4][7]
-      32'h00000000,  // 357 STAT_LAT_BIN[5][0]
-      32'h00000000,  // 358 STAT_LAT_BIN[5][1]
-      32'h00000000,  // 359 STAT_LAT_BIN[5][2]
-      32'h00000000,  // 360 STAT_LAT_BIN[5][3]
-      32'h00000000,  // 361 STAT_LAT_BIN[5][4]
-      32'h00000000,  // 362 STAT_LAT_BIN[5][5]
-      32'h00000000,  // 363 STAT_LAT_BIN[5][6]
-      32'h00000000,  // 364 STAT_LAT_BIN[5][7]
-      32'h00000000,  // 365 STAT_LAT_BIN[6][0]
-      32'h00000000,  // 366 STAT_LAT_BIN[6][1]
-      32'h00000000,  // 367 STAT_LAT_BIN[6][2]
-      32'h00000000,  // 368 STAT_LAT_BIN[6][3]
-      32'h00000000,  // 369 STAT_LAT_BIN[6][4]
-      32'h00000000,  // 370 STAT_LAT_BIN[6][5]
-      32'h00000000,  // 371 STAT_LAT_BIN[6][6]
-      32'h00000000,  // 372 STAT_LAT_BIN[6][7]
-      32'h00000000,  // 373 STAT_LAT_BIN[7][0]
-      32'h00000000,  // 374 STAT_LAT_BIN[7][1]
-      32'h00000000,  // 375 STAT_LAT_BIN[7][2]
-      32'h00000000,  // 376 STAT_LAT_BIN[7][3]
-      32'h00000000,  // 377 STAT_LAT_BIN[7][4]
-      32'h00000000,  // 378 STAT_LAT_BIN[7][5]
-      32'h00000000,  // 379 STAT_LAT_BIN[7][6]
-      32'h00000000,  // 380 STAT_LAT_BIN[7][7]
-      32'h00000000,  // 381 TRAIN_EYE[0]
-      32'h00000000,  // 382 TRAIN_EYE[1]
-      32'h00000000,  // 383 TRAIN_EYE[2]
-      32'h00000000,  // 384 TRAIN_EYE[3]
-      32'h00000000,  // 385 TRAIN_EYE[4]
-      32'h00000000,  // 386 TRAIN_EYE[5]
-      32'h00000000,  // 387 TRAIN_EYE[6]
-      32'h00000000,  // 388 TRAIN_EYE[7]
-      32'h00000000,  // 389 TRAIN_EYE[8]
-      32'h00000000,  // 390 TRAIN_CYCLES
-      32'h00003F01,  // 391 RMW_CTRL
-      32'h00000000,  // 392 RMW_STATUS
-      32'h00000000,  // 393 RMW_CNT
-      32'h00000000,  // 394 RMW_UE_CNT
-      32'h00000000,  // 395 WB_CNT
-      32'h00000000,  // 396 WB_DROP_CNT
-      32'h00FFFFFF,  // 397 SCRUB_INTERVAL
-      32'hFFFFFFFF,  // 398 SCRUB_START
-      32'hFFFFFFFF,  // 399 SCRUB_END
-      32'h00000000,  // 400 SCRUB_CTRL
-      32'h00000000,  // 401 SCRUB_STATUS
-      32'h00000000,  // 402 SCRUB_ADDR
-      32'h00000000,  // 403 SCRUB_PASSES
-      32'h00000000,  // 404 SCRUB_GRANULES
-      32'h00000000,  // 405 SCRUB_CE
-      32'h00000000,  // 406 SCRUB_UE
-      32'h00FFFFFF,  // 407 SCRUB_AGE_LIMIT
-      32'h00000000,  // 408 ECC_IRQ_STATUS
-      32'h0000001F,  // 409 ECC_IRQ_ENABLE
-      32'h00000000,  // 410 ECC_LOG_CTRL
-      32'h00000000,  // 411 ECC_CNT[0]
-      32'h00000000,  // 412 ECC_CNT[1]
-      32'h00000000,  // 413 ECC_CNT[2]
-      32'h00000000,  // 414 ECC_CNT[3]
-      32'h00000000,  // 415 ECC_LAST_STATUS
-      32'h00000000,  // 416 ECC_LAST_ADDR
-      32'h0FFFFFFF,  // 417 FW_BASE[0]
-      32'h0FFFFFFF,  // 418 FW_BASE[1]
-      32'h0FFFFFFF,  // 419 FW_BASE[2]
-      32'h0FFFFFFF,  // 420 FW_BASE[3]
-      32'h0FFFFFFF,  // 421 FW_BASE[4]
-      32'h0FFFFFFF,  // 422 FW_BASE[5]
-      32'h0FFFFFFF,  // 423 FW_BASE[6]
-      32'h0FFFFFFF,  // 424 FW_BASE[7]
-      32'h0FFFFFFF,  // 425 FW_BASE[8]
-      32'h0FFFFFFF,  // 426 FW_BASE[9]
-      32'h0FFFFFFF,  // 427 FW_BASE[10]
-      32'h0FFFFFFF,  // 428 FW_BASE[11]
-      32'h0FFFFFFF,  // 429 FW_BASE[12]
-      32'h0FFFFFFF,  // 430 FW_BASE[13]
-      32'h0FFFFFFF,  // 431 FW_BASE[14]
-      32'h0FFFFFFF,  // 432 FW_BASE[15]
-      32'h0FFFFFFF,  // 433 FW_LIMIT[0]
-      32'h0FFFFFFF,  // 434 FW_LIMIT[1]
-      32'h0FFFFFFF,  // 435 FW_LIMIT[2]
-      32'h0FFFFFFF,  // 436 FW_LIMIT[3]
-      32'h0FFFFFFF,  // 437 FW_LIMIT[4]
-      32'h0FFFFFFF,  // 438 FW_LIMIT[5]
-      32'h0FFFFFFF,  // 439 FW_LIMIT[6]
-      32'h0FFFFFFF,  // 440 FW_LIMIT[7]
-      32'h0FFFFFFF,  // 441 FW_LIMIT[8]
-      32'h0FFFFFFF,  // 442 FW_LIMIT[9]
-      32'h0FFFFFFF,  // 443 FW_LIMIT[10]
-      32'h0FFFFFFF,  // 444 FW_LIMIT[11]
-      32'h0FFFFFFF,  // 445 FW_LIMIT[12]
-      32'h0FFFFFFF,  // 446 FW_LIMIT[13]
-      32'h0FFFFFFF,  // 447 FW_LIMIT[14]
-      32'h0FFFFFFF,  // 448 FW_LIMIT[15]
-      32'hFFFF0083,  // 449 FW_ATTR[0]
-      32'hFFFF0083,  // 450 FW_ATTR[1]
-      32'hFFFF0083,  // 451 FW_ATTR[2]
-      32'hFFFF0083,  // 452 FW_ATTR[3]
-      32'hFFFF0083,  // 453 FW_ATTR[4]
-      32'hFFFF0083,  // 454 FW_ATTR[5]
-      32'hFFFF0083,  // 455 FW_ATTR[6]
-      32'hFFFF0083,  // 456 FW_ATTR[7]
-      32'hFFFF0083,  // 457 FW_ATTR[8]
-      32'hFFFF0083,  // 458 FW_ATTR[9]
-      32'hFFFF0083,  // 459 FW_ATTR[10]
-      32'hFFFF0083,  // 460 FW_ATTR[11]
-      32'hFFFF0083,  // 461 FW_ATTR[12]
-      32'hFFFF0083,  // 462 FW_ATTR[13]
-      32'hFFFF0083,  // 463 FW_ATTR[14]
-      32'hFFFF0083,  // 464 FW_ATTR[15]
-      32'h00000101,  // 465 FW_CTRL
-      32'h00000000,  // 466 FW_LOG_STATUS
-      32'h00000000,  // 467 FW_CNT
-      32'h00000000,  // 468 FW_LOCK_CNT
-      32'h00000000,  // 469 FW_FIRST_ADDR_LO
-      32'h00000000,  // 470 FW_FIRST_ADDR_HI
-      32'h00000000,  // 471 FW_FIRST_INFO
-      32'h00000000,  // 472 FW_LAST_ADDR_LO
-      32'h00000000,  // 473 FW_LAST_ADDR_HI
-      32'h00000000   // 474 FW_LAST_INFO
+      32'h007F7F7F,  // 104 TRAIN_TAP[0][0]
+      32'h007F7F7F,  // 105 TRAIN_TAP[0][1]
+      32'h007F7F7F,  // 106 TRAIN_TAP[1][0]
+      32'h007F7F7F,  // 107 TRAIN_TAP[1][1]
+      32'h007F7F7F,  // 108 TRAIN_TAP[2][0]
+      32'h007F7F7F,  // 109 TRAIN_TAP[2][1]
+      32'h007F7F7F,  // 110 TRAIN_TAP[3][0]
+      32'h007F7F7F,  // 111 TRAIN_TAP[3][1]
+      32'h007F7F7F,  // 112 TRAIN_TAP[4][0]
+      32'h007F7F7F,  // 113 TRAIN_TAP[4][1]
+      32'h007F7F7F,  // 114 TRAIN_TAP[5][0]
+      32'h007F7F7F,  // 115 TRAIN_TAP[5][1]
+      32'h007F7F7F,  // 116 TRAIN_TAP[6][0]
+      32'h007F7F7F,  // 117 TRAIN_TAP[6][1]
+      32'h007F7F7F,  // 118 TRAIN_TAP[7][0]
+      32'h007F7F7F,  // 119 TRAIN_TAP[7][1]
+      32'h007F7F7F,  // 120 TRAIN_TAP[8][0]
+      32'h007F7F7F,  // 121 TRAIN_TAP[8][1]
+      32'h0000003F,  // 122 MAP_RANK
+      32'h3F3F3F3F,  // 123 MAP_BANK
+      32'h9F9F9F9F,  // 124 MAP_XOR
+      32'h0000FFFF,  // 125 MAP_CAPACITY
+      32'h003F3F3F,  // 126 MAP_ROW[0]
+      32'h003F3F3F,  // 127 MAP_ROW[1]
+      32'h003F3F3F,  // 128 MAP_ROW[2]
+      32'h003F3F3F,  // 129 MAP_ROW[3]
+      32'h003F3F3F,  // 130 MAP_ROW[4]
+      32'h003F3F3F,  // 131 MAP_ROW[5]
+      32'h3F3F3F3F,  // 132 MAP_COL[0]
+      32'h3F3F3F3F,  // 133 MAP_COL[1]
+      32'h00000F3F,  // 134 PORT_CFG[0]
+      32'h00000F3F,  // 135 PORT_CFG[1]
+      32'h00000F3F,  // 136 PORT_CFG[2]
+      32'h00000F3F,  // 137 PORT_CFG[3]
+      32'h00000F3F,  // 138 PORT_CFG[4]
+      32'h00000F3F,  // 139 PORT_CFG[5]
+      32'h00000F3F,  // 140 PORT_CFG[6]
+      32'h00000F3F,  // 141 PORT_CFG[7]
+      32'h000000FF,  // 142 PORT_EN
+      32'hFFFFFFFF,  // 143 QOS_CLASS
+      32'h0000007F,  // 144 RD_HP_RESERVE
+      32'h0000FFFF,  // 145 RD_TIMEOUT
+      32'h0000FFFF,  // 146 WR_TIMEOUT
+      32'h00000001,  // 147 EXCL_CTRL
+      32'h00000131,  // 148 SCHED_CTRL
+      32'h000000FF,  // 149 SCHED_GROUP
+      32'h00003F3F,  // 150 SCHED_WM
+      32'h00000FFF,  // 151 SCHED_PROMOTE
+      32'h00000FF1,  // 152 REF_CTRL
+      32'h00FFFFFF,  // 153 ZQCS_INTERVAL
+      32'h00FFFFFF,  // 154 CTRLUPD_INTERVAL
+      32'h0000FFFF,  // 155 PD_IDLE
+      32'h00FFFFFF,  // 156 SR_IDLE
+      32'h00000001,  // 157 QUIESCE_CTRL
+      32'hFFFF00FF,  // 158 SCHED_DRAIN
+      32'h00000000,  // 159 SCHED_STATUS
+      32'h0000FFFF,  // 160 REF_PULLIN_IDLE
+      32'hFFFFFFFF,  // 161 CTRLUPD_TIME
+      32'h0000FFFF,  // 162 PHYUPD_RESP
+      32'h0000FFFF,  // 163 PHYUPD_MAX[0]
+      32'h0000FFFF,  // 164 PHYUPD_MAX[1]
+      32'h0000FFFF,  // 165 PHYUPD_MAX[2]
+      32'h0000FFFF,  // 166 PHYUPD_MAX[3]
+      32'h00000000,  // 167 REF_CNT[0]
+      32'h00000000,  // 168 REF_CNT[1]
+      32'h00000000,  // 169 REF_POSTPONE_CNT[0]
+      32'h00000000,  // 170 REF_POSTPONE_CNT[1]
+      32'h00000000,  // 171 REF_PULLIN_CNT[0]
+      32'h00000000,  // 172 REF_PULLIN_CNT[1]
+      32'h00000000,  // 173 REF_STATUS
+      32'h00000000,  // 174 UPD_CNT
+      32'h00FFFFF1,  // 175 PWR_LP
+      32'h0000FFFF,  // 176 PWR_TIMING
+      32'h00000000,  // 177 PWR_STATUS
+      32'h00000000,  // 178 PWR_PD_CYC[0]
+      32'h00000000,  // 179 PWR_PD_CYC[1]
+      32'h00000000,  // 180 PWR_SR_CYC[0]
+      32'h00000000,  // 181 PWR_SR_CYC[1]
+      32'h00000000,  // 182 PWR_PD_CNT[0]
+      32'h00000000,  // 183 PWR_PD_CNT[1]
+      32'h00000000,  // 184 PWR_SR_CNT[0]
+      32'h00000000,  // 185 PWR_SR_CNT[1]
+      32'h0000FFFF,  // 186 QOS_REG_WINDOW
+      32'h00000003,  // 187 QOS_INTF_CTRL
+      32'h0000FFFF,  // 188 QOS_INTF_WINDOW
+      32'h0000FFFF,  // 189 QOS_INTF_THRESHOLD
+      32'h80FFFFFF,  // 190 QOS_REG_RD[0]
+      32'h80FFFFFF,  // 191 QOS_REG_RD[1]
+      32'h80FFFFFF,  // 192 QOS_REG_RD[2]
+      32'h80FFFFFF,  // 193 QOS_REG_RD[3]
+      32'h80FFFFFF,  // 194 QOS_REG_RD[4]
+      32'h80FFFFFF,  // 195 QOS_REG_RD[5]
+      32'h80FFFFFF,  // 196 QOS_REG_RD[6]
+      32'h80FFFFFF,  // 197 QOS_REG_RD[7]
+      32'h80FFFFFF,  // 198 QOS_REG_WR[0]
+      32'h80FFFFFF,  // 199 QOS_REG_WR[1]
+      32'h80FFFFFF,  // 200 QOS_REG_WR[2]
+      32'h80FFFFFF,  // 201 QOS_REG_WR[3]
+      32'h80FFFFFF,  // 202 QOS_REG_WR[4]
+      32'h80FFFFFF,  // 203 QOS_REG_WR[5]
+      32'h80FFFFFF,  // 204 QOS_REG_WR[6]
+      32'h80FFFFFF,  // 205 QOS_REG_WR[7]
+      32'h00000000,  // 206 QOS_REG_RD_CNT[0]
+      32'h00000000,  // 207 QOS_REG_RD_CNT[1]
+      32'h00000000,  // 208 QOS_REG_RD_CNT[2]
+      32'h00000000,  // 209 QOS_REG_RD_CNT[3]
+      32'h00000000,  // 210 QOS_REG_RD_CNT[4]
+      32'h00000000,  // 211 QOS_REG_RD_CNT[5]
+      32'h00000000,  // 212 QOS_REG_RD_CNT[6]
+      32'h00000000,  // 213 QOS_REG_RD_CNT[7]
+      32'h00000000,  // 214 QOS_REG_WR_CNT[0]
+      32'h00000000,  // 215 QOS_REG_WR_CNT[1]
+      32'h00000000,  // 216 QOS_REG_WR_CNT[2]
+      32'h00000000,  // 217 QOS_REG_WR_CNT[3]
+      32'h00000000,  // 218 QOS_REG_WR_CNT[4]
+      32'h00000000,  // 219 QOS_REG_WR_CNT[5]
+      32'h00000000,  // 220 QOS_REG_WR_CNT[6]
+      32'h00000000,  // 221 QOS_REG_WR_CNT[7]
+      32'h00000000,  // 222 QOS_INTF_STATUS
+      32'h00000000,  // 223 QOS_INTF_CNT[0]
+      32'h00000000,  // 224 QOS_INTF_CNT[1]
+      32'h00000000,  // 225 QOS_INTF_CNT[2]
+      32'h00000000,  // 226 QOS_INTF_CNT[3]
+      32'h00000000,  // 227 QOS_INTF_CNT[4]
+      32'h00000000,  // 228 QOS_INTF_CNT[5]
+      32'h00000000,  // 229 QOS_INTF_CNT[6]
+      32'h00000000,  // 230 QOS_INTF_CNT[7]
+      32'h00000000,  // 231 QOS_INTF_GAP[0]
+      32'h00000000,  // 232 QOS_INTF_GAP[1]
+      32'h00000000,  // 233 QOS_INTF_GAP[2]
+      32'h00000000,  // 234 QOS_INTF_GAP[3]
+      32'h00000000,  // 235 QOS_INTF_GAP[4]
+      32'h00000000,  // 236 QOS_INTF_GAP[5]
+      32'h00000000,  // 237 QOS_INTF_GAP[6]
+      32'h00000000,  // 238 QOS_INTF_GAP[7]
+      32'h000000F1,  // 239 REPLAY_CTRL
+      32'h000000FF,  // 240 ALERT_WINDOW
+      32'h0000FFFF,  // 241 ALERT_TIMEOUT
+      32'h00000000,  // 242 REPLAY_STATUS
+      32'h00FFFFFF,  // 243 DFI_TMO_INIT
+      32'h000000FF,  // 244 DFI_TMO_RD
+      32'h00000000,  // 245 WDOG_STATUS
+      32'h77FF0373,  // 246 INJ_CTRL
+      32'hFFFFFFFF,  // 247 INJ_DATA_MASK
+      32'h000000FF,  // 248 INJ_CHECK_MASK
+      32'hFFFFFFFF,  // 249 INJ_ADDR
+      32'h00000000,  // 250 INJ_STATUS
+      32'h00000000,  // 251 PARITY_STATUS
+      32'h00000003,  // 252 BIST_CTRL
+      32'h00000000,  // 253 BIST_STATUS
+      32'h00000100,  // 254 STAT_CTRL
+      32'h00000000,  // 255 STAT_SAT
+      32'h00000000,  // 256 STAT_GRP_CAP
+      32'h0000FFFF,  // 257 STAT_LAT_EDGE[0]
+      32'h0000FFFF,  // 258 STAT_LAT_EDGE[1]
+      32'h0000FFFF,  // 259 STAT_LAT_EDGE[2]
+      32'h0000FFFF,  // 260 STAT_LAT_EDGE[3]
+      32'h0000FFFF,  // 261 STAT_LAT_EDGE[4]
+      32'h0000FFFF,  // 262 STAT_LAT_EDGE[5]
+      32'h0000FFFF,  // 263 STAT_LAT_EDGE[6]
+      32'h00000000,  // 264 STAT_RANK_HIT[0]
+      32'h00000000,  // 265 STAT_RANK_HIT[1]
+      32'h00000000,  // 266 STAT_RANK_MISS[0]
+      32'h00000000,  // 267 STAT_RANK_MISS[1]
+      32'h00000000,  // 268 STAT_RANK_CONFLICT[0]
+      32'h00000000,  // 269 STAT_RANK_CONFLICT[1]
+      32'h00000000,  // 270 STAT_RD_GRAN[0]
+      32'h00000000,  // 271 STAT_RD_GRAN[1]
+      32'h00000000,  // 272 STAT_RD_GRAN[2]
+      32'h00000000,  // 273 STAT_RD_GRAN[3]
+      32'h00000000,  // 274 STAT_RD_GRAN[4]
+      32'h00000000,  // 275 STAT_RD_GRAN[5]
+      32'h00000000,  // 276 STAT_RD_GRAN[6]
+      32'h00000000,  // 277 STAT_RD_GRAN[7]
+      32'h00000000,  // 278 STAT_RD_BYTES[0]
+      32'h00000000,  // 279 STAT_RD_BYTES[1]
+      32'h00000000,  // 280 STAT_RD_BYTES[2]
+      32'h00000000,  // 281 STAT_RD_BYTES[3]
+      32'h00000000,  // 282 STAT_RD_BYTES[4]
+      32'h00000000,  // 283 STAT_RD_BYTES[5]
+      32'h00000000,  // 284 STAT_RD_BYTES[6]
+      32'h00000000,  // 285 STAT_RD_BYTES[7]
+      32'h00000000,  // 286 STAT_WR_GRAN[0]
+      32'h00000000,  // 287 STAT_WR_GRAN[1]
+      32'h00000000,  // 288 STAT_WR_GRAN[2]
+      32'h00000000,  // 289 STAT_WR_GRAN[3]
+      32'h00000000,  // 290 STAT_WR_GRAN[4]
+      32'h00000000,  // 291 STAT_WR_GRAN[5]
+      32'h00000000,  // 292 STAT_WR_GRAN[6]
+      32'h00000000,  // 293 STAT_WR_GRAN[7]
+      32'h00000000,  // 294 STAT_WR_BYTES[0]
+      32'h00000000,  // 295 STAT_WR_BYTES[1]
+      32'h00000000,  // 296 STAT_WR_BYTES[2]
+      32'h00000000,  // 297 STAT_WR_BYTES[3]
+      32'h00000000,  // 298 STAT_WR_BYTES[4]
+      32'h00000000,  // 299 STAT_WR_BYTES[5]
+      32'h00000000,  // 300 STAT_WR_BYTES[6]
+      32'h00000000,  // 301 STAT_WR_BYTES[7]
+      32'h00000000,  // 302 STAT_ROW_HIT[0]
+      32'h00000000,  // 303 STAT_ROW_HIT[1]
+      32'h00000000,  // 304 STAT_ROW_HIT[2]
+      32'h00000000,  // 305 STAT_ROW_HIT[3]
+      32'h00000000,  // 306 STAT_ROW_HIT[4]
+      32'h00000000,  // 307 STAT_ROW_HIT[5]
+      32'h00000000,  // 308 STAT_ROW_HIT[6]
+      32'h00000000,  // 309 STAT_ROW_HIT[7]
+      32'h00000000,  // 310 STAT_ROW_MISS[0]
+      32'h00000000,  // 311 STAT_ROW_MISS[1]
+      32'h00000000,  // 312 STAT_ROW_MISS[2]
+      32'h00000000,  // 313 STAT_ROW_MISS[3]
+      32'h00000000,  // 314 STAT_ROW_MISS[4]
+      32'h00000000,  // 315 STAT_ROW_MISS[5]
+      32'h00000000,  // 316 STAT_ROW_MISS[6]
+      32'h00000000,  // 317 STAT_ROW_MISS[7]
+      32'h00000000,  // 318 STAT_ROW_CONFLICT[0]
+      32'h00000000,  // 319 STAT_ROW_CONFLICT[1]
+      32'h00000000,  // 320 STAT_ROW_CONFLICT[2]
+      32'h00000000,  // 321 STAT_ROW_CONFLICT[3]
+      32'h00000000,  // 322 STAT_ROW_CONFLICT[4]
+      32'h00000000,  // 323 STAT_ROW_CONFLICT[5]
+      32'h00000000,  // 324 STAT_ROW_CONFLICT[6]
+      32'h00000000,  // 325 STAT_ROW_CONFLICT[7]
+      32'h00000000,  // 326 STAT_LAT_BIN[0][0]
+      32'h00000000,  // 327 STAT_LAT_BIN[0][1]
+      32'h00000000,  // 328 STAT_LAT_BIN[0][2]
+      32'h00000000,  // 329 STAT_LAT_BIN[0][3]
+      32'h00000000,  // 330 STAT_LAT_BIN[0][4]
+      32'h00000000,  // 331 STAT_LAT_BIN[0][5]
+      32'h00000000,  // 332 STAT_LAT_BIN[0][6]
+      32'h00000000,  // 333 STAT_LAT_BIN[0][7]
+      32'h00000000,  // 334 STAT_LAT_BIN[1][0]
+      32'h00000000,  // 335 STAT_LAT_BIN[1][1]
+      32'h00000000,  // 336 STAT_LAT_BIN[1][2]
+      32'h00000000,  // 337 STAT_LAT_BIN[1][3]
+      32'h00000000,  // 338 STAT_LAT_BIN[1][4]
+      32'h00000000,  // 339 STAT_LAT_BIN[1][5]
+      32'h00000000,  // 340 STAT_LAT_BIN[1][6]
+      32'h00000000,  // 341 STAT_LAT_BIN[1][7]
+      32'h00000000,  // 342 STAT_LAT_BIN[2][0]
+      32'h00000000,  // 343 STAT_LAT_BIN[2][1]
+      32'h00000000,  // 344 STAT_LAT_BIN[2][2]
+      32'h00000000,  // 345 STAT_LAT_BIN[2][3]
+      32'h00000000,  // 346 STAT_LAT_BIN[2][4]
+      32'h00000000,  // 347 STAT_LAT_BIN[2][5]
+      32'h00000000,  // 348 STAT_LAT_BIN[2][6]
+      32'h00000000,  // 349 STAT_LAT_BIN[2][7]
+      32'h00000000,  // 350 STAT_LAT_BIN[3][0]
+      32'h00000000,  // 351 STAT_LAT_BIN[3][1]
+      32'h00000000,  // 352 STAT_LAT_BIN[3][2]
+      32'h00000000,  // 353 STAT_LAT_BIN[3][3]
+      32'h00000000,  // 354 STAT_LAT_BIN[3][4]
+      32'h00000000,  // 355 STAT_LAT_BIN[3][5]
+      32'h00000000,  // 356 STAT_LAT_BIN[3][6]
+      32'h00000000,  // 357 STAT_LAT_BIN[3][7]
+      32'h00000000,  // 358 STAT_LAT_BIN[4][0]
+      32'h00000000,  // 359 STAT_LAT_BIN[4][1]
+      32'h00000000,  // 360 STAT_LAT_BIN[4][2]
+      32'h00000000,  // 361 STAT_LAT_BIN[4][3]
+      32'h00000000,  // 362 STAT_LAT_BIN[4][4]
+      32'h00000000,  // 363 STAT_LAT_BIN[4][5]
+      32'h00000000,  // 364 STAT_LAT_BIN[4][6]
+      32'h00000000,  // 365 STAT_LAT_BIN[4][7]
+      32'h00000000,  // 366 STAT_LAT_BIN[5][0]
+      32'h00000000,  // 367 STAT_LAT_BIN[5][1]
+      32'h00000000,  // 368 STAT_LAT_BIN[5][2]
+      32'h00000000,  // 369 STAT_LAT_BIN[5][3]
+      32'h00000000,  // 370 STAT_LAT_BIN[5][4]
+      32'h00000000,  // 371 STAT_LAT_BIN[5][5]
+      32'h00000000,  // 372 STAT_LAT_BIN[5][6]
+      32'h00000000,  // 373 STAT_LAT_BIN[5][7]
+      32'h00000000,  // 374 STAT_LAT_BIN[6][0]
+      32'h00000000,  // 375 STAT_LAT_BIN[6][1]
+      32'h00000000,  // 376 STAT_LAT_BIN[6][2]
+      32'h00000000,  // 377 STAT_LAT_BIN[6][3]
+      32'h00000000,  // 378 STAT_LAT_BIN[6][4]
+      32'h00000000,  // 379 STAT_LAT_BIN[6][5]
+      32'h00000000,  // 380 STAT_LAT_BIN[6][6]
+      32'h00000000,  // 381 STAT_LAT_BIN[6][7]
+      32'h00000000,  // 382 STAT_LAT_BIN[7][0]
+      32'h00000000,  // 383 STAT_LAT_BIN[7][1]
+      32'h00000000,  // 384 STAT_LAT_BIN[7][2]
+      32'h00000000,  // 385 STAT_LAT_BIN[7][3]
+      32'h00000000,  // 386 STAT_LAT_BIN[7][4]
+      32'h00000000,  // 387 STAT_LAT_BIN[7][5]
+      32'h00000000,  // 388 STAT_LAT_BIN[7][6]
+      32'h00000000,  // 389 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 390 TRAIN_EYE[0][0]
+      32'h00000000,  // 391 TRAIN_EYE[0][1]
+      32'h00000000,  // 392 TRAIN_EYE[1][0]
+      32'h00000000,  // 393 TRAIN_EYE[1][1]
+      32'h00000000,  // 394 TRAIN_EYE[2][0]
+      32'h00000000,  // 395 TRAIN_EYE[2][1]
+      32'h00000000,  // 396 TRAIN_EYE[3][0]
+      32'h00000000,  // 397 TRAIN_EYE[3][1]
+      32'h00000000,  // 398 TRAIN_EYE[4][0]
+      32'h00000000,  // 399 TRAIN_EYE[4][1]
+      32'h00000000,  // 400 TRAIN_EYE[5][0]
+      32'h00000000,  // 401 TRAIN_EYE[5][1]
+      32'h00000000,  // 402 TRAIN_EYE[6][0]
+      32'h00000000,  // 403 TRAIN_EYE[6][1]
+      32'h00000000,  // 404 TRAIN_EYE[7][0]
+      32'h00000000,  // 405 TRAIN_EYE[7][1]
+      32'h00000000,  // 406 TRAIN_EYE[8][0]
+      32'h00000000,  // 407 TRAIN_EYE[8][1]
+      32'h00000000,  // 408 TRAIN_CYCLES
+      32'h00003F01,  // 409 RMW_CTRL
+      32'h00000000,  // 410 RMW_STATUS
+      32'h00000000,  // 411 RMW_CNT
+      32'h00000000,  // 412 RMW_UE_CNT
+      32'h00000000,  // 413 WB_CNT
+      32'h00000000,  // 414 WB_DROP_CNT
+      32'h00FFFFFF,  // 415 SCRUB_INTERVAL
+      32'hFFFFFFFF,  // 416 SCRUB_START
+      32'hFFFFFFFF,  // 417 SCRUB_END
+      32'h00000000,  // 418 SCRUB_CTRL
+      32'h00000000,  // 419 SCRUB_STATUS
+      32'h00000000,  // 420 SCRUB_ADDR
+      32'h00000000,  // 421 SCRUB_PASSES
+      32'h00000000,  // 422 SCRUB_GRANULES
+      32'h00000000,  // 423 SCRUB_CE
+      32'h00000000,  // 424 SCRUB_UE
+      32'h00FFFFFF,  // 425 SCRUB_AGE_LIMIT
+      32'h00000000,  // 426 ECC_IRQ_STATUS
+      32'h0000001F,  // 427 ECC_IRQ_ENABLE
+      32'h00000000,  // 428 ECC_LOG_CTRL
+      32'h00000000,  // 429 ECC_CNT[0]
+      32'h00000000,  // 430 ECC_CNT[1]
+      32'h00000000,  // 431 ECC_CNT[2]
+      32'h00000000,  // 432 ECC_CNT[3]
+      32'h00000000,  // 433 ECC_LAST_STATUS
+      32'h00000000,  // 434 ECC_LAST_ADDR
+      32'h0FFFFFFF,  // 435 FW_BASE[0]
+      32'h0FFFFFFF,  // 436 FW_BASE[1]
+      32'h0FFFFFFF,  // 437 FW_BASE[2]
+      32'h0FFFFFFF,  // 438 FW_BASE[3]
+      32'h0FFFFFFF,  // 439 FW_BASE[4]
+      32'h0FFFFFFF,  // 440 FW_BASE[5]
+      32'h0FFFFFFF,  // 441 FW_BASE[6]
+      32'h0FFFFFFF,  // 442 FW_BASE[7]
+      32'h0FFFFFFF,  // 443 FW_BASE[8]
+      32'h0FFFFFFF,  // 444 FW_BASE[9]
+      32'h0FFFFFFF,  // 445 FW_BASE[10]
+      32'h0FFFFFFF,  // 446 FW_BASE[11]
+      32'h0FFFFFFF,  // 447 FW_BASE[12]
+      32'h0FFFFFFF,  // 448 FW_BASE[13]
+      32'h0FFFFFFF,  // 449 FW_BASE[14]
+      32'h0FFFFFFF,  // 450 FW_BASE[15]
+      32'h0FFFFFFF,  // 451 FW_LIMIT[0]
+      32'h0FFFFFFF,  // 452 FW_LIMIT[1]
+      32'h0FFFFFFF,  // 453 FW_LIMIT[2]
+      32'h0FFFFFFF,  // 454 FW_LIMIT[3]
+      32'h0FFFFFFF,  // 455 FW_LIMIT[4]
+      32'h0FFFFFFF,  // 456 FW_LIMIT[5]
+      32'h0FFFFFFF,  // 457 FW_LIMIT[6]
+      32'h0FFFFFFF,  // 458 FW_LIMIT[7]
+      32'h0FFFFFFF,  // 459 FW_LIMIT[8]
+      32'h0FFFFFFF,  // 460 FW_LIMIT[9]
+      32'h0FFFFFFF,  // 461 FW_LIMIT[10]
+      32'h0FFFFFFF,  // 462 FW_LIMIT[11]
+      32'h0FFFFFFF,  // 463 FW_LIMIT[12]
+      32'h0FFFFFFF,  // 464 FW_LIMIT[13]
+      32'h0FFFFFFF,  // 465 FW_LIMIT[14]
+      32'h0FFFFFFF,  // 466 FW_LIMIT[15]
+      32'hFFFF0083,  // 467 FW_ATTR[0]
+      32'hFFFF0083,  // 468 FW_ATTR[1]
+      32'hFFFF0083,  // 469 FW_ATTR[2]
+      32'hFFFF0083,  // 470 FW_ATTR[3]
+      32'hFFFF0083,  // 471 FW_ATTR[4]
+      32'hFFFF0083,  // 472 FW_ATTR[5]
+      32'hFFFF0083,  // 473 FW_ATTR[6]
+      32'hFFFF0083,  // 474 FW_ATTR[7]
+      32'hFFFF0083,  // 475 FW_ATTR[8]
+      32'hFFFF0083,  // 476 FW_ATTR[9]
+      32'hFFFF0083,  // 477 FW_ATTR[10]
+      32'hFFFF0083,  // 478 FW_ATTR[11]
+      32'hFFFF0083,  // 479 FW_ATTR[12]
+      32'hFFFF0083,  // 480 FW_ATTR[13]
+      32'hFFFF0083,  // 481 FW_ATTR[14]
+      32'hFFFF0083,  // 482 FW_ATTR[15]
+      32'h00000101,  // 483 FW_CTRL
+      32'h00000000,  // 484 FW_LOG_STATUS
+      32'h00000000,  // 485 FW_CNT
+      32'h00000000,  // 486 FW_LOCK_CNT
+      32'h00000000,  // 487 FW_FIRST_ADDR_LO
+      32'h00000000,  // 488 FW_FIRST_ADDR_HI
+      32'h00000000,  // 489 FW_FIRST_INFO
+      32'h00000000,  // 490 FW_LAST_ADDR_LO
+      32'h00000000,  // 491 FW_LAST_ADDR_HI
+      32'h00000000   // 492 FW_LAST_INFO
   };
   // Bits of RO fields
   localparam logic [31:0] ELB_REG_RO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2858,378 +2922,396 @@ package elb_reg_pkg;
       32'h00000000,  // 100 INIT_CFG
       32'h00000000,  // 101 INIT_TIMEOUT
       32'h00000000,  // 102 TRAIN_CTRL
-      32'h70001FFF,  // 103 TRAIN_STATUS
-      32'h00000000,  // 104 TRAIN_TAP[0]
-      32'h00000000,  // 105 TRAIN_TAP[1]
-      32'h00000000,  // 106 TRAIN_TAP[2]
-      32'h00000000,  // 107 TRAIN_TAP[3]
-      32'h00000000,  // 108 TRAIN_TAP[4]
-      32'h00000000,  // 109 TRAIN_TAP[5]
-      32'h00000000,  // 110 TRAIN_TAP[6]
-      32'h00000000,  // 111 TRAIN_TAP[7]
-      32'h00000000,  // 112 TRAIN_TAP[8]
-      32'h00000000,  // 113 MAP_RANK
-      32'h00000000,  // 114 MAP_BANK
-      32'h00000000,  // 115 MAP_XOR
-      32'h00000000,  // 116 MAP_CAPACITY
-      32'h00000000,  // 117 MAP_ROW[0]
-      32'h00000000,  // 118 MAP_ROW[1]
-      32'h00000000,  // 119 MAP_ROW[2]
-      32'h00000000,  // 120 MAP_ROW[3]
-      32'h00000000,  // 121 MAP_ROW[4]
-      32'h00000000,  // 122 MAP_ROW[5]
-      32'h00000000,  // 123 MAP_COL[0]
-      32'h00000000,  // 124 MAP_COL[1]
-      32'h00000000,  // 125 PORT_CFG[0]
-      32'h00000000,  // 126 PORT_CFG[1]
-      32'h00000000,  // 127 PORT_CFG[2]
-      32'h00000000,  // 128 PORT_CFG[3]
-      32'h00000000,  // 129 PORT_CFG[4]
-      32'h00000000,  // 130 PORT_CFG[5]
-      32'h00000000,  // 131 PORT_CFG[6]
-      32'h00000000,  // 132 PORT_CFG[7]
-      32'h00000000,  // 133 PORT_EN
-      32'h00000000,  // 134 QOS_CLASS
-      32'h00000000,  // 135 RD_HP_RESERVE
-      32'h00000000,  // 136 RD_TIMEOUT
-      32'h00000000,  // 137 WR_TIMEOUT
-      32'h00000000,  // 138 EXCL_CTRL
-      32'h00000000,  // 139 SCHED_CTRL
-      32'h00000000,  // 140 SCHED_GROUP
-      32'h00000000,  // 141 SCHED_WM
-      32'h00000000,  // 142 SCHED_PROMOTE
-      32'h00000000,  // 143 REF_CTRL
-      32'h00000000,  // 144 ZQCS_INTERVAL
-      32'h00000000,  // 145 CTRLUPD_INTERVAL
-      32'h00000000,  // 146 PD_IDLE
-      32'h00000000,  // 147 SR_IDLE
-      32'h00000000,  // 148 QUIESCE_CTRL
-      32'h00000000,  // 149 SCHED_DRAIN
-      32'h007F7F01,  // 150 SCHED_STATUS
-      32'h00000000,  // 151 REF_PULLIN_IDLE
-      32'h00000000,  // 152 CTRLUPD_TIME
-      32'h00000000,  // 153 PHYUPD_RESP
-      32'h00000000,  // 154 PHYUPD_MAX[0]
-      32'h00000000,  // 155 PHYUPD_MAX[1]
-      32'h00000000,  // 156 PHYUPD_MAX[2]
-      32'h00000000,  // 157 PHYUPD_MAX[3]
-      32'hFFFFFFFF,  // 158 REF_CNT[0]
-      32'hFFFFFFFF,  // 159 REF_CNT[1]
-      32'hFFFFFFFF,  // 160 REF_POSTPONE_CNT[0]
-      32'hFFFFFFFF,  // 161 REF_POSTPONE_CNT[1]
-      32'hFFFFFFFF,  // 162 REF_PULLIN_CNT[0]
-      32'hFFFFFFFF,  // 163 REF_PULLIN_CNT[1]
-      32'h00331F1F,  // 164 REF_STATUS
-      32'hFFFFFFFF,  // 165 UPD_CNT
-      32'h00000000,  // 166 PWR_LP
-      32'h00000000,  // 167 PWR_TIMING
-      32'h00007777,  // 168 PWR_STATUS
-      32'hFFFFFFFF,  // 169 PWR_PD_CYC[0]
-      32'hFFFFFFFF,  // 170 PWR_PD_CYC[1]
-      32'hFFFFFFFF,  // 171 PWR_SR_CYC[0]
-      32'hFFFFFFFF,  // 172 PWR_SR_CYC[1]
-      32'hFFFFFFFF,  // 173 PWR_PD_CNT[0]
-      32'hFFFFFFFF,  // 174 PWR_PD_CNT[1]
-      32'hFFFFFFFF,  // 175 PWR_SR_CNT[0]
-      32'hFFFFFFFF,  // 176 PWR_SR_CNT[1]
-      32'h00000000,  // 177 QOS_REG_WINDOW
-      32'h00000000,  // 178 QOS_INTF_CTRL
-      32'h00000000,  // 179 QOS_INTF_WINDOW
-      32'h00000000,  // 180 QOS_INTF_THRESHOLD
-      32'h00000000,  // 181 QOS_REG_RD[0]
-      32'h00000000,  // 182 QOS_REG_RD[1]
-      32'h00000000,  // 183 QOS_REG_RD[2]
-      32'h00000000,  // 184 QOS_REG_RD[3]
-      32'h00000000,  // 185 QOS_REG_RD[4]
-      32'h00000000,  // 186 QOS_REG_RD[5]
-      32'h00000000,  // 187 QOS_REG_RD[6]
-      32'h00000000,  // 188 QOS_REG_RD[7]
-      32'h00000000,  // 189 QOS_REG_WR[0]
-      32'h00000000,  // 190 QOS_REG_WR[1]
-      32'h00000000,  // 191 QOS_REG_WR[2]
-      32'h00000000,  // 192 QOS_REG_WR[3]
-      32'h00000000,  // 193 QOS_REG_WR[4]
-      32'h00000000,  // 194 QOS_REG_WR[5]
-      32'h00000000,  // 195 QOS_REG_WR[6]
-      32'h00000000,  // 196 QOS_REG_WR[7]
-      32'hFFFFFFFF,  // 197 QOS_REG_RD_CNT[0]
-      32'hFFFFFFFF,  // 198 QOS_REG_RD_CNT[1]
-      32'hFFFFFFFF,  // 199 QOS_REG_RD_CNT[2]
-      32'hFFFFFFFF,  // 200 QOS_REG_RD_CNT[3]
-      32'hFFFFFFFF,  // 201 QOS_REG_RD_CNT[4]
-      32'hFFFFFFFF,  // 202 QOS_REG_RD_CNT[5]
-      32'hFFFFFFFF,  // 203 QOS_REG_RD_CNT[6]
-      32'hFFFFFFFF,  // 204 QOS_REG_RD_CNT[7]
-      32'hFFFFFFFF,  // 205 QOS_REG_WR_CNT[0]
-      32'hFFFFFFFF,  // 206 QOS_REG_WR_CNT[1]
-      32'hFFFFFFFF,  // 207 QOS_REG_WR_CNT[2]
-      32'hFFFFFFFF,  // 208 QOS_REG_WR_CNT[3]
-      32'hFFFFFFFF,  // 209 QOS_REG_WR_CNT[4]
-      32'hFFFFFFFF,  // 210 QOS_REG_WR_CNT[5]
-      32'hFFFFFFFF,  // 211 QOS_REG_WR_CNT[6]
-      32'hFFFFFFFF,  // 212 QOS_REG_WR_CNT[7]
-      32'h000000FF,  // 213 QOS_INTF_STATUS
-      32'hFFFFFFFF,  // 214 QOS_INTF_CNT[0]
-      32'hFFFFFFFF,  // 215 QOS_INTF_CNT[1]
-      32'hFFFFFFFF,  // 216 QOS_INTF_CNT[2]
-      32'hFFFFFFFF,  // 217 QOS_INTF_CNT[3]
-      32'hFFFFFFFF,  // 218 QOS_INTF_CNT[4]
-      32'hFFFFFFFF,  // 219 QOS_INTF_CNT[5]
-      32'hFFFFFFFF,  // 220 QOS_INTF_CNT[6]
-      32'hFFFFFFFF,  // 221 QOS_INTF_CNT[7]
-      32'h0000FFFF,  // 222 QOS_INTF_GAP[0]
-      32'h0000FFFF,  // 223 QOS_INTF_GAP[1]
-      32'h0000FFFF,  // 224 QOS_INTF_GAP[2]
-      32'h0000FFFF,  // 225 QOS_INTF_GAP[3]
-      32'h0000FFFF,  // 226 QOS_INTF_GAP[4]
-      32'h0000FFFF,  // 227 QOS_INTF_GAP[5]
-      32'h0000FFFF,  // 228 QOS_INTF_GAP[6]
-      32'h0000FFFF,  // 229 QOS_INTF_GAP[7]
-      32'h00000000,  // 230 REPLAY_CTRL
-      32'h00000000,  // 231 ALERT_WINDOW
-      32'h00000000,  // 232 ALERT_TIMEOUT
-      32'h00FFFFF3,  // 233 REPLAY_STATUS
-      32'h00000000,  // 234 DFI_TMO_INIT
-      32'h00000000,  // 235 DFI_TMO_RD
-      32'h00000000,  // 236 WDOG_STATUS
-      32'h00000000,  // 237 INJ_CTRL
-      32'h00000000,  // 238 INJ_DATA_MASK
-      32'h00000000,  // 239 INJ_CHECK_MASK
-      32'h00000000,  // 240 INJ_ADDR
-      32'h0000FF07,  // 241 INJ_STATUS
-      32'h00000000,  // 242 PARITY_STATUS
-      32'h00000000,  // 243 BIST_CTRL
-      32'h0000FF03,  // 244 BIST_STATUS
-      32'h00000000,  // 245 STAT_CTRL
-      32'h13FFFFFF,  // 246 STAT_SAT
-      32'hFFFFFFFF,  // 247 STAT_GRP_CAP
-      32'h00000000,  // 248 STAT_LAT_EDGE[0]
-      32'h00000000,  // 249 STAT_LAT_EDGE[1]
-      32'h00000000,  // 250 STAT_LAT_EDGE[2]
-      32'h00000000,  // 251 STAT_LAT_EDGE[3]
-      32'h00000000,  // 252 STAT_LAT_EDGE[4]
-      32'h00000000,  // 253 STAT_LAT_EDGE[5]
-      32'h00000000,  // 254 STAT_LAT_EDGE[6]
-      32'hFFFFFFFF,  // 255 STAT_RANK_HIT[0]
-      32'hFFFFFFFF,  // 256 STAT_RANK_HIT[1]
-      32'hFFFFFFFF,  // 257 STAT_RANK_MISS[0]
-      32'hFFFFFFFF,  // 258 STAT_RANK_MISS[1]
-      32'hFFFFFFFF,  // 259 STAT_RANK_CONFLICT[0]
-      32'hFFFFFFFF,  // 260 STAT_RANK_CONFLICT[1]
-      32'hFFFFFFFF,  // 261 STAT_RD_GRAN[0]
-      32'hFFFFFFFF,  // 262 STAT_RD_GRAN[1]
-      32'hFFFFFFFF,  // 263 STAT_RD_GRAN[2]
-      32'hFFFFFFFF,  // 264 STAT_RD_GRAN[3]
-      32'hFFFFFFFF,  // 265 STAT_RD_GRAN[4]
-      32'hFFFFFFFF,  // 266 STAT_RD_GRAN[5]
-      32'hFFFFFFFF,  // 267 STAT_RD_GRAN[6]
-      32'hFFFFFFFF,  // 268 STAT_RD_GRAN[7]
-      32'hFFFFFFFF,  // 269 STAT_RD_BYTES[0]
-      32'hFFFFFFFF,  // 270 STAT_RD_BYTES[1]
-      32'hFFFFFFFF,  // 271 STAT_RD_BYTES[2]
-      32'hFFFFFFFF,  // 272 STAT_RD_BYTES[3]
-      32'hFFFFFFFF,  // 273 STAT_RD_BYTES[4]
-      32'hFFFFFFFF,  // 274 STAT_RD_BYTES[5]
-      32'hFFFFFFFF,  // 275 STAT_RD_BYTES[6]
-      32'hFFFFFFFF,  // 276 STAT_RD_BYTES[7]
-      32'hFFFFFFFF,  // 277 STAT_WR_GRAN[0]
-      32'hFFFFFFFF,  // 278 STAT_WR_GRAN[1]
-      32'hFFFFFFFF,  // 279 STAT_WR_GRAN[2]
-      32'hFFFFFFFF,  // 280 STAT_WR_GRAN[3]
-      32'hFFFFFFFF,  // 281 STAT_WR_GRAN[4]
-      32'hFFFFFFFF,  // 282 STAT_WR_GRAN[5]
-      32'hFFFFFFFF,  // 283 STAT_WR_GRAN[6]
-      32'hFFFFFFFF,  // 284 STAT_WR_GRAN[7]
-      32'hFFFFFFFF,  // 285 STAT_WR_BYTES[0]
-      32'hFFFFFFFF,  // 286 STAT_WR_BYTES[1]
-      32'hFFFFFFFF,  // 287 STAT_WR_BYTES[2]
-      32'hFFFFFFFF,  // 288 STAT_WR_BYTES[3]
-      32'hFFFFFFFF,  // 289 STAT_WR_BYTES[4]
-      32'hFFFFFFFF,  // 290 STAT_WR_BYTES[5]
-      32'hFFFFFFFF,  // 291 STAT_WR_BYTES[6]
-      32'hFFFFFFFF,  // 292 STAT_WR_BYTES[7]
-      32'hFFFFFFFF,  // 293 STAT_ROW_HIT[0]
-      32'hFFFFFFFF,  // 294 STAT_ROW_HIT[1]
-      32'hFFFFFFFF,  // 295 STAT_ROW_HIT[2]
-      32'hFFFFFFFF,  // 296 STAT_ROW_HIT[3]
-      32'hFFFFFFFF,  // 297 STAT_ROW_HIT[4]
-      32'hFFFFFFFF,  // 298 STAT_ROW_HIT[5]
-      32'hFFFFFFFF,  // 299 STAT_ROW_HIT[6]
-      32'hFFFFFFFF,  // 300 STAT_ROW_HIT[7]
-      32'hFFFFFFFF,  // 301 STAT_ROW_MISS[0]
-      32'hFFFFFFFF,  // 302 STAT_ROW_MISS[1]
-      32'hFFFFFFFF,  // 303 STAT_ROW_MISS[2]
-      32'hFFFFFFFF,  // 304 STAT_ROW_MISS[3]
-      32'hFFFFFFFF,  // 305 STAT_ROW_MISS[4]
-      32'hFFFFFFFF,  // 306 STAT_ROW_MISS[5]
-      32'hFFFFFFFF,  // 307 STAT_ROW_MISS[6]
-      32'hFFFFFFFF,  // 308 STAT_ROW_MISS[7]
-      32'hFFFFFFFF,  // 309 STAT_ROW_CONFLICT[0]
-      32'hFFFFFFFF,  // 310 STAT_ROW_CONFLICT[1]
-      32'hFFFFFFFF,  // 311 STAT_ROW_CONFLICT[2]
-      32'hFFFFFFFF,  // 312 STAT_ROW_CONFLICT[3]
-      32'hFFFFFFFF,  // 313 STAT_ROW_CONFLICT[4]
-      32'hFFFFFFFF,  // 314 STAT_ROW_CONFLICT[5]
-      32'hFFFFFFFF,  // 315 STAT_ROW_CONFLICT[6]
-      32'hFFFFFFFF,  // 316 STAT_ROW_CONFLICT[7]
-      32'hFFFFFFFF,  // 317 STAT_LAT_BIN[0][0]
-      32'hFFFFFFFF,  // 318 STAT_LAT_BIN[0][1]
-      32'hFFFFFFFF,  // 319 STAT_LAT_BIN[0][2]
-      32'hFFFFFFFF,  // 320 STAT_LAT_BIN[0][3]
-      32'hFFFFFFFF,  // 321 STAT_LAT_BIN[0][4]
-      32'hFFFFFFFF,  // 322 STAT_LAT_BIN[0][5]
-      32'hFFFFFFFF,  // 323 STAT_LAT_BIN[0][6]
-      32'hFFFFFFFF,  // 324 STAT_LAT_BIN[0][7]
-      32'hFFFFFFFF,  // 325 STAT_LAT_BIN[1][0]
-      32'hFFFFFFFF,  // 326 STAT_LAT_BIN[1][1]
-      32'hFFFFFFFF,  // 327 STAT_LAT_BIN[1][2]
-      32'hFFFFFFFF,  // 328 STAT_LAT_BIN[1][3]
-      32'hFFFFFFFF,  // 329 STAT_LAT_BIN[1][4]
-      32'hFFFFFFFF,  // 330 STAT_LAT_BIN[1][5]
-      32'hFFFFFFFF,  // 331 STAT_LAT_BIN[1][6]
-      32'hFFFFFFFF,  // 332 STAT_LAT_BIN[1][7]
-      32'hFFFFFFFF,  // 333 STAT_LAT_BIN[2][0]
-      32'hFFFFFFFF,  // 334 STAT_LAT_BIN[2][1]
-      32'hFFFFFFFF,  // 335 STAT_LAT_BIN[2][2]
-      32'hFFFFFFFF,  // 336 STAT_LAT_BIN[2][3]
-      32'hFFFFFFFF,  // 337 STAT_LAT_BIN[2][4]
-      32'hFFFFFFFF,  // 338 STAT_LAT_BIN[2][5]
-      32'hFFFFFFFF,  // 339 STAT_LAT_BIN[2][6]
-      32'hFFFFFFFF,  // 340 STAT_LAT_BIN[2][7]
-      32'hFFFFFFFF,  // 341 STAT_LAT_BIN[3][0]
-      32'hFFFFFFFF,  // 342 STAT_LAT_BIN[3][1]
-      32'hFFFFFFFF,  // 343 STAT_LAT_BIN[3][2]
-      32'hFFFFFFFF,  // 344 STAT_LAT_BIN[3][3]
-      32'hFFFFFFFF,  // 345 STAT_LAT_BIN[3][4]
-      32'hFFFFFFFF,  // 346 STAT_LAT_BIN[3][5]
-      32'hFFFFFFFF,  // 347 STAT_LAT_BIN[3][6]
-      32'hFFFFFFFF,  // 348 STAT_LAT_BIN[3][7]
-      32'hFFFFFFFF,  // 349 STAT_LAT_BIN[4][0]
-      32'hFFFFFFFF,  // 350 STAT_LAT_BIN[4][1]
-      32'hFFFFFFFF,  // 351 STAT_LAT_BIN[4][2]
-      32'hFFFFFFFF,  // 352 STAT_LAT_BIN[4][3]
-      32'hFFFFFFFF,  // 353 STAT_LAT_BIN[4][4]
-      32'hFFFFFFFF,  // 354 STAT_LAT_BIN[4][5]
-      32'hFFFFFFFF,  // 355 STAT_LAT_BIN[4][6]
-      32'hFFFFFFFF,  // 356 STAT_LAT_BIN[4][7]
-      32'hFFFFFFFF,  // 357 STAT_LAT_BIN[5][0]
-      32'hFFFFFFFF,  // 358 STAT_LAT_BIN[5][1]
-      32'hFFFFFFFF,  // 359 STAT_LAT_BIN[5][2]
-      32'hFFFFFFFF,  // 360 STAT_LAT_BIN[5][3]
-      32'hFFFFFFFF,  // 361 STAT_LAT_BIN[5][4]
-      32'hFFFFFFFF,  // 362 STAT_LAT_BIN[5][5]
-      32'hFFFFFFFF,  // 363 STAT_LAT_BIN[5][6]
-      32'hFFFFFFFF,  // 364 STAT_LAT_BIN[5][7]
-      32'hFFFFFFFF,  // 365 STAT_LAT_BIN[6][0]
-      32'hFFFFFFFF,  // 366 STAT_LAT_BIN[6][1]
-      32'hFFFFFFFF,  // 367 STAT_LAT_BIN[6][2]
-      32'hFFFFFFFF,  // 368 STAT_LAT_BIN[6][3]
-      32'hFFFFFFFF,  // 369 STAT_LAT_BIN[6][4]
-      32'hFFFFFFFF,  // 370 STAT_LAT_BIN[6][5]
-      32'hFFFFFFFF,  // 371 STAT_LAT_BIN[6][6]
-      32'hFFFFFFFF,  // 372 STAT_LAT_BIN[6][7]
-      32'hFFFFFFFF,  // 373 STAT_LAT_BIN[7][0]
-      32'hFFFFFFFF,  // 374 STAT_LAT_BIN[7][1]
-      32'hFFFFFFFF,  // 375 STAT_LAT_BIN[7][2]
-      32'hFFFFFFFF,  // 376 STAT_LAT_BIN[7][3]
-      32'hFFFFFFFF,  // 377 STAT_LAT_BIN[7][4]
-      32'hFFFFFFFF,  // 378 STAT_LAT_BIN[7][5]
-      32'hFFFFFFFF,  // 379 STAT_LAT_BIN[7][6]
-      32'hFFFFFFFF,  // 380 STAT_LAT_BIN[7][7]
-      32'h00007F7F,  // 381 TRAIN_EYE[0]
-      32'h00007F7F,  // 382 TRAIN_EYE[1]
-      32'h00007F7F,  // 383 TRAIN_EYE[2]
-      32'h00007F7F,  // 384 TRAIN_EYE[3]
-      32'h00007F7F,  // 385 TRAIN_EYE[4]
-      32'h00007F7F,  // 386 TRAIN_EYE[5]
-      32'h00007F7F,  // 387 TRAIN_EYE[6]
-      32'h00007F7F,  // 388 TRAIN_EYE[7]
-      32'h00007F7F,  // 389 TRAIN_EYE[8]
-      32'h00FFFFFF,  // 390 TRAIN_CYCLES
-      32'h00000000,  // 391 RMW_CTRL
-      32'h0000017F,  // 392 RMW_STATUS
-      32'hFFFFFFFF,  // 393 RMW_CNT
-      32'hFFFFFFFF,  // 394 RMW_UE_CNT
-      32'hFFFFFFFF,  // 395 WB_CNT
-      32'hFFFFFFFF,  // 396 WB_DROP_CNT
-      32'h00000000,  // 397 SCRUB_INTERVAL
-      32'h00000000,  // 398 SCRUB_START
-      32'h00000000,  // 399 SCRUB_END
-      32'h00000000,  // 400 SCRUB_CTRL
-      32'h00000033,  // 401 SCRUB_STATUS
-      32'hFFFFFFFF,  // 402 SCRUB_ADDR
-      32'hFFFFFFFF,  // 403 SCRUB_PASSES
-      32'hFFFFFFFF,  // 404 SCRUB_GRANULES
-      32'hFFFFFFFF,  // 405 SCRUB_CE
-      32'hFFFFFFFF,  // 406 SCRUB_UE
-      32'h00000000,  // 407 SCRUB_AGE_LIMIT
-      32'h00000000,  // 408 ECC_IRQ_STATUS
-      32'h00000000,  // 409 ECC_IRQ_ENABLE
-      32'h00000000,  // 410 ECC_LOG_CTRL
-      32'hFFFFFFFF,  // 411 ECC_CNT[0]
-      32'hFFFFFFFF,  // 412 ECC_CNT[1]
-      32'hFFFFFFFF,  // 413 ECC_CNT[2]
-      32'hFFFFFFFF,  // 414 ECC_CNT[3]
-      32'h00FFFF30,  // 415 ECC_LAST_STATUS
-      32'hFFFFFFFF,  // 416 ECC_LAST_ADDR
-      32'h00000000,  // 417 FW_BASE[0]
-      32'h00000000,  // 418 FW_BASE[1]
-      32'h00000000,  // 419 FW_BASE[2]
-      32'h00000000,  // 420 FW_BASE[3]
-      32'h00000000,  // 421 FW_BASE[4]
-      32'h00000000,  // 422 FW_BASE[5]
-      32'h00000000,  // 423 FW_BASE[6]
-      32'h00000000,  // 424 FW_BASE[7]
-      32'h00000000,  // 425 FW_BASE[8]
-      32'h00000000,  // 426 FW_BASE[9]
-      32'h00000000,  // 427 FW_BASE[10]
-      32'h00000000,  // 428 FW_BASE[11]
-      32'h00000000,  // 429 FW_BASE[12]
-      32'h00000000,  // 430 FW_BASE[13]
-      32'h00000000,  // 431 FW_BASE[14]
-      32'h00000000,  // 432 FW_BASE[15]
-      32'h00000000,  // 433 FW_LIMIT[0]
-      32'h00000000,  // 434 FW_LIMIT[1]
-      32'h00000000,  // 435 FW_LIMIT[2]
-      32'h00000000,  // 436 FW_LIMIT[3]
-      32'h00000000,  // 437 FW_LIMIT[4]
-      32'h00000000,  // 438 FW_LIMIT[5]
-      32'h00000000,  // 439 FW_LIMIT[6]
-      32'h00000000,  // 440 FW_LIMIT[7]
-      32'h00000000,  // 441 FW_LIMIT[8]
-      32'h00000000,  // 442 FW_LIMIT[9]
-      32'h00000000,  // 443 FW_LIMIT[10]
-      32'h00000000,  // 444 FW_LIMIT[11]
-      32'h00000000,  // 445 FW_LIMIT[12]
-      32'h00000000,  // 446 FW_LIMIT[13]
-      32'h00000000,  // 447 FW_LIMIT[14]
-      32'h00000000,  // 448 FW_LIMIT[15]
-      32'h00000000,  // 449 FW_ATTR[0]
-      32'h00000000,  // 450 FW_ATTR[1]
-      32'h00000000,  // 451 FW_ATTR[2]
-      32'h00000000,  // 452 FW_ATTR[3]
-      32'h00000000,  // 453 FW_ATTR[4]
-      32'h00000000,  // 454 FW_ATTR[5]
-      32'h00000000,  // 455 FW_ATTR[6]
-      32'h00000000,  // 456 FW_ATTR[7]
-      32'h00000000,  // 457 FW_ATTR[8]
-      32'h00000000,  // 458 FW_ATTR[9]
-      32'h00000000,  // 459 FW_ATTR[10]
-      32'h00000000,  // 460 FW_ATTR[11]
-      32'h00000000,  // 461 FW_ATTR[12]
-      32'h00000000,  // 462 FW_ATTR[13]
-      32'h00000000,  // 463 FW_ATTR[14]
-      32'h00000000,  // 464 FW_ATTR[15]
-      32'h001F0000,  // 465 FW_CTRL
-      32'h00000000,  // 466 FW_LOG_STATUS
-      32'hFFFFFFFF,  // 467 FW_CNT
-      32'hFFFFFFFF,  // 468 FW_LOCK_CNT
-      32'hFFFFFFFF,  // 469 FW_FIRST_ADDR_LO
-      32'h000000FF,  // 470 FW_FIRST_ADDR_HI
-      32'hFFFF0F7F,  // 471 FW_FIRST_INFO
-      32'hFFFFFFFF,  // 472 FW_LAST_ADDR_LO
-      32'h000000FF,  // 473 FW_LAST_ADDR_HI
-      32'hFFFF0F7F   // 474 FW_LAST_INFO
+      32'h70F13FFF,  // 103 TRAIN_STATUS
+      32'h00000000,  // 104 TRAIN_TAP[0][0]
+      32'h00000000,  // 105 TRAIN_TAP[0][1]
+      32'h00000000,  // 106 TRAIN_TAP[1][0]
+      32'h00000000,  // 107 TRAIN_TAP[1][1]
+      32'h00000000,  // 108 TRAIN_TAP[2][0]
+      32'h00000000,  // 109 TRAIN_TAP[2][1]
+      32'h00000000,  // 110 TRAIN_TAP[3][0]
+      32'h00000000,  // 111 TRAIN_TAP[3][1]
+      32'h00000000,  // 112 TRAIN_TAP[4][0]
+      32'h00000000,  // 113 TRAIN_TAP[4][1]
+      32'h00000000,  // 114 TRAIN_TAP[5][0]
+      32'h00000000,  // 115 TRAIN_TAP[5][1]
+      32'h00000000,  // 116 TRAIN_TAP[6][0]
+      32'h00000000,  // 117 TRAIN_TAP[6][1]
+      32'h00000000,  // 118 TRAIN_TAP[7][0]
+      32'h00000000,  // 119 TRAIN_TAP[7][1]
+      32'h00000000,  // 120 TRAIN_TAP[8][0]
+      32'h00000000,  // 121 TRAIN_TAP[8][1]
+      32'h00000000,  // 122 MAP_RANK
+      32'h00000000,  // 123 MAP_BANK
+      32'h00000000,  // 124 MAP_XOR
+      32'h00000000,  // 125 MAP_CAPACITY
+      32'h00000000,  // 126 MAP_ROW[0]
+      32'h00000000,  // 127 MAP_ROW[1]
+      32'h00000000,  // 128 MAP_ROW[2]
+      32'h00000000,  // 129 MAP_ROW[3]
+      32'h00000000,  // 130 MAP_ROW[4]
+      32'h00000000,  // 131 MAP_ROW[5]
+      32'h00000000,  // 132 MAP_COL[0]
+      32'h00000000,  // 133 MAP_COL[1]
+      32'h00000000,  // 134 PORT_CFG[0]
+      32'h00000000,  // 135 PORT_CFG[1]
+      32'h00000000,  // 136 PORT_CFG[2]
+      32'h00000000,  // 137 PORT_CFG[3]
+      32'h00000000,  // 138 PORT_CFG[4]
+      32'h00000000,  // 139 PORT_CFG[5]
+      32'h00000000,  // 140 PORT_CFG[6]
+      32'h00000000,  // 141 PORT_CFG[7]
+      32'h00000000,  // 142 PORT_EN
+      32'h00000000,  // 143 QOS_CLASS
+      32'h00000000,  // 144 RD_HP_RESERVE
+      32'h00000000,  // 145 RD_TIMEOUT
+      32'h00000000,  // 146 WR_TIMEOUT
+      32'h00000000,  // 147 EXCL_CTRL
+      32'h00000000,  // 148 SCHED_CTRL
+      32'h00000000,  // 149 SCHED_GROUP
+      32'h00000000,  // 150 SCHED_WM
+      32'h00000000,  // 151 SCHED_PROMOTE
+      32'h00000000,  // 152 REF_CTRL
+      32'h00000000,  // 153 ZQCS_INTERVAL
+      32'h00000000,  // 154 CTRLUPD_INTERVAL
+      32'h00000000,  // 155 PD_IDLE
+      32'h00000000,  // 156 SR_IDLE
+      32'h00000000,  // 157 QUIESCE_CTRL
+      32'h00000000,  // 158 SCHED_DRAIN
+      32'h007F7F01,  // 159 SCHED_STATUS
+      32'h00000000,  // 160 REF_PULLIN_IDLE
+      32'h00000000,  // 161 CTRLUPD_TIME
+      32'h00000000,  // 162 PHYUPD_RESP
+      32'h00000000,  // 163 PHYUPD_MAX[0]
+      32'h00000000,  // 164 PHYUPD_MAX[1]
+      32'h00000000,  // 165 PHYUPD_MAX[2]
+      32'h00000000,  // 166 PHYUPD_MAX[3]
+      32'hFFFFFFFF,  // 167 REF_CNT[0]
+      32'hFFFFFFFF,  // 168 REF_CNT[1]
+      32'hFFFFFFFF,  // 169 REF_POSTPONE_CNT[0]
+      32'hFFFFFFFF,  // 170 REF_POSTPONE_CNT[1]
+      32'hFFFFFFFF,  // 171 REF_PULLIN_CNT[0]
+      32'hFFFFFFFF,  // 172 REF_PULLIN_CNT[1]
+      32'h00331F1F,  // 173 REF_STATUS
+      32'hFFFFFFFF,  // 174 UPD_CNT
+      32'h00000000,  // 175 PWR_LP
+      32'h00000000,  // 176 PWR_TIMING
+      32'h00007777,  // 177 PWR_STATUS
+      32'hFFFFFFFF,  // 178 PWR_PD_CYC[0]
+      32'hFFFFFFFF,  // 179 PWR_PD_CYC[1]
+      32'hFFFFFFFF,  // 180 PWR_SR_CYC[0]
+      32'hFFFFFFFF,  // 181 PWR_SR_CYC[1]
+      32'hFFFFFFFF,  // 182 PWR_PD_CNT[0]
+      32'hFFFFFFFF,  // 183 PWR_PD_CNT[1]
+      32'hFFFFFFFF,  // 184 PWR_SR_CNT[0]
+      32'hFFFFFFFF,  // 185 PWR_SR_CNT[1]
+      32'h00000000,  // 186 QOS_REG_WINDOW
+      32'h00000000,  // 187 QOS_INTF_CTRL
+      32'h00000000,  // 188 QOS_INTF_WINDOW
+      32'h00000000,  // 189 QOS_INTF_THRESHOLD
+      32'h00000000,  // 190 QOS_REG_RD[0]
+      32'h00000000,  // 191 QOS_REG_RD[1]
+      32'h00000000,  // 192 QOS_REG_RD[2]
+      32'h00000000,  // 193 QOS_REG_RD[3]
+      32'h00000000,  // 194 QOS_REG_RD[4]
+      32'h00000000,  // 195 QOS_REG_RD[5]
+      32'h00000000,  // 196 QOS_REG_RD[6]
+      32'h00000000,  // 197 QOS_REG_RD[7]
+      32'h00000000,  // 198 QOS_REG_WR[0]
+      32'h00000000,  // 199 QOS_REG_WR[1]
+      32'h00000000,  // 200 QOS_REG_WR[2]
+      32'h00000000,  // 201 QOS_REG_WR[3]
+      32'h00000000,  // 202 QOS_REG_WR[4]
+      32'h00000000,  // 203 QOS_REG_WR[5]
+      32'h00000000,  // 204 QOS_REG_WR[6]
+      32'h00000000,  // 205 QOS_REG_WR[7]
+      32'hFFFFFFFF,  // 206 QOS_REG_RD_CNT[0]
+      32'hFFFFFFFF,  // 207 QOS_REG_RD_CNT[1]
+      32'hFFFFFFFF,  // 208 QOS_REG_RD_CNT[2]
+      32'hFFFFFFFF,  // 209 QOS_REG_RD_CNT[3]
+      32'hFFFFFFFF,  // 210 QOS_REG_RD_CNT[4]
+      32'hFFFFFFFF,  // 211 QOS_REG_RD_CNT[5]
+      32'hFFFFFFFF,  // 212 QOS_REG_RD_CNT[6]
+      32'hFFFFFFFF,  // 213 QOS_REG_RD_CNT[7]
+      32'hFFFFFFFF,  // 214 QOS_REG_WR_CNT[0]
+      32'hFFFFFFFF,  // 215 QOS_REG_WR_CNT[1]
+      32'hFFFFFFFF,  // 216 QOS_REG_WR_CNT[2]
+      32'hFFFFFFFF,  // 217 QOS_REG_WR_CNT[3]
+      32'hFFFFFFFF,  // 218 QOS_REG_WR_CNT[4]
+      32'hFFFFFFFF,  // 219 QOS_REG_WR_CNT[5]
+      32'hFFFFFFFF,  // 220 QOS_REG_WR_CNT[6]
+      32'hFFFFFFFF,  // 221 QOS_REG_WR_CNT[7]
+      32'h000000FF,  // 222 QOS_INTF_STATUS
+      32'hFFFFFFFF,  // 223 QOS_INTF_CNT[0]
+      32'hFFFFFFFF,  // 224 QOS_INTF_CNT[1]
+      32'hFFFFFFFF,  // 225 QOS_INTF_CNT[2]
+      32'hFFFFFFFF,  // 226 QOS_INTF_CNT[3]
+      32'hFFFFFFFF,  // 227 QOS_INTF_CNT[4]
+      32'hFFFFFFFF,  // 228 QOS_INTF_CNT[5]
+      32'hFFFFFFFF,  // 229 QOS_INTF_CNT[6]
+      32'hFFFFFFFF,  // 230 QOS_INTF_CNT[7]
+      32'h0000FFFF,  // 231 QOS_INTF_GAP[0]
+      32'h0000FFFF,  // 232 QOS_INTF_GAP[1]
+      32'h0000FFFF,  // 233 QOS_INTF_GAP[2]
+      32'h0000FFFF,  // 234 QOS_INTF_GAP[3]
+      32'h0000FFFF,  // 235 QOS_INTF_GAP[4]
+      32'h0000FFFF,  // 236 QOS_INTF_GAP[5]
+      32'h0000FFFF,  // 237 QOS_INTF_GAP[6]
+      32'h0000FFFF,  // 238 QOS_INTF_GAP[7]
+      32'h00000000,  // 239 REPLAY_CTRL
+      32'h00000000,  // 240 ALERT_WINDOW
+      32'h00000000,  // 241 ALERT_TIMEOUT
+      32'h00FFFFF3,  // 242 REPLAY_STATUS
+      32'h00000000,  // 243 DFI_TMO_INIT
+      32'h00000000,  // 244 DFI_TMO_RD
+      32'h00000000,  // 245 WDOG_STATUS
+      32'h00000000,  // 246 INJ_CTRL
+      32'h00000000,  // 247 INJ_DATA_MASK
+      32'h00000000,  // 248 INJ_CHECK_MASK
+      32'h00000000,  // 249 INJ_ADDR
+      32'h0000FF07,  // 250 INJ_STATUS
+      32'h00000000,  // 251 PARITY_STATUS
+      32'h00000000,  // 252 BIST_CTRL
+      32'h0000FF03,  // 253 BIST_STATUS
+      32'h00000000,  // 254 STAT_CTRL
+      32'h13FFFFFF,  // 255 STAT_SAT
+      32'hFFFFFFFF,  // 256 STAT_GRP_CAP
+      32'h00000000,  // 257 STAT_LAT_EDGE[0]
+      32'h00000000,  // 258 STAT_LAT_EDGE[1]
+      32'h00000000,  // 259 STAT_LAT_EDGE[2]
+      32'h00000000,  // 260 STAT_LAT_EDGE[3]
+      32'h00000000,  // 261 STAT_LAT_EDGE[4]
+      32'h00000000,  // 262 STAT_LAT_EDGE[5]
+      32'h00000000,  // 263 STAT_LAT_EDGE[6]
+      32'hFFFFFFFF,  // 264 STAT_RANK_HIT[0]
+      32'hFFFFFFFF,  // 265 STAT_RANK_HIT[1]
+      32'hFFFFFFFF,  // 266 STAT_RANK_MISS[0]
+      32'hFFFFFFFF,  // 267 STAT_RANK_MISS[1]
+      32'hFFFFFFFF,  // 268 STAT_RANK_CONFLICT[0]
+      32'hFFFFFFFF,  // 269 STAT_RANK_CONFLICT[1]
+      32'hFFFFFFFF,  // 270 STAT_RD_GRAN[0]
+      32'hFFFFFFFF,  // 271 STAT_RD_GRAN[1]
+      32'hFFFFFFFF,  // 272 STAT_RD_GRAN[2]
+      32'hFFFFFFFF,  // 273 STAT_RD_GRAN[3]
+      32'hFFFFFFFF,  // 274 STAT_RD_GRAN[4]
+      32'hFFFFFFFF,  // 275 STAT_RD_GRAN[5]
+      32'hFFFFFFFF,  // 276 STAT_RD_GRAN[6]
+      32'hFFFFFFFF,  // 277 STAT_RD_GRAN[7]
+      32'hFFFFFFFF,  // 278 STAT_RD_BYTES[0]
+      32'hFFFFFFFF,  // 279 STAT_RD_BYTES[1]
+      32'hFFFFFFFF,  // 280 STAT_RD_BYTES[2]
+      32'hFFFFFFFF,  // 281 STAT_RD_BYTES[3]
+      32'hFFFFFFFF,  // 282 STAT_RD_BYTES[4]
+      32'hFFFFFFFF,  // 283 STAT_RD_BYTES[5]
+      32'hFFFFFFFF,  // 284 STAT_RD_BYTES[6]
+      32'hFFFFFFFF,  // 285 STAT_RD_BYTES[7]
+      32'hFFFFFFFF,  // 286 STAT_WR_GRAN[0]
+      32'hFFFFFFFF,  // 287 STAT_WR_GRAN[1]
+      32'hFFFFFFFF,  // 288 STAT_WR_GRAN[2]
+      32'hFFFFFFFF,  // 289 STAT_WR_GRAN[3]
+      32'hFFFFFFFF,  // 290 STAT_WR_GRAN[4]
+      32'hFFFFFFFF,  // 291 STAT_WR_GRAN[5]
+      32'hFFFFFFFF,  // 292 STAT_WR_GRAN[6]
+      32'hFFFFFFFF,  // 293 STAT_WR_GRAN[7]
+      32'hFFFFFFFF,  // 294 STAT_WR_BYTES[0]
+      32'hFFFFFFFF,  // 295 STAT_WR_BYTES[1]
+      32'hFFFFFFFF,  // 296 STAT_WR_BYTES[2]
+      32'hFFFFFFFF,  // 297 STAT_WR_BYTES[3]
+      32'hFFFFFFFF,  // 298 STAT_WR_BYTES[4]
+      32'hFFFFFFFF,  // 299 STAT_WR_BYTES[5]
+      32'hFFFFFFFF,  // 300 STAT_WR_BYTES[6]
+      32'hFFFFFFFF,  // 301 STAT_WR_BYTES[7]
+      32'hFFFFFFFF,  // 302 STAT_ROW_HIT[0]
+      32'hFFFFFFFF,  // 303 STAT_ROW_HIT[1]
+      32'hFFFFFFFF,  // 304 STAT_ROW_HIT[2]
+      32'hFFFFFFFF,  // 305 STAT_ROW_HIT[3]
+      32'hFFFFFFFF,  // 306 STAT_ROW_HIT[4]
+      32'hFFFFFFFF,  // 307 STAT_ROW_HIT[5]
+      32'hFFFFFFFF,  // 308 STAT_ROW_HIT[6]
+      32'hFFFFFFFF,  // 309 STAT_ROW_HIT[7]
+      32'hFFFFFFFF,  // 310 STAT_ROW_MISS[0]
+      32'hFFFFFFFF,  // 311 STAT_ROW_MISS[1]
+      32'hFFFFFFFF,  // 312 STAT_ROW_MISS[2]
+      32'hFFFFFFFF,  // 313 STAT_ROW_MISS[3]
+      32'hFFFFFFFF,  // 314 STAT_ROW_MISS[4]
+      32'hFFFFFFFF,  // 315 STAT_ROW_MISS[5]
+      32'hFFFFFFFF,  // 316 STAT_ROW_MISS[6]
+      32'hFFFFFFFF,  // 317 STAT_ROW_MISS[7]
+      32'hFFFFFFFF,  // 318 STAT_ROW_CONFLICT[0]
+      32'hFFFFFFFF,  // 319 STAT_ROW_CONFLICT[1]
+      32'hFFFFFFFF,  // 320 STAT_ROW_CONFLICT[2]
+      32'hFFFFFFFF,  // 321 STAT_ROW_CONFLICT[3]
+      32'hFFFFFFFF,  // 322 STAT_ROW_CONFLICT[4]
+      32'hFFFFFFFF,  // 323 STAT_ROW_CONFLICT[5]
+      32'hFFFFFFFF,  // 324 STAT_ROW_CONFLICT[6]
+      32'hFFFFFFFF,  // 325 STAT_ROW_CONFLICT[7]
+      32'hFFFFFFFF,  // 326 STAT_LAT_BIN[0][0]
+      32'hFFFFFFFF,  // 327 STAT_LAT_BIN[0][1]
+      32'hFFFFFFFF,  // 328 STAT_LAT_BIN[0][2]
+      32'hFFFFFFFF,  // 329 STAT_LAT_BIN[0][3]
+      32'hFFFFFFFF,  // 330 STAT_LAT_BIN[0][4]
+      32'hFFFFFFFF,  // 331 STAT_LAT_BIN[0][5]
+      32'hFFFFFFFF,  // 332 STAT_LAT_BIN[0][6]
+      32'hFFFFFFFF,  // 333 STAT_LAT_BIN[0][7]
+      32'hFFFFFFFF,  // 334 STAT_LAT_BIN[1][0]
+      32'hFFFFFFFF,  // 335 STAT_LAT_BIN[1][1]
+      32'hFFFFFFFF,  // 336 STAT_LAT_BIN[1][2]
+      32'hFFFFFFFF,  // 337 STAT_LAT_BIN[1][3]
+      32'hFFFFFFFF,  // 338 STAT_LAT_BIN[1][4]
+      32'hFFFFFFFF,  // 339 STAT_LAT_BIN[1][5]
+      32'hFFFFFFFF,  // 340 STAT_LAT_BIN[1][6]
+      32'hFFFFFFFF,  // 341 STAT_LAT_BIN[1][7]
+      32'hFFFFFFFF,  // 342 STAT_LAT_BIN[2][0]
+      32'hFFFFFFFF,  // 343 STAT_LAT_BIN[2][1]
+      32'hFFFFFFFF,  // 344 STAT_LAT_BIN[2][2]
+      32'hFFFFFFFF,  // 345 STAT_LAT_BIN[2][3]
+      32'hFFFFFFFF,  // 346 STAT_LAT_BIN[2][4]
+      32'hFFFFFFFF,  // 347 STAT_LAT_BIN[2][5]
+      32'hFFFFFFFF,  // 348 STAT_LAT_BIN[2][6]
+      32'hFFFFFFFF,  // 349 STAT_LAT_BIN[2][7]
+      32'hFFFFFFFF,  // 350 STAT_LAT_BIN[3][0]
+      32'hFFFFFFFF,  // 351 STAT_LAT_BIN[3][1]
+      32'hFFFFFFFF,  // 352 STAT_LAT_BIN[3][2]
+      32'hFFFFFFFF,  // 353 STAT_LAT_BIN[3][3]
+      32'hFFFFFFFF,  // 354 STAT_LAT_BIN[3][4]
+      32'hFFFFFFFF,  // 355 STAT_LAT_BIN[3][5]
+      32'hFFFFFFFF,  // 356 STAT_LAT_BIN[3][6]
+      32'hFFFFFFFF,  // 357 STAT_LAT_BIN[3][7]
+      32'hFFFFFFFF,  // 358 STAT_LAT_BIN[4][0]
+      32'hFFFFFFFF,  // 359 STAT_LAT_BIN[4][1]
+      32'hFFFFFFFF,  // 360 STAT_LAT_BIN[4][2]
+      32'hFFFFFFFF,  // 361 STAT_LAT_BIN[4][3]
+      32'hFFFFFFFF,  // 362 STAT_LAT_BIN[4][4]
+      32'hFFFFFFFF,  // 363 STAT_LAT_BIN[4][5]
+      32'hFFFFFFFF,  // 364 STAT_LAT_BIN[4][6]
+      32'hFFFFFFFF,  // 365 STAT_LAT_BIN[4][7]
+      32'hFFFFFFFF,  // 366 STAT_LAT_BIN[5][0]
+      32'hFFFFFFFF,  // 367 STAT_LAT_BIN[5][1]
+      32'hFFFFFFFF,  // 368 STAT_LAT_BIN[5][2]
+      32'hFFFFFFFF,  // 369 STAT_LAT_BIN[5][3]
+      32'hFFFFFFFF,  // 370 STAT_LAT_BIN[5][4]
+      32'hFFFFFFFF,  // 371 STAT_LAT_BIN[5][5]
+      32'hFFFFFFFF,  // 372 STAT_LAT_BIN[5][6]
+      32'hFFFFFFFF,  // 373 STAT_LAT_BIN[5][7]
+      32'hFFFFFFFF,  // 374 STAT_LAT_BIN[6][0]
+      32'hFFFFFFFF,  // 375 STAT_LAT_BIN[6][1]
+      32'hFFFFFFFF,  // 376 STAT_LAT_BIN[6][2]
+      32'hFFFFFFFF,  // 377 STAT_LAT_BIN[6][3]
+      32'hFFFFFFFF,  // 378 STAT_LAT_BIN[6][4]
+      32'hFFFFFFFF,  // 379 STAT_LAT_BIN[6][5]
+      32'hFFFFFFFF,  // 380 STAT_LAT_BIN[6][6]
+      32'hFFFFFFFF,  // 381 STAT_LAT_BIN[6][7]
+      32'hFFFFFFFF,  // 382 STAT_LAT_BIN[7][0]
+      32'hFFFFFFFF,  // 383 STAT_LAT_BIN[7][1]
+      32'hFFFFFFFF,  // 384 STAT_LAT_BIN[7][2]
+      32'hFFFFFFFF,  // 385 STAT_LAT_BIN[7][3]
+      32'hFFFFFFFF,  // 386 STAT_LAT_BIN[7][4]
+      32'hFFFFFFFF,  // 387 STAT_LAT_BIN[7][5]
+      32'hFFFFFFFF,  // 388 STAT_LAT_BIN[7][6]
+      32'hFFFFFFFF,  // 389 STAT_LAT_BIN[7][7]
+      32'h00007F7F,  // 390 TRAIN_EYE[0][0]
+      32'h00007F7F,  // 391 TRAIN_EYE[0][1]
+      32'h00007F7F,  // 392 TRAIN_EYE[1][0]
+      32'h00007F7F,  // 393 TRAIN_EYE[1][1]
+      32'h00007F7F,  // 394 TRAIN_EYE[2][0]
+      32'h00007F7F,  // 395 TRAIN_EYE[2][1]
+      32'h00007F7F,  // 396 TRAIN_EYE[3][0]
+      32'h00007F7F,  // 397 TRAIN_EYE[3][1]
+      32'h00007F7F,  // 398 TRAIN_EYE[4][0]
+      32'h00007F7F,  // 399 TRAIN_EYE[4][1]
+      32'h00007F7F,  // 400 TRAIN_EYE[5][0]
+      32'h00007F7F,  // 401 TRAIN_EYE[5][1]
+      32'h00007F7F,  // 402 TRAIN_EYE[6][0]
+      32'h00007F7F,  // 403 TRAIN_EYE[6][1]
+      32'h00007F7F,  // 404 TRAIN_EYE[7][0]
+      32'h00007F7F,  // 405 TRAIN_EYE[7][1]
+      32'h00007F7F,  // 406 TRAIN_EYE[8][0]
+      32'h00007F7F,  // 407 TRAIN_EYE[8][1]
+      32'h00FFFFFF,  // 408 TRAIN_CYCLES
+      32'h00000000,  // 409 RMW_CTRL
+      32'h0000017F,  // 410 RMW_STATUS
+      32'hFFFFFFFF,  // 411 RMW_CNT
+      32'hFFFFFFFF,  // 412 RMW_UE_CNT
+      32'hFFFFFFFF,  // 413 WB_CNT
+      32'hFFFFFFFF,  // 414 WB_DROP_CNT
+      32'h00000000,  // 415 SCRUB_INTERVAL
+      32'h00000000,  // 416 SCRUB_START
+      32'h00000000,  // 417 SCRUB_END
+      32'h00000000,  // 418 SCRUB_CTRL
+      32'h00000033,  // 419 SCRUB_STATUS
+      32'hFFFFFFFF,  // 420 SCRUB_ADDR
+      32'hFFFFFFFF,  // 421 SCRUB_PASSES
+      32'hFFFFFFFF,  // 422 SCRUB_GRANULES
+      32'hFFFFFFFF,  // 423 SCRUB_CE
+      32'hFFFFFFFF,  // 424 SCRUB_UE
+      32'h00000000,  // 425 SCRUB_AGE_LIMIT
+      32'h00000000,  // 426 ECC_IRQ_STATUS
+      32'h00000000,  // 427 ECC_IRQ_ENABLE
+      32'h00000000,  // 428 ECC_LOG_CTRL
+      32'hFFFFFFFF,  // 429 ECC_CNT[0]
+      32'hFFFFFFFF,  // 430 ECC_CNT[1]
+      32'hFFFFFFFF,  // 431 ECC_CNT[2]
+      32'hFFFFFFFF,  // 432 ECC_CNT[3]
+      32'h00FFFF30,  // 433 ECC_LAST_STATUS
+      32'hFFFFFFFF,  // 434 ECC_LAST_ADDR
+      32'h00000000,  // 435 FW_BASE[0]
+      32'h00000000,  // 436 FW_BASE[1]
+      32'h00000000,  // 437 FW_BASE[2]
+      32'h00000000,  // 438 FW_BASE[3]
+      32'h00000000,  // 439 FW_BASE[4]
+      32'h00000000,  // 440 FW_BASE[5]
+      32'h00000000,  // 441 FW_BASE[6]
+      32'h00000000,  // 442 FW_BASE[7]
+      32'h00000000,  // 443 FW_BASE[8]
+      32'h00000000,  // 444 FW_BASE[9]
+      32'h00000000,  // 445 FW_BASE[10]
+      32'h00000000,  // 446 FW_BASE[11]
+      32'h00000000,  // 447 FW_BASE[12]
+      32'h00000000,  // 448 FW_BASE[13]
+      32'h00000000,  // 449 FW_BASE[14]
+      32'h00000000,  // 450 FW_BASE[15]
+      32'h00000000,  // 451 FW_LIMIT[0]
+      32'h00000000,  // 452 FW_LIMIT[1]
+      32'h00000000,  // 453 FW_LIMIT[2]
+      32'h00000000,  // 454 FW_LIMIT[3]
+      32'h00000000,  // 455 FW_LIMIT[4]
+      32'h00000000,  // 456 FW_LIMIT[5]
+      32'h00000000,  // 457 FW_LIMIT[6]
+      32'h00000000,  // 458 FW_LIMIT[7]
+      32'h00000000,  // 459 FW_LIMIT[8]
+      32'h00000000,  // 460 FW_LIMIT[9]
+      32'h00000000,  // 461 FW_LIMIT[10]
+      32'h00000000,  // 462 FW_LIMIT[11]
+      32'h00000000,  // 463 FW_LIMIT[12]
+      32'h00000000,  // 464 FW_LIMIT[13]
+      32'h00000000,  // 465 FW_LIMIT[14]
+      32'h00000000,  // 466 FW_LIMIT[15]
+      32'h00000000,  // 467 FW_ATTR[0]
+      32'h00000000,  // 468 FW_ATTR[1]
+      32'h00000000,  // 469 FW_ATTR[2]
+      32'h00000000,  // 470 FW_ATTR[3]
+      32'h00000000,  // 471 FW_ATTR[4]
+      32'h00000000,  // 472 FW_ATTR[5]
+      32'h00000000,  // 473 FW_ATTR[6]
+      32'h00000000,  // 474 FW_ATTR[7]
+      32'h00000000,  // 475 FW_ATTR[8]
+      32'h00000000,  // 476 FW_ATTR[9]
+      32'h00000000,  // 477 FW_ATTR[10]
+      32'h00000000,  // 478 FW_ATTR[11]
+      32'h00000000,  // 479 FW_ATTR[12]
+      32'h00000000,  // 480 FW_ATTR[13]
+      32'h00000000,  // 481 FW_ATTR[14]
+      32'h00000000,  // 482 FW_ATTR[15]
+      32'h001F0000,  // 483 FW_CTRL
+      32'h00000000,  // 484 FW_LOG_STATUS
+      32'hFFFFFFFF,  // 485 FW_CNT
+      32'hFFFFFFFF,  // 486 FW_LOCK_CNT
+      32'hFFFFFFFF,  // 487 FW_FIRST_ADDR_LO
+      32'h000000FF,  // 488 FW_FIRST_ADDR_HI
+      32'hFFFF0F7F,  // 489 FW_FIRST_INFO
+      32'hFFFFFFFF,  // 490 FW_LAST_ADDR_LO
+      32'h000000FF,  // 491 FW_LAST_ADDR_HI
+      32'hFFFF0F7F   // 492 FW_LAST_INFO
   };
   // Bits of W1C fields
   localparam logic [31:0] ELB_REG_W1C_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3337,377 +3419,395 @@ package elb_reg_pkg;
       32'h00000000,  // 101 INIT_TIMEOUT
       32'h00000000,  // 102 TRAIN_CTRL
       32'h00000000,  // 103 TRAIN_STATUS
-      32'h00000000,  // 104 TRAIN_TAP[0]
-      32'h00000000,  // 105 TRAIN_TAP[1]
-      32'h00000000,  // 106 TRAIN_TAP[2]
-      32'h00000000,  // 107 TRAIN_TAP[3]
-      32'h00000000,  // 108 TRAIN_TAP[4]
-      32'h00000000,  // 109 TRAIN_TAP[5]
-      32'h00000000,  // 110 TRAIN_TAP[6]
-      32'h00000000,  // 111 TRAIN_TAP[7]
-      32'h00000000,  // 112 TRAIN_TAP[8]
-      32'h00000000,  // 113 MAP_RANK
-      32'h00000000,  // 114 MAP_BANK
-      32'h00000000,  // 115 MAP_XOR
-      32'h00000000,  // 116 MAP_CAPACITY
-      32'h00000000,  // 117 MAP_ROW[0]
-      32'h00000000,  // 118 MAP_ROW[1]
-      32'h00000000,  // 119 MAP_ROW[2]
-      32'h00000000,  // 120 MAP_ROW[3]
-      32'h00000000,  // 121 MAP_ROW[4]
-      32'h00000000,  // 122 MAP_ROW[5]
-      32'h00000000,  // 123 MAP_COL[0]
-      32'h00000000,  // 124 MAP_COL[1]
-      32'h00000000,  // 125 PORT_CFG[0]
-      32'h00000000,  // 126 PORT_CFG[1]
-      32'h00000000,  // 127 PORT_CFG[2]
-      32'h00000000,  // 128 PORT_CFG[3]
-      32'h00000000,  // 129 PORT_CFG[4]
-      32'h00000000,  // 130 PORT_CFG[5]
-      32'h00000000,  // 131 PORT_CFG[6]
-      32'h00000000,  // 132 PORT_CFG[7]
-      32'h00000000,  // 133 PORT_EN
-      32'h00000000,  // 134 QOS_CLASS
-      32'h00000000,  // 135 RD_HP_RESERVE
-      32'h00000000,  // 136 RD_TIMEOUT
-      32'h00000000,  // 137 WR_TIMEOUT
-      32'h00000000,  // 138 EXCL_CTRL
-      32'h00000000,  // 139 SCHED_CTRL
-      32'h00000000,  // 140 SCHED_GROUP
-      32'h00000000,  // 141 SCHED_WM
-      32'h00000000,  // 142 SCHED_PROMOTE
-      32'h00000000,  // 143 REF_CTRL
-      32'h00000000,  // 144 ZQCS_INTERVAL
-      32'h00000000,  // 145 CTRLUPD_INTERVAL
-      32'h00000000,  // 146 PD_IDLE
-      32'h00000000,  // 147 SR_IDLE
-      32'h00000000,  // 148 QUIESCE_CTRL
-      32'h00000000,  // 149 SCHED_DRAIN
-      32'h00000000,  // 150 SCHED_STATUS
-      32'h00000000,  // 151 REF_PULLIN_IDLE
-      32'h00000000,  // 152 CTRLUPD_TIME
-      32'h00000000,  // 153 PHYUPD_RESP
-      32'h00000000,  // 154 PHYUPD_MAX[0]
-      32'h00000000,  // 155 PHYUPD_MAX[1]
-      32'h00000000,  // 156 PHYUPD_MAX[2]
-      32'h00000000,  // 157 PHYUPD_MAX[3]
-      32'h00000000,  // 158 REF_CNT[0]
-      32'h00000000,  // 159 REF_CNT[1]
-      32'h00000000,  // 160 REF_POSTPONE_CNT[0]
-      32'h00000000,  // 161 REF_POSTPONE_CNT[1]
-      32'h00000000,  // 162 REF_PULLIN_CNT[0]
-      32'h00000000,  // 163 REF_PULLIN_CNT[1]
-      32'h00000000,  // 164 REF_STATUS
-      32'h00000000,  // 165 UPD_CNT
-      32'h00000000,  // 166 PWR_LP
-      32'h00000000,  // 167 PWR_TIMING
-      32'h00000000,  // 168 PWR_STATUS
-      32'h00000000,  // 169 PWR_PD_CYC[0]
-      32'h00000000,  // 170 PWR_PD_CYC[1]
-      32'h00000000,  // 171 PWR_SR_CYC[0]
-      32'h00000000,  // 172 PWR_SR_CYC[1]
-      32'h00000000,  // 173 PWR_PD_CNT[0]
-      32'h00000000,  // 174 PWR_PD_CNT[1]
-      32'h00000000,  // 175 PWR_SR_CNT[0]
-      32'h00000000,  // 176 PWR_SR_CNT[1]
-      32'h00000000,  // 177 QOS_REG_WINDOW
-      32'h00000000,  // 178 QOS_INTF_CTRL
-      32'h00000000,  // 179 QOS_INTF_WINDOW
-      32'h00000000,  // 180 QOS_INTF_THRESHOLD
-      32'h00000000,  // 181 QOS_REG_RD[0]
-      32'h00000000,  // 182 QOS_REG_RD[1]
-      32'h00000000,  // 183 QOS_REG_RD[2]
-      32'h00000000,  // 184 QOS_REG_RD[3]
-      32'h00000000,  // 185 QOS_REG_RD[4]
-      32'h00000000,  // 186 QOS_REG_RD[5]
-      32'h00000000,  // 187 QOS_REG_RD[6]
-      32'h00000000,  // 188 QOS_REG_RD[7]
-      32'h00000000,  // 189 QOS_REG_WR[0]
-      32'h00000000,  // 190 QOS_REG_WR[1]
-      32'h00000000,  // 191 QOS_REG_WR[2]
-      32'h00000000,  // 192 QOS_REG_WR[3]
-      32'h00000000,  // 193 QOS_REG_WR[4]
-      32'h00000000,  // 194 QOS_REG_WR[5]
-      32'h00000000,  // 195 QOS_REG_WR[6]
-      32'h00000000,  // 196 QOS_REG_WR[7]
-      32'h00000000,  // 197 QOS_REG_RD_CNT[0]
-      32'h00000000,  // 198 QOS_REG_RD_CNT[1]
-      32'h00000000,  // 199 QOS_REG_RD_CNT[2]
-      32'h00000000,  // 200 QOS_REG_RD_CNT[3]
-      32'h00000000,  // 201 QOS_REG_RD_CNT[4]
-      32'h00000000,  // 202 QOS_REG_RD_CNT[5]
-      32'h00000000,  // 203 QOS_REG_RD_CNT[6]
-      32'h00000000,  // 204 QOS_REG_RD_CNT[7]
-      32'h00000000,  // 205 QOS_REG_WR_CNT[0]
-      32'h00000000,  // 206 QOS_REG_WR_CNT[1]
-      32'h00000000,  // 207 QOS_REG_WR_CNT[2]
-      32'h00000000,  // 208 QOS_REG_WR_CNT[3]
-      32'h00000000,  // 209 QOS_REG_WR_CNT[4]
-      32'h00000000,  // 210 QOS_REG_WR_CNT[5]
-      32'h00000000,  // 211 QOS_REG_WR_CNT[6]
-      32'h00000000,  // 212 QOS_REG_WR_CNT[7]
-      32'h00000000,  // 213 QOS_INTF_STATUS
-      32'h00000000,  // 214 QOS_INTF_CNT[0]
-      32'h00000000,  // 215 QOS_INTF_CNT[1]
-      32'h00000000,  // 216 QOS_INTF_CNT[2]
-      32'h00000000,  // 217 QOS_INTF_CNT[3]
-      32'h00000000,  // 218 QOS_INTF_CNT[4]
-      32'h00000000,  // 219 QOS_INTF_CNT[5]
-      32'h00000000,  // 220 QOS_INTF_CNT[6]
-      32'h00000000,  // 221 QOS_INTF_CNT[7]
-      32'h00000000,  // 222 QOS_INTF_GAP[0]
-      32'h00000000,  // 223 QOS_INTF_GAP[1]
-      32'h00000000,  // 224 QOS_INTF_GAP[2]
-      32'h00000000,  // 225 QOS_INTF_GAP[3]
-      32'h00000000,  // 226 QOS_INTF_GAP[4]
-      32'h00000000,  // 227 QOS_INTF_GAP[5]
-      32'h00000000,  // 228 QOS_INTF_GAP[6]
-      32'h00000000,  // 229 QOS_INTF_GAP[7]
-      32'h00000000,  // 230 REPLAY_CTRL
-      32'h00000000,  // 231 ALERT_WINDOW
-      32'h00000000,  // 232 ALERT_TIMEOUT
-      32'h00000000,  // 233 REPLAY_STATUS
-      32'h00000000,  // 234 DFI_TMO_INIT
-      32'h00000000,  // 235 DFI_TMO_RD
-      32'h0000003F,  // 236 WDOG_STATUS
-      32'h00000000,  // 237 INJ_CTRL
-      32'h00000000,  // 238 INJ_DATA_MASK
-      32'h00000000,  // 239 INJ_CHECK_MASK
-      32'h00000000,  // 240 INJ_ADDR
-      32'h00000000,  // 241 INJ_STATUS
-      32'h0000000F,  // 242 PARITY_STATUS
-      32'h00000000,  // 243 BIST_CTRL
-      32'h00000000,  // 244 BIST_STATUS
-      32'h00000000,  // 245 STAT_CTRL
-      32'h00000000,  // 246 STAT_SAT
-      32'h00000000,  // 247 STAT_GRP_CAP
-      32'h00000000,  // 248 STAT_LAT_EDGE[0]
-      32'h00000000,  // 249 STAT_LAT_EDGE[1]
-      32'h00000000,  // 250 STAT_LAT_EDGE[2]
-      32'h00000000,  // 251 STAT_LAT_EDGE[3]
-      32'h00000000,  // 252 STAT_LAT_EDGE[4]
-      32'h00000000,  // 253 STAT_LAT_EDGE[5]
-      32'h00000000,  // 254 STAT_LAT_EDGE[6]
-      32'h00000000,  // 255 STAT_RANK_HIT[0]
-      32'h00000000,  // 256 STAT_RANK_HIT[1]
-      32'h00000000,  // 257 STAT_RANK_MISS[0]
-      32'h00000000,  // 258 STAT_RANK_MISS[1]
-      32'h00000000,  // 259 STAT_RANK_CONFLICT[0]
-      32'h00000000,  // 260 STAT_RANK_CONFLICT[1]
-      32'h00000000,  // 261 STAT_RD_GRAN[0]
-      32'h00000000,  // 262 STAT_RD_GRAN[1]
-      32'h00000000,  // 263 STAT_RD_GRAN[2]
-      32'h00000000,  // 264 STAT_RD_GRAN[3]
-      32'h00000000,  // 265 STAT_RD_GRAN[4]
-      32'h00000000,  // 266 STAT_RD_GRAN[5]
-      32'h00000000,  // 267 STAT_RD_GRAN[6]
-      32'h00000000,  // 268 STAT_RD_GRAN[7]
-      32'h00000000,  // 269 STAT_RD_BYTES[0]
-      32'h00000000,  // 270 STAT_RD_BYTES[1]
-      32'h00000000,  // 271 STAT_RD_BYTES[2]
-      32'h00000000,  // 272 STAT_RD_BYTES[3]
-      32'h00000000,  // 273 STAT_RD_BYTES[4]
-      32'h00000000,  // 274 STAT_RD_BYTES[5]
-      32'h00000000,  // 275 STAT_RD_BYTES[6]
-      32'h00000000,  // 276 STAT_RD_BYTES[7]
-      32'h00000000,  // 277 STAT_WR_GRAN[0]
-      32'h00000000,  // 278 STAT_WR_GRAN[1]
-      32'h00000000,  // 279 STAT_WR_GRAN[2]
-      32'h00000000,  // 280 STAT_WR_GRAN[3]
-      32'h00000000,  // 281 STAT_WR_GRAN[4]
-      32'h00000000,  // 282 STAT_WR_GRAN[5]
-      32'h00000000,  // 283 STAT_WR_GRAN[6]
-      32'h00000000,  // 284 STAT_WR_GRAN[7]
-      32'h00000000,  // 285 STAT_WR_BYTES[0]
-      32'h00000000,  // 286 STAT_WR_BYTES[1]
-      32'h00000000,  // 287 STAT_WR_BYTES[2]
-      32'h00000000,  // 288 STAT_WR_BYTES[3]
-      32'h00000000,  // 289 STAT_WR_BYTES[4]
-      32'h00000000,  // 290 STAT_WR_BYTES[5]
-      32'h00000000,  // 291 STAT_WR_BYTES[6]
-      32'h00000000,  // 292 STAT_WR_BYTES[7]
-      32'h00000000,  // 293 STAT_ROW_HIT[0]
-      32'h00000000,  // 294 STAT_ROW_HIT[1]
-      32'h00000000,  // 295 STAT_ROW_HIT[2]
-      32'h00000000,  // 296 STAT_ROW_HIT[3]
-      32'h00000000,  // 297 STAT_ROW_HIT[4]
-      32'h00000000,  // 298 STAT_ROW_HIT[5]
-      32'h00000000,  // 299 STAT_ROW_HIT[6]
-      32'h00000000,  // 300 STAT_ROW_HIT[7]
-      32'h00000000,  // 301 STAT_ROW_MISS[0]
-      32'h00000000,  // 302 STAT_ROW_MISS[1]
-      32'h00000000,  // 303 STAT_ROW_MISS[2]
-      32'h00000000,  // 304 STAT_ROW_MISS[3]
-      32'h00000000,  // 305 STAT_ROW_MISS[4]
-      32'h00000000,  // 306 STAT_ROW_MISS[5]
-      32'h00000000,  // 307 STAT_ROW_MISS[6]
-      32'h00000000,  // 308 STAT_ROW_MISS[7]
-      32'h00000000,  // 309 STAT_ROW_CONFLICT[0]
-      32'h00000000,  // 310 STAT_ROW_CONFLICT[1]
-      32'h00000000,  // 311 STAT_ROW_CONFLICT[2]
-      32'h00000000,  // 312 STAT_ROW_CONFLICT[3]
-      32'h00000000,  // 313 STAT_ROW_CONFLICT[4]
-      32'h00000000,  // 314 STAT_ROW_CONFLICT[5]
-      32'h00000000,  // 315 STAT_ROW_CONFLICT[6]
-      32'h00000000,  // 316 STAT_ROW_CONFLICT[7]
-      32'h00000000,  // 317 STAT_LAT_BIN[0][0]
-      32'h00000000,  // 318 STAT_LAT_BIN[0][1]
-      32'h00000000,  // 319 STAT_LAT_BIN[0][2]
-      32'h00000000,  // 320 STAT_LAT_BIN[0][3]
-      32'h00000000,  // 321 STAT_LAT_BIN[0][4]
-      32'h00000000,  // 322 STAT_LAT_BIN[0][5]
-      32'h00000000,  // 323 STAT_LAT_BIN[0][6]
-      32'h00000000,  // 324 STAT_LAT_BIN[0][7]
-      32'h00000000,  // 325 STAT_LAT_BIN[1][0]
-      32'h00000000,  // 326 STAT_LAT_BIN[1][1]
-      32'h00000000,  // 327 STAT_LAT_BIN[1][2]
-      32'h00000000,  // 328 STAT_LAT_BIN[1][3]
-      32'h00000000,  // 329 STAT_LAT_BIN[1][4]
-      32'h00000000,  // 330 STAT_LAT_BIN[1][5]
-      32'h00000000,  // 331 STAT_LAT_BIN[1][6]
-      32'h00000000,  // 332 STAT_LAT_BIN[1][7]
-      32'h00000000,  // 333 STAT_LAT_BIN[2][0]
-      32'h00000000,  // 334 STAT_LAT_BIN[2][1]
-      32'h00000000,  // 335 STAT_LAT_BIN[2][2]
-      32'h00000000,  // 336 STAT_LAT_BIN[2][3]
-      32'h00000000,  // 337 STAT_LAT_BIN[2][4]
-      32'h00000000,  // 338 STAT_LAT_BIN[2][5]
-      32'h00000000,  // 339 STAT_LAT_BIN[2][6]
-      32'h00000000,  // 340 STAT_LAT_BIN[2][7]
-      32'h00000000,  // 341 STAT_LAT_BIN[3][0]
-      32'h00000000,  // 342 STAT_LAT_BIN[3][1]
-      32'h00000000,  // 343 STAT_LAT_BIN[3][2]
-      32'h00000000,  // 344 STAT_LAT_BIN[3][3]
-      32'h00000000,  // 345 STAT_LAT_BIN[3][4]
-      32'h00000000,  // 346 STAT_LAT_BIN[3][5]
-      32'h00000000,  // 347 STAT_LAT_BIN[3][6]
-      32'h00000000,  // 348 STAT_LAT_BIN[3][7]
-      32'h00000000,  // 349 STAT_LAT_BIN[4][0]
-      32'h00000000,  // 350 STAT_LAT_BIN[4][1]
-      32'h00000000,  // 351 STAT_LAT_BIN[4][2]
-      32'h00000000,  // 352 STAT_LAT_BIN[4][3]
-      32'h00000000,  // 353 STAT_LAT_BIN[4][4]
-      32'h00000000,  // 354 STAT_LAT_BIN[4][5]
-      32'h00000000,  // 355 STAT_LAT_BIN[4][6]
-      32'h00000000,  // 356 STAT_LAT_BIN[4][7]
-      32'h00000000,  // 357 STAT_LAT_BIN[5][0]
-      32'h00000000,  // 358 STAT_LAT_BIN[5][1]
-      32'h00000000,  // 359 STAT_LAT_BIN[5][2]
-      32'h00000000,  // 360 STAT_LAT_BIN[5][3]
-      32'h00000000,  // 361 STAT_LAT_BIN[5][4]
-      32'h00000000,  // 362 STAT_LAT_BIN[5][5]
-      32'h00000000,  // 363 STAT_LAT_BIN[5][6]
-      32'h00000000,  // 364 STAT_LAT_BIN[5][7]
-      32'h00000000,  // 365 STAT_LAT_BIN[6][0]
-      32'h00000000,  // 366 STAT_LAT_BIN[6][1]
-      32'h00000000,  // 367 STAT_LAT_BIN[6][2]
-      32'h00000000,  // 368 STAT_LAT_BIN[6][3]
-      32'h00000000,  // 369 STAT_LAT_BIN[6][4]
-      32'h00000000,  // 370 STAT_LAT_BIN[6][5]
-      32'h00000000,  // 371 STAT_LAT_BIN[6][6]
-      32'h00000000,  // 372 STAT_LAT_BIN[6][7]
-      32'h00000000,  // 373 STAT_LAT_BIN[7][0]
-      32'h00000000,  // 374 STAT_LAT_BIN[7][1]
-      32'h00000000,  // 375 STAT_LAT_BIN[7][2]
-      32'h00000000,  // 376 STAT_LAT_BIN[7][3]
-      32'h00000000,  // 377 STAT_LAT_BIN[7][4]
-      32'h00000000,  // 378 STAT_LAT_BIN[7][5]
-      32'h00000000,  // 379 STAT_LAT_BIN[7][6]
-      32'h00000000,  // 380 STAT_LAT_BIN[7][7]
-      32'h00000000,  // 381 TRAIN_EYE[0]
-      32'h00000000,  // 382 TRAIN_EYE[1]
-      32'h00000000,  // 383 TRAIN_EYE[2]
-      32'h00000000,  // 384 TRAIN_EYE[3]
-      32'h00000000,  // 385 TRAIN_EYE[4]
-      32'h00000000,  // 386 TRAIN_EYE[5]
-      32'h00000000,  // 387 TRAIN_EYE[6]
-      32'h00000000,  // 388 TRAIN_EYE[7]
-      32'h00000000,  // 389 TRAIN_EYE[8]
-      32'h00000000,  // 390 TRAIN_CYCLES
-      32'h00000000,  // 391 RMW_CTRL
-      32'h00000000,  // 392 RMW_STATUS
-      32'h00000000,  // 393 RMW_CNT
-      32'h00000000,  // 394 RMW_UE_CNT
-      32'h00000000,  // 395 WB_CNT
-      32'h00000000,  // 396 WB_DROP_CNT
-      32'h00000000,  // 397 SCRUB_INTERVAL
-      32'h00000000,  // 398 SCRUB_START
-      32'h00000000,  // 399 SCRUB_END
-      32'h00000000,  // 400 SCRUB_CTRL
-      32'h00000000,  // 401 SCRUB_STATUS
-      32'h00000000,  // 402 SCRUB_ADDR
-      32'h00000000,  // 403 SCRUB_PASSES
-      32'h00000000,  // 404 SCRUB_GRANULES
-      32'h00000000,  // 405 SCRUB_CE
-      32'h00000000,  // 406 SCRUB_UE
-      32'h00000000,  // 407 SCRUB_AGE_LIMIT
-      32'h0000001F,  // 408 ECC_IRQ_STATUS
-      32'h00000000,  // 409 ECC_IRQ_ENABLE
-      32'h00000000,  // 410 ECC_LOG_CTRL
-      32'h00000000,  // 411 ECC_CNT[0]
-      32'h00000000,  // 412 ECC_CNT[1]
-      32'h00000000,  // 413 ECC_CNT[2]
-      32'h00000000,  // 414 ECC_CNT[3]
-      32'h00000001,  // 415 ECC_LAST_STATUS
-      32'h00000000,  // 416 ECC_LAST_ADDR
-      32'h00000000,  // 417 FW_BASE[0]
-      32'h00000000,  // 418 FW_BASE[1]
-      32'h00000000,  // 419 FW_BASE[2]
-      32'h00000000,  // 420 FW_BASE[3]
-      32'h00000000,  // 421 FW_BASE[4]
-      32'h00000000,  // 422 FW_BASE[5]
-      32'h00000000,  // 423 FW_BASE[6]
-      32'h00000000,  // 424 FW_BASE[7]
-      32'h00000000,  // 425 FW_BASE[8]
-      32'h00000000,  // 426 FW_BASE[9]
-      32'h00000000,  // 427 FW_BASE[10]
-      32'h00000000,  // 428 FW_BASE[11]
-      32'h00000000,  // 429 FW_BASE[12]
-      32'h00000000,  // 430 FW_BASE[13]
-      32'h00000000,  // 431 FW_BASE[14]
-      32'h00000000,  // 432 FW_BASE[15]
-      32'h00000000,  // 433 FW_LIMIT[0]
-      32'h00000000,  // 434 FW_LIMIT[1]
-      32'h00000000,  // 435 FW_LIMIT[2]
-      32'h00000000,  // 436 FW_LIMIT[3]
-      32'h00000000,  // 437 FW_LIMIT[4]
-      32'h00000000,  // 438 FW_LIMIT[5]
-      32'h00000000,  // 439 FW_LIMIT[6]
-      32'h00000000,  // 440 FW_LIMIT[7]
-      32'h00000000,  // 441 FW_LIMIT[8]
-      32'h00000000,  // 442 FW_LIMIT[9]
-      32'h00000000,  // 443 FW_LIMIT[10]
-      32'h00000000,  // 444 FW_LIMIT[11]
-      32'h00000000,  // 445 FW_LIMIT[12]
-      32'h00000000,  // 446 FW_LIMIT[13]
-      32'h00000000,  // 447 FW_LIMIT[14]
-      32'h00000000,  // 448 FW_LIMIT[15]
-      32'h00000000,  // 449 FW_ATTR[0]
-      32'h00000000,  // 450 FW_ATTR[1]
-      32'h00000000,  // 451 FW_ATTR[2]
-      32'h00000000,  // 452 FW_ATTR[3]
-      32'h00000000,  // 453 FW_ATTR[4]
-      32'h00000000,  // 454 FW_ATTR[5]
-      32'h00000000,  // 455 FW_ATTR[6]
-      32'h00000000,  // 456 FW_ATTR[7]
-      32'h00000000,  // 457 FW_ATTR[8]
-      32'h00000000,  // 458 FW_ATTR[9]
-      32'h00000000,  // 459 FW_ATTR[10]
-      32'h00000000,  // 460 FW_ATTR[11]
-      32'h00000000,  // 461 FW_ATTR[12]
-      32'h00000000,  // 462 FW_ATTR[13]
-      32'h00000000,  // 463 FW_ATTR[14]
-      32'h00000000,  // 464 FW_ATTR[15]
-      32'h00000000,  // 465 FW_CTRL
-      32'h00000001,  // 466 FW_LOG_STATUS
-      32'h00000000,  // 467 FW_CNT
-      32'h00000000,  // 468 FW_LOCK_CNT
-      32'h00000000,  // 469 FW_FIRST_ADDR_LO
-      32'h00000000,  // 470 FW_FIRST_ADDR_HI
-      32'h00000000,  // 471 FW_FIRST_INFO
-      32'h00000000,  // 472 FW_LAST_ADDR_LO
-      32'h00000000,  // 473 FW_LAST_ADDR_HI
-      32'h00000000   // 474 FW_LAST_INFO
+      32'h00000000,  // 104 TRAIN_TAP[0][0]
+      32'h00000000,  // 105 TRAIN_TAP[0][1]
+      32'h00000000,  // 106 TRAIN_TAP[1][0]
+      32'h00000000,  // 107 TRAIN_TAP[1][1]
+      32'h00000000,  // 108 TRAIN_TAP[2][0]
+      32'h00000000,  // 109 TRAIN_TAP[2][1]
+      32'h00000000,  // 110 TRAIN_TAP[3][0]
+      32'h00000000,  // 111 TRAIN_TAP[3][1]
+      32'h00000000,  // 112 TRAIN_TAP[4][0]
+      32'h00000000,  // 113 TRAIN_TAP[4][1]
+      32'h00000000,  // 114 TRAIN_TAP[5][0]
+      32'h00000000,  // 115 TRAIN_TAP[5][1]
+      32'h00000000,  // 116 TRAIN_TAP[6][0]
+      32'h00000000,  // 117 TRAIN_TAP[6][1]
+      32'h00000000,  // 118 TRAIN_TAP[7][0]
+      32'h00000000,  // 119 TRAIN_TAP[7][1]
+      32'h00000000,  // 120 TRAIN_TAP[8][0]
+      32'h00000000,  // 121 TRAIN_TAP[8][1]
+      32'h00000000,  // 122 MAP_RANK
+      32'h00000000,  // 123 MAP_BANK
+      32'h00000000,  // 124 MAP_XOR
+      32'h00000000,  // 125 MAP_CAPACITY
+      32'h00000000,  // 126 MAP_ROW[0]
+      32'h00000000,  // 127 MAP_ROW[1]
+      32'h00000000,  // 128 MAP_ROW[2]
+      32'h00000000,  // 129 MAP_ROW[3]
+      32'h00000000,  // 130 MAP_ROW[4]
+      32'h00000000,  // 131 MAP_ROW[5]
+      32'h00000000,  // 132 MAP_COL[0]
+      32'h00000000,  // 133 MAP_COL[1]
+      32'h00000000,  // 134 PORT_CFG[0]
+      32'h00000000,  // 135 PORT_CFG[1]
+      32'h00000000,  // 136 PORT_CFG[2]
+      32'h00000000,  // 137 PORT_CFG[3]
+      32'h00000000,  // 138 PORT_CFG[4]
+      32'h00000000,  // 139 PORT_CFG[5]
+      32'h00000000,  // 140 PORT_CFG[6]
+      32'h00000000,  // 141 PORT_CFG[7]
+      32'h00000000,  // 142 PORT_EN
+      32'h00000000,  // 143 QOS_CLASS
+      32'h00000000,  // 144 RD_HP_RESERVE
+      32'h00000000,  // 145 RD_TIMEOUT
+      32'h00000000,  // 146 WR_TIMEOUT
+      32'h00000000,  // 147 EXCL_CTRL
+      32'h00000000,  // 148 SCHED_CTRL
+      32'h00000000,  // 149 SCHED_GROUP
+      32'h00000000,  // 150 SCHED_WM
+      32'h00000000,  // 151 SCHED_PROMOTE
+      32'h00000000,  // 152 REF_CTRL
+      32'h00000000,  // 153 ZQCS_INTERVAL
+      32'h00000000,  // 154 CTRLUPD_INTERVAL
+      32'h00000000,  // 155 PD_IDLE
+      32'h00000000,  // 156 SR_IDLE
+      32'h00000000,  // 157 QUIESCE_CTRL
+      32'h00000000,  // 158 SCHED_DRAIN
+      32'h00000000,  // 159 SCHED_STATUS
+      32'h00000000,  // 160 REF_PULLIN_IDLE
+      32'h00000000,  // 161 CTRLUPD_TIME
+      32'h00000000,  // 162 PHYUPD_RESP
+      32'h00000000,  // 163 PHYUPD_MAX[0]
+      32'h00000000,  // 164 PHYUPD_MAX[1]
+      32'h00000000,  // 165 PHYUPD_MAX[2]
+      32'h00000000,  // 166 PHYUPD_MAX[3]
+      32'h00000000,  // 167 REF_CNT[0]
+      32'h00000000,  // 168 REF_CNT[1]
+      32'h00000000,  // 169 REF_POSTPONE_CNT[0]
+      32'h00000000,  // 170 REF_POSTPONE_CNT[1]
+      32'h00000000,  // 171 REF_PULLIN_CNT[0]
+      32'h00000000,  // 172 REF_PULLIN_CNT[1]
+      32'h00000000,  // 173 REF_STATUS
+      32'h00000000,  // 174 UPD_CNT
+      32'h00000000,  // 175 PWR_LP
+      32'h00000000,  // 176 PWR_TIMING
+      32'h00000000,  // 177 PWR_STATUS
+      32'h00000000,  // 178 PWR_PD_CYC[0]
+      32'h00000000,  // 179 PWR_PD_CYC[1]
+      32'h00000000,  // 180 PWR_SR_CYC[0]
+      32'h00000000,  // 181 PWR_SR_CYC[1]
+      32'h00000000,  // 182 PWR_PD_CNT[0]
+      32'h00000000,  // 183 PWR_PD_CNT[1]
+      32'h00000000,  // 184 PWR_SR_CNT[0]
+      32'h00000000,  // 185 PWR_SR_CNT[1]
+      32'h00000000,  // 186 QOS_REG_WINDOW
+      32'h00000000,  // 187 QOS_INTF_CTRL
+      32'h00000000,  // 188 QOS_INTF_WINDOW
+      32'h00000000,  // 189 QOS_INTF_THRESHOLD
+      32'h00000000,  // 190 QOS_REG_RD[0]
+      32'h00000000,  // 191 QOS_REG_RD[1]
+      32'h00000000,  // 192 QOS_REG_RD[2]
+      32'h00000000,  // 193 QOS_REG_RD[3]
+      32'h00000000,  // 194 QOS_REG_RD[4]
+      32'h00000000,  // 195 QOS_REG_RD[5]
+      32'h00000000,  // 196 QOS_REG_RD[6]
+      32'h00000000,  // 197 QOS_REG_RD[7]
+      32'h00000000,  // 198 QOS_REG_WR[0]
+      32'h00000000,  // 199 QOS_REG_WR[1]
+      32'h00000000,  // 200 QOS_REG_WR[2]
+      32'h00000000,  // 201 QOS_REG_WR[3]
+      32'h00000000,  // 202 QOS_REG_WR[4]
+      32'h00000000,  // 203 QOS_REG_WR[5]
+      32'h00000000,  // 204 QOS_REG_WR[6]
+      32'h00000000,  // 205 QOS_REG_WR[7]
+      32'h00000000,  // 206 QOS_REG_RD_CNT[0]
+      32'h00000000,  // 207 QOS_REG_RD_CNT[1]
+      32'h00000000,  // 208 QOS_REG_RD_CNT[2]
+      32'h00000000,  // 209 QOS_REG_RD_CNT[3]
+      32'h00000000,  // 210 QOS_REG_RD_CNT[4]
+      32'h00000000,  // 211 QOS_REG_RD_CNT[5]
+      32'h00000000,  // 212 QOS_REG_RD_CNT[6]
+      32'h00000000,  // 213 QOS_REG_RD_CNT[7]
+      32'h00000000,  // 214 QOS_REG_WR_CNT[0]
+      32'h00000000,  // 215 QOS_REG_WR_CNT[1]
+      32'h00000000,  // 216 QOS_REG_WR_CNT[2]
+      32'h00000000,  // 217 QOS_REG_WR_CNT[3]
+      32'h00000000,  // 218 QOS_REG_WR_CNT[4]
+      32'h00000000,  // 219 QOS_REG_WR_CNT[5]
+      32'h00000000,  // 220 QOS_REG_WR_CNT[6]
+      32'h00000000,  // 221 QOS_REG_WR_CNT[7]
+      32'h00000000,  // 222 QOS_INTF_STATUS
+      32'h00000000,  // 223 QOS_INTF_CNT[0]
+      32'h00000000,  // 224 QOS_INTF_CNT[1]
+      32'h00000000,  // 225 QOS_INTF_CNT[2]
+      32'h00000000,  // 226 QOS_INTF_CNT[3]
+      32'h00000000,  // 227 QOS_INTF_CNT[4]
+      32'h00000000,  // 228 QOS_INTF_CNT[5]
+      32'h00000000,  // 229 QOS_INTF_CNT[6]
+      32'h00000000,  // 230 QOS_INTF_CNT[7]
+      32'h00000000,  // 231 QOS_INTF_GAP[0]
+      32'h00000000,  // 232 QOS_INTF_GAP[1]
+      32'h00000000,  // 233 QOS_INTF_GAP[2]
+      32'h00000000,  // 234 QOS_INTF_GAP[3]
+      32'h00000000,  // 235 QOS_INTF_GAP[4]
+      32'h00000000,  // 236 QOS_INTF_GAP[5]
+      32'h00000000,  // 237 QOS_INTF_GAP[6]
+      32'h00000000,  // 238 QOS_INTF_GAP[7]
+      32'h00000000,  // 239 REPLAY_CTRL
+      32'h00000000,  // 240 ALERT_WINDOW
+      32'h00000000,  // 241 ALERT_TIMEOUT
+      32'h00000000,  // 242 REPLAY_STATUS
+      32'h00000000,  // 243 DFI_TMO_INIT
+      32'h00000000,  // 244 DFI_TMO_RD
+      32'h0000003F,  // 245 WDOG_STATUS
+      32'h00000000,  // 246 INJ_CTRL
+      32'h00000000,  // 247 INJ_DATA_MASK
+      32'h00000000,  // 248 INJ_CHECK_MASK
+      32'h00000000,  // 249 INJ_ADDR
+      32'h00000000,  // 250 INJ_STATUS
+      32'h0000000F,  // 251 PARITY_STATUS
+      32'h00000000,  // 252 BIST_CTRL
+      32'h00000000,  // 253 BIST_STATUS
+      32'h00000000,  // 254 STAT_CTRL
+      32'h00000000,  // 255 STAT_SAT
+      32'h00000000,  // 256 STAT_GRP_CAP
+      32'h00000000,  // 257 STAT_LAT_EDGE[0]
+      32'h00000000,  // 258 STAT_LAT_EDGE[1]
+      32'h00000000,  // 259 STAT_LAT_EDGE[2]
+      32'h00000000,  // 260 STAT_LAT_EDGE[3]
+      32'h00000000,  // 261 STAT_LAT_EDGE[4]
+      32'h00000000,  // 262 STAT_LAT_EDGE[5]
+      32'h00000000,  // 263 STAT_LAT_EDGE[6]
+      32'h00000000,  // 264 STAT_RANK_HIT[0]
+      32'h00000000,  // 265 STAT_RANK_HIT[1]
+      32'h00000000,  // 266 STAT_RANK_MISS[0]
+      32'h00000000,  // 267 STAT_RANK_MISS[1]
+      32'h00000000,  // 268 STAT_RANK_CONFLICT[0]
+      32'h00000000,  // 269 STAT_RANK_CONFLICT[1]
+      32'h00000000,  // 270 STAT_RD_GRAN[0]
+      32'h00000000,  // 271 STAT_RD_GRAN[1]
+      32'h00000000,  // 272 STAT_RD_GRAN[2]
+      32'h00000000,  // 273 STAT_RD_GRAN[3]
+      32'h00000000,  // 274 STAT_RD_GRAN[4]
+      32'h00000000,  // 275 STAT_RD_GRAN[5]
+      32'h00000000,  // 276 STAT_RD_GRAN[6]
+      32'h00000000,  // 277 STAT_RD_GRAN[7]
+      32'h00000000,  // 278 STAT_RD_BYTES[0]
+      32'h00000000,  // 279 STAT_RD_BYTES[1]
+      32'h00000000,  // 280 STAT_RD_BYTES[2]
+      32'h00000000,  // 281 STAT_RD_BYTES[3]
+      32'h00000000,  // 282 STAT_RD_BYTES[4]
+      32'h00000000,  // 283 STAT_RD_BYTES[5]
+      32'h00000000,  // 284 STAT_RD_BYTES[6]
+      32'h00000000,  // 285 STAT_RD_BYTES[7]
+      32'h00000000,  // 286 STAT_WR_GRAN[0]
+      32'h00000000,  // 287 STAT_WR_GRAN[1]
+      32'h00000000,  // 288 STAT_WR_GRAN[2]
+      32'h00000000,  // 289 STAT_WR_GRAN[3]
+      32'h00000000,  // 290 STAT_WR_GRAN[4]
+      32'h00000000,  // 291 STAT_WR_GRAN[5]
+      32'h00000000,  // 292 STAT_WR_GRAN[6]
+      32'h00000000,  // 293 STAT_WR_GRAN[7]
+      32'h00000000,  // 294 STAT_WR_BYTES[0]
+      32'h00000000,  // 295 STAT_WR_BYTES[1]
+      32'h00000000,  // 296 STAT_WR_BYTES[2]
+      32'h00000000,  // 297 STAT_WR_BYTES[3]
+      32'h00000000,  // 298 STAT_WR_BYTES[4]
+      32'h00000000,  // 299 STAT_WR_BYTES[5]
+      32'h00000000,  // 300 STAT_WR_BYTES[6]
+      32'h00000000,  // 301 STAT_WR_BYTES[7]
+      32'h00000000,  // 302 STAT_ROW_HIT[0]
+      32'h00000000,  // 303 STAT_ROW_HIT[1]
+      32'h00000000,  // 304 STAT_ROW_HIT[2]
+      32'h00000000,  // 305 STAT_ROW_HIT[3]
+      32'h00000000,  // 306 STAT_ROW_HIT[4]
+      32'h00000000,  // 307 STAT_ROW_HIT[5]
+      32'h00000000,  // 308 STAT_ROW_HIT[6]
+      32'h00000000,  // 309 STAT_ROW_HIT[7]
+      32'h00000000,  // 310 STAT_ROW_MISS[0]
+      32'h00000000,  // 311 STAT_ROW_MISS[1]
+      32'h00000000,  // 312 STAT_ROW_MISS[2]
+      32'h00000000,  // 313 STAT_ROW_MISS[3]
+      32'h00000000,  // 314 STAT_ROW_MISS[4]
+      32'h00000000,  // 315 STAT_ROW_MISS[5]
+      32'h00000000,  // 316 STAT_ROW_MISS[6]
+      32'h00000000,  // 317 STAT_ROW_MISS[7]
+      32'h00000000,  // 318 STAT_ROW_CONFLICT[0]
+      32'h00000000,  // 319 STAT_ROW_CONFLICT[1]
+      32'h00000000,  // 320 STAT_ROW_CONFLICT[2]
+      32'h00000000,  // 321 STAT_ROW_CONFLICT[3]
+      32'h00000000,  // 322 STAT_ROW_CONFLICT[4]
+      32'h00000000,  // 323 STAT_ROW_CONFLICT[5]
+      32'h00000000,  // 324 STAT_ROW_CONFLICT[6]
+      32'h00000000,  // 325 STAT_ROW_CONFLICT[7]
+      32'h00000000,  // 326 STAT_LAT_BIN[0][0]
+      32'h00000000,  // 327 STAT_LAT_BIN[0][1]
+      32'h00000000,  // 328 STAT_LAT_BIN[0][2]
+      32'h00000000,  // 329 STAT_LAT_BIN[0][3]
+      32'h00000000,  // 330 STAT_LAT_BIN[0][4]
+      32'h00000000,  // 331 STAT_LAT_BIN[0][5]
+      32'h00000000,  // 332 STAT_LAT_BIN[0][6]
+      32'h00000000,  // 333 STAT_LAT_BIN[0][7]
+      32'h00000000,  // 334 STAT_LAT_BIN[1][0]
+      32'h00000000,  // 335 STAT_LAT_BIN[1][1]
+      32'h00000000,  // 336 STAT_LAT_BIN[1][2]
+      32'h00000000,  // 337 STAT_LAT_BIN[1][3]
+      32'h00000000,  // 338 STAT_LAT_BIN[1][4]
+      32'h00000000,  // 339 STAT_LAT_BIN[1][5]
+      32'h00000000,  // 340 STAT_LAT_BIN[1][6]
+      32'h00000000,  // 341 STAT_LAT_BIN[1][7]
+      32'h00000000,  // 342 STAT_LAT_BIN[2][0]
+      32'h00000000,  // 343 STAT_LAT_BIN[2][1]
+      32'h00000000,  // 344 STAT_LAT_BIN[2][2]
+      32'h00000000,  // 345 STAT_LAT_BIN[2][3]
+      32'h00000000,  // 346 STAT_LAT_BIN[2][4]
+      32'h00000000,  // 347 STAT_LAT_BIN[2][5]
+      32'h00000000,  // 348 STAT_LAT_BIN[2][6]
+      32'h00000000,  // 349 STAT_LAT_BIN[2][7]
+      32'h00000000,  // 350 STAT_LAT_BIN[3][0]
+      32'h00000000,  // 351 STAT_LAT_BIN[3][1]
+      32'h00000000,  // 352 STAT_LAT_BIN[3][2]
+      32'h00000000,  // 353 STAT_LAT_BIN[3][3]
+      32'h00000000,  // 354 STAT_LAT_BIN[3][4]
+      32'h00000000,  // 355 STAT_LAT_BIN[3][5]
+      32'h00000000,  // 356 STAT_LAT_BIN[3][6]
+      32'h00000000,  // 357 STAT_LAT_BIN[3][7]
+      32'h00000000,  // 358 STAT_LAT_BIN[4][0]
+      32'h00000000,  // 359 STAT_LAT_BIN[4][1]
+      32'h00000000,  // 360 STAT_LAT_BIN[4][2]
+      32'h00000000,  // 361 STAT_LAT_BIN[4][3]
+      32'h00000000,  // 362 STAT_LAT_BIN[4][4]
+      32'h00000000,  // 363 STAT_LAT_BIN[4][5]
+      32'h00000000,  // 364 STAT_LAT_BIN[4][6]
+      32'h00000000,  // 365 STAT_LAT_BIN[4][7]
+      32'h00000000,  // 366 STAT_LAT_BIN[5][0]
+      32'h00000000,  // 367 STAT_LAT_BIN[5][1]
+      32'h00000000,  // 368 STAT_LAT_BIN[5][2]
+      32'h00000000,  // 369 STAT_LAT_BIN[5][3]
+      32'h00000000,  // 370 STAT_LAT_BIN[5][4]
+      32'h00000000,  // 371 STAT_LAT_BIN[5][5]
+      32'h00000000,  // 372 STAT_LAT_BIN[5][6]
+      32'h00000000,  // 373 STAT_LAT_BIN[5][7]
+      32'h00000000,  // 374 STAT_LAT_BIN[6][0]
+      32'h00000000,  // 375 STAT_LAT_BIN[6][1]
+      32'h00000000,  // 376 STAT_LAT_BIN[6][2]
+      32'h00000000,  // 377 STAT_LAT_BIN[6][3]
+      32'h00000000,  // 378 STAT_LAT_BIN[6][4]
+      32'h00000000,  // 379 STAT_LAT_BIN[6][5]
+      32'h00000000,  // 380 STAT_LAT_BIN[6][6]
+      32'h00000000,  // 381 STAT_LAT_BIN[6][7]
+      32'h00000000,  // 382 STAT_LAT_BIN[7][0]
+      32'h00000000,  // 383 STAT_LAT_BIN[7][1]
+      32'h00000000,  // 384 STAT_LAT_BIN[7][2]
+      32'h00000000,  // 385 STAT_LAT_BIN[7][3]
+      32'h00000000,  // 386 STAT_LAT_BIN[7][4]
+      32'h00000000,  // 387 STAT_LAT_BIN[7][5]
+      32'h00000000,  // 388 STAT_LAT_BIN[7][6]
+      32'h00000000,  // 389 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 390 TRAIN_EYE[0][0]
+      32'h00000000,  // 391 TRAIN_EYE[0][1]
+      32'h00000000,  // 392 TRAIN_EYE[1][0]
+      32'h00000000,  // 393 TRAIN_EYE[1][1]
+      32'h00000000,  // 394 TRAIN_EYE[2][0]
+      32'h00000000,  // 395 TRAIN_EYE[2][1]
+      32'h00000000,  // 396 TRAIN_EYE[3][0]
+      32'h00000000,  // 397 TRAIN_EYE[3][1]
+      32'h00000000,  // 398 TRAIN_EYE[4][0]
+      32'h00000000,  // 399 TRAIN_EYE[4][1]
+      32'h00000000,  // 400 TRAIN_EYE[5][0]
+      32'h00000000,  // 401 TRAIN_EYE[5][1]
+      32'h00000000,  // 402 TRAIN_EYE[6][0]
+      32'h00000000,  // 403 TRAIN_EYE[6][1]
+      32'h00000000,  // 404 TRAIN_EYE[7][0]
+      32'h00000000,  // 405 TRAIN_EYE[7][1]
+      32'h00000000,  // 406 TRAIN_EYE[8][0]
+      32'h00000000,  // 407 TRAIN_EYE[8][1]
+      32'h00000000,  // 408 TRAIN_CYCLES
+      32'h00000000,  // 409 RMW_CTRL
+      32'h00000000,  // 410 RMW_STATUS
+      32'h00000000,  // 411 RMW_CNT
+      32'h00000000,  // 412 RMW_UE_CNT
+      32'h00000000,  // 413 WB_CNT
+      32'h00000000,  // 414 WB_DROP_CNT
+      32'h00000000,  // 415 SCRUB_INTERVAL
+      32'h00000000,  // 416 SCRUB_START
+      32'h00000000,  // 417 SCRUB_END
+      32'h00000000,  // 418 SCRUB_CTRL
+      32'h00000000,  // 419 SCRUB_STATUS
+      32'h00000000,  // 420 SCRUB_ADDR
+      32'h00000000,  // 421 SCRUB_PASSES
+      32'h00000000,  // 422 SCRUB_GRANULES
+      32'h00000000,  // 423 SCRUB_CE
+      32'h00000000,  // 424 SCRUB_UE
+      32'h00000000,  // 425 SCRUB_AGE_LIMIT
+      32'h0000001F,  // 426 ECC_IRQ_STATUS
+      32'h00000000,  // 427 ECC_IRQ_ENABLE
+      32'h00000000,  // 428 ECC_LOG_CTRL
+      32'h00000000,  // 429 ECC_CNT[0]
+      32'h00000000,  // 430 ECC_CNT[1]
+      32'h00000000,  // 431 ECC_CNT[2]
+      32'h00000000,  // 432 ECC_CNT[3]
+      32'h00000001,  // 433 ECC_LAST_STATUS
+      32'h00000000,  // 434 ECC_LAST_ADDR
+      32'h00000000,  // 435 FW_BASE[0]
+      32'h00000000,  // 436 FW_BASE[1]
+      32'h00000000,  // 437 FW_BASE[2]
+      32'h00000000,  // 438 FW_BASE[3]
+      32'h00000000,  // 439 FW_BASE[4]
+      32'h00000000,  // 440 FW_BASE[5]
+      32'h00000000,  // 441 FW_BASE[6]
+      32'h00000000,  // 442 FW_BASE[7]
+      32'h00000000,  // 443 FW_BASE[8]
+      32'h00000000,  // 444 FW_BASE[9]
+      32'h00000000,  // 445 FW_BASE[10]
+      32'h00000000,  // 446 FW_BASE[11]
+      32'h00000000,  // 447 FW_BASE[12]
+      32'h00000000,  // 448 FW_BASE[13]
+      32'h00000000,  // 449 FW_BASE[14]
+      32'h00000000,  // 450 FW_BASE[15]
+      32'h00000000,  // 451 FW_LIMIT[0]
+      32'h00000000,  // 452 FW_LIMIT[1]
+      32'h00000000,  // 453 FW_LIMIT[2]
+      32'h00000000,  // 454 FW_LIMIT[3]
+      32'h00000000,  // 455 FW_LIMIT[4]
+      32'h00000000,  // 456 FW_LIMIT[5]
+      32'h00000000,  // 457 FW_LIMIT[6]
+      32'h00000000,  // 458 FW_LIMIT[7]
+      32'h00000000,  // 459 FW_LIMIT[8]
+      32'h00000000,  // 460 FW_LIMIT[9]
+      32'h00000000,  // 461 FW_LIMIT[10]
+      32'h00000000,  // 462 FW_LIMIT[11]
+      32'h00000000,  // 463 FW_LIMIT[12]
+      32'h00000000,  // 464 FW_LIMIT[13]
+      32'h00000000,  // 465 FW_LIMIT[14]
+      32'h00000000,  // 466 FW_LIMIT[15]
+      32'h00000000,  // 467 FW_ATTR[0]
+      32'h00000000,  // 468 FW_ATTR[1]
+      32'h00000000,  // 469 FW_ATTR[2]
+      32'h00000000,  // 470 FW_ATTR[3]
+      32'h00000000,  // 471 FW_ATTR[4]
+      32'h00000000,  // 472 FW_ATTR[5]
+      32'h00000000,  // 473 FW_ATTR[6]
+      32'h00000000,  // 474 FW_ATTR[7]
+      32'h00000000,  // 475 FW_ATTR[8]
+      32'h00000000,  // 476 FW_ATTR[9]
+      32'h00000000,  // 477 FW_ATTR[10]
+      32'h00000000,  // 478 FW_ATTR[11]
+      32'h00000000,  // 479 FW_ATTR[12]
+      32'h00000000,  // 480 FW_ATTR[13]
+      32'h00000000,  // 481 FW_ATTR[14]
+      32'h00000000,  // 482 FW_ATTR[15]
+      32'h00000000,  // 483 FW_CTRL
+      32'h00000001,  // 484 FW_LOG_STATUS
+      32'h00000000,  // 485 FW_CNT
+      32'h00000000,  // 486 FW_LOCK_CNT
+      32'h00000000,  // 487 FW_FIRST_ADDR_LO
+      32'h00000000,  // 488 FW_FIRST_ADDR_HI
+      32'h00000000,  // 489 FW_FIRST_INFO
+      32'h00000000,  // 490 FW_LAST_ADDR_LO
+      32'h00000000,  // 491 FW_LAST_ADDR_HI
+      32'h00000000   // 492 FW_LAST_INFO
   };
   // Bits of WO fields
   localparam logic [31:0] ELB_REG_WO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3815,377 +3915,395 @@ package elb_reg_pkg;
       32'h00000000,  // 101 INIT_TIMEOUT
       32'h00000000,  // 102 TRAIN_CTRL
       32'h00000000,  // 103 TRAIN_STATUS
-      32'h00000000,  // 104 TRAIN_TAP[0]
-      32'h00000000,  // 105 TRAIN_TAP[1]
-      32'h00000000,  // 106 TRAIN_TAP[2]
-      32'h00000000,  // 107 TRAIN_TAP[3]
-      32'h00000000,  // 108 TRAIN_TAP[4]
-      32'h00000000,  // 109 TRAIN_TAP[5]
-      32'h00000000,  // 110 TRAIN_TAP[6]
-      32'h00000000,  // 111 TRAIN_TAP[7]
-      32'h00000000,  // 112 TRAIN_TAP[8]
-      32'h00000000,  // 113 MAP_RANK
-      32'h00000000,  // 114 MAP_BANK
-      32'h00000000,  // 115 MAP_XOR
-      32'h00000000,  // 116 MAP_CAPACITY
-      32'h00000000,  // 117 MAP_ROW[0]
-      32'h00000000,  // 118 MAP_ROW[1]
-      32'h00000000,  // 119 MAP_ROW[2]
-      32'h00000000,  // 120 MAP_ROW[3]
-      32'h00000000,  // 121 MAP_ROW[4]
-      32'h00000000,  // 122 MAP_ROW[5]
-      32'h00000000,  // 123 MAP_COL[0]
-      32'h00000000,  // 124 MAP_COL[1]
-      32'h00000000,  // 125 PORT_CFG[0]
-      32'h00000000,  // 126 PORT_CFG[1]
-      32'h00000000,  // 127 PORT_CFG[2]
-      32'h00000000,  // 128 PORT_CFG[3]
-      32'h00000000,  // 129 PORT_CFG[4]
-      32'h00000000,  // 130 PORT_CFG[5]
-      32'h00000000,  // 131 PORT_CFG[6]
-      32'h00000000,  // 132 PORT_CFG[7]
-      32'h00000000,  // 133 PORT_EN
-      32'h00000000,  // 134 QOS_CLASS
-      32'h00000000,  // 135 RD_HP_RESERVE
-      32'h00000000,  // 136 RD_TIMEOUT
-      32'h00000000,  // 137 WR_TIMEOUT
-      32'h00000000,  // 138 EXCL_CTRL
-      32'h00000000,  // 139 SCHED_CTRL
-      32'h00000000,  // 140 SCHED_GROUP
-      32'h00000000,  // 141 SCHED_WM
-      32'h00000000,  // 142 SCHED_PROMOTE
-      32'h00000000,  // 143 REF_CTRL
-      32'h00000000,  // 144 ZQCS_INTERVAL
-      32'h00000000,  // 145 CTRLUPD_INTERVAL
-      32'h00000000,  // 146 PD_IDLE
-      32'h00000000,  // 147 SR_IDLE
-      32'h00000000,  // 148 QUIESCE_CTRL
-      32'h00000000,  // 149 SCHED_DRAIN
-      32'h00000000,  // 150 SCHED_STATUS
-      32'h00000000,  // 151 REF_PULLIN_IDLE
-      32'h00000000,  // 152 CTRLUPD_TIME
-      32'h00000000,  // 153 PHYUPD_RESP
-      32'h00000000,  // 154 PHYUPD_MAX[0]
-      32'h00000000,  // 155 PHYUPD_MAX[1]
-      32'h00000000,  // 156 PHYUPD_MAX[2]
-      32'h00000000,  // 157 PHYUPD_MAX[3]
-      32'h00000000,  // 158 REF_CNT[0]
-      32'h00000000,  // 159 REF_CNT[1]
-      32'h00000000,  // 160 REF_POSTPONE_CNT[0]
-      32'h00000000,  // 161 REF_POSTPONE_CNT[1]
-      32'h00000000,  // 162 REF_PULLIN_CNT[0]
-      32'h00000000,  // 163 REF_PULLIN_CNT[1]
-      32'h00000000,  // 164 REF_STATUS
-      32'h00000000,  // 165 UPD_CNT
-      32'h00000000,  // 166 PWR_LP
-      32'h00000000,  // 167 PWR_TIMING
-      32'h00000000,  // 168 PWR_STATUS
-      32'h00000000,  // 169 PWR_PD_CYC[0]
-      32'h00000000,  // 170 PWR_PD_CYC[1]
-      32'h00000000,  // 171 PWR_SR_CYC[0]
-      32'h00000000,  // 172 PWR_SR_CYC[1]
-      32'h00000000,  // 173 PWR_PD_CNT[0]
-      32'h00000000,  // 174 PWR_PD_CNT[1]
-      32'h00000000,  // 175 PWR_SR_CNT[0]
-      32'h00000000,  // 176 PWR_SR_CNT[1]
-      32'h00000000,  // 177 QOS_REG_WINDOW
-      32'h00000000,  // 178 QOS_INTF_CTRL
-      32'h00000000,  // 179 QOS_INTF_WINDOW
-      32'h00000000,  // 180 QOS_INTF_THRESHOLD
-      32'h00000000,  // 181 QOS_REG_RD[0]
-      32'h00000000,  // 182 QOS_REG_RD[1]
-      32'h00000000,  // 183 QOS_REG_RD[2]
-      32'h00000000,  // 184 QOS_REG_RD[3]
-      32'h00000000,  // 185 QOS_REG_RD[4]
-      32'h00000000,  // 186 QOS_REG_RD[5]
-      32'h00000000,  // 187 QOS_REG_RD[6]
-      32'h00000000,  // 188 QOS_REG_RD[7]
-      32'h00000000,  // 189 QOS_REG_WR[0]
-      32'h00000000,  // 190 QOS_REG_WR[1]
-      32'h00000000,  // 191 QOS_REG_WR[2]
-      32'h00000000,  // 192 QOS_REG_WR[3]
-      32'h00000000,  // 193 QOS_REG_WR[4]
-      32'h00000000,  // 194 QOS_REG_WR[5]
-      32'h00000000,  // 195 QOS_REG_WR[6]
-      32'h00000000,  // 196 QOS_REG_WR[7]
-      32'h00000000,  // 197 QOS_REG_RD_CNT[0]
-      32'h00000000,  // 198 QOS_REG_RD_CNT[1]
-      32'h00000000,  // 199 QOS_REG_RD_CNT[2]
-      32'h00000000,  // 200 QOS_REG_RD_CNT[3]
-      32'h00000000,  // 201 QOS_REG_RD_CNT[4]
-      32'h00000000,  // 202 QOS_REG_RD_CNT[5]
-      32'h00000000,  // 203 QOS_REG_RD_CNT[6]
-      32'h00000000,  // 204 QOS_REG_RD_CNT[7]
-      32'h00000000,  // 205 QOS_REG_WR_CNT[0]
-      32'h00000000,  // 206 QOS_REG_WR_CNT[1]
-      32'h00000000,  // 207 QOS_REG_WR_CNT[2]
-      32'h00000000,  // 208 QOS_REG_WR_CNT[3]
-      32'h00000000,  // 209 QOS_REG_WR_CNT[4]
-      32'h00000000,  // 210 QOS_REG_WR_CNT[5]
-      32'h00000000,  // 211 QOS_REG_WR_CNT[6]
-      32'h00000000,  // 212 QOS_REG_WR_CNT[7]
-      32'h00000000,  // 213 QOS_INTF_STATUS
-      32'h00000000,  // 214 QOS_INTF_CNT[0]
-      32'h00000000,  // 215 QOS_INTF_CNT[1]
-      32'h00000000,  // 216 QOS_INTF_CNT[2]
-      32'h00000000,  // 217 QOS_INTF_CNT[3]
-      32'h00000000,  // 218 QOS_INTF_CNT[4]
-      32'h00000000,  // 219 QOS_INTF_CNT[5]
-      32'h00000000,  // 220 QOS_INTF_CNT[6]
-      32'h00000000,  // 221 QOS_INTF_CNT[7]
-      32'h00000000,  // 222 QOS_INTF_GAP[0]
-      32'h00000000,  // 223 QOS_INTF_GAP[1]
-      32'h00000000,  // 224 QOS_INTF_GAP[2]
-      32'h00000000,  // 225 QOS_INTF_GAP[3]
-      32'h00000000,  // 226 QOS_INTF_GAP[4]
-      32'h00000000,  // 227 QOS_INTF_GAP[5]
-      32'h00000000,  // 228 QOS_INTF_GAP[6]
-      32'h00000000,  // 229 QOS_INTF_GAP[7]
-      32'h00000000,  // 230 REPLAY_CTRL
-      32'h00000000,  // 231 ALERT_WINDOW
-      32'h00000000,  // 232 ALERT_TIMEOUT
-      32'h00000000,  // 233 REPLAY_STATUS
-      32'h00000000,  // 234 DFI_TMO_INIT
-      32'h00000000,  // 235 DFI_TMO_RD
-      32'h00000000,  // 236 WDOG_STATUS
-      32'h00000000,  // 237 INJ_CTRL
-      32'h00000000,  // 238 INJ_DATA_MASK
-      32'h00000000,  // 239 INJ_CHECK_MASK
-      32'h00000000,  // 240 INJ_ADDR
-      32'h00000000,  // 241 INJ_STATUS
-      32'h00000000,  // 242 PARITY_STATUS
-      32'h00000000,  // 243 BIST_CTRL
-      32'h00000000,  // 244 BIST_STATUS
-      32'h00000001,  // 245 STAT_CTRL
-      32'h00000000,  // 246 STAT_SAT
-      32'h00000000,  // 247 STAT_GRP_CAP
-      32'h00000000,  // 248 STAT_LAT_EDGE[0]
-      32'h00000000,  // 249 STAT_LAT_EDGE[1]
-      32'h00000000,  // 250 STAT_LAT_EDGE[2]
-      32'h00000000,  // 251 STAT_LAT_EDGE[3]
-      32'h00000000,  // 252 STAT_LAT_EDGE[4]
-      32'h00000000,  // 253 STAT_LAT_EDGE[5]
-      32'h00000000,  // 254 STAT_LAT_EDGE[6]
-      32'h00000000,  // 255 STAT_RANK_HIT[0]
-      32'h00000000,  // 256 STAT_RANK_HIT[1]
-      32'h00000000,  // 257 STAT_RANK_MISS[0]
-      32'h00000000,  // 258 STAT_RANK_MISS[1]
-      32'h00000000,  // 259 STAT_RANK_CONFLICT[0]
-      32'h00000000,  // 260 STAT_RANK_CONFLICT[1]
-      32'h00000000,  // 261 STAT_RD_GRAN[0]
-      32'h00000000,  // 262 STAT_RD_GRAN[1]
-      32'h00000000,  // 263 STAT_RD_GRAN[2]
-      32'h00000000,  // 264 STAT_RD_GRAN[3]
-      32'h00000000,  // 265 STAT_RD_GRAN[4]
-      32'h00000000,  // 266 STAT_RD_GRAN[5]
-      32'h00000000,  // 267 STAT_RD_GRAN[6]
-      32'h00000000,  // 268 STAT_RD_GRAN[7]
-      32'h00000000,  // 269 STAT_RD_BYTES[0]
-      32'h00000000,  // 270 STAT_RD_BYTES[1]
-      32'h00000000,  // 271 STAT_RD_BYTES[2]
-      32'h00000000,  // 272 STAT_RD_BYTES[3]
-      32'h00000000,  // 273 STAT_RD_BYTES[4]
-      32'h00000000,  // 274 STAT_RD_BYTES[5]
-      32'h00000000,  // 275 STAT_RD_BYTES[6]
-      32'h00000000,  // 276 STAT_RD_BYTES[7]
-      32'h00000000,  // 277 STAT_WR_GRAN[0]
-      32'h00000000,  // 278 STAT_WR_GRAN[1]
-      32'h00000000,  // 279 STAT_WR_GRAN[2]
-      32'h00000000,  // 280 STAT_WR_GRAN[3]
-      32'h00000000,  // 281 STAT_WR_GRAN[4]
-      32'h00000000,  // 282 STAT_WR_GRAN[5]
-      32'h00000000,  // 283 STAT_WR_GRAN[6]
-      32'h00000000,  // 284 STAT_WR_GRAN[7]
-      32'h00000000,  // 285 STAT_WR_BYTES[0]
-      32'h00000000,  // 286 STAT_WR_BYTES[1]
-      32'h00000000,  // 287 STAT_WR_BYTES[2]
-      32'h00000000,  // 288 STAT_WR_BYTES[3]
-      32'h00000000,  // 289 STAT_WR_BYTES[4]
-      32'h00000000,  // 290 STAT_WR_BYTES[5]
-      32'h00000000,  // 291 STAT_WR_BYTES[6]
-      32'h00000000,  // 292 STAT_WR_BYTES[7]
-      32'h00000000,  // 293 STAT_ROW_HIT[0]
-      32'h00000000,  // 294 STAT_ROW_HIT[1]
-      32'h00000000,  // 295 STAT_ROW_HIT[2]
-      32'h00000000,  // 296 STAT_ROW_HIT[3]
-      32'h00000000,  // 297 STAT_ROW_HIT[4]
-      32'h00000000,  // 298 STAT_ROW_HIT[5]
-      32'h00000000,  // 299 STAT_ROW_HIT[6]
-      32'h00000000,  // 300 STAT_ROW_HIT[7]
-      32'h00000000,  // 301 STAT_ROW_MISS[0]
-      32'h00000000,  // 302 STAT_ROW_MISS[1]
-      32'h00000000,  // 303 STAT_ROW_MISS[2]
-      32'h00000000,  // 304 STAT_ROW_MISS[3]
-      32'h00000000,  // 305 STAT_ROW_MISS[4]
-      32'h00000000,  // 306 STAT_ROW_MISS[5]
-      32'h00000000,  // 307 STAT_ROW_MISS[6]
-      32'h00000000,  // 308 STAT_ROW_MISS[7]
-      32'h00000000,  // 309 STAT_ROW_CONFLICT[0]
-      32'h00000000,  // 310 STAT_ROW_CONFLICT[1]
-      32'h00000000,  // 311 STAT_ROW_CONFLICT[2]
-      32'h00000000,  // 312 STAT_ROW_CONFLICT[3]
-      32'h00000000,  // 313 STAT_ROW_CONFLICT[4]
-      32'h00000000,  // 314 STAT_ROW_CONFLICT[5]
-      32'h00000000,  // 315 STAT_ROW_CONFLICT[6]
-      32'h00000000,  // 316 STAT_ROW_CONFLICT[7]
-      32'h00000000,  // 317 STAT_LAT_BIN[0][0]
-      32'h00000000,  // 318 STAT_LAT_BIN[0][1]
-      32'h00000000,  // 319 STAT_LAT_BIN[0][2]
-      32'h00000000,  // 320 STAT_LAT_BIN[0][3]
-      32'h00000000,  // 321 STAT_LAT_BIN[0][4]
-      32'h00000000,  // 322 STAT_LAT_BIN[0][5]
-      32'h00000000,  // 323 STAT_LAT_BIN[0][6]
-      32'h00000000,  // 324 STAT_LAT_BIN[0][7]
-      32'h00000000,  // 325 STAT_LAT_BIN[1][0]
-      32'h00000000,  // 326 STAT_LAT_BIN[1][1]
-      32'h00000000,  // 327 STAT_LAT_BIN[1][2]
-      32'h00000000,  // 328 STAT_LAT_BIN[1][3]
-      32'h00000000,  // 329 STAT_LAT_BIN[1][4]
-      32'h00000000,  // 330 STAT_LAT_BIN[1][5]
-      32'h00000000,  // 331 STAT_LAT_BIN[1][6]
-      32'h00000000,  // 332 STAT_LAT_BIN[1][7]
-      32'h00000000,  // 333 STAT_LAT_BIN[2][0]
-      32'h00000000,  // 334 STAT_LAT_BIN[2][1]
-      32'h00000000,  // 335 STAT_LAT_BIN[2][2]
-      32'h00000000,  // 336 STAT_LAT_BIN[2][3]
-      32'h00000000,  // 337 STAT_LAT_BIN[2][4]
-      32'h00000000,  // 338 STAT_LAT_BIN[2][5]
-      32'h00000000,  // 339 STAT_LAT_BIN[2][6]
-      32'h00000000,  // 340 STAT_LAT_BIN[2][7]
-      32'h00000000,  // 341 STAT_LAT_BIN[3][0]
-      32'h00000000,  // 342 STAT_LAT_BIN[3][1]
-      32'h00000000,  // 343 STAT_LAT_BIN[3][2]
-      32'h00000000,  // 344 STAT_LAT_BIN[3][3]
-      32'h00000000,  // 345 STAT_LAT_BIN[3][4]
-      32'h00000000,  // 346 STAT_LAT_BIN[3][5]
-      32'h00000000,  // 347 STAT_LAT_BIN[3][6]
-      32'h00000000,  // 348 STAT_LAT_BIN[3][7]
-      32'h00000000,  // 349 STAT_LAT_BIN[4][0]
-      32'h00000000,  // 350 STAT_LAT_BIN[4][1]
-      32'h00000000,  // 351 STAT_LAT_BIN[4][2]
-      32'h00000000,  // 352 STAT_LAT_BIN[4][3]
-      32'h00000000,  // 353 STAT_LAT_BIN[4][4]
-      32'h00000000,  // 354 STAT_LAT_BIN[4][5]
-      32'h00000000,  // 355 STAT_LAT_BIN[4][6]
-      32'h00000000,  // 356 STAT_LAT_BIN[4][7]
-      32'h00000000,  // 357 STAT_LAT_BIN[5][0]
-      32'h00000000,  // 358 STAT_LAT_BIN[5][1]
-      32'h00000000,  // 359 STAT_LAT_BIN[5][2]
-      32'h00000000,  // 360 STAT_LAT_BIN[5][3]
-      32'h00000000,  // 361 STAT_LAT_BIN[5][4]
-      32'h00000000,  // 362 STAT_LAT_BIN[5][5]
-      32'h00000000,  // 363 STAT_LAT_BIN[5][6]
-      32'h00000000,  // 364 STAT_LAT_BIN[5][7]
-      32'h00000000,  // 365 STAT_LAT_BIN[6][0]
-      32'h00000000,  // 366 STAT_LAT_BIN[6][1]
-      32'h00000000,  // 367 STAT_LAT_BIN[6][2]
-      32'h00000000,  // 368 STAT_LAT_BIN[6][3]
-      32'h00000000,  // 369 STAT_LAT_BIN[6][4]
-      32'h00000000,  // 370 STAT_LAT_BIN[6][5]
-      32'h00000000,  // 371 STAT_LAT_BIN[6][6]
-      32'h00000000,  // 372 STAT_LAT_BIN[6][7]
-      32'h00000000,  // 373 STAT_LAT_BIN[7][0]
-      32'h00000000,  // 374 STAT_LAT_BIN[7][1]
-      32'h00000000,  // 375 STAT_LAT_BIN[7][2]
-      32'h00000000,  // 376 STAT_LAT_BIN[7][3]
-      32'h00000000,  // 377 STAT_LAT_BIN[7][4]
-      32'h00000000,  // 378 STAT_LAT_BIN[7][5]
-      32'h00000000,  // 379 STAT_LAT_BIN[7][6]
-      32'h00000000,  // 380 STAT_LAT_BIN[7][7]
-      32'h00000000,  // 381 TRAIN_EYE[0]
-      32'h00000000,  // 382 TRAIN_EYE[1]
-      32'h00000000,  // 383 TRAIN_EYE[2]
-      32'h00000000,  // 384 TRAIN_EYE[3]
-      32'h00000000,  // 385 TRAIN_EYE[4]
-      32'h00000000,  // 386 TRAIN_EYE[5]
-      32'h00000000,  // 387 TRAIN_EYE[6]
-      32'h00000000,  // 388 TRAIN_EYE[7]
-      32'h00000000,  // 389 TRAIN_EYE[8]
-      32'h00000000,  // 390 TRAIN_CYCLES
-      32'h00000000,  // 391 RMW_CTRL
-      32'h00000000,  // 392 RMW_STATUS
-      32'h00000000,  // 393 RMW_CNT
-      32'h00000000,  // 394 RMW_UE_CNT
-      32'h00000000,  // 395 WB_CNT
-      32'h00000000,  // 396 WB_DROP_CNT
-      32'h00000000,  // 397 SCRUB_INTERVAL
-      32'h00000000,  // 398 SCRUB_START
-      32'h00000000,  // 399 SCRUB_END
-      32'h00000001,  // 400 SCRUB_CTRL
-      32'h00000000,  // 401 SCRUB_STATUS
-      32'h00000000,  // 402 SCRUB_ADDR
-      32'h00000000,  // 403 SCRUB_PASSES
-      32'h00000000,  // 404 SCRUB_GRANULES
-      32'h00000000,  // 405 SCRUB_CE
-      32'h00000000,  // 406 SCRUB_UE
-      32'h00000000,  // 407 SCRUB_AGE_LIMIT
-      32'h00000000,  // 408 ECC_IRQ_STATUS
-      32'h00000000,  // 409 ECC_IRQ_ENABLE
-      32'h00000001,  // 410 ECC_LOG_CTRL
-      32'h00000000,  // 411 ECC_CNT[0]
-      32'h00000000,  // 412 ECC_CNT[1]
-      32'h00000000,  // 413 ECC_CNT[2]
-      32'h00000000,  // 414 ECC_CNT[3]
-      32'h00000000,  // 415 ECC_LAST_STATUS
-      32'h00000000,  // 416 ECC_LAST_ADDR
-      32'h00000000,  // 417 FW_BASE[0]
-      32'h00000000,  // 418 FW_BASE[1]
-      32'h00000000,  // 419 FW_BASE[2]
-      32'h00000000,  // 420 FW_BASE[3]
-      32'h00000000,  // 421 FW_BASE[4]
-      32'h00000000,  // 422 FW_BASE[5]
-      32'h00000000,  // 423 FW_BASE[6]
-      32'h00000000,  // 424 FW_BASE[7]
-      32'h00000000,  // 425 FW_BASE[8]
-      32'h00000000,  // 426 FW_BASE[9]
-      32'h00000000,  // 427 FW_BASE[10]
-      32'h00000000,  // 428 FW_BASE[11]
-      32'h00000000,  // 429 FW_BASE[12]
-      32'h00000000,  // 430 FW_BASE[13]
-      32'h00000000,  // 431 FW_BASE[14]
-      32'h00000000,  // 432 FW_BASE[15]
-      32'h00000000,  // 433 FW_LIMIT[0]
-      32'h00000000,  // 434 FW_LIMIT[1]
-      32'h00000000,  // 435 FW_LIMIT[2]
-      32'h00000000,  // 436 FW_LIMIT[3]
-      32'h00000000,  // 437 FW_LIMIT[4]
-      32'h00000000,  // 438 FW_LIMIT[5]
-      32'h00000000,  // 439 FW_LIMIT[6]
-      32'h00000000,  // 440 FW_LIMIT[7]
-      32'h00000000,  // 441 FW_LIMIT[8]
-      32'h00000000,  // 442 FW_LIMIT[9]
-      32'h00000000,  // 443 FW_LIMIT[10]
-      32'h00000000,  // 444 FW_LIMIT[11]
-      32'h00000000,  // 445 FW_LIMIT[12]
-      32'h00000000,  // 446 FW_LIMIT[13]
-      32'h00000000,  // 447 FW_LIMIT[14]
-      32'h00000000,  // 448 FW_LIMIT[15]
-      32'h00000000,  // 449 FW_ATTR[0]
-      32'h00000000,  // 450 FW_ATTR[1]
-      32'h00000000,  // 451 FW_ATTR[2]
-      32'h00000000,  // 452 FW_ATTR[3]
-      32'h00000000,  // 453 FW_ATTR[4]
-      32'h00000000,  // 454 FW_ATTR[5]
-      32'h00000000,  // 455 FW_ATTR[6]
-      32'h00000000,  // 456 FW_ATTR[7]
-      32'h00000000,  // 457 FW_ATTR[8]
-      32'h00000000,  // 458 FW_ATTR[9]
-      32'h00000000,  // 459 FW_ATTR[10]
-      32'h00000000,  // 460 FW_ATTR[11]
-      32'h00000000,  // 461 FW_ATTR[12]
-      32'h00000000,  // 462 FW_ATTR[13]
-      32'h00000000,  // 463 FW_ATTR[14]
-      32'h00000000,  // 464 FW_ATTR[15]
-      32'h00000000,  // 465 FW_CTRL
-      32'h00000000,  // 466 FW_LOG_STATUS
-      32'h00000000,  // 467 FW_CNT
-      32'h00000000,  // 468 FW_LOCK_CNT
-      32'h00000000,  // 469 FW_FIRST_ADDR_LO
-      32'h00000000,  // 470 FW_FIRST_ADDR_HI
-      32'h00000000,  // 471 FW_FIRST_INFO
-      32'h00000000,  // 472 FW_LAST_ADDR_LO
-      32'h00000000,  // 473 FW_LAST_ADDR_HI
-      32'h00000000   // 474 FW_LAST_INFO
+      32'h00000000,  // 104 TRAIN_TAP[0][0]
+      32'h00000000,  // 105 TRAIN_TAP[0][1]
+      32'h00000000,  // 106 TRAIN_TAP[1][0]
+      32'h00000000,  // 107 TRAIN_TAP[1][1]
+      32'h00000000,  // 108 TRAIN_TAP[2][0]
+      32'h00000000,  // 109 TRAIN_TAP[2][1]
+      32'h00000000,  // 110 TRAIN_TAP[3][0]
+      32'h00000000,  // 111 TRAIN_TAP[3][1]
+      32'h00000000,  // 112 TRAIN_TAP[4][0]
+      32'h00000000,  // 113 TRAIN_TAP[4][1]
+      32'h00000000,  // 114 TRAIN_TAP[5][0]
+      32'h00000000,  // 115 TRAIN_TAP[5][1]
+      32'h00000000,  // 116 TRAIN_TAP[6][0]
+      32'h00000000,  // 117 TRAIN_TAP[6][1]
+      32'h00000000,  // 118 TRAIN_TAP[7][0]
+      32'h00000000,  // 119 TRAIN_TAP[7][1]
+      32'h00000000,  // 120 TRAIN_TAP[8][0]
+      32'h00000000,  // 121 TRAIN_TAP[8][1]
+      32'h00000000,  // 122 MAP_RANK
+      32'h00000000,  // 123 MAP_BANK
+      32'h00000000,  // 124 MAP_XOR
+      32'h00000000,  // 125 MAP_CAPACITY
+      32'h00000000,  // 126 MAP_ROW[0]
+      32'h00000000,  // 127 MAP_ROW[1]
+      32'h00000000,  // 128 MAP_ROW[2]
+      32'h00000000,  // 129 MAP_ROW[3]
+      32'h00000000,  // 130 MAP_ROW[4]
+      32'h00000000,  // 131 MAP_ROW[5]
+      32'h00000000,  // 132 MAP_COL[0]
+      32'h00000000,  // 133 MAP_COL[1]
+      32'h00000000,  // 134 PORT_CFG[0]
+      32'h00000000,  // 135 PORT_CFG[1]
+      32'h00000000,  // 136 PORT_CFG[2]
+      32'h00000000,  // 137 PORT_CFG[3]
+      32'h00000000,  // 138 PORT_CFG[4]
+      32'h00000000,  // 139 PORT_CFG[5]
+      32'h00000000,  // 140 PORT_CFG[6]
+      32'h00000000,  // 141 PORT_CFG[7]
+      32'h00000000,  // 142 PORT_EN
+      32'h00000000,  // 143 QOS_CLASS
+      32'h00000000,  // 144 RD_HP_RESERVE
+      32'h00000000,  // 145 RD_TIMEOUT
+      32'h00000000,  // 146 WR_TIMEOUT
+      32'h00000000,  // 147 EXCL_CTRL
+      32'h00000000,  // 148 SCHED_CTRL
+      32'h00000000,  // 149 SCHED_GROUP
+      32'h00000000,  // 150 SCHED_WM
+      32'h00000000,  // 151 SCHED_PROMOTE
+      32'h00000000,  // 152 REF_CTRL
+      32'h00000000,  // 153 ZQCS_INTERVAL
+      32'h00000000,  // 154 CTRLUPD_INTERVAL
+      32'h00000000,  // 155 PD_IDLE
+      32'h00000000,  // 156 SR_IDLE
+      32'h00000000,  // 157 QUIESCE_CTRL
+      32'h00000000,  // 158 SCHED_DRAIN
+      32'h00000000,  // 159 SCHED_STATUS
+      32'h00000000,  // 160 REF_PULLIN_IDLE
+      32'h00000000,  // 161 CTRLUPD_TIME
+      32'h00000000,  // 162 PHYUPD_RESP
+      32'h00000000,  // 163 PHYUPD_MAX[0]
+      32'h00000000,  // 164 PHYUPD_MAX[1]
+      32'h00000000,  // 165 PHYUPD_MAX[2]
+      32'h00000000,  // 166 PHYUPD_MAX[3]
+      32'h00000000,  // 167 REF_CNT[0]
+      32'h00000000,  // 168 REF_CNT[1]
+      32'h00000000,  // 169 REF_POSTPONE_CNT[0]
+      32'h00000000,  // 170 REF_POSTPONE_CNT[1]
+      32'h00000000,  // 171 REF_PULLIN_CNT[0]
+      32'h00000000,  // 172 REF_PULLIN_CNT[1]
+      32'h00000000,  // 173 REF_STATUS
+      32'h00000000,  // 174 UPD_CNT
+      32'h00000000,  // 175 PWR_LP
+      32'h00000000,  // 176 PWR_TIMING
+      32'h00000000,  // 177 PWR_STATUS
+      32'h00000000,  // 178 PWR_PD_CYC[0]
+      32'h00000000,  // 179 PWR_PD_CYC[1]
+      32'h00000000,  // 180 PWR_SR_CYC[0]
+      32'h00000000,  // 181 PWR_SR_CYC[1]
+      32'h00000000,  // 182 PWR_PD_CNT[0]
+      32'h00000000,  // 183 PWR_PD_CNT[1]
+      32'h00000000,  // 184 PWR_SR_CNT[0]
+      32'h00000000,  // 185 PWR_SR_CNT[1]
+      32'h00000000,  // 186 QOS_REG_WINDOW
+      32'h00000000,  // 187 QOS_INTF_CTRL
+      32'h00000000,  // 188 QOS_INTF_WINDOW
+      32'h00000000,  // 189 QOS_INTF_THRESHOLD
+      32'h00000000,  // 190 QOS_REG_RD[0]
+      32'h00000000,  // 191 QOS_REG_RD[1]
+      32'h00000000,  // 192 QOS_REG_RD[2]
+      32'h00000000,  // 193 QOS_REG_RD[3]
+      32'h00000000,  // 194 QOS_REG_RD[4]
+      32'h00000000,  // 195 QOS_REG_RD[5]
+      32'h00000000,  // 196 QOS_REG_RD[6]
+      32'h00000000,  // 197 QOS_REG_RD[7]
+      32'h00000000,  // 198 QOS_REG_WR[0]
+      32'h00000000,  // 199 QOS_REG_WR[1]
+      32'h00000000,  // 200 QOS_REG_WR[2]
+      32'h00000000,  // 201 QOS_REG_WR[3]
+      32'h00000000,  // 202 QOS_REG_WR[4]
+      32'h00000000,  // 203 QOS_REG_WR[5]
+      32'h00000000,  // 204 QOS_REG_WR[6]
+      32'h00000000,  // 205 QOS_REG_WR[7]
+      32'h00000000,  // 206 QOS_REG_RD_CNT[0]
+      32'h00000000,  // 207 QOS_REG_RD_CNT[1]
+      32'h00000000,  // 208 QOS_REG_RD_CNT[2]
+      32'h00000000,  // 209 QOS_REG_RD_CNT[3]
+      32'h00000000,  // 210 QOS_REG_RD_CNT[4]
+      32'h00000000,  // 211 QOS_REG_RD_CNT[5]
+      32'h00000000,  // 212 QOS_REG_RD_CNT[6]
+      32'h00000000,  // 213 QOS_REG_RD_CNT[7]
+      32'h00000000,  // 214 QOS_REG_WR_CNT[0]
+      32'h00000000,  // 215 QOS_REG_WR_CNT[1]
+      32'h00000000,  // 216 QOS_REG_WR_CNT[2]
+      32'h00000000,  // 217 QOS_REG_WR_CNT[3]
+      32'h00000000,  // 218 QOS_REG_WR_CNT[4]
+      32'h00000000,  // 219 QOS_REG_WR_CNT[5]
+      32'h00000000,  // 220 QOS_REG_WR_CNT[6]
+      32'h00000000,  // 221 QOS_REG_WR_CNT[7]
+      32'h00000000,  // 222 QOS_INTF_STATUS
+      32'h00000000,  // 223 QOS_INTF_CNT[0]
+      32'h00000000,  // 224 QOS_INTF_CNT[1]
+      32'h00000000,  // 225 QOS_INTF_CNT[2]
+      32'h00000000,  // 226 QOS_INTF_CNT[3]
+      32'h00000000,  // 227 QOS_INTF_CNT[4]
+      32'h00000000,  // 228 QOS_INTF_CNT[5]
+      32'h00000000,  // 229 QOS_INTF_CNT[6]
+      32'h00000000,  // 230 QOS_INTF_CNT[7]
+      32'h00000000,  // 231 QOS_INTF_GAP[0]
+      32'h00000000,  // 232 QOS_INTF_GAP[1]
+      32'h00000000,  // 233 QOS_INTF_GAP[2]
+      32'h00000000,  // 234 QOS_INTF_GAP[3]
+      32'h00000000,  // 235 QOS_INTF_GAP[4]
+      32'h00000000,  // 236 QOS_INTF_GAP[5]
+      32'h00000000,  // 237 QOS_INTF_GAP[6]
+      32'h00000000,  // 238 QOS_INTF_GAP[7]
+      32'h00000000,  // 239 REPLAY_CTRL
+      32'h00000000,  // 240 ALERT_WINDOW
+      32'h00000000,  // 241 ALERT_TIMEOUT
+      32'h00000000,  // 242 REPLAY_STATUS
+      32'h00000000,  // 243 DFI_TMO_INIT
+      32'h00000000,  // 244 DFI_TMO_RD
+      32'h00000000,  // 245 WDOG_STATUS
+      32'h00000000,  // 246 INJ_CTRL
+      32'h00000000,  // 247 INJ_DATA_MASK
+      32'h00000000,  // 248 INJ_CHECK_MASK
+      32'h00000000,  // 249 INJ_ADDR
+      32'h00000000,  // 250 INJ_STATUS
+      32'h00000000,  // 251 PARITY_STATUS
+      32'h00000000,  // 252 BIST_CTRL
+      32'h00000000,  // 253 BIST_STATUS
+      32'h00000001,  // 254 STAT_CTRL
+      32'h00000000,  // 255 STAT_SAT
+      32'h00000000,  // 256 STAT_GRP_CAP
+      32'h00000000,  // 257 STAT_LAT_EDGE[0]
+      32'h00000000,  // 258 STAT_LAT_EDGE[1]
+      32'h00000000,  // 259 STAT_LAT_EDGE[2]
+      32'h00000000,  // 260 STAT_LAT_EDGE[3]
+      32'h00000000,  // 261 STAT_LAT_EDGE[4]
+      32'h00000000,  // 262 STAT_LAT_EDGE[5]
+      32'h00000000,  // 263 STAT_LAT_EDGE[6]
+      32'h00000000,  // 264 STAT_RANK_HIT[0]
+      32'h00000000,  // 265 STAT_RANK_HIT[1]
+      32'h00000000,  // 266 STAT_RANK_MISS[0]
+      32'h00000000,  // 267 STAT_RANK_MISS[1]
+      32'h00000000,  // 268 STAT_RANK_CONFLICT[0]
+      32'h00000000,  // 269 STAT_RANK_CONFLICT[1]
+      32'h00000000,  // 270 STAT_RD_GRAN[0]
+      32'h00000000,  // 271 STAT_RD_GRAN[1]
+      32'h00000000,  // 272 STAT_RD_GRAN[2]
+      32'h00000000,  // 273 STAT_RD_GRAN[3]
+      32'h00000000,  // 274 STAT_RD_GRAN[4]
+      32'h00000000,  // 275 STAT_RD_GRAN[5]
+      32'h00000000,  // 276 STAT_RD_GRAN[6]
+      32'h00000000,  // 277 STAT_RD_GRAN[7]
+      32'h00000000,  // 278 STAT_RD_BYTES[0]
+      32'h00000000,  // 279 STAT_RD_BYTES[1]
+      32'h00000000,  // 280 STAT_RD_BYTES[2]
+      32'h00000000,  // 281 STAT_RD_BYTES[3]
+      32'h00000000,  // 282 STAT_RD_BYTES[4]
+      32'h00000000,  // 283 STAT_RD_BYTES[5]
+      32'h00000000,  // 284 STAT_RD_BYTES[6]
+      32'h00000000,  // 285 STAT_RD_BYTES[7]
+      32'h00000000,  // 286 STAT_WR_GRAN[0]
+      32'h00000000,  // 287 STAT_WR_GRAN[1]
+      32'h00000000,  // 288 STAT_WR_GRAN[2]
+      32'h00000000,  // 289 STAT_WR_GRAN[3]
+      32'h00000000,  // 290 STAT_WR_GRAN[4]
+      32'h00000000,  // 291 STAT_WR_GRAN[5]
+      32'h00000000,  // 292 STAT_WR_GRAN[6]
+      32'h00000000,  // 293 STAT_WR_GRAN[7]
+      32'h00000000,  // 294 STAT_WR_BYTES[0]
+      32'h00000000,  // 295 STAT_WR_BYTES[1]
+      32'h00000000,  // 296 STAT_WR_BYTES[2]
+      32'h00000000,  // 297 STAT_WR_BYTES[3]
+      32'h00000000,  // 298 STAT_WR_BYTES[4]
+      32'h00000000,  // 299 STAT_WR_BYTES[5]
+      32'h00000000,  // 300 STAT_WR_BYTES[6]
+      32'h00000000,  // 301 STAT_WR_BYTES[7]
+      32'h00000000,  // 302 STAT_ROW_HIT[0]
+      32'h00000000,  // 303 STAT_ROW_HIT[1]
+      32'h00000000,  // 304 STAT_ROW_HIT[2]
+      32'h00000000,  // 305 STAT_ROW_HIT[3]
+      32'h00000000,  // 306 STAT_ROW_HIT[4]
+      32'h00000000,  // 307 STAT_ROW_HIT[5]
+      32'h00000000,  // 308 STAT_ROW_HIT[6]
+      32'h00000000,  // 309 STAT_ROW_HIT[7]
+      32'h00000000,  // 310 STAT_ROW_MISS[0]
+      32'h00000000,  // 311 STAT_ROW_MISS[1]
+      32'h00000000,  // 312 STAT_ROW_MISS[2]
+      32'h00000000,  // 313 STAT_ROW_MISS[3]
+      32'h00000000,  // 314 STAT_ROW_MISS[4]
+      32'h00000000,  // 315 STAT_ROW_MISS[5]
+      32'h00000000,  // 316 STAT_ROW_MISS[6]
+      32'h00000000,  // 317 STAT_ROW_MISS[7]
+      32'h00000000,  // 318 STAT_ROW_CONFLICT[0]
+      32'h00000000,  // 319 STAT_ROW_CONFLICT[1]
+      32'h00000000,  // 320 STAT_ROW_CONFLICT[2]
+      32'h00000000,  // 321 STAT_ROW_CONFLICT[3]
+      32'h00000000,  // 322 STAT_ROW_CONFLICT[4]
+      32'h00000000,  // 323 STAT_ROW_CONFLICT[5]
+      32'h00000000,  // 324 STAT_ROW_CONFLICT[6]
+      32'h00000000,  // 325 STAT_ROW_CONFLICT[7]
+      32'h00000000,  // 326 STAT_LAT_BIN[0][0]
+      32'h00000000,  // 327 STAT_LAT_BIN[0][1]
+      32'h00000000,  // 328 STAT_LAT_BIN[0][2]
+      32'h00000000,  // 329 STAT_LAT_BIN[0][3]
+      32'h00000000,  // 330 STAT_LAT_BIN[0][4]
+      32'h00000000,  // 331 STAT_LAT_BIN[0][5]
+      32'h00000000,  // 332 STAT_LAT_BIN[0][6]
+      32'h00000000,  // 333 STAT_LAT_BIN[0][7]
+      32'h00000000,  // 334 STAT_LAT_BIN[1][0]
+      32'h00000000,  // 335 STAT_LAT_BIN[1][1]
+      32'h00000000,  // 336 STAT_LAT_BIN[1][2]
+      32'h00000000,  // 337 STAT_LAT_BIN[1][3]
+      32'h00000000,  // 338 STAT_LAT_BIN[1][4]
+      32'h00000000,  // 339 STAT_LAT_BIN[1][5]
+      32'h00000000,  // 340 STAT_LAT_BIN[1][6]
+      32'h00000000,  // 341 STAT_LAT_BIN[1][7]
+      32'h00000000,  // 342 STAT_LAT_BIN[2][0]
+      32'h00000000,  // 343 STAT_LAT_BIN[2][1]
+      32'h00000000,  // 344 STAT_LAT_BIN[2][2]
+      32'h00000000,  // 345 STAT_LAT_BIN[2][3]
+      32'h00000000,  // 346 STAT_LAT_BIN[2][4]
+      32'h00000000,  // 347 STAT_LAT_BIN[2][5]
+      32'h00000000,  // 348 STAT_LAT_BIN[2][6]
+      32'h00000000,  // 349 STAT_LAT_BIN[2][7]
+      32'h00000000,  // 350 STAT_LAT_BIN[3][0]
+      32'h00000000,  // 351 STAT_LAT_BIN[3][1]
+      32'h00000000,  // 352 STAT_LAT_BIN[3][2]
+      32'h00000000,  // 353 STAT_LAT_BIN[3][3]
+      32'h00000000,  // 354 STAT_LAT_BIN[3][4]
+      32'h00000000,  // 355 STAT_LAT_BIN[3][5]
+      32'h00000000,  // 356 STAT_LAT_BIN[3][6]
+      32'h00000000,  // 357 STAT_LAT_BIN[3][7]
+      32'h00000000,  // 358 STAT_LAT_BIN[4][0]
+      32'h00000000,  // 359 STAT_LAT_BIN[4][1]
+      32'h00000000,  // 360 STAT_LAT_BIN[4][2]
+      32'h00000000,  // 361 STAT_LAT_BIN[4][3]
+      32'h00000000,  // 362 STAT_LAT_BIN[4][4]
+      32'h00000000,  // 363 STAT_LAT_BIN[4][5]
+      32'h00000000,  // 364 STAT_LAT_BIN[4][6]
+      32'h00000000,  // 365 STAT_LAT_BIN[4][7]
+      32'h00000000,  // 366 STAT_LAT_BIN[5][0]
+      32'h00000000,  // 367 STAT_LAT_BIN[5][1]
+      32'h00000000,  // 368 STAT_LAT_BIN[5][2]
+      32'h00000000,  // 369 STAT_LAT_BIN[5][3]
+      32'h00000000,  // 370 STAT_LAT_BIN[5][4]
+      32'h00000000,  // 371 STAT_LAT_BIN[5][5]
+      32'h00000000,  // 372 STAT_LAT_BIN[5][6]
+      32'h00000000,  // 373 STAT_LAT_BIN[5][7]
+      32'h00000000,  // 374 STAT_LAT_BIN[6][0]
+      32'h00000000,  // 375 STAT_LAT_BIN[6][1]
+      32'h00000000,  // 376 STAT_LAT_BIN[6][2]
+      32'h00000000,  // 377 STAT_LAT_BIN[6][3]
+      32'h00000000,  // 378 STAT_LAT_BIN[6][4]
+      32'h00000000,  // 379 STAT_LAT_BIN[6][5]
+      32'h00000000,  // 380 STAT_LAT_BIN[6][6]
+      32'h00000000,  // 381 STAT_LAT_BIN[6][7]
+      32'h00000000,  // 382 STAT_LAT_BIN[7][0]
+      32'h00000000,  // 383 STAT_LAT_BIN[7][1]
+      32'h00000000,  // 384 STAT_LAT_BIN[7][2]
+      32'h00000000,  // 385 STAT_LAT_BIN[7][3]
+      32'h00000000,  // 386 STAT_LAT_BIN[7][4]
+      32'h00000000,  // 387 STAT_LAT_BIN[7][5]
+      32'h00000000,  // 388 STAT_LAT_BIN[7][6]
+      32'h00000000,  // 389 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 390 TRAIN_EYE[0][0]
+      32'h00000000,  // 391 TRAIN_EYE[0][1]
+      32'h00000000,  // 392 TRAIN_EYE[1][0]
+      32'h00000000,  // 393 TRAIN_EYE[1][1]
+      32'h00000000,  // 394 TRAIN_EYE[2][0]
+      32'h00000000,  // 395 TRAIN_EYE[2][1]
+      32'h00000000,  // 396 TRAIN_EYE[3][0]
+      32'h00000000,  // 397 TRAIN_EYE[3][1]
+      32'h00000000,  // 398 TRAIN_EYE[4][0]
+      32'h00000000,  // 399 TRAIN_EYE[4][1]
+      32'h00000000,  // 400 TRAIN_EYE[5][0]
+      32'h00000000,  // 401 TRAIN_EYE[5][1]
+      32'h00000000,  // 402 TRAIN_EYE[6][0]
+      32'h00000000,  // 403 TRAIN_EYE[6][1]
+      32'h00000000,  // 404 TRAIN_EYE[7][0]
+      32'h00000000,  // 405 TRAIN_EYE[7][1]
+      32'h00000000,  // 406 TRAIN_EYE[8][0]
+      32'h00000000,  // 407 TRAIN_EYE[8][1]
+      32'h00000000,  // 408 TRAIN_CYCLES
+      32'h00000000,  // 409 RMW_CTRL
+      32'h00000000,  // 410 RMW_STATUS
+      32'h00000000,  // 411 RMW_CNT
+      32'h00000000,  // 412 RMW_UE_CNT
+      32'h00000000,  // 413 WB_CNT
+      32'h00000000,  // 414 WB_DROP_CNT
+      32'h00000000,  // 415 SCRUB_INTERVAL
+      32'h00000000,  // 416 SCRUB_START
+      32'h00000000,  // 417 SCRUB_END
+      32'h00000001,  // 418 SCRUB_CTRL
+      32'h00000000,  // 419 SCRUB_STATUS
+      32'h00000000,  // 420 SCRUB_ADDR
+      32'h00000000,  // 421 SCRUB_PASSES
+      32'h00000000,  // 422 SCRUB_GRANULES
+      32'h00000000,  // 423 SCRUB_CE
+      32'h00000000,  // 424 SCRUB_UE
+      32'h00000000,  // 425 SCRUB_AGE_LIMIT
+      32'h00000000,  // 426 ECC_IRQ_STATUS
+      32'h00000000,  // 427 ECC_IRQ_ENABLE
+      32'h00000001,  // 428 ECC_LOG_CTRL
+      32'h00000000,  // 429 ECC_CNT[0]
+      32'h00000000,  // 430 ECC_CNT[1]
+      32'h00000000,  // 431 ECC_CNT[2]
+      32'h00000000,  // 432 ECC_CNT[3]
+      32'h00000000,  // 433 ECC_LAST_STATUS
+      32'h00000000,  // 434 ECC_LAST_ADDR
+      32'h00000000,  // 435 FW_BASE[0]
+      32'h00000000,  // 436 FW_BASE[1]
+      32'h00000000,  // 437 FW_BASE[2]
+      32'h00000000,  // 438 FW_BASE[3]
+      32'h00000000,  // 439 FW_BASE[4]
+      32'h00000000,  // 440 FW_BASE[5]
+      32'h00000000,  // 441 FW_BASE[6]
+      32'h00000000,  // 442 FW_BASE[7]
+      32'h00000000,  // 443 FW_BASE[8]
+      32'h00000000,  // 444 FW_BASE[9]
+      32'h00000000,  // 445 FW_BASE[10]
+      32'h00000000,  // 446 FW_BASE[11]
+      32'h00000000,  // 447 FW_BASE[12]
+      32'h00000000,  // 448 FW_BASE[13]
+      32'h00000000,  // 449 FW_BASE[14]
+      32'h00000000,  // 450 FW_BASE[15]
+      32'h00000000,  // 451 FW_LIMIT[0]
+      32'h00000000,  // 452 FW_LIMIT[1]
+      32'h00000000,  // 453 FW_LIMIT[2]
+      32'h00000000,  // 454 FW_LIMIT[3]
+      32'h00000000,  // 455 FW_LIMIT[4]
+      32'h00000000,  // 456 FW_LIMIT[5]
+      32'h00000000,  // 457 FW_LIMIT[6]
+      32'h00000000,  // 458 FW_LIMIT[7]
+      32'h00000000,  // 459 FW_LIMIT[8]
+      32'h00000000,  // 460 FW_LIMIT[9]
+      32'h00000000,  // 461 FW_LIMIT[10]
+      32'h00000000,  // 462 FW_LIMIT[11]
+      32'h00000000,  // 463 FW_LIMIT[12]
+      32'h00000000,  // 464 FW_LIMIT[13]
+      32'h00000000,  // 465 FW_LIMIT[14]
+      32'h00000000,  // 466 FW_LIMIT[15]
+      32'h00000000,  // 467 FW_ATTR[0]
+      32'h00000000,  // 468 FW_ATTR[1]
+      32'h00000000,  // 469 FW_ATTR[2]
+      32'h00000000,  // 470 FW_ATTR[3]
+      32'h00000000,  // 471 FW_ATTR[4]
+      32'h00000000,  // 472 FW_ATTR[5]
+      32'h00000000,  // 473 FW_ATTR[6]
+      32'h00000000,  // 474 FW_ATTR[7]
+      32'h00000000,  // 475 FW_ATTR[8]
+      32'h00000000,  // 476 FW_ATTR[9]
+      32'h00000000,  // 477 FW_ATTR[10]
+      32'h00000000,  // 478 FW_ATTR[11]
+      32'h00000000,  // 479 FW_ATTR[12]
+      32'h00000000,  // 480 FW_ATTR[13]
+      32'h00000000,  // 481 FW_ATTR[14]
+      32'h00000000,  // 482 FW_ATTR[15]
+      32'h00000000,  // 483 FW_CTRL
+      32'h00000000,  // 484 FW_LOG_STATUS
+      32'h00000000,  // 485 FW_CNT
+      32'h00000000,  // 486 FW_LOCK_CNT
+      32'h00000000,  // 487 FW_FIRST_ADDR_LO
+      32'h00000000,  // 488 FW_FIRST_ADDR_HI
+      32'h00000000,  // 489 FW_FIRST_INFO
+      32'h00000000,  // 490 FW_LAST_ADDR_LO
+      32'h00000000,  // 491 FW_LAST_ADDR_HI
+      32'h00000000   // 492 FW_LAST_INFO
   };
   // Registers of the shadowed timing set
   localparam logic [0:0] ELB_REG_SHADOW_TABLE [ELB_REG_NUM] = '{
@@ -4293,377 +4411,395 @@ package elb_reg_pkg;
       1'h0,  // 101 INIT_TIMEOUT
       1'h0,  // 102 TRAIN_CTRL
       1'h0,  // 103 TRAIN_STATUS
-      1'h0,  // 104 TRAIN_TAP[0]
-      1'h0,  // 105 TRAIN_TAP[1]
-      1'h0,  // 106 TRAIN_TAP[2]
-      1'h0,  // 107 TRAIN_TAP[3]
-      1'h0,  // 108 TRAIN_TAP[4]
-      1'h0,  // 109 TRAIN_TAP[5]
-      1'h0,  // 110 TRAIN_TAP[6]
-      1'h0,  // 111 TRAIN_TAP[7]
-      1'h0,  // 112 TRAIN_TAP[8]
-      1'h0,  // 113 MAP_RANK
-      1'h0,  // 114 MAP_BANK
-      1'h0,  // 115 MAP_XOR
-      1'h0,  // 116 MAP_CAPACITY
-      1'h0,  // 117 MAP_ROW[0]
-      1'h0,  // 118 MAP_ROW[1]
-      1'h0,  // 119 MAP_ROW[2]
-      1'h0,  // 120 MAP_ROW[3]
-      1'h0,  // 121 MAP_ROW[4]
-      1'h0,  // 122 MAP_ROW[5]
-      1'h0,  // 123 MAP_COL[0]
-      1'h0,  // 124 MAP_COL[1]
-      1'h0,  // 125 PORT_CFG[0]
-      1'h0,  // 126 PORT_CFG[1]
-      1'h0,  // 127 PORT_CFG[2]
-      1'h0,  // 128 PORT_CFG[3]
-      1'h0,  // 129 PORT_CFG[4]
-      1'h0,  // 130 PORT_CFG[5]
-      1'h0,  // 131 PORT_CFG[6]
-      1'h0,  // 132 PORT_CFG[7]
-      1'h0,  // 133 PORT_EN
-      1'h0,  // 134 QOS_CLASS
-      1'h0,  // 135 RD_HP_RESERVE
-      1'h0,  // 136 RD_TIMEOUT
-      1'h0,  // 137 WR_TIMEOUT
-      1'h0,  // 138 EXCL_CTRL
-      1'h0,  // 139 SCHED_CTRL
-      1'h0,  // 140 SCHED_GROUP
-      1'h0,  // 141 SCHED_WM
-      1'h0,  // 142 SCHED_PROMOTE
-      1'h0,  // 143 REF_CTRL
-      1'h0,  // 144 ZQCS_INTERVAL
-      1'h0,  // 145 CTRLUPD_INTERVAL
-      1'h0,  // 146 PD_IDLE
-      1'h0,  // 147 SR_IDLE
-      1'h0,  // 148 QUIESCE_CTRL
-      1'h0,  // 149 SCHED_DRAIN
-      1'h0,  // 150 SCHED_STATUS
-      1'h0,  // 151 REF_PULLIN_IDLE
-      1'h0,  // 152 CTRLUPD_TIME
-      1'h0,  // 153 PHYUPD_RESP
-      1'h0,  // 154 PHYUPD_MAX[0]
-      1'h0,  // 155 PHYUPD_MAX[1]
-      1'h0,  // 156 PHYUPD_MAX[2]
-      1'h0,  // 157 PHYUPD_MAX[3]
-      1'h0,  // 158 REF_CNT[0]
-      1'h0,  // 159 REF_CNT[1]
-      1'h0,  // 160 REF_POSTPONE_CNT[0]
-      1'h0,  // 161 REF_POSTPONE_CNT[1]
-      1'h0,  // 162 REF_PULLIN_CNT[0]
-      1'h0,  // 163 REF_PULLIN_CNT[1]
-      1'h0,  // 164 REF_STATUS
-      1'h0,  // 165 UPD_CNT
-      1'h0,  // 166 PWR_LP
-      1'h0,  // 167 PWR_TIMING
-      1'h0,  // 168 PWR_STATUS
-      1'h0,  // 169 PWR_PD_CYC[0]
-      1'h0,  // 170 PWR_PD_CYC[1]
-      1'h0,  // 171 PWR_SR_CYC[0]
-      1'h0,  // 172 PWR_SR_CYC[1]
-      1'h0,  // 173 PWR_PD_CNT[0]
-      1'h0,  // 174 PWR_PD_CNT[1]
-      1'h0,  // 175 PWR_SR_CNT[0]
-      1'h0,  // 176 PWR_SR_CNT[1]
-      1'h0,  // 177 QOS_REG_WINDOW
-      1'h0,  // 178 QOS_INTF_CTRL
-      1'h0,  // 179 QOS_INTF_WINDOW
-      1'h0,  // 180 QOS_INTF_THRESHOLD
-      1'h0,  // 181 QOS_REG_RD[0]
-      1'h0,  // 182 QOS_REG_RD[1]
-      1'h0,  // 183 QOS_REG_RD[2]
-      1'h0,  // 184 QOS_REG_RD[3]
-      1'h0,  // 185 QOS_REG_RD[4]
-      1'h0,  // 186 QOS_REG_RD[5]
-      1'h0,  // 187 QOS_REG_RD[6]
-      1'h0,  // 188 QOS_REG_RD[7]
-      1'h0,  // 189 QOS_REG_WR[0]
-      1'h0,  // 190 QOS_REG_WR[1]
-      1'h0,  // 191 QOS_REG_WR[2]
-      1'h0,  // 192 QOS_REG_WR[3]
-      1'h0,  // 193 QOS_REG_WR[4]
-      1'h0,  // 194 QOS_REG_WR[5]
-      1'h0,  // 195 QOS_REG_WR[6]
-      1'h0,  // 196 QOS_REG_WR[7]
-      1'h0,  // 197 QOS_REG_RD_CNT[0]
-      1'h0,  // 198 QOS_REG_RD_CNT[1]
-      1'h0,  // 199 QOS_REG_RD_CNT[2]
-      1'h0,  // 200 QOS_REG_RD_CNT[3]
-      1'h0,  // 201 QOS_REG_RD_CNT[4]
-      1'h0,  // 202 QOS_REG_RD_CNT[5]
-      1'h0,  // 203 QOS_REG_RD_CNT[6]
-      1'h0,  // 204 QOS_REG_RD_CNT[7]
-      1'h0,  // 205 QOS_REG_WR_CNT[0]
-      1'h0,  // 206 QOS_REG_WR_CNT[1]
-      1'h0,  // 207 QOS_REG_WR_CNT[2]
-      1'h0,  // 208 QOS_REG_WR_CNT[3]
-      1'h0,  // 209 QOS_REG_WR_CNT[4]
-      1'h0,  // 210 QOS_REG_WR_CNT[5]
-      1'h0,  // 211 QOS_REG_WR_CNT[6]
-      1'h0,  // 212 QOS_REG_WR_CNT[7]
-      1'h0,  // 213 QOS_INTF_STATUS
-      1'h0,  // 214 QOS_INTF_CNT[0]
-      1'h0,  // 215 QOS_INTF_CNT[1]
-      1'h0,  // 216 QOS_INTF_CNT[2]
-      1'h0,  // 217 QOS_INTF_CNT[3]
-      1'h0,  // 218 QOS_INTF_CNT[4]
-      1'h0,  // 219 QOS_INTF_CNT[5]
-      1'h0,  // 220 QOS_INTF_CNT[6]
-      1'h0,  // 221 QOS_INTF_CNT[7]
-      1'h0,  // 222 QOS_INTF_GAP[0]
-      1'h0,  // 223 QOS_INTF_GAP[1]
-      1'h0,  // 224 QOS_INTF_GAP[2]
-      1'h0,  // 225 QOS_INTF_GAP[3]
-      1'h0,  // 226 QOS_INTF_GAP[4]
-      1'h0,  // 227 QOS_INTF_GAP[5]
-      1'h0,  // 228 QOS_INTF_GAP[6]
-      1'h0,  // 229 QOS_INTF_GAP[7]
-      1'h0,  // 230 REPLAY_CTRL
-      1'h0,  // 231 ALERT_WINDOW
-      1'h0,  // 232 ALERT_TIMEOUT
-      1'h0,  // 233 REPLAY_STATUS
-      1'h0,  // 234 DFI_TMO_INIT
-      1'h0,  // 235 DFI_TMO_RD
-      1'h0,  // 236 WDOG_STATUS
-      1'h0,  // 237 INJ_CTRL
-      1'h0,  // 238 INJ_DATA_MASK
-      1'h0,  // 239 INJ_CHECK_MASK
-      1'h0,  // 240 INJ_ADDR
-      1'h0,  // 241 INJ_STATUS
-      1'h0,  // 242 PARITY_STATUS
-      1'h0,  // 243 BIST_CTRL
-      1'h0,  // 244 BIST_STATUS
-      1'h0,  // 245 STAT_CTRL
-      1'h0,  // 246 STAT_SAT
-      1'h0,  // 247 STAT_GRP_CAP
-      1'h0,  // 248 STAT_LAT_EDGE[0]
-      1'h0,  // 249 STAT_LAT_EDGE[1]
-      1'h0,  // 250 STAT_LAT_EDGE[2]
-      1'h0,  // 251 STAT_LAT_EDGE[3]
-      1'h0,  // 252 STAT_LAT_EDGE[4]
-      1'h0,  // 253 STAT_LAT_EDGE[5]
-      1'h0,  // 254 STAT_LAT_EDGE[6]
-      1'h0,  // 255 STAT_RANK_HIT[0]
-      1'h0,  // 256 STAT_RANK_HIT[1]
-      1'h0,  // 257 STAT_RANK_MISS[0]
-      1'h0,  // 258 STAT_RANK_MISS[1]
-      1'h0,  // 259 STAT_RANK_CONFLICT[0]
-      1'h0,  // 260 STAT_RANK_CONFLICT[1]
-      1'h0,  // 261 STAT_RD_GRAN[0]
-      1'h0,  // 262 STAT_RD_GRAN[1]
-      1'h0,  // 263 STAT_RD_GRAN[2]
-      1'h0,  // 264 STAT_RD_GRAN[3]
-      1'h0,  // 265 STAT_RD_GRAN[4]
-      1'h0,  // 266 STAT_RD_GRAN[5]
-      1'h0,  // 267 STAT_RD_GRAN[6]
-      1'h0,  // 268 STAT_RD_GRAN[7]
-      1'h0,  // 269 STAT_RD_BYTES[0]
-      1'h0,  // 270 STAT_RD_BYTES[1]
-      1'h0,  // 271 STAT_RD_BYTES[2]
-      1'h0,  // 272 STAT_RD_BYTES[3]
-      1'h0,  // 273 STAT_RD_BYTES[4]
-      1'h0,  // 274 STAT_RD_BYTES[5]
-      1'h0,  // 275 STAT_RD_BYTES[6]
-      1'h0,  // 276 STAT_RD_BYTES[7]
-      1'h0,  // 277 STAT_WR_GRAN[0]
-      1'h0,  // 278 STAT_WR_GRAN[1]
-      1'h0,  // 279 STAT_WR_GRAN[2]
-      1'h0,  // 280 STAT_WR_GRAN[3]
-      1'h0,  // 281 STAT_WR_GRAN[4]
-      1'h0,  // 282 STAT_WR_GRAN[5]
-      1'h0,  // 283 STAT_WR_GRAN[6]
-      1'h0,  // 284 STAT_WR_GRAN[7]
-      1'h0,  // 285 STAT_WR_BYTES[0]
-      1'h0,  // 286 STAT_WR_BYTES[1]
-      1'h0,  // 287 STAT_WR_BYTES[2]
-      1'h0,  // 288 STAT_WR_BYTES[3]
-      1'h0,  // 289 STAT_WR_BYTES[4]
-      1'h0,  // 290 STAT_WR_BYTES[5]
-      1'h0,  // 291 STAT_WR_BYTES[6]
-      1'h0,  // 292 STAT_WR_BYTES[7]
-      1'h0,  // 293 STAT_ROW_HIT[0]
-      1'h0,  // 294 STAT_ROW_HIT[1]
-      1'h0,  // 295 STAT_ROW_HIT[2]
-      1'h0,  // 296 STAT_ROW_HIT[3]
-      1'h0,  // 297 STAT_ROW_HIT[4]
-      1'h0,  // 298 STAT_ROW_HIT[5]
-      1'h0,  // 299 STAT_ROW_HIT[6]
-      1'h0,  // 300 STAT_ROW_HIT[7]
-      1'h0,  // 301 STAT_ROW_MISS[0]
-      1'h0,  // 302 STAT_ROW_MISS[1]
-      1'h0,  // 303 STAT_ROW_MISS[2]
-      1'h0,  // 304 STAT_ROW_MISS[3]
-      1'h0,  // 305 STAT_ROW_MISS[4]
-      1'h0,  // 306 STAT_ROW_MISS[5]
-      1'h0,  // 307 STAT_ROW_MISS[6]
-      1'h0,  // 308 STAT_ROW_MISS[7]
-      1'h0,  // 309 STAT_ROW_CONFLICT[0]
-      1'h0,  // 310 STAT_ROW_CONFLICT[1]
-      1'h0,  // 311 STAT_ROW_CONFLICT[2]
-      1'h0,  // 312 STAT_ROW_CONFLICT[3]
-      1'h0,  // 313 STAT_ROW_CONFLICT[4]
-      1'h0,  // 314 STAT_ROW_CONFLICT[5]
-      1'h0,  // 315 STAT_ROW_CONFLICT[6]
-      1'h0,  // 316 STAT_ROW_CONFLICT[7]
-      1'h0,  // 317 STAT_LAT_BIN[0][0]
-      1'h0,  // 318 STAT_LAT_BIN[0][1]
-      1'h0,  // 319 STAT_LAT_BIN[0][2]
-      1'h0,  // 320 STAT_LAT_BIN[0][3]
-      1'h0,  // 321 STAT_LAT_BIN[0][4]
-      1'h0,  // 322 STAT_LAT_BIN[0][5]
-      1'h0,  // 323 STAT_LAT_BIN[0][6]
-      1'h0,  // 324 STAT_LAT_BIN[0][7]
-      1'h0,  // 325 STAT_LAT_BIN[1][0]
-      1'h0,  // 326 STAT_LAT_BIN[1][1]
-      1'h0,  // 327 STAT_LAT_BIN[1][2]
-      1'h0,  // 328 STAT_LAT_BIN[1][3]
-      1'h0,  // 329 STAT_LAT_BIN[1][4]
-      1'h0,  // 330 STAT_LAT_BIN[1][5]
-      1'h0,  // 331 STAT_LAT_BIN[1][6]
-      1'h0,  // 332 STAT_LAT_BIN[1][7]
-      1'h0,  // 333 STAT_LAT_BIN[2][0]
-      1'h0,  // 334 STAT_LAT_BIN[2][1]
-      1'h0,  // 335 STAT_LAT_BIN[2][2]
-      1'h0,  // 336 STAT_LAT_BIN[2][3]
-      1'h0,  // 337 STAT_LAT_BIN[2][4]
-      1'h0,  // 338 STAT_LAT_BIN[2][5]
-      1'h0,  // 339 STAT_LAT_BIN[2][6]
-      1'h0,  // 340 STAT_LAT_BIN[2][7]
-      1'h0,  // 341 STAT_LAT_BIN[3][0]
-      1'h0,  // 342 STAT_LAT_BIN[3][1]
-      1'h0,  // 343 STAT_LAT_BIN[3][2]
-      1'h0,  // 344 STAT_LAT_BIN[3][3]
-      1'h0,  // 345 STAT_LAT_BIN[3][4]
-      1'h0,  // 346 STAT_LAT_BIN[3][5]
-      1'h0,  // 347 STAT_LAT_BIN[3][6]
-      1'h0,  // 348 STAT_LAT_BIN[3][7]
-      1'h0,  // 349 STAT_LAT_BIN[4][0]
-      1'h0,  // 350 STAT_LAT_BIN[4][1]
-      1'h0,  // 351 STAT_LAT_BIN[4][2]
-      1'h0,  // 352 STAT_LAT_BIN[4][3]
-      1'h0,  // 353 STAT_LAT_BIN[4][4]
-      1'h0,  // 354 STAT_LAT_BIN[4][5]
-      1'h0,  // 355 STAT_LAT_BIN[4][6]
-      1'h0,  // 356 STAT_LAT_BIN[4][7]
-      1'h0,  // 357 STAT_LAT_BIN[5][0]
-      1'h0,  // 358 STAT_LAT_BIN[5][1]
-      1'h0,  // 359 STAT_LAT_BIN[5][2]
-      1'h0,  // 360 STAT_LAT_BIN[5][3]
-      1'h0,  // 361 STAT_LAT_BIN[5][4]
-      1'h0,  // 362 STAT_LAT_BIN[5][5]
-      1'h0,  // 363 STAT_LAT_BIN[5][6]
-      1'h0,  // 364 STAT_LAT_BIN[5][7]
-      1'h0,  // 365 STAT_LAT_BIN[6][0]
-      1'h0,  // 366 STAT_LAT_BIN[6][1]
-      1'h0,  // 367 STAT_LAT_BIN[6][2]
-      1'h0,  // 368 STAT_LAT_BIN[6][3]
-      1'h0,  // 369 STAT_LAT_BIN[6][4]
-      1'h0,  // 370 STAT_LAT_BIN[6][5]
-      1'h0,  // 371 STAT_LAT_BIN[6][6]
-      1'h0,  // 372 STAT_LAT_BIN[6][7]
-      1'h0,  // 373 STAT_LAT_BIN[7][0]
-      1'h0,  // 374 STAT_LAT_BIN[7][1]
-      1'h0,  // 375 STAT_LAT_BIN[7][2]
-      1'h0,  // 376 STAT_LAT_BIN[7][3]
-      1'h0,  // 377 STAT_LAT_BIN[7][4]
-      1'h0,  // 378 STAT_LAT_BIN[7][5]
-      1'h0,  // 379 STAT_LAT_BIN[7][6]
-      1'h0,  // 380 STAT_LAT_BIN[7][7]
-      1'h0,  // 381 TRAIN_EYE[0]
-      1'h0,  // 382 TRAIN_EYE[1]
-      1'h0,  // 383 TRAIN_EYE[2]
-      1'h0,  // 384 TRAIN_EYE[3]
-      1'h0,  // 385 TRAIN_EYE[4]
-      1'h0,  // 386 TRAIN_EYE[5]
-      1'h0,  // 387 TRAIN_EYE[6]
-      1'h0,  // 388 TRAIN_EYE[7]
-      1'h0,  // 389 TRAIN_EYE[8]
-      1'h0,  // 390 TRAIN_CYCLES
-      1'h0,  // 391 RMW_CTRL
-      1'h0,  // 392 RMW_STATUS
-      1'h0,  // 393 RMW_CNT
-      1'h0,  // 394 RMW_UE_CNT
-      1'h0,  // 395 WB_CNT
-      1'h0,  // 396 WB_DROP_CNT
-      1'h0,  // 397 SCRUB_INTERVAL
-      1'h0,  // 398 SCRUB_START
-      1'h0,  // 399 SCRUB_END
-      1'h0,  // 400 SCRUB_CTRL
-      1'h0,  // 401 SCRUB_STATUS
-      1'h0,  // 402 SCRUB_ADDR
-      1'h0,  // 403 SCRUB_PASSES
-      1'h0,  // 404 SCRUB_GRANULES
-      1'h0,  // 405 SCRUB_CE
-      1'h0,  // 406 SCRUB_UE
-      1'h0,  // 407 SCRUB_AGE_LIMIT
-      1'h0,  // 408 ECC_IRQ_STATUS
-      1'h0,  // 409 ECC_IRQ_ENABLE
-      1'h0,  // 410 ECC_LOG_CTRL
-      1'h0,  // 411 ECC_CNT[0]
-      1'h0,  // 412 ECC_CNT[1]
-      1'h0,  // 413 ECC_CNT[2]
-      1'h0,  // 414 ECC_CNT[3]
-      1'h0,  // 415 ECC_LAST_STATUS
-      1'h0,  // 416 ECC_LAST_ADDR
-      1'h0,  // 417 FW_BASE[0]
-      1'h0,  // 418 FW_BASE[1]
-      1'h0,  // 419 FW_BASE[2]
-      1'h0,  // 420 FW_BASE[3]
-      1'h0,  // 421 FW_BASE[4]
-      1'h0,  // 422 FW_BASE[5]
-      1'h0,  // 423 FW_BASE[6]
-      1'h0,  // 424 FW_BASE[7]
-      1'h0,  // 425 FW_BASE[8]
-      1'h0,  // 426 FW_BASE[9]
-      1'h0,  // 427 FW_BASE[10]
-      1'h0,  // 428 FW_BASE[11]
-      1'h0,  // 429 FW_BASE[12]
-      1'h0,  // 430 FW_BASE[13]
-      1'h0,  // 431 FW_BASE[14]
-      1'h0,  // 432 FW_BASE[15]
-      1'h0,  // 433 FW_LIMIT[0]
-      1'h0,  // 434 FW_LIMIT[1]
-      1'h0,  // 435 FW_LIMIT[2]
-      1'h0,  // 436 FW_LIMIT[3]
-      1'h0,  // 437 FW_LIMIT[4]
-      1'h0,  // 438 FW_LIMIT[5]
-      1'h0,  // 439 FW_LIMIT[6]
-      1'h0,  // 440 FW_LIMIT[7]
-      1'h0,  // 441 FW_LIMIT[8]
-      1'h0,  // 442 FW_LIMIT[9]
-      1'h0,  // 443 FW_LIMIT[10]
-      1'h0,  // 444 FW_LIMIT[11]
-      1'h0,  // 445 FW_LIMIT[12]
-      1'h0,  // 446 FW_LIMIT[13]
-      1'h0,  // 447 FW_LIMIT[14]
-      1'h0,  // 448 FW_LIMIT[15]
-      1'h0,  // 449 FW_ATTR[0]
-      1'h0,  // 450 FW_ATTR[1]
-      1'h0,  // 451 FW_ATTR[2]
-      1'h0,  // 452 FW_ATTR[3]
-      1'h0,  // 453 FW_ATTR[4]
-      1'h0,  // 454 FW_ATTR[5]
-      1'h0,  // 455 FW_ATTR[6]
-      1'h0,  // 456 FW_ATTR[7]
-      1'h0,  // 457 FW_ATTR[8]
-      1'h0,  // 458 FW_ATTR[9]
-      1'h0,  // 459 FW_ATTR[10]
-      1'h0,  // 460 FW_ATTR[11]
-      1'h0,  // 461 FW_ATTR[12]
-      1'h0,  // 462 FW_ATTR[13]
-      1'h0,  // 463 FW_ATTR[14]
-      1'h0,  // 464 FW_ATTR[15]
-      1'h0,  // 465 FW_CTRL
-      1'h0,  // 466 FW_LOG_STATUS
-      1'h0,  // 467 FW_CNT
-      1'h0,  // 468 FW_LOCK_CNT
-      1'h0,  // 469 FW_FIRST_ADDR_LO
-      1'h0,  // 470 FW_FIRST_ADDR_HI
-      1'h0,  // 471 FW_FIRST_INFO
-      1'h0,  // 472 FW_LAST_ADDR_LO
-      1'h0,  // 473 FW_LAST_ADDR_HI
-      1'h0   // 474 FW_LAST_INFO
+      1'h0,  // 104 TRAIN_TAP[0][0]
+      1'h0,  // 105 TRAIN_TAP[0][1]
+      1'h0,  // 106 TRAIN_TAP[1][0]
+      1'h0,  // 107 TRAIN_TAP[1][1]
+      1'h0,  // 108 TRAIN_TAP[2][0]
+      1'h0,  // 109 TRAIN_TAP[2][1]
+      1'h0,  // 110 TRAIN_TAP[3][0]
+      1'h0,  // 111 TRAIN_TAP[3][1]
+      1'h0,  // 112 TRAIN_TAP[4][0]
+      1'h0,  // 113 TRAIN_TAP[4][1]
+      1'h0,  // 114 TRAIN_TAP[5][0]
+      1'h0,  // 115 TRAIN_TAP[5][1]
+      1'h0,  // 116 TRAIN_TAP[6][0]
+      1'h0,  // 117 TRAIN_TAP[6][1]
+      1'h0,  // 118 TRAIN_TAP[7][0]
+      1'h0,  // 119 TRAIN_TAP[7][1]
+      1'h0,  // 120 TRAIN_TAP[8][0]
+      1'h0,  // 121 TRAIN_TAP[8][1]
+      1'h0,  // 122 MAP_RANK
+      1'h0,  // 123 MAP_BANK
+      1'h0,  // 124 MAP_XOR
+      1'h0,  // 125 MAP_CAPACITY
+      1'h0,  // 126 MAP_ROW[0]
+      1'h0,  // 127 MAP_ROW[1]
+      1'h0,  // 128 MAP_ROW[2]
+      1'h0,  // 129 MAP_ROW[3]
+      1'h0,  // 130 MAP_ROW[4]
+      1'h0,  // 131 MAP_ROW[5]
+      1'h0,  // 132 MAP_COL[0]
+      1'h0,  // 133 MAP_COL[1]
+      1'h0,  // 134 PORT_CFG[0]
+      1'h0,  // 135 PORT_CFG[1]
+      1'h0,  // 136 PORT_CFG[2]
+      1'h0,  // 137 PORT_CFG[3]
+      1'h0,  // 138 PORT_CFG[4]
+      1'h0,  // 139 PORT_CFG[5]
+      1'h0,  // 140 PORT_CFG[6]
+      1'h0,  // 141 PORT_CFG[7]
+      1'h0,  // 142 PORT_EN
+      1'h0,  // 143 QOS_CLASS
+      1'h0,  // 144 RD_HP_RESERVE
+      1'h0,  // 145 RD_TIMEOUT
+      1'h0,  // 146 WR_TIMEOUT
+      1'h0,  // 147 EXCL_CTRL
+      1'h0,  // 148 SCHED_CTRL
+      1'h0,  // 149 SCHED_GROUP
+      1'h0,  // 150 SCHED_WM
+      1'h0,  // 151 SCHED_PROMOTE
+      1'h0,  // 152 REF_CTRL
+      1'h0,  // 153 ZQCS_INTERVAL
+      1'h0,  // 154 CTRLUPD_INTERVAL
+      1'h0,  // 155 PD_IDLE
+      1'h0,  // 156 SR_IDLE
+      1'h0,  // 157 QUIESCE_CTRL
+      1'h0,  // 158 SCHED_DRAIN
+      1'h0,  // 159 SCHED_STATUS
+      1'h0,  // 160 REF_PULLIN_IDLE
+      1'h0,  // 161 CTRLUPD_TIME
+      1'h0,  // 162 PHYUPD_RESP
+      1'h0,  // 163 PHYUPD_MAX[0]
+      1'h0,  // 164 PHYUPD_MAX[1]
+      1'h0,  // 165 PHYUPD_MAX[2]
+      1'h0,  // 166 PHYUPD_MAX[3]
+      1'h0,  // 167 REF_CNT[0]
+      1'h0,  // 168 REF_CNT[1]
+      1'h0,  // 169 REF_POSTPONE_CNT[0]
+      1'h0,  // 170 REF_POSTPONE_CNT[1]
+      1'h0,  // 171 REF_PULLIN_CNT[0]
+      1'h0,  // 172 REF_PULLIN_CNT[1]
+      1'h0,  // 173 REF_STATUS
+      1'h0,  // 174 UPD_CNT
+      1'h0,  // 175 PWR_LP
+      1'h0,  // 176 PWR_TIMING
+      1'h0,  // 177 PWR_STATUS
+      1'h0,  // 178 PWR_PD_CYC[0]
+      1'h0,  // 179 PWR_PD_CYC[1]
+      1'h0,  // 180 PWR_SR_CYC[0]
+      1'h0,  // 181 PWR_SR_CYC[1]
+      1'h0,  // 182 PWR_PD_CNT[0]
+      1'h0,  // 183 PWR_PD_CNT[1]
+      1'h0,  // 184 PWR_SR_CNT[0]
+      1'h0,  // 185 PWR_SR_CNT[1]
+      1'h0,  // 186 QOS_REG_WINDOW
+      1'h0,  // 187 QOS_INTF_CTRL
+      1'h0,  // 188 QOS_INTF_WINDOW
+      1'h0,  // 189 QOS_INTF_THRESHOLD
+      1'h0,  // 190 QOS_REG_RD[0]
+      1'h0,  // 191 QOS_REG_RD[1]
+      1'h0,  // 192 QOS_REG_RD[2]
+      1'h0,  // 193 QOS_REG_RD[3]
+      1'h0,  // 194 QOS_REG_RD[4]
+      1'h0,  // 195 QOS_REG_RD[5]
+      1'h0,  // 196 QOS_REG_RD[6]
+      1'h0,  // 197 QOS_REG_RD[7]
+      1'h0,  // 198 QOS_REG_WR[0]
+      1'h0,  // 199 QOS_REG_WR[1]
+      1'h0,  // 200 QOS_REG_WR[2]
+      1'h0,  // 201 QOS_REG_WR[3]
+      1'h0,  // 202 QOS_REG_WR[4]
+      1'h0,  // 203 QOS_REG_WR[5]
+      1'h0,  // 204 QOS_REG_WR[6]
+      1'h0,  // 205 QOS_REG_WR[7]
+      1'h0,  // 206 QOS_REG_RD_CNT[0]
+      1'h0,  // 207 QOS_REG_RD_CNT[1]
+      1'h0,  // 208 QOS_REG_RD_CNT[2]
+      1'h0,  // 209 QOS_REG_RD_CNT[3]
+      1'h0,  // 210 QOS_REG_RD_CNT[4]
+      1'h0,  // 211 QOS_REG_RD_CNT[5]
+      1'h0,  // 212 QOS_REG_RD_CNT[6]
+      1'h0,  // 213 QOS_REG_RD_CNT[7]
+      1'h0,  // 214 QOS_REG_WR_CNT[0]
+      1'h0,  // 215 QOS_REG_WR_CNT[1]
+      1'h0,  // 216 QOS_REG_WR_CNT[2]
+      1'h0,  // 217 QOS_REG_WR_CNT[3]
+      1'h0,  // 218 QOS_REG_WR_CNT[4]
+      1'h0,  // 219 QOS_REG_WR_CNT[5]
+      1'h0,  // 220 QOS_REG_WR_CNT[6]
+      1'h0,  // 221 QOS_REG_WR_CNT[7]
+      1'h0,  // 222 QOS_INTF_STATUS
+      1'h0,  // 223 QOS_INTF_CNT[0]
+      1'h0,  // 224 QOS_INTF_CNT[1]
+      1'h0,  // 225 QOS_INTF_CNT[2]
+      1'h0,  // 226 QOS_INTF_CNT[3]
+      1'h0,  // 227 QOS_INTF_CNT[4]
+      1'h0,  // 228 QOS_INTF_CNT[5]
+      1'h0,  // 229 QOS_INTF_CNT[6]
+      1'h0,  // 230 QOS_INTF_CNT[7]
+      1'h0,  // 231 QOS_INTF_GAP[0]
+      1'h0,  // 232 QOS_INTF_GAP[1]
+      1'h0,  // 233 QOS_INTF_GAP[2]
+      1'h0,  // 234 QOS_INTF_GAP[3]
+      1'h0,  // 235 QOS_INTF_GAP[4]
+      1'h0,  // 236 QOS_INTF_GAP[5]
+      1'h0,  // 237 QOS_INTF_GAP[6]
+      1'h0,  // 238 QOS_INTF_GAP[7]
+      1'h0,  // 239 REPLAY_CTRL
+      1'h0,  // 240 ALERT_WINDOW
+      1'h0,  // 241 ALERT_TIMEOUT
+      1'h0,  // 242 REPLAY_STATUS
+      1'h0,  // 243 DFI_TMO_INIT
+      1'h0,  // 244 DFI_TMO_RD
+      1'h0,  // 245 WDOG_STATUS
+      1'h0,  // 246 INJ_CTRL
+      1'h0,  // 247 INJ_DATA_MASK
+      1'h0,  // 248 INJ_CHECK_MASK
+      1'h0,  // 249 INJ_ADDR
+      1'h0,  // 250 INJ_STATUS
+      1'h0,  // 251 PARITY_STATUS
+      1'h0,  // 252 BIST_CTRL
+      1'h0,  // 253 BIST_STATUS
+      1'h0,  // 254 STAT_CTRL
+      1'h0,  // 255 STAT_SAT
+      1'h0,  // 256 STAT_GRP_CAP
+      1'h0,  // 257 STAT_LAT_EDGE[0]
+      1'h0,  // 258 STAT_LAT_EDGE[1]
+      1'h0,  // 259 STAT_LAT_EDGE[2]
+      1'h0,  // 260 STAT_LAT_EDGE[3]
+      1'h0,  // 261 STAT_LAT_EDGE[4]
+      1'h0,  // 262 STAT_LAT_EDGE[5]
+      1'h0,  // 263 STAT_LAT_EDGE[6]
+      1'h0,  // 264 STAT_RANK_HIT[0]
+      1'h0,  // 265 STAT_RANK_HIT[1]
+      1'h0,  // 266 STAT_RANK_MISS[0]
+      1'h0,  // 267 STAT_RANK_MISS[1]
+      1'h0,  // 268 STAT_RANK_CONFLICT[0]
+      1'h0,  // 269 STAT_RANK_CONFLICT[1]
+      1'h0,  // 270 STAT_RD_GRAN[0]
+      1'h0,  // 271 STAT_RD_GRAN[1]
+      1'h0,  // 272 STAT_RD_GRAN[2]
+      1'h0,  // 273 STAT_RD_GRAN[3]
+      1'h0,  // 274 STAT_RD_GRAN[4]
+      1'h0,  // 275 STAT_RD_GRAN[5]
+      1'h0,  // 276 STAT_RD_GRAN[6]
+      1'h0,  // 277 STAT_RD_GRAN[7]
+      1'h0,  // 278 STAT_RD_BYTES[0]
+      1'h0,  // 279 STAT_RD_BYTES[1]
+      1'h0,  // 280 STAT_RD_BYTES[2]
+      1'h0,  // 281 STAT_RD_BYTES[3]
+      1'h0,  // 282 STAT_RD_BYTES[4]
+      1'h0,  // 283 STAT_RD_BYTES[5]
+      1'h0,  // 284 STAT_RD_BYTES[6]
+      1'h0,  // 285 STAT_RD_BYTES[7]
+      1'h0,  // 286 STAT_WR_GRAN[0]
+      1'h0,  // 287 STAT_WR_GRAN[1]
+      1'h0,  // 288 STAT_WR_GRAN[2]
+      1'h0,  // 289 STAT_WR_GRAN[3]
+      1'h0,  // 290 STAT_WR_GRAN[4]
+      1'h0,  // 291 STAT_WR_GRAN[5]
+      1'h0,  // 292 STAT_WR_GRAN[6]
+      1'h0,  // 293 STAT_WR_GRAN[7]
+      1'h0,  // 294 STAT_WR_BYTES[0]
+      1'h0,  // 295 STAT_WR_BYTES[1]
+      1'h0,  // 296 STAT_WR_BYTES[2]
+      1'h0,  // 297 STAT_WR_BYTES[3]
+      1'h0,  // 298 STAT_WR_BYTES[4]
+      1'h0,  // 299 STAT_WR_BYTES[5]
+      1'h0,  // 300 STAT_WR_BYTES[6]
+      1'h0,  // 301 STAT_WR_BYTES[7]
+      1'h0,  // 302 STAT_ROW_HIT[0]
+      1'h0,  // 303 STAT_ROW_HIT[1]
+      1'h0,  // 304 STAT_ROW_HIT[2]
+      1'h0,  // 305 STAT_ROW_HIT[3]
+      1'h0,  // 306 STAT_ROW_HIT[4]
+      1'h0,  // 307 STAT_ROW_HIT[5]
+      1'h0,  // 308 STAT_ROW_HIT[6]
+      1'h0,  // 309 STAT_ROW_HIT[7]
+      1'h0,  // 310 STAT_ROW_MISS[0]
+      1'h0,  // 311 STAT_ROW_MISS[1]
+      1'h0,  // 312 STAT_ROW_MISS[2]
+      1'h0,  // 313 STAT_ROW_MISS[3]
+      1'h0,  // 314 STAT_ROW_MISS[4]
+      1'h0,  // 315 STAT_ROW_MISS[5]
+      1'h0,  // 316 STAT_ROW_MISS[6]
+      1'h0,  // 317 STAT_ROW_MISS[7]
+      1'h0,  // 318 STAT_ROW_CONFLICT[0]
+      1'h0,  // 319 STAT_ROW_CONFLICT[1]
+      1'h0,  // 320 STAT_ROW_CONFLICT[2]
+      1'h0,  // 321 STAT_ROW_CONFLICT[3]
+      1'h0,  // 322 STAT_ROW_CONFLICT[4]
+      1'h0,  // 323 STAT_ROW_CONFLICT[5]
+      1'h0,  // 324 STAT_ROW_CONFLICT[6]
+      1'h0,  // 325 STAT_ROW_CONFLICT[7]
+      1'h0,  // 326 STAT_LAT_BIN[0][0]
+      1'h0,  // 327 STAT_LAT_BIN[0][1]
+      1'h0,  // 328 STAT_LAT_BIN[0][2]
+      1'h0,  // 329 STAT_LAT_BIN[0][3]
+      1'h0,  // 330 STAT_LAT_BIN[0][4]
+      1'h0,  // 331 STAT_LAT_BIN[0][5]
+      1'h0,  // 332 STAT_LAT_BIN[0][6]
+      1'h0,  // 333 STAT_LAT_BIN[0][7]
+      1'h0,  // 334 STAT_LAT_BIN[1][0]
+      1'h0,  // 335 STAT_LAT_BIN[1][1]
+      1'h0,  // 336 STAT_LAT_BIN[1][2]
+      1'h0,  // 337 STAT_LAT_BIN[1][3]
+      1'h0,  // 338 STAT_LAT_BIN[1][4]
+      1'h0,  // 339 STAT_LAT_BIN[1][5]
+      1'h0,  // 340 STAT_LAT_BIN[1][6]
+      1'h0,  // 341 STAT_LAT_BIN[1][7]
+      1'h0,  // 342 STAT_LAT_BIN[2][0]
+      1'h0,  // 343 STAT_LAT_BIN[2][1]
+      1'h0,  // 344 STAT_LAT_BIN[2][2]
+      1'h0,  // 345 STAT_LAT_BIN[2][3]
+      1'h0,  // 346 STAT_LAT_BIN[2][4]
+      1'h0,  // 347 STAT_LAT_BIN[2][5]
+      1'h0,  // 348 STAT_LAT_BIN[2][6]
+      1'h0,  // 349 STAT_LAT_BIN[2][7]
+      1'h0,  // 350 STAT_LAT_BIN[3][0]
+      1'h0,  // 351 STAT_LAT_BIN[3][1]
+      1'h0,  // 352 STAT_LAT_BIN[3][2]
+      1'h0,  // 353 STAT_LAT_BIN[3][3]
+      1'h0,  // 354 STAT_LAT_BIN[3][4]
+      1'h0,  // 355 STAT_LAT_BIN[3][5]
+      1'h0,  // 356 STAT_LAT_BIN[3][6]
+      1'h0,  // 357 STAT_LAT_BIN[3][7]
+      1'h0,  // 358 STAT_LAT_BIN[4][0]
+      1'h0,  // 359 STAT_LAT_BIN[4][1]
+      1'h0,  // 360 STAT_LAT_BIN[4][2]
+      1'h0,  // 361 STAT_LAT_BIN[4][3]
+      1'h0,  // 362 STAT_LAT_BIN[4][4]
+      1'h0,  // 363 STAT_LAT_BIN[4][5]
+      1'h0,  // 364 STAT_LAT_BIN[4][6]
+      1'h0,  // 365 STAT_LAT_BIN[4][7]
+      1'h0,  // 366 STAT_LAT_BIN[5][0]
+      1'h0,  // 367 STAT_LAT_BIN[5][1]
+      1'h0,  // 368 STAT_LAT_BIN[5][2]
+      1'h0,  // 369 STAT_LAT_BIN[5][3]
+      1'h0,  // 370 STAT_LAT_BIN[5][4]
+      1'h0,  // 371 STAT_LAT_BIN[5][5]
+      1'h0,  // 372 STAT_LAT_BIN[5][6]
+      1'h0,  // 373 STAT_LAT_BIN[5][7]
+      1'h0,  // 374 STAT_LAT_BIN[6][0]
+      1'h0,  // 375 STAT_LAT_BIN[6][1]
+      1'h0,  // 376 STAT_LAT_BIN[6][2]
+      1'h0,  // 377 STAT_LAT_BIN[6][3]
+      1'h0,  // 378 STAT_LAT_BIN[6][4]
+      1'h0,  // 379 STAT_LAT_BIN[6][5]
+      1'h0,  // 380 STAT_LAT_BIN[6][6]
+      1'h0,  // 381 STAT_LAT_BIN[6][7]
+      1'h0,  // 382 STAT_LAT_BIN[7][0]
+      1'h0,  // 383 STAT_LAT_BIN[7][1]
+      1'h0,  // 384 STAT_LAT_BIN[7][2]
+      1'h0,  // 385 STAT_LAT_BIN[7][3]
+      1'h0,  // 386 STAT_LAT_BIN[7][4]
+      1'h0,  // 387 STAT_LAT_BIN[7][5]
+      1'h0,  // 388 STAT_LAT_BIN[7][6]
+      1'h0,  // 389 STAT_LAT_BIN[7][7]
+      1'h0,  // 390 TRAIN_EYE[0][0]
+      1'h0,  // 391 TRAIN_EYE[0][1]
+      1'h0,  // 392 TRAIN_EYE[1][0]
+      1'h0,  // 393 TRAIN_EYE[1][1]
+      1'h0,  // 394 TRAIN_EYE[2][0]
+      1'h0,  // 395 TRAIN_EYE[2][1]
+      1'h0,  // 396 TRAIN_EYE[3][0]
+      1'h0,  // 397 TRAIN_EYE[3][1]
+      1'h0,  // 398 TRAIN_EYE[4][0]
+      1'h0,  // 399 TRAIN_EYE[4][1]
+      1'h0,  // 400 TRAIN_EYE[5][0]
+      1'h0,  // 401 TRAIN_EYE[5][1]
+      1'h0,  // 402 TRAIN_EYE[6][0]
+      1'h0,  // 403 TRAIN_EYE[6][1]
+      1'h0,  // 404 TRAIN_EYE[7][0]
+      1'h0,  // 405 TRAIN_EYE[7][1]
+      1'h0,  // 406 TRAIN_EYE[8][0]
+      1'h0,  // 407 TRAIN_EYE[8][1]
+      1'h0,  // 408 TRAIN_CYCLES
+      1'h0,  // 409 RMW_CTRL
+      1'h0,  // 410 RMW_STATUS
+      1'h0,  // 411 RMW_CNT
+      1'h0,  // 412 RMW_UE_CNT
+      1'h0,  // 413 WB_CNT
+      1'h0,  // 414 WB_DROP_CNT
+      1'h0,  // 415 SCRUB_INTERVAL
+      1'h0,  // 416 SCRUB_START
+      1'h0,  // 417 SCRUB_END
+      1'h0,  // 418 SCRUB_CTRL
+      1'h0,  // 419 SCRUB_STATUS
+      1'h0,  // 420 SCRUB_ADDR
+      1'h0,  // 421 SCRUB_PASSES
+      1'h0,  // 422 SCRUB_GRANULES
+      1'h0,  // 423 SCRUB_CE
+      1'h0,  // 424 SCRUB_UE
+      1'h0,  // 425 SCRUB_AGE_LIMIT
+      1'h0,  // 426 ECC_IRQ_STATUS
+      1'h0,  // 427 ECC_IRQ_ENABLE
+      1'h0,  // 428 ECC_LOG_CTRL
+      1'h0,  // 429 ECC_CNT[0]
+      1'h0,  // 430 ECC_CNT[1]
+      1'h0,  // 431 ECC_CNT[2]
+      1'h0,  // 432 ECC_CNT[3]
+      1'h0,  // 433 ECC_LAST_STATUS
+      1'h0,  // 434 ECC_LAST_ADDR
+      1'h0,  // 435 FW_BASE[0]
+      1'h0,  // 436 FW_BASE[1]
+      1'h0,  // 437 FW_BASE[2]
+      1'h0,  // 438 FW_BASE[3]
+      1'h0,  // 439 FW_BASE[4]
+      1'h0,  // 440 FW_BASE[5]
+      1'h0,  // 441 FW_BASE[6]
+      1'h0,  // 442 FW_BASE[7]
+      1'h0,  // 443 FW_BASE[8]
+      1'h0,  // 444 FW_BASE[9]
+      1'h0,  // 445 FW_BASE[10]
+      1'h0,  // 446 FW_BASE[11]
+      1'h0,  // 447 FW_BASE[12]
+      1'h0,  // 448 FW_BASE[13]
+      1'h0,  // 449 FW_BASE[14]
+      1'h0,  // 450 FW_BASE[15]
+      1'h0,  // 451 FW_LIMIT[0]
+      1'h0,  // 452 FW_LIMIT[1]
+      1'h0,  // 453 FW_LIMIT[2]
+      1'h0,  // 454 FW_LIMIT[3]
+      1'h0,  // 455 FW_LIMIT[4]
+      1'h0,  // 456 FW_LIMIT[5]
+      1'h0,  // 457 FW_LIMIT[6]
+      1'h0,  // 458 FW_LIMIT[7]
+      1'h0,  // 459 FW_LIMIT[8]
+      1'h0,  // 460 FW_LIMIT[9]
+      1'h0,  // 461 FW_LIMIT[10]
+      1'h0,  // 462 FW_LIMIT[11]
+      1'h0,  // 463 FW_LIMIT[12]
+      1'h0,  // 464 FW_LIMIT[13]
+      1'h0,  // 465 FW_LIMIT[14]
+      1'h0,  // 466 FW_LIMIT[15]
+      1'h0,  // 467 FW_ATTR[0]
+      1'h0,  // 468 FW_ATTR[1]
+      1'h0,  // 469 FW_ATTR[2]
+      1'h0,  // 470 FW_ATTR[3]
+      1'h0,  // 471 FW_ATTR[4]
+      1'h0,  // 472 FW_ATTR[5]
+      1'h0,  // 473 FW_ATTR[6]
+      1'h0,  // 474 FW_ATTR[7]
+      1'h0,  // 475 FW_ATTR[8]
+      1'h0,  // 476 FW_ATTR[9]
+      1'h0,  // 477 FW_ATTR[10]
+      1'h0,  // 478 FW_ATTR[11]
+      1'h0,  // 479 FW_ATTR[12]
+      1'h0,  // 480 FW_ATTR[13]
+      1'h0,  // 481 FW_ATTR[14]
+      1'h0,  // 482 FW_ATTR[15]
+      1'h0,  // 483 FW_CTRL
+      1'h0,  // 484 FW_LOG_STATUS
+      1'h0,  // 485 FW_CNT
+      1'h0,  // 486 FW_LOCK_CNT
+      1'h0,  // 487 FW_FIRST_ADDR_LO
+      1'h0,  // 488 FW_FIRST_ADDR_HI
+      1'h0,  // 489 FW_FIRST_INFO
+      1'h0,  // 490 FW_LAST_ADDR_LO
+      1'h0,  // 491 FW_LAST_ADDR_HI
+      1'h0   // 492 FW_LAST_INFO
   };
 
 endpackage : elb_reg_pkg
