@@ -5,8 +5,12 @@
 #include "elb_ddrc_drv.h"
 
 #define FLD(v, name) ((uint32_t)ELB_DDRC_FIELD((v), name##_SHIFT, name##_MASK))
-/* Fault classes that end the bring-up: initialization failed, ECC boot self-test failed. */
-#define INIT_FAULTS (ELB_DDRC_FAULT_STATUS_INIT_MASK | ELB_DDRC_FAULT_STATUS_BIST_MASK)
+/* Fault classes that end the bring-up: initialization or training failed (INIT), ECC boot
+ * self-test failed (BIST), a DFI handshake late (DFI_TIMEOUT: the one detector of a late
+ * dfi_init_complete is the INIT watchdog, DFI_TMO_INIT). */
+#define INIT_FAULTS                                                      \
+  (ELB_DDRC_FAULT_STATUS_INIT_MASK | ELB_DDRC_FAULT_STATUS_BIST_MASK | \
+   ELB_DDRC_FAULT_STATUS_DFI_TIMEOUT_MASK)
 
 static void wr(const elb_ddrc_io_t *io, uint32_t off, uint32_t val)
 {
@@ -208,6 +212,30 @@ int elb_ddrc_bringup(const elb_ddrc_io_t *io, const elb_ddrc_cfg_t *cfg, uint32_
 
   /* 4. Ports. */
   wr(io, ELB_DDRC_PORT_EN_OFFSET, FLD(cfg->port_en, ELB_DDRC_PORT_EN_EN));
+  return ELB_DDRC_OK;
+}
+
+int elb_ddrc_train_read(const elb_ddrc_io_t *io, uint32_t rank, uint32_t lanes,
+                        elb_ddrc_train_lane_t *res)
+{
+  uint32_t l;
+  uint32_t v;
+
+  if (rank >= ELB_DDRC_TRAIN_TAP_COUNT1 || lanes > ELB_DDRC_TRAIN_TAP_COUNT0 || res == 0) {
+    return ELB_DDRC_ERR_ARG;
+  }
+  for (l = 0; l < lanes; l++) {
+    v = rd(io, ELB_DDRC_TRAIN_TAP_OFFSET(l, rank));
+    res[l].wrlvl = (uint8_t)((v & ELB_DDRC_TRAIN_TAP_WRLVL_MASK) >> ELB_DDRC_TRAIN_TAP_WRLVL_SHIFT);
+    res[l].rdgate =
+        (uint8_t)((v & ELB_DDRC_TRAIN_TAP_RDGATE_MASK) >> ELB_DDRC_TRAIN_TAP_RDGATE_SHIFT);
+    res[l].rdeye = (uint8_t)((v & ELB_DDRC_TRAIN_TAP_RDEYE_MASK) >> ELB_DDRC_TRAIN_TAP_RDEYE_SHIFT);
+    v = rd(io, ELB_DDRC_TRAIN_EYE_OFFSET(l, rank));
+    res[l].eye_first =
+        (uint8_t)((v & ELB_DDRC_TRAIN_EYE_FIRST_MASK) >> ELB_DDRC_TRAIN_EYE_FIRST_SHIFT);
+    res[l].eye_last =
+        (uint8_t)((v & ELB_DDRC_TRAIN_EYE_LAST_MASK) >> ELB_DDRC_TRAIN_EYE_LAST_SHIFT);
+  }
   return ELB_DDRC_OK;
 }
 

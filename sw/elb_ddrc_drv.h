@@ -77,7 +77,8 @@ typedef struct {
 /* Return codes */
 #define ELB_DDRC_OK 0
 #define ELB_DDRC_ERR_TIMEOUT (-1) /* no training-done interrupt / apply within the limit */
-#define ELB_DDRC_ERR_INIT (-2)    /* FAULT_STATUS.INIT or .BIST set: initialization failed */
+#define ELB_DDRC_ERR_INIT (-2)    /* FAULT_STATUS.INIT, .BIST or .DFI_TIMEOUT set (a late
+                                   * dfi_init_complete is WDOG_STATUS.INIT): init failed */
 #define ELB_DDRC_ERR_ID (-3)      /* ID register does not identify Elbe-DDRC */
 #define ELB_DDRC_ERR_ARG (-4)     /* argument outside the configuration or misaligned */
 #define ELB_DDRC_ERR_LOCKED (-5)  /* firewall register locked: the write was ignored */
@@ -92,6 +93,18 @@ int elb_ddrc_bringup(const elb_ddrc_io_t *io, const elb_ddrc_cfg_t *cfg, uint32_
 /* Timing change in operation: ports off, write, apply (waits for quiesce), ports back on. */
 int elb_ddrc_retime(const elb_ddrc_io_t *io, const elb_ddrc_timing_t *tm,
                     const elb_ddrc_dfi_t *dfi, uint32_t limit);
+
+/* Training results of one rank (doc/registers.rst, "Training"): the trained taps of each lane
+ * (TRAIN_TAP[l][rank]) and its read-eye edges (TRAIN_EYE[l][rank]). */
+typedef struct {
+  uint8_t wrlvl, rdgate, rdeye; /* taps in use (trained, or as programmed for a skipped step) */
+  uint8_t eye_first, eye_last;  /* first passing window of the rank's last eye sweep */
+} elb_ddrc_train_lane_t;
+
+/* Reads lanes (at most ELB_DDRC_TRAIN_TAP_COUNT0) of rank into res; ELB_DDRC_ERR_ARG for a rank
+ * or lane count outside the register map. */
+int elb_ddrc_train_read(const elb_ddrc_io_t *io, uint32_t rank, uint32_t lanes,
+                        elb_ddrc_train_lane_t *res);
 
 /* One consistent set of statistics counters (doc/units/regs.rst, "Statistics counters"). */
 typedef struct {

@@ -161,9 +161,15 @@ module elb_tb_top #(
   logic [NL-1:0] dfi_wrlvl_resp;
   logic [NL-1:0] dfi_rdlvl_gate_en;
   logic [NL-1:0] dfi_rdlvl_en;
+  // Delay taps per rank and lane from the controller; the PHY model holds one delay set and is
+  // given the taps of the rank that the last command selected by its chip select.
+  logic [NR-1:0][NL-1:0][TAPW-1:0] ctl_wrlvl_delay;
+  logic [NR-1:0][NL-1:0][TAPW-1:0] ctl_rdgate_delay;
+  logic [NR-1:0][NL-1:0][TAPW-1:0] ctl_rdeye_delay;
   logic [NL-1:0][TAPW-1:0] phy_wrlvl_delay;
   logic [NL-1:0][TAPW-1:0] phy_rdgate_delay;
   logic [NL-1:0][TAPW-1:0] phy_rdeye_delay;
+  int unsigned tap_rank;
 
   logic qreq_n_tb = 1'b1;
   logic qaccept_n;
@@ -270,9 +276,9 @@ module elb_tb_top #(
       .dfi_wrlvl_resp      (dfi_wrlvl_resp),
       .dfi_rdlvl_gate_en   (dfi_rdlvl_gate_en),
       .dfi_rdlvl_en        (dfi_rdlvl_en),
-      .phy_wrlvl_delay     (phy_wrlvl_delay),
-      .phy_rdgate_delay    (phy_rdgate_delay),
-      .phy_rdeye_delay     (phy_rdeye_delay),
+      .phy_wrlvl_delay     (ctl_wrlvl_delay),
+      .phy_rdgate_delay    (ctl_rdgate_delay),
+      .phy_rdeye_delay     (ctl_rdeye_delay),
       .qreq_n              (qreq_n_tb),
       .qaccept_n           (qaccept_n),
       .qdeny               (qdeny),
@@ -330,6 +336,20 @@ module elb_tb_top #(
       .phy_rdgate_delay    (phy_rdgate_delay),
       .phy_rdeye_delay     (phy_rdeye_delay)
   );
+
+  // Rank of the last command with one chip select low (the last phase of a cycle wins).
+  initial tap_rank = 0;
+  always @(posedge cif.core_clk) begin
+    for (int unsigned ph = 0; ph < NPH; ph++) begin
+      for (int unsigned r = 0; r < NR; r++) begin
+        if (dfi_cs_n[ph][r] === 1'b0) tap_rank <= r;
+      end
+    end
+  end
+
+  assign phy_wrlvl_delay  = ctl_wrlvl_delay[tap_rank];
+  assign phy_rdgate_delay = ctl_rdgate_delay[tap_rank];
+  assign phy_rdeye_delay  = ctl_rdeye_delay[tap_rank];
 
   // ------------------------------------------------------------------------------------------
   // AXI masters (with the AXI assertions bound into each), APB master, DFI monitor

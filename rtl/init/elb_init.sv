@@ -4,7 +4,7 @@
 //   populated ranks, tXPR (csr.tm.xpr), then per populated rank MRS to MR3, MR6, MR5, MR4, MR2,
 //   MR1, MR0 with the values of csr.init.mr only, ZQCL per rank, (csr.safety.bist_en) the ECC boot
 //   self-test of elb_ecc, then (csr.init.skip_training = 0, a step enabled) the training steps
-//   of elb_init_train on the first populated rank, then done_o and train_done_o together. The
+//   of elb_init_train on every populated rank, then done_o and train_done_o together. The
 //   command scheduler enforces tMRD, tMOD and tZQinit after these maintenance commands.
 //   maint_stop_o holds every rank stopped until done. ref_en_o: refresh owed, from the last ZQCL
 //   grant; ref_hold_o: no refresh between ZQCL and done outside the training refresh windows.
@@ -12,11 +12,12 @@
 //   MRS or ZQCL takes the cycle of its grant; done_o rises the cycle after the last ZQCL grant,
 //   the self-test's done or the training sequencer's pass.
 // Handshakes: maint_valid_o / maint_ready_i valid/ready, payload stable until the grant.
-// Errors: dfi_init_complete or a grant missing for csr.init.timeout_cycles core cycles (0: no
-//   timeout), or a training fault or timeout: flt_init_o pulse, ERROR state. A failed self-test:
-//   ERROR (its fault is the self-test's own, BIST). A start in DONE or ERROR re-runs everything
-//   (traffic must be stopped: RESET_n goes low); its DFI handshake waits for dfi_init_complete
-//   to fall and rise again.
+// Errors: a grant missing for csr.init.timeout_cycles core cycles (0: no timeout), or a training
+//   fault or timeout: flt_init_o pulse, ERROR state. A failed self-test: ERROR (its fault is the
+//   self-test's own, BIST). dfi_init_complete has no timer here: its one detector is the safety
+//   monitor's INIT watchdog, and the sequence waits on. A start in DONE or ERROR re-runs
+//   everything (traffic must be stopped: RESET_n goes low); its DFI handshake waits for
+//   dfi_init_complete to fall and rise again.
 module elb_init
   import elb_pkg::*;
 #(
@@ -28,50 +29,54 @@ module elb_init
     localparam int unsigned BURST_W = elb_pkg::burst_w(CFG)
 ) (
     // Clock and reset
-    input  logic                                    clk,
-    input  logic                                    rst_n,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
     // Programmed values and control
-    input  elb_csr_t                                csr_i,
-    input  logic                                    start_i,
-    output logic                                    busy_o,
-    output logic                                    done_o,
-    output logic                                    train_done_o,
+    input  elb_csr_t                                        csr_i,
+    input  logic                                            start_i,
+    output logic                                            busy_o,
+    output logic                                            done_o,
+    output logic                                            train_done_o,
     // Refresh obligation and training refresh windows (elb_refresh)
-    output logic                                    ref_en_o,
-    output logic                                    ref_hold_o,
-    input  logic                                    ref_owed_i,
-    input  logic                                    ref_busy_i,
+    output logic                                            ref_en_o,
+    output logic                                            ref_hold_o,
+    input  logic                                            ref_owed_i,
+    input  logic                                            ref_busy_i,
     // DFI status interface
-    output logic                                    dfi_init_start_o,
-    input  logic                                    dfi_init_complete_i,
+    output logic                                            dfi_init_start_o,
+    input  logic                                            dfi_init_complete_i,
     // DRAM reset and clock enable levels (to the DFI interface)
-    output logic                                    ctl_reset_n_o,
-    output logic           [     NR-1:0]            ctl_cke_o,
+    output logic                                            ctl_reset_n_o,
+    output logic           [     NR-1:0]                    ctl_cke_o,
     // Maintenance port of the command scheduler
-    output logic                                    maint_valid_o,
-    output maint_req_t                              maint_o,
-    input  logic                                    maint_ready_i,
-    output logic           [     NR-1:0]            maint_stop_o,
+    output logic                                            maint_valid_o,
+    output maint_req_t                                      maint_o,
+    input  logic                                            maint_ready_i,
+    output logic           [     NR-1:0]                    maint_stop_o,
     // ECC boot self-test (elb_ecc)
-    output logic                                    bist_start_o,
-    input  logic                                    bist_done_i,
-    input  logic                                    bist_fail_i,
+    output logic                                            bist_start_o,
+    input  logic                                            bist_done_i,
+    input  logic                                            bist_fail_i,
     // Fault pulse (ELB_FLT_INIT)
-    output logic                                    flt_init_o,
-    // DFI training interface (subset) and PHY delay taps per lane
-    output logic           [     NL-1:0]            dfi_wrlvl_en_o,
-    output logic           [     NL-1:0]            dfi_wrlvl_strobe_o,
-    input  logic           [     NL-1:0]            dfi_wrlvl_resp_i,
-    output logic           [     NL-1:0]            dfi_rdlvl_gate_en_o,
-    output logic           [     NL-1:0]            dfi_rdlvl_en_o,
-    output logic           [     NL-1:0][TAP_W-1:0] phy_wrlvl_delay_o,
-    output logic           [     NL-1:0][TAP_W-1:0] phy_rdgate_delay_o,
-    output logic           [     NL-1:0][TAP_W-1:0] phy_rdeye_delay_o,
+    output logic                                            flt_init_o,
+    // CA parity alert sequence and uncorrectable stop (safety monitor); training in progress
+    input  logic                                            alert_i,
+    input  logic                                            safety_stop_i,
+    output logic                                            training_o,
+    // DFI training interface (subset) and PHY delay taps per rank and lane
+    output logic           [     NL-1:0]                    dfi_wrlvl_en_o,
+    output logic           [     NL-1:0]                    dfi_wrlvl_strobe_o,
+    input  logic           [     NL-1:0]                    dfi_wrlvl_resp_i,
+    output logic           [     NL-1:0]                    dfi_rdlvl_gate_en_o,
+    output logic           [     NL-1:0]                    dfi_rdlvl_en_o,
+    output logic           [     NR-1:0][NL-1:0][TAP_W-1:0] phy_wrlvl_delay_o,
+    output logic           [     NR-1:0][NL-1:0][TAP_W-1:0] phy_rdgate_delay_o,
+    output logic           [     NR-1:0][NL-1:0][TAP_W-1:0] phy_rdeye_delay_o,
     // MPR read bursts from the DFI read path
-    input  logic                                    train_rd_valid_i,
-    input  logic           [BURST_W-1:0]            train_rd_data_i,
+    input  logic                                            train_rd_valid_i,
+    input  logic           [BURST_W-1:0]                    train_rd_data_i,
     // Training status and tap write-back (register block)
-    output elb_train_sts_t                          train_sts_o
+    output elb_train_sts_t                                  train_sts_o
 );
 
   localparam int unsigned WAIT_W = 24;
@@ -179,10 +184,10 @@ module elb_init
         end
       end
       ST_DFI_INIT: begin
+        // No timeout: the safety monitor's INIT watchdog is the one detector of a late
+        // dfi_init_complete.
         if (dfi_init_complete_i && dfi_start_q && !wait_fall_q) begin
           state_d = ST_RESET_LOW;
-        end else if (timeout) begin
-          state_d = ST_ERROR;
         end
       end
       ST_RESET_LOW: begin
@@ -360,6 +365,7 @@ module elb_init
       flt_init_o <= 1'b0;
       bist_start_o <= 1'b0;
       train_start_q <= 1'b0;
+      training_o <= 1'b0;
     end else begin
       busy_o <= !((state_d == ST_IDLE) || (state_d == ST_DONE) || (state_d == ST_ERROR));
       done_o <= (state_d == ST_DONE);
@@ -369,6 +375,7 @@ module elb_init
       flt_init_o <= entering && (state_d == ST_ERROR) && (state_q != ST_BIST);
       bist_start_o <= entering && (state_d == ST_BIST);
       train_start_q <= entering && (state_d == ST_TRAIN);
+      training_o <= (state_d == ST_TRAIN);
     end
   end
 
@@ -397,9 +404,11 @@ module elb_init
       .csr_i              (csr_i),
       .clear_i            (start_i && !busy_o),
       .start_i            (train_start_q),
-      .rank_i             (NR'(1) << rank_first),
+      .ranks_i            (rank_en),
       .pass_o             (train_pass),
       .fail_o             (train_fail),
+      .alert_i            (alert_i),
+      .stop_i             (safety_stop_i),
       .ref_owed_i         (ref_owed_i),
       .ref_busy_i         (ref_busy_i),
       .ref_win_o          (train_ref_win),
@@ -480,10 +489,12 @@ module elb_init
   assert property (@(posedge clk) disable iff (!rst_n)
     dfi_init_start_o |-> (state_q == ST_DFI_INIT))
   else $error("elb_init: dfi_init_start outside the DFI initialization");
-  // The only ways into ERROR are an expired timeout, a failed self-test and a training fail.
+  // The only ways into ERROR are an expired grant timeout, a failed self-test and a training
+  // fail; never the DFI initialization handshake.
   a_error_on_timeout :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (entering && (state_d == ST_ERROR)) |-> (timeout || (state_q == ST_BIST && bist_fail_i)
+    (entering && (state_d == ST_ERROR)) |-> (((state_q inside {ST_MRS, ST_ZQCL}) && timeout)
+                                             || (state_q == ST_BIST && bist_fail_i)
                                              || (state_q == ST_TRAIN && train_fail)))
   else $error("elb_init: ERROR entered without a timeout, a failed self-test or training fail");
   // Training requests reach the port only in TRAIN.

@@ -1,21 +1,23 @@
 // elb_init_train: training sequencer of the init unit (doc/units/init.rst, "Training interface"
 //   and "Training sequencer").
-// Function: on start_i, on the rank rank_i: write leveling (MRS MR1 with A7 set and A12 clear,
-//   dfi_wrlvl_en, per tap: tap out, T_SETTLE, dfi_wrlvl_strobe, response sampled T_WLRESP later;
-//   MRS MR1), read gate and read data eye in MPR mode (MRS MR3 with A2 set, page 0, serial
-//   format; per tap: tap out, T_SETTLE, one maintenance RD, its burst compared per lane; MRS
-//   MR3), each step enabled by csr.train, taps 0 to 127, all lanes in parallel. A step that
-//   passes on every lane loads its TRAIN_TAP field (sts_o.tap_wr, sts_o.tap); a lane that fails
-//   or a timeout ends in FAIL (the open mode is closed by its exit MRS first, after a lane fault).
-//   Outside its sweep each tap output is csr.train.tap. clear_i (init start) returns to IDLE.
-//   Refresh window: at a tap boundary with ref_owed_i the mode is left (MRS with the register
-//   value), ref_win_o opens until ref_busy_i is low, the mode is re-entered and the sweep goes on.
+// Function: on start_i, on every rank of ranks_i in ascending order: write leveling (MRS MR1 with
+//   A7 set, A12 clear; dfi_wrlvl_en; per tap: tap out, T_SETTLE, dfi_wrlvl_strobe, response
+//   sampled T_WLRESP later; MRS MR1), read gate and read data eye in MPR mode (MRS MR3 with A2
+//   set, page 0, serial format; per tap: tap out, T_SETTLE, one maintenance RD, burst compared
+//   per lane; MRS MR3), each step enabled by csr.train, taps 0 to 127 of the rank trained, all
+//   lanes in parallel. A step passing on every lane loads its TRAIN_TAP field of the rank
+//   (elb_init_train_taps); a lane fault or a timeout ends in FAIL (an open mode is closed first
+//   after a lane fault). clear_i (init start) returns to IDLE. Refresh window at a tap boundary
+//   with ref_owed_i: the mode's exit MRS, ref_win_o until ref_busy_i is low, the entry MRS, the
+//   sweep goes on. CA parity alert (alert_i): no further sample, a raised request held until its
+//   grant, ALERT until alert_i falls, then the step in flight again from its start, at most
+//   csr.safety.retry_max times per step and rank; one alert more or stop_i: FAIL (sts_o.alert).
 // Latency: a wait of N lasts N + 1 cycles; per write-leveling tap 22 cycles; per read tap
 //   5 + 1 + D + 1 cycles with D the MPR read round trip from the grant to train_rd_valid_i.
 // Handshakes: maint_valid_o / maint_ready_i valid/ready, payload stable until the grant;
-//   train_rd_valid_i one pulse per MPR read, expected only in RD_DATA.
-// Errors: an MRS or RD grant, the read data or the end of a refresh window missing for
-//   csr.init.timeout_cycles (0: off): FAIL with sts_o.timeout.
+//   train_rd_valid_i one pulse per MPR read, in RD_DATA (dropped in ALERT).
+// Errors: a grant, the read data, the end of a refresh window or of an alert sequence missing
+//   for csr.init.timeout_cycles (0: off): FAIL with sts_o.timeout.
 module elb_init_train
   import elb_pkg::*;
 #(
@@ -27,38 +29,41 @@ module elb_init_train
     localparam int unsigned TAP_W = elb_pkg::ELB_TAP_W
 ) (
     // Clock and reset
-    input  logic                                    clk,
-    input  logic                                    rst_n,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
     // Programmed values and control
-    input  elb_csr_t                                csr_i,
-    input  logic                                    clear_i,
-    input  logic                                    start_i,
-    input  logic           [     NR-1:0]            rank_i,
-    output logic                                    pass_o,
-    output logic                                    fail_o,
+    input  elb_csr_t                                        csr_i,
+    input  logic                                            clear_i,
+    input  logic                                            start_i,
+    input  logic           [     NR-1:0]                    ranks_i,
+    output logic                                            pass_o,
+    output logic                                            fail_o,
+    // CA parity alert sequence of the safety monitor, uncorrectable stop
+    input  logic                                            alert_i,
+    input  logic                                            stop_i,
     // Refresh windows (elb_refresh through the init unit)
-    input  logic                                    ref_owed_i,
-    input  logic                                    ref_busy_i,
-    output logic                                    ref_win_o,
+    input  logic                                            ref_owed_i,
+    input  logic                                            ref_busy_i,
+    output logic                                            ref_win_o,
     // Maintenance requests (through the init unit's port)
-    output logic                                    maint_valid_o,
-    output maint_req_t                              maint_o,
-    input  logic                                    maint_ready_i,
+    output logic                                            maint_valid_o,
+    output maint_req_t                                      maint_o,
+    input  logic                                            maint_ready_i,
     // DFI training interface (subset)
-    output logic           [     NL-1:0]            dfi_wrlvl_en_o,
-    output logic           [     NL-1:0]            dfi_wrlvl_strobe_o,
-    input  logic           [     NL-1:0]            dfi_wrlvl_resp_i,
-    output logic           [     NL-1:0]            dfi_rdlvl_gate_en_o,
-    output logic           [     NL-1:0]            dfi_rdlvl_en_o,
-    // PHY delay taps per lane
-    output logic           [     NL-1:0][TAP_W-1:0] phy_wrlvl_delay_o,
-    output logic           [     NL-1:0][TAP_W-1:0] phy_rdgate_delay_o,
-    output logic           [     NL-1:0][TAP_W-1:0] phy_rdeye_delay_o,
+    output logic           [     NL-1:0]                    dfi_wrlvl_en_o,
+    output logic           [     NL-1:0]                    dfi_wrlvl_strobe_o,
+    input  logic           [     NL-1:0]                    dfi_wrlvl_resp_i,
+    output logic           [     NL-1:0]                    dfi_rdlvl_gate_en_o,
+    output logic           [     NL-1:0]                    dfi_rdlvl_en_o,
+    // PHY delay taps per rank and lane
+    output logic           [     NR-1:0][NL-1:0][TAP_W-1:0] phy_wrlvl_delay_o,
+    output logic           [     NR-1:0][NL-1:0][TAP_W-1:0] phy_rdgate_delay_o,
+    output logic           [     NR-1:0][NL-1:0][TAP_W-1:0] phy_rdeye_delay_o,
     // MPR read bursts from the DFI read path
-    input  logic                                    train_rd_valid_i,
-    input  logic           [BURST_W-1:0]            train_rd_data_i,
+    input  logic                                            train_rd_valid_i,
+    input  logic           [BURST_W-1:0]                    train_rd_data_i,
     // Status and tap write-back
-    output elb_train_sts_t                          sts_o
+    output elb_train_sts_t                                  sts_o
 );
 
   localparam int unsigned BEAT_W = elb_pkg::beat_w(CFG);
@@ -66,6 +71,7 @@ module elb_init_train
   localparam int unsigned WAIT_W = 6;
   localparam int unsigned TO_W = $bits(csr_i.init.timeout_cycles);
   localparam int unsigned RANK_W = idx_w(NR);
+  localparam int unsigned RPT_W = 4;  // repeats after an alert (csr.safety.retry_max)
   localparam int unsigned BG_W = bg_w(CFG);
   localparam int unsigned BA_W = ba_w(CFG);
   // Contract with the PHY: a changed tap is used within T_SETTLE cycles; the write-leveling
@@ -111,6 +117,8 @@ module elb_init_train
     ST_WL_PAUSE,  // MRS MR1: register value, for a refresh window
     ST_MPR_PAUSE, // MRS MR3: register value, for a refresh window
     ST_REF_WIN,   // normal mode: the refresh unit issues what it owes
+    ST_RANK_END,  // the rank passed: next rank or PASS
+    ST_ALERT,     // CA parity alert sequence running: no sample, then the step again
     ST_PASS,
     ST_FAIL
   } state_e;
@@ -135,6 +143,15 @@ module elb_init_train
   logic lanes_ok;
   logic resume_q;  // the mode is re-entered after a refresh window: the sweep goes on
   logic win_wl_q;  // the window was opened from write leveling (else from MPR mode)
+  logic [NR-1:0] rank_first;  // lowest rank of ranks_i (one-hot, zero when none)
+  logic [NR-1:0] rank_next;  // lowest rank of ranks_i above rank_q (zero when none)
+  logic first_step_wl;  // a rank's first step is write leveling (else a read step)
+  logic in_step;  // a state of a step of a rank (an alert is taken there)
+  logic alert_go;  // the alert moves the sequencer to ALERT now
+  logic alert_wl_q;  // the step in flight at the alert is write leveling
+  logic [RPT_W-1:0] rpt_q;  // repeats of the step in flight
+  logic rerun;  // ALERT ends with the step in flight again
+  logic alert_fail;  // ALERT ends in FAIL
 
   assign granted = maint_valid_o && maint_ready_i;
   assign wait_zero = (wait_q == '0);
@@ -142,8 +159,29 @@ module elb_init_train
   assign rd_steps = csr_i.train.rdgate_en || csr_i.train.rdeye_en;
   assign lanes_ok = &lane_ok;
   assign waiting = state_q inside {ST_WL_ON, ST_WL_OFF, ST_MPR_ON, ST_MPR_OFF, ST_RD_REQ,
-                                   ST_RD_DATA, ST_WL_PAUSE, ST_MPR_PAUSE, ST_REF_WIN};
+                                   ST_RD_DATA, ST_WL_PAUSE, ST_MPR_PAUSE, ST_REF_WIN, ST_ALERT};
   assign timeout = waiting && expired;
+  assign first_step_wl = csr_i.train.wrlvl_en;
+
+  // Ranks in ascending order: the first of ranks_i, and the one after rank_q.
+  always_comb begin
+    logic above;
+    rank_first = '0;
+    rank_next = '0;
+    above = 1'b0;
+    for (int unsigned r = 0; r < NR; r++) begin
+      if (ranks_i[r] && (rank_first == '0)) rank_first[r] = 1'b1;
+      if (above && ranks_i[r] && (rank_next == '0)) rank_next[r] = 1'b1;
+      if (rank_q[r]) above = 1'b1;
+    end
+  end
+
+  // An alert is taken in every state of a rank's steps; a raised request is held until its
+  // grant (valid/ready), so the sequencer leaves a requesting state only with the grant.
+  assign in_step = !(state_q inside {ST_IDLE, ST_PASS, ST_FAIL, ST_ALERT});
+  assign alert_go = alert_i && in_step && (!maint_valid_o || maint_ready_i);
+  assign alert_fail = stop_i || (rpt_q >= csr_i.safety.retry_max);
+  assign rerun = (state_q == ST_ALERT) && !alert_i && !alert_fail;
 
   // ------------------------------------------------------------------------------------------
   // Next state
@@ -153,7 +191,8 @@ module elb_init_train
     case (state_q)
       ST_IDLE, ST_PASS, ST_FAIL: begin
         if (start_i) begin
-          if (csr_i.train.wrlvl_en) state_d = ST_WL_ON;
+          if (rank_first == '0) state_d = ST_PASS;
+          else if (first_step_wl) state_d = ST_WL_ON;
           else if (rd_steps) state_d = ST_MPR_ON;
           else state_d = ST_PASS;
         end
@@ -180,7 +219,7 @@ module elb_init_train
       ST_WL_END: begin
         if (!lanes_ok) state_d = ST_FAIL;
         else if (rd_steps) state_d = ST_MPR_ON;
-        else state_d = ST_PASS;
+        else state_d = ST_RANK_END;
       end
       ST_MPR_ON: begin
         if (granted) state_d = ST_RD_TAP;
@@ -207,7 +246,7 @@ module elb_init_train
         else state_d = ST_MPR_OFF;
       end
       ST_MPR_OFF: begin
-        if (granted) state_d = fault_q ? ST_FAIL : ST_PASS;
+        if (granted) state_d = fault_q ? ST_FAIL : ST_RANK_END;
         else if (timeout) state_d = ST_FAIL;
       end
       ST_WL_PAUSE, ST_MPR_PAUSE: begin
@@ -219,8 +258,24 @@ module elb_init_train
         if (!ref_busy_i) state_d = win_wl_q ? ST_WL_ON : ST_MPR_ON;
         else if (timeout) state_d = ST_FAIL;
       end
+      // The next rank starts with its first enabled step (a step is enabled, or training would
+      // not have started).
+      ST_RANK_END: begin
+        if (rank_next == '0) state_d = ST_PASS;
+        else state_d = first_step_wl ? ST_WL_ON : ST_MPR_ON;
+      end
+      // The alert sequence ends: the step in flight again from its start, or FAIL.
+      ST_ALERT: begin
+        if (!alert_i) begin
+          if (alert_fail) state_d = ST_FAIL;
+          else state_d = alert_wl_q ? ST_WL_ON : ST_MPR_ON;
+        end else if (timeout) begin
+          state_d = ST_FAIL;
+        end
+      end
       default: state_d = ST_FAIL;
     endcase
+    if (alert_go) state_d = ST_ALERT;
     // An init start abandons any sweep (the init unit resets the DRAM).
     if (clear_i) state_d = ST_IDLE;
   end
@@ -268,8 +323,8 @@ module elb_init_train
   logic smp;
   logic sweep_start;
 
-  assign smp = ((state_q == ST_WL_RESP) && wait_zero)
-            || ((state_q == ST_RD_DATA) && train_rd_valid_i);
+  assign smp = !alert_i && (((state_q == ST_WL_RESP) && wait_zero)
+                         || ((state_q == ST_RD_DATA) && train_rd_valid_i));
   assign sweep_start = entering && !resume_q
                     && (((state_d == ST_WL_TAP) && (state_q == ST_WL_WAIT))
                      || ((state_d == ST_RD_TAP) && (state_q != ST_RD_DATA)));
@@ -278,7 +333,8 @@ module elb_init_train
     if (!rst_n) begin
       resume_q <= 1'b0;
       win_wl_q <= 1'b0;
-    end else if (clear_i || (entering && (state_d inside {ST_WL_TAP, ST_RD_TAP, ST_FAIL}))) begin
+    end else if (clear_i ||
+                 (entering && (state_d inside {ST_WL_TAP, ST_RD_TAP, ST_FAIL, ST_ALERT}))) begin
       resume_q <= 1'b0;
     end else if (entering && (state_d inside {ST_WL_PAUSE, ST_MPR_PAUSE})) begin
       resume_q <= 1'b1;
@@ -296,6 +352,13 @@ module elb_init_train
     end
   end
 
+  // A step starts (not a resume after a refresh window, not a repeat after an alert).
+  logic step_start;
+
+  assign step_start = entering && !resume_q && (state_q != ST_ALERT)
+                   && ((state_d inside {ST_WL_ON, ST_MPR_ON})
+                    || ((state_q == ST_RD_END) && (state_d == ST_RD_TAP)));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eye_q   <= 1'b0;
@@ -305,11 +368,37 @@ module elb_init_train
       // A start straight into MPR_ON (write leveling off) takes the read step there.
       eye_q   <= !csr_i.train.wrlvl_en && !csr_i.train.rdgate_en;
       fault_q <= 1'b0;
-      rank_q  <= rank_i;
+      rank_q  <= rank_first;
     end else begin
-      if (entering && (state_d == ST_MPR_ON) && !resume_q) eye_q <= !csr_i.train.rdgate_en;
+      // A repeat keeps the eye flag of the step in flight.
+      if (entering && (state_d == ST_MPR_ON) && !resume_q && (state_q != ST_ALERT)) begin
+        eye_q <= !csr_i.train.rdgate_en;
+      end
       if ((state_q == ST_RD_END) && (state_d == ST_RD_TAP)) eye_q <= 1'b1;
-      if (((state_q == ST_WL_END) || (state_q == ST_RD_END)) && !lanes_ok) fault_q <= 1'b1;
+      if (((state_q == ST_WL_END) || (state_q == ST_RD_END)) && !lanes_ok && !alert_i) begin
+        fault_q <= 1'b1;
+      end
+      if ((state_q == ST_RANK_END) && (rank_next != '0) && !alert_go) rank_q <= rank_next;
+    end
+  end
+
+  // The step in flight at an alert, and its repeats (restarted with every new step).
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alert_wl_q <= 1'b0;
+      rpt_q <= '0;
+    end else begin
+      if (alert_go) begin
+        alert_wl_q <= (state_q inside {ST_WL_ON, ST_WL_WAIT, ST_WL_TAP, ST_WL_STROBE, ST_WL_RESP,
+                                       ST_WL_OFF, ST_WL_END, ST_WL_PAUSE})
+                   || ((state_q == ST_REF_WIN) && win_wl_q)
+                   || ((state_q == ST_RANK_END) && !rd_steps);
+      end
+      if (clear_i || step_start) begin
+        rpt_q <= '0;
+      end else if (rerun && (rpt_q != '1)) begin
+        rpt_q <= rpt_q + 1'b1;
+      end
     end
   end
 
@@ -361,8 +450,13 @@ module elb_init_train
   // ------------------------------------------------------------------------------------------
   logic step_end;  // WL_END or RD_END: the lane results of the step are final
   elb_train_step_e step_now;
-  logic [ELB_TRAIN_STEPS-1:0] tap_wr_q;
-  logic [NL-1:0][TAP_W-1:0] tap_val_q;
+  logic [ELB_TRAIN_STEPS-1:0] tap_wr;
+  logic [NR-1:0] tap_rank;
+  logic [NL-1:0][TAP_W-1:0] tap_val;
+  logic [NR-1:0][NL-1:0][TAP_W-1:0] eye_first;
+  logic [NR-1:0][NL-1:0][TAP_W-1:0] eye_last;
+  logic [RPT_W-1:0] repeats_q;
+  logic alert_fail_q;
   logic [ELB_MAX_LANES-1:0] err_lanes_q;
   logic [ELB_TRAIN_STEPS-1:0] err_step_q;
   logic timeout_q;
@@ -370,7 +464,7 @@ module elb_init_train
   logic [ELB_TRAIN_CYC_W-1:0] cyc_q;
   logic run;
 
-  assign step_end = (state_q == ST_WL_END) || (state_q == ST_RD_END);
+  assign step_end = ((state_q == ST_WL_END) || (state_q == ST_RD_END)) && !alert_i;
   assign step_now = (state_q == ST_WL_END) ? ELB_TRAIN_WRLVL :
                     (eye_q ? ELB_TRAIN_RDEYE : ELB_TRAIN_RDGATE);
   assign run = !(state_q inside {ST_IDLE, ST_PASS, ST_FAIL});
@@ -382,34 +476,29 @@ module elb_init_train
     if (step_end && lanes_ok) wr_now[step_now] = 1'b1;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tap_wr_q <= '0;
-    end else begin
-      tap_wr_q <= wr_now;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (step_end) tap_val_q <= lane_res;
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_lanes_q <= '0;
-      err_step_q  <= '0;
-      timeout_q   <= 1'b0;
+      err_lanes_q  <= '0;
+      err_step_q   <= '0;
+      timeout_q    <= 1'b0;
+      alert_fail_q <= 1'b0;
+      repeats_q    <= '0;
     end else if (clear_i || (start_i && !run)) begin
-      err_lanes_q <= '0;
-      err_step_q  <= '0;
-      timeout_q   <= 1'b0;
+      err_lanes_q  <= '0;
+      err_step_q   <= '0;
+      timeout_q    <= 1'b0;
+      alert_fail_q <= 1'b0;
+      repeats_q    <= '0;
     end else begin
+      if ((state_q == ST_ALERT) && !alert_i && alert_fail) alert_fail_q <= 1'b1;
+      if (rerun && (repeats_q != '1)) repeats_q <= repeats_q + 1'b1;
       // The first failing step ends the sweeps, so one step's lanes are recorded.
       if (step_end && !lanes_ok) begin
         err_lanes_q[NL-1:0]  <= ~lane_ok;
         err_step_q[step_now] <= 1'b1;
       end
-      if (timeout && entering) timeout_q <= 1'b1;
+      if (timeout && entering && (state_d == ST_FAIL)) timeout_q <= 1'b1;
     end
   end
 
@@ -419,6 +508,7 @@ module elb_init_train
     end else begin
       case (state_d)
         ST_IDLE: step_q <= ELB_TSTEP_IDLE;
+        ST_ALERT, ST_RANK_END: step_q <= step_q;
         ST_WL_ON, ST_WL_WAIT, ST_WL_TAP, ST_WL_STROBE, ST_WL_RESP, ST_WL_OFF, ST_WL_END,
             ST_WL_PAUSE:
         step_q <= ELB_TSTEP_WRLVL;
@@ -426,7 +516,7 @@ module elb_init_train
         ST_FAIL: step_q <= ELB_TSTEP_FAIL;
         default: begin
           // MPR_ON selects the first read step itself; the eye flag follows a cycle later.
-          if (state_d == ST_MPR_ON && state_q != ST_MPR_ON && !resume_q) begin
+          if (state_d == ST_MPR_ON && !(state_q inside {ST_MPR_ON, ST_ALERT}) && !resume_q) begin
             step_q <= csr_i.train.rdgate_en ? ELB_TSTEP_RDGATE : ELB_TSTEP_RDEYE;
           end else if (state_q == ST_RD_END && state_d == ST_RD_TAP) begin
             step_q <= ELB_TSTEP_RDEYE;
@@ -455,12 +545,20 @@ module elb_init_train
     sts_o.err_lanes = err_lanes_q;
     sts_o.err_step = err_step_q;
     sts_o.timeout = timeout_q;
+    sts_o.alert = alert_fail_q;
+    sts_o.rank = $bits(sts_o.rank)'(rank_idx);
+    sts_o.repeats = repeats_q;
     sts_o.cycles = cyc_q;
-    sts_o.tap_wr = tap_wr_q;
+    sts_o.tap_wr = tap_wr;
+    for (int unsigned r = 0; r < NR; r++) begin
+      if (tap_rank[r]) sts_o.tap_rank = $bits(sts_o.tap_rank)'(r);
+      for (int unsigned l = 0; l < NL; l++) begin
+        sts_o.eye_first[r][l] = eye_first[r][l];
+        sts_o.eye_last[r][l]  = eye_last[r][l];
+      end
+    end
     for (int unsigned l = 0; l < NL; l++) begin
-      sts_o.eye_first[l] = lane_first[l];
-      sts_o.eye_last[l] = lane_last[l];
-      sts_o.tap[l] = tap_val_q[l];
+      sts_o.tap[l] = tap_val[l];
     end
   end
 
@@ -478,7 +576,8 @@ module elb_init_train
 
   // The eye flag as it will be in the next cycle (set on the transitions above).
   assign eye_d = ((state_q == ST_RD_END) && (state_d == ST_RD_TAP)) ? 1'b1 :
-                 (entering && (state_d == ST_MPR_ON) && !resume_q) ? !csr_i.train.rdgate_en :
+                 (entering && (state_d == ST_MPR_ON) && !resume_q && (state_q != ST_ALERT)) ?
+                 !csr_i.train.rdgate_en :
                  eye_q;
   assign tap_d = sweep_start ? '0 : ((smp && !tap_last) ? tap_q + 1'b1 : tap_q);
   assign wl_en_d = state_d inside {ST_WL_WAIT, ST_WL_TAP, ST_WL_STROBE, ST_WL_RESP};
@@ -489,55 +588,35 @@ module elb_init_train
   assign eye_tap_d = (state_d inside {ST_RD_TAP, ST_RD_REQ, ST_RD_DATA, ST_RD_END}) && eye_d;
 
   // A sweep holds its last tap until its step ends; a passing step then drives its results at
-  // once (the register block shows them two cycles later), so the tap goes from the sweep to
-  // the trained value without an intermediate value.
-  function automatic logic [TAP_W-1:0] tap_out(input logic sweep, input logic [TAP_W-1:0] t,
-                                               input logic wr_now_i, input logic [TAP_W-1:0] res,
-                                               input logic wr_q, input logic [TAP_W-1:0] res_q,
-                                               input logic [TAP_W-1:0] reg_val);
-    if (sweep) return t;
-    if (wr_now_i) return res;
-    if (wr_q) return res_q;
-    return reg_val;
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phy_wrlvl_delay_o  <= '0;
-      phy_rdgate_delay_o <= '0;
-      phy_rdeye_delay_o  <= '0;
-    end else begin
-      for (int unsigned l = 0; l < NL; l++) begin
-        phy_wrlvl_delay_o[l] <= tap_out(
-            wl_tap_d,
-            tap_d,
-            wr_now[ELB_TRAIN_WRLVL],
-            lane_res[l],
-            tap_wr_q[ELB_TRAIN_WRLVL],
-            tap_val_q[l],
-            csr_i.train.tap[l].wrlvl
-        );
-        phy_rdgate_delay_o[l] <= tap_out(
-            gate_tap_d,
-            tap_d,
-            wr_now[ELB_TRAIN_RDGATE],
-            lane_res[l],
-            tap_wr_q[ELB_TRAIN_RDGATE],
-            tap_val_q[l],
-            csr_i.train.tap[l].rdgate
-        );
-        phy_rdeye_delay_o[l] <= tap_out(
-            eye_tap_d,
-            tap_d,
-            wr_now[ELB_TRAIN_RDEYE],
-            lane_res[l],
-            tap_wr_q[ELB_TRAIN_RDEYE],
-            tap_val_q[l],
-            csr_i.train.tap[l].rdeye
-        );
-      end
-    end
-  end
+  // once (the register block shows them two cycles later).
+  elb_init_train_taps #(
+      .NR(NR),
+      .NL(NL)
+  ) u_taps (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .reg_tap_i         (csr_i.train.tap),
+      .sweep_rank_i      (rank_q),
+      .wl_sweep_i        (wl_tap_d),
+      .gate_sweep_i      (gate_tap_d),
+      .eye_sweep_i       (eye_tap_d),
+      .tap_i             (tap_d),
+      .rank_i            (rank_q),
+      .wr_now_i          (wr_now),
+      .res_i             (lane_res),
+      .eye_ld_i          ((state_q == ST_RD_END) && eye_q && !alert_i),
+      .first_i           (lane_first),
+      .last_i            (lane_last),
+      .clr_i             (clear_i || (start_i && !run)),
+      .phy_wrlvl_delay_o (phy_wrlvl_delay_o),
+      .phy_rdgate_delay_o(phy_rdgate_delay_o),
+      .phy_rdeye_delay_o (phy_rdeye_delay_o),
+      .tap_wr_o          (tap_wr),
+      .tap_rank_o        (tap_rank),
+      .tap_o             (tap_val),
+      .eye_first_o       (eye_first),
+      .eye_last_o        (eye_last)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -596,8 +675,8 @@ module elb_init_train
     endcase
   end
 
-  // csr_i carries every programmed value; this unit reads csr.train, csr.init.mr and
-  // csr.init.timeout_cycles only.
+  // csr_i carries every programmed value; this unit reads csr.train, csr.init.mr,
+  // csr.init.timeout_cycles and csr.safety.retry_max only.
   logic unused_inputs;
   assign unused_inputs = ^csr_i;
 
@@ -627,11 +706,22 @@ module elb_init_train
   ))
   else $error("elb_init_train: two training modes at once");
   a_rd_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) train_rd_valid_i |-> rd_sweep)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      train_rd_valid_i |-> (rd_sweep || (state_q == ST_ALERT)))
   else $error("elb_init_train: MPR read data without a read outstanding");
   a_tap_wr_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tap_wr_q))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tap_wr))
   else $error("elb_init_train: tap write-back of two steps at once");
+  a_rank_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) in_step |-> $onehot(rank_q))
+  else $error("elb_init_train: training on no rank or several ranks");
+  a_rank_populated :
+  assert property (@(posedge clk) disable iff (!rst_n) in_step |-> ((rank_q & ~ranks_i) == '0))
+  else $error("elb_init_train: training a rank that is not populated");
+  // No sample is taken while the alert sequence runs.
+  a_no_sample_in_alert :
+  assert property (@(posedge clk) disable iff (!rst_n) alert_i |-> !smp && (wr_now == '0))
+  else $error("elb_init_train: sample or write-back during an alert sequence");
   // A window opens only in normal mode, with every training enable low.
   a_win_normal :
   assert property (@(posedge clk) disable iff (!rst_n) ref_win_o |->

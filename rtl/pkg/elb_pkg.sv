@@ -649,7 +649,8 @@ package elb_pkg;
     logic [ELB_MAX_PORTS-1:0][ELB_PORT_STATS-1:0][31:0] port;  // elb_port_stat_e order
   } elb_stat_t;
 
-  // Training sequencer (rtl/init): steps, TRAIN_STATUS.STEP, per-lane taps (TRAIN_TAP[l]).
+  // Training sequencer (rtl/init): steps, TRAIN_STATUS.STEP, taps per rank and lane
+  // (TRAIN_TAP[l][r]).
   localparam int unsigned ELB_TRAIN_STEPS = 3;
   localparam int unsigned ELB_TRAIN_CYC_W = 24;  // TRAIN_CYCLES
 
@@ -675,10 +676,11 @@ package elb_pkg;
   } elb_train_tap_t;
 
   typedef struct packed {
-    logic                               wrlvl_en;   // TRAIN_CTRL
-    logic                               rdgate_en;
-    logic                               rdeye_en;
-    elb_train_tap_t [ELB_MAX_LANES-1:0] tap;        // TRAIN_TAP[l]: the taps in use
+    logic                                                  wrlvl_en;   // TRAIN_CTRL
+    logic                                                  rdgate_en;
+    logic                                                  rdeye_en;
+    // TRAIN_TAP[l][r]: the taps in use, indexed [r][l]
+    elb_train_tap_t [ELB_MAX_RANKS-1:0][ELB_MAX_LANES-1:0] tap;
   } elb_train_cfg_t;
 
   // ECC read-modify-write and write-back of corrected data (rtl/ecc, rtl/txn, rtl/dbuf).
@@ -865,15 +867,20 @@ package elb_pkg;
   } elb_safety_sts_t;
 
   typedef struct packed {
-    elb_train_state_e                        step;       // TRAIN_STATUS.STEP
-    logic [ELB_MAX_LANES-1:0]                err_lanes;  // lanes that failed err_step
-    logic [ELB_TRAIN_STEPS-1:0]              err_step;   // the failing step (elb_train_step_e)
-    logic                                    timeout;    // a training wait timed out
-    logic [ELB_MAX_LANES-1:0][ELB_TAP_W-1:0] eye_first;  // TRAIN_EYE[l]
-    logic [ELB_MAX_LANES-1:0][ELB_TAP_W-1:0] eye_last;
-    logic [ELB_TRAIN_CYC_W-1:0]              cycles;     // TRAIN_CYCLES
-    logic [ELB_TRAIN_STEPS-1:0]              tap_wr;     // load TRAIN_TAP field (pulse, step)
-    logic [ELB_MAX_LANES-1:0][ELB_TAP_W-1:0] tap;        // the trained values loaded
+    elb_train_state_e step;  // TRAIN_STATUS.STEP
+    logic [ELB_MAX_LANES-1:0] err_lanes;  // lanes that failed err_step
+    logic [ELB_TRAIN_STEPS-1:0] err_step;  // the failing step (elb_train_step_e)
+    logic timeout;  // a training wait timed out
+    logic alert;  // failed on a CA parity alert
+    logic [idx_w(ELB_MAX_RANKS)-1:0] rank;  // TRAIN_STATUS.RANK
+    logic [3:0] repeats;  // steps repeated after an alert
+    // TRAIN_EYE[l][r], indexed [r][l]
+    logic [ELB_MAX_RANKS-1:0][ELB_MAX_LANES-1:0][ELB_TAP_W-1:0] eye_first;
+    logic [ELB_MAX_RANKS-1:0][ELB_MAX_LANES-1:0][ELB_TAP_W-1:0] eye_last;
+    logic [ELB_TRAIN_CYC_W-1:0] cycles;  // TRAIN_CYCLES
+    logic [ELB_TRAIN_STEPS-1:0] tap_wr;  // load TRAIN_TAP field (pulse, step)
+    logic [idx_w(ELB_MAX_RANKS)-1:0] tap_rank;  // the rank of the fields loaded
+    logic [ELB_MAX_LANES-1:0][ELB_TAP_W-1:0] tap;  // the trained values loaded
   } elb_train_sts_t;
 
   typedef struct packed {

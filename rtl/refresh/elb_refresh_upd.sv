@@ -7,8 +7,10 @@
 //   most ctrlupd_max cycles, or dfi_phyupd_ack is held while dfi_phyupd_req is high.
 // Latency: dfi_ctrlupd_req and dfi_phyupd_ack are registers (state decode); the acknowledge
 //   rises the cycle after quiet_i is seen and falls the cycle after dfi_phyupd_req falls.
-// Errors: an ack still high at ctrlupd_max: the request falls, the stop stays until the ack
-//   falls. The handshake timeouts are reported by the safety monitor's watchdogs at the pins.
+// Errors: none detected here. The one counter on a handshake is the request's length (held
+//   ctrlupd_min to ctrlupd_max cycles, as the DFI requires of the controller); an ack still high
+//   when the request falls keeps the stop, with no timer, until it falls. The handshake timeouts
+//   have one detector each, the safety monitor's watchdogs at the pins.
 // A PHY request withdrawn before its acknowledge, or run_i falling (a new initialization),
 //   ends the update before its handshake.
 module elb_refresh_upd
@@ -44,7 +46,7 @@ module elb_refresh_upd
     U_IDLE,
     U_CLOSE,
     U_CTRL,
-    U_CTRL_HOLD,
+    U_CTRL_END,  // request low, the PHY still acknowledges: stop kept
     U_PHY
   } upd_state_e;
 
@@ -55,7 +57,6 @@ module elb_refresh_upd
   logic ctrl_owed_q;
   logic ctrl_done;
   logic phy_done;
-  logic ctrl_late;
 
   // ------------------------------------------------------------------------------------------
   // Controller-update interval
@@ -98,9 +99,8 @@ module elb_refresh_upd
   logic win_min;
   logic win_max;
 
-  assign win_min   = (win_q >= ctrlupd_min_i);
-  assign win_max   = (win_q >= ctrlupd_max_i);
-  assign ctrl_late = (state_q == U_CTRL) && win_max && dfi_ctrlupd_ack;
+  assign win_min = (win_q >= ctrlupd_min_i);
+  assign win_max = (win_q >= ctrlupd_max_i);
 
   always_comb begin
     state_d = state_q;
@@ -113,20 +113,20 @@ module elb_refresh_upd
           state_d = kind_phy_q ? U_PHY : U_CTRL;
         end
       end
+      // The request ends at the minimum once the PHY does not acknowledge, at the maximum in
+      // any case; an acknowledge still high then holds the stop (not timed: the watchdog's).
       U_CTRL: begin
-        if (ctrl_late) begin
-          state_d = U_CTRL_HOLD;
-        end else if ((win_min && !dfi_ctrlupd_ack) || win_max) begin
-          state_d = U_IDLE;
+        if ((win_min && !dfi_ctrlupd_ack) || win_max) begin
+          state_d = dfi_ctrlupd_ack ? U_CTRL_END : U_IDLE;
         end
       end
-      U_CTRL_HOLD: if (!dfi_ctrlupd_ack) state_d = U_IDLE;
+      U_CTRL_END: if (!dfi_ctrlupd_ack) state_d = U_IDLE;
       U_PHY: if (!dfi_phyupd_req) state_d = U_IDLE;
       default: state_d = U_IDLE;
     endcase
   end
 
-  assign ctrl_done = ((state_q == U_CTRL) || (state_q == U_CTRL_HOLD)) && (state_d == U_IDLE);
+  assign ctrl_done = ((state_q == U_CTRL) || (state_q == U_CTRL_END)) && (state_d == U_IDLE);
   assign phy_done  = (state_q == U_PHY) && (state_d == U_IDLE);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -141,11 +141,12 @@ module elb_refresh_upd
     end
   end
 
-  // Cycles the request has been high (1 in its first cycle), and cycles since the acknowledge.
+  // Cycles the controller-update request has been high (1 in its first cycle); nothing is
+  // counted during a PHY update.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_q <= '0;
-    end else if ((state_d == U_CTRL) || (state_d == U_PHY)) begin
+    end else if (state_d == U_CTRL) begin
       if ((state_q == state_d) && (win_q != '1)) begin
         win_q <= win_q + 1'b1;
       end else if (state_q != state_d) begin

@@ -92,7 +92,10 @@ module elb_regs_file
     $error("elb_regs_file: register arrays do not match the elb_pkg bounds");
   end
   if (ELB_REG_TRAIN_TAP_N0 != ELB_MAX_LANES || ELB_REG_TRAIN_EYE_N0 != ELB_MAX_LANES ||
-      ELB_REG_TRAIN_TAP_WRLVL_W != ELB_TAP_W) begin : g_chk_train
+      ELB_REG_TRAIN_TAP_N1 != ELB_MAX_RANKS || ELB_REG_TRAIN_EYE_N1 != ELB_MAX_RANKS ||
+      ELB_REG_TRAIN_STATUS_RANK_W != idx_w(
+          ELB_MAX_RANKS
+      ) || ELB_REG_TRAIN_TAP_WRLVL_W != ELB_TAP_W) begin : g_chk_train
     $error("elb_regs_file: training registers do not match the elb_pkg lane and tap bounds");
   end
   if (ELB_REG_FW_BASE_N0 != ELB_MAX_FW_REGIONS || ELB_REG_FW_LIMIT_N0 != ELB_MAX_FW_REGIONS ||
@@ -183,30 +186,41 @@ module elb_regs_file
   // RW storage: one word per register, flops only where the RW mask is set (the other bits have
   // a constant next value equal to their reset value and are removed by synthesis).
   logic [31:0] rw_val[ELB_REG_NUM];
+
+  // Register index of TRAIN_TAP[l][r] and TRAIN_EYE[l][r] (row-major: lane, then rank).
+  localparam int unsigned TRK_W = idx_w(ELB_MAX_RANKS);
+  function automatic int unsigned tap_reg(input int unsigned l, input int unsigned r);
+    return ELB_REG_TRAIN_TAP_IDX + l * ELB_REG_TRAIN_TAP_N1 + r;
+  endfunction
+  function automatic int unsigned eye_reg(input int unsigned l, input int unsigned r);
+    return ELB_REG_TRAIN_EYE_IDX + l * ELB_REG_TRAIN_EYE_N1 + r;
+  endfunction
   // Hardware loads into RW storage (the trained taps into TRAIN_TAP), ahead of a software write
   // in the same cycle: bits under hw_ld_mask take hw_ld_val.
   logic [31:0] hw_ld_mask[ELB_REG_NUM];
-  logic [31:0] hw_ld_val[ELB_REG_NUM];
+  logic [31:0] hw_ld_val [ELB_REG_NUM];
 
   always_comb begin
     for (int unsigned i = 0; i < ELB_REG_NUM; i++) begin
       hw_ld_mask[i] = '0;
       hw_ld_val[i]  = '0;
     end
-    // Lanes of the configuration only (the others keep what software wrote).
+    // Lanes and ranks of the configuration only (the others keep what software wrote);
+    // TRAIN_TAP[l][r] is register TRAIN_TAP_IDX + l * N1 + r, the rank of the write-back's.
     for (int unsigned l = 0; l < num_lanes(CFG); l++) begin
-      hw_ld_mask[ELB_REG_TRAIN_TAP_IDX+l][ELB_REG_TRAIN_TAP_WRLVL_LSB+:ELB_TAP_W] =
-          {ELB_TAP_W{sts_i.train.tap_wr[ELB_TRAIN_WRLVL]}};
-      hw_ld_mask[ELB_REG_TRAIN_TAP_IDX+l][ELB_REG_TRAIN_TAP_RDGATE_LSB+:ELB_TAP_W] =
-          {ELB_TAP_W{sts_i.train.tap_wr[ELB_TRAIN_RDGATE]}};
-      hw_ld_mask[ELB_REG_TRAIN_TAP_IDX+l][ELB_REG_TRAIN_TAP_RDEYE_LSB+:ELB_TAP_W] =
-          {ELB_TAP_W{sts_i.train.tap_wr[ELB_TRAIN_RDEYE]}};
-      hw_ld_val[ELB_REG_TRAIN_TAP_IDX+l][ELB_REG_TRAIN_TAP_WRLVL_LSB+:ELB_TAP_W] =
-          sts_i.train.tap[l];
-      hw_ld_val[ELB_REG_TRAIN_TAP_IDX+l][ELB_REG_TRAIN_TAP_RDGATE_LSB+:ELB_TAP_W] =
-          sts_i.train.tap[l];
-      hw_ld_val[ELB_REG_TRAIN_TAP_IDX+l][ELB_REG_TRAIN_TAP_RDEYE_LSB+:ELB_TAP_W] =
-          sts_i.train.tap[l];
+      for (int unsigned r = 0; r < CFG.num_ranks; r++) begin
+        logic ld;
+        ld = (sts_i.train.tap_rank == TRK_W'(r));
+        hw_ld_mask[tap_reg(l, r)][ELB_REG_TRAIN_TAP_WRLVL_LSB+:ELB_TAP_W] = {
+            ELB_TAP_W{ld && sts_i.train.tap_wr[ELB_TRAIN_WRLVL]}};
+        hw_ld_mask[tap_reg(l, r)][ELB_REG_TRAIN_TAP_RDGATE_LSB+:ELB_TAP_W] = {
+            ELB_TAP_W{ld && sts_i.train.tap_wr[ELB_TRAIN_RDGATE]}};
+        hw_ld_mask[tap_reg(l, r)][ELB_REG_TRAIN_TAP_RDEYE_LSB+:ELB_TAP_W] = {
+            ELB_TAP_W{ld && sts_i.train.tap_wr[ELB_TRAIN_RDEYE]}};
+        hw_ld_val[tap_reg(l, r)][ELB_REG_TRAIN_TAP_WRLVL_LSB+:ELB_TAP_W] = sts_i.train.tap[l];
+        hw_ld_val[tap_reg(l, r)][ELB_REG_TRAIN_TAP_RDGATE_LSB+:ELB_TAP_W] = sts_i.train.tap[l];
+        hw_ld_val[tap_reg(l, r)][ELB_REG_TRAIN_TAP_RDEYE_LSB+:ELB_TAP_W] = sts_i.train.tap[l];
+      end
     end
   end
 
@@ -501,12 +515,17 @@ module elb_regs_file
     hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_RDEYE_FAIL_LSB] =
         sts_i.train.err_step[ELB_TRAIN_RDEYE];
     hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_TIMEOUT_LSB] = sts_i.train.timeout;
+    hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_ALERT_LSB] = sts_i.train.alert;
+    hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_RANK_LSB+:ELB_REG_TRAIN_STATUS_RANK_W] =
+        sts_i.train.rank;
+    hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_REPEATS_LSB+:
+                                     ELB_REG_TRAIN_STATUS_REPEATS_W] = sts_i.train.repeats;
     hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_STEP_LSB+:3] = sts_i.train.step;
     for (int unsigned l = 0; l < ELB_REG_TRAIN_EYE_N0; l++) begin
-      hw_val[ELB_REG_TRAIN_EYE_IDX+l][ELB_REG_TRAIN_EYE_FIRST_LSB+:ELB_TAP_W] =
-          sts_i.train.eye_first[l];
-      hw_val[ELB_REG_TRAIN_EYE_IDX+l][ELB_REG_TRAIN_EYE_LAST_LSB+:ELB_TAP_W] =
-          sts_i.train.eye_last[l];
+      for (int unsigned r = 0; r < ELB_REG_TRAIN_EYE_N1; r++) begin
+        hw_val[eye_reg(l, r)][ELB_REG_TRAIN_EYE_FIRST_LSB+:ELB_TAP_W] = sts_i.train.eye_first[r][l];
+        hw_val[eye_reg(l, r)][ELB_REG_TRAIN_EYE_LAST_LSB+:ELB_TAP_W] = sts_i.train.eye_last[r][l];
+      end
     end
     hw_val[ELB_REG_TRAIN_CYCLES_IDX][ELB_REG_TRAIN_CYCLES_VALUE_LSB+:ELB_TRAIN_CYC_W] =
         sts_i.train.cycles;
@@ -790,12 +809,12 @@ module elb_regs_file
     csr_o.train.rdgate_en = rw_val[ELB_REG_TRAIN_CTRL_IDX][ELB_REG_TRAIN_CTRL_RDGATE_EN_LSB];
     csr_o.train.rdeye_en  = rw_val[ELB_REG_TRAIN_CTRL_IDX][ELB_REG_TRAIN_CTRL_RDEYE_EN_LSB];
     for (int unsigned l = 0; l < ELB_REG_TRAIN_TAP_N0; l++) begin
-      csr_o.train.tap[l].wrlvl =
-          rw_val[ELB_REG_TRAIN_TAP_IDX+l][ELB_REG_TRAIN_TAP_WRLVL_LSB +: ELB_TAP_W];
-      csr_o.train.tap[l].rdgate =
-          rw_val[ELB_REG_TRAIN_TAP_IDX+l][ELB_REG_TRAIN_TAP_RDGATE_LSB +: ELB_TAP_W];
-      csr_o.train.tap[l].rdeye =
-          rw_val[ELB_REG_TRAIN_TAP_IDX+l][ELB_REG_TRAIN_TAP_RDEYE_LSB +: ELB_TAP_W];
+      for (int unsigned r = 0; r < ELB_REG_TRAIN_TAP_N1; r++) begin
+        csr_o.train.tap[r][l].wrlvl = rw_val[tap_reg(l, r)][ELB_REG_TRAIN_TAP_WRLVL_LSB+:ELB_TAP_W];
+        csr_o.train.tap[r][l].rdgate =
+            rw_val[tap_reg(l, r)][ELB_REG_TRAIN_TAP_RDGATE_LSB+:ELB_TAP_W];
+        csr_o.train.tap[r][l].rdeye = rw_val[tap_reg(l, r)][ELB_REG_TRAIN_TAP_RDEYE_LSB+:ELB_TAP_W];
+      end
     end
 
     // ECC read-modify-write and write-back

@@ -33,6 +33,9 @@ module elb_safety #(
     input  logic                                                           fw_fault_ue_i,
     input  logic                                                           cnt_clr_i,
     input  logic                                                           init_start_i,
+    // Init unit trains (no PREA in the alert sequence); the alert sequence runs (to the init unit)
+    input  logic                                                           train_i,
+    output logic                                                           rp_active_o,
     // Fault detector bits of the other units, per class and source
     input  logic                     [                     NF-1:0][NS-1:0] flt_src_i,
     // Issued commands of the command scheduler, and the commands into the DFI interface
@@ -274,6 +277,7 @@ module elb_safety #(
       .foreign_cmd_i  (row_issue_i.cmd),
       .dfi_idle_i     (dfi_idle_i),
       .init_start_i   (init_start_i),
+      .train_i        (train_i),
       .rb_count_i     (rb_count),
       .rb_rd_pending_i(rb_rd_pending),
       .rb_entry_i     (rb_entry),
@@ -310,6 +314,7 @@ module elb_safety #(
 
   assign maint_stop_o  = {NR{rp_stop || full_stop_q}};
   assign safety_stop_o = rp_stopped;
+  assign rp_active_o   = rp_active;
 
   // Maintenance gate: while the sequence runs, requests of the other sources are not shown to
   // the command scheduler (they wait, as with any request not granted), except one already

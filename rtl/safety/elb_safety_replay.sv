@@ -1,20 +1,20 @@
 // elb_safety_replay: CA parity alert sequencer of the safety monitor (doc/units/safety.rst,
 //   "Replay sequence").
 // Function: on alert_i (ALERT_n low on a phase, registered by the unit top) stops issue on every
-//   rank, waits for ALERT_n high and an idle DFI interface, sends PREA and then MRS of MR5 (the
-//   programmed value) to every populated rank through the maintenance port, replays the replay
-//   buffer in order through the command mux (each column command as ACT, tRCD, then the column
-//   command with auto-precharge; REF and MRS as recorded) with conservative spacing, waits for
-//   the window and the DFI interface, releases the buffer and resumes (pulse flt_ce_o). An alert
-//   during the replay restarts it, up to csr.safety.retry_max restarts; beyond them, on an
-//   ALERT_n low longer than csr.safety.alert_timeout, or with csr.safety.replay_en = 0, it pulses
-//   flt_ue_o, releases the buffer with the reads lost and keeps issue stopped (stopped_o) until
-//   init_start_i. Other maintenance sources are held off by the unit top while the sequence
-//   runs; a request of theirs presented before the alert may still be granted: the replay starts
-//   only once none is pending (foreign_pend_i), the wait after a foreign REF, ZQ or MRS covers
-//   its time (foreign_issue_i), and a foreign power-down, self-refresh or ACT ends in the
-//   uncorrectable path. A read declared lost (rd_lost_i: the DFI read watchdog) takes the same
-//   uncorrectable path, with the DFI read path flushed (rd_flush_o) while it waits for idle.
+//   rank, waits for ALERT_n high and an idle DFI interface, sends PREA (not while train_i: no
+//   bank open, write leveling takes MRS only) and MRS of MR5 (programmed value) to every
+//   populated rank through the maintenance port, replays the buffer in order through the mux
+//   (column command as ACT, tRCD, then the column command with auto-precharge; REF and MRS as
+//   recorded) with conservative spacing, waits for the window and the DFI interface, releases
+//   the buffer and resumes (pulse flt_ce_o). An alert during the replay restarts it, up to
+//   csr.safety.retry_max restarts; beyond them, on an ALERT_n low longer than
+//   csr.safety.alert_timeout, or with csr.safety.replay_en = 0, it pulses flt_ue_o, releases the
+//   buffer with the reads lost and keeps issue stopped (stopped_o) until init_start_i. Other
+//   maintenance sources are held off by the unit top; a request of theirs presented before the
+//   alert may still be granted: the replay starts only once none is pending (foreign_pend_i),
+//   the wait after a foreign REF, ZQ, MRS or MPR read covers its time (foreign_issue_i), and a
+//   foreign power-down, self-refresh or ACT ends in the uncorrectable path. A read declared
+//   lost (rd_lost_i: the DFI read watchdog) takes the same path, the read path flushed meanwhile.
 // Latency: alert_i in cycle a -> stop_o from a + 1 (registered). Replayed commands are
 //   registered (row_o, col_o valid for one cycle each).
 // Handshakes: maintenance port valid/ready (valid and payload held until ready).
@@ -43,6 +43,7 @@ module elb_safety_replay #(
     input  elb_pkg::elb_cmd_e             foreign_cmd_i,
     input  logic                          dfi_idle_i,
     input  logic                          init_start_i,
+    input  logic                          train_i,
     // Replay buffer
     input  logic              [CNT_W-1:0] rb_count_i,
     input  logic              [CNT_W-1:0] rb_rd_pending_i,
@@ -200,7 +201,9 @@ module elb_safety_replay #(
       ST_IDLE:  if (alert_i || rd_lost_i) state_d = ST_HOLD;
       ST_HOLD: begin
         if ((!alert_i || ue_q) && dfi_idle_i && (tmr_q == '0)) begin
-          state_d = (ue_q || fg_fail_q) ? ST_FAIL : ST_PREA;
+          // During training no bank is open: straight to the MR5 writes.
+          if (ue_q || fg_fail_q) state_d = ST_FAIL;
+          else state_d = train_i ? ST_MRS : ST_PREA;
         end
       end
       ST_PREA:  if (granted) state_d = (alert_pend_q || alert_i) ? ST_HOLD : ST_WAIT;
@@ -257,7 +260,7 @@ module elb_safety_replay #(
       end else if (alert_tmo) begin
         ue_q <= 1'b1;
       end
-      if (state_q == ST_HOLD && state_d == ST_PREA) begin
+      if (state_q == ST_HOLD && (state_d inside {ST_PREA, ST_MRS})) begin
         attempts_q <= attempts_q + 1'b1;
       end
       in_replay_q <= (state_d inside {ST_PREA, ST_MRS, ST_WAIT, ST_ROW, ST_COL, ST_GAP, ST_END});
@@ -286,6 +289,8 @@ module elb_safety_replay #(
       elb_pkg::ELB_CMD_ZQCL: fg_gap = tmr_t'(csr_i.tm.zqoper);
       elb_pkg::ELB_CMD_MRS: fg_gap = tmr_t'(csr_i.tm.mod);
       elb_pkg::ELB_CMD_PRE, elb_pkg::ELB_CMD_PREA: fg_gap = tmr_t'(csr_i.tm.rp);
+      // The training MPR read: its burst goes to the training sequencer, which drops it.
+      elb_pkg::ELB_CMD_RD: fg_gap = '0;
       default: fg_bad = 1'b1;
     endcase
   end

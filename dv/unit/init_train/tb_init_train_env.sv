@@ -47,6 +47,7 @@ module tb_init_train_env #(
   elb_train_tap_t [ELB_MAX_LANES-1:0] tap_sw;  // a software write of TRAIN_TAP
   logic tap_sw_wr = 1'b0;
   elb_train_sts_t sts;
+  int unsigned rank_tr = 0;  // the trained rank: the one populated rank
 
   always @(posedge clk) begin
     if (!rst_n) tap_reg <= '0;
@@ -59,9 +60,11 @@ module tb_init_train_env #(
     end
   end
 
+  // TRAIN_TAP of the one populated rank (the other rank's taps read 0).
   always_comb begin
     csr = csr_base;
-    csr.train.tap = tap_reg;
+    csr.train.tap = '0;
+    csr.train.tap[rank_tr] = tap_reg;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -89,6 +92,11 @@ module tb_init_train_env #(
   logic [NL-1:0][TAPW-1:0] wl_tap;
   logic [NL-1:0][TAPW-1:0] gate_tap;
   logic [NL-1:0][TAPW-1:0] eye_tap;
+  // Taps per rank from the DUT; the model is given those of the populated rank.
+  logic [NR-1:0][NL-1:0][TAPW-1:0] wl_tap_r;
+  logic [NR-1:0][NL-1:0][TAPW-1:0] gate_tap_r;
+  logic [NR-1:0][NL-1:0][TAPW-1:0] eye_tap_r;
+  logic training;
   logic rd_valid;
   logic [BURST_W-1:0] rd_data;
   // Refresh stand-in: one refresh owed every ref_period cycles (0: none) while ref_en; one paid
@@ -126,18 +134,25 @@ module tb_init_train_env #(
       .bist_done_i        (1'b0),
       .bist_fail_i        (1'b0),
       .flt_init_o         (flt_init),
+      .alert_i            (1'b0),
+      .safety_stop_i      (1'b0),
+      .training_o         (training),
       .dfi_wrlvl_en_o     (wrlvl_en),
       .dfi_wrlvl_strobe_o (wrlvl_strobe),
       .dfi_wrlvl_resp_i   (wrlvl_resp),
       .dfi_rdlvl_gate_en_o(gate_en),
       .dfi_rdlvl_en_o     (eye_en),
-      .phy_wrlvl_delay_o  (wl_tap),
-      .phy_rdgate_delay_o (gate_tap),
-      .phy_rdeye_delay_o  (eye_tap),
+      .phy_wrlvl_delay_o  (wl_tap_r),
+      .phy_rdgate_delay_o (gate_tap_r),
+      .phy_rdeye_delay_o  (eye_tap_r),
       .train_rd_valid_i   (rd_valid),
       .train_rd_data_i    (rd_data),
       .train_sts_o        (sts)
   );
+
+  assign wl_tap   = wl_tap_r[rank_tr];
+  assign gate_tap = gate_tap_r[rank_tr];
+  assign eye_tap  = eye_tap_r[rank_tr];
 
   tb_init_train_phy #(
       .CFG        (CFG),
@@ -230,7 +245,6 @@ module tb_init_train_env #(
   // ------------------------------------------------------------------------------------------
   // Set-up
   // ------------------------------------------------------------------------------------------
-  int unsigned rank_tr;  // the trained rank: the first enabled one
 
   task automatic program_base();
     csr_base = '0;
@@ -238,11 +252,12 @@ module tb_init_train_env #(
     csr_base.init.cke_cycles = 24'd10;
     csr_base.init.timeout_cycles = 24'd400;
     csr_base.tm.xpr = 16'd8;
+    // One populated rank: the sequencer trains every populated rank and this bench's PHY model
+    // holds one delay set, so it runs one rank (vision_main: sometimes rank 1, so the trained
+    // rank is not always rank 0). Training of every rank runs in the top-level test training.
     csr_base.init.rank_en = '0;
-    for (int unsigned r = 0; r < NR; r++) csr_base.init.rank_en[r] = 1'b1;
-    // vision_main: sometimes rank 1 alone, so the trained rank is not always rank 0.
-    if (NR > 1 && $urandom_range(3, 0) == 0) csr_base.init.rank_en[0] = 1'b0;
-    rank_tr = csr_base.init.rank_en[0] ? 0 : 1;
+    rank_tr = (NR > 1 && $urandom_range(3, 0) == 0) ? 1 : 0;
+    csr_base.init.rank_en[rank_tr] = 1'b1;
     for (int unsigned r = 0; r < ELB_MAX_RANKS; r++) begin
       for (int unsigned n = 0; n < ELB_MR_COUNT; n++) begin
         csr_base.init.mr[r][n] = ELB_MR_W'($urandom());
@@ -458,14 +473,14 @@ module tb_init_train_env #(
             "%s lane %0d: eye tap %0d, expected %0d (E %0d)", run, l, eye_tap[l], e, u_phy.lane_e[l]
             ));
         check(
-            int'(sts.eye_first[l]) == u_phy.lane_e[l] - u_phy.lane_h[l] &&
-              int'(sts.eye_last[l]) == u_phy.lane_e[l] + u_phy.lane_h[l],
+            int'(sts.eye_first[rank_tr][l]) == u_phy.lane_e[l] - u_phy.lane_h[l] &&
+              int'(sts.eye_last[rank_tr][l]) == u_phy.lane_e[l] + u_phy.lane_h[l],
             $sformatf(
             "%s lane %0d: eye edges %0d..%0d, expected %0d..%0d",
             run,
             l,
-            sts.eye_first[l],
-            sts.eye_last[l],
+            sts.eye_first[rank_tr][l],
+            sts.eye_last[rank_tr][l],
             u_phy.lane_e[l] - u_phy.lane_h[l],
             u_phy.lane_e[l] + u_phy.lane_h[l]
             ));
