@@ -546,8 +546,8 @@ Status (``TRAIN_STATUS``): ``STEP`` = 0 idle (never run since the last init star
 that failed, in the step named by ``WRLVL_FAIL``, ``RDGATE_FAIL`` or ``RDEYE_FAIL`` (training
 stops at the first failing step, so one step's lanes are recorded); ``TIMEOUT``: a training
 wait timed out; ``ALERT``: the run failed on a CA parity alert (section "CA parity alert during
-training"); ``RANK``: the rank being trained, after the run the rank of its last step (the
-failing rank after a fail; ``ERROR_LANES`` are lanes of that rank); ``REPEATS``: steps repeated
+training"); ``RANK``: the rank being trained, after a failed run the failing rank
+(``ERROR_LANES`` are lanes of that rank), 0 when idle or after a pass; ``REPEATS``: steps repeated
 after an alert in the run, all ranks and steps, saturating at 15. All are cleared at every init
 start and at ``start_i``. ``TRAIN_CYCLES`` holds the core cycles from ``start_i`` to ``pass_o``
 or ``fail_o`` of the last run, every rank included.

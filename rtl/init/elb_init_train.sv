@@ -546,7 +546,8 @@ module elb_init_train
     sts_o.err_step = err_step_q;
     sts_o.timeout = timeout_q;
     sts_o.alert = alert_fail_q;
-    sts_o.rank = $bits(sts_o.rank)'(rank_idx);
+    // The rank being trained, the failing rank after a fail, 0 when idle or passed.
+    sts_o.rank = (state_q inside {ST_IDLE, ST_PASS}) ? '0 : $bits(sts_o.rank)'(rank_idx);
     sts_o.repeats = repeats_q;
     sts_o.cycles = cyc_q;
     sts_o.tap_wr = tap_wr;
