@@ -579,9 +579,10 @@ burst spread, and 1 cycle of the read path's output register):
   about 15,400 core cycles (39 us) in ``vision_main`` with two ranks, about 7,500 in
   ``dashcam_lite`` (one rank). The ranks are not swept in parallel: write leveling puts one rank
   at a time into its mode, and the MPR reads of the read steps go to one rank each. The
-  top-level figure is measured by ``make test CFG=vision_main TEST=training SEED=1``
-  (``TRAIN_CYCLES``, and the test's own count from the start to the training-done interrupt);
-  ``README.md`` gives the measured value with its make target.
+  top-level figure is measured by ``make test CFG=vision_main TEST=smoke SEED=1`` (the bring-up
+  time of section "Refresh windows": the second rank adds 7,504 core cycles) and by ``make test
+  CFG=vision_main TEST=training SEED=1`` (``TRAIN_CYCLES``, and the test's count from the start to
+  the training-done interrupt: 8,499 core cycles in dashcam_lite, one rank).
 
 Refresh windows
 ~~~~~~~~~~~~~~~
@@ -622,7 +623,9 @@ training time, about once per tREFI. An alert sequence during training (below) l
 ``T_C`` by its duration (the safety specification's "Replay duration", a few hundred core
 cycles), still below tREFI: with at most one alert per tREFI the bound stays 1. Measured bring-up (``make test TEST=smoke SEED=1``, training
 with its windows): 11,829 core cycles in dashcam_lite, 12,185 in vision_main, against 11,493 and
-11,893 before the windows.
+11,893 before the windows; with every populated rank trained, 11,829 in dashcam_lite (one rank,
+unchanged) and 19,689 in vision_main (two ranks: the second rank adds 7,504 core cycles, 19 us),
+from the firmware model's first APB access to the training-done interrupt.
 
 CA parity alert during training
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -332,4 +332,6 @@ requests. With training at bring-up and the refresh obligation counted from the 
 ``refresh`` and ``refresh_rmw`` (postponement 1: a REF in every interval of training) passed on
 dashcam_lite (seeds 1 to 3) and vision_main (seed 1), with the tests' own debt model started at
 the last ZQCL of init; the refresh windows of training also ran in ``make utest UTEST=init_train``
-against a refresh stand-in.
+against a refresh stand-in. With the update handshakes counted only for the controller-update
+request's length (no count during a PHY update, no acknowledge compared against a bound),
+``dfi_update`` passed on dashcam_lite (seed 1).

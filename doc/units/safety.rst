@@ -638,3 +638,19 @@ the elaboration check on both configurations; the unit benches of
 suite injected into each of the five async FIFOs of a port and saw the marking stated above.
 Not run on this revision: the performance tests of vision_main, synthesis; the lost-read path
 runs only with the PHY model's dropped-burst hook of ``fault_detect``.
+
+Alert during training and the single DFI handshake detectors (this revision): the alert sequence
+without PREA while the init unit trains, the foreign MPR read, ``rp_active_o`` to the init unit,
+``DFI_TMO_INIT`` reset 2^22 - 1. Run: lint and elaboration of both configurations; on
+dashcam_lite ``smoke``, ``training``, ``init_mr``, ``dfi_update``, ``ca_parity_replay``,
+``apb_regs`` and ``fault_inject`` pass, ``fault_detect`` fails in its case of the removed init
+timeout on ``dfi_init_complete`` (``dv/tests/known_fail.txt``); a designer check outside the
+suite injected one CA parity error into a training MRS (write-leveling entry and exit, MPR entry)
+or MPR read (gate and eye sweeps, the last eye read) at bring-up: each time one ``CA_PAR_CE``,
+the step repeated (``TRAIN_STATUS.REPEATS`` = 1), training passed with every lane within one tap,
+no device-model violation for the MRS cases; for the MPR read cases the device model's rule
+``rdlvl_mpr`` flags the garbage burst of the read the device ignored (a model rule that does not
+yet exempt reads inside an alert window). The retry limit and the uncorrectable stop during
+training were not run. On vision_main ``ca_parity_replay`` ran its replays without error (8,776
+checks) before the last change to ``TRAIN_STATUS.RANK``, failing only the firmware model's
+check of that field after training; the vision_main tests were not run after that change.
