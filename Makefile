@@ -9,7 +9,7 @@
 #   make utest UTEST=<name> SEED=<n>           one unit testbench (dv/unit/<name>/)
 #   make elab                                  Yosys (read_slang) elaboration checks, both configs
 #   make coverage                              line, branch and cover-point coverage of the
-#                                              CI runs (after make regress; not in CI)
+#                                              CI runs (after make regress; a CI part)
 #   make formal                                SymbiYosys proofs of dv/formal (k-induction)
 #   make mutants                               the planted-fault table of dv/mutants (not in CI)
 #   make synth CFG=<cfg> / make pnr CFG=<cfg>  ASAP7 synthesis / place and route unit by unit
