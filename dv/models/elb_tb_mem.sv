@@ -12,9 +12,14 @@
 // 2 cycles for 4 cycles; dfi_phyupd_req only from request_phyupd(); dfi_lp_ack 4 cycles after a
 // low-power request. CA parity is checked once MR5 enables it; a parity error (wrong or injected)
 // drives dfi_alert_n low cmd_delay + PL + tPAR_ALERT_ON after the command for tPAR_ALERT_PW.
-// Training: per-lane true delays (set_lane_delay) answer write leveling, gate and eye training;
-// with set_tap_check(1) a lane whose taps are off corrupts its data; MRS values are checked
-// against the programmed registers (set_mr_prog) but for the training mode bits.
+// Training: one delay set per rank (true delays per rank and lane, set_lane_delay, and the
+// controller's taps per rank and lane); the set of a command's rank, by its chip select, acts on
+// its data: the write taps on a WR burst, the gate and eye taps on a RD burst (MPR reads
+// included), and a write-leveling strobe uses the set of the rank in write-leveling mode (MR1
+// A7). Write leveling, gate and eye training are answered from those sets; with
+// set_tap_check(1) a lane whose taps are off for the command's rank corrupts its data; MRS
+// values are checked against the programmed registers (set_mr_prog) but for the training mode
+// bits.
 // Fault-detector hooks: acknowledges withheld or held, dfi_init_complete delayed, a read burst
 // dropped (drop_rd_burst).
 // Violations print "ELB_TB_ERROR: <rule>: <details>"; +MEM_REFRESH_CHECK_OFF turns the rule
@@ -62,15 +67,15 @@ module elb_tb_mem #(
     input  logic                                                             dfi_init_start,
     output logic                                                             dfi_init_complete,
     input  logic [          CFG.num_ranks-1:0]                               dfi_dram_clk_disable,
-    // DFI training and PHY delay taps, per byte lane
+    // DFI training per byte lane, PHY delay taps per rank and byte lane
     input  logic [elb_pkg::num_lanes(CFG)-1:0]                               dfi_wrlvl_en,
     input  logic [elb_pkg::num_lanes(CFG)-1:0]                               dfi_wrlvl_strobe,
     output logic [elb_pkg::num_lanes(CFG)-1:0]                               dfi_wrlvl_resp,
     input  logic [elb_pkg::num_lanes(CFG)-1:0]                               dfi_rdlvl_gate_en,
     input  logic [elb_pkg::num_lanes(CFG)-1:0]                               dfi_rdlvl_en,
-    input  logic [elb_pkg::num_lanes(CFG)-1:0][      elb_pkg::ELB_TAP_W-1:0] phy_wrlvl_delay,
-    input  logic [elb_pkg::num_lanes(CFG)-1:0][      elb_pkg::ELB_TAP_W-1:0] phy_rdgate_delay,
-    input  logic [elb_pkg::num_lanes(CFG)-1:0][      elb_pkg::ELB_TAP_W-1:0] phy_rdeye_delay
+    input  logic [CFG.num_ranks-1:0][elb_pkg::num_lanes(CFG)-1:0][elb_pkg::ELB_TAP_W-1:0] phy_wrlvl_delay,
+    input  logic [CFG.num_ranks-1:0][elb_pkg::num_lanes(CFG)-1:0][elb_pkg::ELB_TAP_W-1:0] phy_rdgate_delay,
+    input  logic [CFG.num_ranks-1:0][elb_pkg::num_lanes(CFG)-1:0][elb_pkg::ELB_TAP_W-1:0] phy_rdeye_delay
 );
   import elb_ddr4_pkg::*;
 
@@ -135,7 +140,7 @@ module elb_tb_mem #(
   int alert_extra = -1;  // nCK beyond PL to ALERT_n low; -1: ceil(6 ns / tCK)
   int alert_pw = -1;  // ALERT_n low time, nCK; -1: by speed (elb_ddr4_alert_pw)
   bit refresh_check_off = 1'b0;  // +MEM_REFRESH_CHECK_OFF
-  elb_phy_lanes lanes;  // true delays and tap delay lines per byte lane
+  elb_phy_lanes lanes[NR];  // per rank: true delays and tap delay lines per byte lane
   logic [17:0] mr_prog[NR][7];  // programmed MR register values (set_mr_prog)
   bit mr_prog_set[NR][7];
 
@@ -177,6 +182,10 @@ module elb_tb_mem #(
   int unsigned wl_cnt[NL];
   bit wl_val[NL];
   bit rd_mpr[longint];  // read words that come from an MPR read, by rddata_en position
+  int unsigned rd_rank[longint];  // rank of the RD of each read word, by rddata_en position
+  int unsigned wl_rank = 0;  // rank in write-leveling mode at the last strobe
+  int unsigned n_wl_strobe_rk[NR] = '{default: 0};  // strobes per rank in write-leveling mode
+  int unsigned n_mpr_rk[NR] = '{default: 0};  // MPR read words per rank
   // Training statistics
   int unsigned n_wl_strobe = 0;  // write-leveling strobes (all lanes of a cycle count once)
   int unsigned n_wl_mode_strobe = 0;  // ... with a rank in write-leveling mode
@@ -245,7 +254,7 @@ module elb_tb_mem #(
       clk_off_bad_q[r] = 1'b0;
     end
     // True lane delays 0 with a window over every tap until set_lane_delay.
-    lanes = new(NL);
+    for (int unsigned r = 0; r < NR; r++) lanes[r] = new(NL);
     for (int unsigned l = 0; l < NL; l++) begin
       wl_cnt[l] = 0;
       wl_val[l] = 1'b0;
@@ -396,8 +405,12 @@ module elb_tb_mem #(
              n_wl_strobe, n_wl_mode_strobe, "MPR read words", n_mpr_rd,
              $sformatf("gate-mode words %0d, eye-mode words %0d", n_gate_rd, n_eye_rd));
     $display("[mem] lane taps %s: %0d write bursts and %0d read words corrupted by lane taps",
-             lanes.tap_check ? "checked" : "not checked", n_tap_corrupt_wr, n_tap_corrupt_rd);
-    for (int unsigned l = 0; l < NL; l++) $display("[mem]   %s", lanes.sprint(l));
+             lanes[0].tap_check ? "checked" : "not checked", n_tap_corrupt_wr, n_tap_corrupt_rd);
+    for (int unsigned r = 0; r < NR; r++)
+    for (int unsigned l = 0; l < NL; l++) $display("[mem]   rank %0d %s", r, lanes[r].sprint(l));
+    $display("[mem] training: write-leveling strobes per rank in write-leveling mode %s, %s",
+             sprint_rk(n_wl_strobe_rk), $sformatf("MPR read words per rank %s", sprint_rk(n_mpr_rk)
+             ));
     if (n_rd_dropped != 0) $display("[mem] read bursts dropped on request: %0d", n_rd_dropped);
     if (!rep.is_on("refresh_interval")) begin
       $display(
@@ -490,17 +503,26 @@ module elb_tb_mem #(
     apply_timing();
   endfunction
 
-  // True delays of byte lane l in taps: write delay, gate delay, eye centre, half-eye.
-  function automatic void set_lane_delay(int unsigned lane, int wd, int gd, int ec, int he);
+  // True delays of byte lane l of rank r in taps: write delay, gate delay, eye centre, half-eye.
+  function automatic void set_lane_delay(int unsigned r, int unsigned lane, int wd, int gd, int ec,
+                                         int he);
     ensure_init();
-    if (lane >= NL) rep.usage($sformatf("set_lane_delay: lane %0d of %0d", lane, NL));
-    lanes.set(lane, wd, gd, ec, he);
+    if (lane >= NL || r >= NR)
+      rep.usage($sformatf("set_lane_delay: rank %0d of %0d, lane %0d of %0d", r, NR, lane, NL));
+    else lanes[r].set(lane, wd, gd, ec, he);
   endfunction
 
   // Data corruption by lanes whose taps are off (outside training).
   function automatic void set_tap_check(bit on);
     ensure_init();
-    lanes.tap_check = on;
+    for (int unsigned r = 0; r < NR; r++) lanes[r].tap_check = on;
+  endfunction
+
+  function automatic string sprint_rk(int unsigned v[NR]);
+    string s;
+    s = "";
+    for (int unsigned r = 0; r < NR; r++) s = {s, $sformatf("%s%0d", (r == 0) ? "" : " / ", v[r])};
+    return s;
   endfunction
 
   // Programmed value of MR n of a rank (register MR[rank][n]): rule mr_program.
@@ -580,7 +602,8 @@ module elb_tb_mem #(
   // ------------------------------------------------------------------------------------------
   // Per-lane delay model (elb_phy_lanes): read words, write bursts, MR values in training
   // ------------------------------------------------------------------------------------------
-  function automatic word_t lane_read(word_t w, bit mpr);
+  // r: the rank of the RD whose burst the word belongs to (its chip select).
+  function automatic word_t lane_read(word_t w, bit mpr, int unsigned r);
     bit train;
     bit bad;
     bit gate_any;
@@ -595,10 +618,13 @@ module elb_tb_mem #(
       eye_any |= dfi_rdlvl_en[l];
       for (int unsigned b = 0; b < 2; b++) begin
         w[b*BEAT_W+l*8+:8] =
-            lanes.read_byte(l, w[b*BEAT_W+l*8+:8], dfi_rdlvl_gate_en[l], dfi_rdlvl_en[l], bad);
+            lanes[r].read_byte(l, w[b*BEAT_W+l*8+:8], dfi_rdlvl_gate_en[l], dfi_rdlvl_en[l], bad);
       end
     end
-    if (mpr) n_mpr_rd++;
+    if (mpr) begin
+      n_mpr_rd++;
+      n_mpr_rk[r]++;
+    end
     if (gate_any) n_gate_rd++;
     if (eye_any) n_eye_rd++;
     if (bad) n_tap_corrupt_rd++;
@@ -613,10 +639,10 @@ module elb_tb_mem #(
     return w;
   endfunction
 
-  // A write burst's data as the lanes deliver it to the devices.
+  // A write burst's data as the lanes deliver it to the devices: the write taps of its rank.
   function automatic void lane_write(elb_ddr4_burst b);
     logic [elb_pkg::ELB_MAX_LANES-1:0] bad;
-    bad = lanes.write_bad();
+    bad = lanes[b.rank].write_bad();
     if (bad == '0 || !b.execute) return;
     n_tap_corrupt_wr++;
     for (int unsigned i = 0; i < ELB_DDR4_BURST_BEATS; i++)
@@ -693,6 +719,7 @@ module elb_tb_mem #(
           n_rd_overlap++;
         end else begin
           rd_at[k] = {b.data[2*w+1][BEAT_W-1:0], b.data[2*w][BEAT_W-1:0]};
+          rd_rank[k] = b.rank;
           if (b.mpr) rd_mpr[k] = 1'b1;
         end
         expect_at(exp_rden, k);
@@ -941,7 +968,7 @@ module elb_tb_mem #(
       longint rpos;
       if (rd_at.exists(pos)) w = rd_at[pos];
       else w = rand_word();
-      w = lane_read(w, rd_mpr.exists(pos));
+      w = lane_read(w, rd_mpr.exists(pos), rd_rank.exists(pos) ? rd_rank[pos] : 0);
       rpos = pos + longint'(NPH * phy_rdlat) + longint'(rd_phase);
       if (drop_at.exists(pos)) begin
         // A dropped burst: the word is fetched but never returned (no rddata_valid).
@@ -1080,11 +1107,16 @@ module elb_tb_mem #(
     end
     mode_ok = 1'b0;
     if (|(dfi_wrlvl_strobe & dfi_wrlvl_en)) begin
+      int unsigned n_wl;
       string why;
       t_now = cyc * longint'(NPH) + longint'(cmd_delay);
       why   = "no rank in write-leveling mode (MR1 A7)";
+      n_wl  = 0;
       for (int unsigned r = 0; r < NR; r++) begin
         if (!rk[r].wl_mode) continue;
+        // The strobe goes out with the write taps of the rank in write-leveling mode.
+        wl_rank = r;
+        n_wl++;
         if (rk[r].mr[1][12]) why = $sformatf("rank %0d: MR1 A12 (Qoff) set", r);
         else if (t_now - rk[r].t_mr1 < longint'(T_WLMRD))
           why = $sformatf(
@@ -1092,8 +1124,15 @@ module elb_tb_mem #(
           );
         else mode_ok = 1'b1;
       end
+      if (n_wl > 1) begin
+        mode_ok = 1'b0;
+        why = $sformatf("%0d ranks in write-leveling mode at once", n_wl);
+      end
       n_wl_strobe++;
-      if (mode_ok) n_wl_mode_strobe++;
+      if (mode_ok) begin
+        n_wl_mode_strobe++;
+        n_wl_strobe_rk[wl_rank]++;
+      end
       else rep.flag("wrlvl_strobe", $sformatf("write-leveling strobe at cycle %0d: %s", cyc, why));
     end
     for (int unsigned l = 0; l < NL; l++) begin
@@ -1102,7 +1141,7 @@ module elb_tb_mem #(
         nx_wrlvl_resp[l] = 1'b0;
       end else begin
         if (dfi_wrlvl_strobe[l]) begin
-          wl_val[l] = mode_ok && lanes.wl_sample(l);
+          wl_val[l] = mode_ok && lanes[wl_rank].wl_sample(l);
           nx_wrlvl_resp[l] = !wl_val[l];
           wl_cnt[l] = T_WLRESP;
         end
@@ -1140,6 +1179,7 @@ module elb_tb_mem #(
     while (ret.first(k) != 0 && k < base) ret.delete(k);
     while (rd_at.first(k) != 0 && k < base) rd_at.delete(k);
     while (rd_mpr.first(k) != 0 && k < base) rd_mpr.delete(k);
+    while (rd_rank.first(k) != 0 && k < base) rd_rank.delete(k);
   endfunction
 
   // The model evaluates the DFI inputs of the cycle that ends at this edge (blocking updates of
@@ -1150,8 +1190,10 @@ module elb_tb_mem #(
     if (!rst_n) phy_reset();
     for (int unsigned p = 0; p < NPH; p++) do_phase(p);
     if (rst_n) do_handshakes();
+    for (int unsigned r = 0; r < NR; r++)
     for (int unsigned l = 0; l < NL; l++)
-    lanes.clock(l, int'(phy_wrlvl_delay[l]), int'(phy_rdgate_delay[l]), int'(phy_rdeye_delay[l]));
+    lanes[r].clock(l, int'(phy_wrlvl_delay[r][l]), int'(phy_rdgate_delay[r][l]),
+                   int'(phy_rdeye_delay[r][l]));
     next_outputs();
     rddata_q <= nx_rddata;
     rddata_valid_q <= nx_rddata_valid;

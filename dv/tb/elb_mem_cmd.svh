@@ -9,7 +9,8 @@
 // tests MEM_PEEK_GRAN reads a granule's stored code words and MEM_XOR_GRAN plants bit errors;
 // MEM_GET_TRAIN returns the write-leveling strobes, those in write-leveling mode, MPR read
 // words, gate-mode and eye-mode read words, and write bursts and read words corrupted by lane
-// taps, in args[0] to args[6].
+// taps, in args[0] to args[6]; MEM_GET_TRAIN_RANK the write-leveling strobes in write-leveling
+// mode of rank r in args[r] and the MPR read words of rank r in args[2 + r].
 class elb_mem_cmd;
   typedef enum int {
     MEM_SET_CHECK,
@@ -29,6 +30,7 @@ class elb_mem_cmd;
     MEM_XOR_GRAN,  // XORs beats[] into the 8 stored beats in one clock (planted bit errors)
     // Training
     MEM_GET_TRAIN,  // args[0..6] = the PHY model's training and lane-tap counts (below)
+    MEM_GET_TRAIN_RANK,  // args[r], args[2 + r]: strobes and MPR read words of rank r
     // Fault detectors
     // args[0] acknowledge on, args[1] delay, args[2] hold (core cycles), args[3] the hold breaks
     // tctrlupd_max on purpose

@@ -161,15 +161,11 @@ module elb_tb_top #(
   logic [NL-1:0] dfi_wrlvl_resp;
   logic [NL-1:0] dfi_rdlvl_gate_en;
   logic [NL-1:0] dfi_rdlvl_en;
-  // Delay taps per rank and lane from the controller; the PHY model holds one delay set and is
-  // given the taps of the rank that the last command selected by its chip select.
-  logic [NR-1:0][NL-1:0][TAPW-1:0] ctl_wrlvl_delay;
-  logic [NR-1:0][NL-1:0][TAPW-1:0] ctl_rdgate_delay;
-  logic [NR-1:0][NL-1:0][TAPW-1:0] ctl_rdeye_delay;
-  logic [NL-1:0][TAPW-1:0] phy_wrlvl_delay;
-  logic [NL-1:0][TAPW-1:0] phy_rdgate_delay;
-  logic [NL-1:0][TAPW-1:0] phy_rdeye_delay;
-  int unsigned tap_rank;
+  // Delay taps per rank and lane; the PHY model holds one delay set per rank and applies the
+  // set of each command's rank (its chip select).
+  logic [NR-1:0][NL-1:0][TAPW-1:0] phy_wrlvl_delay;
+  logic [NR-1:0][NL-1:0][TAPW-1:0] phy_rdgate_delay;
+  logic [NR-1:0][NL-1:0][TAPW-1:0] phy_rdeye_delay;
 
   logic qreq_n_tb = 1'b1;
   logic qaccept_n;
@@ -276,9 +272,9 @@ module elb_tb_top #(
       .dfi_wrlvl_resp      (dfi_wrlvl_resp),
       .dfi_rdlvl_gate_en   (dfi_rdlvl_gate_en),
       .dfi_rdlvl_en        (dfi_rdlvl_en),
-      .phy_wrlvl_delay     (ctl_wrlvl_delay),
-      .phy_rdgate_delay    (ctl_rdgate_delay),
-      .phy_rdeye_delay     (ctl_rdeye_delay),
+      .phy_wrlvl_delay     (phy_wrlvl_delay),
+      .phy_rdgate_delay    (phy_rdgate_delay),
+      .phy_rdeye_delay     (phy_rdeye_delay),
       .qreq_n              (qreq_n_tb),
       .qaccept_n           (qaccept_n),
       .qdeny               (qdeny),
@@ -336,20 +332,6 @@ module elb_tb_top #(
       .phy_rdgate_delay    (phy_rdgate_delay),
       .phy_rdeye_delay     (phy_rdeye_delay)
   );
-
-  // Rank of the last command with one chip select low (the last phase of a cycle wins).
-  initial tap_rank = 0;
-  always @(posedge cif.core_clk) begin
-    for (int unsigned ph = 0; ph < NPH; ph++) begin
-      for (int unsigned r = 0; r < NR; r++) begin
-        if (dfi_cs_n[ph][r] === 1'b0) tap_rank <= r;
-      end
-    end
-  end
-
-  assign phy_wrlvl_delay  = ctl_wrlvl_delay[tap_rank];
-  assign phy_rdgate_delay = ctl_rdgate_delay[tap_rank];
-  assign phy_rdeye_delay  = ctl_rdeye_delay[tap_rank];
 
   // ------------------------------------------------------------------------------------------
   // AXI masters (with the AXI assertions bound into each), APB master, DFI monitor
@@ -444,20 +426,27 @@ module elb_tb_top #(
   );
 
   // ------------------------------------------------------------------------------------------
-  // Fault coverage (safety monitor): each class whose status bit has just been set, sampled
-  // in the cycle the fault outputs show it (one cycle after the status)
+  // Fault coverage (safety monitor): each class whose status bit has just been set, with the
+  // fault outputs of the cycle they show it (one cycle after the status) and irq of the cycle
+  // after that (the interrupt follows the class outputs by one cycle)
   // ------------------------------------------------------------------------------------------
 `ifndef ELB_GL  // probes of RTL-internal signals: not in the gate-level build
   logic [elb_pkg::ELB_NUM_FAULTS-1:0] flt_sts_q;
   logic [elb_pkg::ELB_NUM_FAULTS-1:0] flt_new_q;
+  logic [elb_pkg::ELB_NUM_FAULTS-1:0] flt_new_qq;
+  logic flt_ce_q;
+  logic flt_ue_q;
 
   always @(posedge cif.core_clk) begin
     flt_new_q <= u_dut.safety_sts.fault_sts & ~flt_sts_q;
     flt_sts_q <= u_dut.safety_sts.fault_sts;
+    flt_new_qq <= flt_new_q;
+    flt_ce_q <= fault_ce;
+    flt_ue_q <= fault_ue;
     if (cif.core_rst_n && g_env_cov_fault != null) begin
       for (int unsigned c = 0; c < elb_pkg::ELB_NUM_FAULTS; c++) begin
-        if (flt_new_q[c]) begin
-          g_env_cov_fault.sample(c, fault_ce, fault_ue, u_dut.csr.safety.fault_irq_en[c] && irq);
+        if (flt_new_qq[c]) begin
+          g_env_cov_fault.sample(c, flt_ce_q, flt_ue_q, u_dut.csr.safety.fault_irq_en[c] && irq);
         end
       end
     end
@@ -542,6 +531,12 @@ module elb_tb_top #(
               int'(u_mem.n_tap_corrupt_wr),
               int'(u_mem.n_tap_corrupt_rd)
           };
+          elb_mem_cmd::MEM_GET_TRAIN_RANK: begin
+            for (int unsigned r = 0; r < NR; r++) begin
+              c.args[r] = int'(u_mem.n_wl_strobe_rk[r]);
+              c.args[2+r] = int'(u_mem.n_mpr_rk[r]);
+            end
+          end
           // Fault detectors
           elb_mem_cmd::MEM_SET_CTRLUPD:
           u_mem.set_phy_ctrlupd(c.args[0] != 0, c.args[1], c.args[2], c.args[3] != 0);
@@ -913,9 +908,10 @@ module elb_tb_top #(
 
   always @(posedge cif.core_clk) begin
     if (env != null && env.cfg.lane_dirty) begin
+      for (int unsigned r = 0; r < NR; r++)
       for (int unsigned l = 0; l < NL; l++)
-      u_mem.set_lane_delay(l, env.cfg.lane_w[l], env.cfg.lane_g[l], env.cfg.lane_e[l],
-                           env.cfg.lane_h[l]);
+      u_mem.set_lane_delay(r, l, env.cfg.lane_w[r][l], env.cfg.lane_g[r][l], env.cfg.lane_e[r][l],
+                           env.cfg.lane_h[r][l]);
       u_mem.set_tap_check(env.cfg.train_built);
       env.cfg.lane_dirty = 0;
     end
