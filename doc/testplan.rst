@@ -246,8 +246,8 @@ test                       what it does and checks
 ``fault_detect``           each fault detector in turn: the DFI handshake watchdogs (the PHY
                            model holding the controller-update or low-power acknowledge or a
                            PHY update request, the controller's PHY update acknowledge later
-                           than PHYUPD_RESP, a dropped read burst, dfi_init_complete late and
-                           beyond INIT_TIMEOUT at a re-initialization), the refresh deadline
+                           than PHYUPD_RESP, a dropped read burst, dfi_init_complete late at a
+                           re-initialization), the refresh deadline
                            (a refresh held off by a long PHY update, one postponement
                            allowed), replay-buffer parity and AXI async FIFO parity on each
                            channel with its marking; status, counter, detector status, class
@@ -325,18 +325,81 @@ test                       what it does and checks
                            follow their definition; the boost engages above the threshold;
                            ``irq`` low in every cycle with ``IRQ_EN`` 0, boosted or not;
                            port 0's row-hit rate with and without the boost printed
-``training``               write leveling, read gate and read data-eye training against the
-                           PHY model's per-lane true delays drawn from the seed: every lane's
-                           trained taps (``TRAIN_TAP``) within one tap of the true ``W``,
-                           ``G``, ``E``; every step ran far enough to find its results (the
-                           model's counts of strobes in write-leveling mode, gate-mode and
-                           eye-mode MPR reads); MR1 and MR3 back at their programmed values;
-                           random traffic on every port with the lane-tap check on, no burst
-                           corrupted by a tap. A second start with one lane out of range in
-                           one step (seeded: lane, step, and which side): ``TRAIN_STATUS``
-                           names exactly that lane, ``FAULT_STATUS.INIT`` set, no
-                           training-done interrupt or status. A third start with the lane
-                           restored trains again and traffic checks
+``training``               write leveling, read gate and read data-eye training of every
+                           populated rank against the PHY model's delay sets, one per rank
+                           (selected by the command's chip select; the write-leveling strobe
+                           by the rank in write-leveling mode), drawn from the seed with the
+                           ranks seeded differently: every lane's trained taps of every rank
+                           (``TRAIN_TAP[l][r]``) within one tap of that rank's true ``W``,
+                           ``G``, ``E``; every step ran far enough on every rank (the model's
+                           strobes with the rank in write-leveling mode and MPR reads per
+                           rank, gate-mode and eye-mode reads); MR1 and MR3 back at their
+                           programmed values; random traffic on every port into a window of
+                           every rank with the lane-tap check on, no burst corrupted by a tap.
+                           A second start with one lane of one rank out of range in one step
+                           (seeded: rank, lane, step, and which side): ``TRAIN_STATUS`` names
+                           exactly that lane and ``RANK``, no timeout or alert flag,
+                           ``FAULT_STATUS.INIT`` set, no training-done interrupt or status. A
+                           third start with the lane restored trains again and traffic checks
+``train_alert``            a CA parity error on a command of each training step of each rank
+                           (write leveling: the next MRS after the rank's first strobes; read
+                           gate and read eye: the second MPR read after the step's first):
+                           one ALERT_n and one ``CA_PAR_CE`` each, the step repeated, training
+                           passes with every lane of every rank within one tap,
+                           ``TRAIN_STATUS.REPEATS`` equal to the alerts, no ``INIT`` fault;
+                           a second start with ``RETRY_MAX`` 2 and an alert at every start of
+                           rank 0's read-eye step, three times: ``TRAIN_STATUS`` fail with
+                           ``ALERT``, ``RANK`` 0 and ``REPEATS`` 2, ``FAULT_STATUS.INIT``, no
+                           training-done; a third start trains, traffic checks
+``dfi_tmo_once``           one detector per DFI handshake: the controller-update acknowledge
+                           held past ``CTRLUPD_TIME.MAX``, a PHY update acknowledged later than
+                           ``PHYUPD_RESP`` and one held past ``PHYUPD_MAX[2]``, the low-power
+                           acknowledge held past ``PWR_LP.WAKE_MAX``, ``dfi_init_complete``
+                           later than ``DFI_TMO_INIT`` at a second start with ``INIT_TIMEOUT``
+                           below the delay too: each raises ``fault_ue`` once and ``fault_ce``
+                           never, ``FAULT_STATUS`` holds ``DFI_TIMEOUT`` only, its counter
+                           grew by one and no other class's, ``WDOG_STATUS`` holds the one
+                           watchdog's bit; the late start completes and traffic checks
+``init_grant_timeout``     the init sequencer's grant timeout at a re-initialization
+                           (``INIT_TIMEOUT`` 2, below the MRS spacing, written once
+                           dfi_init_complete has come): ``INIT`` on ``fault_ue`` within the
+                           bound from the previous grant, status and counter; the next start
+                           with the reset timeout brings the controller up
+``power_corner``           a quiesce request withdrawn during its drain (R held): ``qaccept_n``
+                           and ``qdeny`` never asserted, the Q-channel back in run, every burst
+                           answered; power-down and then self-refresh from power-down on the
+                           idle timers without a request (device model PDE and SRE counts,
+                           ``PWR_STATUS``); the DFI low-power request left for a wake before
+                           the PHY's acknowledge (requests fall within 48 cycles of their
+                           rise); a declined low-power request (no acknowledge: requests fall
+                           after ``PWR_LP.RESP``, state declined, no fault) and the wake from it
+``refresh_corner``         refresh unit paths (device model's refresh_interval rule off, said in
+                           the output): ``REF_CTRL.EN`` off for three tREFI (no REF or ZQCS on
+                           DFI, ``REF_CNT`` unchanged) and on again (a REF of every rank within
+                           two tREFI); the deadline flag of ``REF_STATUS`` with postponement 1
+                           under a PHY update of tREFI - 16 cycles, without a ``REF_DEADLINE``
+                           fault, cleared after the owed REFs; ``REF_STATUS.ZQCS_OWED`` during a
+                           PHY update longer than ``ZQCS_INTERVAL``, a ZQCS of every rank after
+                           it; after a self-refresh exit the first REF or ACT of each rank is a
+                           REF; a controller-update window with every rank in self-refresh
+                           (CKE stays low, ``UPD_CNT.CTRLUPD`` counts it)
+``init_paths``             further starts after the firmware bring-up, each in the order of the
+                           init specification's "Second start", with the trained taps kept:
+                           ``SKIP_TRAINING`` (no strobe, no MPR read, ``TRAIN_STATUS`` idle,
+                           traffic right with the kept taps), write leveling off, write
+                           leveling only, no step and no self-test (the model's strobe and MPR
+                           counts show which steps ran; training-done, no fault, taps within
+                           one tap), a start while the first is pending and one while the
+                           sequence runs (ignored: one dfi_init_start, one training-done), a
+                           training wait beyond
+                           ``INIT_TIMEOUT`` 1 (``TRAIN_STATUS`` fail with ``TIMEOUT``,
+                           ``FAULT_STATUS.INIT``, no training-done) and the start after it
+``safety_corner``          CA parity on; with ``REPLAY_CTRL.EN`` 0 one parity error gives one
+                           ALERT_n, ``CA_PAR_UE`` and no ``CA_PAR_CE``, issue stopped, no replay
+                           attempt, a quiesce request denied while stopped; with
+                           ``ALERT_TIMEOUT`` 8 (below the ALERT_n pulse) one parity error gives
+                           ``CA_PAR_UE`` by the time-out; an init start recovers each time and
+                           data written afterwards reads back
 ``firewall``               address firewall (section "Address firewall" below): reset state;
                            directed denials and allowed neighbours one burst at a time (log
                            records, ``FW_CNT``, ``FAULT_CNT``, class output within the
@@ -413,12 +476,15 @@ Single-port and two-port streaming       stream_rd                    figure pri
 Isolated read latency                    idle_read_latency            figure printed
 Camera mix                               cam_mix                      figures printed
 Refresh, postponement, pull-in,          refresh, dfi_update,         refresh_interval rule,
-ZQCS, controller and PHY update          refresh_rmw, every test      update monitor
+ZQCS, controller and PHY update          refresh_rmw,                 update monitor
+                                         refresh_corner, every test
 Power-down, self-refresh, quiesce        power_down, quiesce,         device model CKE and
-                                         sr_r_backpressure            power-state rules
+                                         sr_r_backpressure,           power-state rules
+                                         power_corner
 CA parity replay (ALERT_n)               ca_parity_replay,            memory model injection
-                                         alert_b2b
-Training (write leveling, gate, eye)     training, every test         PHY model training counts,
+                                         alert_b2b, safety_corner
+Training (write leveling, gate, eye)     training, train_alert,       PHY model training counts,
+of every rank, alert during training     init_paths, every test
                                                                       rules ``wrlvl_strobe``,
                                                                       ``rdlvl_mpr``,
                                                                       ``mr_program``
@@ -429,9 +495,9 @@ Scrubber, error log, write-back          scrub, ecc_writeback,        scrubber a
 QoS classes, display worst latency       display_latency, cam_mix     figure printed against
 with five ports saturating               (display at top QoS)         250 core cycles
 Fault detectors: DFI handshake           fault_detect, fault_inject,  ``cg_fault.x_cls_out``,
-watchdogs, refresh deadline, RAM and     fault_inject_data            ``x_cls_irq``,
-async FIFO parity, init timeout, lost                                 ``cg_det.x_det_out``
-read
+watchdogs, refresh deadline, RAM and     fault_inject_data,           ``x_cls_irq``,
+async FIFO parity, init timeout, lost    dfi_tmo_once,                ``cg_det.x_det_out``
+read, one detector per handshake         init_grant_timeout
 Minimum-bandwidth regulators             min_bw                       figures printed
 Interference monitor and boost           interference                 figures printed
 Address firewall: regions, overlaps,     firewall, firewall_lock,     ``cg_fw_gran``,

@@ -98,6 +98,7 @@ package elb_dv_pkg;
   `include "elb_test_read_timeout.svh"
   `include "elb_test_apb_regs.svh"
   `include "elb_test_init_mr.svh"
+  `include "elb_test_init_paths.svh"
   // Scheduler datapath
   `include "elb_test_grouping.svh"
   `include "elb_test_drain_read_wait.svh"
@@ -111,6 +112,7 @@ package elb_dv_pkg;
   `include "elb_test_power_down.svh"
   `include "elb_test_quiesce.svh"
   `include "elb_test_sr_r_backpressure.svh"
+  `include "elb_test_power_corner.svh"
   // Port arbiter QoS
   `include "elb_test_min_bw.svh"
   `include "elb_test_interference.svh"
@@ -118,6 +120,7 @@ package elb_dv_pkg;
   `include "elb_test_safety_base.svh"
   `include "elb_test_ca_parity_replay.svh"
   `include "elb_test_alert_b2b.svh"
+  `include "elb_test_safety_corner.svh"
   `include "elb_test_fault_inject.svh"
   `include "elb_test_fault_inject_data.svh"
   `include "elb_test_counters.svh"
@@ -137,6 +140,12 @@ package elb_dv_pkg;
   // Address firewall
   `include "elb_test_firewall.svh"
   `include "elb_test_firewall_lock.svh"
+  // Review fixes (one detector per DFI handshake, CA parity alert during training) and refresh
+  // paths (helpers of fault_detect)
+  `include "elb_test_dfi_tmo_once.svh"
+  `include "elb_test_refresh_corner.svh"
+  `include "elb_test_train_alert.svh"
+  `include "elb_test_init_grant_timeout.svh"
   // Test selection by name (+TEST=<name>); null for an unknown name.
   function automatic elb_test_base create_test(string name, elb_tb_env env);
     elb_test_smoke t_smoke;
@@ -156,6 +165,7 @@ package elb_dv_pkg;
     elb_test_read_timeout t_rto;
     elb_test_apb_regs t_apb;
     elb_test_init_mr t_imr;
+    elb_test_init_paths t_ipa;
     // Scheduler datapath
     elb_test_grouping t_grp;
     elb_test_drain_read_wait t_drw;
@@ -166,8 +176,10 @@ package elb_dv_pkg;
     elb_test_power_down t_pd;
     elb_test_quiesce t_q;
     elb_test_sr_r_backpressure t_srb;
+    elb_test_power_corner t_pwc;
     elb_test_ca_parity_replay t_cpr;
     elb_test_alert_b2b t_ab2b;
+    elb_test_safety_corner t_sco;
     elb_test_fault_inject t_fi;
     elb_test_fault_inject_data t_fid;
     elb_test_counters t_cnt;
@@ -189,6 +201,11 @@ package elb_dv_pkg;
     // Address firewall
     elb_test_firewall t_fwl;
     elb_test_firewall_lock t_fwk;
+    // Review fixes
+    elb_test_dfi_tmo_once t_dto;
+    elb_test_refresh_corner t_rco;
+    elb_test_train_alert t_tal;
+    elb_test_init_grant_timeout t_igt;
     case (name)
       "refresh": begin
         t_ref = new(env);
@@ -274,6 +291,10 @@ package elb_dv_pkg;
         t_imr = new(env);
         return t_imr;
       end
+      "init_paths": begin
+        t_ipa = new(env);
+        return t_ipa;
+      end
       // Scheduler datapath
       "grouping": begin
         t_grp = new(env);
@@ -295,6 +316,10 @@ package elb_dv_pkg;
         t_srb = new(env);
         return t_srb;
       end
+      "power_corner": begin
+        t_pwc = new(env);
+        return t_pwc;
+      end
       // Safety monitor tests
       "ca_parity_replay": begin
         t_cpr = new(env);
@@ -303,6 +328,10 @@ package elb_dv_pkg;
       "alert_b2b": begin
         t_ab2b = new(env);
         return t_ab2b;
+      end
+      "safety_corner": begin
+        t_sco = new(env);
+        return t_sco;
       end
       "fault_inject": begin
         t_fi = new(env);
@@ -369,6 +398,23 @@ package elb_dv_pkg;
       "firewall_lock": begin
         t_fwk = new(env);
         return t_fwk;
+      end
+      // Review fixes
+      "dfi_tmo_once": begin
+        t_dto = new(env);
+        return t_dto;
+      end
+      "refresh_corner": begin
+        t_rco = new(env);
+        return t_rco;
+      end
+      "train_alert": begin
+        t_tal = new(env);
+        return t_tal;
+      end
+      "init_grant_timeout": begin
+        t_igt = new(env);
+        return t_igt;
       end
       default: return null;
     endcase

@@ -709,25 +709,52 @@ class elb_test_fault_detect extends elb_test_safety_base;
     env.set_init_delay(10);
   endtask
 
-  // dfi_init_complete withheld beyond INIT_TIMEOUT at a re-initialization: the init sequencer
-  // reports INIT (its source bit INIT_TIMEOUT + 2 cycles after entering the wait, which is one
-  // cycle before dfi_init_start is on the pins) and stops; the next start with a normal PHY brings
-  // the controller up again.
+  // A maintenance grant of init missing within INIT_TIMEOUT at a re-initialization (run by test
+  // init_grant_timeout, not by this test's run()): with
+  // INIT_TIMEOUT 2, below the waits the command scheduler holds between the init commands (tMRD
+  // between MRS commands, tMOD before ZQCL), a grant wait of the MRS sequence times out. The
+  // init sequencer reports INIT (its source bit INIT_TIMEOUT + 2 cycles after the previous
+  // grant, which is the last init command on DFI less the 2 cycles from grant to pins) and stops
+  // in its error state; the next start with the reset INIT_TIMEOUT brings the controller up
+  // again. (INIT_TIMEOUT no longer times dfi_init_complete: that is the INIT watchdog alone, case
+  // reinit_wdog_case and test dfi_tmo_once.)
   task init_timeout_case();
     int unsigned cnt0, n0, tmo;
-    longint unsigned t;
-    tmo = 400;
-    clear_all("dfi_init_complete beyond INIT_TIMEOUT");
+    longint unsigned t, t_cmd, t_fault;
+    bit [31:0] kinds0;
+    bit ok;
+    tmo = 2;
+    clear_all("init grant beyond INIT_TIMEOUT");
     fault_count(elb_pkg::ELB_FLT_INIT, cnt0);
     n0 = env.fault_ue_rise_q.size();
-    env.set_init_delay(3000, 1);
-    wr_reg(elb_reg_pkg::ELB_REG_INIT_TIMEOUT_OFFSET, tmo);
+    kinds0 = env.mlog.kinds;
+    env.mlog.kinds = kinds0 | (32'(1) << elb_dfi_ev::EV_MRS);
+    env.mlog.ev.delete();
+    env.mlog.on = 1;
+    // INIT_TIMEOUT is written once dfi_init_complete has come (10 cycles after dfi_init_start),
+    // during the fixed RESET_n and CKE waits, so the DFI handshake is not what it times (it does
+    // not time it at all) and the MRS grants take the new value.
     reinit(0, t);
-    if (t != 0)
-      expect_det(elb_pkg::ELB_FLT_INIT, elb_cov_fault::DET_INIT_TIMEOUT, cnt0, n0, t, tmo + 1, 0, 0,
-                 "dfi_init_complete beyond INIT_TIMEOUT");
-    env.wait_core(3200);
-    env.set_init_delay(10);
+    env.wait_core(12);
+    wr_reg(elb_reg_pkg::ELB_REG_INIT_TIMEOUT_OFFSET, tmo);
+    wait_grow(env.fault_ue_rise_q, n0, 20000, ok);
+    env.mlog.on = 0;
+    if (!ok) begin
+      env.error("init grant beyond INIT_TIMEOUT: fault_ue did not rise");
+    end else begin
+      // The last init command before the fault output rose.
+      t_fault = env.fault_ue_rise_q[n0];
+      t_cmd = 0;
+      foreach (env.mlog.ev[i])
+        if (env.mlog.ev[i].cycle < t_fault && env.mlog.ev[i].cycle > t_cmd)
+          t_cmd = env.mlog.ev[i].cycle;
+      if (t_cmd == 0) env.error("init grant beyond INIT_TIMEOUT: no init command before the fault");
+      else
+        expect_det(elb_pkg::ELB_FLT_INIT, elb_cov_fault::DET_INIT_TIMEOUT, cnt0, n0, t_cmd - 2,
+                   tmo + 2, 0, 0, "init grant beyond INIT_TIMEOUT", 2);
+    end
+    env.mlog.kinds = kinds0;
+    env.wait_core(200);
     wr_reg(elb_reg_pkg::ELB_REG_INIT_TIMEOUT_OFFSET,
            32'((1 << elb_reg_pkg::ELB_REG_INIT_TIMEOUT_VALUE_W) - 1));
     reinit(1, t);
@@ -767,7 +794,6 @@ class elb_test_fault_detect extends elb_test_safety_base;
     afifo_case(AFIFO_R, 12);
     lost_read_case();
     reinit_wdog_case();
-    init_timeout_case();
     final_traffic();
     note($sformatf("%0d detector cases checked", n_det));
   endtask
