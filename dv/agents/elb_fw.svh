@@ -214,8 +214,10 @@ class elb_fw;
 
   task read_taps(int unsigned r, int unsigned l, output int wl, output int gate, output int eye);
     bit [31:0] v;
-    rd(12'(elb_reg_pkg::ELB_REG_TRAIN_TAP_OFFSET + l * elb_reg_pkg::ELB_REG_TRAIN_TAP_STRIDE0 +
-           r * elb_reg_pkg::ELB_REG_TRAIN_TAP_STRIDE1), v);
+    rd(
+        12'(elb_reg_pkg::ELB_REG_TRAIN_TAP_OFFSET + l * elb_reg_pkg::ELB_REG_TRAIN_TAP_STRIDE0 +
+           r * elb_reg_pkg::ELB_REG_TRAIN_TAP_STRIDE1),
+        v);
     wl = field(v, elb_reg_pkg::ELB_REG_TRAIN_TAP_WRLVL_LSB, elb_reg_pkg::ELB_REG_TRAIN_TAP_WRLVL_W);
     gate = field(v, elb_reg_pkg::ELB_REG_TRAIN_TAP_RDGATE_LSB,
                  elb_reg_pkg::ELB_REG_TRAIN_TAP_RDGATE_W);
@@ -270,8 +272,11 @@ class elb_fw;
   endfunction
 
   static function int train_repeats(bit [31:0] st);
-    return field(st, elb_reg_pkg::ELB_REG_TRAIN_STATUS_REPEATS_LSB,
-                 elb_reg_pkg::ELB_REG_TRAIN_STATUS_REPEATS_W);
+    return field(
+        st,
+        elb_reg_pkg::ELB_REG_TRAIN_STATUS_REPEATS_LSB,
+        elb_reg_pkg::ELB_REG_TRAIN_STATUS_REPEATS_W
+    );
   endfunction
 
   static function bit within_one(int a, int b);
@@ -285,46 +290,48 @@ class elb_fw;
   task check_taps(output int unsigned n_ok);
     n_ok = 0;
     for (int unsigned r = 0; r < cfg.hw.num_ranks; r++)
-    for (int unsigned l = 0; l < elb_pkg::num_lanes(cfg.hw); l++) begin
-      int wl, gate, eye, first, last;
-      bit [31:0] v;
-      bit ok;
-      read_taps(r, l, wl, gate, eye);
-      rd(12'(elb_reg_pkg::ELB_REG_TRAIN_EYE_OFFSET + l * elb_reg_pkg::ELB_REG_TRAIN_EYE_STRIDE0 +
-             r * elb_reg_pkg::ELB_REG_TRAIN_EYE_STRIDE1), v);
-      first = field(v, elb_reg_pkg::ELB_REG_TRAIN_EYE_FIRST_LSB,
-                    elb_reg_pkg::ELB_REG_TRAIN_EYE_FIRST_W);
-      last =
-          field(v, elb_reg_pkg::ELB_REG_TRAIN_EYE_LAST_LSB, elb_reg_pkg::ELB_REG_TRAIN_EYE_LAST_W);
-      ok = within_one(wl, cfg.lane_w[r][l]);
-      ok &= within_one(gate, cfg.lane_g[r][l]);
-      ok &= within_one(eye, cfg.lane_e[r][l]);
-      if (!cfg.taps_zero) begin
-        ok &= within_one(first, cfg.lane_e[r][l] - cfg.lane_h[r][l]);
-        ok &= within_one(last, cfg.lane_e[r][l] + cfg.lane_h[r][l]);
+      for (int unsigned l = 0; l < elb_pkg::num_lanes(cfg.hw); l++) begin
+        int wl, gate, eye, first, last;
+        bit [31:0] v;
+        bit ok;
+        read_taps(r, l, wl, gate, eye);
+        rd(
+            12'(elb_reg_pkg::ELB_REG_TRAIN_EYE_OFFSET + l * elb_reg_pkg::ELB_REG_TRAIN_EYE_STRIDE0 +
+             r * elb_reg_pkg::ELB_REG_TRAIN_EYE_STRIDE1),
+            v);
+        first = field(v, elb_reg_pkg::ELB_REG_TRAIN_EYE_FIRST_LSB,
+                      elb_reg_pkg::ELB_REG_TRAIN_EYE_FIRST_W);
+        last = field(v, elb_reg_pkg::ELB_REG_TRAIN_EYE_LAST_LSB,
+                     elb_reg_pkg::ELB_REG_TRAIN_EYE_LAST_W);
+        ok = within_one(wl, cfg.lane_w[r][l]);
+        ok &= within_one(gate, cfg.lane_g[r][l]);
+        ok &= within_one(eye, cfg.lane_e[r][l]);
+        if (!cfg.taps_zero) begin
+          ok &= within_one(first, cfg.lane_e[r][l] - cfg.lane_h[r][l]);
+          ok &= within_one(last, cfg.lane_e[r][l] + cfg.lane_h[r][l]);
+        end
+        if (ok) begin
+          n_ok++;
+          continue;
+        end
+        error($sformatf(
+              "rank %0d lane %0d trained taps write %0d, gate %0d, eye %0d (edges %0d, %0d); %s",
+              r,
+              l,
+              wl,
+              gate,
+              eye,
+              first,
+              last,
+              $sformatf(
+                  "true W %0d, G %0d, E %0d, H %0d",
+                  cfg.lane_w[r][l],
+                  cfg.lane_g[r][l],
+                  cfg.lane_e[r][l],
+                  cfg.lane_h[r][l]
+              )
+              ));
       end
-      if (ok) begin
-        n_ok++;
-        continue;
-      end
-      error($sformatf(
-            "rank %0d lane %0d trained taps write %0d, gate %0d, eye %0d (edges %0d, %0d); %s",
-            r,
-            l,
-            wl,
-            gate,
-            eye,
-            first,
-            last,
-            $sformatf(
-                "true W %0d, G %0d, E %0d, H %0d",
-                cfg.lane_w[r][l],
-                cfg.lane_g[r][l],
-                cfg.lane_e[r][l],
-                cfg.lane_h[r][l]
-            )
-            ));
-    end
   endtask
 
   // After training-done: TRAIN_STATUS at step pass (idle when skipped) without a failed lane or
@@ -350,8 +357,9 @@ class elb_fw;
       error($sformatf("FAULT_STATUS %08h after training done: INIT set", st));
     if (!cfg.train_built) return;
     check_taps(n_ok);
-    $display("[fw] trained taps of %0d of %0d lanes (%0d rank(s)) within one tap of the true delays",
-             n_ok, elb_pkg::num_lanes(cfg.hw) * cfg.hw.num_ranks, cfg.hw.num_ranks);
+    $display(
+        "[fw] trained taps of %0d of %0d lanes (%0d rank(s)) within one tap of the true delays",
+        n_ok, elb_pkg::num_lanes(cfg.hw) * cfg.hw.num_ranks, cfg.hw.num_ranks);
   endtask
 
   // Waits for the irq pin with TRAIN_DONE pending, then clears it. ok = 0 on a time-out.

@@ -28,54 +28,60 @@ module elb_tb_mem #(
     parameter string CFG_NAME = "vision_main",
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::elb_cfg_by_name(CFG_NAME)
 ) (
-    input  logic                                                             clk,
-    input  logic                                                             rst_n,
+    input logic clk,
+    input logic rst_n,
     // DFI command interface
-    input  logic [          CFG.dfi_ratio-1:0][ elb_pkg::ELB_DFI_ADDR_W-1:0] dfi_address,
-    input  logic [          CFG.dfi_ratio-1:0][      elb_pkg::ba_w(CFG)-1:0] dfi_bank,
-    input  logic [          CFG.dfi_ratio-1:0][      elb_pkg::bg_w(CFG)-1:0] dfi_bg,
-    input  logic [          CFG.dfi_ratio-1:0]                               dfi_act_n,
-    input  logic [          CFG.dfi_ratio-1:0]                               dfi_ras_n,
-    input  logic [          CFG.dfi_ratio-1:0]                               dfi_cas_n,
-    input  logic [          CFG.dfi_ratio-1:0]                               dfi_we_n,
-    input  logic [          CFG.dfi_ratio-1:0][           CFG.num_ranks-1:0] dfi_cs_n,
-    input  logic [          CFG.dfi_ratio-1:0][           CFG.num_ranks-1:0] dfi_cke,
-    input  logic [          CFG.dfi_ratio-1:0][           CFG.num_ranks-1:0] dfi_odt,
-    input  logic [          CFG.dfi_ratio-1:0]                               dfi_reset_n,
-    input  logic [          CFG.dfi_ratio-1:0]                               dfi_parity_in,
-    output logic [          CFG.dfi_ratio-1:0]                               dfi_alert_n,
+    input logic [CFG.dfi_ratio-1:0][elb_pkg::ELB_DFI_ADDR_W-1:0] dfi_address,
+    input logic [CFG.dfi_ratio-1:0][elb_pkg::ba_w(CFG)-1:0] dfi_bank,
+    input logic [CFG.dfi_ratio-1:0][elb_pkg::bg_w(CFG)-1:0] dfi_bg,
+    input logic [CFG.dfi_ratio-1:0] dfi_act_n,
+    input logic [CFG.dfi_ratio-1:0] dfi_ras_n,
+    input logic [CFG.dfi_ratio-1:0] dfi_cas_n,
+    input logic [CFG.dfi_ratio-1:0] dfi_we_n,
+    input logic [CFG.dfi_ratio-1:0][CFG.num_ranks-1:0] dfi_cs_n,
+    input logic [CFG.dfi_ratio-1:0][CFG.num_ranks-1:0] dfi_cke,
+    input logic [CFG.dfi_ratio-1:0][CFG.num_ranks-1:0] dfi_odt,
+    input logic [CFG.dfi_ratio-1:0] dfi_reset_n,
+    input logic [CFG.dfi_ratio-1:0] dfi_parity_in,
+    output logic [CFG.dfi_ratio-1:0] dfi_alert_n,
     // DFI write data
-    input  logic [          CFG.dfi_ratio-1:0][elb_pkg::dfi_data_w(CFG)-1:0] dfi_wrdata,
-    input  logic [          CFG.dfi_ratio-1:0]                               dfi_wrdata_en,
-    input  logic [          CFG.dfi_ratio-1:0][elb_pkg::dfi_mask_w(CFG)-1:0] dfi_wrdata_mask,
+    input logic [CFG.dfi_ratio-1:0][elb_pkg::dfi_data_w(CFG)-1:0] dfi_wrdata,
+    input logic [CFG.dfi_ratio-1:0] dfi_wrdata_en,
+    input logic [CFG.dfi_ratio-1:0][elb_pkg::dfi_mask_w(CFG)-1:0] dfi_wrdata_mask,
     // DFI read data
-    input  logic [          CFG.dfi_ratio-1:0]                               dfi_rddata_en,
-    output logic [          CFG.dfi_ratio-1:0][elb_pkg::dfi_data_w(CFG)-1:0] dfi_rddata,
-    output logic [          CFG.dfi_ratio-1:0]                               dfi_rddata_valid,
+    input logic [CFG.dfi_ratio-1:0] dfi_rddata_en,
+    output logic [CFG.dfi_ratio-1:0][elb_pkg::dfi_data_w(CFG)-1:0] dfi_rddata,
+    output logic [CFG.dfi_ratio-1:0] dfi_rddata_valid,
     // DFI update
-    input  logic                                                             dfi_ctrlupd_req,
-    output logic                                                             dfi_ctrlupd_ack,
-    output logic                                                             dfi_phyupd_req,
-    output logic [                        1:0]                               dfi_phyupd_type,
-    input  logic                                                             dfi_phyupd_ack,
+    input logic dfi_ctrlupd_req,
+    output logic dfi_ctrlupd_ack,
+    output logic dfi_phyupd_req,
+    output logic [1:0] dfi_phyupd_type,
+    input logic dfi_phyupd_ack,
     // DFI low power
-    input  logic                                                             dfi_lp_ctrl_req,
-    input  logic                                                             dfi_lp_data_req,
-    input  logic [                        3:0]                               dfi_lp_wakeup,
-    output logic                                                             dfi_lp_ack,
+    input logic dfi_lp_ctrl_req,
+    input logic dfi_lp_data_req,
+    input logic [3:0] dfi_lp_wakeup,
+    output logic dfi_lp_ack,
     // DFI status
-    input  logic                                                             dfi_init_start,
-    output logic                                                             dfi_init_complete,
-    input  logic [          CFG.num_ranks-1:0]                               dfi_dram_clk_disable,
+    input logic dfi_init_start,
+    output logic dfi_init_complete,
+    input logic [CFG.num_ranks-1:0] dfi_dram_clk_disable,
     // DFI training per byte lane, PHY delay taps per rank and byte lane
-    input  logic [elb_pkg::num_lanes(CFG)-1:0]                               dfi_wrlvl_en,
-    input  logic [elb_pkg::num_lanes(CFG)-1:0]                               dfi_wrlvl_strobe,
-    output logic [elb_pkg::num_lanes(CFG)-1:0]                               dfi_wrlvl_resp,
-    input  logic [elb_pkg::num_lanes(CFG)-1:0]                               dfi_rdlvl_gate_en,
-    input  logic [elb_pkg::num_lanes(CFG)-1:0]                               dfi_rdlvl_en,
-    input  logic [CFG.num_ranks-1:0][elb_pkg::num_lanes(CFG)-1:0][elb_pkg::ELB_TAP_W-1:0] phy_wrlvl_delay,
-    input  logic [CFG.num_ranks-1:0][elb_pkg::num_lanes(CFG)-1:0][elb_pkg::ELB_TAP_W-1:0] phy_rdgate_delay,
-    input  logic [CFG.num_ranks-1:0][elb_pkg::num_lanes(CFG)-1:0][elb_pkg::ELB_TAP_W-1:0] phy_rdeye_delay
+    input logic [elb_pkg::num_lanes(CFG)-1:0] dfi_wrlvl_en,
+    input logic [elb_pkg::num_lanes(CFG)-1:0] dfi_wrlvl_strobe,
+    output logic [elb_pkg::num_lanes(CFG)-1:0] dfi_wrlvl_resp,
+    input logic [elb_pkg::num_lanes(CFG)-1:0] dfi_rdlvl_gate_en,
+    input logic [elb_pkg::num_lanes(CFG)-1:0] dfi_rdlvl_en,
+    input logic [CFG.num_ranks-1:0][elb_pkg::num_lanes(
+CFG
+)-1:0][elb_pkg::ELB_TAP_W-1:0] phy_wrlvl_delay,
+    input logic [CFG.num_ranks-1:0][elb_pkg::num_lanes(
+CFG
+)-1:0][elb_pkg::ELB_TAP_W-1:0] phy_rdgate_delay,
+    input logic [CFG.num_ranks-1:0][elb_pkg::num_lanes(
+CFG
+)-1:0][elb_pkg::ELB_TAP_W-1:0] phy_rdeye_delay
 );
   import elb_ddr4_pkg::*;
 
@@ -409,8 +415,8 @@ module elb_tb_mem #(
     for (int unsigned r = 0; r < NR; r++)
     for (int unsigned l = 0; l < NL; l++) $display("[mem]   rank %0d %s", r, lanes[r].sprint(l));
     $display("[mem] training: write-leveling strobes per rank in write-leveling mode %s, %s",
-             sprint_rk(n_wl_strobe_rk), $sformatf("MPR read words per rank %s", sprint_rk(n_mpr_rk)
-             ));
+             sprint_rk(n_wl_strobe_rk), $sformatf("MPR read words per rank %s", sprint_rk(n_mpr_rk
+                                                  )));
     if (n_rd_dropped != 0) $display("[mem] read bursts dropped on request: %0d", n_rd_dropped);
     if (!rep.is_on("refresh_interval")) begin
       $display(
@@ -718,7 +724,7 @@ module elb_tb_mem #(
         if (rd_at.exists(k)) begin
           n_rd_overlap++;
         end else begin
-          rd_at[k] = {b.data[2*w+1][BEAT_W-1:0], b.data[2*w][BEAT_W-1:0]};
+          rd_at[k]   = {b.data[2*w+1][BEAT_W-1:0], b.data[2*w][BEAT_W-1:0]};
           rd_rank[k] = b.rank;
           if (b.mpr) rd_mpr[k] = 1'b1;
         end
@@ -1132,8 +1138,8 @@ module elb_tb_mem #(
       if (mode_ok) begin
         n_wl_mode_strobe++;
         n_wl_strobe_rk[wl_rank]++;
-      end
-      else rep.flag("wrlvl_strobe", $sformatf("write-leveling strobe at cycle %0d: %s", cyc, why));
+      end else
+        rep.flag("wrlvl_strobe", $sformatf("write-leveling strobe at cycle %0d: %s", cyc, why));
     end
     for (int unsigned l = 0; l < NL; l++) begin
       if (!dfi_wrlvl_en[l]) begin

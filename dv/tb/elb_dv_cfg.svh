@@ -289,7 +289,8 @@ class elb_dv_cfg;
   endfunction
 
   // +<name>=<v>[,<v>...]: one value for every lane, or one per lane from lane 0 (every rank).
-  function void lane_plusarg(string name, ref int v[elb_pkg::ELB_MAX_RANKS][elb_pkg::ELB_MAX_LANES]);
+  function void lane_plusarg(string name,
+                             ref int v[elb_pkg::ELB_MAX_RANKS][elb_pkg::ELB_MAX_LANES]);
     string s;
     int vals[$];
     int cur;

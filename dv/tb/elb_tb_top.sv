@@ -438,11 +438,11 @@ module elb_tb_top #(
   logic flt_ue_q;
 
   always @(posedge cif.core_clk) begin
-    flt_new_q <= u_dut.safety_sts.fault_sts & ~flt_sts_q;
-    flt_sts_q <= u_dut.safety_sts.fault_sts;
+    flt_new_q  <= u_dut.safety_sts.fault_sts & ~flt_sts_q;
+    flt_sts_q  <= u_dut.safety_sts.fault_sts;
     flt_new_qq <= flt_new_q;
-    flt_ce_q <= fault_ce;
-    flt_ue_q <= fault_ue;
+    flt_ce_q   <= fault_ce;
+    flt_ue_q   <= fault_ue;
     if (cif.core_rst_n && g_env_cov_fault != null) begin
       for (int unsigned c = 0; c < elb_pkg::ELB_NUM_FAULTS; c++) begin
         if (flt_new_qq[c]) begin
@@ -533,7 +533,7 @@ module elb_tb_top #(
           };
           elb_mem_cmd::MEM_GET_TRAIN_RANK: begin
             for (int unsigned r = 0; r < NR; r++) begin
-              c.args[r] = int'(u_mem.n_wl_strobe_rk[r]);
+              c.args[r]   = int'(u_mem.n_wl_strobe_rk[r]);
               c.args[2+r] = int'(u_mem.n_mpr_rk[r]);
             end
           end

@@ -42,14 +42,18 @@ class elb_test_dfi_tmo_once extends elb_test_fault_detect;
       int unsigned exp;
       exp = c0[k] + ((k == CLS_DFI) ? 1 : 0);
       if (c1[k] != exp) begin
-        env.error($sformatf("%s: FAULT_CNT[%0d] %0d -> %0d, expected %0d", what, k, c0[k], c1[k],
-                            exp));
+        env.error($sformatf(
+                  "%s: FAULT_CNT[%0d] %0d -> %0d, expected %0d", what, k, c0[k], c1[k], exp));
         ok = 0;
       end
     end
     if (st[15:0] != 16'(1 << CLS_DFI)) begin
-      env.error($sformatf("%s: FAULT_STATUS %04h, expected DFI_TIMEOUT only (%04h)", what,
-                          st[15:0], 16'(1 << CLS_DFI)));
+      env.error($sformatf(
+                "%s: FAULT_STATUS %04h, expected DFI_TIMEOUT only (%04h)",
+                what,
+                st[15:0],
+                16'(1 << CLS_DFI)
+                ));
       ok = 0;
     end
     if (ws[5:0] != 6'(1 << wbit)) begin
@@ -57,16 +61,19 @@ class elb_test_dfi_tmo_once extends elb_test_fault_detect;
       ok = 0;
     end
     if (env.fault_ue_rise_q.size() != n_ue0 + 1 || env.fault_ce_rise_q.size() != n_ce0) begin
-      env.error($sformatf("%s: fault_ue rose %0d times, fault_ce %0d times; expected 1 and 0",
-                          what, env.fault_ue_rise_q.size() - n_ue0,
-                          env.fault_ce_rise_q.size() - n_ce0));
+      env.error($sformatf(
+                "%s: fault_ue rose %0d times, fault_ce %0d times; expected 1 and 0",
+                what,
+                env.fault_ue_rise_q.size() - n_ue0,
+                env.fault_ce_rise_q.size() - n_ce0
+                ));
       ok = 0;
     end
     if (ok) begin
       env.sb.n_pass++;
       n_case_ok++;
-      note($sformatf("%s: one DFI_TIMEOUT, counted once, WDOG_STATUS bit %0d, no other class",
-                     what, wbit));
+      note($sformatf(
+           "%s: one DFI_TIMEOUT, counted once, WDOG_STATUS bit %0d, no other class", what, wbit));
     end
     clear_all(what);
   endtask
@@ -134,8 +141,7 @@ class elb_test_dfi_tmo_once extends elb_test_fault_detect;
     start_case("lp acknowledge held", c0, n_ce0, n_ue0);
     wake_lp(gran(1));
     env.wait_core(200 + SETTLE);
-    expect_once("lp acknowledge held past PWR_LP.WAKE_MAX", c0, n_ce0, n_ue0,
-                elb_pkg::ELB_WDOG_LP);
+    expect_once("lp acknowledge held past PWR_LP.WAKE_MAX", c0, n_ce0, n_ue0, elb_pkg::ELB_WDOG_LP);
     env.set_phy_lp(1, 4, 0);
     wr_pwr_lp(0, 16, 64);
   endtask

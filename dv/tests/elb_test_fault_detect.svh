@@ -744,10 +744,10 @@ class elb_test_fault_detect extends elb_test_safety_base;
     end else begin
       // The last init command before the fault output rose.
       t_fault = env.fault_ue_rise_q[n0];
-      t_cmd = 0;
+      t_cmd   = 0;
       foreach (env.mlog.ev[i])
-        if (env.mlog.ev[i].cycle < t_fault && env.mlog.ev[i].cycle > t_cmd)
-          t_cmd = env.mlog.ev[i].cycle;
+      if (env.mlog.ev[i].cycle < t_fault && env.mlog.ev[i].cycle > t_cmd)
+        t_cmd = env.mlog.ev[i].cycle;
       if (t_cmd == 0) env.error("init grant beyond INIT_TIMEOUT: no init command before the fault");
       else
         expect_det(elb_pkg::ELB_FLT_INIT, elb_cov_fault::DET_INIT_TIMEOUT, cnt0, n0, t_cmd - 2,

@@ -56,8 +56,8 @@ class elb_test_init_paths extends elb_test_base;
     env.fill(0, base, 64'h1000);
     for (int unsigned p = 0; p < env.cfg.num_ports; p++)
       for (int unsigned i = 0; i < 4; i++)
-        env.axi[p].push(burst(p, 0, base + 64'(i * 4 * env.cfg.gran_bytes), 4 * env.cfg.gran_bytes,
-                              8'(i)));
+        env.axi[p].push(
+            burst(p, 0, base + 64'(i * 4 * env.cfg.gran_bytes), 4 * env.cfg.gran_bytes, 8'(i)));
     finish();
   endtask
 
@@ -83,23 +83,35 @@ class elb_test_init_paths extends elb_test_base;
     wr(elb_reg_pkg::ELB_REG_IRQ_STATUS_OFFSET,
        32'(1) << elb_reg_pkg::ELB_REG_IRQ_STATUS_TRAIN_DONE_LSB);
     rd(elb_reg_pkg::ELB_REG_STATUS_OFFSET, st);
-    check(st[elb_reg_pkg::ELB_REG_STATUS_INIT_DONE_LSB] &&
-          st[elb_reg_pkg::ELB_REG_STATUS_TRAIN_DONE_LSB], $sformatf(
-          "%s: STATUS %08h, INIT_DONE and TRAIN_DONE expected", what, st));
+    check(
+        st[elb_reg_pkg::ELB_REG_STATUS_INIT_DONE_LSB] &&
+          st[elb_reg_pkg::ELB_REG_STATUS_TRAIN_DONE_LSB],
+        $sformatf("%s: STATUS %08h, INIT_DONE and TRAIN_DONE expected", what, st));
     rd(elb_reg_pkg::ELB_REG_FAULT_STATUS_OFFSET, st);
     check(st[15:0] == 0, $sformatf("%s: FAULT_STATUS %08h", what, st));
     n_ok = 0;
     for (int unsigned r = 0; r < env.cfg.hw.num_ranks; r++)
-    for (int unsigned l = 0; l < elb_pkg::num_lanes(env.cfg.hw); l++) begin
-      int w, g, e;
-      env.fw.read_taps(r, l, w, g, e);
-      if (elb_fw::within_one(w, env.cfg.lane_w[r][l]) &&
-          elb_fw::within_one(g, env.cfg.lane_g[r][l]) && elb_fw::within_one(e, env.cfg.lane_e[r][l]))
-        n_ok++;
-    end
+      for (int unsigned l = 0; l < elb_pkg::num_lanes(env.cfg.hw); l++) begin
+        int w, g, e;
+        env.fw.read_taps(r, l, w, g, e);
+        if (elb_fw::within_one(
+                w, env.cfg.lane_w[r][l]
+            ) && elb_fw::within_one(
+                g, env.cfg.lane_g[r][l]
+            ) && elb_fw::within_one(
+                e, env.cfg.lane_e[r][l]
+            ))
+          n_ok++;
+      end
     check(n_ok == elb_pkg::num_lanes(env.cfg.hw) * env.cfg.hw.num_ranks, $sformatf(
           "%s: %0d of %0d lanes of all ranks with their taps (TRAIN_TAP) within one tap of the %s",
-          what, n_ok, elb_pkg::num_lanes(env.cfg.hw) * env.cfg.hw.num_ranks, "true delays"));
+          what,
+          n_ok,
+          elb_pkg::num_lanes(
+              env.cfg.hw
+          ) * env.cfg.hw.num_ranks,
+          "true delays"
+          ));
   endtask
 
   // A start with the given training setting; the PHY model's counts show which steps ran.
@@ -114,12 +126,14 @@ class elb_test_init_paths extends elb_test_base;
     start();
     wait_done(what, ok);
     env.get_train_counts(c1);
-    note($sformatf("%s: %0d write-leveling strobes, %0d MPR read words", what, c1[0] - c0[0],
-                   c1[2] - c0[2]));
-    check((c1[0] != c0[0]) == exp_wl, $sformatf("%s: %0d write-leveling strobes, %s expected",
-                                               what, c1[0] - c0[0], exp_wl ? "some" : "none"));
-    check((c1[2] != c0[2]) == exp_mpr, $sformatf("%s: %0d MPR read words, %s expected", what,
-                                                c1[2] - c0[2], exp_mpr ? "some" : "none"));
+    note($sformatf(
+         "%s: %0d write-leveling strobes, %0d MPR read words", what, c1[0] - c0[0], c1[2] - c0[2]));
+    check(
+        (c1[0] != c0[0]) == exp_wl, $sformatf(
+        "%s: %0d write-leveling strobes, %s expected", what, c1[0] - c0[0], exp_wl ? "some" : "none"
+        ));
+    check((c1[2] != c0[2]) == exp_mpr, $sformatf(
+          "%s: %0d MPR read words, %s expected", what, c1[2] - c0[2], exp_mpr ? "some" : "none"));
     if (skip) begin
       rd(elb_reg_pkg::ELB_REG_TRAIN_STATUS_OFFSET, st);
       check(elb_fw::train_step(st) == elb_fw::TRAIN_STEP_IDLE, $sformatf(
@@ -153,7 +167,8 @@ class elb_test_init_paths extends elb_test_base;
     wait_done("start while busy", ok);
     check(env.init_start_rise_q.size() == n_start + 1, $sformatf(
           "start while busy: dfi_init_start rose %0d times for the three starts",
-          env.init_start_rise_q.size() - n_start));
+          env.init_start_rise_q.size() - n_start
+          ));
     env.wait_core(2000);
     rd(elb_reg_pkg::ELB_REG_IRQ_STATUS_OFFSET, st);
     check(!st[elb_reg_pkg::ELB_REG_IRQ_STATUS_TRAIN_DONE_LSB], $sformatf(
@@ -191,8 +206,9 @@ class elb_test_init_paths extends elb_test_base;
     check(env.vif.irq, "training timeout: no interrupt");
     env.wait_core(500);
     rd(elb_reg_pkg::ELB_REG_TRAIN_STATUS_OFFSET, st);
-    check(elb_fw::train_step(st) == elb_fw::TRAIN_STEP_FAIL &&
-          st[elb_reg_pkg::ELB_REG_TRAIN_STATUS_TIMEOUT_LSB], $sformatf(
+    check(elb_fw::train_step(st
+          ) == elb_fw::TRAIN_STEP_FAIL && st[elb_reg_pkg::ELB_REG_TRAIN_STATUS_TIMEOUT_LSB],
+          $sformatf(
           "TRAIN_STATUS %08h after a training wait timeout: step fail with TIMEOUT expected", st));
     rd(elb_reg_pkg::ELB_REG_FAULT_STATUS_OFFSET, st);
     check(st[elb_pkg::ELB_FLT_INIT], $sformatf("FAULT_STATUS %08h: INIT clear", st));

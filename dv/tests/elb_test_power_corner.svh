@@ -52,8 +52,15 @@ class elb_test_power_corner extends elb_test_pwr_base;
     for (int unsigned p = 0; p < env.cfg.num_ports; p++) begin
       env.axi[p].set_backpressure(100, 0, 100);
       for (int unsigned i = 0; i < 8; i++)
-        env.axi[p].push(burst(p, 0, in_rank(base + 64'(k * 8 + i) * 64'h400 + 64'(p) * 64'h100,
-                                           i % nr()), env.cfg.gran_bytes * 2, 8'(i)));
+      env.axi[p].push(burst(
+                      p,
+                      0,
+                      in_rank(
+                          base + 64'(k * 8 + i) * 64'h400 + 64'(p) * 64'h100, i % nr()
+                      ),
+                      env.cfg.gran_bytes * 2,
+                      8'(i)
+                      ));
     end
   endtask
 
@@ -73,8 +80,8 @@ class elb_test_power_corner extends elb_test_pwr_base;
       bad |= !env.q_accept_n || env.q_deny;
     end
     status(v);
-    check(qch(v) == QCH_DRAIN, $sformatf("PWR_STATUS %08h: Q-channel %0d while draining with R held",
-                                         v, qch(v)));
+    check(qch(v) == QCH_DRAIN, $sformatf(
+          "PWR_STATUS %08h: Q-channel %0d while draining with R held", v, qch(v)));
     env.q_req_n = 1;
     for (int unsigned k = 0; k < 400; k++) begin
       env.wait_core(1);
@@ -84,8 +91,8 @@ class elb_test_power_corner extends elb_test_pwr_base;
     release_r();
     finish(50000);
     status(v);
-    check(qch(v) == QCH_RUN, $sformatf("PWR_STATUS %08h: Q-channel %0d after the withdrawn request",
-                                       v, qch(v)));
+    check(qch(v) == QCH_RUN, $sformatf(
+          "PWR_STATUS %08h: Q-channel %0d after the withdrawn request", v, qch(v)));
     // New traffic is accepted again.
     random_traffic(0, 20);
     finish(50000);
@@ -164,11 +171,14 @@ class elb_test_power_corner extends elb_test_pwr_base;
     env.fw.wr(elb_reg_pkg::ELB_REG_SR_IDLE_OFFSET, 0);
     check(ok && env.lp_req_fall_q[nf] <= t + 48, $sformatf(
           "wake during the low-power request: requests fell %s",
-          ok ? $sformatf("%0d cycles after they rose", env.lp_req_fall_q[nf] - t) : "never"));
+          ok ? $sformatf(
+              "%0d cycles after they rose", env.lp_req_fall_q[nf] - t
+          ) : "never"
+          ));
     finish(50000);
     status(v);
-    check(lp(v) == LP_OFF, $sformatf("PWR_STATUS %08h: low-power state %0d after the wake", v,
-                                     lp(v)));
+    check(lp(v) == LP_OFF, $sformatf("PWR_STATUS %08h: low-power state %0d after the wake", v, lp(v)
+          ));
     env.set_phy_lp(1, 4, 0);
   endtask
 
@@ -191,10 +201,13 @@ class elb_test_power_corner extends elb_test_pwr_base;
     ok = env.lp_req_fall_q.size() > nf;
     check(ok && env.lp_req_fall_q[nf] >= t + 40 && env.lp_req_fall_q[nf] <= t + 48, $sformatf(
           "declined low power: requests fell %s, PWR_LP.RESP 40",
-          ok ? $sformatf("%0d cycles after they rose", env.lp_req_fall_q[nf] - t) : "never"));
+          ok ? $sformatf(
+              "%0d cycles after they rose", env.lp_req_fall_q[nf] - t
+          ) : "never"
+          ));
     status(v);
-    check(lp(v) == LP_DECLINED, $sformatf("PWR_STATUS %08h: low-power state %0d, declined expected",
-                                          v, lp(v)));
+    check(lp(v) == LP_DECLINED, $sformatf(
+          "PWR_STATUS %08h: low-power state %0d, declined expected", v, lp(v)));
     env.fw.rd(elb_reg_pkg::ELB_REG_FAULT_STATUS_OFFSET, st);
     check(st[15:0] == 0, $sformatf("FAULT_STATUS %08h after a declined low-power request", st));
     env.axi[0].push(burst(0, 0, base + 64'h1400, env.cfg.gran_bytes, 8'h3));
@@ -202,8 +215,8 @@ class elb_test_power_corner extends elb_test_pwr_base;
     finish(50000);
     check(all_answered(), "read after the declined low-power request unanswered");
     status(v);
-    check(lp(v) == LP_OFF, $sformatf("PWR_STATUS %08h: low-power state %0d after the wake", v,
-                                     lp(v)));
+    check(lp(v) == LP_OFF, $sformatf("PWR_STATUS %08h: low-power state %0d after the wake", v, lp(v)
+          ));
     env.set_phy_lp(1, 4, 0);
     wr_pwr_lp(0, 16, 64);
   endtask

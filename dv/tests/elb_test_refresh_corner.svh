@@ -56,8 +56,8 @@ class elb_test_refresh_corner extends elb_test_fault_detect;
     t1 = now();
     for (int unsigned r = 0; r < nr(); r++) begin
       ref_cnt(r, c1[r]);
-      check_eq(env.mlog.count(r, elb_dfi_ev::EV_REF, t0, t1) +
-               env.mlog.count(r, elb_dfi_ev::EV_ZQCS, t0, t1), 0, $sformatf(
+      check_eq(env.mlog.count(r, elb_dfi_ev::EV_REF, t0, t1) + env.mlog.count(
+               r, elb_dfi_ev::EV_ZQCS, t0, t1), 0, $sformatf(
                "rank %0d: REF or ZQCS on DFI with REF_CTRL.EN 0", r));
       check_eq(c1[r], c0[r], $sformatf("rank %0d: REF_CNT with REF_CTRL.EN 0", r));
     end
@@ -85,7 +85,7 @@ class elb_test_refresh_corner extends elb_test_fault_detect;
     env.wait_core(2 * refi);
     clear_all("deadline flag");
     env.mlog.phy_resp_bound = 4096;
-    env.mlog.phy_resp_set = 1;
+    env.mlog.phy_resp_set   = 1;
     // Held for tREFI - 16 cycles: at least one expiry of a rank (ranks staggered by half an
     // interval) falls into the update, and no second one of the same rank.
     env.mlog.phy_req_q.push_back((32'(3) << 16) | (refi - 16));
@@ -116,7 +116,7 @@ class elb_test_refresh_corner extends elb_test_fault_detect;
     wr_reg(elb_reg_pkg::ELB_REG_ZQCS_INTERVAL_OFFSET, 400);
     env.wait_core(100);
     env.mlog.phy_resp_bound = 4096;
-    env.mlog.phy_resp_set = 1;
+    env.mlog.phy_resp_set   = 1;
     env.mlog.phy_req_q.push_back((32'(0) << 16) | 900);
     seen = 0;
     for (int unsigned k = 0; k < 900; k += 50) begin
@@ -191,17 +191,21 @@ class elb_test_refresh_corner extends elb_test_fault_detect;
       longint unsigned first;
       int unsigned kind;
       first = 0;
-      kind = 0;
+      kind  = 0;
       foreach (env.mlog.ev[i])
-        if (env.mlog.ev[i].rank == r && env.mlog.ev[i].cycle >= t_up[r] &&
+      if (env.mlog.ev[i].rank == r && env.mlog.ev[i].cycle >= t_up[r] &&
             (env.mlog.ev[i].kind == elb_dfi_ev::EV_REF || env.mlog.ev[i].kind == elb_dfi_ev::EV_ACT)
             && (first == 0 || env.mlog.ev[i].cycle < first)) begin
-          first = env.mlog.ev[i].cycle;
-          kind  = env.mlog.ev[i].kind;
-        end
+        first = env.mlog.ev[i].cycle;
+        kind  = env.mlog.ev[i].kind;
+      end
       check(t_up[r] != 0 && kind == elb_dfi_ev::EV_REF, $sformatf(
-            "rank %0d: first REF or ACT after the self-refresh exit (CKE up at %0d) is kind %0d at %0d",
-            r, t_up[r], kind, first));
+            "rank %0d: self-refresh exit (CKE up at %0d): first REF or ACT is kind %0d, at %0d",
+            r,
+            t_up[r],
+            kind,
+            first
+            ));
     end
     env.mlog.kinds = kinds0;
   endtask
@@ -230,11 +234,12 @@ class elb_test_refresh_corner extends elb_test_fault_detect;
       env.wait_core(1);
       for (int unsigned r = 0; r < nr(); r++) cke_up |= env.cke[r];
     end
-    check(env.ctrlupd_rise_q.size() > n, "no controller-update window with the ranks in self-refresh");
+    check(env.ctrlupd_rise_q.size() > n,
+          "no controller-update window with the ranks in self-refresh");
     check(!cke_up, "a rank left self-refresh for a controller-update window");
     rd_reg(elb_reg_pkg::ELB_REG_UPD_CNT_OFFSET, u1);
-    check(u1[15:0] > u0[15:0], $sformatf("UPD_CNT.CTRLUPD %0d -> %0d after a window", u0[15:0],
-                                         u1[15:0]));
+    check(u1[15:0] > u0[15:0], $sformatf(
+          "UPD_CNT.CTRLUPD %0d -> %0d after a window", u0[15:0], u1[15:0]));
     wr_reg(elb_reg_pkg::ELB_REG_SR_IDLE_OFFSET, 0);
     env.axi[0].push(burst(0, 0, gran(20), env.cfg.gran_bytes, 8'h1));
     finish();

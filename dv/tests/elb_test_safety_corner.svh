@@ -37,8 +37,8 @@ class elb_test_safety_corner extends elb_test_safety_base;
     check(ok, $sformatf("%s: fault_ue did not rise", what));
     if (!ok) return;
     env.wait_core(500);
-    check(env.alert_fall_q.size() == n_alert + 1, $sformatf("%s: %0d ALERT_n pulses, one expected",
-                                                          what, env.alert_fall_q.size() - n_alert));
+    check(env.alert_fall_q.size() == n_alert + 1, $sformatf(
+          "%s: %0d ALERT_n pulses, one expected", what, env.alert_fall_q.size() - n_alert));
     check(env.fault_ce_rise_q.size() == n_ce, $sformatf("%s: fault_ce rose", what));
     fault_status(st);
     check(st[elb_pkg::ELB_FLT_CA_PAR_UE] && !st[elb_pkg::ELB_FLT_CA_PAR_CE], $sformatf(
@@ -46,8 +46,8 @@ class elb_test_safety_corner extends elb_test_safety_base;
     rd_reg(REG_REPLAY_STATUS, st);
     check(st[1], $sformatf("%s: REPLAY_STATUS %08h, issue not stopped", what, st));
     if (deny_check) begin
-      check(st[7:4] == 0, $sformatf("%s: REPLAY_STATUS %08h, ATTEMPTS %0d with the replay off",
-                                    what, st, st[7:4]));
+      check(st[7:4] == 0, $sformatf(
+            "%s: REPLAY_STATUS %08h, ATTEMPTS %0d with the replay off", what, st, st[7:4]));
       env.q_req_n = 0;
       ok = 0;
       for (int unsigned k = 0; k < 200 && !ok; k++) begin

@@ -102,18 +102,21 @@ class elb_test_train_alert extends elb_test_safety_base;
     train_status(v);
     note($sformatf("TRAIN_STATUS %08h after training with %0d alerts", v, n_alerts));
     check(elb_fw::train_step(v) == elb_fw::TRAIN_STEP_PASS, $sformatf(
-          "TRAIN_STATUS %08h: step %0d after training with alerts, pass expected", v,
-          elb_fw::train_step(v)));
+          "TRAIN_STATUS %08h: step %0d after training with alerts, pass expected",
+          v,
+          elb_fw::train_step(
+              v
+          )
+          ));
     check(n_alerts == 3 * env.cfg.hw.num_ranks, $sformatf(
           "%0d alerts during training, %0d injected", n_alerts, 3 * env.cfg.hw.num_ranks));
     check(elb_fw::train_repeats(v) == int'(n_alerts), $sformatf(
-          "TRAIN_STATUS %08h: REPEATS %0d after %0d alerts", v, elb_fw::train_repeats(v),
-          n_alerts));
+          "TRAIN_STATUS %08h: REPEATS %0d after %0d alerts", v, elb_fw::train_repeats(v), n_alerts
+          ));
     check(!v[elb_reg_pkg::ELB_REG_TRAIN_STATUS_ALERT_LSB], $sformatf(
           "TRAIN_STATUS %08h: ALERT set after repeats within RETRY_MAX", v));
     fault_count(elb_pkg::ELB_FLT_CA_PAR_CE, n_ce);
-    check(n_ce == n_alerts, $sformatf("FAULT_CNT[CA_PAR_CE] %0d after %0d alerts", n_ce,
-                                       n_alerts));
+    check(n_ce == n_alerts, $sformatf("FAULT_CNT[CA_PAR_CE] %0d after %0d alerts", n_ce, n_alerts));
     fault_count(elb_pkg::ELB_FLT_INIT, n_init);
     check(n_init == 0, $sformatf("FAULT_CNT[INIT] %0d after training with alerts", n_init));
     clear_faults(32'(1) << elb_pkg::ELB_FLT_CA_PAR_CE);
@@ -142,16 +145,29 @@ class elb_test_train_alert extends elb_test_safety_base;
     env.wait_core(2000);
     train_status(v);
     note($sformatf("TRAIN_STATUS %08h after %0d alerts in the read-eye step", v, n_alerts));
-    check(elb_fw::train_step(v) == elb_fw::TRAIN_STEP_FAIL && v[elb_reg_pkg::ELB_REG_TRAIN_STATUS_ALERT_LSB]
-          && elb_fw::train_rank(v) == 0 && elb_fw::train_repeats(v) == RETRY, $sformatf(
+    check(elb_fw::train_step(v
+          ) == elb_fw::TRAIN_STEP_FAIL && v[elb_reg_pkg::ELB_REG_TRAIN_STATUS_ALERT_LSB] &&
+              elb_fw::train_rank(
+          v) == 0 && elb_fw::train_repeats(v) == RETRY, $sformatf(
           "TRAIN_STATUS %08h: step %0d, ALERT %0d, RANK %0d, REPEATS %0d; expected fail, 1, 0, %0d",
-          v, elb_fw::train_step(v), v[elb_reg_pkg::ELB_REG_TRAIN_STATUS_ALERT_LSB],
-          elb_fw::train_rank(v), elb_fw::train_repeats(v), RETRY));
+          v,
+          elb_fw::train_step(
+              v
+          ),
+          v[elb_reg_pkg::ELB_REG_TRAIN_STATUS_ALERT_LSB],
+          elb_fw::train_rank(
+              v
+          ),
+          elb_fw::train_repeats(
+              v
+          ),
+          RETRY
+          ));
     check(!v[elb_reg_pkg::ELB_REG_TRAIN_STATUS_TIMEOUT_LSB], $sformatf(
           "TRAIN_STATUS %08h: TIMEOUT set after the alert fail", v));
     fault_status(v);
-    check(v[elb_pkg::ELB_FLT_INIT], $sformatf("FAULT_STATUS %08h: INIT clear after the alert fail",
-                                              v));
+    check(v[elb_pkg::ELB_FLT_INIT], $sformatf(
+          "FAULT_STATUS %08h: INIT clear after the alert fail", v));
     rd_reg(elb_reg_pkg::ELB_REG_STATUS_OFFSET, v);
     check(!v[elb_reg_pkg::ELB_REG_STATUS_TRAIN_DONE_LSB], $sformatf(
           "STATUS %08h: TRAIN_DONE after the alert fail", v));
@@ -174,8 +190,8 @@ class elb_test_train_alert extends elb_test_safety_base;
     env.fill(0, base, 64'h1000);
     for (int unsigned p = 0; p < env.cfg.num_ports; p++)
       for (int unsigned i = 0; i < 4; i++)
-        env.axi[p].push(burst(p, 0, base + 64'(i * 4 * env.cfg.gran_bytes), 4 * env.cfg.gran_bytes,
-                              8'(i)));
+        env.axi[p].push(
+            burst(p, 0, base + 64'(i * 4 * env.cfg.gran_bytes), 4 * env.cfg.gran_bytes, 8'(i)));
     finish();
   endtask
 

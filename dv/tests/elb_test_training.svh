@@ -58,14 +58,34 @@ class elb_test_training extends elb_test_base;
     int c[7];
     get_rank_counts(c);
     for (int unsigned r = 0; r < env.cfg.hw.num_ranks; r++) begin
-      note($sformatf("%s: rank %0d: %0d write-leveling strobes in its mode, %0d MPR read words",
-                     when, r, c[r] - prev[r], c[2+r] - prev[2+r]));
+      note($sformatf(
+           "%s: rank %0d: %0d write-leveling strobes in its mode, %0d MPR read words",
+           when,
+           r,
+           c[r] - prev[r],
+           c[2+r] - prev[2+r]
+           ));
       check(c[r] - prev[r] > max_tap(r, 0), $sformatf(
             "%s: rank %0d: %0d write-leveling strobes with the rank in its mode, largest W %0d",
-            when, r, c[r] - prev[r], max_tap(r, 0)));
+            when,
+            r,
+            c[r] - prev[r],
+            max_tap(
+                r, 0
+            )
+            ));
       check(c[2+r] - prev[2+r] > 4 * (max_tap(r, 1) + max_tap(r, 2)), $sformatf(
             "%s: rank %0d: %0d MPR read words; sweeps to taps %0d and %0d need more",
-            when, r, c[2+r] - prev[2+r], max_tap(r, 1), max_tap(r, 2)));
+            when,
+            r,
+            c[2+r] - prev[2+r],
+            max_tap(
+                r, 1
+            ),
+            max_tap(
+                r, 2
+            )
+            ));
     end
     prev = c;
   endtask
@@ -76,12 +96,17 @@ class elb_test_training extends elb_test_base;
     if (env.cfg.hw.num_ranks < 2) return;
     n = 0;
     for (int unsigned l = 0; l < elb_pkg::num_lanes(env.cfg.hw); l++)
-      if (env.cfg.lane_w[0][l] != env.cfg.lane_w[1][l] || env.cfg.lane_g[0][l] != env.cfg.lane_g[1][l]
+    if (env.cfg.lane_w[0][l] != env.cfg.lane_w[1][l] || env.cfg.lane_g[0][l] != env.cfg.lane_g[1][l]
           || env.cfg.lane_e[0][l] != env.cfg.lane_e[1][l])
-        n++;
+      n++;
     check(n > 0, "the PHY model's delay sets of rank 0 and rank 1 are equal");
-    note($sformatf("%0d of %0d lanes have different true delays on the two ranks", n,
-                   elb_pkg::num_lanes(env.cfg.hw)));
+    note($sformatf(
+         "%0d of %0d lanes have different true delays on the two ranks",
+         n,
+         elb_pkg::num_lanes(
+             env.cfg.hw
+         )
+         ));
   endfunction
 
   // Every step ran since the counts prev, reaching the taps its results need.
@@ -164,9 +189,7 @@ class elb_test_training extends elb_test_base;
     end
     for (int unsigned p = 0; p < env.cfg.num_ports; p++) begin
       automatic int unsigned pp = p;
-      automatic elb_traffic_random g = new(
-          env.cfg, pp, "random", b[pp%env.cfg.hw.num_ranks], span
-      );
+      automatic elb_traffic_random g = new(env.cfg, pp, "random", b[pp%env.cfg.hw.num_ranks], span);
       g.limit = 40;
       g.max_beats = 32;
       env.axi[pp].set_backpressure(70, 70, 90);
@@ -250,8 +273,13 @@ class elb_test_training extends elb_test_base;
     check(!v[elb_reg_pkg::ELB_REG_TRAIN_STATUS_ALERT_LSB], $sformatf(
           "TRAIN_STATUS %08h after a training fault: ALERT set", v));
     check(elb_fw::train_rank(v) == int'(r), $sformatf(
-          "TRAIN_STATUS %08h after a training fault of rank %0d: RANK %0d", v, r,
-          elb_fw::train_rank(v)));
+          "TRAIN_STATUS %08h after a training fault of rank %0d: RANK %0d",
+          v,
+          r,
+          elb_fw::train_rank(
+              v
+          )
+          ));
     // Clear the fault and go back to the firmware's interrupt enables.
     env.fw.wr(elb_reg_pkg::ELB_REG_FAULT_STATUS_OFFSET,
               32'(1) << elb_reg_pkg::ELB_REG_FAULT_STATUS_INIT_LSB);
@@ -300,7 +328,7 @@ class elb_test_training extends elb_test_base;
     env.cfg.lane_g[r][l] = g0;
     env.cfg.lane_e[r][l] = e0;
     env.cfg.lane_h[r][l] = h0;
-    env.cfg.lane_dirty = 1;
+    env.cfg.lane_dirty   = 1;
     env.fw.wr(elb_reg_pkg::ELB_REG_INIT_CTRL_OFFSET,
               32'(1) << elb_reg_pkg::ELB_REG_INIT_CTRL_START_LSB);
     env.fw.wait_train_done(ok);
