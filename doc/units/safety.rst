@@ -643,14 +643,22 @@ Alert during training and the single DFI handshake detectors (this revision): th
 without PREA while the init unit trains, the foreign MPR read, ``rp_active_o`` to the init unit,
 ``DFI_TMO_INIT`` reset 2^22 - 1. Run: lint and elaboration of both configurations; on
 dashcam_lite ``smoke``, ``training``, ``init_mr``, ``dfi_update``, ``ca_parity_replay``,
-``apb_regs`` and ``fault_inject`` pass, ``fault_detect`` fails in its case of the removed init
-timeout on ``dfi_init_complete`` (``dv/tests/known_fail.txt``); a designer check outside the
+``apb_regs`` and ``fault_inject`` pass, ``fault_detect`` failed in its case of the removed init
+timeout on ``dfi_init_complete`` (the case has since moved to ``init_grant_timeout``); a designer check outside the
 suite injected one CA parity error into a training MRS (write-leveling entry and exit, MPR entry)
 or MPR read (gate and eye sweeps, the last eye read) at bring-up: each time one ``CA_PAR_CE``,
 the step repeated (``TRAIN_STATUS.REPEATS`` = 1), training passed with every lane within one tap,
 no device-model violation for the MRS cases; for the MPR read cases the device model's rule
 ``rdlvl_mpr`` flags the garbage burst of the read the device ignored (a model rule that does not
 yet exempt reads inside an alert window). The retry limit and the uncorrectable stop during
-training were not run. On vision_main ``ca_parity_replay`` ran its replays without error (8,776
-checks) before the last change to ``TRAIN_STATUS.RANK``, failing only the firmware model's
-check of that field after training; the vision_main tests were not run after that change.
+training were not run. With the tests of the three changes merged (per-rank PHY model, ``train_alert``,
+``dfi_tmo_once``, ``init_grant_timeout``), on dashcam_lite ``fault_detect`` passes;
+``train_alert`` shows each step repeated and the repeat limit (``TRAIN_STATUS`` pass with three
+repeats; fail with ``ALERT``) and fails only on the device model's ``rdlvl_mpr`` rule above;
+``dfi_tmo_once`` passes every time-out case (one ``DFI_TIMEOUT``, counted once, no other class)
+and fails where its firmware model takes the ``DFI_TIMEOUT`` interrupt of a late
+``dfi_init_complete`` for the end of the bring-up (``dv/tests/known_fail.txt``). On vision_main,
+with the testbench before those tests (a PHY model with one delay set, given the taps of the
+last command's rank): ``smoke``, ``training`` (both ranks trained), ``init_mr``, ``dfi_update``
+and ``ca_parity_replay`` pass, ``fault_detect`` fails only in its former case of the init timeout
+on ``dfi_init_complete``; the merged tests were not run on vision_main.
