@@ -189,6 +189,7 @@ CFG
   bit wl_val[NL];
   bit rd_mpr[longint];  // read words that come from an MPR read, by rddata_en position
   int unsigned rd_rank[longint];  // rank of the RD of each read word, by rddata_en position
+  bit rd_ign[longint];  // read words of a RD the devices ignored, by rddata_en position
   int unsigned wl_rank = 0;  // rank in write-leveling mode at the last strobe
   int unsigned n_wl_strobe_rk[NR] = '{default: 0};  // strobes per rank in write-leveling mode
   int unsigned n_mpr_rk[NR] = '{default: 0};  // MPR read words per rank
@@ -608,8 +609,10 @@ CFG
   // ------------------------------------------------------------------------------------------
   // Per-lane delay model (elb_phy_lanes): read words, write bursts, MR values in training
   // ------------------------------------------------------------------------------------------
-  // r: the rank of the RD whose burst the word belongs to (its chip select).
-  function automatic word_t lane_read(word_t w, bit mpr, int unsigned r);
+  // r: the rank of the RD whose burst the word belongs to (its chip select); dev: the devices
+  // executed that RD (0: a RD they ignored in a CA parity alert window, whose data enable the
+  // PHY still answers with arbitrary data; such a word is exempt from rule rdlvl_mpr).
+  function automatic word_t lane_read(word_t w, bit mpr, int unsigned r, bit dev);
     bit train;
     bit bad;
     bit gate_any;
@@ -634,7 +637,7 @@ CFG
     if (gate_any) n_gate_rd++;
     if (eye_any) n_eye_rd++;
     if (bad) n_tap_corrupt_rd++;
-    if (train && !mpr) begin
+    if (train && !mpr && dev) begin
       rep.flag("rdlvl_mpr", $sformatf(
                "read word at cycle %0d in gate or eye training mode (gate %b, eye %b) not from MPR",
                cyc,
@@ -727,6 +730,7 @@ CFG
           rd_at[k]   = {b.data[2*w+1][BEAT_W-1:0], b.data[2*w][BEAT_W-1:0]};
           rd_rank[k] = b.rank;
           if (b.mpr) rd_mpr[k] = 1'b1;
+          if (!b.execute) rd_ign[k] = 1'b1;
         end
         expect_at(exp_rden, k);
         if (b.execute) dq_map[b.pos+longint'(b.lat)+longint'(w)] = 1'b1;
@@ -974,7 +978,8 @@ CFG
       longint rpos;
       if (rd_at.exists(pos)) w = rd_at[pos];
       else w = rand_word();
-      w = lane_read(w, rd_mpr.exists(pos), rd_rank.exists(pos) ? rd_rank[pos] : 0);
+      w = lane_read(w, rd_mpr.exists(pos), rd_rank.exists(pos) ? rd_rank[pos] : 0,
+                    !rd_ign.exists(pos));
       rpos = pos + longint'(NPH * phy_rdlat) + longint'(rd_phase);
       if (drop_at.exists(pos)) begin
         // A dropped burst: the word is fetched but never returned (no rddata_valid).
@@ -1186,6 +1191,7 @@ CFG
     while (rd_at.first(k) != 0 && k < base) rd_at.delete(k);
     while (rd_mpr.first(k) != 0 && k < base) rd_mpr.delete(k);
     while (rd_rank.first(k) != 0 && k < base) rd_rank.delete(k);
+    while (rd_ign.first(k) != 0 && k < base) rd_ign.delete(k);
   endfunction
 
   // The model evaluates the DFI inputs of the cycle that ends at this edge (blocking updates of

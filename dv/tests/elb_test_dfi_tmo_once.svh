@@ -6,7 +6,7 @@
 // update acknowledged later than PHYUPD_RESP, a PHY update held past PHYUPD_MAX of its type, the
 // low-power acknowledge held past PWR_LP.WAKE_MAX at the exit, and dfi_init_complete later than
 // DFI_TMO_INIT at a second start with INIT_TIMEOUT also below the delay (INIT_TIMEOUT times the
-// init sequencer's grants only). For each: from the cause until 1,000 core cycles after the
+// init sequencer's grants and training waits only). For each: from the cause until 1,000 core cycles after the
 // bound, fault_ue rises exactly once and fault_ce never; FAULT_STATUS holds DFI_TIMEOUT only;
 // FAULT_CNT[DFI_TIMEOUT] grew by exactly one and every other class's counter is unchanged;
 // WDOG_STATUS holds the one watchdog's bit. The second start then completes (the sequence waits
@@ -146,16 +146,19 @@ class elb_test_dfi_tmo_once extends elb_test_fault_detect;
     wr_pwr_lp(0, 16, 64);
   endtask
 
-  // A second start with dfi_init_complete 3,000 cycles after dfi_init_start, DFI_TMO_INIT 1,500
-  // and INIT_TIMEOUT 1,000: DFI_TIMEOUT once; the sequence goes on when the PHY completes.
+  // A second start with dfi_init_complete 12,000 cycles after dfi_init_start, DFI_TMO_INIT 6,000
+  // and INIT_TIMEOUT 8,000 (below the delay, above the longest training wait, a refresh window
+  // with its pull-ins): DFI_TIMEOUT once; the sequence goes on when the PHY completes. The fault
+  // interrupts are off during the case, so that the interrupt is the training-done one.
   task init_once();
     int unsigned c0[16], n_ce0, n_ue0;
     longint unsigned t;
     bit ok;
     start_case("dfi_init_complete late", c0, n_ce0, n_ue0);
-    env.set_init_delay(3000);
-    wr_reg(REG_DFI_TMO_INIT, 1500);
-    wr_reg(elb_reg_pkg::ELB_REG_INIT_TIMEOUT_OFFSET, 1000);
+    enable_fault_irq(16'h0);
+    env.set_init_delay(12000);
+    wr_reg(REG_DFI_TMO_INIT, 6000);
+    wr_reg(elb_reg_pkg::ELB_REG_INIT_TIMEOUT_OFFSET, 8000);
     quiesce_for_init();
     reinit(0, t);
     env.fw.wait_train_done(ok);
@@ -167,6 +170,7 @@ class elb_test_dfi_tmo_once extends elb_test_fault_detect;
     env.set_init_delay(10);
     wr_reg(elb_reg_pkg::ELB_REG_INIT_TIMEOUT_OFFSET,
            32'((1 << elb_reg_pkg::ELB_REG_INIT_TIMEOUT_VALUE_W) - 1));
+    enable_fault_irq(16'hFFFF & ~16'(1 << elb_pkg::ELB_FLT_DECERR));
     env.fw.program_sched();
     env.fw.enable_ports(8'((1 << env.cfg.num_ports) - 1));
   endtask
