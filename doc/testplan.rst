@@ -907,17 +907,27 @@ covergroup     points and crosses
 ``rank``       RD, RDA, WR, WRA, REF, ZQCS and MRS (ZQCL and self-refresh entry end a sequence)
 ``cg_race``    the five races of the requirements ("Races of the requirements")
 ``cg_fault``   fault class at the fault outputs x output (``fault_ce``, ``fault_ue``) and x
-               interrupt; ``cg_det``: the detector of each fault in the fault-detector tests
+               interrupt (sampled one cycle after the outputs, as the interrupt follows them);
+               ``cg_det``: the detector of each fault in the fault-detector tests
 =============  =================================================================================
 
-Last coverage run (partial, this revision): the report of the 36 runs of the CI lists that had
-finished when it was taken (two cores of a heavily loaded machine) together with 9
-``dashcam_lite`` runs of the same design and coverage code (``smoke``, ``stream_rd``,
-``idle_read_latency``, ``cam_mix``, ``alert_b2b``, ``refresh_rmw``, ``rmw_ue``,
-``sr_r_backpressure``, ``raw_cross_port``), no unit testbench data: 95.79 % of the lines
-(5,320 of 5,554) and 88.63 % of the branches (1,941 of 2,190), with the assertion code (398 lines
-and branches) excluded; below 90 %: ``rtl/ecc``, ``rtl/init``, ``rtl/power``, ``rtl/refresh``,
-``rtl/regs``, ``rtl/safety`` (not all power, refresh and safety tests of the list had run).
-Cover points: 391 of 579 bins hit, every race bin hit; 74 missed bins listed in
-``dv/cov/known_miss.txt``, 114 neither hit nor listed, so the target fails. The full CI lists
-must run before the missing tests are assigned.
+Last coverage run (partial): the ``dashcam_lite`` half of the CI list (48 runs, every test of
+the list at that time: the tests of this plan up to ``dfi_tmo_once``, before the training of
+every rank, the alert during training and the single detector per DFI handshake were merged),
+merged by ``verilator_coverage`` and reported by ``dv/cov/cov_report.py`` with the exclusions of
+``dv/cov/exclusions.txt``; no ``vision_main`` run and no unit testbench data (the simulators of
+``vision_main`` and the unit testbenches were not built on the loaded machine): 98.02 % of the
+lines (5,787 of 5,904) and 93.58 % of the branches (2,100 of 2,244), assertion code (551 lines and
+branches) and four unreachable defaults excluded; units below 90 %: ``rtl/cmd`` (88.89 % of the
+branches), ``rtl/init`` (89.69 %), ``rtl/regs`` (81.42 %). Of the uncovered branches of
+``rtl/regs`` 34 are the items of the apply engine's job table (a ``case`` in a function read by a
+continuous assignment) and of ``rtl/init`` 7 are those of the MR order table: every apply and
+every init steps through all of them (``apb_regs`` and ``init_mr`` check the results), but
+Verilator's points in them count only the first; they are not excluded (not an exclusion kind of
+this plan). Cover points: 452 of 727 bins hit; the misses are the bins of the second rank, bank
+groups 2 and 3, ports 2 to 7, firewall regions 8 to 15 and transfer sizes 16 and 32 bytes (only
+``vision_main`` has them), the interrupt bins of ``cg_fault.x_cls_irq`` (sampled in the cycle of
+the class outputs, before the interrupt: corrected, the interrupt is now sampled one cycle
+later, and ``dfi_timeout`` and ``init`` were seen with it in the later partial run), and the
+known misses of ``dv/cov/known_miss.txt``. ``make coverage`` over the whole CI list of both
+configurations has not been run.
