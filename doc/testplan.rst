@@ -931,3 +931,16 @@ the class outputs, before the interrupt: corrected, the interrupt is now sampled
 later, and ``dfi_timeout`` and ``init`` were seen with it in the later partial run), and the
 known misses of ``dv/cov/known_miss.txt``. ``make coverage`` over the whole CI list of both
 configurations has not been run.
+
+Runs of the tests of the review fixes and of the coverage tests on the tree with the training of
+every rank, the alert during training and the single detector per DFI handshake, ``dashcam_lite``
+only (``vision_main`` not built; its simulator passes a Verilator lint of the testbench):
+``train_alert`` (145 checks; three alerts, ``REPEATS`` 3, pass; three alerts in one read-eye
+step with ``RETRY_MAX`` 2: fail with ``ALERT``, ``RANK`` 0, ``REPEATS`` 2), ``dfi_tmo_once`` (147
+checks, five handshake time-outs, one ``DFI_TIMEOUT`` each), ``training``, ``init_paths``,
+``power_corner``, ``refresh_corner``, ``safety_corner``, ``smoke``, ``single_port_random``,
+``all_ports_random``, ``random_init``, ``reset_traffic``, ``raw_cross_port`` and ``ecc_error``
+pass; ``init_grant_timeout`` stops at the command scheduler's ``a_maint_hold`` assertion (known
+failure). ``dfi_tmo_once`` on the tree before the fix fails in its init case (the init sequencer's
+own timeout lets ``dfi_init_start`` fall before ``dfi_init_complete``); ``training`` with a delay
+set per rank and ``train_alert`` do not build there (PHY ports per rank, ``TRAIN_STATUS`` fields).
