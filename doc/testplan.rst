@@ -939,8 +939,10 @@ only (``vision_main`` not built; its simulator passes a Verilator lint of the te
 step with ``RETRY_MAX`` 2: fail with ``ALERT``, ``RANK`` 0, ``REPEATS`` 2), ``dfi_tmo_once`` (147
 checks, five handshake time-outs, one ``DFI_TIMEOUT`` each), ``training``, ``init_paths``,
 ``power_corner``, ``refresh_corner``, ``safety_corner``, ``smoke``, ``single_port_random``,
-``all_ports_random``, ``random_init``, ``reset_traffic``, ``raw_cross_port`` and ``ecc_error``
-pass; ``init_grant_timeout`` stops at the command scheduler's ``a_maint_hold`` assertion (known
+``all_ports_random``, ``random_init``, ``reset_traffic``, ``raw_cross_port``, ``ecc_error``,
+``apb_regs``, ``fault_detect``, ``fault_inject``, ``init_mr``, ``ca_parity_replay``,
+``alert_b2b``, ``refresh``, ``dfi_update``, ``power_down``, ``quiesce``, ``sr_r_backpressure``
+and ``bist_fail`` pass (the other tests of the list were not run on it); ``init_grant_timeout`` stops at the command scheduler's ``a_maint_hold`` assertion (known
 failure). ``dfi_tmo_once`` on the tree before the fix fails in its init case (the init sequencer's
 own timeout lets ``dfi_init_start`` fall before ``dfi_init_complete``); ``training`` with a delay
 set per rank and ``train_alert`` do not build there (PHY ports per rank, ``TRAIN_STATUS`` fields).
