@@ -4,7 +4,8 @@
 // traffic generators read the address map from here, so both sides use the same map.
 // Register settings can be overridden for an experiment by plusargs (apply_plusargs, called by
 // the firmware model before it programs them): +DV_PAGE_POLICY, +DV_PICK_MODE, +DV_WR_HI_WM,
-// +DV_WR_LO_WM, +DV_PROMOTE, +DV_WR_QUOTA (every port), +DV_RD_HP_RESERVE.
+// +DV_WR_LO_WM, +DV_PROMOTE, +DV_WR_QUOTA (every port), +DV_RD_HP_RESERVE, +DV_WR_CRC (write
+// CRC on: set_wr_crc).
 class elb_dv_cfg;
   string name;
   elb_pkg::elb_cfg_t hw;
@@ -18,6 +19,9 @@ class elb_dv_cfg;
   int unsigned gran_bytes;
   int unsigned gran_off_w;
   int unsigned gcol_w;
+
+  // Write CRC (DFI_CTRL.WR_CRC_EN, MR2 A12; set_wr_crc)
+  bit wr_crc = 0;
 
   // Clock periods (ps) and per-port aclk phase offsets
   longint unsigned core_ps = 2500;
@@ -65,7 +69,6 @@ class elb_dv_cfg;
   int unsigned odt_rd_map;
   int unsigned odt_wr_delay;
   int unsigned odt_wr_len;
-  bit wr_crc;  // write CRC on (DFI_CTRL.WR_CRC_EN and MR2 A12), +DV_WR_CRC
   int unsigned odt_rd_delay;
   int unsigned odt_rd_len;
 
@@ -74,17 +77,16 @@ class elb_dv_cfg;
   int unsigned init_cke_cycles = 64;
 
   // ---- Training ----
-  // True delays of the PHY model per rank and byte lane (write delay, gate delay, eye centre,
-  // half-eye, in taps: the PHY's delay set of each rank), drawn per run from the seed by
-  // lane_setup(), each rank from its own indices of the generator, and given to the model by the
+  // True delays of the PHY model per byte lane (write delay, gate delay, eye centre, half-eye,
+  // in taps), drawn per run from the seed by lane_setup() and given to the model by the
   // testbench top whenever lane_dirty is set. train_built: the controller under test has
   // training built (+DV_TRAINING, default 1): the model's tap check is on and the firmware model
   // checks the trained taps. taps_zero (+PHY_TAPS_ZERO, debug only): zero delays, training
   // skipped.
-  int lane_w[elb_pkg::ELB_MAX_RANKS][elb_pkg::ELB_MAX_LANES];
-  int lane_g[elb_pkg::ELB_MAX_RANKS][elb_pkg::ELB_MAX_LANES];
-  int lane_e[elb_pkg::ELB_MAX_RANKS][elb_pkg::ELB_MAX_LANES];
-  int lane_h[elb_pkg::ELB_MAX_RANKS][elb_pkg::ELB_MAX_LANES];
+  int lane_w[elb_pkg::ELB_MAX_LANES];
+  int lane_g[elb_pkg::ELB_MAX_LANES];
+  int lane_e[elb_pkg::ELB_MAX_LANES];
+  int lane_h[elb_pkg::ELB_MAX_LANES];
   bit lane_dirty = 1;
   bit train_built = 1;
   bit taps_zero = 0;
@@ -129,12 +131,7 @@ class elb_dv_cfg;
     if ($value$plusargs("DV_REF_PULLIN_IDLE=%d", v)) ref_pullin_idle = v;
     if ($value$plusargs("DV_ZQCS_INTERVAL=%d", v)) zqcs_interval = v;
     if ($value$plusargs("DV_CTRLUPD_INTERVAL=%d", v)) ctrlupd_interval = v;
-    if ($test$plusargs("DV_WR_CRC")) begin
-      wr_crc = 1'b1;
-      odt_wr_len = odt_wr_len + 1;
-      $display("[cfg] write CRC on: DFI_CTRL.WR_CRC_EN, MR2 A12, write ODT %0d nCK (+DV_WR_CRC)",
-               odt_wr_len);
-    end
+    if ($value$plusargs("DV_WR_CRC=%d", v)) set_wr_crc(v != 0);
     if ($test$plusargs("DV_MAP_RESET")) begin
       reset_map();
       $display("[cfg] address map: the register reset values (+DV_MAP_RESET)");
@@ -159,6 +156,18 @@ class elb_dv_cfg;
   // ODT as a two-rank DDR4 system uses it: a rank terminates its own writes (RTT_WR), and during
   // a read the other rank terminates (RTT_NOM), its ODT raised RL - WL after the RD so that
   // the DRAM's ODT latency (WL - 2) puts RTT_NOM on from RL - 2 to RL + 4. ODTH8 = 6 nCK.
+  // Write CRC as firmware sets it up (DFI interface specification, "Write CRC and the 10-UI
+  // burst"; register specification, "Write CRC"): DFI_CTRL.WR_CRC_EN, MR2 A12 (write CRC) and
+  // MR5 A10 = 0 (DM off: the controller writes with every strobe set, and with DM on the DDR4
+  // standard's longer tWR_CRC_DM and tWTR_x_CRC_DM would apply), the write ODT window one nCK
+  // longer for the 10-UI burst. The timing registers keep their DDR4 values.
+  function void set_wr_crc(bit on);
+    wr_crc = on;
+    odt_wr_len = on ? 7 : 6;
+    $display("[cfg] write CRC %s (DFI_CTRL.WR_CRC_EN, MR2 A12, DM off, write ODT %0d nCK)",
+             on ? "on" : "off", odt_wr_len);
+  endfunction
+
   function void default_odt();
     int rd_delay;
     odt_wr_map = (hw.num_ranks > 1) ? 'b1001 : 'b01;
@@ -295,9 +304,8 @@ class elb_dv_cfg;
     return lo + int'(lane_hash(seed, k) % 32'(hi - lo + 1));
   endfunction
 
-  // +<name>=<v>[,<v>...]: one value for every lane, or one per lane from lane 0 (every rank).
-  function void lane_plusarg(string name,
-                             ref int v[elb_pkg::ELB_MAX_RANKS][elb_pkg::ELB_MAX_LANES]);
+  // +<name>=<v>[,<v>...]: one value for every lane, or one per lane from lane 0.
+  function void lane_plusarg(string name, ref int v[elb_pkg::ELB_MAX_LANES]);
     string s;
     int vals[$];
     int cur;
@@ -319,34 +327,28 @@ class elb_dv_cfg;
       end
     end
     if (have) vals.push_back(cur);
-    for (int unsigned r = 0; r < elb_pkg::ELB_MAX_RANKS; r++)
     for (int unsigned l = 0; l < elb_pkg::num_lanes(hw); l++) begin
-      if (vals.size() == 1) v[r][l] = vals[0];
-      else if (l < vals.size()) v[r][l] = vals[l];
+      if (vals.size() == 1) v[l] = vals[0];
+      else if (l < vals.size()) v[l] = vals[l];
     end
     $display("[cfg] +%s=%s", name, s);
   endfunction
 
   // True lane delays of the run: W and G in 4..120, H in 6..16, E in H + 1 .. 126 - H, so that
-  // every step has its transition or window inside the 128 taps; rank r draws from the indices
-  // 64 r + 4 l .. 64 r + 4 l + 3 (rank 0 as before the delay sets per rank), so the ranks differ;
-  // then the plusargs (the same values for every rank).
+  // every step has its transition or window inside the 128 taps; then the plusargs.
   function void lane_setup(int unsigned seed);
     int v;
     if ($value$plusargs("DV_TRAINING=%d", v)) train_built = (v != 0);
     taps_zero = $test$plusargs("PHY_TAPS_ZERO");
-    for (int unsigned r = 0; r < elb_pkg::ELB_MAX_RANKS; r++)
     for (int unsigned l = 0; l < elb_pkg::ELB_MAX_LANES; l++) begin
-      int unsigned k;
-      k = 64 * r + 4 * l;
-      lane_w[r][l] = lane_pick(seed, k, 4, 120);
-      lane_g[r][l] = lane_pick(seed, k + 1, 4, 120);
-      lane_h[r][l] = lane_pick(seed, k + 2, 6, 16);
-      lane_e[r][l] = lane_pick(seed, k + 3, lane_h[r][l] + 1, 126 - lane_h[r][l]);
+      lane_w[l] = lane_pick(seed, 4 * l, 4, 120);
+      lane_g[l] = lane_pick(seed, 4 * l + 1, 4, 120);
+      lane_h[l] = lane_pick(seed, 4 * l + 2, 6, 16);
+      lane_e[l] = lane_pick(seed, 4 * l + 3, lane_h[l] + 1, 126 - lane_h[l]);
       if (taps_zero) begin
-        lane_w[r][l] = 0;
-        lane_g[r][l] = 0;
-        lane_e[r][l] = 0;
+        lane_w[l] = 0;
+        lane_g[l] = 0;
+        lane_e[l] = 0;
       end
     end
     lane_plusarg("PHY_W", lane_w);
@@ -358,16 +360,9 @@ class elb_dv_cfg;
                                                          "not built (+DV_TRAINING=0)"), str_if(
              train_built, "checked by the PHY model", "not checked"), str_if(
              taps_zero, "; +PHY_TAPS_ZERO: zero delays, training skipped (debug only)", ""));
-    for (int unsigned r = 0; r < hw.num_ranks; r++)
     for (int unsigned l = 0; l < elb_pkg::num_lanes(hw); l++)
     $display(
-        "[cfg] rank %0d lane %0d: W %0d, G %0d, E %0d, H %0d",
-        r,
-        l,
-        lane_w[r][l],
-        lane_g[r][l],
-        lane_e[r][l],
-        lane_h[r][l]
+        "[cfg] lane %0d: W %0d, G %0d, E %0d, H %0d", l, lane_w[l], lane_g[l], lane_e[l], lane_h[l]
     );
   endfunction
 

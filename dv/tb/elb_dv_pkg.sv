@@ -147,6 +147,8 @@ package elb_dv_pkg;
   `include "elb_test_refresh_corner.svh"
   `include "elb_test_train_alert.svh"
   `include "elb_test_init_grant_timeout.svh"
+  `include "elb_test_wr_crc_rate.svh"
+  `include "elb_test_wr_crc_inject.svh"
   // Test selection by name (+TEST=<name>); null for an unknown name.
   function automatic elb_test_base create_test(string name, elb_tb_env env);
     elb_test_smoke t_smoke;
@@ -207,6 +209,8 @@ package elb_dv_pkg;
     elb_test_refresh_corner t_rco;
     elb_test_train_alert t_tal;
     elb_test_init_grant_timeout t_igt;
+    elb_test_wr_crc_rate t_crcr;
+    elb_test_wr_crc_inject t_crci;
     case (name)
       "refresh": begin
         t_ref = new(env);
@@ -416,6 +420,15 @@ package elb_dv_pkg;
       "init_grant_timeout": begin
         t_igt = new(env);
         return t_igt;
+      end
+      // Write CRC
+      "wr_crc_rate": begin
+        t_crcr = new(env);
+        return t_crcr;
+      end
+      "wr_crc_inject": begin
+        t_crci = new(env);
+        return t_crci;
       end
       default: return null;
     endcase
