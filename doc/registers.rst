@@ -425,8 +425,8 @@ after a fault, the failing rank (``RANK``) and lanes (``ERROR_LANES``) with the 
 all cleared at the next start; a fault also sets ``FAULT_STATUS.INIT``, ends the sequence in its error state and keeps
 ``STATUS.INIT_DONE`` and ``STATUS.TRAIN_DONE`` low (``IRQ_STATUS.TRAIN_DONE`` is set only when
 every enabled step has passed on every populated rank). ``TRAIN_EYE[l][r]`` shows the edges of
-lane ``l``'s read eye on rank ``r`` and ``TRAIN_CYCLES`` the length of the last training run, all
-ranks, in core cycles.
+lane ``l``'s read eye on rank ``r`` (0 for a lane at or above ``HW_CFG`` lanes) and ``TRAIN_CYCLES``
+the length of the last training run, all ranks, in core cycles.
 
 Power states
 ------------

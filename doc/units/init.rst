@@ -522,6 +522,9 @@ Evaluation per lane (``elb_init_train_lane``), cleared at the start of each swee
   ignored; result ``(first + last) >> 1``; no passing tap: fault. ``TRAIN_EYE[l][r]`` shows
   ``first`` and ``last`` of rank ``r``'s last completed eye sweep (loaded in the sweep's
   ``RD_END``, pass or fail; cleared at every start).
+  The status has ``ELB_MAX_LANES`` = 9 lanes; a lane at or above the configuration's lane count
+  (5 to 8 in ``dashcam_lite``) is not trained and its ``TRAIN_EYE[l][r]`` reads 0, so software may
+  read all nine without knowing the configuration.
 
 Results. A step that passes on every lane writes its results into its field of
 ``TRAIN_TAP[l][r]``, ``r`` the rank trained (``sts_o.tap_wr`` one-hot per step,

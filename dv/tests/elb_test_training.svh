@@ -17,6 +17,7 @@
 // as in phase 1. With one delay set for all ranks (the tree before the per-rank taps) the PHY
 // ports differ and the testbench does not build; a controller that trains only the first rank
 // leaves rank 1's taps off and fails the tap check and the traffic of phase 1.
+// After phases 1 and 3, TRAIN_EYE of every lane beyond the configuration reads 0 (rank 0).
 class elb_test_training extends elb_test_base;
   localparam int unsigned FAULT_WAIT = 100000;  // core cycles for the faulty training to end
 
@@ -144,6 +145,21 @@ class elb_test_training extends elb_test_base;
           )
           ));
     prev = c;
+  endtask
+
+  // TRAIN_EYE of every lane at or above the configuration's lane count reads 0 (init unit
+  // specification, "Training sequencer", read eye).
+  task check_eye_beyond(string when);
+    for (
+        int unsigned l = elb_pkg::num_lanes(env.cfg.hw); l < elb_reg_pkg::ELB_REG_TRAIN_EYE_N0; l++
+    ) begin
+      bit [31:0] v;
+      env.fw.rd(
+          12'(elb_reg_pkg::ELB_REG_TRAIN_EYE_OFFSET + l * elb_reg_pkg::ELB_REG_TRAIN_EYE_STRIDE0),
+          v);
+      check(v == 0, $sformatf(
+            "%s: TRAIN_EYE[%0d] of a lane beyond the configuration reads %08h", when, l, v));
+    end
   endtask
 
   // No write burst or read word was corrupted by a lane's taps so far.
@@ -306,6 +322,7 @@ class elb_test_training extends elb_test_base;
     bring_up();
     check_steps(cnt, "first training");
     check_ranks(rcnt, "first training");
+    check_eye_beyond("first training");
     check_mr_restored();
     traffic(64'h0004_0000);
     check_clean("phase 1 traffic");
@@ -336,6 +353,7 @@ class elb_test_training extends elb_test_base;
     if (!ok) return;
     check_steps(cnt, "third training");
     check_ranks(rcnt, "third training");
+    check_eye_beyond("third training");
     env.fw.program_sched();
     env.fw.enable_ports(8'((1 << env.cfg.num_ports) - 1));
     traffic(64'h0005_0000);
