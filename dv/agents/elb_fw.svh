@@ -4,8 +4,8 @@
 //   2. start initialization (INIT_CTRL.START, which also applies the shadowed timing set);
 //   3. wait for the training-done interrupt (irq pin, IRQ_STATUS.TRAIN_DONE), clear it, and
 //      check the training result: TRAIN_STATUS without a failed lane, FAULT_STATUS.INIT clear,
-//      and with training built the trained taps (TRAIN_TAP) within one tap of the PHY model's
-//      true lane delays;
+//      and with training built the trained taps (TRAIN_TAP) of every populated rank within one
+//      tap of the PHY model's true delays of that rank;
 //   4. enable the ports (PORT_EN).
 // Training runs in every bring-up (TRAIN_CTRL: all steps, INIT_CFG.SKIP_TRAINING = 0), except
 // with the debug option +PHY_TAPS_ZERO.
@@ -211,14 +211,17 @@ class elb_fw;
   endtask
 
   // ---- Training ----
-  // Trained taps of byte lane l from TRAIN_TAP[l].
+  // Trained taps of byte lane l of rank r from TRAIN_TAP[l][r].
   static function int field(bit [31:0] v, int unsigned lsb, int unsigned w);
     return int'((v >> lsb) & ((32'(1) << w) - 1));
   endfunction
 
-  task read_taps(int unsigned l, output int wl, output int gate, output int eye);
+  task read_taps(int unsigned r, int unsigned l, output int wl, output int gate, output int eye);
     bit [31:0] v;
-    rd(12'(elb_reg_pkg::ELB_REG_TRAIN_TAP_OFFSET + l * elb_reg_pkg::ELB_REG_TRAIN_TAP_STRIDE0), v);
+    rd(
+        12'(elb_reg_pkg::ELB_REG_TRAIN_TAP_OFFSET + l * elb_reg_pkg::ELB_REG_TRAIN_TAP_STRIDE0 +
+           r * elb_reg_pkg::ELB_REG_TRAIN_TAP_STRIDE1),
+        v);
     wl = field(v, elb_reg_pkg::ELB_REG_TRAIN_TAP_WRLVL_LSB, elb_reg_pkg::ELB_REG_TRAIN_TAP_WRLVL_W);
     gate = field(v, elb_reg_pkg::ELB_REG_TRAIN_TAP_RDGATE_LSB,
                  elb_reg_pkg::ELB_REG_TRAIN_TAP_RDGATE_W);
@@ -253,60 +256,86 @@ class elb_fw;
     );
   endfunction
 
-  // Every error field with the timeout flag.
+  // Every error field: the failing lanes, the step fail flags, the timeout and alert flags (not
+  // the step, the rank or the repeat count).
   static function bit [31:0] train_errors(bit [31:0] st);
-    return st & ~(32'((1 << elb_reg_pkg::ELB_REG_TRAIN_STATUS_STEP_W) - 1) <<
-                  elb_reg_pkg::ELB_REG_TRAIN_STATUS_STEP_LSB);
+    bit [31:0] m;
+    m = 32'((1 << elb_reg_pkg::ELB_REG_TRAIN_STATUS_ERROR_LANES_W) - 1) <<
+        elb_reg_pkg::ELB_REG_TRAIN_STATUS_ERROR_LANES_LSB;
+    m[elb_reg_pkg::ELB_REG_TRAIN_STATUS_WRLVL_FAIL_LSB] = 1'b1;
+    m[elb_reg_pkg::ELB_REG_TRAIN_STATUS_RDGATE_FAIL_LSB] = 1'b1;
+    m[elb_reg_pkg::ELB_REG_TRAIN_STATUS_RDEYE_FAIL_LSB] = 1'b1;
+    m[elb_reg_pkg::ELB_REG_TRAIN_STATUS_TIMEOUT_LSB] = 1'b1;
+    m[elb_reg_pkg::ELB_REG_TRAIN_STATUS_ALERT_LSB] = 1'b1;
+    return st & m;
+  endfunction
+
+  static function int train_rank(bit [31:0] st);
+    return field(st, elb_reg_pkg::ELB_REG_TRAIN_STATUS_RANK_LSB,
+                 elb_reg_pkg::ELB_REG_TRAIN_STATUS_RANK_W);
+  endfunction
+
+  static function int train_repeats(bit [31:0] st);
+    return field(
+        st,
+        elb_reg_pkg::ELB_REG_TRAIN_STATUS_REPEATS_LSB,
+        elb_reg_pkg::ELB_REG_TRAIN_STATUS_REPEATS_W
+    );
   endfunction
 
   static function bit within_one(int a, int b);
     return (a - b <= 1) && (b - a <= 1);
   endfunction
 
-  // Every lane's trained taps within one tap of the PHY model's true W, G and E, and (when
-  // trained) the eye edges of the last sweep (TRAIN_EYE) within one tap of E - H and E + H;
-  // returns the number of lanes that pass (each other lane one error line).
+  // Every lane's trained taps of every populated rank within one tap of the PHY model's true
+  // W, G and E of that rank, and (when trained) the eye edges of the rank's last sweep
+  // (TRAIN_EYE[l][r]) within one tap of E - H and E + H; returns the number of lanes (of all
+  // ranks) that pass (each other lane one error line).
   task check_taps(output int unsigned n_ok);
     n_ok = 0;
-    for (int unsigned l = 0; l < elb_pkg::num_lanes(cfg.hw); l++) begin
-      int wl, gate, eye, first, last;
-      bit [31:0] v;
-      bit ok;
-      read_taps(l, wl, gate, eye);
-      rd(12'(elb_reg_pkg::ELB_REG_TRAIN_EYE_OFFSET + l * elb_reg_pkg::ELB_REG_TRAIN_EYE_STRIDE0),
-         v);
-      first = field(v, elb_reg_pkg::ELB_REG_TRAIN_EYE_FIRST_LSB,
-                    elb_reg_pkg::ELB_REG_TRAIN_EYE_FIRST_W);
-      last =
-          field(v, elb_reg_pkg::ELB_REG_TRAIN_EYE_LAST_LSB, elb_reg_pkg::ELB_REG_TRAIN_EYE_LAST_W);
-      ok = within_one(wl, cfg.lane_w[l]);
-      ok &= within_one(gate, cfg.lane_g[l]);
-      ok &= within_one(eye, cfg.lane_e[l]);
-      if (!cfg.taps_zero) begin
-        ok &= within_one(first, cfg.lane_e[l] - cfg.lane_h[l]);
-        ok &= within_one(last, cfg.lane_e[l] + cfg.lane_h[l]);
+    for (int unsigned r = 0; r < cfg.hw.num_ranks; r++)
+      for (int unsigned l = 0; l < elb_pkg::num_lanes(cfg.hw); l++) begin
+        int wl, gate, eye, first, last;
+        bit [31:0] v;
+        bit ok;
+        read_taps(r, l, wl, gate, eye);
+        rd(
+            12'(elb_reg_pkg::ELB_REG_TRAIN_EYE_OFFSET + l * elb_reg_pkg::ELB_REG_TRAIN_EYE_STRIDE0 +
+             r * elb_reg_pkg::ELB_REG_TRAIN_EYE_STRIDE1),
+            v);
+        first = field(v, elb_reg_pkg::ELB_REG_TRAIN_EYE_FIRST_LSB,
+                      elb_reg_pkg::ELB_REG_TRAIN_EYE_FIRST_W);
+        last = field(v, elb_reg_pkg::ELB_REG_TRAIN_EYE_LAST_LSB,
+                     elb_reg_pkg::ELB_REG_TRAIN_EYE_LAST_W);
+        ok = within_one(wl, cfg.lane_w[r][l]);
+        ok &= within_one(gate, cfg.lane_g[r][l]);
+        ok &= within_one(eye, cfg.lane_e[r][l]);
+        if (!cfg.taps_zero) begin
+          ok &= within_one(first, cfg.lane_e[r][l] - cfg.lane_h[r][l]);
+          ok &= within_one(last, cfg.lane_e[r][l] + cfg.lane_h[r][l]);
+        end
+        if (ok) begin
+          n_ok++;
+          continue;
+        end
+        error($sformatf(
+              "rank %0d lane %0d trained taps write %0d, gate %0d, eye %0d (edges %0d, %0d); %s",
+              r,
+              l,
+              wl,
+              gate,
+              eye,
+              first,
+              last,
+              $sformatf(
+                  "true W %0d, G %0d, E %0d, H %0d",
+                  cfg.lane_w[r][l],
+                  cfg.lane_g[r][l],
+                  cfg.lane_e[r][l],
+                  cfg.lane_h[r][l]
+              )
+              ));
       end
-      if (ok) begin
-        n_ok++;
-        continue;
-      end
-      error($sformatf(
-            "lane %0d trained taps write %0d, gate %0d, eye %0d (edges %0d, %0d); %s",
-            l,
-            wl,
-            gate,
-            eye,
-            first,
-            last,
-            $sformatf(
-                "true W %0d, G %0d, E %0d, H %0d",
-                cfg.lane_w[l],
-                cfg.lane_g[l],
-                cfg.lane_e[l],
-                cfg.lane_h[l]
-            )
-            ));
-    end
   endtask
 
   // After training-done: TRAIN_STATUS at step pass (idle when skipped) without a failed lane or
@@ -332,8 +361,9 @@ class elb_fw;
       error($sformatf("FAULT_STATUS %08h after training done: INIT set", st));
     if (!cfg.train_built) return;
     check_taps(n_ok);
-    $display("[fw] trained taps of %0d of %0d lanes within one tap of the true delays", n_ok,
-             elb_pkg::num_lanes(cfg.hw));
+    $display(
+        "[fw] trained taps of %0d of %0d lanes (%0d rank(s)) within one tap of the true delays",
+        n_ok, elb_pkg::num_lanes(cfg.hw) * cfg.hw.num_ranks, cfg.hw.num_ranks);
   endtask
 
   // Waits for the irq pin with TRAIN_DONE pending, then clears it. ok = 0 on a time-out.

@@ -79,6 +79,8 @@ module elb_sva_dfi #(
     rd_run_d = r;
   end
 
+  // Write runs: BL8 bursts of 4 phases, or 10-UI bursts of 5 phases with write CRC (counted
+  // modulo the burst's phases).
   always_comb begin
     logic [2:0] r;
     logic last;

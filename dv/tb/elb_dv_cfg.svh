@@ -77,16 +77,17 @@ class elb_dv_cfg;
   int unsigned init_cke_cycles = 64;
 
   // ---- Training ----
-  // True delays of the PHY model per byte lane (write delay, gate delay, eye centre, half-eye,
-  // in taps), drawn per run from the seed by lane_setup() and given to the model by the
+  // True delays of the PHY model per rank and byte lane (write delay, gate delay, eye centre,
+  // half-eye, in taps: the PHY's delay set of each rank), drawn per run from the seed by
+  // lane_setup(), each rank from its own indices of the generator, and given to the model by the
   // testbench top whenever lane_dirty is set. train_built: the controller under test has
   // training built (+DV_TRAINING, default 1): the model's tap check is on and the firmware model
   // checks the trained taps. taps_zero (+PHY_TAPS_ZERO, debug only): zero delays, training
   // skipped.
-  int lane_w[elb_pkg::ELB_MAX_LANES];
-  int lane_g[elb_pkg::ELB_MAX_LANES];
-  int lane_e[elb_pkg::ELB_MAX_LANES];
-  int lane_h[elb_pkg::ELB_MAX_LANES];
+  int lane_w[elb_pkg::ELB_MAX_RANKS][elb_pkg::ELB_MAX_LANES];
+  int lane_g[elb_pkg::ELB_MAX_RANKS][elb_pkg::ELB_MAX_LANES];
+  int lane_e[elb_pkg::ELB_MAX_RANKS][elb_pkg::ELB_MAX_LANES];
+  int lane_h[elb_pkg::ELB_MAX_RANKS][elb_pkg::ELB_MAX_LANES];
   bit lane_dirty = 1;
   bit train_built = 1;
   bit taps_zero = 0;
@@ -304,8 +305,9 @@ class elb_dv_cfg;
     return lo + int'(lane_hash(seed, k) % 32'(hi - lo + 1));
   endfunction
 
-  // +<name>=<v>[,<v>...]: one value for every lane, or one per lane from lane 0.
-  function void lane_plusarg(string name, ref int v[elb_pkg::ELB_MAX_LANES]);
+  // +<name>=<v>[,<v>...]: one value for every lane, or one per lane from lane 0 (every rank).
+  function void lane_plusarg(string name,
+                             ref int v[elb_pkg::ELB_MAX_RANKS][elb_pkg::ELB_MAX_LANES]);
     string s;
     int vals[$];
     int cur;
@@ -327,28 +329,34 @@ class elb_dv_cfg;
       end
     end
     if (have) vals.push_back(cur);
+    for (int unsigned r = 0; r < elb_pkg::ELB_MAX_RANKS; r++)
     for (int unsigned l = 0; l < elb_pkg::num_lanes(hw); l++) begin
-      if (vals.size() == 1) v[l] = vals[0];
-      else if (l < vals.size()) v[l] = vals[l];
+      if (vals.size() == 1) v[r][l] = vals[0];
+      else if (l < vals.size()) v[r][l] = vals[l];
     end
     $display("[cfg] +%s=%s", name, s);
   endfunction
 
   // True lane delays of the run: W and G in 4..120, H in 6..16, E in H + 1 .. 126 - H, so that
-  // every step has its transition or window inside the 128 taps; then the plusargs.
+  // every step has its transition or window inside the 128 taps; rank r draws from the indices
+  // 64 r + 4 l .. 64 r + 4 l + 3 (rank 0 as before the delay sets per rank), so the ranks differ;
+  // then the plusargs (the same values for every rank).
   function void lane_setup(int unsigned seed);
     int v;
     if ($value$plusargs("DV_TRAINING=%d", v)) train_built = (v != 0);
     taps_zero = $test$plusargs("PHY_TAPS_ZERO");
+    for (int unsigned r = 0; r < elb_pkg::ELB_MAX_RANKS; r++)
     for (int unsigned l = 0; l < elb_pkg::ELB_MAX_LANES; l++) begin
-      lane_w[l] = lane_pick(seed, 4 * l, 4, 120);
-      lane_g[l] = lane_pick(seed, 4 * l + 1, 4, 120);
-      lane_h[l] = lane_pick(seed, 4 * l + 2, 6, 16);
-      lane_e[l] = lane_pick(seed, 4 * l + 3, lane_h[l] + 1, 126 - lane_h[l]);
+      int unsigned k;
+      k = 64 * r + 4 * l;
+      lane_w[r][l] = lane_pick(seed, k, 4, 120);
+      lane_g[r][l] = lane_pick(seed, k + 1, 4, 120);
+      lane_h[r][l] = lane_pick(seed, k + 2, 6, 16);
+      lane_e[r][l] = lane_pick(seed, k + 3, lane_h[r][l] + 1, 126 - lane_h[r][l]);
       if (taps_zero) begin
-        lane_w[l] = 0;
-        lane_g[l] = 0;
-        lane_e[l] = 0;
+        lane_w[r][l] = 0;
+        lane_g[r][l] = 0;
+        lane_e[r][l] = 0;
       end
     end
     lane_plusarg("PHY_W", lane_w);
@@ -360,9 +368,16 @@ class elb_dv_cfg;
                                                          "not built (+DV_TRAINING=0)"), str_if(
              train_built, "checked by the PHY model", "not checked"), str_if(
              taps_zero, "; +PHY_TAPS_ZERO: zero delays, training skipped (debug only)", ""));
+    for (int unsigned r = 0; r < hw.num_ranks; r++)
     for (int unsigned l = 0; l < elb_pkg::num_lanes(hw); l++)
     $display(
-        "[cfg] lane %0d: W %0d, G %0d, E %0d, H %0d", l, lane_w[l], lane_g[l], lane_e[l], lane_h[l]
+        "[cfg] rank %0d lane %0d: W %0d, G %0d, E %0d, H %0d",
+        r,
+        l,
+        lane_w[r][l],
+        lane_g[r][l],
+        lane_e[r][l],
+        lane_h[r][l]
     );
   endfunction
 
