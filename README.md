@@ -44,15 +44,16 @@ Clocks: core 400 MHz, aclk 500 MHz, pclk 100 MHz.
 
 The test command:
 
-    make lint regress elab formal
+    make lint regress coverage mutants elab formal
 
 `.ci/run` installs what it uses and runs it in timed parts: `make -j lint elab regress-build` (every
-simulator and unit testbench built beside lint and elab under one jobserver), then `make regress`
-and `make formal`. Every simulator and unit testbench is built with Verilator's line and user
-coverage, so `make coverage` after `make regress` reads the data of the CI runs; it is not a CI
-part yet, and neither is `make mutants` (both fail today: known issues). `make elab` needs
-`FLOW_HOME` (the OpenROAD flow folder: the ASAP7 Liberty files of the clock gate and the RAM macros
-are its black boxes) and fails with a message when it is not set; `.ci/run` checks it first.
+simulator and unit testbench built beside lint and elab under one jobserver), then `make regress`,
+`make coverage`, `make mutants` and `make formal`. Every simulator and unit testbench is built with
+Verilator's line and user coverage, so `make coverage` after `make regress` reads the data of the CI
+runs; `make mutants` builds its faulted copies (without coverage, at -O0) for the unit testbenches
+and the `dashcam_lite` simulator only. `make elab` needs `FLOW_HOME` (the OpenROAD flow folder: the
+ASAP7 Liberty files of the clock gate and the RAM macros are its black boxes) and fails with a
+message when it is not set; `.ci/run` checks it first.
 
 | target | what it runs |
 |---|---|
@@ -64,8 +65,8 @@ are its black boxes) and fails with a message when it is not set; `.ci/run` chec
 | `make utest UTEST=<name> SEED=<n>` | one unit testbench in `dv/unit/<name>/` |
 | `make elab` | Yosys `read_slang` of the whole design per configuration: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs by k-induction of `dv/formal/` (arbiters, age matrix, FIFOs, credit counters, tFAW window, minimum-bandwidth regulator); one line per proof, fails on any proof not PASS |
-| `make coverage` | after `make regress`: line and branch coverage of `rtl/` per unit and whole (at least 90 %, exclusions in `dv/cov/exclusions.txt`) and every cover point's bins (misses listed in `dv/cov/known_miss.txt`), from the data files of the CI runs; not in CI |
-| `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.txt` (deliberate test bugs, each on a copy of the tree) against their tests; fails on an error row or an unwaived survivor; not in CI |
+| `make coverage` | after `make regress`: line and branch coverage of `rtl/` per unit and whole (at least 90 %, exclusions in `dv/cov/exclusions.txt`) and every cover point's bins (misses listed in `dv/cov/known_miss.txt`), from the data files of the CI runs |
+| `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.txt` (deliberate test bugs, each on a copy of the tree, located by its old text near the recorded line) against their tests, or proved equivalent by eqy (`dv/mutants/eqy/`); fails on an error row or an unwaived survivor |
 | `make synth CFG=<cfg>` | ASAP7 synthesis in the stock OpenROAD flow and a setup report at the slow corner before placement |
 | `make pnr CFG=<cfg> [PNR_UNITS=<names>]` | layout unit by unit (`syn/pnr_units.txt`) from the synthesized netlist, to a routed layout with timing at the slow (setup) and fast (hold) corner; `syn/pnr_report.py` prints cells, area, utilization, slacks, DRC and unrouted nets per unit |
 | `make gl` (`gl-models`, `gl-xcheck`, `gl-test`) | gate-level checks of the `dashcam_lite` netlist of `make synth` (`GL_NETLIST` overrides it): cell models from Liberty with a self-check of the flops, X check from reset in Icarus, `smoke` on the netlist in Verilator; not in CI (doc/integration.rst, gate-level checks) |
@@ -97,11 +98,23 @@ scrubber with an age limit that raises a waiting scrub read to normal priority, 
 and last record, class counts, interrupts) and a boot self-test with a failure injection, refresh
 with postponement and pull-in counted from the power-up ZQCL, ZQCS and DFI update windows,
 power-down, self-refresh with the DFI low-power handshake and SoC quiesce, safety monitor (fault
-status, counters and fault outputs, CA parity replay, one watchdog per DFI handshake condition,
-refresh deadline, RAM and async FIFO parity, error injection), register block with statistics
-counters and snapshots, init sequencer with write leveling, read gate and read data-eye training
-against per-lane delay taps (refresh windows during training). Every test trains at bring-up
-against seeded lane delays in the PHY model.
+status, counters and fault outputs, CA parity replay, one detector per DFI handshake: its
+watchdogs, refresh deadline, RAM and async FIFO parity, error injection), register block with
+statistics counters and snapshots, init sequencer training every populated rank (write leveling,
+read gate, read data eye) against delay taps per rank and lane, selected by the command's chip
+select, a CA parity alert during training repeating the step in flight up to the retry count
+(refresh windows during training). Every test trains at bring-up against seeded delays in the PHY
+model, one set per rank.
+
+DDR4 write CRC (`DFI_CTRL.WR_CRC_EN`, off at reset; software sets MR2 A12): CRC-8 per byte lane,
+the check-bit lane included, in UI 8 with UI 9 all ones, from a registered XOR tree in the DFI
+write path; 10-UI write bursts placed 5 nCK apart on any DFI phase (a per-write slip, not rounded
+up to whole core cycles); tWR, tWTR and the write-side turnarounds one core cycle longer with CRC
+on; an injection register that inverts the CRC of the next N writes; ALERT_n pulses measured in nCK
+and classified by width into glitch (counted, ignored), write CRC and CA parity (`ALERT_CLS`,
+`ALERT_CNT`, `ALERT_STATUS`), with fault class `WRITE_CRC`. The retry of suspect writes from
+retained write-data slots is specified (doc/units/safety.rst) and not built: a write-CRC alert
+runs the CA-parity alert sequence and is reported as uncorrectable (known issues).
 
 Measured results, with refresh on (tREFI of the timing set, up to 8 refreshes postponed and 8
 pulled in, as firmware programs it). The performance tests (`stream_rd`, `idle_read_latency`,
