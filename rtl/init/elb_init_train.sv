@@ -370,6 +370,9 @@ module elb_init_train
       fault_q <= 1'b0;
       rank_q  <= rank_first;
     end else begin
+      // Write leveling is an edge search: the eye flag of the previous rank's eye step is
+      // cleared before the next rank's write-leveling sweep (and after any entry to WL_ON).
+      if (entering && (state_d == ST_WL_ON)) eye_q <= 1'b0;
       // A repeat keeps the eye flag of the step in flight.
       if (entering && (state_d == ST_MPR_ON) && !resume_q && (state_q != ST_ALERT)) begin
         eye_q <= !csr_i.train.rdgate_en;
@@ -577,6 +580,7 @@ module elb_init_train
 
   // The eye flag as it will be in the next cycle (set on the transitions above).
   assign eye_d = ((state_q == ST_RD_END) && (state_d == ST_RD_TAP)) ? 1'b1 :
+                 (entering && (state_d == ST_WL_ON)) ? 1'b0 :
                  (entering && (state_d == ST_MPR_ON) && !resume_q && (state_q != ST_ALERT)) ?
                  !csr_i.train.rdgate_en :
                  eye_q;
@@ -728,6 +732,12 @@ module elb_init_train
   assert property (@(posedge clk) disable iff (!rst_n) ref_win_o |->
       !(dfi_wrlvl_en_o[0] || dfi_rdlvl_gate_en_o[0] || dfi_rdlvl_en_o[0]))
   else $error("elb_init_train: refresh window in a training mode");
+  // Write leveling is judged by the edge rule on every rank, whatever step ran before it.
+  a_wl_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q inside {ST_WL_WAIT, ST_WL_TAP, ST_WL_STROBE, ST_WL_RESP, ST_WL_OFF, ST_WL_END})
+      |-> !eye_q)
+  else $error("elb_init_train: write-leveling sweep evaluated in eye (window) mode");
   a_pass_fail :
   assert property (@(posedge clk) disable iff (!rst_n) !(pass_o && fail_o))
   else $error("elb_init_train: pass and fail together");
