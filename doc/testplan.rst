@@ -790,7 +790,9 @@ testbench         what it checks
                   withheld MRS (``TRAIN_STATUS``, fault pulse, error state); training skipped,
                   steps disabled (programmed taps kept); a second start; refresh windows
                   against a refresh stand-in (DRAM out of the training modes in every window
-                  cycle, wait for a window, owed count at most 1); ``TRAIN_CYCLES``
+                  cycle, wait for a window, owed count at most 1); ``TRAIN_CYCLES``; in
+                  vision_main every rank populated with one delay set (each rank's taps and
+                  ``TRAIN_TAP`` as for one rank: no step depends on the rank before it)
 ``ecc_scrub``     patrol scrubber in both configurations against a reference of the walk rule:
                   every taken read's granule (start, increment, wrap after the end or before a
                   rank not enabled, end moved while running, start above end), the interval

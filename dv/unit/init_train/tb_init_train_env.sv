@@ -8,7 +8,8 @@
 // Runs: pass with random lanes and MR values; each step failing on one lane; a lost MPR read and
 // a withheld MRS (timeouts); training skipped; steps disabled; a second start; refresh windows
 // against a refresh stand-in that owes one refresh every ref_period cycles from ref_en and pays
-// it in a window ("Refresh windows"). Checks MR values of every training MRS, command counts,
+// it in a window ("Refresh windows"); with two ranks, every rank populated (the same delays on
+// each, the model given the taps of the rank in training). Checks MR values of every training MRS, command counts,
 // status, fault pulse, done levels, taps and time; for the windows the DRAM mode, the wait from
 // a refresh owed to its window and the owed count.
 `include "elb_typedefs.svh"
@@ -48,6 +49,10 @@ module tb_init_train_env #(
   logic tap_sw_wr = 1'b0;
   elb_train_sts_t sts;
   int unsigned rank_tr = 0;  // the trained rank: the one populated rank
+  // Run with every rank populated: TRAIN_TAP per rank, and the model is given the taps of the
+  // rank being trained (TRAIN_STATUS.RANK); every rank has the model's one delay set.
+  bit all_rk = 1'b0;
+  elb_train_tap_t [NR-1:0][ELB_MAX_LANES-1:0] tap_reg_r;
 
   always @(posedge clk) begin
     if (!rst_n) tap_reg <= '0;
@@ -60,11 +65,23 @@ module tb_init_train_env #(
     end
   end
 
+  always @(posedge clk) begin
+    for (int unsigned l = 0; l < NL; l++) begin
+      if (!rst_n) continue;
+      if (sts.tap_wr[ELB_TRAIN_WRLVL]) tap_reg_r[sts.tap_rank][l].wrlvl <= sts.tap[l];
+      if (sts.tap_wr[ELB_TRAIN_RDGATE]) tap_reg_r[sts.tap_rank][l].rdgate <= sts.tap[l];
+      if (sts.tap_wr[ELB_TRAIN_RDEYE]) tap_reg_r[sts.tap_rank][l].rdeye <= sts.tap[l];
+    end
+  end
+
   // TRAIN_TAP of the one populated rank (the other rank's taps read 0).
   always_comb begin
     csr = csr_base;
     csr.train.tap = '0;
     csr.train.tap[rank_tr] = tap_reg;
+    if (all_rk) begin
+      for (int unsigned r = 0; r < NR; r++) csr.train.tap[r] = tap_reg_r[r];
+    end
   end
 
   // ------------------------------------------------------------------------------------------
@@ -150,9 +167,12 @@ module tb_init_train_env #(
       .train_sts_o        (sts)
   );
 
-  assign wl_tap   = wl_tap_r[rank_tr];
-  assign gate_tap = gate_tap_r[rank_tr];
-  assign eye_tap  = eye_tap_r[rank_tr];
+  int unsigned rank_sel;
+
+  assign rank_sel = all_rk ? int'(sts.rank) : rank_tr;
+  assign wl_tap   = wl_tap_r[rank_sel];
+  assign gate_tap = gate_tap_r[rank_sel];
+  assign eye_tap  = eye_tap_r[rank_sel];
 
   tb_init_train_phy #(
       .CFG        (CFG),
@@ -254,7 +274,8 @@ module tb_init_train_env #(
     csr_base.tm.xpr = 16'd8;
     // One populated rank: the sequencer trains every populated rank and this bench's PHY model
     // holds one delay set, so it runs one rank (vision_main: sometimes rank 1, so the trained
-    // rank is not always rank 0). Training of every rank runs in the top-level test training.
+    // rank is not always rank 0), except run_all_ranks (every rank, one delay set). Training
+    // of every rank with its own delays runs in the top-level test training.
     csr_base.init.rank_en = '0;
     rank_tr = (NR > 1 && $urandom_range(3, 0) == 0) ? 1 : 0;
     csr_base.init.rank_en[rank_tr] = 1'b1;
@@ -590,6 +611,43 @@ module tb_init_train_env #(
              n_win, ref_wait_max, sts.cycles);
   endtask
 
+  // Every rank populated, all with the same delays: each rank's sweeps must give the results
+  // of a one-rank run (a rank's steps do not depend on the steps of the rank before it).
+  task automatic run_all_ranks(input string run);
+    bit fin;
+    program_lanes();
+    for (int unsigned r = 0; r < NR; r++) csr_base.init.rank_en[r] = 1'b1;
+    for (int unsigned r = 0; r < NR; r++) tap_reg_r[r] = '0;
+    all_rk = 1'b1;
+    run_init(fin);
+    check(fin, {run, ": sequence did not end"});
+    check_end(run, 1'b1, ELB_TSTEP_PASS, '0, '0, '0, 1'b0);
+    check(u_phy.n_strobe == NR * NTAP, $sformatf("%s: %0d strobes", run, u_phy.n_strobe));
+    check(u_phy.n_read == NR * 2 * NTAP, $sformatf("%s: %0d MPR reads", run, u_phy.n_read));
+    for (int unsigned r = 0; r < NR; r++) begin
+      for (int l = 0; l < int'(NL); l++) begin
+        check(int'(wl_tap_r[r][l]) == exp_edge(l, 1'b0) && int'(gate_tap_r[r][l]) == exp_edge(
+              l, 1'b1) && int'(eye_tap_r[r][l]) == exp_eye(l), $sformatf(
+              "%s rank %0d lane %0d: taps %0d %0d %0d, expected %0d %0d %0d",
+              run,
+              r,
+              l,
+              wl_tap_r[r][l],
+              gate_tap_r[r][l],
+              eye_tap_r[r][l],
+              exp_edge(l, 1'b0),
+              exp_edge(l, 1'b1),
+              exp_eye(l)
+              ));
+        check(wl_tap_r[r][l] == tap_reg_r[r][l].wrlvl && gate_tap_r[r][l] == tap_reg_r[r][l].rdgate
+              && eye_tap_r[r][l] == tap_reg_r[r][l].rdeye, $sformatf(
+              "%s rank %0d lane %0d: tap outputs differ from TRAIN_TAP", run, r, l));
+      end
+    end
+    $display("%s: %s: %0d ranks, training %0d core cycles", NAME, run, NR, sts.cycles);
+    all_rk = 1'b0;
+  endtask
+
   task automatic run_lane_fault(input string run, input int step);
     bit fin;
     int l;
@@ -702,6 +760,7 @@ module tb_init_train_env #(
     run_pass("second pass");
     run_windows("refresh windows", 700);
     run_windows("refresh windows, short period", 230);
+    if (NR > 1) run_all_ranks("every rank");
     $display("%s: %0d checks, %0d failed", NAME, n_check, n_fail);
     done_o = 1'b1;
   end
