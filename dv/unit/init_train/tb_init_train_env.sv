@@ -626,22 +626,33 @@ module tb_init_train_env #(
     check(u_phy.n_read == NR * 2 * NTAP, $sformatf("%s: %0d MPR reads", run, u_phy.n_read));
     for (int unsigned r = 0; r < NR; r++) begin
       for (int l = 0; l < int'(NL); l++) begin
-        check(int'(wl_tap_r[r][l]) == exp_edge(l, 1'b0) && int'(gate_tap_r[r][l]) == exp_edge(
-              l, 1'b1) && int'(eye_tap_r[r][l]) == exp_eye(l), $sformatf(
-              "%s rank %0d lane %0d: taps %0d %0d %0d, expected %0d %0d %0d",
-              run,
-              r,
-              l,
-              wl_tap_r[r][l],
-              gate_tap_r[r][l],
-              eye_tap_r[r][l],
-              exp_edge(l, 1'b0),
-              exp_edge(l, 1'b1),
-              exp_eye(l)
+        int ew;
+        int eg;
+        int ee;
+        bit reg_ok;
+        ew = exp_edge(l, 1'b0);
+        eg = exp_edge(l, 1'b1);
+        ee = exp_eye(l);
+        check(
+            int'(wl_tap_r[r][l]) == ew && int'(gate_tap_r[r][l]) == eg
+              && int'(eye_tap_r[r][l]) == ee,
+            $sformatf(
+            "%s rank %0d lane %0d: taps %0d %0d %0d, expected %0d %0d %0d",
+            run,
+            r,
+            l,
+            wl_tap_r[r][l],
+            gate_tap_r[r][l],
+            eye_tap_r[r][l],
+            ew,
+            eg,
+            ee
+            ));
+        reg_ok = (wl_tap_r[r][l] == tap_reg_r[r][l].wrlvl)
+              && (gate_tap_r[r][l] == tap_reg_r[r][l].rdgate)
+              && (eye_tap_r[r][l] == tap_reg_r[r][l].rdeye);
+        check(reg_ok, $sformatf("%s rank %0d lane %0d: tap outputs differ from TRAIN_TAP", run, r, l
               ));
-        check(wl_tap_r[r][l] == tap_reg_r[r][l].wrlvl && gate_tap_r[r][l] == tap_reg_r[r][l].rdgate
-              && eye_tap_r[r][l] == tap_reg_r[r][l].rdeye, $sformatf(
-              "%s rank %0d lane %0d: tap outputs differ from TRAIN_TAP", run, r, l));
       end
     end
     $display("%s: %s: %0d ranks, training %0d core cycles", NAME, run, NR, sts.cycles);
