@@ -246,8 +246,8 @@ test                       what it does and checks
 ``fault_detect``           each fault detector in turn: the DFI handshake watchdogs (the PHY
                            model holding the controller-update or low-power acknowledge or a
                            PHY update request, the controller's PHY update acknowledge later
-                           than PHYUPD_RESP, a dropped read burst, dfi_init_complete late and
-                           beyond INIT_TIMEOUT at a re-initialization), the refresh deadline
+                           than PHYUPD_RESP, a dropped read burst, dfi_init_complete late at a
+                           re-initialization), the refresh deadline
                            (a refresh held off by a long PHY update, one postponement
                            allowed), replay-buffer parity and AXI async FIFO parity on each
                            channel with its marking; status, counter, detector status, class
@@ -325,18 +325,81 @@ test                       what it does and checks
                            follow their definition; the boost engages above the threshold;
                            ``irq`` low in every cycle with ``IRQ_EN`` 0, boosted or not;
                            port 0's row-hit rate with and without the boost printed
-``training``               write leveling, read gate and read data-eye training against the
-                           PHY model's per-lane true delays drawn from the seed: every lane's
-                           trained taps (``TRAIN_TAP``) within one tap of the true ``W``,
-                           ``G``, ``E``; every step ran far enough to find its results (the
-                           model's counts of strobes in write-leveling mode, gate-mode and
-                           eye-mode MPR reads); MR1 and MR3 back at their programmed values;
-                           random traffic on every port with the lane-tap check on, no burst
-                           corrupted by a tap. A second start with one lane out of range in
-                           one step (seeded: lane, step, and which side): ``TRAIN_STATUS``
-                           names exactly that lane, ``FAULT_STATUS.INIT`` set, no
-                           training-done interrupt or status. A third start with the lane
-                           restored trains again and traffic checks
+``training``               write leveling, read gate and read data-eye training of every
+                           populated rank against the PHY model's delay sets, one per rank
+                           (selected by the command's chip select; the write-leveling strobe
+                           by the rank in write-leveling mode), drawn from the seed with the
+                           ranks seeded differently: every lane's trained taps of every rank
+                           (``TRAIN_TAP[l][r]``) within one tap of that rank's true ``W``,
+                           ``G``, ``E``; every step ran far enough on every rank (the model's
+                           strobes with the rank in write-leveling mode and MPR reads per
+                           rank, gate-mode and eye-mode reads); MR1 and MR3 back at their
+                           programmed values; random traffic on every port into a window of
+                           every rank with the lane-tap check on, no burst corrupted by a tap.
+                           A second start with one lane of one rank out of range in one step
+                           (seeded: rank, lane, step, and which side): ``TRAIN_STATUS`` names
+                           exactly that lane and ``RANK``, no timeout or alert flag,
+                           ``FAULT_STATUS.INIT`` set, no training-done interrupt or status. A
+                           third start with the lane restored trains again and traffic checks
+``train_alert``            a CA parity error on a command of each training step of each rank
+                           (write leveling: the next MRS after the rank's first strobes; read
+                           gate and read eye: the second MPR read after the step's first):
+                           one ALERT_n and one ``CA_PAR_CE`` each, the step repeated, training
+                           passes with every lane of every rank within one tap,
+                           ``TRAIN_STATUS.REPEATS`` equal to the alerts, no ``INIT`` fault;
+                           a second start with ``RETRY_MAX`` 2 and an alert at every start of
+                           rank 0's read-eye step, three times: ``TRAIN_STATUS`` fail with
+                           ``ALERT``, ``RANK`` 0 and ``REPEATS`` 2, ``FAULT_STATUS.INIT``, no
+                           training-done; a third start trains, traffic checks
+``dfi_tmo_once``           one detector per DFI handshake: the controller-update acknowledge
+                           held past ``CTRLUPD_TIME.MAX``, a PHY update acknowledged later than
+                           ``PHYUPD_RESP`` and one held past ``PHYUPD_MAX[2]``, the low-power
+                           acknowledge held past ``PWR_LP.WAKE_MAX``, ``dfi_init_complete``
+                           later than ``DFI_TMO_INIT`` at a second start with ``INIT_TIMEOUT``
+                           below the delay too: each raises ``fault_ue`` once and ``fault_ce``
+                           never, ``FAULT_STATUS`` holds ``DFI_TIMEOUT`` only, its counter
+                           grew by one and no other class's, ``WDOG_STATUS`` holds the one
+                           watchdog's bit; the late start completes and traffic checks
+``init_grant_timeout``     the init sequencer's grant timeout at a re-initialization
+                           (``INIT_TIMEOUT`` 2, below the MRS spacing, written once
+                           dfi_init_complete has come): ``INIT`` on ``fault_ue`` within the
+                           bound from the previous grant, status and counter; the next start
+                           with the reset timeout brings the controller up
+``power_corner``           a quiesce request withdrawn during its drain (R held): ``qaccept_n``
+                           and ``qdeny`` never asserted, the Q-channel back in run, every burst
+                           answered; power-down and then self-refresh from power-down on the
+                           idle timers without a request (device model PDE and SRE counts,
+                           ``PWR_STATUS``); the DFI low-power request left for a wake before
+                           the PHY's acknowledge (requests fall within 48 cycles of their
+                           rise); a declined low-power request (no acknowledge: requests fall
+                           after ``PWR_LP.RESP``, state declined, no fault) and the wake from it
+``refresh_corner``         refresh unit paths (device model's refresh_interval rule off, said in
+                           the output): ``REF_CTRL.EN`` off for three tREFI (no REF or ZQCS on
+                           DFI, ``REF_CNT`` unchanged) and on again (a REF of every rank within
+                           two tREFI); the deadline flag of ``REF_STATUS`` with postponement 1
+                           under a PHY update of tREFI - 16 cycles, without a ``REF_DEADLINE``
+                           fault, cleared after the owed REFs; ``REF_STATUS.ZQCS_OWED`` during a
+                           PHY update longer than ``ZQCS_INTERVAL``, a ZQCS of every rank after
+                           it; after a self-refresh exit the first REF or ACT of each rank is a
+                           REF; a controller-update window with every rank in self-refresh
+                           (CKE stays low, ``UPD_CNT.CTRLUPD`` counts it)
+``init_paths``             further starts after the firmware bring-up, each in the order of the
+                           init specification's "Second start", with the trained taps kept:
+                           ``SKIP_TRAINING`` (no strobe, no MPR read, ``TRAIN_STATUS`` idle,
+                           traffic right with the kept taps), write leveling off, write
+                           leveling only, no step and no self-test (the model's strobe and MPR
+                           counts show which steps ran; training-done, no fault, taps within
+                           one tap), a start while the first is pending and one while the
+                           sequence runs (ignored: one dfi_init_start, one training-done), a
+                           training wait beyond
+                           ``INIT_TIMEOUT`` 1 (``TRAIN_STATUS`` fail with ``TIMEOUT``,
+                           ``FAULT_STATUS.INIT``, no training-done) and the start after it
+``safety_corner``          CA parity on; with ``REPLAY_CTRL.EN`` 0 one parity error gives one
+                           ALERT_n, ``CA_PAR_UE`` and no ``CA_PAR_CE``, issue stopped, no replay
+                           attempt, a quiesce request denied while stopped; with
+                           ``ALERT_TIMEOUT`` 8 (below the ALERT_n pulse) one parity error gives
+                           ``CA_PAR_UE`` by the time-out; an init start recovers each time and
+                           data written afterwards reads back
 ``firewall``               address firewall (section "Address firewall" below): reset state;
                            directed denials and allowed neighbours one burst at a time (log
                            records, ``FW_CNT``, ``FAULT_CNT``, class output within the
@@ -422,12 +485,15 @@ Single-port and two-port streaming       stream_rd                    figure pri
 Isolated read latency                    idle_read_latency            figure printed
 Camera mix                               cam_mix                      figures printed
 Refresh, postponement, pull-in,          refresh, dfi_update,         refresh_interval rule,
-ZQCS, controller and PHY update          refresh_rmw, every test      update monitor
+ZQCS, controller and PHY update          refresh_rmw,                 update monitor
+                                         refresh_corner, every test
 Power-down, self-refresh, quiesce        power_down, quiesce,         device model CKE and
-                                         sr_r_backpressure            power-state rules
+                                         sr_r_backpressure,           power-state rules
+                                         power_corner
 CA parity replay (ALERT_n)               ca_parity_replay,            memory model injection
-                                         alert_b2b
-Training (write leveling, gate, eye)     training, every test         PHY model training counts,
+                                         alert_b2b, safety_corner
+Training (write leveling, gate, eye)     training, train_alert,       PHY model training counts,
+of every rank, alert during training     init_paths, every test
                                                                       rules ``wrlvl_strobe``,
                                                                       ``rdlvl_mpr``,
                                                                       ``mr_program``
@@ -438,9 +504,9 @@ Scrubber, error log, write-back          scrub, ecc_writeback,        scrubber a
 QoS classes, display worst latency       display_latency, cam_mix     figure printed against
 with five ports saturating               (display at top QoS)         250 core cycles
 Fault detectors: DFI handshake           fault_detect, fault_inject,  ``cg_fault.x_cls_out``,
-watchdogs, refresh deadline, RAM and     fault_inject_data            ``x_cls_irq``,
-async FIFO parity, init timeout, lost                                 ``cg_det.x_det_out``
-read
+watchdogs, refresh deadline, RAM and     fault_inject_data,           ``x_cls_irq``,
+async FIFO parity, init timeout, lost    dfi_tmo_once,                ``cg_det.x_det_out``
+read, one detector per handshake         init_grant_timeout
 Minimum-bandwidth regulators             min_bw                       figures printed
 Interference monitor and boost           interference                 figures printed
 Address firewall: regions, overlaps,     firewall, firewall_lock,     ``cg_fw_gran``,
@@ -724,7 +790,9 @@ testbench         what it checks
                   withheld MRS (``TRAIN_STATUS``, fault pulse, error state); training skipped,
                   steps disabled (programmed taps kept); a second start; refresh windows
                   against a refresh stand-in (DRAM out of the training modes in every window
-                  cycle, wait for a window, owed count at most 1); ``TRAIN_CYCLES``
+                  cycle, wait for a window, owed count at most 1); ``TRAIN_CYCLES``; in
+                  vision_main every rank populated with one delay set (each rank's taps and
+                  ``TRAIN_TAP`` as for one rank: no step depends on the rank before it)
 ``ecc_scrub``     patrol scrubber in both configurations against a reference of the walk rule:
                   every taken read's granule (start, increment, wrap after the end or before a
                   rank not enabled, end moved while running, start above end), the interval
@@ -969,7 +1037,8 @@ covergroup     points and crosses
 ``rank``       RD, RDA, WR, WRA, REF, ZQCS and MRS (ZQCL and self-refresh entry end a sequence)
 ``cg_race``    the five races of the requirements ("Races of the requirements")
 ``cg_fault``   fault class at the fault outputs x output (``fault_ce``, ``fault_ue``) and x
-               interrupt; ``cg_det``: the detector of each fault in the fault-detector tests
+               interrupt (sampled one cycle after the outputs, as the interrupt follows them);
+               ``cg_det``: the detector of each fault in the fault-detector tests
 ``cg_crc_wr``  every write burst on DFI (``elb_cov_crc``): CRC on and off x the DFI phase of its
                first ``dfi_wrdata_en`` (0 to 3) and x the distance from the previous write burst
                (4 nCK: BL8 back to back, 5 nCK: 10-UI back to back, more)
@@ -978,14 +1047,38 @@ covergroup     points and crosses
                width (below 6, 6 to 10, 11 to 47, 48 and more nCK)
 =============  =================================================================================
 
-Last coverage run (partial, this revision): the report of the 36 runs of the CI lists that had
-finished when it was taken (two cores of a heavily loaded machine) together with 9
-``dashcam_lite`` runs of the same design and coverage code (``smoke``, ``stream_rd``,
-``idle_read_latency``, ``cam_mix``, ``alert_b2b``, ``refresh_rmw``, ``rmw_ue``,
-``sr_r_backpressure``, ``raw_cross_port``), no unit testbench data: 95.79 % of the lines
-(5,320 of 5,554) and 88.63 % of the branches (1,941 of 2,190), with the assertion code (398 lines
-and branches) excluded; below 90 %: ``rtl/ecc``, ``rtl/init``, ``rtl/power``, ``rtl/refresh``,
-``rtl/regs``, ``rtl/safety`` (not all power, refresh and safety tests of the list had run).
-Cover points: 391 of 579 bins hit, every race bin hit; 74 missed bins listed in
-``dv/cov/known_miss.txt``, 114 neither hit nor listed, so the target fails. The full CI lists
-must run before the missing tests are assigned.
+Last coverage run (partial): the ``dashcam_lite`` half of the CI list (48 runs, every test of
+the list at that time: the tests of this plan up to ``dfi_tmo_once``, before the training of
+every rank, the alert during training and the single detector per DFI handshake were merged),
+merged by ``verilator_coverage`` and reported by ``dv/cov/cov_report.py`` with the exclusions of
+``dv/cov/exclusions.txt``; no ``vision_main`` run and no unit testbench data (the simulators of
+``vision_main`` and the unit testbenches were not built on the loaded machine): 98.02 % of the
+lines (5,787 of 5,904) and 93.58 % of the branches (2,100 of 2,244), assertion code (551 lines and
+branches) and four unreachable defaults excluded; units below 90 %: ``rtl/cmd`` (88.89 % of the
+branches), ``rtl/init`` (89.69 %), ``rtl/regs`` (81.42 %). Of the uncovered branches of
+``rtl/regs`` 34 are the items of the apply engine's job table (a ``case`` in a function read by a
+continuous assignment) and of ``rtl/init`` 7 are those of the MR order table: every apply and
+every init steps through all of them (``apb_regs`` and ``init_mr`` check the results), but
+Verilator's points in them count only the first; they are not excluded (not an exclusion kind of
+this plan). Cover points: 452 of 727 bins hit; the misses are the bins of the second rank, bank
+groups 2 and 3, ports 2 to 7, firewall regions 8 to 15 and transfer sizes 16 and 32 bytes (only
+``vision_main`` has them), the interrupt bins of ``cg_fault.x_cls_irq`` (sampled in the cycle of
+the class outputs, before the interrupt: corrected, the interrupt is now sampled one cycle
+later, and ``dfi_timeout`` and ``init`` were seen with it in the later partial run), and the
+known misses of ``dv/cov/known_miss.txt``. ``make coverage`` over the whole CI list of both
+configurations has not been run.
+
+Runs of the tests of the review fixes and of the coverage tests on the tree with the training of
+every rank, the alert during training and the single detector per DFI handshake, ``dashcam_lite``
+only (``vision_main`` not built; its simulator passes a Verilator lint of the testbench):
+``train_alert`` (145 checks; three alerts, ``REPEATS`` 3, pass; three alerts in one read-eye
+step with ``RETRY_MAX`` 2: fail with ``ALERT``, ``RANK`` 0, ``REPEATS`` 2), ``dfi_tmo_once`` (147
+checks, five handshake time-outs, one ``DFI_TIMEOUT`` each), ``training``, ``init_paths``,
+``power_corner``, ``refresh_corner``, ``safety_corner``, ``smoke``, ``single_port_random``,
+``all_ports_random``, ``random_init``, ``reset_traffic``, ``raw_cross_port``, ``ecc_error``,
+``apb_regs``, ``fault_detect``, ``fault_inject``, ``init_mr``, ``ca_parity_replay``,
+``alert_b2b``, ``refresh``, ``dfi_update``, ``power_down``, ``quiesce``, ``sr_r_backpressure``
+and ``bist_fail`` pass (the other tests of the list were not run on it); ``init_grant_timeout`` stops at the command scheduler's ``a_maint_hold`` assertion (known
+failure). ``dfi_tmo_once`` on the tree before the fix fails in its init case (the init sequencer's
+own timeout lets ``dfi_init_start`` fall before ``dfi_init_complete``); ``training`` with a delay
+set per rank and ``train_alert`` do not build there (PHY ports per rank, ``TRAIN_STATUS`` fields).

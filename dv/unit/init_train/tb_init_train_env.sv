@@ -8,7 +8,8 @@
 // Runs: pass with random lanes and MR values; each step failing on one lane; a lost MPR read and
 // a withheld MRS (timeouts); training skipped; steps disabled; a second start; refresh windows
 // against a refresh stand-in that owes one refresh every ref_period cycles from ref_en and pays
-// it in a window ("Refresh windows"). Checks MR values of every training MRS, command counts,
+// it in a window ("Refresh windows"); with two ranks, every rank populated (the same delays on
+// each, the model given the taps of the rank in training). Checks MR values of every training MRS, command counts,
 // status, fault pulse, done levels, taps and time; for the windows the DRAM mode, the wait from
 // a refresh owed to its window and the owed count.
 `include "elb_typedefs.svh"
@@ -47,6 +48,11 @@ module tb_init_train_env #(
   elb_train_tap_t [ELB_MAX_LANES-1:0] tap_sw;  // a software write of TRAIN_TAP
   logic tap_sw_wr = 1'b0;
   elb_train_sts_t sts;
+  int unsigned rank_tr = 0;  // the trained rank: the one populated rank
+  // Run with every rank populated: TRAIN_TAP per rank, and the model is given the taps of the
+  // rank being trained (TRAIN_STATUS.RANK); every rank has the model's one delay set.
+  bit all_rk = 1'b0;
+  elb_train_tap_t [NR-1:0][ELB_MAX_LANES-1:0] tap_reg_r;
 
   always @(posedge clk) begin
     if (!rst_n) tap_reg <= '0;
@@ -59,9 +65,23 @@ module tb_init_train_env #(
     end
   end
 
+  always @(posedge clk) begin
+    for (int unsigned l = 0; l < NL; l++) begin
+      if (!rst_n) continue;
+      if (sts.tap_wr[ELB_TRAIN_WRLVL]) tap_reg_r[sts.tap_rank][l].wrlvl <= sts.tap[l];
+      if (sts.tap_wr[ELB_TRAIN_RDGATE]) tap_reg_r[sts.tap_rank][l].rdgate <= sts.tap[l];
+      if (sts.tap_wr[ELB_TRAIN_RDEYE]) tap_reg_r[sts.tap_rank][l].rdeye <= sts.tap[l];
+    end
+  end
+
+  // TRAIN_TAP of the one populated rank (the other rank's taps read 0).
   always_comb begin
     csr = csr_base;
-    csr.train.tap = tap_reg;
+    csr.train.tap = '0;
+    csr.train.tap[rank_tr] = tap_reg;
+    if (all_rk) begin
+      for (int unsigned r = 0; r < NR; r++) csr.train.tap[r] = tap_reg_r[r];
+    end
   end
 
   // ------------------------------------------------------------------------------------------
@@ -89,6 +109,11 @@ module tb_init_train_env #(
   logic [NL-1:0][TAPW-1:0] wl_tap;
   logic [NL-1:0][TAPW-1:0] gate_tap;
   logic [NL-1:0][TAPW-1:0] eye_tap;
+  // Taps per rank from the DUT; the model is given those of the populated rank.
+  logic [NR-1:0][NL-1:0][TAPW-1:0] wl_tap_r;
+  logic [NR-1:0][NL-1:0][TAPW-1:0] gate_tap_r;
+  logic [NR-1:0][NL-1:0][TAPW-1:0] eye_tap_r;
+  logic training;
   logic rd_valid;
   logic [BURST_W-1:0] rd_data;
   // Refresh stand-in: one refresh owed every ref_period cycles (0: none) while ref_en; one paid
@@ -126,18 +151,28 @@ module tb_init_train_env #(
       .bist_done_i        (1'b0),
       .bist_fail_i        (1'b0),
       .flt_init_o         (flt_init),
+      .alert_i            (1'b0),
+      .safety_stop_i      (1'b0),
+      .training_o         (training),
       .dfi_wrlvl_en_o     (wrlvl_en),
       .dfi_wrlvl_strobe_o (wrlvl_strobe),
       .dfi_wrlvl_resp_i   (wrlvl_resp),
       .dfi_rdlvl_gate_en_o(gate_en),
       .dfi_rdlvl_en_o     (eye_en),
-      .phy_wrlvl_delay_o  (wl_tap),
-      .phy_rdgate_delay_o (gate_tap),
-      .phy_rdeye_delay_o  (eye_tap),
+      .phy_wrlvl_delay_o  (wl_tap_r),
+      .phy_rdgate_delay_o (gate_tap_r),
+      .phy_rdeye_delay_o  (eye_tap_r),
       .train_rd_valid_i   (rd_valid),
       .train_rd_data_i    (rd_data),
       .train_sts_o        (sts)
   );
+
+  int unsigned rank_sel;
+
+  assign rank_sel = all_rk ? int'(sts.rank) : rank_tr;
+  assign wl_tap   = wl_tap_r[rank_sel];
+  assign gate_tap = gate_tap_r[rank_sel];
+  assign eye_tap  = eye_tap_r[rank_sel];
 
   tb_init_train_phy #(
       .CFG        (CFG),
@@ -230,7 +265,6 @@ module tb_init_train_env #(
   // ------------------------------------------------------------------------------------------
   // Set-up
   // ------------------------------------------------------------------------------------------
-  int unsigned rank_tr;  // the trained rank: the first enabled one
 
   task automatic program_base();
     csr_base = '0;
@@ -238,11 +272,13 @@ module tb_init_train_env #(
     csr_base.init.cke_cycles = 24'd10;
     csr_base.init.timeout_cycles = 24'd400;
     csr_base.tm.xpr = 16'd8;
+    // One populated rank: the sequencer trains every populated rank and this bench's PHY model
+    // holds one delay set, so it runs one rank (vision_main: sometimes rank 1, so the trained
+    // rank is not always rank 0), except run_all_ranks (every rank, one delay set). Training
+    // of every rank with its own delays runs in the top-level test training.
     csr_base.init.rank_en = '0;
-    for (int unsigned r = 0; r < NR; r++) csr_base.init.rank_en[r] = 1'b1;
-    // vision_main: sometimes rank 1 alone, so the trained rank is not always rank 0.
-    if (NR > 1 && $urandom_range(3, 0) == 0) csr_base.init.rank_en[0] = 1'b0;
-    rank_tr = csr_base.init.rank_en[0] ? 0 : 1;
+    rank_tr = (NR > 1 && $urandom_range(3, 0) == 0) ? 1 : 0;
+    csr_base.init.rank_en[rank_tr] = 1'b1;
     for (int unsigned r = 0; r < ELB_MAX_RANKS; r++) begin
       for (int unsigned n = 0; n < ELB_MR_COUNT; n++) begin
         csr_base.init.mr[r][n] = ELB_MR_W'($urandom());
@@ -458,14 +494,14 @@ module tb_init_train_env #(
             "%s lane %0d: eye tap %0d, expected %0d (E %0d)", run, l, eye_tap[l], e, u_phy.lane_e[l]
             ));
         check(
-            int'(sts.eye_first[l]) == u_phy.lane_e[l] - u_phy.lane_h[l] &&
-              int'(sts.eye_last[l]) == u_phy.lane_e[l] + u_phy.lane_h[l],
+            int'(sts.eye_first[rank_tr][l]) == u_phy.lane_e[l] - u_phy.lane_h[l] &&
+              int'(sts.eye_last[rank_tr][l]) == u_phy.lane_e[l] + u_phy.lane_h[l],
             $sformatf(
             "%s lane %0d: eye edges %0d..%0d, expected %0d..%0d",
             run,
             l,
-            sts.eye_first[l],
-            sts.eye_last[l],
+            sts.eye_first[rank_tr][l],
+            sts.eye_last[rank_tr][l],
             u_phy.lane_e[l] - u_phy.lane_h[l],
             u_phy.lane_e[l] + u_phy.lane_h[l]
             ));
@@ -573,6 +609,54 @@ module tb_init_train_env #(
     check(ref_owed_max <= 1, $sformatf("%s: %0d refreshes owed at once", run, ref_owed_max));
     $display("%s: %s: %0d windows, longest wait %0d cycles, training %0d core cycles", NAME, run,
              n_win, ref_wait_max, sts.cycles);
+  endtask
+
+  // Every rank populated, all with the same delays: each rank's sweeps must give the results
+  // of a one-rank run (a rank's steps do not depend on the steps of the rank before it).
+  task automatic run_all_ranks(input string run);
+    bit fin;
+    program_lanes();
+    for (int unsigned r = 0; r < NR; r++) csr_base.init.rank_en[r] = 1'b1;
+    for (int unsigned r = 0; r < NR; r++) tap_reg_r[r] = '0;
+    all_rk = 1'b1;
+    run_init(fin);
+    check(fin, {run, ": sequence did not end"});
+    check_end(run, 1'b1, ELB_TSTEP_PASS, '0, '0, '0, 1'b0);
+    check(u_phy.n_strobe == NR * NTAP, $sformatf("%s: %0d strobes", run, u_phy.n_strobe));
+    check(u_phy.n_read == NR * 2 * NTAP, $sformatf("%s: %0d MPR reads", run, u_phy.n_read));
+    for (int unsigned r = 0; r < NR; r++) begin
+      for (int l = 0; l < int'(NL); l++) begin
+        int ew;
+        int eg;
+        int ee;
+        bit reg_ok;
+        ew = exp_edge(l, 1'b0);
+        eg = exp_edge(l, 1'b1);
+        ee = exp_eye(l);
+        check(
+            int'(wl_tap_r[r][l]) == ew && int'(gate_tap_r[r][l]) == eg
+              && int'(eye_tap_r[r][l]) == ee,
+            $sformatf(
+            "%s rank %0d lane %0d: taps %0d %0d %0d, expected %0d %0d %0d",
+            run,
+            r,
+            l,
+            wl_tap_r[r][l],
+            gate_tap_r[r][l],
+            eye_tap_r[r][l],
+            ew,
+            eg,
+            ee
+            ));
+        reg_ok = (wl_tap_r[r][l] == tap_reg_r[r][l].wrlvl)
+              && (gate_tap_r[r][l] == tap_reg_r[r][l].rdgate)
+              && (eye_tap_r[r][l] == tap_reg_r[r][l].rdeye);
+        check(reg_ok, $sformatf("%s rank %0d lane %0d: tap outputs differ from TRAIN_TAP", run, r, l
+              ));
+      end
+    end
+    $display("%s: %s: %0d ranks, training %0d core cycles", NAME, run, NR, sts.cycles);
+    all_rk = 1'b0;
   endtask
 
   task automatic run_lane_fault(input string run, input int step);
@@ -687,6 +771,7 @@ module tb_init_train_env #(
     run_pass("second pass");
     run_windows("refresh windows", 700);
     run_windows("refresh windows, short period", 230);
+    if (NR > 1) run_all_ranks("every rank");
     $display("%s: %0d checks, %0d failed", NAME, n_check, n_fail);
     done_o = 1'b1;
   end
