@@ -207,6 +207,18 @@ def main():
     for cls, cmd, n in cmds:
         head.append(f"#   {cmd}    ({cls}, {n} candidate lines)")
     head += [
+        "# Scheme of the runner: shared builds with a run-time select. Per test binary (a unit",
+        "# testbench, or the top-level simulator of a configuration) one copy of the tree, never",
+        "# the tree itself, holds every row's fault, each behind its own select: on the row's",
+        "# line the expression that holds the fault becomes ((elb_mut_pkg::sel == K) ? (new) :",
+        "# (old)), with K the row's number and sel set from the plusarg +ELB_MUT=K by the copy's",
+        "# testbench top; the package and the plusarg exist in the copies only. Each binary is",
+        "# built once and each row is one run. With the select at 0 the copy is the tree: every",
+        "# test of the table first runs on its copy with +ELB_MUT=0 and must pass there, else its",
+        "# rows are error rows. A row is killed when its test fails by its own checks (exit",
+        "# status, assertion, checker or scoreboard error, the testbench's cycle watchdog, no",
+        "# passing summary line); a build error or a wall-clock time-out is an error row, never a",
+        "# kill.",
         "# Columns (tab-separated): id, class, file, line, old text, new text, fault, test",
         "# (utest:<unit testbench>:<seed> or <cfg>:<test>:<seed>; auto = not yet found;",
         "# eqy:<harness> = shown equivalent by eqy with dv/mutants/eqy/<harness>.sv),",

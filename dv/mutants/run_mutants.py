@@ -8,15 +8,23 @@ lines above hold it. Not exactly one such line in the window makes the row an er
 elsewhere in a file leave the table valid and a moved or changed line is never guessed.
 Rows are grouped by the binary of their test (a unit testbench, or the top-level testbench of a
 configuration). Each group gets one copy of rtl/, dv/, lint/ and the Makefile under
-<build>/<binary>/src and one build, in which every fault of the group is compiled in behind a
+<build>/<binary>/shared and one build, in which every fault of the table is compiled in behind a
 run-time select: on its line, the expression that holds the fault (the right-hand side of the
 assignment, the if or case condition, or the port connection) becomes
 "((elb_mut_pkg::sel == K) ? (new expression) : (old expression))", with K the row's number and
 sel set by the plusarg +ELB_MUT=K (dv/mutants/elb_mut_pkg.sv). A row whose fault is not in such
 an expression on one line (a parameter, a statement over several lines) gets a copy and a build
 of its own with the line replaced by its new text. A fault on the continuation line of a
-statement is found in the statement joined from its first line. Each test first runs with +ELB_MUT=0 and
-must pass there (else its rows are errors); then once per row.
+statement is found in the statement joined from its first line. Each test also runs with
++ELB_MUT=0 and must pass there (else its rows are errors): the copy without a fault selected
+is the tree for that test. A copy is built once and reused by later invocations while its
+faults, build flags and the sources its binary reads are unchanged.
+
+Scheduling: ELB_JOBS worker threads. Every build is queued at once, the top-level simulators
+(the longest builds) first; as a build ends its runs are queued ahead of the builds still
+waiting, so rows run while other binaries build. A build gets one compiler job while other
+builds are left, all ELB_JOBS for the last one. The CPU time of every build, run and proof
+(the process and the children it waited for) is printed with its wall time.
 
 A row whose test is "eqy:<harness>" is a fault shown equivalent by eqy instead of a test: the
 harness dv/mutants/eqy/<harness>.sv (the line's module in dashcam_lite, every port at its
@@ -30,20 +38,22 @@ an error row, never a kill. A row whose test is "auto" tries the candidates of i
 rounds (unit testbenches that compile the file, then dashcam_lite top-level tests of the unit)
 and, with --fill, the first that kills is written into the table. Prints a table (mutant,
 result, time, test) and a summary; fails on an error row, on a survivor that is not waived, on
-a fault not proved equivalent and on more than two waivers. ELB_JOBS builds, runs or proofs at a
-time; the builds of a round share the ELB_JOBS compiler jobs.
+a fault not proved equivalent and on more than two waivers.
 Python 3, standard library.
 """
 
 import argparse
+import hashlib
+import heapq
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
+import traceback
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -263,12 +273,25 @@ def guarded(lines, num, old, new, k):
 # Copies, builds, runs
 # ------------------------------------------------------------------------------------------------
 def sh(cmd, cwd, log, tmo):
+    """Runs cmd in its own process group. Returns (exit status, or None at the wall-clock
+    time-out, which kills the group; CPU seconds of the command and the children it waited
+    for, from wait4)."""
     with open(log, "w") as f:
-        try:
-            return subprocess.run(cmd, cwd=cwd, stdout=f, stderr=subprocess.STDOUT,
-                                  timeout=tmo).returncode
-        except subprocess.TimeoutExpired:
-            return None
+        p = subprocess.Popen(cmd, cwd=cwd, stdout=f, stderr=subprocess.STDOUT,
+                             start_new_session=True)
+        end = time.time() + tmo
+        while True:
+            pid, status, ru = os.wait4(p.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.time() > end:
+                os.killpg(p.pid, signal.SIGKILL)
+                pid, status, ru = os.wait4(p.pid, 0)
+                p.returncode = -9
+                return None, ru.ru_utime + ru.ru_stime
+            time.sleep(0.25)
+        p.returncode = os.waitstatus_to_exitcode(status)
+        return p.returncode, ru.ru_utime + ru.ru_stime
 
 
 def binary_of(test):
@@ -306,22 +329,26 @@ def exe_path(binary):
     return f"b/{binary}/Vtb" if binary.startswith("unit/") else f"b/{binary}/sim/Velb_tb_top"
 
 
-def stale(src):
-    """True when a file of the tree is newer than its copy or missing there (dv/mutants aside;
-    the faults' lines and the select's additions are covered by the stamp)."""
+def sources_digest(binary):
+    """SHA-256 over the path and content of every file of the tree that the binary may read:
+    rtl/, dv/, lint/ and the Makefile, without dv/mutants (the faults' lines and the select are
+    in the stamp) and without the unit testbenches that are not the binary's own (a top-level
+    build reads no file of dv/unit, a unit testbench only its own folder there, its files.f)."""
+    own = ROOT / "dv" / "unit" / binary.split("/")[1] if binary.startswith("unit/") else None
+    h = hashlib.sha256()
     for p in COPY:
         base = ROOT / p
-        files = [base] if base.is_file() else [f for f in base.rglob("*") if f.is_file()]
+        files = [base] if base.is_file() else sorted(f for f in base.rglob("*") if f.is_file())
         for f in files:
             if f.is_relative_to(ROOT / "dv" / "mutants"):
                 continue
-            c = src / f.relative_to(ROOT)
-            if not c.exists() or c.stat().st_mtime < f.stat().st_mtime:
-                return True
-    return False
+            if f.is_relative_to(ROOT / "dv" / "unit") and (own is None or
+                                                           not f.is_relative_to(own)):
+                continue
+            h.update(str(f.relative_to(ROOT)).encode() + b"\0" + f.read_bytes() + b"\0")
+    return h.hexdigest()
 
 
-BUILD_NPROC = [1]  # compiler jobs of one build: the runner's jobs over the builds of a round
 # The copies are built without line coverage (the planted-fault runs are no coverage runs; the
 # user coverage of the testbench's covergroups stays, as the testbench samples them) and without
 # C++ optimization: their tests are short, so the compile takes most of a copy's time (on this
@@ -330,15 +357,16 @@ BUILD_FLAGS = ["VL_COV_FLAGS=--coverage-user dv/cov/coverage.vlt",
                "OPT_SIM=OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 
 
-def build(src, binary, log):
+def build(src, binary, log, nproc):
+    """Builds the binary in the copy. Returns (executable or None, error or None, CPU s)."""
     target = exe_path(binary)
-    rc = sh(["make", "-s", "BUILD_ROOT=b", f"NPROC={BUILD_NPROC[0]}"] + BUILD_FLAGS + [target],
-            src, log, BUILD_TMO)
+    rc, cpu = sh(["make", "-s", "BUILD_ROOT=b", f"NPROC={nproc}"] + BUILD_FLAGS + [target],
+                 src, log, BUILD_TMO)
     if rc is None:
-        return None, "ERROR(build time-out)"
+        return None, "ERROR(build time-out)", cpu
     if rc != 0 or not (src / target).exists():
-        return None, "ERROR(build failed)"
-    return src / target, None
+        return None, "ERROR(build failed)", cpu
+    return src / target, None, cpu
 
 
 def passed(test, log, rc):
@@ -354,72 +382,117 @@ def passed(test, log, rc):
 
 
 def run(exe, test, k, wdir):
+    """One run of the test with the select at k. Returns (PASS, FAIL or an error, wall s,
+    CPU s)."""
     kind, name, seed = test.split(":")
     args = [str(exe), f"+SEED={seed}", f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
             f"+ELB_MUT={k}"]
     if kind != "utest":
         args += [f"+TEST={name}", f"+CFG={kind}"]
-    rdir = wdir / f"run_{kind}_{name}_{k}"
+    rdir = wdir / f"run_{kind}_{name}_{seed}_{k}"
     rdir.mkdir(parents=True, exist_ok=True)
     t0 = time.time()
-    rc = sh(args, rdir, rdir / "log.txt", RUN_TMO)
+    rc, cpu = sh(args, rdir, rdir / "log.txt", RUN_TMO)
     if rc is None:
-        return "ERROR(run time-out)", time.time() - t0
-    return ("PASS" if passed(test, rdir / "log.txt", rc) else "FAIL"), time.time() - t0
+        return "ERROR(run time-out)", time.time() - t0, cpu
+    return ("PASS" if passed(test, rdir / "log.txt", rc) else "FAIL"), time.time() - t0, cpu
+
+
+class Jobs:
+    """A fixed number of worker threads; each takes the waiting task of the lowest priority
+    first (ties in the order of submission). A task that raises is recorded, not lost."""
+
+    def __init__(self, n):
+        self.heap, self.seq, self.open, self.errors = [], 0, 0, []
+        self.cv = threading.Condition()
+        for _ in range(n):
+            threading.Thread(target=self.work, daemon=True).start()
+
+    def submit(self, prio, fn):
+        with self.cv:
+            self.seq += 1
+            self.open += 1
+            heapq.heappush(self.heap, (prio, self.seq, fn))
+            self.cv.notify_all()
+
+    def work(self):
+        while True:
+            with self.cv:
+                while not self.heap:
+                    self.cv.wait()
+                fn = heapq.heappop(self.heap)[2]
+            try:
+                fn()
+            except Exception:  # noqa: BLE001 (reported as an error of the run)
+                with self.cv:
+                    self.errors.append(traceback.format_exc())
+            finally:
+                with self.cv:
+                    self.open -= 1
+                    self.cv.notify_all()
+
+    def wait(self):
+        with self.cv:
+            while self.open:
+                self.cv.wait()
 
 
 class SharedBuilds:
-    """One build per binary with every fault that a select can hold, kept for all rounds."""
+    """One build per binary with every fault that a select can hold, kept for all rounds, and
+    one run of each of its tests with the select at 0 (the baseline)."""
 
-    def __init__(self, work, all_edits):
-        self.work, self.all_edits = work, all_edits
-        self.done, self.locks, self.lock = {}, {}, threading.Lock()
-        self.base = {}
+    def __init__(self, work, all_edits, jobs):
+        self.work, self.all_edits, self.jobs = work, all_edits, jobs
+        self.done, self.base, self.lock = {}, {}, threading.Lock()
+        self.left = 0  # builds of the round not finished, set by execute
+
+    def dest(self, binary):
+        return self.work / binary.replace("/", "_") / "shared"
 
     def get(self, binary):
+        """Builds the binary once (or reuses the build of an earlier invocation whose faults,
+        flags and sources are the same). Returns (exe, error, wall s, CPU s, reused)."""
         with self.lock:
-            lk = self.locks.setdefault(binary, threading.Lock())
-        with lk:
-            if binary not in self.done:
-                dest = self.work / binary.replace("/", "_") / "shared"
-                stamp = repr((BUILD_FLAGS, sorted(self.all_edits.items())))
-                t0 = time.time()
-                exe = dest / "src" / exe_path(binary)
-                if exe.exists() and (dest / "faults.txt").exists() and \
-                        (dest / "faults.txt").read_text() == stamp and not stale(dest / "src"):
-                    err = None  # the same faults on the same sources: the build is reused
-                else:
-                    src = make_copy(dest, binary, self.all_edits)
-                    exe, err = build(src, binary, dest / "build.log")
-                    (dest / "faults.txt").write_text(stamp)
-                self.done[binary] = (exe, err, time.time() - t0, dest)
-            return self.done[binary]
-
-    def baseline(self, binary, test):
-        exe, _, _, dest = self.get(binary)
+            if binary in self.done:
+                return self.done[binary]
+        dest = self.dest(binary)
+        stamp = repr((BUILD_FLAGS, sorted(self.all_edits.items()), sources_digest(binary)))
+        t0 = time.time()
+        exe = dest / "src" / exe_path(binary)
+        if exe.exists() and (dest / "stamp.txt").exists() and \
+                (dest / "stamp.txt").read_text() == stamp:
+            out = (exe, None, 0.0, 0.0, True)
+        else:
+            src = make_copy(dest, binary, self.all_edits)
+            (dest / "stamp.txt").unlink(missing_ok=True)
+            # The runner's jobs are the compiler jobs: one per build while other builds are left
+            # to run beside it, all of them for the last one.
+            with self.lock:
+                nproc = max(1, self.jobs // max(1, min(self.jobs, self.left)))
+            exe, err, cpu = build(src, binary, dest / "build.log", nproc)
+            if not err:
+                (dest / "stamp.txt").write_text(stamp)
+            out = (exe, err, time.time() - t0, cpu, False)
         with self.lock:
-            lk = self.locks.setdefault((binary, test), threading.Lock())
-        with lk:
-            if (binary, test) not in self.base:
-                self.base[(binary, test)] = run(exe, test, 0, dest)[0]
-            return self.base[(binary, test)]
+            self.left -= 1
+            self.done[binary] = out
+        return out
 
 
 def prove(work, r):
     """Equivalence of the row's fault by eqy: the harness dv/mutants/eqy/<name>.sv (the module of
     the line in dashcam_lite, every port at the boundary; its "eqy-files:" line lists the RTL it
     needs) read with the tree's file (gold) and with the faulty copy of it (gate). Returns
-    (id, result, secs, test): EQUIVALENT, NOT-EQUIVALENT or an error."""
+    (result, wall s, CPU s): EQUIVALENT, NOT-EQUIVALENT or an error."""
     t0 = time.time()
-    test = r[7]
-    name = test.split(":")[1]
+    name = r[7].split(":")[1]
     harness = ROOT / "dv" / "mutants" / "eqy" / f"{name}.sv"
     if not harness.exists():
-        return r[0], f"ERROR(no harness {harness.relative_to(ROOT)})", 0.0, test
+        return f"ERROR(no harness {harness.relative_to(ROOT)})", 0.0, 0.0
     m = re.search(r"^// eqy-files:(.*)$", harness.read_text(), re.M)
     files = m.group(1).split() if m else []
     if r[2] not in files:
-        return r[0], f"ERROR(the harness does not read {r[2]})", 0.0, test
+        return f"ERROR(the harness does not read {r[2]})", 0.0, 0.0
     dest = work / "eqy" / r[0]
     if dest.exists():
         shutil.rmtree(dest)
@@ -440,41 +513,99 @@ def prove(work, r):
     cfg = dest / "equiv.eqy"
     cfg.write_text(design("gold") + design("gate") + "[collect *]\ngroup *\n\n" +
                    "[strategy sat]\nuse sat\ndepth 5\n")
-    rc = sh(["eqy", "-f", "-d", str(dest / "run"), str(cfg)], dest, dest / "eqy.log", EQY_TMO)
+    rc, cpu = sh(["eqy", "-f", "-d", str(dest / "run"), str(cfg)], dest, dest / "eqy.log",
+                 EQY_TMO)
     text = (dest / "eqy.log").read_text(errors="replace")
     if rc is None:
-        return r[0], "ERROR(eqy time-out)", time.time() - t0, test
+        return "ERROR(eqy time-out)", time.time() - t0, cpu
     if rc == 0 and "Successfully proved designs equivalent" in text:
-        return r[0], "EQUIVALENT", time.time() - t0, test
+        return "EQUIVALENT", time.time() - t0, cpu
     if "Failed to prove equivalence" in text:
-        return r[0], "NOT-EQUIVALENT", time.time() - t0, test
-    return r[0], f"ERROR(eqy exit {rc}, log {dest / 'eqy.log'})", time.time() - t0, test
+        return "NOT-EQUIVALENT", time.time() - t0, cpu
+    return f"ERROR(eqy exit {rc}, log {dest / 'eqy.log'})", time.time() - t0, cpu
 
 
-def run_item(work, shared, item):
-    """item: (row, k, test, edits or None). Returns (id, result, secs, test)."""
-    r, k, test, g = item
-    binary = binary_of(test)
-    t0 = time.time()
-    if g is not None:
-        exe, err, tbuild, dest = shared.get(binary)
+def top_first(binary):
+    """Task priority of a build: the top-level simulators, the longest builds, first."""
+    return 2 if binary.startswith("unit/") else 0
+
+
+def execute(work, shared, jobs, items):
+    """Runs one round. items: (row, k, test, edits or None). Every build is queued at once (the
+    top-level ones first); the runs of a binary (its baselines first) are queued as its build
+    ends and go before the builds still waiting; eqy proofs go with the unit builds. Returns
+    {id: (result, wall s, CPU s, test)}."""
+    out, lock = {}, threading.Lock()
+    pool = Jobs(jobs)
+
+    def put(mid, res):
+        with lock:
+            out[mid] = res
+
+    def shared_runs(binary, its):
+        exe, err, _, _, _ = shared.get(binary)
+        for it in its:
+            if err:
+                put(it[0][0], (err, 0.0, 0.0, it[2]))
         if err:
-            return r[0], err, tbuild, test
-        base = shared.baseline(binary, test)
-        if base != "PASS":
-            return r[0], f"ERROR(no pass at ELB_MUT=0: {base})", time.time() - t0, test
-        verdict, secs = run(exe, test, k, dest)
-    else:
+            return
+        for test in sorted({it[2] for it in its}):
+            if (binary, test) not in shared.base:
+                pool.submit(1, lambda t=test: shared.base.__setitem__(
+                    (binary, t), run(exe, t, 0, shared.dest(binary))))
+        for it in its:
+            pool.submit(1, lambda it=it: row_run(binary, exe, it))
+
+    def row_run(binary, exe, it):
+        r, k, test, _ = it
+        verdict, secs, cpu = run(exe, test, k, shared.dest(binary))
+        put(r[0], (verdict, secs, cpu, test))
+
+    def alone(it):
+        r, _, test, _ = it
+        binary = binary_of(test)
         dest = work / binary.replace("/", "_") / r[0]
         line = (ROOT / r[2]).read_text().split("\n")[int(r[3]) - 1]
         src = make_copy(dest, binary, {(r[2], int(r[3])): line.replace(r[4], r[5], 1)})
-        exe, err = build(src, binary, dest / "build.log")
+        exe, err, bcpu = build(src, binary, dest / "build.log", 1)
         if err:
-            return r[0], err, time.time() - t0, test
-        verdict, secs = run(exe, test, 0, dest)
+            put(r[0], (err, 0.0, bcpu, test))
+            return
+        verdict, secs, cpu = run(exe, test, 0, dest)
+        put(r[0], (verdict, secs, cpu + bcpu, test))
         shutil.rmtree(src / "b", ignore_errors=True)
-    result = {"FAIL": "KILLED", "PASS": "SURVIVED"}.get(verdict, verdict)
-    return r[0], result, time.time() - t0, test
+
+    groups = {}
+    for it in items:
+        if it[2].startswith("eqy:"):
+            pool.submit(2, lambda it=it: put(it[0][0], prove(work, it[0]) + (it[2],)))
+        elif it[3] is None:
+            pool.submit(top_first(binary_of(it[2])), lambda it=it: alone(it))
+        else:
+            groups.setdefault(binary_of(it[2]), []).append(it)
+    shared.left = sum(1 for b in groups if b not in shared.done)
+    for binary in sorted(groups, key=top_first):
+        pool.submit(top_first(binary), lambda b=binary: shared_runs(b, groups[b]))
+    pool.wait()
+    for tb in pool.errors:
+        print(f"mutants: runner error:\n{tb}")
+    # A shared build counts only where its test passes with the select at 0 (the copy without
+    # a fault behaves as the tree for that test).
+    res = {}
+    for it in items:
+        mid, test = it[0][0], it[2]
+        if mid not in out:
+            res[mid] = ("ERROR(runner)", 0.0, 0.0, test)
+            continue
+        verdict, secs, cpu, _ = out[mid]
+        if it[3] is not None and not test.startswith("eqy:") and not verdict.startswith("ERROR"):
+            base = shared.base.get((binary_of(test), test), ("ERROR(no run)",))[0]
+            if base != "PASS":
+                verdict = f"ERROR(no pass at ELB_MUT=0: {base})"
+        if not test.startswith("eqy:"):
+            verdict = {"FAIL": "KILLED", "PASS": "SURVIVED"}.get(verdict, verdict)
+        res[mid] = (verdict, secs, cpu, test)
+    return res
 
 
 def main():
@@ -489,6 +620,10 @@ def main():
     head, rows = read_table()
     if not rows:
         print("mutants: the table is empty")
+        return 1
+    unknown = [m for m in (args.only or []) if m not in {r[0] for r in rows}]
+    if unknown:
+        print(f"mutants: no such rows: {' '.join(unknown)}")
         return 1
     sel = [r for r in rows if not args.only or r[0] in args.only]
     t0 = time.time()
@@ -505,13 +640,15 @@ def main():
     for r in sel:
         num, err = where[r[0]]
         if err:
-            final[r[0]] = (err, 0.0, r[7])
+            final[r[0]] = (err, 0.0, 0.0, r[7])
             continue
         r[3] = str(num)
         pending[r[0]] = candidates(r[2]) if r[7] == "auto" else [r[7]]
     by_id = {r[0]: r for r in rows}
     guards = {}
     all_edits = {}
+    # Every row's fault goes into the shared copies, selected or not, so that one build serves
+    # any subset of rows (--only) and later invocations.
     for r in rows:
         mid = r[0]
         num, err = where[mid]
@@ -521,56 +658,45 @@ def main():
         guards[mid] = g
         if g is not None:
             all_edits.update({(r[2], n): t for n, t in g.items()})
-    shared = SharedBuilds(work, all_edits)
+    shared = SharedBuilds(work, all_edits, jobs)
     tried = {}
-    # Rows whose test needs the longest build go first: top-level configurations, then units.
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        while pending:
-            items = []
-            for mid, tests in pending.items():
-                tried.setdefault(mid, []).append(tests[0])
-                items.append((by_id[mid], int(mid.lstrip("m")), tests[0], guards[mid]))
-            # Builds first (shared builds of this round's binaries, top-level ones first, and the
-            # rows of their own), so that no worker waits on a build another one runs; then the
-            # runs of the shared builds.
-            proofs = [it for it in items if it[2].startswith("eqy:")]
-            items = [it for it in items if not it[2].startswith("eqy:")]
-            alone = [it for it in items if it[3] is None]
-            both = [it for it in items if it[3] is not None]
-            need = sorted({binary_of(it[2]) for it in both}, key=lambda b: b.startswith("unit"))
-            BUILD_NPROC[0] = max(1, jobs // max(1, len(need) + len(alone)))
-            tasks = [("build", b) for b in need] + [("item", it) for it in alone] + \
-                [("prove", it) for it in proofs]
-            results = list(pool.map(
-                lambda t: shared.get(t[1]) if t[0] == "build" else
-                prove(work, t[1][0]) if t[0] == "prove" else run_item(work, shared, t[1]),
-                tasks))
-            outs = [o for t, o in zip(tasks, results) if t[0] != "build"]
-            outs += list(pool.map(lambda it: run_item(work, shared, it), both))
-            nxt = {}
-            for mid, res, secs, test in outs:
-                if res == "SURVIVED" and len(pending[mid]) > 1:
-                    nxt[mid] = pending[mid][1:]
-                else:
-                    final[mid] = (res, secs, test if res != "SURVIVED" else ",".join(tried[mid]))
-            pending = nxt
+    while pending:
+        items = []
+        for mid, tests in pending.items():
+            tried.setdefault(mid, []).append(tests[0])
+            items.append((by_id[mid], int(mid.lstrip("m")), tests[0], guards[mid]))
+        nxt = {}
+        for mid, (res, secs, cpu, test) in execute(work, shared, jobs, items).items():
+            if res == "SURVIVED" and len(pending[mid]) > 1:
+                nxt[mid] = pending[mid][1:]
+            else:
+                final[mid] = (res, secs, cpu, test if res != "SURVIVED" else ",".join(tried[mid]))
+        pending = nxt
 
-    for binary, (_, err, secs, _) in sorted(shared.done.items()):
-        print(f"build   {binary}: {err or 'built'} in {secs:.0f} s (faults behind the select)")
+    cpu_build = cpu_run = 0.0
+    for binary, (_, err, secs, cpu, reused) in sorted(shared.done.items()):
+        cpu_build += cpu
+        how = "reused (same faults, flags and sources)" if reused else \
+            f"{err or 'built'} in {secs:.0f} s wall, {cpu:.0f} s CPU"
+        print(f"build   {binary}: {how} (faults behind the select)")
+    for (binary, test), (res, secs, cpu) in sorted(shared.base.items()):
+        cpu_run += cpu
+        print(f"base    {test}: {res} at ELB_MUT=0 in {secs:.0f} s wall, {cpu:.0f} s CPU")
     waivers = sum(1 for r in rows if r[9].startswith("waived:"))
     counts = {"KILLED": 0, "EQUIVALENT": 0, "SURVIVED": 0, "NOT-EQUIVALENT": 0, "WAIVED": 0,
               "ERROR": 0}
     bad = False
-    print(f"{'mutant':7s} {'result':10s} {'time':>6s}  test")
+    print(f"{'mutant':7s} {'result':10s} {'wall':>6s} {'CPU':>6s}  test")
     for mid in sorted(final):
-        res, secs, test = final[mid]
+        res, secs, cpu, test = final[mid]
+        cpu_run += cpu
         row = by_id[mid]
         if res == "SURVIVED" and row[9].startswith("waived:"):
             res = "WAIVED"
         key = res.split("(")[0]
         counts[key] += 1
         bad |= key in ("SURVIVED", "NOT-EQUIVALENT", "ERROR")
-        print(f"{mid:7s} {res:10s} {secs:5.0f}s  {test}")
+        print(f"{mid:7s} {res:10s} {secs:5.0f}s {cpu:5.0f}s  {test}")
         if args.fill and res == "KILLED" and row[7] == "auto":
             row[7] = test
     if args.fill:
@@ -580,8 +706,9 @@ def main():
         bad = True
     print(f"mutants: {counts['KILLED']} killed, {counts['EQUIVALENT']} proved equivalent, "
           f"{counts['SURVIVED']} survived, {counts['NOT-EQUIVALENT']} not equivalent, "
-          f"{counts['WAIVED']} waived, {counts['ERROR']} errors of {len(final)}, "
-          f"{time.time() - t0:.0f} s on {jobs} jobs")
+          f"{counts['WAIVED']} waived, {counts['ERROR']} errors of {len(final)}; "
+          f"{time.time() - t0:.0f} s wall on {jobs} jobs, CPU {cpu_build:.0f} s in builds and "
+          f"{cpu_run:.0f} s in runs and proofs")
     return 1 if bad else 0
 
 
