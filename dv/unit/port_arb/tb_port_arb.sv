@@ -11,7 +11,7 @@
 //   - the write lock: only the locked port is granted;
 //   - the interference monitor: a shadow open-row table per port and bank, standalone and
 //     shared counts per window (the window phase is taken from the monitor), the gap and the
-//     boost.
+//     boost, and the interrupt level (IRQ_EN and any boost, registered) with IRQ_EN off and on.
 //   Phase 1 random requests, QoS, pool readiness and free entries; phase 2 saturation.
 //   Reads +SEED=<n>; prints "port_arb: <n> passed, <m> failed" and ends with $fatal on a failure.
 `include "elb_typedefs.svh"
@@ -298,6 +298,24 @@ module tb_port_arb;
   // ------------------------------------------------------------------------------------------
   // Stimulus: requests held until ready; new ones at the clock edge after a transfer.
   // ------------------------------------------------------------------------------------------
+  // Interference interrupt (the specification's "Interrupt"): a registered level, IRQ_EN and any
+  // port boosted. IRQ_EN changes 100 ps after a rising edge, so the value read at a falling edge
+  // is the one the next rising edge registers; boost is stable at the falling edge.
+  // ------------------------------------------------------------------------------------------
+  bit irq_exp = 0;
+  int unsigned n_irq_on = 0;  // checked cycles with the interrupt expected high
+  int unsigned n_irq_masked = 0;  // checked cycles with a boost and IRQ_EN low
+
+  always @(negedge clk) begin
+    if (rst_n && checking) begin
+      check(irq == irq_exp, $sformatf("irq %0b, expected %0b (IRQ_EN and a boost)", irq, irq_exp));
+      if (irq_exp) n_irq_on++;
+      if (!csr.qos.intf_irq_en && (boost != '0)) n_irq_masked++;
+    end
+    irq_exp = rst_n && csr.qos.intf_irq_en && (boost != '0);
+  end
+
+  // ------------------------------------------------------------------------------------------
   function automatic elb_req_t new_req(int p);
     elb_req_t r;
     r = '0;
@@ -413,7 +431,12 @@ module tb_port_arb;
     csr.qos.regulator[1][2].en = 1'b1;
     csr.qos.regulator[1][5].en = 1'b1;
     csr.qos.regulator[0][3].en = 1'b1;
-    repeat (N_RAND) @(posedge clk);
+    // The random phase in four quarters, IRQ_EN off and on in turn (the start from the seed).
+    for (int q = 0; q < 4; q++) begin
+      @(posedge clk);
+      #100 csr.qos.intf_irq_en = 1'(q) ^ 1'(seed);
+      repeat (N_RAND / 4 - 1) @(posedge clk);
+    end
     @(negedge clk);
     saturate = 1;
     blk_cyc  = 0;
@@ -427,6 +450,9 @@ module tb_port_arb;
       check(longint'(wr_cnt[p]) == cnt[1][p], $sformatf(
             "port %0d write counter %0d, model %0d", p, wr_cnt[p], cnt[1][p]));
     end
+    // The interrupt check saw both cases that differ: the interrupt on, and a boost masked.
+    check(n_irq_on != 0 && n_irq_masked != 0, $sformatf(
+          "interrupt cases: %0d cycles on, %0d boosted with IRQ_EN low", n_irq_on, n_irq_masked));
     for (int p = 0; p < NP; p++)
     $display("port_arb: port %0d regulated reads %0d, writes %0d", p, cnt[0][p], cnt[1][p]);
     $display("port_arb: %0d passed, %0d failed", n_pass, n_fail);
