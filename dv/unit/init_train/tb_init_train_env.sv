@@ -220,6 +220,27 @@ module tb_init_train_env #(
     end
   endfunction
 
+  // A lane at or above the configuration's lane count is not trained: its TRAIN_EYE fields read 0
+  // in every cycle (doc/units/init.rst, "Training sequencer", read eye). Checked at every falling
+  // edge out of reset; the first cycle that breaks it fails the test.
+  bit eye_beyond_bad = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && !eye_beyond_bad) begin
+      bit zero;
+      zero = 1'b1;
+      for (int unsigned r = 0; r < ELB_MAX_RANKS; r++) begin
+        for (int unsigned l = NL; l < ELB_MAX_LANES; l++) begin
+          zero &= (sts.eye_first[r][l] == '0) && (sts.eye_last[r][l] == '0);
+        end
+      end
+      if (!zero) begin
+        eye_beyond_bad = 1'b1;
+        check(1'b0, $sformatf("TRAIN_EYE of a lane at or above lane %0d is not 0", NL));
+      end
+    end
+  end
+
   // Contract responses of one lane at tap t, and the results they define.
   function automatic bit wl_resp(input int l, input int t);
     return t >= u_phy.lane_w[l];
