@@ -14,7 +14,9 @@
 // - one CA_PAR_CE pulse, the buffer released one entry per cycle, the stop falling, one attempt
 //   and the replayed length in the status;
 // - with REPLAY_CTRL.EN = 0 a second alert ends in CA_PAR_UE, the release with the reads lost,
-//   issue stopped until the init start.
+//   issue stopped until the init start;
+// - with RETRY_MAX = 1 an alert in the first replay restarts it from the PREA and the buffer's
+//   head, an alert in the second ends in CA_PAR_UE, the reads lost, issue stopped.
 // Reads +SEED=<n>; a cycle watchdog fails a hang; ends with one PASS or FAIL line.
 `include "elb_typedefs.svh"
 
@@ -446,6 +448,67 @@ module tb_safety_alert;
     end
     check(n_ce == 1, $sformatf("CA_PAR_UE pulsed %0d cycles", n_ce));
     check(rb_count == '0, "buffer not released after the uncorrectable alert");
+    init_start = 1'b1;
+    next_cycle();
+    init_start = 1'b0;
+    repeat (4) next_cycle();
+    check(!stopped && !stop, "still stopped after the init start");
+
+    // Retry and limit, REPLAY_CTRL.RETRY_MAX = 1: an alert while the first replay shows its first
+    // entry restarts the sequence (a PREA again, then the MR5 write, then the buffer from its
+    // head); an alert in the second replay comes after RETRY_MAX restarts: CA_PAR_UE, the reads
+    // released as lost, issue stopped until the init start.
+    csr.safety.replay_en = 1'b1;
+    csr.safety.retry_max = 4'd1;
+    rb_count = CNT_W'(n_ent);
+    next_cycle();
+    alert = 1'b1;
+    repeat (4) next_cycle();
+    alert = 1'b0;
+    for (int unsigned k = 0; k < 2; k++) begin
+      // Steps 3 and 4 of replay k + 1, then its first replayed command.
+      c_last = cyc;
+      while (!maint_valid && cyc < c_last + 400) next_cycle();
+      check(maint_valid && maint.cmd == elb_pkg::ELB_CMD_PREA, $sformatf(
+            "replay %0d: no PREA after the alert", k + 1));
+      if (!maint_valid) break;
+      grant_maint(c_req, c_gnt, req);
+      c_last = cyc;
+      while (!maint_valid && cyc < c_last + 400) next_cycle();
+      check(maint_valid && maint.cmd == elb_pkg::ELB_CMD_MRS, $sformatf(
+            "replay %0d: no MR5 write after the PREA", k + 1));
+      if (!maint_valid) break;
+      grant_maint(c_req, c_gnt, req);
+      c_last = cyc;
+      while (!row.valid && cyc < c_last + 400) next_cycle();
+      check(
+          row.valid && (row.cmd == ((ents[0].cmd == elb_pkg::ELB_CMD_REF) ?
+                                      elb_pkg::ELB_CMD_REF : elb_pkg::ELB_CMD_ACT)) &&
+              row.bg == ents[0].bg && row.ba == ents[0].ba,
+          $sformatf("replay %0d does not start at the head of the buffer", k + 1));
+      // The alert of this replay: a restart in the first, past the limit in the second.
+      alert = 1'b1;
+      repeat (4) next_cycle();
+      alert = 1'b0;
+    end
+    n_ce   = 0;
+    c_last = cyc;
+    for (int unsigned i = 0; i < 400 && !(stopped && rb_count == '0); i++) begin
+      n_ce += flt_ue;
+      check(!flt_ce, "CA_PAR_CE after an alert past the retry limit");
+      if (rb_flush && rb_count != '0) begin
+        check(rb_flush_err, "buffer released without the reads lost past the retry limit");
+        rb_count = rb_count - 1'b1;
+      end
+      next_cycle();
+    end
+    for (int unsigned i = 0; i < 8; i++) begin
+      n_ce += flt_ue;
+      next_cycle();
+    end
+    check(stopped && stop, "issue not stopped after an alert past the retry limit");
+    check(n_ce == 1, $sformatf("CA_PAR_UE pulsed %0d cycles past the retry limit", n_ce));
+    check(rb_count == '0, "buffer not released after an alert past the retry limit");
     init_start = 1'b1;
     next_cycle();
     init_start = 1'b0;
