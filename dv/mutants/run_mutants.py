@@ -22,9 +22,13 @@ faults, build flags and the sources its binary reads are unchanged.
 
 Scheduling: ELB_JOBS worker threads. Every build is queued at once, the top-level simulators
 (the longest builds) first; as a build ends its runs are queued ahead of the builds still
-waiting, so rows run while other binaries build. A build gets one compiler job while other
-builds are left, all ELB_JOBS for the last one. The CPU time of every build, run and proof
-(the process and the children it waited for) is printed with its wall time.
+waiting, so rows run while other binaries build. A top-level test's rows run after its run
+at select 0, with the testbench's cycle watchdog (+WATCHDOG) at WD_FACTOR times that run's core
+cycles plus WD_MARGIN (at most the test's own watchdog): a fault that makes the test take longer
+is a hang, which the watchdog fails; a wall-clock time-out stays an error. A build gets one
+compiler job while other builds are left, all ELB_JOBS for the last one. The CPU time of every
+build, run and proof (the process and the children it waited for) is printed with its wall
+time.
 
 A row whose test is "eqy:<harness>" is a fault shown equivalent by eqy instead of a test: the
 harness dv/mutants/eqy/<harness>.sv (the line's module in dashcam_lite, every port at its
@@ -381,7 +385,34 @@ def passed(test, log, rc):
     return re.search(pat, text, re.M) is not None
 
 
-def run(exe, test, k, wdir):
+def run_dir(wdir, test, k):
+    kind, name, seed = test.split(":")
+    return wdir / f"run_{kind}_{name}_{seed}_{k}"
+
+
+# A faulted run of a top-level test may take at most WD_FACTOR times the core cycles of the
+# same test and seed without the fault (plus WD_MARGIN), never more than the test's own
+# watchdog: beyond it the testbench's cycle watchdog (+WATCHDOG) fails the run as a hang. The
+# stimulus of a seed is the same with and without the fault.
+WD_FACTOR, WD_MARGIN = 4, 10000
+
+
+def row_watchdog(wdir, test):
+    """The +WATCHDOG of the faulted runs of a top-level test, from its run at select 0: the
+    whole-run cycles of its "[perf] measured by" line and its own watchdog of the "[tb]" line;
+    None (the test's own watchdog) for a unit testbench or when either line is missing."""
+    if test.startswith("utest:"):
+        return None
+    log = run_dir(wdir, test, 0) / "log.txt"
+    text = log.read_text(errors="replace") if log.exists() else ""
+    m = re.search(r"over (\d+) core cycles \(whole run\)", text)
+    own = re.search(r"^\[tb\] .*, watchdog (\d+) core cycles", text, re.M)
+    if not m or not own:
+        return None
+    return min(int(own.group(1)), WD_FACTOR * int(m.group(1)) + WD_MARGIN)
+
+
+def run(exe, test, k, wdir, watchdog=None):
     """One run of the test with the select at k. Returns (PASS, FAIL or an error, wall s,
     CPU s)."""
     kind, name, seed = test.split(":")
@@ -389,7 +420,9 @@ def run(exe, test, k, wdir):
             f"+ELB_MUT={k}"]
     if kind != "utest":
         args += [f"+TEST={name}", f"+CFG={kind}"]
-    rdir = wdir / f"run_{kind}_{name}_{seed}_{k}"
+    if watchdog is not None:
+        args += [f"+WATCHDOG={watchdog}"]
+    rdir = run_dir(wdir, test, k)
     rdir.mkdir(parents=True, exist_ok=True)
     t0 = time.time()
     rc, cpu = sh(args, rdir, rdir / "log.txt", RUN_TMO)
@@ -532,8 +565,9 @@ def top_first(binary):
 
 def execute(work, shared, jobs, items):
     """Runs one round. items: (row, k, test, edits or None). Every build is queued at once (the
-    top-level ones first); the runs of a binary (its baselines first) are queued as its build
-    ends and go before the builds still waiting; eqy proofs go with the unit builds. Returns
+    top-level ones first); as a build ends, each test's run at select 0 is queued, ahead of the
+    builds still waiting, and after it the test's rows with the watchdog it gives; eqy proofs go
+    with the unit builds. Returns
     {id: (result, wall s, CPU s, test)}."""
     out, lock = {}, threading.Lock()
     pool = Jobs(jobs)
@@ -550,15 +584,21 @@ def execute(work, shared, jobs, items):
         if err:
             return
         for test in sorted({it[2] for it in its}):
-            if (binary, test) not in shared.base:
-                pool.submit(1, lambda t=test: shared.base.__setitem__(
-                    (binary, t), run(exe, t, 0, shared.dest(binary))))
-        for it in its:
-            pool.submit(1, lambda it=it: row_run(binary, exe, it))
+            pool.submit(1, lambda t=test: test_runs(binary, exe, t,
+                                                    [it for it in its if it[2] == t]))
 
-    def row_run(binary, exe, it):
+    def test_runs(binary, exe, test, its):
+        """The run of the test at select 0 (once per invocation), then its rows, queued."""
+        dest = shared.dest(binary)
+        if (binary, test) not in shared.base:
+            shared.base[(binary, test)] = run(exe, test, 0, dest)
+        wd = row_watchdog(dest, test)
+        for it in its:
+            pool.submit(1, lambda it=it: row_run(binary, exe, it, wd))
+
+    def row_run(binary, exe, it, wd):
         r, k, test, _ = it
-        verdict, secs, cpu = run(exe, test, k, shared.dest(binary))
+        verdict, secs, cpu = run(exe, test, k, shared.dest(binary), wd)
         put(r[0], (verdict, secs, cpu, test))
 
     def alone(it):

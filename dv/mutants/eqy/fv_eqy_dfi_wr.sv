@@ -18,6 +18,8 @@ module fv_eqy_dfi_wr
     output logic              [NPH-1:0]             dfi_wrdata_en,
     output logic              [NPH-1:0][DFI_DW-1:0] dfi_wrdata,
     output logic              [NPH-1:0][DFI_MW-1:0] dfi_wrdata_mask,
+    output logic              [    7:0]             crc_inj_remain_o,
+    output logic              [    7:0]             crc_inj_made_o,
     output logic                                    busy_o
 );
   elb_dfi_wr #(
