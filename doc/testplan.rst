@@ -898,23 +898,39 @@ a hint (the line as drawn), and the row's line is the one whose text is the old 
 lines of it; where the old text occurs more than once in its file, the row's context (the text of
 one of the two lines directly above) picks the line. Not exactly one such line makes the row an
 error, so edits elsewhere in a file leave the table valid and a moved or changed line is never
-guessed. The runner groups the rows by the binary of their test (a unit testbench, or the
-top-level testbench of a configuration). Each group gets one copy of ``rtl/``, ``dv/``, ``lint/``
-and the Makefile under ``build/<user>/mutants/`` and one build, in which every fault is compiled
-in behind a run-time select: on the fault's line, the expression that holds it (the right-hand
-side of the assignment, the if or case condition, the port connection; a statement over several
-lines is joined onto its first line, a fault on a continuation line included, and the other
-lines are left empty) becomes ``((elb_mut_pkg::sel == K) ? (new) : (old))``, with ``K`` the row's
-number, set by the plusarg ``+ELB_MUT=K`` (``dv/mutants/elb_mut_pkg.sv``, compiled into the copies
-only). A fault outside such an expression (a parameter value) gets a copy of its own with the
-line replaced by its new text, and a build of its own of its test's binary. One build per binary
-is what keeps the target within its time: a top-level build takes most of the time of a run, and
-the builds of a round share the target's ``NPROC`` compiler jobs. The copies are built without line
-coverage and without C++ optimization (``-O0``: their tests are short, the compile is the cost). Each test first runs with
-``+ELB_MUT=0`` and must pass there (else its rows are errors), then once per row. A row is
-killed when the test fails by its own checks (exit status, assertion, scoreboard or checker
-error, the testbench's cycle watchdog, no passing summary line); a build error or a wall-clock
-time-out is an error row, never a kill.
+guessed.
+
+The runner uses one scheme, stated in the table's header: shared builds with a run-time select.
+It groups the rows by the binary of their test (a unit testbench, or the top-level simulator of a
+configuration). Each group gets one copy of ``rtl/``, ``dv/``, ``lint/`` and the Makefile under
+``build/<user>/mutants/<binary>/shared/``, never the tree itself, and one build, in which every
+fault of the table is compiled in behind its own select: on the fault's line, the expression that
+holds it (the right-hand side of the assignment, the if or case condition, the port connection; a
+statement over several lines is joined onto its first line, a fault on a continuation line
+included, and the other lines are left empty) becomes ``((elb_mut_pkg::sel == K) ? (new) :
+(old))``, with ``K`` the row's number, set by the plusarg ``+ELB_MUT=K``
+(``dv/mutants/elb_mut_pkg.sv`` and the plusarg read in the testbench top exist in the copies
+only). Each binary is built once and each row is one run. With the select at 0 the copy is the
+tree: each test of the table also runs on its copy with ``+ELB_MUT=0`` and must pass there, else
+its rows are error rows. A fault outside such an expression gets a copy and a build of its own
+with the line replaced by its new text: in this table only m28, a parameter value, in a build of
+the small ``ecc_scrub`` testbench. A copy is reused by a later invocation
+while its faults, its build flags and the sources its binary reads are unchanged (a top-level
+simulator reads no file of ``dv/unit/``, a unit testbench only its own folder there).
+
+The copies are built without line coverage and without C++ optimization (``-O0``: their tests
+are short, the compile is the cost). The runner's ``NPROC`` jobs are worker threads: every build
+is queued at once, the top-level simulator first (the longest build); as a build ends, its runs
+go ahead of the builds still waiting, so rows run while other binaries build; a build gets one
+compiler job while other builds are left. The CPU time of each build, run and proof (the process
+and the children it waited for) is printed with its wall time, and the summary gives the totals.
+A row is killed when the test fails by its own checks (exit status, assertion, scoreboard or
+checker error, the testbench's cycle watchdog, no passing summary line); a build error or a
+wall-clock time-out (one hour per build, 15 minutes per run) is an error row, never a kill. The
+rows of a top-level test run after its run without the fault, with the testbench's cycle watchdog
+(``+WATCHDOG``) at four times that run's core cycles plus 10,000, at most the test's own: a fault
+that makes the same stimulus take longer fails as a hang without simulating up to the test's own
+bound (in this table m01, m06, m20 and m24 end so).
 
 A row whose test is ``eqy:<harness>`` is shown equivalent by eqy instead: the harness
 ``dv/mutants/eqy/<harness>.sv`` puts the line's module, in ``dashcam_lite``, with every port at its
@@ -923,40 +939,60 @@ file and once with a copy holding the fault, and the row passes only when eqy pr
 designs equivalent (strategy ``sat``, partitions at the matched registers). A fault eqy finds a
 difference for fails the target like a survivor.
 
-The target prints mutant, result, time and test per row, the build times and a summary, and
-fails on an error row, on a survivor that is not waived, on a fault not proved equivalent and on
-more than two waivers (a waiver gives its reason in the row's note). The test of a row is a unit
-testbench where one compiles the line's file, else a top-level test of ``dashcam_lite``; a row
-drawn on a new tree has the test ``auto``, and ``run_mutants.py --fill`` tries, in rounds, the unit
-testbenches that compile the file (for a common cell, those whose units instantiate it) and then
-a short list of ``dashcam_lite`` tests of the unit, and records the first that kills.
+The target prints mutant, result, wall and CPU time and test per row, the builds and baseline
+runs with their times, and a summary, and fails on an error row, on a survivor that is not waived,
+on a fault not proved equivalent and on more than two waivers (a waiver gives its reason in the
+row's note). The test of a row is a unit testbench where one covers the line's file, else a
+top-level test of ``dashcam_lite``; a row drawn on a new tree has the test ``auto``, and
+``run_mutants.py --fill`` tries, in rounds, the unit testbenches that compile the file (for a
+common cell, those whose units instantiate it) and then a short list of ``dashcam_lite`` tests of
+the unit, and records the first that kills.
 
-Table status (seed 20261219): 26 rows with a killing test, two proved equivalent by eqy (m21: the
-default of ``row_pre_d`` in ``elb_cmd_gnt``, which both branches below it overwrite field by
+Table status (seed 20261219): 26 rows killed by their test, two proved equivalent by eqy (m21:
+the default of ``row_pre_d`` in ``elb_cmd_gnt``, which both branches below it overwrite field by
 field; m30: the held-word default of ``elb_dfi_wr`` above the hold positions, never valid there),
 two waived, each with its reason in the table: m25 (the second word of a one-beat R entry, never
 shown at the AXI outputs: equivalent only behind the R async FIFO, out of eqy's reach) and m28
 (the scrubber's in-flight FIFO made fall-through, different only for a scrub result in its read's
-own transfer cycle, which the scrub port excludes). Each eqy harness also fails, as it must, on a
-fault of its module that changes an output (checked by hand once each).
+own transfer cycle, which the scrub port excludes). 16 rows run on unit testbenches (``bank``
+m03; ``txn_sched`` m04, m07; ``port_arb`` m05, m08, m13; ``safety_alert`` m02, m10, m12, m15;
+``ecc_scrub`` m18, m28; ``fifo_async`` m22; ``cmd_sched`` seed 2 m26; ``wr_crc`` m27;
+``init_train`` m29), 12 on ``dashcam_lite`` top-level tests (``single_port_random`` m01, m06,
+m20; ``quiesce`` m09, m11; ``sr_r_backpressure`` m14; ``bist_fail`` m16, m19;
+``fault_inject_data`` m17; ``ecc_writeback`` m23; ``ecc_error`` m24; ``decode_error`` m25),
+whose lines no unit testbench compiles or, for m17, drives (the unit testbenches tie the parity
+inversion to 0). Unit tests strengthened so that the testbench that compiles the line catches
+it: ``port_arb`` checks the interference interrupt level with ``IRQ_EN`` off and on (m08),
+``init_train`` checks that ``TRAIN_EYE`` of the lanes at or above the configuration's lane count
+reads 0 in every cycle (m29), ``safety_alert`` runs the retry and limit with ``RETRY_MAX`` = 1
+(m02, m15); m27 runs on ``wr_crc``, whose DFI write path holds the timeline.
 
-Last runs, on this revision's tree at a load average of about 35 on the machine's 8 cores, in
-three invocations of the runner with ``--only`` over one set of copies (the ``dashcam_lite`` copy
-compiled once, about 14 minutes at ``-O0`` with two jobs): killed by their unit testbenches m03,
-m04, m05, m07, m10, m12, m13, m18, m22; proved equivalent m21 and m30 (about a minute each);
-m28 survives ``ecc_scrub`` (waived); killed by their ``dashcam_lite`` tests m08, m09, m11, m16,
-m17, m19, m29. m26 survived seed 1 of ``cmd_sched`` and m23 survived ``ecc_error``; seed 2 of
-``cmd_sched`` and ``ecc_writeback`` kill them and pass without them, run by hand on the runner's
-builds, and the table names those tests now. Of the remaining rows m01, m06, m20 and m24 (each by the
-testbench's cycle watchdog), m02, m14 and m15 were killed again; m25 and m27 were still running
-when this text was written (in the previous revision's run m25 survived, waived, and m27 was
-killed). Tests written for the survivors of earlier
-runs: ``safety_alert`` (unit testbench of the alert sequencer: m10, the mux driven before any
-alert; m12, the wait after a foreign REF 12 cycles short), ``bist_fail`` (the self-test's encoder
-patterns, m19, and its error positions per step, m16), ``training`` (``TRAIN_EYE`` of the lanes
-beyond ``dashcam_lite``'s five reads 0, m29), ``interference`` (m08), ``quiesce`` (m09, m11),
-``fault_inject_data`` (m17). A whole ``make mutants`` in one invocation has not been run on this
-revision.
+Whole passes on this revision, ``make mutants BUILD_USER=<user> NPROC=2``, on the machine's 8
+cores at a load average of about 30:
+
+* Last pass, every copy reused from the pass before (same faults, flags and sources): passes,
+  26 killed, 2 proved equivalent, 2 waived, no error; 923 s wall, 1,378 s CPU (``time``), all of
+  it runs and proofs. The longest rows are the four ended by the cycle watchdog (m01, m06, m20,
+  m24: 76 to 130 s wall each) and the baseline runs of ``bank`` and ``txn_sched`` (230 and 267 s
+  wall, the benches' own length at ``-O0``).
+* The pass before it built the unit testbenches it needed (``cmd_sched``, ``ecc_scrub`` twice,
+  ``fifo_async``, ``init_train``, ``port_arb``, ``safety_alert``, ``wr_crc``: 345 s CPU together)
+  and ended with 26 killed, m21 proved, 2 waived and m30 an error: its eqy harness lacked the two
+  write-CRC ports of ``elb_dfi_wr``, added since.
+* From an empty build folder the ``dashcam_lite`` copy took 1,011 s wall with one compiler job
+  (verilated in 47 s), ``bank`` 115 s and ``txn_sched`` 390 s; their CPU time was not recorded
+  (that pass was stopped after its builds, when the watchdog bound was added).
+
+A pass from an empty build folder in one invocation was not timed on this revision; from the
+parts above it is 1,378 s CPU of runs and proofs, 345 s CPU of unit builds, and the builds of
+``dashcam_lite``, ``bank`` and ``txn_sched`` (not measured in CPU). ``make mutants`` runs in CI (``.ci/run``, the part after formal).
+
+Known weakness of the eqy rows: eqy compares the cones of logic of matched signals; a check by
+hand on ``elb_dfi_wr`` found a fault that drives an output to another constant
+(``crc_inj_made_o`` inverted, constant in ``dashcam_lite``) and a fault on the held word
+(``hold_q`` inverted) both reported equivalent, while a fault on ``busy_o`` was found
+(NOT-EQUIVALENT, about 5 minutes). The first is outside what eqy compares; the second was not
+analysed further. m21 and m30 rest on these proofs.
 
 Known failures
 --------------
