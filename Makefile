@@ -41,6 +41,17 @@ SIM_SRCS := $(shell find rtl dv lint -name '*.sv' -o -name '*.svh' -o -name '*.f
   -o -name '*.cpp')
 FORMAT_SRCS := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | grep -v '/elb_reg_pkg.sv$$' | sort)
 
+# CPU time of each CI step (user, sys and wall seconds of the step and its children, from GNU
+# time) is appended to build/<user>/cpu_times.txt, one line "cpu: <step> <user> user <sys> sys
+# <wall> wall" per step; without /usr/bin/time the steps run untimed.
+CPU_LOG = $(abspath $(BUILD_ROOT))/cpu_times.txt
+cpu_time = $(if $(wildcard /usr/bin/time),/usr/bin/time -a -o $(CPU_LOG) \
+  -f 'cpu: $(1) %U user %S sys %e wall')
+
+# The lint is a separate Verilator --lint-only pass with elb_ddrc as the top, not the -Wall
+# warnings of the simulator build: the testbench's hierarchical references into the design mark
+# the signals they read as used, so a -Wall build under elb_tb_top would not report a design
+# signal that only the testbench reads (checked with Verilator 5.052).
 VL_LINT_FLAGS := --lint-only -Wall --top-module elb_ddrc lint/verilator.vlt
 # Simulators are verilated here and compiled by a sub-make that takes its jobs from this make's
 # jobserver, so several builds in parallel (make -j N, as the regression runs them) never run
@@ -51,11 +62,13 @@ VL_LINT_FLAGS := --lint-only -Wall --top-module elb_ddrc lint/verilator.vlt
 # reads the data files of the CI runs; dv/cov/coverage.vlt keeps the testbench out of the line
 # points). The top-level simulator's loop (dv/tb/elb_tb_main.cpp) writes the data of a failing
 # test too.
+# Verilator's own threads for the verilation stages that run in parallel (--verilate-jobs).
+VL_JOBS ?= 2
 VL_COV_FLAGS := --coverage-line --coverage-user dv/cov/coverage.vlt
-VL_SIM_FLAGS := --cc --exe $(CURDIR)/dv/tb/elb_tb_main.cpp --timing --assert --verilate-jobs 1 \
-  -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique lint/verilator.vlt \
-  $(VL_COV_FLAGS)
-VL_UNIT_FLAGS := --cc --exe --main --timing --assert --verilate-jobs 1 -Wno-fatal \
+VL_SIM_FLAGS := --cc --exe $(CURDIR)/dv/tb/elb_tb_main.cpp --timing --assert \
+  --verilate-jobs $(VL_JOBS) -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+  lint/verilator.vlt $(VL_COV_FLAGS)
+VL_UNIT_FLAGS := --cc --exe --main --timing --assert --verilate-jobs $(VL_JOBS) -Wno-fatal \
   --timescale 1ps/1ps $(VL_COV_FLAGS)
 OPT_SIM ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 SUBMAKE_J = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(NPROC))
@@ -76,18 +89,23 @@ lint-slang: $(addprefix lint-slang-,$(CFGS))
 
 lint-verilator-%:
 	@echo "lint: verilator -Wall CFG=$*"
-	@t0=$$SECONDS; $(VERILATOR) $(VL_LINT_FLAGS) -f $(RTL_F) -GCFG_NAME='"$*"' && \
+	@mkdir -p $(BUILD_ROOT); t0=$$SECONDS; \
+	  $(call cpu_time,lint verilator $*) \
+	  $(VERILATOR) $(VL_LINT_FLAGS) -f $(RTL_F) -GCFG_NAME='"$*"' && \
 	  echo "lint: verilator -Wall CFG=$* done in $$((SECONDS - t0)) s"
 
 lint-slang-%:
 	@echo "lint: slang CFG=$*"
-	@t0=$$SECONDS; $(SLANG) -f $(RTL_F) --top elb_ddrc -G CFG_NAME='"$*"' -Werror -q \
+	@mkdir -p $(BUILD_ROOT); t0=$$SECONDS; \
+	  $(call cpu_time,lint slang $*) \
+	  $(SLANG) -f $(RTL_F) --top elb_ddrc -G CFG_NAME='"$*"' -Werror -q \
 	  $$(sed -n 's/^slang-waiver: \([^ ]*\).*/\1/p' lint/slang_waivers.txt) && \
 	  echo "lint: slang CFG=$* done in $$((SECONDS - t0)) s"
 
 lint-format:
 	@echo "lint: verible format check on $(words $(FORMAT_SRCS)) files"
-	@$(VERIBLE_FORMAT) --flagfile=lint/verible.flags --verify --inplace $(FORMAT_SRCS)
+	@mkdir -p $(BUILD_ROOT); $(call cpu_time,lint format) $(VERIBLE_FORMAT) \
+	  --flagfile=lint/verible.flags --verify --inplace $(FORMAT_SRCS)
 
 # ------------------------------------------------------------------------------------------------
 # Simulation
@@ -97,11 +115,13 @@ lint-format:
 $(BUILD_ROOT)/%/sim/Velb_tb_top: $(SIM_SRCS)
 	@rm -f $@; mkdir -p $(@D)
 	@echo "build: simulator CFG=$*"
-	@t0=$$SECONDS; $(VERILATOR) $(VL_SIM_FLAGS) $(VL_EXTRA) --top-module elb_tb_top -f $(RTL_F) \
+	@t0=$$SECONDS; $(call cpu_time,verilate simulator $*) \
+	  $(VERILATOR) $(VL_SIM_FLAGS) $(VL_EXTRA) --top-module elb_tb_top -f $(RTL_F) \
 	  -f $(DV_F) -GCFG_NAME='"$*"' -Mdir $(@D) -o Velb_tb_top > $(@D)/build.log 2>&1 || \
 	  { tail -40 $(@D)/build.log; exit 1; }; \
 	  echo "build: simulator CFG=$* verilated in $$((SECONDS - t0)) s"
-	+@t0=$$SECONDS; $(MAKE) -s $(SUBMAKE_J) -C $(@D) -f Velb_tb_top.mk $(OPT_SIM) Velb_tb_top \
+	+@t0=$$SECONDS; $(call cpu_time,compile simulator $*) $(MAKE) -s $(SUBMAKE_J) -C $(@D) \
+	  -f Velb_tb_top.mk $(OPT_SIM) Velb_tb_top \
 	  >> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }; \
 	  echo "build: simulator CFG=$* compiled in $$((SECONDS - t0)) s"
 
@@ -109,9 +129,11 @@ $(BUILD_ROOT)/%/sim/Velb_tb_top: $(SIM_SRCS)
 $(BUILD_ROOT)/unit/%/Vtb: $(SIM_SRCS)
 	@rm -f $@; mkdir -p $(@D)
 	@echo "build: unit testbench $*"
-	@$(VERILATOR) $(VL_UNIT_FLAGS) --top-module tb_$* -f dv/unit/$*/files.f \
+	@$(call cpu_time,verilate unit $*) \
+	  $(VERILATOR) $(VL_UNIT_FLAGS) --top-module tb_$* -f dv/unit/$*/files.f \
 	  -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
-	+@$(MAKE) -s $(SUBMAKE_J) -C $(@D) -f Vtb_$*.mk $(OPT_SIM) Vtb \
+	+@$(call cpu_time,compile unit $*) \
+	  $(MAKE) -s $(SUBMAKE_J) -C $(@D) -f Vtb_$*.mk $(OPT_SIM) Vtb \
 	  >> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 test: $(BDIR)/sim/Velb_tb_top
@@ -202,7 +224,8 @@ coverage:
 # ------------------------------------------------------------------------------------------------
 # Every harness of dv/formal, NPROC proofs at a time; fails on any proof that is not PASS.
 formal:
-	@ELB_JOBS=$(NPROC) bash dv/formal/run_formal.sh $(BUILD_ROOT)/formal
+	@mkdir -p $(BUILD_ROOT); ELB_JOBS=$(NPROC) $(call cpu_time,formal) \
+	  bash dv/formal/run_formal.sh $(BUILD_ROOT)/formal
 
 # Each row of dv/mutants/mutants.txt applied to a copy of the tree and run against its test (or
 # shown equivalent by eqy), NPROC jobs at a time; each copy builds only the unit testbench or the
@@ -223,7 +246,7 @@ elab-%:
 	@mkdir -p $(BUILD_ROOT)/$*/elab
 	@echo "elab: yosys read_slang CFG=$*"
 	@t0=$$SECONDS; ELB_CFG=$* ELB_ELAB_STAT=$(BUILD_ROOT)/$*/elab/stat.txt \
-	  $(YOSYS) -q -l $(BUILD_ROOT)/$*/elab/elab.log -c syn/elab.tcl \
+	  $(call cpu_time,elab $*) $(YOSYS) -q -l $(BUILD_ROOT)/$*/elab/elab.log -c syn/elab.tcl \
 	  || { tail -30 $(BUILD_ROOT)/$*/elab/elab.log; exit 1; }; \
 	  echo "elab: yosys read_slang CFG=$* done in $$((SECONDS - t0)) s"
 

@@ -52,8 +52,12 @@ run_one() {
   local log=$logdir/${c}_${t}_${s}.log rdir=$logdir/run_${c}_${t}_${s} t0=$SECONDS rc
   mkdir -p "$rdir"
   rm -f "$rdir/coverage.dat"
-  ( cd "$rdir" && timeout "$tmo" "$bin_root/$c/sim/Velb_tb_top" +TEST="$t" +SEED="$s" +CFG="$c" \
-      +verilator+seed+"$s" +verilator+rand+reset+2 ) > "$log" 2>&1
+  # CPU time of the run (GNU time, when installed) into cpu_times.txt of the build folder.
+  local tm=()
+  [ -x /usr/bin/time ] && tm=(/usr/bin/time -a -o "$bin_root/cpu_times.txt"
+    -f "cpu: test $c $t $s %U user %S sys %e wall")
+  ( cd "$rdir" && "${tm[@]}" timeout "$tmo" "$bin_root/$c/sim/Velb_tb_top" +TEST="$t" +SEED="$s" \
+      +CFG="$c" +verilator+seed+"$s" +verilator+rand+reset+2 ) > "$log" 2>&1
   rc=$?
   echo "$rc $c $t $s $((SECONDS - t0))"
 }

@@ -30,7 +30,11 @@ run_unit() {
   local n=$1 s=$2 log=$bin_root/unit/$1/run_$2.log t0=$SECONDS rc=127
   rm -f "$bin_root/unit/$n/coverage_$s.dat"
   if [ -x "$bin_root/unit/$n/Vtb" ]; then
-    timeout "$tmo" "$bin_root/unit/$n/Vtb" +SEED="$s" +verilator+seed+"$s" \
+    # CPU time of the run (GNU time, when installed) into cpu_times.txt of the build folder.
+    local tm=()
+    [ -x /usr/bin/time ] && tm=(/usr/bin/time -a -o "$bin_root/cpu_times.txt"
+      -f "cpu: unit test $n $s %U user %S sys %e wall")
+    "${tm[@]}" timeout "$tmo" "$bin_root/unit/$n/Vtb" +SEED="$s" +verilator+seed+"$s" \
       +verilator+rand+reset+2 +verilator+coverage+file+"$bin_root/unit/$n/coverage_$s.dat" \
       > "$log" 2>&1
     rc=$?
