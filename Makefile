@@ -64,12 +64,17 @@ VL_LINT_FLAGS := --lint-only -Wall --top-module elb_ddrc lint/verilator.vlt
 # test too.
 # Verilator's own threads for the verilation stages that run in parallel (--verilate-jobs).
 VL_JOBS ?= 2
+# The C++ files of a simulator are concatenated into about VL_GROUPS files (--output-groups): each
+# compiler run loads the model's precompiled header (about 130 MB) first, which costs about 1.2 s
+# of CPU however small the file, and without groups a simulator has 430 to 540 files, most of
+# them small testbench classes.
+VL_GROUPS ?= 16
 VL_COV_FLAGS := --coverage-line --coverage-user dv/cov/coverage.vlt
 VL_SIM_FLAGS := --cc --exe $(CURDIR)/dv/tb/elb_tb_main.cpp --timing --assert \
-  --verilate-jobs $(VL_JOBS) -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-  lint/verilator.vlt $(VL_COV_FLAGS)
-VL_UNIT_FLAGS := --cc --exe --main --timing --assert --verilate-jobs $(VL_JOBS) -Wno-fatal \
-  --timescale 1ps/1ps $(VL_COV_FLAGS)
+  --verilate-jobs $(VL_JOBS) --output-groups $(VL_GROUPS) -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique lint/verilator.vlt $(VL_COV_FLAGS)
+VL_UNIT_FLAGS := --cc --exe --main --timing --assert --verilate-jobs $(VL_JOBS) \
+  --output-groups $(VL_GROUPS) -Wno-fatal --timescale 1ps/1ps $(VL_COV_FLAGS)
 OPT_SIM ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 SUBMAKE_J = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(NPROC))
 .PHONY: all lint lint-verilator lint-slang lint-format test regress regress-build regress-long \
