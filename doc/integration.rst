@@ -162,28 +162,94 @@ make's jobserver: ``make -j N`` never runs more than N compiler jobs, however ma
 builds; a single build without ``-j`` uses ``NPROC`` jobs (default: the cores). Every simulator
 and unit testbench is built with Verilator's line and user coverage, so the CI runs are the
 coverage runs. ``.ci/run`` runs ``make -j<cores> lint elab regress-build``, then ``make regress``,
-``make mutants`` and ``make formal``, each part timed (``make coverage`` runs outside CI); ``make elab`` needs ``FLOW_HOME`` (the OpenROAD flow
-folder, for the ASAP7 Liberty files of the clock gate and the RAM macros) and fails with a
-message when it is not set.
+``make coverage`` and ``make formal``, each part timed (``make mutants`` is not yet a CI part: the
+README's known issues); ``make elab`` needs ``FLOW_HOME`` (the OpenROAD flow folder, for the
+ASAP7 Liberty files of the clock gate and the RAM macros) and fails with a message when it is not
+set.
 
 ``make mutants`` builds, for its rows, only copies of the unit testbenches and of the
 ``dashcam_lite`` simulator (the regression's binaries are of the unfaulted tree and cannot serve
 it), without line coverage, one build per binary with every fault behind a run-time select;
 the rows shown equivalent run eqy instead, about a minute each.
 
-CI time on two cores. The CI limit is 120 minutes, the target 60 and the aim 30. On this
-revision ``.ci/run`` was started on a clean clone, pinned to two cores (``taskset -c 6,7``, so
-``nproc`` = 2), while the machine's 8 cores ran other builds at a load average of 25 to 35. After
-69 minutes its first part had not finished and it was stopped: Verilator lint 1,131 s
-(``vision_main``, 314 s of CPU) and 95 s (``dashcam_lite``), slang 64 s and 56 s, elab 439 s and
-106 s, the verilation of the simulators 1,260 s (``vision_main``) and 151 s (``dashcam_lite``); of
-the C++ compile, 52 of 547 files of ``vision_main`` and 279 of 399 of ``dashcam_lite`` were done,
-no unit testbench was built. Under that load a process got about a quarter of a core (the
-``vision_main`` lint's CPU over its wall time), so the run says nothing about the 60-minute
-target, which is not shown on this revision. The candidates for saving, none measured: one
-Verilator elaboration of ``vision_main`` for both lint and simulator (each takes about 300 s of
-CPU), the coverage instrumentation of the regression's builds (21 % of their CPU), and a lower C++
-optimization of the ``vision_main`` simulator (traded against its run time).
+CI time on two cores. The CI limit is 120 minutes, the target 60 and the aim 30. The machine
+these figures come from ran other builds at a load average of 25 to 35 on its 8 cores, so a
+process got about a quarter of a core and wall times say nothing about two free cores; the
+figures to plan with are CPU times (user + sys). The Makefile and the test runners append the
+CPU time of every step to ``build/<user>/cpu_times.txt`` (GNU time; ``.ci/run`` installs it):
+each lint, elab, verilation, C++ compile, test run, unit run and ``make formal``. On two free
+cores the estimate of the wall time is the sum divided by two, or the longest chain of steps that
+must follow each other (the ``vision_main`` verilation, its compile, its longest test), whichever
+is longer.
+
+Measured on this revision with ``make -j2 NPROC=2 regress-build BUILD_USER=ci`` and the runners
+of ``make regress`` (CPU seconds, user + sys):
+
+==========================================  ========  =========================================
+step                                        CPU s     note
+==========================================  ========  =========================================
+verilation, ``vision_main`` simulator        272.5    ``--verilate-jobs 2``
+verilation, ``dashcam_lite`` simulator        36.2
+C++ compile, ``vision_main``               1,648.3    538 files (before ``--output-groups``)
+C++ compile, ``dashcam_lite``                866.2    434 files (before ``--output-groups``)
+C++ compile, ``dashcam_lite``, grouped       400.7    61 files, ``--output-groups 16``
+unit testbenches, 15 builds                1,604.0    verilation 191.6 (``txn_sched`` 130.2),
+                                                      compile 1,412.4 (``txn_sched`` 321.2,
+                                                      ``init_train`` 186.4, ``bank`` 180.0;
+                                                      ``fifo_async`` 27.2 the least)
+top-level tests, ``dashcam_lite``, 52 runs   454.3    longest ``interference`` 40.4
+top-level tests, ``vision_main``, 3 runs     154.8    ``smoke`` 35.9, ``single_port_random``
+                                                      66.3, ``all_ports_random`` 52.6
+unit testbench runs, 27                      182.5    longest ``txn_sched`` 62.4
+``make coverage`` (81 data files)              3.0
+==========================================  ========  =========================================
+
+What each saving does, and what was left as it was:
+
+* ``--output-groups 16`` (Verilator concatenates the generated C++ files into about 16 per kind):
+  every compiler run first loads the model's precompiled header (130 MB for ``dashcam_lite``;
+  a five-line file costs 1.2 s of CPU with it, 3.8 s without), and most of the 434 to 538 files
+  are small testbench classes. The ``dashcam_lite`` simulator, verilated and compiled by hand
+  with this Makefile's flags plus ``--output-groups 16``, compiles in 400.7 s instead of 866.2 s
+  and passes ``smoke``; the ``vision_main`` simulator and the unit testbenches were not rebuilt
+  with it on this revision (by the same ratio ``vision_main`` would take about 760 s).
+* ccache (``.ci/run`` installs it and sets ``OBJCACHE``, depend mode, cache in ``build/ci``):
+  every build compiles the same five Verilator runtime files with the same flags; from a clean
+  clone those are compiled once instead of once per build (17 builds). A second build of the
+  ``age_matrix`` unit testbench with a warm cache took 2.3 s instead of 69 s (every file hit);
+  the saving from a clean clone, runtime files only, was not measured.
+* ``--verilate-jobs 2``: Verilator's own threads; shortens the wall time of the verilation, not
+  its CPU.
+* The lint stays a separate ``--lint-only`` pass: a ``-Wall`` simulator build elaborates under
+  ``elb_tb_top``, and the testbench's hierarchical references into the design mark the signals
+  they read as used, so it would not report a design signal that only the testbench reads (shown
+  with Verilator 5.052 on a two-module example).
+* ``make elab`` shares no parse with the slang lint: it reads the design with ``-D SYNTHESIS``
+  and ``--ignore-assertions``, the lint without, so the two read different text.
+* Coverage instrumentation stays in every build: the CI runs are the coverage runs.
+* No test was shortened and no C++ optimization level was changed on this revision. The
+  ``vision_main`` tests dominate the run time: the simulator runs about 570 core cycles per second
+  of CPU (``smoke``: 20,527 core cycles, 35.9 s, most of them the bring-up with the training of
+  both ranks), against about 4,000 for ``dashcam_lite`` (``smoke``: 12,013 core cycles, 3.0 s).
+
+Not measured on this revision: the lint, ``make elab`` and ``make formal`` (a measurement at
+low priority got no CPU on the loaded machine and was stopped), 49 of the 52 ``vision_main``
+tests, and the builds with ``--output-groups`` other than ``dashcam_lite``. The earlier
+revision's ``vision_main`` Verilator lint took 314 s of CPU. Estimate for ``.ci/run`` on two
+free cores with this revision's flags, CPU seconds: verilations 500, C++ compiles about 2,570
+(``vision_main`` about 760 and ``dashcam_lite`` 401 grouped, the unit testbenches 1,412 as
+measured before grouping and ccache), lint, elab and formal about 1,000 together (a guess from
+the earlier wall times at a quarter of a core), ``dashcam_lite`` tests 454, ``vision_main``
+tests about 2,700 (52 runs at the 51.6 s mean of the three measured), unit runs and coverage
+186: about 7,400 s, 62 minutes on two cores, against about 8,800 s (73 minutes) with the
+ungrouped builds. That is inside the 120-minute limit, just over the 60-minute target and far
+from the 30-minute aim. The largest parts are the ``vision_main`` tests and the unit testbench
+builds, whose runs take 0.5 to 62 s against 27 to 321 s of compile each; the next savings to
+measure are ``-O0`` for the unit testbenches, the unit builds with ``--output-groups`` and
+ccache, a higher C++ optimization of the ``vision_main`` simulator's per-cycle code against its
+tests' run time, and the ``vision_main`` tests' bring-up. ``.ci/run`` pinned to two cores
+(``taskset``) was not run on this revision: the machine's load (25 to 35) left no two free
+cores.
 
 Gate-level checks
 -----------------

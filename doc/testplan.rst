@@ -1047,26 +1047,31 @@ covergroup     points and crosses
                width (below 6, 6 to 10, 11 to 47, 48 and more nCK)
 =============  =================================================================================
 
-Last coverage run (partial): the ``dashcam_lite`` half of the CI list (48 runs, every test of
-the list at that time: the tests of this plan up to ``dfi_tmo_once``, before the training of
-every rank, the alert during training and the single detector per DFI handshake were merged),
-merged by ``verilator_coverage`` and reported by ``dv/cov/cov_report.py`` with the exclusions of
-``dv/cov/exclusions.txt``; no ``vision_main`` run and no unit testbench data (the simulators of
-``vision_main`` and the unit testbenches were not built on the loaded machine): 98.02 % of the
-lines (5,787 of 5,904) and 93.58 % of the branches (2,100 of 2,244), assertion code (551 lines and
-branches) and four unreachable defaults excluded; units below 90 %: ``rtl/cmd`` (88.89 % of the
-branches), ``rtl/init`` (89.69 %), ``rtl/regs`` (81.42 %). Of the uncovered branches of
-``rtl/regs`` 34 are the items of the apply engine's job table (a ``case`` in a function read by a
-continuous assignment) and of ``rtl/init`` 7 are those of the MR order table: every apply and
-every init steps through all of them (``apb_regs`` and ``init_mr`` check the results), but
-Verilator's points in them count only the first; they are not excluded (not an exclusion kind of
-this plan). Cover points: 452 of 727 bins hit; the misses are the bins of the second rank, bank
-groups 2 and 3, ports 2 to 7, firewall regions 8 to 15 and transfer sizes 16 and 32 bytes (only
-``vision_main`` has them), the interrupt bins of ``cg_fault.x_cls_irq`` (sampled in the cycle of
-the class outputs, before the interrupt: corrected, the interrupt is now sampled one cycle
-later, and ``dfi_timeout`` and ``init`` were seen with it in the later partial run), and the
-known misses of ``dv/cov/known_miss.txt``. ``make coverage`` over the whole CI list of both
-configurations has not been run.
+Last coverage run (partial), on this revision: ``make coverage COV_LIST=<list>`` over the data of
+the whole ``dashcam_lite`` half of the CI list (52 runs), three ``vision_main`` runs (``smoke``,
+``single_port_random``, ``all_ports_random``; the other 49 were not run) and every run of the
+unit list but ``safety_alert`` seed 2, which failed before writing its data (81 data files;
+the runs of ``make regress``'s runners with the simulators and unit testbenches of ``make
+regress-build``): 98.35 % of the lines (6,090 of 6,192) and 95.40 % of the branches (2,261 of
+2,370), assertion code (599 lines and branches) and four unreachable defaults excluded. Unit
+below 90 %: ``rtl/regs``, 82.02 % of the branches: 34 of its 41 uncovered branches are the items
+of the apply engine's job table (a ``case`` in a function read by a continuous assignment, whose
+points Verilator counts for the first item only, although every apply steps through all of them
+and ``apb_regs`` checks the results); they are not excluded (not an exclusion kind of this plan).
+Cover points: 539 of 774 bins hit, 97 misses listed in ``dv/cov/known_miss.txt`` (among them
+now the six bins of firewall ports 6 and 7, which no shipped configuration has), 138 neither
+hit nor listed, so the target fails: the bins of the second rank and bank groups 2 and 3
+(``cg_pair_rbg``, ``cg_pair``), firewall regions 8 to 15 and ports 2 to 5 (``cg_fw_gran``) and
+DFI phases 2 and 3 of ``cg_crc_wr``, which only ``vision_main`` has and whose tests were not run,
+and seven bins of ``cg_fault.x_cls_irq`` (``bist``, ``ca_par_ue``, ``init``, ``ram_parity`` and
+``ref_deadline`` with their interrupt disabled, ``rd_timeout`` and ``wr_timeout`` with it enabled)
+that no test of the list produces in ``dashcam_lite``. Four listed misses were hit
+(``cg_fault.x_cls_out init_x_both``, ``cg_pair.x_pair pre_x_rd_x_same_bank``,
+``cg_pair_rank.x_pair_rank ref__x_pre`` and ``wra_x_ref_``) and are reported as stale; the
+second is listed as illegal (a column command to a bank just precharged) and was not looked into
+(the training's MPR reads after PREA are a candidate), so it stays listed until it is.
+``make coverage`` over the whole CI list of both configurations has not been run on this
+revision.
 
 Runs of the tests of the review fixes and of the coverage tests on the tree with the training of
 every rank, the alert during training and the single detector per DFI handshake, ``dashcam_lite``
