@@ -244,8 +244,11 @@ tests about 2,700 (52 runs at the 51.6 s mean of the three measured), unit runs 
 186: about 7,400 s, 62 minutes on two cores, against about 8,800 s (73 minutes) with the
 ungrouped builds. That is inside the 120-minute limit, just over the 60-minute target and far
 from the 30-minute aim. The largest parts are the ``vision_main`` tests and the unit testbench
-builds, whose runs take 0.5 to 62 s against 27 to 321 s of compile each; the next savings to
-measure are ``-O0`` for the unit testbenches, the unit builds with ``--output-groups`` and
+builds, whose runs take 0.5 to 62 s against 27 to 321 s of compile each. ``-O0`` does not pay
+for every unit testbench: ``cmd_sched`` at ``-O0`` with ``--output-groups 16`` (built by hand)
+compiled in 69.2 s instead of 123.9 s, but its seed 1 ran 71.6 s instead of 18.3 s, so it stays
+at ``-O1``; testbenches whose runs take a few seconds would gain. The next savings to measure are
+a per-testbench optimization level, the unit builds with ``--output-groups`` and
 ccache, a higher C++ optimization of the ``vision_main`` simulator's per-cycle code against its
 tests' run time, and the ``vision_main`` tests' bring-up. ``.ci/run`` pinned to two cores
 (``taskset``) was not run on this revision: the machine's load (25 to 35) left no two free
