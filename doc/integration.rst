@@ -198,8 +198,8 @@ unit testbenches, 15 builds                1,604.0    verilation 191.6 (``txn_sc
                                                       ``init_train`` 186.4, ``bank`` 180.0;
                                                       ``fifo_async`` 27.2 the least)
 top-level tests, ``dashcam_lite``, 52 runs   454.3    longest ``interference`` 40.4
-top-level tests, ``vision_main``, 3 runs     154.8    ``smoke`` 35.9, ``single_port_random``
-                                                      66.3, ``all_ports_random`` 52.6
+top-level tests, ``vision_main``, 10 runs    731.9    the first ten of the list; ``smoke``
+                                                      35.9, longest ``stream_rd`` 242.8
 unit testbench runs, 27                      182.5    longest ``txn_sched`` 62.4
 ``make coverage`` (81 data files)              3.0
 ==========================================  ========  =========================================
@@ -233,17 +233,17 @@ What each saving does, and what was left as it was:
   both ranks), against about 4,000 for ``dashcam_lite`` (``smoke``: 12,013 core cycles, 3.0 s).
 
 Not measured on this revision: the lint, ``make elab`` and ``make formal`` (a measurement at
-low priority got no CPU on the loaded machine and was stopped), 49 of the 52 ``vision_main``
+low priority got no CPU on the loaded machine and was stopped), 42 of the 52 ``vision_main``
 tests, and the builds with ``--output-groups`` other than ``dashcam_lite``. The earlier
 revision's ``vision_main`` Verilator lint took 314 s of CPU. Estimate for ``.ci/run`` on two
 free cores with this revision's flags, CPU seconds: verilations 500, C++ compiles about 2,570
 (``vision_main`` about 760 and ``dashcam_lite`` 401 grouped, the unit testbenches 1,412 as
 measured before grouping and ccache), lint, elab and formal about 1,000 together (a guess from
 the earlier wall times at a quarter of a core), ``dashcam_lite`` tests 454, ``vision_main``
-tests about 2,700 (52 runs at the 51.6 s mean of the three measured), unit runs and coverage
-186: about 7,400 s, 62 minutes on two cores, against about 8,800 s (73 minutes) with the
-ungrouped builds. That is inside the 120-minute limit, just over the 60-minute target and far
-from the 30-minute aim. The largest parts are the ``vision_main`` tests and the unit testbench
+tests about 3,800 (52 runs at the 73.2 s mean of the ten measured), unit runs and coverage
+186: about 8,500 s, 71 minutes on two cores, against about 9,850 s (82 minutes) with the
+ungrouped builds. That is inside the 120-minute limit and over the 60-minute target, which
+this revision does not meet by the estimate. The largest parts are the ``vision_main`` tests and the unit testbench
 builds, whose runs take 0.5 to 62 s against 27 to 321 s of compile each. ``-O0`` does not pay
 for every unit testbench: ``cmd_sched`` at ``-O0`` with ``--output-groups 16`` (built by hand)
 compiled in 69.2 s instead of 123.9 s, but its seed 1 ran 71.6 s instead of 18.3 s, so it stays
