@@ -152,12 +152,28 @@ class elb_test_refresh_corner extends elb_test_fault_detect;
     end while (!ok && k < 3 * refi + 2000);
   endtask
 
+  // The granule of the self-refresh exit case's wake-up read to rank r.
+  function bit [63:0] sr_gran(int unsigned r);
+    bit [63:0] a;
+    a = gran(16 + r);
+    if (env.cfg.map_rank < 63) a[env.cfg.map_rank] = r[0];
+    return a;
+  endfunction
+
   task sr_exit_refresh();
     bit ok;
     bit [31:0] kinds0;
     longint unsigned t_up[2];
     kinds0 = env.mlog.kinds;
     env.mlog.kinds = kinds0 | (32'(1) << elb_dfi_ev::EV_ACT);
+    // The granules the wake-up reads below read are written first, so that the scoreboard
+    // checks those reads (with two ranks the granule of rank 1 is otherwise never written).
+    for (int unsigned r = 0; r < nr(); r++) begin
+      bit [63:0] a;
+      a = sr_gran(r);
+      env.axi[0].push(burst(0, 1, a, env.cfg.gran_bytes, 8'(r)));
+    end
+    finish();
     enter_sr(ok);
     check(ok, "self-refresh exit: the ranks did not enter self-refresh");
     if (!ok) begin
@@ -169,10 +185,7 @@ class elb_test_refresh_corner extends elb_test_fault_detect;
     env.mlog.on = 1;
     foreach (t_up[r]) t_up[r] = 0;
     for (int unsigned r = 0; r < nr(); r++) begin
-      bit [63:0] a;
-      a = gran(16 + r);
-      if (env.cfg.map_rank < 63) a[env.cfg.map_rank] = r[0];
-      env.axi[0].push(burst(0, 0, a, env.cfg.gran_bytes, 8'(r)));
+      env.axi[0].push(burst(0, 0, sr_gran(r), env.cfg.gran_bytes, 8'(r)));
     end
     wr_reg(elb_reg_pkg::ELB_REG_SR_IDLE_OFFSET, 0);
     for (int unsigned k = 0; k < 20000; k++) begin
