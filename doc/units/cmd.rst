@@ -98,7 +98,11 @@ port                         dir  meaning
   For a policy precharge (no entry behind it) ``row_gnt_o.entry`` is 0 and ``row_rd_i`` is not
   used.
 * Maintenance requests are valid/ready: ``maint_valid_i[s]`` and ``maint_i[s]`` are held stable
-  until ``maint_ready_o[s]`` (assertions ``a_maint_hold``, ``a_maint_stable``). ``cs`` is nonzero.
+  until ``maint_ready_o[s]`` (assertions ``a_maint_hold``, ``a_maint_stable``). A source never
+  withdraws a raised request, not even at a timeout of its own: there is no abort, as a grant
+  in the cycle of a withdrawal could not be undone. A source that times out reports it and keeps
+  the request until the grant (the init sequencer: ``doc/units/init.rst``, "Errors and
+  timeouts"). ``cs`` is nonzero.
   Accepted maintenance commands: ACT, PRE, PREA, REF, MRS, ZQCL, ZQCS, SRE, SRX, PDE, PDX, and RD
   from the init port only (the MPR read of training, one rank in ``cs``). A request for any other
   command (NOP, RDA, WR, WRA, RD from another port) is never granted (assertion

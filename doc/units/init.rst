@@ -58,7 +58,7 @@ As connected in ``rtl/top/elb_ddrc.sv`` (all in ``core_clk``):
      - one-cycle start pulse from the register block, issued after the timing set is committed
    * - ``busy_o``
      - out
-     - sequence running
+     - sequence running (also in ``ABORT``)
    * - ``done_o``
      - out
      - sequence finished (level until the next start)
@@ -69,8 +69,8 @@ As connected in ``rtl/top/elb_ddrc.sv`` (all in ``core_clk``):
    * - ``ref_en_o``
      - out
      - to ``ref_en_i`` of ``elb_refresh``: the DRAM is initialized and owes refreshes; high from
-       the cycle after the last ZQCL grant (states ``BIST``, ``TRAIN``, ``DONE``), low from the
-       next start and in ``ERROR``
+       the cycle after the last ZQCL grant (states ``BIST``, ``TRAIN``, ``DONE``, and ``ABORT``
+       entered from ``TRAIN``), low from the next start and in ``ERROR``
    * - ``ref_hold_o``
      - out
      - to ``ref_hold_i`` of ``elb_refresh``: ``ref_en_o`` and not ``done_o``, except while the
@@ -93,7 +93,9 @@ As connected in ``rtl/top/elb_ddrc.sv`` (all in ``core_clk``):
      - CKE per rank, to the DFI interface (``dfi_cke`` on all phases)
    * - ``maint_valid_o``, ``maint_o``
      - out
-     - maintenance command request (``elb_maint_req_t``: ``cmd``, ``cs``, ``bg``, ``ba``, ``a``), valid/ready, payload stable until ready
+     - maintenance command request (``elb_maint_req_t``: ``cmd``, ``cs``, ``bg``, ``ba``, ``a``),
+       valid/ready: once raised, held with a stable payload until ready, also past a grant
+       timeout (section "Errors and timeouts")
    * - ``maint_ready_i``
      - in
      - grant by the command scheduler (issues the next cycle)
@@ -182,14 +184,21 @@ Sequence
    * - ``TRAIN``
      - training runs when ``csr.init.skip_training`` = 0 and ``csr.train`` enables a step; start
        pulse to ``elb_init_train`` on entry, its maintenance requests on this unit's port;
-       ``DONE`` when it passes, ``ERROR`` (``flt_init_o``) on a training fault or timeout
+       ``DONE`` when it passes, ``ABORT`` (``flt_init_o``) on a training fault or timeout
      - per wait (section "Training sequencer")
+   * - ``ABORT``
+     - entered from ``MRS`` or ``ZQCL`` at a grant timeout and from ``TRAIN`` at the training
+       sequencer's fail; ``flt_init_o`` pulse in the cycle after the entry; ``busy_o`` = 1. The
+       request raised when the timeout expired (an MRS, a ZQCL, or the training sequencer's
+       held request) stays raised with its payload; no other command is requested. ``ERROR``
+       in the cycle after its grant, or at once when no request is raised
+     - the grant (no timeout)
    * - ``DONE``
      - ``done_o`` = 1, ``maint_stop_o`` = 0
      -  
    * - ``ERROR``
-     - after a timeout, a failed self-test or a training fault: ``busy_o`` = 0, ``done_o`` = 0,
-       ``maint_stop_o`` kept
+     - after ``ABORT`` or a failed self-test: ``busy_o`` = 0, ``done_o`` = 0, ``maint_stop_o``
+       kept, no request raised
      -  
 
 Waits count core cycles: ``csr.init.reset_cycles`` (tINIT1, RESET_n low), ``csr.init.cke_cycles``
@@ -258,18 +267,24 @@ Errors and timeouts
      - no action of this unit: the safety monitor's ``INIT`` watchdog reports ``DFI_TIMEOUT``
        (``WDOG_STATUS.INIT``) at ``DFI_TMO_INIT``; the sequence waits on
    * - a maintenance command not granted in time
-     - ``flt_init_o`` pulse, ``ERROR`` (command dropped, ``maint_valid_o`` falls)
-   * - training: an MRS or MPR read not granted in time, the MPR read data not back in time,
-       a refresh window or an alert sequence not ended in time
-     - ``flt_init_o`` pulse, ``ERROR``; ``TRAIN_STATUS.TIMEOUT`` = 1 and ``STEP`` = ``FAIL``
+     - ``flt_init_o`` pulse, ``ABORT``: the command stays requested until its grant, then
+       ``ERROR`` (below)
+   * - training: an MRS or MPR read not granted in time
+     - ``flt_init_o`` pulse, ``ABORT``; the training sequencer holds the request until its grant,
+       then ``FAIL``; ``TRAIN_STATUS.TIMEOUT`` = 1 from the expiry, ``STEP`` = ``FAIL`` from the
+       grant; ``ERROR`` after the grant
+   * - training: the MPR read data not back in time, a refresh window or an alert sequence not
+       ended in time
+     - ``flt_init_o`` pulse, ``ABORT`` and at once ``ERROR`` (no request raised);
+       ``TRAIN_STATUS.TIMEOUT`` = 1 and ``STEP`` = ``FAIL``
    * - training: a CA parity alert
      - the step in flight is repeated after the alert sequence, at most
        ``REPLAY_CTRL.RETRY_MAX`` times per step and rank; one alert more, or an uncorrectable
-       CA parity stop: ``flt_init_o`` pulse, ``ERROR``; ``TRAIN_STATUS.ALERT`` = 1, ``STEP`` =
+       CA parity stop: ``flt_init_o`` pulse, ``ABORT``, then ``ERROR``; ``TRAIN_STATUS.ALERT`` = 1, ``STEP`` =
        ``FAIL``
    * - training: a lane fails a step
      - the step's exit MRS still issues, later steps are skipped; ``flt_init_o`` pulse,
-       ``ERROR``; ``TRAIN_STATUS`` shows the lanes of the step, ``STEP`` = ``FAIL``
+       ``ABORT``, then ``ERROR``; ``TRAIN_STATUS`` shows the lanes of the step, ``STEP`` = ``FAIL``
    * - ``start_i`` while busy
      - ignored (the register block also drops it)
    * - ``start_i`` in ``DONE`` or ``ERROR``
@@ -289,6 +304,20 @@ each MRS grant for tMRD after the previous MRS and the ZQCL grant for tMOD after
 sequence.
 
 The register reaches the sequencer as ``csr.init.timeout_cycles`` of ``elb_pkg::elb_csr_t``.
+
+A timeout never withdraws a request. The maintenance port is a valid/ready handshake with the
+AMBA AXI rule (AMBA AXI protocol specification, "Handshake process": once VALID is asserted it
+stays asserted until the handshake), which the command scheduler checks on every source
+(``doc/units/cmd.rst``, "Interfaces"): a request the scheduler may be granting in the very
+cycle of the expiry cannot be taken back without a second handshake, and a grant cannot be undone.
+The timeout is therefore a report: the fault pulse follows the expiry as before, the sequencer
+requests nothing after the held command, the held command is issued when its grant comes, and the
+sequence ends in ``ERROR`` after that grant. A command issued after its timeout is a legal DRAM
+command (an MR value of the registers, a ZQCL, or a training mode change or MPR read); it can leave
+a device in write-leveling or MPR mode, which the next start clears (RESET_n low). While the held
+request waits the unit is in ``ABORT``, busy, and a start is ignored; a grant that never comes
+keeps it there until reset, the fault having been reported at the expiry. With ``VALUE`` = 0
+there is no expiry, so no ``ABORT``.
 
 Training interface
 ------------------
@@ -419,7 +448,7 @@ States
        ``RDEYE_EN``, else ``PASS``
    * - ``WL_ON``
      - MRS MR1 = ``MR[rank][1]`` with A7 = 1, A12 = 0
-     - grant: ``WL_WAIT``; timeout: ``FAIL``
+     - grant: ``WL_WAIT``; timeout: held (below)
    * - ``WL_WAIT``
      - ``dfi_wrlvl_en`` = all ones from here to the last ``WL_RESP``; waits ``T_WLMRD_CYC`` =
        ceil(40 / R) + 2 cycles (tWLMRD = 40 nCK from the MRS at the pins to the first DQS
@@ -438,7 +467,7 @@ States
      - tap 127: ``WL_OFF``; else ``WL_PAUSE`` when ``ref_owed_i``, else ``WL_TAP``, with tap + 1
    * - ``WL_OFF``
      - ``dfi_wrlvl_en`` low; MRS MR1 = ``MR[rank][1]``
-     - grant: ``WL_END``; timeout: ``FAIL``
+     - grant: ``WL_END``; timeout: held (below)
    * - ``WL_END``
      - one cycle: every lane passed: ``tap_wr`` of the write taps (``TRAIN_TAP[l].WRLVL`` = the
        result); else the failing lanes into ``ERROR_LANES`` with ``WRLVL_FAIL``
@@ -446,7 +475,7 @@ States
    * - ``MPR_ON``
      - MRS MR3 = ``MR[rank][3]`` with A2 = 1, A1:A0 = 00, A12:A11 = 00
      - grant: ``RD_TAP`` with tap 0 of the gate step (``RDGATE_EN``) or of the eye step;
-       timeout: ``FAIL``
+       timeout: held (below)
    * - ``RD_TAP``
      - gate step: ``dfi_rdlvl_gate_en`` all ones, ``phy_rdgate_delay[l]`` = tap; eye step:
        ``dfi_rdlvl_en`` all ones, ``phy_rdeye_delay[l]`` = tap; waits 5 cycles
@@ -454,7 +483,7 @@ States
    * - ``RD_REQ``
      - maintenance request ``cmd`` = RD, ``cs`` = rank, ``bg`` = 0, ``ba`` = 0 (MPR0), ``a`` = 0
        (column 0)
-     - grant: ``RD_DATA``; timeout: ``FAIL``
+     - grant: ``RD_DATA``; timeout: held (below)
    * - ``RD_DATA``
      - waits for ``train_rd_valid_i``; in that cycle every lane compares its bytes with the MPR
        pattern
@@ -466,13 +495,13 @@ States
      - gate step passed and ``RDEYE_EN``: ``RD_TAP`` of the eye step with tap 0; else ``MPR_OFF``
    * - ``MPR_OFF``
      - MRS MR3 = ``MR[rank][3]``
-     - grant: ``FAIL`` when a step failed, else ``RANK_END``; timeout: ``FAIL``
+     - grant: ``FAIL`` when a step failed, else ``RANK_END``; timeout: held (below)
    * - ``WL_PAUSE``
      - training enables low; MRS MR1 = ``MR[rank][1]`` (write leveling off)
-     - grant: ``REF_WIN``; timeout: ``FAIL``
+     - grant: ``REF_WIN``; timeout: held (below)
    * - ``MPR_PAUSE``
      - training enables low; MRS MR3 = ``MR[rank][3]`` (MPR mode off)
-     - grant: ``REF_WIN``; timeout: ``FAIL``
+     - grant: ``REF_WIN``; timeout: held (below)
    * - ``REF_WIN``
      - ``ref_win_o`` = 1: the DRAM is in normal mode, the refresh unit issues what it owes
      - ``ref_busy_i`` low: ``WL_ON`` (from ``WL_PAUSE``) or ``MPR_ON`` (from ``MPR_PAUSE``), which
@@ -496,6 +525,14 @@ States
    * - ``FAIL``
      - ``fail_o`` = 1
      - ``start_i``
+
+Timeout with a raised request ("held" above: ``WL_ON``, ``WL_OFF``, ``MPR_ON``, ``MPR_OFF``,
+``RD_REQ``, ``WL_PAUSE``, ``MPR_PAUSE``). The request is not withdrawn (section "Errors and
+timeouts"): at the expiry the sequencer keeps its state and request and sets its hold flag;
+``fail_o`` and ``TRAIN_STATUS.TIMEOUT`` rise in the next cycle, and no sample, tap change, alert
+entry or other transition follows. At the grant the command issues and the next state is
+``FAIL``; ``elb_init`` waits for that grant in ``ABORT``. A timeout in ``RD_DATA``, ``REF_WIN``
+or ``ALERT`` (no request raised) goes to ``FAIL`` at once.
 
 Mode-register values. No MR bit is produced here except the documented mode bits: the training
 MRS values are ``csr.init.mr[rank][1]`` with A7 (write leveling) set and A12 (Qoff) cleared, and
@@ -689,7 +726,8 @@ requested); the tap outputs and training enables are registered from the next st
 changes on the pins in the cycle its state is entered. ``elb_init`` multiplexes the sequencer's
 requests onto its maintenance port in ``TRAIN``.
 
-Assertions: maintenance request held and stable until granted, ``cs`` one-hot; ``start_i`` only
+Assertions: maintenance request held and stable until granted (a timeout included),
+``cs`` one-hot; ``fail_o`` high while a timed-out request is held; ``start_i`` only
 in ``IDLE``, ``PASS`` or ``FAIL``; ``dfi_wrlvl_strobe`` only with ``dfi_wrlvl_en``; at most one of
 the three training enables high; ``train_rd_valid_i`` only in ``RD_DATA``; ``tap_wr`` at most one
 step; ``pass_o`` and ``fail_o`` never together; the swept taps only on the rank being trained;
@@ -735,8 +773,10 @@ registered state, rank and MR index, or is the training sequencer's request in `
 stable while ``maint_valid_o`` is high). Latency from ``start_i`` to ``dfi_init_start_o``: 1
 cycle.
 
-Assertions: the maintenance request is held with a stable payload until granted; ``maint_o.cs`` is
+Assertions: the maintenance request is held with a stable payload until granted, a grant timeout
+included; ``maint_o.cs`` is
 one-hot; ``start_i`` is a pulse; ``flt_init_o`` is a pulse; ``done_o`` and ``busy_o`` are never both high;
-``dfi_init_start_o`` is low outside ``DFI_INIT``; ``ERROR`` is entered only on an expired grant
-timeout, a failed self-test or the training sequencer's fail (never from ``DFI_INIT``); a wait started with ``csr.init.timeout_cycles``
+``dfi_init_start_o`` is low outside ``DFI_INIT``; ``ABORT`` is entered only on an expired grant
+timeout or the training sequencer's fail, ``ERROR`` only from ``ABORT`` (after the held grant, or
+with no request) or on a failed self-test (never from ``DFI_INIT``); a wait started with ``csr.init.timeout_cycles``
 = 0 never times out.
