@@ -1078,7 +1078,11 @@ checks, five handshake time-outs, one ``DFI_TIMEOUT`` each), ``training``, ``ini
 ``all_ports_random``, ``random_init``, ``reset_traffic``, ``raw_cross_port``, ``ecc_error``,
 ``apb_regs``, ``fault_detect``, ``fault_inject``, ``init_mr``, ``ca_parity_replay``,
 ``alert_b2b``, ``refresh``, ``dfi_update``, ``power_down``, ``quiesce``, ``sr_r_backpressure``
-and ``bist_fail`` pass (the other tests of the list were not run on it); ``init_grant_timeout`` stops at the command scheduler's ``a_maint_hold`` assertion (known
-failure). ``dfi_tmo_once`` on the tree before the fix fails in its init case (the init sequencer's
+and ``bist_fail`` pass (the other tests of the list were not run on it); ``init_grant_timeout`` stopped at the command scheduler's ``a_maint_hold`` assertion
+there. With the grant timeout holding the request (init specification, "Errors and timeouts")
+``init_grant_timeout`` passes in ``dashcam_lite`` (seed 1, 133 checks; not run in
+``vision_main``), as do ``init_paths``, ``training``, ``train_alert``, ``smoke``,
+``fault_detect``, ``init_mr``, ``dfi_tmo_once``, ``random_init``, ``reset_traffic`` and the
+``init_train`` unit testbench (seeds 1 and 2) there. ``dfi_tmo_once`` on the tree before the fix fails in its init case (the init sequencer's
 own timeout lets ``dfi_init_start`` fall before ``dfi_init_complete``); ``training`` with a delay
 set per rank and ``train_alert`` do not build there (PHY ports per rank, ``TRAIN_STATUS`` fields).

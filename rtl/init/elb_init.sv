@@ -11,10 +11,12 @@
 // Latency: start_i -> dfi_init_start_o 1 cycle; each wait of N cycles lasts N + 1 cycles; each
 //   MRS or ZQCL takes the cycle of its grant; done_o rises the cycle after the last ZQCL grant,
 //   the self-test's done or the training sequencer's pass.
-// Handshakes: maint_valid_o / maint_ready_i valid/ready, payload stable until the grant.
+// Handshakes: maint_valid_o / maint_ready_i valid/ready, payload stable until the grant; a
+//   request is never withdrawn, a timeout included.
 // Errors: a grant missing for csr.init.timeout_cycles core cycles (0: no timeout), or a training
-//   fault or timeout: flt_init_o pulse, ERROR state. A failed self-test: ERROR (its fault is the
-//   self-test's own, BIST). dfi_init_complete has no timer here: its one detector is the safety
+//   fault or timeout: flt_init_o pulse, ABORT (the raised request held until its grant), then
+//   ERROR. A failed self-test: ERROR (its fault is the self-test's own, BIST).
+//   dfi_init_complete has no timer here: its one detector is the safety
 //   monitor's INIT watchdog, and the sequence waits on. A start in DONE or ERROR re-runs
 //   everything (traffic must be stopped: RESET_n goes low); its DFI handshake waits for
 //   dfi_init_complete to fall and rise again.
@@ -116,6 +118,7 @@ module elb_init
     ST_ZQCL,
     ST_BIST,
     ST_TRAIN,
+    ST_ABORT,  // a timeout or training fail: the raised request held until its grant
     ST_DONE,
     ST_ERROR
   } state_e;
@@ -141,6 +144,8 @@ module elb_init
   logic train_pass;
   logic train_fail;
   state_e after_zq;  // the state after the last ZQCL and the self-test
+  state_e req_state;  // the state whose request the port shows (ABORT: the held one's)
+  state_e held_q;  // ABORT: the state it was entered from (MRS, ZQCL or TRAIN)
 
   assign rank_en = csr_i.init.rank_en[NR-1:0];
   assign wait_zero = (wait_q == '0);
@@ -209,14 +214,14 @@ module elb_init
         if (granted && (pos_q == 3'd6) && rank_last) begin
           state_d = ST_ZQCL;
         end else if (!granted && timeout) begin
-          state_d = ST_ERROR;
+          state_d = ST_ABORT;
         end
       end
       ST_ZQCL: begin
         if (granted && rank_last) begin
           state_d = csr_i.safety.bist_en ? ST_BIST : after_zq;
         end else if (!granted && timeout) begin
-          state_d = ST_ERROR;
+          state_d = ST_ABORT;
         end
       end
       ST_BIST: begin
@@ -231,6 +236,13 @@ module elb_init
         if (train_pass && !train_start_q) begin
           state_d = ST_DONE;
         end else if (train_fail && !train_start_q) begin
+          state_d = ST_ABORT;
+        end
+      end
+      // The request raised at the timeout (valid/ready) is issued when granted; nothing
+      // follows it. The training sequencer holds its own timed-out request the same way.
+      ST_ABORT: begin
+        if (!maint_valid_o || granted) begin
           state_d = ST_ERROR;
         end
       end
@@ -247,6 +259,17 @@ module elb_init
       state_q <= state_d;
     end
   end
+
+  // The state of the held request: rank, MR position and training request stay as they were.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= ST_IDLE;
+    end else if (entering && (state_d == ST_ABORT)) begin
+      held_q <= state_q;
+    end
+  end
+
+  assign req_state = (state_q == ST_ABORT) ? held_q : state_q;
 
   // ------------------------------------------------------------------------------------------
   // Wait counter: loaded when a waiting state is entered, counts down to zero.
@@ -344,7 +367,7 @@ module elb_init
           ctl_reset_n_o <= 1'b1;
           ctl_cke_o <= '0;
         end
-        ST_XPR, ST_MRS, ST_ZQCL, ST_BIST, ST_TRAIN, ST_DONE: begin
+        ST_XPR, ST_MRS, ST_ZQCL, ST_BIST, ST_TRAIN, ST_ABORT, ST_DONE: begin
           ctl_reset_n_o <= 1'b1;
           ctl_cke_o <= rank_en;
         end
@@ -369,10 +392,12 @@ module elb_init
     end else begin
       busy_o <= !((state_d == ST_IDLE) || (state_d == ST_DONE) || (state_d == ST_ERROR));
       done_o <= (state_d == ST_DONE);
-      // The DRAM owes refreshes from its ZQCL on: the states after the last ZQCL grant.
-      ref_en_o <= state_d inside {ST_BIST, ST_TRAIN, ST_DONE};
+      // The DRAM owes refreshes from its ZQCL on: the states after the last ZQCL grant (ABORT
+      // keeps the level it was entered with).
+      ref_en_o <= (state_d inside {ST_BIST, ST_TRAIN, ST_DONE})
+               || ((state_d == ST_ABORT) && ref_en_o);
       maint_stop_o <= (state_d == ST_DONE) ? '0 : '1;
-      flt_init_o <= entering && (state_d == ST_ERROR) && (state_q != ST_BIST);
+      flt_init_o <= entering && (state_d == ST_ABORT);
       bist_start_o <= entering && (state_d == ST_BIST);
       train_start_q <= entering && (state_d == ST_TRAIN);
       training_o <= (state_d == ST_TRAIN);
@@ -414,7 +439,7 @@ module elb_init
       .ref_win_o          (train_ref_win),
       .maint_valid_o      (train_valid),
       .maint_o            (train_req),
-      .maint_ready_i      (maint_ready_i && (state_q == ST_TRAIN)),
+      .maint_ready_i      (maint_ready_i && (req_state == ST_TRAIN)),
       .dfi_wrlvl_en_o     (dfi_wrlvl_en_o),
       .dfi_wrlvl_strobe_o (dfi_wrlvl_strobe_o),
       .dfi_wrlvl_resp_i   (dfi_wrlvl_resp_i),
@@ -432,15 +457,15 @@ module elb_init
   logic [MR_IDX_W-1:0] mr_num;
 
   assign mr_num = mr_order(pos_q);
-  assign maint_valid_o = (state_q == ST_MRS) || (state_q == ST_ZQCL)
-                      || ((state_q == ST_TRAIN) && train_valid);
+  assign maint_valid_o = (req_state == ST_MRS) || (req_state == ST_ZQCL)
+                      || ((req_state == ST_TRAIN) && train_valid);
 
   always_comb begin
     maint_o = '0;
     maint_o.cs = NR'(1) << rank_q;
-    if (state_q == ST_TRAIN) begin
+    if (req_state == ST_TRAIN) begin
       maint_o = train_req;
-    end else if (state_q == ST_ZQCL) begin
+    end else if (req_state == ST_ZQCL) begin
       maint_o.cmd = ELB_CMD_ZQCL;
       maint_o.a[ZQCL_A10] = 1'b1;
     end else begin
@@ -458,10 +483,9 @@ module elb_init
   assign unused_inputs = ^csr_i;
 
 `ifndef SYNTHESIS
-  // Request waiting for its grant (a timeout withdraws it).
+  // Request waiting for its grant: held with its payload, a timeout included.
   logic maint_wait;
-  // In TRAIN the training sequencer holds its own requests (its assertions).
-  assign maint_wait = maint_valid_o && !maint_ready_i && !timeout && (state_q != ST_TRAIN);
+  assign maint_wait = maint_valid_o && !maint_ready_i;
 
   a_maint_hold :
   assert property (@(posedge clk) disable iff (!rst_n) maint_wait |=> maint_valid_o)
@@ -489,17 +513,26 @@ module elb_init
   assert property (@(posedge clk) disable iff (!rst_n)
     dfi_init_start_o |-> (state_q == ST_DFI_INIT))
   else $error("elb_init: dfi_init_start outside the DFI initialization");
-  // The only ways into ERROR are an expired grant timeout, a failed self-test and a training
-  // fail; never the DFI initialization handshake.
-  a_error_on_timeout :
+  // The only ways into ABORT are an expired grant timeout and a training fail, into ERROR
+  // ABORT and a failed self-test; never the DFI initialization handshake.
+  a_abort_on_timeout :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (entering && (state_d == ST_ERROR)) |-> (((state_q inside {ST_MRS, ST_ZQCL}) && timeout)
-                                             || (state_q == ST_BIST && bist_fail_i)
+    (entering && (state_d == ST_ABORT)) |-> (((state_q inside {ST_MRS, ST_ZQCL}) && timeout)
                                              || (state_q == ST_TRAIN && train_fail)))
-  else $error("elb_init: ERROR entered without a timeout, a failed self-test or training fail");
-  // Training requests reach the port only in TRAIN.
+  else $error("elb_init: ABORT entered without a timeout or a training fail");
+  a_error_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (entering && (state_d == ST_ERROR)) |-> ((state_q == ST_ABORT)
+                                             || (state_q == ST_BIST && bist_fail_i)))
+  else $error("elb_init: ERROR entered without ABORT or a failed self-test");
+  // ABORT leaves only once its held request is granted (or none is raised).
+  a_abort_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((state_q == ST_ABORT) && maint_valid_o && !maint_ready_i) |=> (state_q == ST_ABORT))
+  else $error("elb_init: ABORT left with its request not granted");
+  // Training requests reach the port only in TRAIN (and held in ABORT entered from it).
   a_train_req_state :
-  assert property (@(posedge clk) disable iff (!rst_n) train_valid |-> (state_q == ST_TRAIN))
+  assert property (@(posedge clk) disable iff (!rst_n) train_valid |-> (req_state == ST_TRAIN))
   else $error("elb_init: training request outside the training state");
   // A timeout of 0 never expires.
   a_timeout_off :

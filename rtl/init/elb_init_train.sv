@@ -17,7 +17,8 @@
 // Handshakes: maint_valid_o / maint_ready_i valid/ready, payload stable until the grant;
 //   train_rd_valid_i one pulse per MPR read, in RD_DATA (dropped in ALERT).
 // Errors: a grant, the read data, the end of a refresh window or of an alert sequence missing
-//   for csr.init.timeout_cycles (0: off): FAIL with sts_o.timeout.
+//   for csr.init.timeout_cycles (0: off): FAIL with sts_o.timeout; a timed-out request is held
+//   until its grant (fail_o from the expiry), then FAIL.
 module elb_init_train
   import elb_pkg::*;
 #(
@@ -152,6 +153,8 @@ module elb_init_train
   logic [RPT_W-1:0] rpt_q;  // repeats of the step in flight
   logic rerun;  // ALERT ends with the step in flight again
   logic alert_fail;  // ALERT ends in FAIL
+  logic hold_q;  // a timed-out request waits for its grant, then FAIL
+  logic hold_set;  // the request of this state times out now
 
   assign granted = maint_valid_o && maint_ready_i;
   assign wait_zero = (wait_q == '0);
@@ -160,7 +163,9 @@ module elb_init_train
   assign lanes_ok = &lane_ok;
   assign waiting = state_q inside {ST_WL_ON, ST_WL_OFF, ST_MPR_ON, ST_MPR_OFF, ST_RD_REQ,
                                    ST_RD_DATA, ST_WL_PAUSE, ST_MPR_PAUSE, ST_REF_WIN, ST_ALERT};
-  assign timeout = waiting && expired;
+  assign timeout = waiting && expired && !hold_q;
+  // A raised request is not withdrawn at its timeout (valid/ready): it is held until granted.
+  assign hold_set = timeout && maint_valid_o && !maint_ready_i;
   assign first_step_wl = csr_i.train.wrlvl_en;
 
   // Ranks in ascending order: the first of ranks_i, and the one after rank_q.
@@ -179,7 +184,7 @@ module elb_init_train
   // An alert is taken in every state of a rank's steps; a raised request is held until its
   // grant (valid/ready), so the sequencer leaves a requesting state only with the grant.
   assign in_step = !(state_q inside {ST_IDLE, ST_PASS, ST_FAIL, ST_ALERT});
-  assign alert_go = alert_i && in_step && (!maint_valid_o || maint_ready_i);
+  assign alert_go = alert_i && in_step && (!maint_valid_o || maint_ready_i) && !hold_q;
   assign alert_fail = stop_i || (rpt_q >= csr_i.safety.retry_max);
   assign rerun = (state_q == ST_ALERT) && !alert_i && !alert_fail;
 
@@ -199,7 +204,6 @@ module elb_init_train
       end
       ST_WL_ON: begin
         if (granted) state_d = ST_WL_WAIT;
-        else if (timeout) state_d = ST_FAIL;
       end
       ST_WL_WAIT, ST_WL_TAP: begin
         if (wait_zero) state_d = (state_q == ST_WL_WAIT) ? ST_WL_TAP : ST_WL_STROBE;
@@ -214,7 +218,6 @@ module elb_init_train
       end
       ST_WL_OFF: begin
         if (granted) state_d = ST_WL_END;
-        else if (timeout) state_d = ST_FAIL;
       end
       ST_WL_END: begin
         if (!lanes_ok) state_d = ST_FAIL;
@@ -223,14 +226,12 @@ module elb_init_train
       end
       ST_MPR_ON: begin
         if (granted) state_d = ST_RD_TAP;
-        else if (timeout) state_d = ST_FAIL;
       end
       ST_RD_TAP: begin
         if (wait_zero) state_d = ST_RD_REQ;
       end
       ST_RD_REQ: begin
         if (granted) state_d = ST_RD_DATA;
-        else if (timeout) state_d = ST_FAIL;
       end
       ST_RD_DATA: begin
         if (train_rd_valid_i) begin
@@ -247,11 +248,9 @@ module elb_init_train
       end
       ST_MPR_OFF: begin
         if (granted) state_d = fault_q ? ST_FAIL : ST_RANK_END;
-        else if (timeout) state_d = ST_FAIL;
       end
       ST_WL_PAUSE, ST_MPR_PAUSE: begin
         if (granted) state_d = ST_REF_WIN;
-        else if (timeout) state_d = ST_FAIL;
       end
       // The window closes once the refresh unit owes nothing and has no operation running.
       ST_REF_WIN: begin
@@ -276,11 +275,23 @@ module elb_init_train
       default: state_d = ST_FAIL;
     endcase
     if (alert_go) state_d = ST_ALERT;
+    // A timed-out request: the state and its request stay until the grant, then FAIL.
+    if (hold_q) state_d = granted ? ST_FAIL : state_q;
     // An init start abandons any sweep (the init unit resets the DRAM).
     if (clear_i) state_d = ST_IDLE;
   end
 
   assign entering = (state_d != state_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else if (clear_i || (hold_q && granted)) begin
+      hold_q <= 1'b0;
+    end else if (hold_set) begin
+      hold_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -501,7 +512,7 @@ module elb_init_train
         err_lanes_q[NL-1:0]  <= ~lane_ok;
         err_step_q[step_now] <= 1'b1;
       end
-      if (timeout && entering && (state_d == ST_FAIL)) timeout_q <= 1'b1;
+      if ((timeout && entering && (state_d == ST_FAIL)) || hold_set) timeout_q <= 1'b1;
     end
   end
 
@@ -637,7 +648,7 @@ module elb_init_train
       dfi_rdlvl_gate_en_o <= {NL{gate_en_d}};
       dfi_rdlvl_en_o <= {NL{eye_en_d}};
       pass_o <= (state_d == ST_PASS);
-      fail_o <= (state_d == ST_FAIL);
+      fail_o <= (state_d == ST_FAIL) || ((hold_q || hold_set) && !clear_i);
     end
   end
 
@@ -687,7 +698,7 @@ module elb_init_train
 
 `ifndef SYNTHESIS
   logic maint_wait;
-  assign maint_wait = maint_valid_o && !maint_ready_i && !timeout && !clear_i;
+  assign maint_wait = maint_valid_o && !maint_ready_i && !clear_i;
 
   a_maint_hold :
   assert property (@(posedge clk) disable iff (!rst_n) maint_wait |=> maint_valid_o)
@@ -741,6 +752,10 @@ module elb_init_train
   a_pass_fail :
   assert property (@(posedge clk) disable iff (!rst_n) !(pass_o && fail_o))
   else $error("elb_init_train: pass and fail together");
+  // A timed-out request stays raised, and the fail is reported, until its grant.
+  a_hold_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_q |-> (maint_valid_o && fail_o))
+  else $error("elb_init_train: timed-out request dropped, or its fail not reported");
 `endif
 
 endmodule : elb_init_train

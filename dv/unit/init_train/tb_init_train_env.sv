@@ -302,6 +302,7 @@ module tb_init_train_env #(
     u_phy.rd_lat = $urandom_range(14, 6);
     u_phy.drop_read = 0;
     u_phy.withhold_mr = 8;
+    u_phy.withhold_len = 0;
     u_phy.withhold_mpr_rd = 1'b0;
   endtask
 
@@ -703,11 +704,24 @@ module tb_init_train_env #(
       n = $urandom_range(2 * NTAP, 1);
       u_phy.drop_read = n;
     end else begin
-      u_phy.withhold_mr = 3;  // the MPR entry MRS is never granted
+      // The MPR entry MRS is granted only after twice the timeout: the timed-out request is
+      // held until that grant (never withdrawn), and nothing is requested after it.
+      u_phy.withhold_mr  = 3;
+      u_phy.withhold_len = 2 * int'(csr_base.init.timeout_cycles);
     end
     run_init(fin);
     check(fin, {run, ": sequence did not end"});
     check_end(run, 1'b0, ELB_TSTEP_FAIL, '0, '0, '0, 1'b1);
+    if (!lost_read) begin
+      check(u_phy.held_cyc == u_phy.withhold_len, $sformatf(
+            "%s: withheld MRS requested for %0d cycles before its grant, expected %0d",
+            run,
+            u_phy.held_cyc,
+            u_phy.withhold_len
+            ));
+      check(u_phy.log_q.size() > 0 && u_phy.log_q[$].cmd == ELB_CMD_MRS && u_phy.log_q[$].mr == 3, {
+            run, ": the withheld MRS is not the last command"});
+    end
     if (lost_read) begin
       check(u_phy.n_read == n, $sformatf("%s: %0d reads after losing read %0d", run, u_phy.n_read, n
             ));

@@ -65,7 +65,8 @@ module tb_init_train_phy #(
   int unsigned gnt_delay_max = 2;  // random grant delay 0..max cycles
   int unsigned rd_lat = 9;  // grant -> train_rd_valid
   int unsigned drop_read = 0;  // n > 0: the n-th MPR read of the run returns nothing
-  int unsigned withhold_mr = 8;  // < 8: MRS to this MR number after ZQCL is never granted
+  int unsigned withhold_mr = 8;  // < 8: MRS to this MR number after ZQCL is withheld
+  int unsigned withhold_len = 0;  // > 0: the withheld MRS is granted after this many cycles
   bit withhold_mpr_rd = 0;  // no MPR read is granted
 
   gnt_t log_q[$];
@@ -75,11 +76,13 @@ module tb_init_train_phy #(
   bit wl_mode;
   bit mpr_mode;
   bit zq_seen;  // ZQCL granted in this run: the training commands follow
+  int unsigned held_cyc;  // cycles the withheld MRS has been requested
   longint cyc;
 
   function automatic void clear_run();
     log_q.delete();
     zq_seen  = 1'b0;
+    held_cyc = 0;
     n_strobe = 0;
     n_read   = 0;
   endfunction
@@ -111,7 +114,8 @@ module tb_init_train_phy #(
   function automatic bit withheld(input maint_req_t m);
     if (m.cmd == elb_pkg::ELB_CMD_RD) return withhold_mpr_rd;
     if (m.cmd == elb_pkg::ELB_CMD_MRS) begin
-      return zq_seen && (int'({m.bg[0], m.ba}) == int'(withhold_mr));
+      return zq_seen && (int'({m.bg[0], m.ba}) == int'(withhold_mr))
+          && ((withhold_len == 0) || (held_cyc < withhold_len));
     end
     return 1'b0;
   endfunction
@@ -166,6 +170,10 @@ module tb_init_train_phy #(
         wait_cnt <= wait_cnt - 1;
       end
       if (!maint_valid) waiting <= 1'b0;
+      if (maint_valid && !maint_ready && (maint.cmd == elb_pkg::ELB_CMD_MRS) && zq_seen
+          && (int'({maint.bg[0], maint.ba}) == int'(withhold_mr))) begin
+        held_cyc++;
+      end
       if (maint_valid && maint_ready) begin
         gnt_t g;
         g.cyc = cyc;
