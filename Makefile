@@ -239,19 +239,25 @@ pnr:
 GL_CFG ?= dashcam_lite
 GL_NETLIST ?= $(BUILD_ROOT)/$(GL_CFG)/flow/results/asap7/elb_ddrc_$(GL_CFG)/base/1_2_yosys.v
 GL_DIR = $(BUILD_ROOT)/$(GL_CFG)/gl
+GL_FLAT = $(GL_DIR)/models/elb_ddrc_flat.v
 .PHONY: gl gl-models gl-xcheck gl-test
-gl: gl-models gl-xcheck gl-test
+gl: gl-xcheck gl-test
 
-gl-models:
-	python3 syn/gl/gl_models.py $(GL_NETLIST) $(GL_DIR)/models
+# The models, their self-check and the flattened netlist, made again when the netlist changes.
+gl-models: $(GL_FLAT)
+$(GL_FLAT): $(GL_NETLIST) syn/gl/gl_models.py
+	python3 syn/gl/gl_models.py $(GL_NETLIST) $(GL_DIR)/models || { rm -f $@; exit 1; }
 
-gl-xcheck gl-test: gl-models
-gl-xcheck:
-	python3 syn/gl/gl_xcheck.py $(GL_NETLIST) $(GL_DIR)/models/asap7_cells.v $(GL_DIR)/xcheck
+gl-xcheck: $(GL_FLAT)
+	python3 syn/gl/gl_xcheck.py $(GL_FLAT) $(GL_DIR)/xcheck
 
-gl-test:
-	VERILATOR=$(VERILATOR) VL_SIM_FLAGS="$(VL_SIM_FLAGS)" OPT_SIM="$(OPT_SIM)" NPROC=$(NPROC) \
-	  bash syn/gl/gl_test.sh $(GL_NETLIST) $(GL_DIR)/models/asap7_cells.v $(GL_DIR)/test \
+# The gate-level simulator: no line coverage (it would instrument the gates), C++ at -O0 (the
+# build, not the run, is what takes the time on the netlist).
+GL_OPT_SIM ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+gl-test: $(GL_FLAT)
+	VERILATOR=$(VERILATOR) VL_SIM_FLAGS="$(filter-out $(VL_COV_FLAGS),$(VL_SIM_FLAGS))" \
+	  OPT_SIM="$(GL_OPT_SIM)" NPROC=$(NPROC) \
+	  bash syn/gl/gl_test.sh $(GL_FLAT) $(GL_DIR)/test \
 	  $(GL_CFG) $(TEST) $(SEED)
 
 clean:

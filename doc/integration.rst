@@ -210,9 +210,18 @@ are not in CI, which has no synthesis output. Output goes to ``build/<user>/<cfg
     value computed from the group's ``next_state``, ``clocked_on``, ``clear``, ``preset``,
     ``clear_preset_var1``/``2``, ``enable`` and ``data_in`` and the output pin functions. A
     mismatch, or a cell sequence that misses one of these cases, fails the target.
+    Last, it has Yosys read the same Liberty files (the same models), the netlist, flatten the
+    unit modules and every cell instance into one module of gates and flops (``flatten``, then
+    ``opt_clean -purge``, which removes only cells and wires that drive nothing) and write
+    ``elb_ddrc_flat.v`` (generated, never committed), which both simulators below read. The
+    hierarchical netlist has about 290,000 cell instances; elaborating them as module instances
+    took Icarus 1,882 s on an older netlist and stopped Verilator's verilation after 27 minutes,
+    while the flattened file is one module. ``make`` runs this again only when the netlist or
+    the script is newer than the flattened file.
 
 ``make gl-xcheck``
-    ``syn/gl/gl_xcheck.py`` generates an Icarus testbench from the netlist's top port list.
+    ``syn/gl/gl_xcheck.py`` generates an Icarus testbench from the flattened netlist's top port
+    list.
     Every flop starts at X (no initial value anywhere); ``core_clk`` runs at 400 MHz, each
     ``aclk`` at 500 MHz, ``pclk`` at 100 MHz; every other input is held at its idle value (1 for
     an active-low name, else 0); ``core_rst_n``, ``aresetn`` and ``presetn`` are asserted for
@@ -227,17 +236,27 @@ are not in CI, which has no synthesis output. Output goes to ``build/<user>/<cfg
 
 ``make gl-test TEST=smoke SEED=1``
     ``syn/gl/gl_test.sh`` builds the project's testbench (``dv/``, Verilator, with the flags of
-    ``make test``) against the netlist and the cell models instead of ``rtl/``; of the RTL it
-    reads only the packages, for the configuration. The define ``ELB_GL`` leaves out the
+    ``make test`` less line coverage, and C++ at ``-O0``: on the netlist the compile, not the
+    run, takes the time) against the flattened netlist instead of ``rtl/``; of the RTL it reads
+    only the packages, for the configuration. Verilator has no X: every flop of the netlist
+    starts from a seeded random value (``+verilator+rand+reset+2``), so this run starts from a
+    random state, not from X; the start from X is ``gl-xcheck``'s. The smoke test itself cannot
+    run in Icarus Verilog 13, which stops at the configuration package (the named assignment
+    pattern of ``ELB_CFG_VISION_MAIN`` in ``rtl/pkg/elb_pkg.sv``), before the testbench's
+    classes, randomization and covergroups. The define ``ELB_GL`` leaves out the
     testbench's probes of RTL-internal signals, all in ``dv/tb/elb_tb_top.sv``: the fault
     coverage sampling (the safety status and the fault interrupt enables), the read-insertion
-    log, the port arbiter's transfer log, the controller-event coverage and the ECC
-    read-modify-write log and coverage. None of them checks an output; tests that read these
+    log, the port arbiter's transfer log, the controller-event coverage, the race coverage and
+    the ECC read-modify-write log and coverage. None of them checks an output; tests that read these
     logs cannot run on the netlist, ``smoke`` does not read them. The netlist has no
     ``CFG_NAME`` parameter: the testbench's override is not found there (Verilator
     ``PINNOTFOUND``, waived for this build). The target then runs the test and passes when it
     ends with its summary line and no failure.
 
 
-On the ``dashcam_lite`` netlist of this revision ``gl-models`` and ``gl-xcheck`` have been run
-and pass; ``gl-test`` has not completed (the README's known-issues list has the figures).
+Run on this revision's ``dashcam_lite`` netlist (295,828 cell instances, 44,000 flops; a
+machine shared by several builds, load average about 33 on 8 cores, so wall times are several
+times the CPU times): ``gl-models`` passes (192 models, 71 cell types used, 13,736 self-check
+comparisons of 23 sequential cells, 0 mismatches; flattened into 694,169 gate and flop cells in
+353 s); ``gl-test`` verilates the flattened netlist with the testbench in 904 s (363 s of CPU).
+The figures of the runs that follow are in the README's known-issues list.

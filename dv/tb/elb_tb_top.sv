@@ -864,6 +864,7 @@ module elb_tb_top #(
   end
 `endif
 
+`ifndef ELB_GL  // probes of RTL-internal signals: not in the gate-level build
   // Race coverage (elb_cov_race): issued column commands, port granules inserted into the pools,
   // read granules out of the ECC decoder, the first cycle of ALERT_n low and of an SRE request
   // of the power unit (with the R channel stalls of the ports); REFs come from u_dfi_mon.
@@ -909,6 +910,7 @@ module elb_tb_top #(
     race_sre_q <= u_dut.maint_valid[elb_pkg::ELB_MAINT_POWER] === 1'b1 &&
         u_dut.maint_req[elb_pkg::ELB_MAINT_POWER].cmd == elb_pkg::ELB_CMD_SRE;
   end
+`endif
 
   // ODT pattern check: the memory model checks dfi_odt against the pattern firmware programs
   // (DFI_CTRL from env.cfg).

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Functional Verilog models of the ASAP7 standard cells, and their sequential self-check.
+"""Functional Verilog models of the ASAP7 standard cells, their sequential self-check, and the
+netlist flattened onto them.
 
 Usage: gl_models.py <netlist.v> <out_dir>
 
@@ -14,6 +15,12 @@ functional models into <out_dir>/asap7_cells.v, and fails when
     released in either order) and compares every output with the value that this script computes
     from the Liberty group (next_state, clocked_on, clear, preset, clear_preset_var1/2, enable,
     data_in and the output pin functions). The testbench runs in Icarus Verilog.
+Then it writes <out_dir>/elb_ddrc_flat.v: Yosys reads the same Liberty files (the same models),
+the netlist, flattens the netlist's unit modules and cell instances into one module of gates and
+flops (flatten; opt_clean -purge drops only cells and wires that drive nothing) and writes it.
+Both simulators of the gate-level checks read that file: elaborating about 290,000 cell
+instances of the hierarchical netlist took Icarus 1,882 s, and Verilator did not finish in 27
+minutes. The flattened file is generated, never committed.
 """
 import gzip
 import os
@@ -21,6 +28,7 @@ import random
 import re
 import subprocess
 import sys
+import time
 
 LIBS = ['asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz', 'asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz',
         'asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz',
@@ -253,6 +261,9 @@ def main():
     if not os.path.isfile(netlist):
         die('netlist missing: %s (run make synth CFG=dashcam_lite, or set GL_NETLIST)' % netlist)
     os.makedirs(out, exist_ok=True)
+    flat = os.path.join(out, 'elb_ddrc_flat.v')
+    if os.path.exists(flat):
+        os.remove(flat)  # written last, only once every check above it has passed
     models = os.path.join(out, 'asap7_cells.v')
     script = ''.join('read_liberty -ignore_miss_func %s; ' % f for f in libs)
     script += 'write_verilog -noattr %s' % models
@@ -281,6 +292,19 @@ def main():
     print(r.stdout, end='')
     if r.returncode or 'MISMATCH' in r.stdout or ' 0 mismatches' not in r.stdout:
         die('a sequential cell model differs from its Liberty function')
+    script = ''.join('read_liberty -ignore_miss_func %s; ' % f for f in libs)
+    script += ('read_verilog %s; hierarchy -check -top elb_ddrc; setattr -mod -unset '
+               'keep_hierarchy; flatten; opt_clean -purge; stat; write_verilog -noattr %s'
+               % (netlist, flat))
+    t0 = time.time()
+    r = subprocess.run(['yosys', '-q', '-l', os.path.join(out, 'yosys_flat.log'), '-p', script])
+    if r.returncode or not os.path.isfile(flat):
+        die('yosys could not flatten the netlist onto the cell models')
+    with open(flat) as f:
+        mods = re.findall(r'^module (\S+)\(', f.read(), re.M)
+    if mods != ['elb_ddrc']:
+        die('the flattened netlist has modules %s, expected elb_ddrc alone' % ' '.join(mods))
+    print('gl-models: flattened netlist %s written in %.0f s' % (flat, time.time() - t0))
     print('gl-models: PASS')
 
 
