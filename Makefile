@@ -248,8 +248,11 @@ gl-models: $(GL_FLAT)
 $(GL_FLAT): $(GL_NETLIST) syn/gl/gl_models.py
 	python3 syn/gl/gl_models.py $(GL_NETLIST) $(GL_DIR)/models || { rm -f $@; exit 1; }
 
+# GL_XCHECK_SRC="$(GL_NETLIST) $(GL_DIR)/models/asap7_cells.v" runs the X check on the
+# hierarchical netlist and the models instead (doc/integration.rst, gate-level section).
+GL_XCHECK_SRC ?= $(GL_FLAT)
 gl-xcheck: $(GL_FLAT)
-	python3 syn/gl/gl_xcheck.py $(GL_FLAT) $(GL_DIR)/xcheck
+	python3 syn/gl/gl_xcheck.py $(GL_DIR)/xcheck $(GL_XCHECK_SRC)
 
 # The gate-level simulator: no line coverage (it would instrument the gates), C++ at -O0 (the
 # build, not the run, is what takes the time on the netlist).

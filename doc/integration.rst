@@ -220,8 +220,9 @@ are not in CI, which has no synthesis output. Output goes to ``build/<user>/<cfg
     the script is newer than the flattened file.
 
 ``make gl-xcheck``
-    ``syn/gl/gl_xcheck.py`` generates an Icarus testbench from the flattened netlist's top port
-    list.
+    ``syn/gl/gl_xcheck.py`` generates an Icarus testbench from the top port list of the
+    flattened netlist (``GL_XCHECK_SRC="<netlist> <models>"`` gives it the hierarchical netlist
+    and ``asap7_cells.v`` instead, the form of its earlier runs).
     Every flop starts at X (no initial value anywhere); ``core_clk`` runs at 400 MHz, each
     ``aclk`` at 500 MHz, ``pclk`` at 100 MHz; every other input is held at its idle value (1 for
     an active-low name, else 0); ``core_rst_n``, ``aresetn`` and ``presetn`` are asserted for
@@ -247,16 +248,27 @@ are not in CI, which has no synthesis output. Output goes to ``build/<user>/<cfg
     testbench's probes of RTL-internal signals, all in ``dv/tb/elb_tb_top.sv``: the fault
     coverage sampling (the safety status and the fault interrupt enables), the read-insertion
     log, the port arbiter's transfer log, the controller-event coverage, the race coverage and
-    the ECC read-modify-write log and coverage. None of them checks an output; tests that read these
-    logs cannot run on the netlist, ``smoke`` does not read them. The netlist has no
+    the ECC read-modify-write log and coverage. None of them checks an output; tests that read
+    these logs cannot run on the netlist, ``smoke`` does not read them. The netlist has no
     ``CFG_NAME`` parameter: the testbench's override is not found there (Verilator
     ``PINNOTFOUND``, waived for this build). The target then runs the test and passes when it
     ends with its summary line and no failure.
 
 
-Run on this revision's ``dashcam_lite`` netlist (295,828 cell instances, 44,000 flops; a
-machine shared by several builds, load average about 33 on 8 cores, so wall times are several
-times the CPU times): ``gl-models`` passes (192 models, 71 cell types used, 13,736 self-check
-comparisons of 23 sequential cells, 0 mismatches; flattened into 694,169 gate and flop cells in
-353 s); ``gl-test`` verilates the flattened netlist with the testbench in 904 s (363 s of CPU).
-The figures of the runs that follow are in the README's known-issues list.
+Run on this revision's ``dashcam_lite`` netlist (295,828 cell instances, 44,828 of them flops),
+on a machine shared by several builds (load average about 33 on 8 cores, so wall times are
+two to three times the CPU times):
+
+* ``gl-models``: pass; 192 models, 71 cell types used, 13,736 self-check comparisons of 23
+  sequential cells, 0 mismatches; flattened into 694,169 gate and flop cells in 353 s (6 min 8 s
+  for the target, 3 min 19 s of CPU).
+* ``gl-test TEST=smoke SEED=1 NPROC=1``: pass, 9 checks, the scoreboard compared 8 R beats (64
+  bytes) and the write response; bring-up with training of every lane (128 write-leveling
+  strobes, 1,024 MPR read words) on the netlist. Verilation 904 s (363 s of CPU), C++ build
+  1,905 s with one compiler job, run 94 s; 48 min 23 s in all (17 min of CPU). Not in CI.
+* ``gl-xcheck``: not completed on this netlist. The Icarus compile (``ivl``) of the flattened
+  netlist had run 58 minutes (33 minutes of CPU, 2.0 GB, its memory unchanged for the last 45
+  minutes) without finishing when the figures were written, so the X check of this revision is
+  open. Flattening shortens Verilator's build, not Icarus's: on the hierarchical netlist of two
+  revisions earlier (``GL_XCHECK_SRC``) the compile took 1,882 s and the check passed (36
+  control outputs, 169 bits, known from core cycle 64 to 256 after the release of reset).

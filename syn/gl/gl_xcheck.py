@@ -1,11 +1,11 @@
 #!/usr/bin/env python3
 """X check of the synthesized netlist in Icarus Verilog, started from X.
 
-Usage: gl_xcheck.py <flat_netlist.v> <out_dir>
+Usage: gl_xcheck.py <out_dir> <netlist.v> [<models.v>]
 
 Takes the flattened netlist of gl_models.py (the synthesized netlist on the cell models generated
-from Liberty, one module of gates and flops) and generates a testbench from the port list of its
-top module elb_ddrc: every flop starts
+from Liberty, one module of gates and flops), or the hierarchical netlist and the cell models,
+and generates a testbench from the port list of the top module elb_ddrc: every flop starts
 at X (no initial values), core_clk runs at 400 MHz, every aclk at 500 MHz, pclk at 100 MHz; every
 input other than a clock or reset is held at its idle value (1 for an active-low name, *_n or
 *n, else 0); core_rst_n, aresetn and presetn are asserted from time 0 for RESET_NS and released
@@ -101,11 +101,13 @@ def testbench(ports):
 
 
 def main():
-    if len(sys.argv) != 3:
-        die('usage: gl_xcheck.py <flat_netlist.v> <out_dir>')
-    netlist, out = sys.argv[1:]
-    if not os.path.isfile(netlist):
-        die('missing %s (make gl-models)' % netlist)
+    if len(sys.argv) not in (3, 4):
+        die('usage: gl_xcheck.py <out_dir> <netlist.v> [<models.v>]')
+    out, netlist = sys.argv[1:3]
+    srcs = sys.argv[2:]
+    for f in srcs:
+        if not os.path.isfile(f):
+            die('missing %s (make gl-models)' % f)
     os.makedirs(out, exist_ok=True)
     tb_text, checked, skipped = testbench(top_ports(netlist))
     print('gl-xcheck: checked outputs: ' + ' '.join(n for _, n in checked))
@@ -115,8 +117,8 @@ def main():
         f.write(tb_text)
     sim = os.path.join(out, 'gl_xcheck.vvp')
     t0 = time.time()
-    if subprocess.run(['iverilog', '-g2012', '-o', sim, '-s', 'gl_xcheck', tb,
-                       netlist]).returncode:
+    if subprocess.run(['iverilog', '-g2012', '-o', sim, '-s', 'gl_xcheck', tb]
+                      + srcs).returncode:
         die('iverilog could not compile the netlist')
     t1 = time.time()
     r = subprocess.run(['vvp', '-n', sim], capture_output=True, text=True)
