@@ -214,10 +214,10 @@ are not in CI, which has no synthesis output. Output goes to ``build/<user>/<cfg
     unit modules and every cell instance into one module of gates and flops (``flatten``, then
     ``opt_clean -purge``, which removes only cells and wires that drive nothing) and write
     ``elb_ddrc_flat.v`` (generated, never committed), which both simulators below read. The
-    hierarchical netlist has about 290,000 cell instances; elaborating them as module instances
-    took Icarus 1,882 s on an older netlist and stopped Verilator's verilation after 27 minutes,
-    while the flattened file is one module. ``make`` runs this again only when the netlist or
-    the script is newer than the flattened file.
+    hierarchical netlist has about 290,000 cell instances; Verilator's verilation of it stopped
+    after 27 minutes, that of the flattened file ends in 904 s (figures below). Icarus gains
+    nothing from it (below). ``make`` runs this again only when the netlist or the script is
+    newer than the flattened file.
 
 ``make gl-xcheck``
     ``syn/gl/gl_xcheck.py`` generates an Icarus testbench from the top port list of the

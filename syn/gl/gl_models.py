@@ -18,9 +18,9 @@ functional models into <out_dir>/asap7_cells.v, and fails when
 Then it writes <out_dir>/elb_ddrc_flat.v: Yosys reads the same Liberty files (the same models),
 the netlist, flattens the netlist's unit modules and cell instances into one module of gates and
 flops (flatten; opt_clean -purge drops only cells and wires that drive nothing) and writes it.
-Both simulators of the gate-level checks read that file: elaborating about 290,000 cell
-instances of the hierarchical netlist took Icarus 1,882 s, and Verilator did not finish in 27
-minutes. The flattened file is generated, never committed.
+Both simulators of the gate-level checks read that file by default: Verilator did not finish
+the hierarchical netlist's about 290,000 cell instances in 27 minutes, and verilates the flattened
+file in 904 s (Icarus is not faster on it). The flattened file is generated, never committed.
 """
 import gzip
 import os
