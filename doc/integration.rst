@@ -267,8 +267,7 @@ two to three times the CPU times):
   strobes, 1,024 MPR read words) on the netlist. Verilation 904 s (363 s of CPU), C++ build
   1,905 s with one compiler job, run 94 s; 48 min 23 s in all (17 min of CPU). Not in CI.
 * ``gl-xcheck``: not completed on this netlist. The Icarus compile (``ivl``) of the flattened
-  netlist had run 58 minutes (33 minutes of CPU, 2.0 GB, its memory unchanged for the last 45
-  minutes) without finishing when the figures were written, so the X check of this revision is
-  open. Flattening shortens Verilator's build, not Icarus's: on the hierarchical netlist of two
+  netlist was stopped unfinished after 76 minutes (49 minutes of CPU, 2.0 GB, its memory
+  unchanged for the last hour), so the X check of this revision is open. Flattening shortens Verilator's build, not Icarus's: on the hierarchical netlist of two
   revisions earlier (``GL_XCHECK_SRC``) the compile took 1,882 s and the check passed (36
   control outputs, 169 bits, known from core cycle 64 to 256 after the release of reset).
