@@ -211,11 +211,16 @@ Status, interrupts and faults
   ``fault_ue`` at ``t + 3`` (input register, status register, output register of the safety
   monitor) and on ``irq`` at ``t + 4`` (the register block's output register), within the 8-cycle
   bound of the architecture.
-* Safety monitor registers (offsets 0x804 to 0x870: CA parity replay, DFI watchdogs, error
-  injection, RAM parity, boot self-test, ALERT_n classification): ``doc/units/safety.rst``,
-  "Registers".
-* ``FAULT_STATUS.WRITE_CRC`` (class 13, uncorrectable): an ALERT_n pulse classified as write CRC
-  (``doc/units/safety.rst``, "ALERT_n classification"). ``FAULT_CLASS.UE`` reads ``0x2BD6``.
+* Safety monitor registers (offsets 0x804 to 0x884: CA parity replay, DFI watchdogs, error
+  injection, RAM parity, boot self-test, ALERT_n classification, write-CRC retry):
+  ``doc/units/safety.rst``, "Registers" and "Write-CRC retry".
+* ``FAULT_STATUS.WRITE_CRC`` (class 13): with the write-CRC retry off (``CRC_CTRL.RETRY_EN`` = 0,
+  reset) an ALERT_n pulse classified as write CRC, uncorrectable (``doc/units/safety.rst``,
+  "ALERT_n classification"); with the retry on, a retry sequence that saw a write-CRC pulse, as
+  a correctable fault when it succeeded and as an uncorrectable one when it passed
+  ``CRC_CTRL.RETRY_MAX``; the kind stays uncorrectable after such a fault until software clears
+  the status bit (``doc/units/safety.rst``, "Write-CRC retry"). ``FAULT_CLASS.UE`` bit 13 shows
+  the kind; at reset it reads ``0x2BD6``.
 * Write CRC injection (``INJ_CRC`` 0x844, ``INJ_CRC_STATUS`` 0x848; ``doc/units/dfi.rst``, "Write
   CRC and the 10-UI burst"): ``INJ_CRC.ARM`` arms the inversion of the CRC of the next
   ``INJ_CRC.COUNT`` writes issued with ``DFI_CTRL.WR_CRC_EN``, in the byte lanes of

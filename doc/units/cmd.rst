@@ -292,7 +292,9 @@ Same cycle and stop rules
   (each bank presents one command); DDR4 puts no constraint between them, so both are granted
   when each is legal by itself.
 * ``maint_stop_i[s][r]``, ORed over ``s``: no ACT and no column grant to a bank of rank ``r``;
-  bank-machine PRE stays allowed. A command granted before the stop rises completes.
+  bank-machine PRE stays allowed. A command granted before the stop rises completes. The safety
+  monitor's stop (``ELB_MAINT_SAFETY``) is high while an alert sequence or a write-CRC retry runs
+  and while its replay buffer or retention FIFO is near full (``doc/units/safety.rst``).
 * ``act_block_i[r]``: no bank-machine ACT to rank ``r`` (a pending refresh); PRE and column
   commands continue. Maintenance ACTs (replay) are not blocked by it.
 * Stale requests: a bank granted a command (row or column) in cycle ``t - 1`` gets no grant in

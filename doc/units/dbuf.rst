@@ -77,7 +77,10 @@ Slot allocation (``elb_dbuf_wslot``)
 * Free: a slot is freed by the safety monitor's release ``wslot_rel_valid_i`` /
   ``wslot_rel_idx_i``, once its write has left the CA parity alert window and its data has been
   fetched (a replay fetches the data again, so the DFI write path's ``wrd_req_i.free`` is not
-  used; ``doc/units/safety.rst``, "Replay buffer"), deferred while a forwarding request for it
+  used; ``doc/units/safety.rst``, "Replay buffer"), and with the write-CRC retry on also the CRC
+  window ``Wc`` (``doc/units/safety.rst``, "Write-CRC retry": the slot of a retained write stays
+  allocated and counted in ``held[p]``, and is released by age alone, so retention delays and
+  never deadlocks the allocation), deferred while a forwarding request for it
   waits (see "Forwarding"), or by its owner port with ``wslot_free_valid_i[p]`` /
   ``wslot_free_idx_i[p]``. A slot freed in cycle ``t`` can be granted from cycle ``t + 1``. In one
   cycle every port, the release and a deferred free may each free one slot. ``held[p]`` counts

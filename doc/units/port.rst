@@ -371,7 +371,11 @@ slot granted in a cycle is used in that cycle). The grant of ``elb_dbuf`` is com
 request, so the port holds at most one spare slot between bursts; the quota
 (``csr.port.wr_quota``) is enforced by ``elb_dbuf`` and counts spare slots too. A split record
 passes into the descriptor FIFO (4 entries) together with a slot; the quota bounds how far W
-placement can run ahead of the W data.
+placement can run ahead of the W data. A slot stays counted until the safety monitor releases it:
+after the write's issue, its CRC window ``Wc`` with the write-CRC retry on (``doc/units/safety.rst``,
+"Write-CRC retry"). The release depends on time alone, so a port at its quota waits at most that
+window plus its oldest write's issue; software sizes ``PORT_CFG[p].WR_QUOTA`` for the write rate it
+wants, about ``Wc`` cycles of writes more with the retry on.
 
 W beats and their placement (``elb_port_wdata``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -25,6 +25,8 @@ module                   function
 ``elb_safety_rbuf``      replay buffer: issued column, REF and MRS commands of the alert window, in
                          issue order (flops), with the "left the window" releases
 ``elb_safety_replay``    alert sequencer: stop, wait, precharge, replay, resume, retry limit
+``elb_safety_wret``      retention FIFO of the write-CRC retry: writes and held reads until their
+                         CRC window has passed, slot and read releases
 ``elb_safety_wdog``      DFI handshake watchdogs at the DFI pins
 ``elb_safety_alert``     ALERT_n pulse measurement in nCK and classification: glitch, write CRC,
                          CA parity; the qualified alert level for the sequencer, the alert counts
@@ -173,12 +175,15 @@ the handshake).
        for a read at most 6 cycles after the AR handshake, for a write at most 6 cycles after the
        last W handshake of the denied granule, on an otherwise idle port
    * - ``WRITE_CRC``
-     - UE
-     - safety: an ALERT_n pulse classified as write CRC (section "ALERT_n classification"): its
-       width in nCK from ``ALERT_CLS.GLITCH_MIN`` to ``ALERT_CLS.CRC_MAX``
-     - 2 (two CRC pulses can end in one core cycle)
-     - ``t + 2``, ``t`` the core cycle in which ``dfi_alert_n`` is high again on the first phase
-       after the pulse (input register, classification register)
+     - UE at reset, programmable (section "Write-CRC retry")
+     - safety: retention off, an ALERT_n pulse classified as write CRC (section "ALERT_n
+       classification"): its width in nCK from ``ALERT_CLS.GLITCH_MIN`` to
+       ``ALERT_CLS.CRC_MAX``; retention on, a retry sequence that saw a write-CRC pulse ended
+       (correctable) or passed ``CRC_CTRL.RETRY_MAX`` (uncorrectable)
+     - 2 (two CRC pulses can end in one core cycle); 1 with retention on
+     - retention off: ``t + 2``, ``t`` the core cycle in which ``dfi_alert_n`` is high again on
+       the first phase after the pulse (input register, classification register); retention on:
+       section "Write-CRC retry", "Detection bounds"
 
 Classes 14 and 15 have no source.
 
@@ -427,16 +432,19 @@ margin of "Read data inside the window" covers; the window ``W`` is unchanged be
 releases are held from the first low phase (raw ALERT_n in the input register), not from the
 qualification.
 
-Every qualified pulse runs the sequence. A write-CRC pulse cannot be told from a parity pulse
+Every qualified pulse runs the sequence. With retention off (section "Write-CRC retry"): a
+write-CRC pulse cannot be told from a parity pulse
 until it ends (6 to 10 nCK), by which time the stop has acted and reads in flight may have been
 discarded; the sequence's replay re-delivers those reads. So a write-CRC pulse stops issue,
 precharges, writes MR5 and replays the window (reads and writes) like a parity pulse, but ends
 without ``CA_PAR_CE``; the replay re-issues a suspect write only if it is still in the window,
 which the controller does not guarantee (the window is sized for CA parity: ``W`` covers
 ``WL + 5 + tCRC_ALERT`` only if software programs it so), hence ``WRITE_CRC`` is uncorrectable.
-Issue resumes after the sequence; the CRC fault does not stop the channel.
+Issue resumes after the sequence; the CRC fault does not stop the channel. With retention on the
+retry of section "Write-CRC retry" re-issues every write of the CRC window and ``WRITE_CRC`` is
+correctable.
 
-Overlap with a parity pulse (the retry covers both):
+Overlap with a parity pulse, retention off (the replay covers both):
 
 * A CRC pulse that overlaps a parity pulse merges with it on the wire: one long low pulse,
   classified as CA parity. The replay of the window re-issues the writes of the window, suspect
@@ -448,41 +456,171 @@ Overlap with a parity pulse (the retry covers both):
   and counts as a restart against ``RETRY_MAX``.
 * ``ALERT_TIMEOUT`` and ``REPLAY_CTRL.EN`` = 0 act on qualified pulses as before.
 
-Next step: write-CRC retry. The architecture's retry (retention of every issued write in the
-replay unit for a programmable CRC window with its write-data slot held until it leaves,
-allocation at AW acceptance that accounts for the held slots so retention never deadlocks,
-re-issue of the suspect writes in order with their ACTs, reads after a suspect write to the same
-address held, the MRS of a software-programmed MR5 value to clear the device's CRC error status,
-and a correctable ``WRITE_CRC`` after a successful retry) is not built in this revision. Its
-first part is specified below.
+Write-CRC retry
+---------------
 
-Write retention for the CRC retry (specified, not built)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+With write CRC on, the retry makes a write-CRC error correctable: every issued write is retained,
+with its write-data slot, for a programmable window after its issue; on a write-CRC pulse the
+alert sequence re-issues every retained write in its original order and clears the device's CRC
+error status; a read issued after a retained write to its granule delivers its data only once
+that write is out of the window. The retry is on (*retention on*) while ``DFI_CTRL.WR_CRC_EN``,
+``CRC_CTRL.RETRY_EN`` (reset 0) and ``REPLAY_CTRL.EN`` are all set; otherwise nothing of this
+section acts and the unit behaves as the sections above state, cycle for cycle (a write-CRC pulse
+then reports ``WRITE_CRC`` as uncorrectable at its end).
 
-* Window. ``CRC_WINDOW.VALUE`` (core cycles, ``Wc``, not shadowed; used while
-  ``DFI_CTRL.WR_CRC_EN`` is set) is the longest distance from a write's issue cycle to the core
-  cycle in which the sequencer sees its CRC pulse qualified: software sets ``Wc >= ceil((PHY
-  command delay + WL + 5 + tCRC_ALERT maximum + PHY alert delay) / ratio) + ceil(GLITCH_MIN /
-  ratio) + 1``. Every write issued within ``Wc`` before a write-CRC pulse is suspect.
-* Retention. A write leaves the replay buffer only when its age is at least ``max(W, Wc)`` and its
-  data has been fetched; reads, REF and MRS keep leaving at ``W``. So that a retained write does not
-  hold the reads behind it (one in-order buffer would add ``Wc`` to their latency), a write that
-  reaches the head before ``Wc`` moves into a write-retention FIFO beside the buffer (issue order;
-  rank, bank, row, column, slot), which releases its slot (``wslot_rel``) when the entry's age
-  reaches ``Wc``. Depth: one write per core cycle at most, so ``ceil(Wc)`` entries bound it
-  (``CFG.replay_depth`` in both configurations; a full FIFO raises ``maint_stop`` like the buffer).
-* Allocation. The write-data slot stays allocated and counted in its port's quota
-  (``held[p]`` of ``elb_dbuf``) until the retention FIFO releases it. Release depends only on the
-  entry's age, never on a new allocation or on W data, so a port whose quota is used up waits at
-  most ``Wc`` plus the issue time of its oldest write: retention delays, never deadlocks, the write
-  path. Software keeps every ``PORT_CFG[p].WR_QUOTA`` and the total within the SRAM's slots as
-  today; the throughput cost is ``Wc`` cycles of slots per write stream (about 16 slots at
-  vision_main's one write per core cycle).
-* Use. On a write-CRC pulse the sequence's replay re-issues, after the buffer's entries, every
-  write of the retention FIFO in issue order with its ACT; an MRS of ``MR[r][5]`` per rank clears
-  the device's CRC error status. Reads issued after a suspect write to the same granule are held
-  (their return-buffer release waits) until that write leaves the FIFO, and re-issued after a
-  retry. These and the correctable ``WRITE_CRC`` after a successful retry are the step after.
+CRC window
+~~~~~~~~~~
+
+``CRC_WINDOW.VALUE`` (core cycles, ``Wc``; not shadowed, software changes it only with retention
+off) is the longest distance from a write's issue cycle (``col_issue``, the cycle it is on the DFI
+pins) to the core cycle in which the unit sees the first low phase of the CRC pulse that the
+write's burst can cause, in its ALERT_n input register. Software sets
+
+``Wc >= ceil((cmd_delay + AL + CWL + PL + 5 + tCRC_ALERT_max + (R - 1)) / R) + alert_delay + 2``
+
+in core cycles, ``R`` the DFI ratio: the PHY's command path (``cmd_delay`` nCK), the write
+latency, the 10-UI burst (5 nCK), tCRC_ALERT at its maximum of 13 ns in nCK, rounded up, the
+largest write slip (``R - 1`` nCK, section "Write bursts with CRC" of the command scheduler
+specification), the PHY's ALERT_n path (``alert_delay`` core cycles), the DFI output register
+and this unit's input register. Reset value 24, from the shipped configurations at their most
+demanding programming (PL = 8, AL = 0, ``cmd_delay`` up to 4 nCK, ``alert_delay`` 1 cycle):
+vision_main, DDR4-3200, CWL 16, tCRC_ALERT 21 nCK: ``ceil((4 + 16 + 8 + 5 + 21 + 3) / 4) + 3 =
+18``; dashcam_lite, DDR4-1600, CWL 9, tCRC_ALERT 11 nCK: ``ceil((4 + 9 + 8 + 5 + 11 + 1) / 2) + 3
+= 22``; rounded up to 24 for margin. With the testbench's defaults (``cmd_delay`` 0, PL 0) the
+bound is 14 (vision_main) and 16 (dashcam_lite).
+
+Retention
+~~~~~~~~~
+
+``elb_safety_wret``, the *retention FIFO*, sits behind the replay buffer: an entry that leaves the
+replay buffer (section "Replay buffer": age at least ``W``, data fetched or filled) and is a
+write (port write, read-modify-write or write-back: every ``WR`` / ``WRA``) or a held read (below)
+moves into it in the same cycle, with its issue time, instead of releasing. The retention FIFO
+keeps issue order (its entries are all older than every entry of the replay buffer) and releases
+from its head, one entry per cycle, when the head's age (core cycles since its issue) is at least
+``Wc`` (0 with retention off):
+
+* a write: ``wslot_rel`` (its slot) to ``elb_dbuf``: the slot is freed then, exactly once;
+* a held read: ``rd_rel`` to ``elb_dbuf``. In that cycle the replay buffer does not release a read
+  of its own (its head waits one cycle): one ``rd_rel`` per cycle.
+
+An entry that arrives in a cycle when the FIFO is empty and is already due leaves in that same
+cycle (bypass), so with retention off (``Wc`` counts as 0, no read is held) every release comes in
+the cycle it came before. Releasing stops, as in the replay buffer, while the alert sequencer
+runs and while a phase of the ALERT_n input register is low; at the end of a sequence (step 6)
+and in the uncorrectable path (step 7) the FIFO is emptied one entry per cycle, together with the
+replay buffer (held reads with ``err`` in step 7).
+
+Depth ``CFG.replay_depth`` (32 in ``vision_main``, 16 in ``dashcam_lite``). At most one column
+command issues per core cycle (with write CRC on, 4 writes in 5 cycles in ``vision_main`` and 2 in
+5 in ``dashcam_lite``), so the FIFO holds at most about ``0.8 Wc`` (``vision_main``) or
+``0.4 Wc`` (``dashcam_lite``) entries. When its occupancy reaches ``replay_depth - 4``
+(registered) the unit raises ``maint_stop[ELB_MAINT_SAFETY]`` on every rank, as for the replay
+buffer, so it never overflows (assertion); a window larger than the depth allows costs
+throughput, never correctness. ``CRC_STATUS.RETAINED`` shows the occupancy.
+
+Parity: 4 interleaved parity bits per entry as in the replay buffer, computed when the entry moves
+in and checked when it leaves and when the replay reads it; an error is source bit 2
+(``RBUF``) of ``RAM_PARITY``.
+
+Write-data slots
+~~~~~~~~~~~~~~~~
+
+A retained write keeps its slot allocated and counted in its port's ``held[p]`` (data buffer
+specification, "Slot allocation"), so AW acceptance accounts for it: a port's quota and the SRAM's
+slots cover retained slots as any other. The release depends only on the entry's age, never on a
+new allocation, W data or the return of a read, so the wait of a port for a slot is bounded and
+the write path never deadlocks, also with the write data SRAM full and every port writing: each
+busy slot is either waiting for its W beats (the master's), queued in the write pool (issued under
+the drain rules), or retained (released at most ``Wc`` cycles plus the replay buffer's head
+order after its issue); none of these waits for a slot. The cost is throughput: a write stream
+keeps about ``Wc`` cycles of writes in slots (about 19 slots at ``vision_main``'s 4 writes in 5
+cycles and the reset ``Wc``; dashcam_lite's 8 slots then bound its write rate to 8 granules per
+``Wc`` plus issue time). Software keeps ``Wc`` as small as the bound above allows.
+
+Read hold
+~~~~~~~~~
+
+When a port read (``RD`` / ``RDA`` of source ``ELB_SRC_PORT``) is recorded in the replay buffer
+with retention on, its granule ``{rank, bg, ba, row, col}`` is compared with the granule of every
+write in the replay buffer and in the retention FIFO (all issued before it, none of them out of
+the window); on a match the read's entry is marked *held*. The compare is registered: its result
+is the held flag written with the entry (the command scheduler's issue register, one equality per
+retained write and their OR, then the flag). A held read leaves the replay buffer under the usual
+conditions and moves into the retention FIFO, which releases it at age ``Wc``: the return buffer
+delivers its data only then, when every write issued before it has left the window. After a
+retry the read is replayed (it is in the list of step 5) and its return-buffer entry is written
+again, so the data delivered is the one read after the re-issued write. A read that matches no
+retained write is not held. Internal reads (read-modify-write, scrubber) have no return-buffer
+entry and are not held (see "Status of this revision").
+
+Retry sequence
+~~~~~~~~~~~~~~
+
+With retention on, the sequence of section "Replay sequence" runs on every qualified alert with
+these differences:
+
+* Step 2 also waits until the classification of every pulse of the sequence is known: the
+  qualified alert has been low for at least 2 cycles (a pulse's class comes 1 cycle after it ends,
+  section "ALERT_n classification").
+* Step 5 replays the retention FIFO from head to tail first, then the replay buffer: that is the
+  original issue order. A write is ACT, ``tm.rcd + 1`` cycles later WRA, then ``gap_col + 2``
+  cycles (``wra_act`` includes the longer CRC burst); the data is fetched again from its slot and
+  the DFI write path generates its CRC again; a held read is ACT and RDA.
+* After the last step, an MRS of ``MR[r][5]`` to every populated rank (``tm.mod + 3`` cycles from
+  each grant): software programs ``MR[r][5]`` with A3 = 0 (DDR4: writing 0 to MR5 A3 clears the
+  CRC error status) and A4 = 0 (the parity error status, written also in step 4).
+* Step 6 waits ``max(W, Wc) + 3`` cycles after the last command and the idle DFI interface, so a
+  CRC pulse of a re-issued write is seen inside the sequence and restarts it; then the retention
+  FIFO and the replay buffer are emptied.
+* Limit. The sequence counts its pulses by class as they are classified, the one that started it
+  included: ``n_crc`` write-CRC pulses, ``n_par`` CA parity pulses. When step 2 ends, the
+  sequence is uncorrectable (step 7) if ``n_crc > CRC_CTRL.RETRY_MAX + 1`` (fault class
+  ``WRITE_CRC``, uncorrectable) or ``n_par > REPLAY_CTRL.RETRY_MAX + 1`` (``CA_PAR_UE``), or for
+  the reasons of step 7 that do not depend on a count (ALERT_n timeout, a lost read, a foreign
+  command; ``CA_PAR_UE``). With the reset values (3) a write-CRC error is retried up to four
+  times. With retention off the count of step 7 (restarts of any class) applies as before.
+* Faults. At the end of a successful sequence (step 6) ``WRITE_CRC`` source bit 0 pulses once if
+  the sequence saw a write-CRC pulse, as a correctable fault, and ``CA_PAR_CE`` if it saw a CA
+  parity pulse. In step 7, ``WRITE_CRC`` pulses (uncorrectable) when ``n_crc`` passed its limit
+  and ``CA_PAR_UE`` in the other cases; issue stays stopped (``safety_stop``) until
+  ``INIT_CTRL.START``, held reads and the reads of the replay buffer answer SLVERR, every slot is
+  freed. With retention on, a pulse's end no longer pulses ``WRITE_CRC`` by itself.
+* Kind of ``WRITE_CRC``. The class is programmable (``elb_pkg::ELB_FAULT_PROG``): uncorrectable
+  while ``CRC_CTRL.RETRY_EN`` = 0 (every write-CRC pulse, as before), and after an uncorrectable
+  write-CRC fault until software clears ``FAULT_STATUS.WRITE_CRC``; correctable otherwise.
+  ``FAULT_CLASS.UE`` bit 13 shows the kind.
+* Overlap with CA parity. A CRC pulse merged with a parity pulse is one parity pulse; the retry
+  covers it all the same, as every sequence with retention on replays the retention FIFO. A CRC
+  pulse right after a parity pulse, or during the sequence, restarts it and counts in ``n_crc``.
+  Either way no CRC error is lost: every write that can have caused it is still retained when the
+  release stops at the pulse's first low phase, and is re-issued.
+
+Detection bounds with retention on: ``WRITE_CRC`` (correctable) and ``CA_PAR_CE`` come at the end
+of the sequence, whose duration is that of "Replay duration" with ``n`` the entries of both
+buffers, a held read or write of the retention FIFO counted as a column entry, the second MR5
+round (``2 + tm.mod + 3`` per populated rank) and ``max(W, Wc)`` in place of ``W``; ``WRITE_CRC``
+(uncorrectable) comes at the end of step 2 of the sequence that passed the limit: at most
+``max(3, D + 2)`` cycles after the last pulse's end at the DFI pins, ``D`` the drain of "Replay
+duration", plus the releases of both buffers (one entry per cycle). ``fault_ue`` follows the
+source bit 3 cycles later and ``irq`` 4 cycles later, as for every class.
+
+Retry registers
+~~~~~~~~~~~~~~~
+
+* ``CRC_CTRL`` (0x874): ``RETRY_EN`` (0, RW, 0), ``RETRY_MAX`` (7:4, RW, 3).
+* ``CRC_WINDOW`` (0x878): ``VALUE`` (7:0, RW, 24), ``Wc``.
+* ``CRC_STATUS`` (0x87C, RO): ``RETRIES`` (15:0: replays started in sequences with a write-CRC
+  pulse, a restart counting again; saturating, cleared by ``CNT_CTRL.CLEAR``), ``UE`` (23:16:
+  uncorrectable write-CRC faults, saturating, cleared by ``CNT_CTRL.CLEAR``), ``RETAINED``
+  (31:24: entries in the retention FIFO). The alert count is ``ALERT_CNT.CRC``.
+* ``CRC_WIN_FIRST`` (0x880), ``CRC_WIN_LAST`` (0x884), RO: the granule addresses
+  ``{rank, bg, ba, row, col}`` (right-aligned, the format of ``INJ_ADDR``) of the first and the
+  last write re-issued by the first replay of the last sequence with a write-CRC pulse: the last
+  alert's window of suspect writes (writes issued between the alert and the stop included);
+  0 when that replay re-issued no write.
+* Interrupt: the fault interrupt of class ``WRITE_CRC`` (``IRQ_ENABLE.FAULT`` bit 13).
+
 Alert during training
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -705,6 +843,12 @@ ALERT_CNT       0x86C   CRC (15:0), PARITY (31:16): RO, saturating, cleared by
                         ``CNT_CTRL.CLEAR``
 ALERT_STATUS    0x870   GLITCH (15:0, RO, saturating, cleared by ``CNT_CTRL.CLEAR``),
                         LAST_WIDTH (23:16, RO, nCK), LAST_CLASS (25:24, RO)
+CRC_CTRL        0x874   RETRY_EN (0, RW, 0), RETRY_MAX (7:4, RW, 3)
+CRC_WINDOW      0x878   VALUE (7:0, RW, 24): the CRC window ``Wc`` in core cycles
+CRC_STATUS      0x87C   RETRIES (15:0), UE (23:16): RO, saturating, cleared by ``CNT_CTRL.CLEAR``;
+                        RETAINED (31:24, RO)
+CRC_WIN_FIRST   0x880   ADDR (31:0, RO): first write re-issued by the last retry
+CRC_WIN_LAST    0x884   ADDR (31:0, RO): last write re-issued by the last retry
 ==============  ======  =============================================================================
 
 Interfaces
@@ -733,7 +877,10 @@ class).
 Assertions
 ----------
 
-Replay buffer never overflows; at most one release per cycle of each kind; stop held from the
+Replay buffer and retention FIFO never overflow (retained count never above the depth); at most
+one release per cycle of each kind; a released slot is busy and released once (``elb_dbuf``); the
+retention FIFO releases nothing while the sequence runs, except when it is emptied; a held flag
+only on a port read; stop held from the
 alert to the end of the replay; no command of the command scheduler issues while the replay drives
 the mux; this unit's own maintenance command is on ``row_issue_i`` two cycles after its grant; a read release names a reserved return-buffer entry (in ``elb_dbuf``). Classification: a
 pulse gets exactly one class; no ``WRITE_CRC`` source without a pulse end; the qualified alert

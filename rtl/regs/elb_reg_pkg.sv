@@ -7,7 +7,7 @@
 package elb_reg_pkg;
 
   localparam int unsigned ELB_REG_ADDR_W = 12;
-  localparam int unsigned ELB_REG_NUM = 498;
+  localparam int unsigned ELB_REG_NUM = 503;
 
   // ID at 0x000
   localparam int unsigned ELB_REG_ID_IDX = 0;
@@ -998,15 +998,46 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_ALERT_STATUS_LAST_WIDTH_W = 8;
   localparam int unsigned ELB_REG_ALERT_STATUS_LAST_CLASS_LSB = 24;
   localparam int unsigned ELB_REG_ALERT_STATUS_LAST_CLASS_W = 2;
+  // CRC_CTRL at 0x874
+  localparam int unsigned ELB_REG_CRC_CTRL_IDX = 259;
+  localparam logic [11:0] ELB_REG_CRC_CTRL_OFFSET = 12'h874;
+  localparam int unsigned ELB_REG_CRC_CTRL_RETRY_EN_LSB = 0;
+  localparam int unsigned ELB_REG_CRC_CTRL_RETRY_EN_W = 1;
+  localparam int unsigned ELB_REG_CRC_CTRL_RETRY_MAX_LSB = 4;
+  localparam int unsigned ELB_REG_CRC_CTRL_RETRY_MAX_W = 4;
+  // CRC_WINDOW at 0x878
+  localparam int unsigned ELB_REG_CRC_WINDOW_IDX = 260;
+  localparam logic [11:0] ELB_REG_CRC_WINDOW_OFFSET = 12'h878;
+  localparam int unsigned ELB_REG_CRC_WINDOW_VALUE_LSB = 0;
+  localparam int unsigned ELB_REG_CRC_WINDOW_VALUE_W = 8;
+  // CRC_STATUS at 0x87c
+  localparam int unsigned ELB_REG_CRC_STATUS_IDX = 261;
+  localparam logic [11:0] ELB_REG_CRC_STATUS_OFFSET = 12'h87C;
+  localparam int unsigned ELB_REG_CRC_STATUS_RETRIES_LSB = 0;
+  localparam int unsigned ELB_REG_CRC_STATUS_RETRIES_W = 16;
+  localparam int unsigned ELB_REG_CRC_STATUS_UE_LSB = 16;
+  localparam int unsigned ELB_REG_CRC_STATUS_UE_W = 8;
+  localparam int unsigned ELB_REG_CRC_STATUS_RETAINED_LSB = 24;
+  localparam int unsigned ELB_REG_CRC_STATUS_RETAINED_W = 8;
+  // CRC_WIN_FIRST at 0x880
+  localparam int unsigned ELB_REG_CRC_WIN_FIRST_IDX = 262;
+  localparam logic [11:0] ELB_REG_CRC_WIN_FIRST_OFFSET = 12'h880;
+  localparam int unsigned ELB_REG_CRC_WIN_FIRST_ADDR_LSB = 0;
+  localparam int unsigned ELB_REG_CRC_WIN_FIRST_ADDR_W = 32;
+  // CRC_WIN_LAST at 0x884
+  localparam int unsigned ELB_REG_CRC_WIN_LAST_IDX = 263;
+  localparam logic [11:0] ELB_REG_CRC_WIN_LAST_OFFSET = 12'h884;
+  localparam int unsigned ELB_REG_CRC_WIN_LAST_ADDR_LSB = 0;
+  localparam int unsigned ELB_REG_CRC_WIN_LAST_ADDR_W = 32;
   // STAT_CTRL at 0x900
-  localparam int unsigned ELB_REG_STAT_CTRL_IDX = 259;
+  localparam int unsigned ELB_REG_STAT_CTRL_IDX = 264;
   localparam logic [11:0] ELB_REG_STAT_CTRL_OFFSET = 12'h900;
   localparam int unsigned ELB_REG_STAT_CTRL_SNAP_LSB = 0;
   localparam int unsigned ELB_REG_STAT_CTRL_SNAP_W = 1;
   localparam int unsigned ELB_REG_STAT_CTRL_CLEAR_ON_SNAP_LSB = 8;
   localparam int unsigned ELB_REG_STAT_CTRL_CLEAR_ON_SNAP_W = 1;
   // STAT_SAT at 0x904
-  localparam int unsigned ELB_REG_STAT_SAT_IDX = 260;
+  localparam int unsigned ELB_REG_STAT_SAT_IDX = 265;
   localparam logic [11:0] ELB_REG_STAT_SAT_OFFSET = 12'h904;
   localparam int unsigned ELB_REG_STAT_SAT_PORT_BW_LSB = 0;
   localparam int unsigned ELB_REG_STAT_SAT_PORT_BW_W = 8;
@@ -1019,89 +1050,89 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_STAT_SAT_GRP_CAP_LSB = 28;
   localparam int unsigned ELB_REG_STAT_SAT_GRP_CAP_W = 1;
   // STAT_GRP_CAP at 0x908
-  localparam int unsigned ELB_REG_STAT_GRP_CAP_IDX = 261;
+  localparam int unsigned ELB_REG_STAT_GRP_CAP_IDX = 266;
   localparam logic [11:0] ELB_REG_STAT_GRP_CAP_OFFSET = 12'h908;
   localparam int unsigned ELB_REG_STAT_GRP_CAP_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_GRP_CAP_COUNT_W = 32;
   // STAT_LAT_EDGE[7] at 0x910
-  localparam int unsigned ELB_REG_STAT_LAT_EDGE_IDX = 262;
+  localparam int unsigned ELB_REG_STAT_LAT_EDGE_IDX = 267;
   localparam logic [11:0] ELB_REG_STAT_LAT_EDGE_OFFSET = 12'h910;
   localparam int unsigned ELB_REG_STAT_LAT_EDGE_N0 = 7;
   localparam int unsigned ELB_REG_STAT_LAT_EDGE_STRIDE0 = 4;
   localparam int unsigned ELB_REG_STAT_LAT_EDGE_EDGE_LSB = 0;
   localparam int unsigned ELB_REG_STAT_LAT_EDGE_EDGE_W = 16;
   // STAT_RANK_HIT[2] at 0x940
-  localparam int unsigned ELB_REG_STAT_RANK_HIT_IDX = 269;
+  localparam int unsigned ELB_REG_STAT_RANK_HIT_IDX = 274;
   localparam logic [11:0] ELB_REG_STAT_RANK_HIT_OFFSET = 12'h940;
   localparam int unsigned ELB_REG_STAT_RANK_HIT_N0 = 2;
   localparam int unsigned ELB_REG_STAT_RANK_HIT_STRIDE0 = 16;
   localparam int unsigned ELB_REG_STAT_RANK_HIT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_RANK_HIT_COUNT_W = 32;
   // STAT_RANK_MISS[2] at 0x944
-  localparam int unsigned ELB_REG_STAT_RANK_MISS_IDX = 271;
+  localparam int unsigned ELB_REG_STAT_RANK_MISS_IDX = 276;
   localparam logic [11:0] ELB_REG_STAT_RANK_MISS_OFFSET = 12'h944;
   localparam int unsigned ELB_REG_STAT_RANK_MISS_N0 = 2;
   localparam int unsigned ELB_REG_STAT_RANK_MISS_STRIDE0 = 16;
   localparam int unsigned ELB_REG_STAT_RANK_MISS_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_RANK_MISS_COUNT_W = 32;
   // STAT_RANK_CONFLICT[2] at 0x948
-  localparam int unsigned ELB_REG_STAT_RANK_CONFLICT_IDX = 273;
+  localparam int unsigned ELB_REG_STAT_RANK_CONFLICT_IDX = 278;
   localparam logic [11:0] ELB_REG_STAT_RANK_CONFLICT_OFFSET = 12'h948;
   localparam int unsigned ELB_REG_STAT_RANK_CONFLICT_N0 = 2;
   localparam int unsigned ELB_REG_STAT_RANK_CONFLICT_STRIDE0 = 16;
   localparam int unsigned ELB_REG_STAT_RANK_CONFLICT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_RANK_CONFLICT_COUNT_W = 32;
   // STAT_RD_GRAN[8] at 0xa00
-  localparam int unsigned ELB_REG_STAT_RD_GRAN_IDX = 275;
+  localparam int unsigned ELB_REG_STAT_RD_GRAN_IDX = 280;
   localparam logic [11:0] ELB_REG_STAT_RD_GRAN_OFFSET = 12'hA00;
   localparam int unsigned ELB_REG_STAT_RD_GRAN_N0 = 8;
   localparam int unsigned ELB_REG_STAT_RD_GRAN_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_RD_GRAN_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_RD_GRAN_COUNT_W = 32;
   // STAT_RD_BYTES[8] at 0xa04
-  localparam int unsigned ELB_REG_STAT_RD_BYTES_IDX = 283;
+  localparam int unsigned ELB_REG_STAT_RD_BYTES_IDX = 288;
   localparam logic [11:0] ELB_REG_STAT_RD_BYTES_OFFSET = 12'hA04;
   localparam int unsigned ELB_REG_STAT_RD_BYTES_N0 = 8;
   localparam int unsigned ELB_REG_STAT_RD_BYTES_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_RD_BYTES_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_RD_BYTES_COUNT_W = 32;
   // STAT_WR_GRAN[8] at 0xa08
-  localparam int unsigned ELB_REG_STAT_WR_GRAN_IDX = 291;
+  localparam int unsigned ELB_REG_STAT_WR_GRAN_IDX = 296;
   localparam logic [11:0] ELB_REG_STAT_WR_GRAN_OFFSET = 12'hA08;
   localparam int unsigned ELB_REG_STAT_WR_GRAN_N0 = 8;
   localparam int unsigned ELB_REG_STAT_WR_GRAN_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_WR_GRAN_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_WR_GRAN_COUNT_W = 32;
   // STAT_WR_BYTES[8] at 0xa0c
-  localparam int unsigned ELB_REG_STAT_WR_BYTES_IDX = 299;
+  localparam int unsigned ELB_REG_STAT_WR_BYTES_IDX = 304;
   localparam logic [11:0] ELB_REG_STAT_WR_BYTES_OFFSET = 12'hA0C;
   localparam int unsigned ELB_REG_STAT_WR_BYTES_N0 = 8;
   localparam int unsigned ELB_REG_STAT_WR_BYTES_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_WR_BYTES_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_WR_BYTES_COUNT_W = 32;
   // STAT_ROW_HIT[8] at 0xa10
-  localparam int unsigned ELB_REG_STAT_ROW_HIT_IDX = 307;
+  localparam int unsigned ELB_REG_STAT_ROW_HIT_IDX = 312;
   localparam logic [11:0] ELB_REG_STAT_ROW_HIT_OFFSET = 12'hA10;
   localparam int unsigned ELB_REG_STAT_ROW_HIT_N0 = 8;
   localparam int unsigned ELB_REG_STAT_ROW_HIT_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_ROW_HIT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_ROW_HIT_COUNT_W = 32;
   // STAT_ROW_MISS[8] at 0xa14
-  localparam int unsigned ELB_REG_STAT_ROW_MISS_IDX = 315;
+  localparam int unsigned ELB_REG_STAT_ROW_MISS_IDX = 320;
   localparam logic [11:0] ELB_REG_STAT_ROW_MISS_OFFSET = 12'hA14;
   localparam int unsigned ELB_REG_STAT_ROW_MISS_N0 = 8;
   localparam int unsigned ELB_REG_STAT_ROW_MISS_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_ROW_MISS_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_ROW_MISS_COUNT_W = 32;
   // STAT_ROW_CONFLICT[8] at 0xa18
-  localparam int unsigned ELB_REG_STAT_ROW_CONFLICT_IDX = 323;
+  localparam int unsigned ELB_REG_STAT_ROW_CONFLICT_IDX = 328;
   localparam logic [11:0] ELB_REG_STAT_ROW_CONFLICT_OFFSET = 12'hA18;
   localparam int unsigned ELB_REG_STAT_ROW_CONFLICT_N0 = 8;
   localparam int unsigned ELB_REG_STAT_ROW_CONFLICT_STRIDE0 = 64;
   localparam int unsigned ELB_REG_STAT_ROW_CONFLICT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_ROW_CONFLICT_COUNT_W = 32;
   // STAT_LAT_BIN[8][8] at 0xa20
-  localparam int unsigned ELB_REG_STAT_LAT_BIN_IDX = 331;
+  localparam int unsigned ELB_REG_STAT_LAT_BIN_IDX = 336;
   localparam logic [11:0] ELB_REG_STAT_LAT_BIN_OFFSET = 12'hA20;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_N0 = 8;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_STRIDE0 = 64;
@@ -1110,7 +1141,7 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_STAT_LAT_BIN_COUNT_W = 32;
   // TRAIN_EYE[9][2] at 0xd00
-  localparam int unsigned ELB_REG_TRAIN_EYE_IDX = 395;
+  localparam int unsigned ELB_REG_TRAIN_EYE_IDX = 400;
   localparam logic [11:0] ELB_REG_TRAIN_EYE_OFFSET = 12'hD00;
   localparam int unsigned ELB_REG_TRAIN_EYE_N0 = 9;
   localparam int unsigned ELB_REG_TRAIN_EYE_STRIDE0 = 4;
@@ -1121,66 +1152,66 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_TRAIN_EYE_LAST_LSB = 8;
   localparam int unsigned ELB_REG_TRAIN_EYE_LAST_W = 7;
   // TRAIN_CYCLES at 0xd40
-  localparam int unsigned ELB_REG_TRAIN_CYCLES_IDX = 413;
+  localparam int unsigned ELB_REG_TRAIN_CYCLES_IDX = 418;
   localparam logic [11:0] ELB_REG_TRAIN_CYCLES_OFFSET = 12'hD40;
   localparam int unsigned ELB_REG_TRAIN_CYCLES_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_TRAIN_CYCLES_VALUE_W = 24;
   // RMW_CTRL at 0xc00
-  localparam int unsigned ELB_REG_RMW_CTRL_IDX = 414;
+  localparam int unsigned ELB_REG_RMW_CTRL_IDX = 419;
   localparam logic [11:0] ELB_REG_RMW_CTRL_OFFSET = 12'hC00;
   localparam int unsigned ELB_REG_RMW_CTRL_WB_EN_LSB = 0;
   localparam int unsigned ELB_REG_RMW_CTRL_WB_EN_W = 1;
   localparam int unsigned ELB_REG_RMW_CTRL_WB_QUOTA_LSB = 8;
   localparam int unsigned ELB_REG_RMW_CTRL_WB_QUOTA_W = 6;
   // RMW_STATUS at 0xc04
-  localparam int unsigned ELB_REG_RMW_STATUS_IDX = 415;
+  localparam int unsigned ELB_REG_RMW_STATUS_IDX = 420;
   localparam logic [11:0] ELB_REG_RMW_STATUS_OFFSET = 12'hC04;
   localparam int unsigned ELB_REG_RMW_STATUS_WAIT_LSB = 0;
   localparam int unsigned ELB_REG_RMW_STATUS_WAIT_W = 7;
   localparam int unsigned ELB_REG_RMW_STATUS_WB_PEND_LSB = 8;
   localparam int unsigned ELB_REG_RMW_STATUS_WB_PEND_W = 1;
   // RMW_CNT at 0xc08
-  localparam int unsigned ELB_REG_RMW_CNT_IDX = 416;
+  localparam int unsigned ELB_REG_RMW_CNT_IDX = 421;
   localparam logic [11:0] ELB_REG_RMW_CNT_OFFSET = 12'hC08;
   localparam int unsigned ELB_REG_RMW_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_RMW_CNT_COUNT_W = 32;
   // RMW_UE_CNT at 0xc0c
-  localparam int unsigned ELB_REG_RMW_UE_CNT_IDX = 417;
+  localparam int unsigned ELB_REG_RMW_UE_CNT_IDX = 422;
   localparam logic [11:0] ELB_REG_RMW_UE_CNT_OFFSET = 12'hC0C;
   localparam int unsigned ELB_REG_RMW_UE_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_RMW_UE_CNT_COUNT_W = 32;
   // WB_CNT at 0xc10
-  localparam int unsigned ELB_REG_WB_CNT_IDX = 418;
+  localparam int unsigned ELB_REG_WB_CNT_IDX = 423;
   localparam logic [11:0] ELB_REG_WB_CNT_OFFSET = 12'hC10;
   localparam int unsigned ELB_REG_WB_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_WB_CNT_COUNT_W = 32;
   // WB_DROP_CNT at 0xc14
-  localparam int unsigned ELB_REG_WB_DROP_CNT_IDX = 419;
+  localparam int unsigned ELB_REG_WB_DROP_CNT_IDX = 424;
   localparam logic [11:0] ELB_REG_WB_DROP_CNT_OFFSET = 12'hC14;
   localparam int unsigned ELB_REG_WB_DROP_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_WB_DROP_CNT_COUNT_W = 32;
   // SCRUB_INTERVAL at 0xc40
-  localparam int unsigned ELB_REG_SCRUB_INTERVAL_IDX = 420;
+  localparam int unsigned ELB_REG_SCRUB_INTERVAL_IDX = 425;
   localparam logic [11:0] ELB_REG_SCRUB_INTERVAL_OFFSET = 12'hC40;
   localparam int unsigned ELB_REG_SCRUB_INTERVAL_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_INTERVAL_VALUE_W = 24;
   // SCRUB_START at 0xc44
-  localparam int unsigned ELB_REG_SCRUB_START_IDX = 421;
+  localparam int unsigned ELB_REG_SCRUB_START_IDX = 426;
   localparam logic [11:0] ELB_REG_SCRUB_START_OFFSET = 12'hC44;
   localparam int unsigned ELB_REG_SCRUB_START_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_START_ADDR_W = 32;
   // SCRUB_END at 0xc48
-  localparam int unsigned ELB_REG_SCRUB_END_IDX = 422;
+  localparam int unsigned ELB_REG_SCRUB_END_IDX = 427;
   localparam logic [11:0] ELB_REG_SCRUB_END_OFFSET = 12'hC48;
   localparam int unsigned ELB_REG_SCRUB_END_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_END_ADDR_W = 32;
   // SCRUB_CTRL at 0xc4c
-  localparam int unsigned ELB_REG_SCRUB_CTRL_IDX = 423;
+  localparam int unsigned ELB_REG_SCRUB_CTRL_IDX = 428;
   localparam logic [11:0] ELB_REG_SCRUB_CTRL_OFFSET = 12'hC4C;
   localparam int unsigned ELB_REG_SCRUB_CTRL_CLEAR_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_CTRL_CLEAR_W = 1;
   // SCRUB_STATUS at 0xc50
-  localparam int unsigned ELB_REG_SCRUB_STATUS_IDX = 424;
+  localparam int unsigned ELB_REG_SCRUB_STATUS_IDX = 429;
   localparam logic [11:0] ELB_REG_SCRUB_STATUS_OFFSET = 12'hC50;
   localparam int unsigned ELB_REG_SCRUB_STATUS_ACTIVE_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_STATUS_ACTIVE_W = 1;
@@ -1189,37 +1220,37 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_SCRUB_STATUS_IN_FLIGHT_LSB = 4;
   localparam int unsigned ELB_REG_SCRUB_STATUS_IN_FLIGHT_W = 2;
   // SCRUB_ADDR at 0xc54
-  localparam int unsigned ELB_REG_SCRUB_ADDR_IDX = 425;
+  localparam int unsigned ELB_REG_SCRUB_ADDR_IDX = 430;
   localparam logic [11:0] ELB_REG_SCRUB_ADDR_OFFSET = 12'hC54;
   localparam int unsigned ELB_REG_SCRUB_ADDR_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_ADDR_ADDR_W = 32;
   // SCRUB_PASSES at 0xc58
-  localparam int unsigned ELB_REG_SCRUB_PASSES_IDX = 426;
+  localparam int unsigned ELB_REG_SCRUB_PASSES_IDX = 431;
   localparam logic [11:0] ELB_REG_SCRUB_PASSES_OFFSET = 12'hC58;
   localparam int unsigned ELB_REG_SCRUB_PASSES_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_PASSES_COUNT_W = 32;
   // SCRUB_GRANULES at 0xc5c
-  localparam int unsigned ELB_REG_SCRUB_GRANULES_IDX = 427;
+  localparam int unsigned ELB_REG_SCRUB_GRANULES_IDX = 432;
   localparam logic [11:0] ELB_REG_SCRUB_GRANULES_OFFSET = 12'hC5C;
   localparam int unsigned ELB_REG_SCRUB_GRANULES_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_GRANULES_COUNT_W = 32;
   // SCRUB_CE at 0xc60
-  localparam int unsigned ELB_REG_SCRUB_CE_IDX = 428;
+  localparam int unsigned ELB_REG_SCRUB_CE_IDX = 433;
   localparam logic [11:0] ELB_REG_SCRUB_CE_OFFSET = 12'hC60;
   localparam int unsigned ELB_REG_SCRUB_CE_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_CE_COUNT_W = 32;
   // SCRUB_UE at 0xc64
-  localparam int unsigned ELB_REG_SCRUB_UE_IDX = 429;
+  localparam int unsigned ELB_REG_SCRUB_UE_IDX = 434;
   localparam logic [11:0] ELB_REG_SCRUB_UE_OFFSET = 12'hC64;
   localparam int unsigned ELB_REG_SCRUB_UE_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_UE_COUNT_W = 32;
   // SCRUB_AGE_LIMIT at 0xc68
-  localparam int unsigned ELB_REG_SCRUB_AGE_LIMIT_IDX = 430;
+  localparam int unsigned ELB_REG_SCRUB_AGE_LIMIT_IDX = 435;
   localparam logic [11:0] ELB_REG_SCRUB_AGE_LIMIT_OFFSET = 12'hC68;
   localparam int unsigned ELB_REG_SCRUB_AGE_LIMIT_VALUE_LSB = 0;
   localparam int unsigned ELB_REG_SCRUB_AGE_LIMIT_VALUE_W = 24;
   // ECC_IRQ_STATUS at 0xc80
-  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_IDX = 431;
+  localparam int unsigned ELB_REG_ECC_IRQ_STATUS_IDX = 436;
   localparam logic [11:0] ELB_REG_ECC_IRQ_STATUS_OFFSET = 12'hC80;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_CE_LSB = 0;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_CE_W = 1;
@@ -1232,7 +1263,7 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_SCRUB_PASS_LSB = 4;
   localparam int unsigned ELB_REG_ECC_IRQ_STATUS_SCRUB_PASS_W = 1;
   // ECC_IRQ_ENABLE at 0xc84
-  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_IDX = 432;
+  localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_IDX = 437;
   localparam logic [11:0] ELB_REG_ECC_IRQ_ENABLE_OFFSET = 12'hC84;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_CE_LSB = 0;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_CE_W = 1;
@@ -1245,19 +1276,19 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_SCRUB_PASS_LSB = 4;
   localparam int unsigned ELB_REG_ECC_IRQ_ENABLE_SCRUB_PASS_W = 1;
   // ECC_LOG_CTRL at 0xc88
-  localparam int unsigned ELB_REG_ECC_LOG_CTRL_IDX = 433;
+  localparam int unsigned ELB_REG_ECC_LOG_CTRL_IDX = 438;
   localparam logic [11:0] ELB_REG_ECC_LOG_CTRL_OFFSET = 12'hC88;
   localparam int unsigned ELB_REG_ECC_LOG_CTRL_CLEAR_LSB = 0;
   localparam int unsigned ELB_REG_ECC_LOG_CTRL_CLEAR_W = 1;
   // ECC_CNT[4] at 0xc90
-  localparam int unsigned ELB_REG_ECC_CNT_IDX = 434;
+  localparam int unsigned ELB_REG_ECC_CNT_IDX = 439;
   localparam logic [11:0] ELB_REG_ECC_CNT_OFFSET = 12'hC90;
   localparam int unsigned ELB_REG_ECC_CNT_N0 = 4;
   localparam int unsigned ELB_REG_ECC_CNT_STRIDE0 = 4;
   localparam int unsigned ELB_REG_ECC_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_ECC_CNT_COUNT_W = 32;
   // ECC_LAST_STATUS at 0xca0
-  localparam int unsigned ELB_REG_ECC_LAST_STATUS_IDX = 438;
+  localparam int unsigned ELB_REG_ECC_LAST_STATUS_IDX = 443;
   localparam logic [11:0] ELB_REG_ECC_LAST_STATUS_OFFSET = 12'hCA0;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_VALID_LSB = 0;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_VALID_W = 1;
@@ -1268,26 +1299,26 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_SYNDROME_LSB = 16;
   localparam int unsigned ELB_REG_ECC_LAST_STATUS_SYNDROME_W = 8;
   // ECC_LAST_ADDR at 0xca4
-  localparam int unsigned ELB_REG_ECC_LAST_ADDR_IDX = 439;
+  localparam int unsigned ELB_REG_ECC_LAST_ADDR_IDX = 444;
   localparam logic [11:0] ELB_REG_ECC_LAST_ADDR_OFFSET = 12'hCA4;
   localparam int unsigned ELB_REG_ECC_LAST_ADDR_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_ECC_LAST_ADDR_ADDR_W = 32;
   // FW_BASE[16] at 0xe00
-  localparam int unsigned ELB_REG_FW_BASE_IDX = 440;
+  localparam int unsigned ELB_REG_FW_BASE_IDX = 445;
   localparam logic [11:0] ELB_REG_FW_BASE_OFFSET = 12'hE00;
   localparam int unsigned ELB_REG_FW_BASE_N0 = 16;
   localparam int unsigned ELB_REG_FW_BASE_STRIDE0 = 16;
   localparam int unsigned ELB_REG_FW_BASE_PAGE_LSB = 0;
   localparam int unsigned ELB_REG_FW_BASE_PAGE_W = 28;
   // FW_LIMIT[16] at 0xe04
-  localparam int unsigned ELB_REG_FW_LIMIT_IDX = 456;
+  localparam int unsigned ELB_REG_FW_LIMIT_IDX = 461;
   localparam logic [11:0] ELB_REG_FW_LIMIT_OFFSET = 12'hE04;
   localparam int unsigned ELB_REG_FW_LIMIT_N0 = 16;
   localparam int unsigned ELB_REG_FW_LIMIT_STRIDE0 = 16;
   localparam int unsigned ELB_REG_FW_LIMIT_PAGE_LSB = 0;
   localparam int unsigned ELB_REG_FW_LIMIT_PAGE_W = 28;
   // FW_ATTR[16] at 0xe08
-  localparam int unsigned ELB_REG_FW_ATTR_IDX = 472;
+  localparam int unsigned ELB_REG_FW_ATTR_IDX = 477;
   localparam logic [11:0] ELB_REG_FW_ATTR_OFFSET = 12'hE08;
   localparam int unsigned ELB_REG_FW_ATTR_N0 = 16;
   localparam int unsigned ELB_REG_FW_ATTR_STRIDE0 = 16;
@@ -1302,7 +1333,7 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_FW_ATTR_WR_LSB = 24;
   localparam int unsigned ELB_REG_FW_ATTR_WR_W = 8;
   // FW_CTRL at 0xf00
-  localparam int unsigned ELB_REG_FW_CTRL_IDX = 488;
+  localparam int unsigned ELB_REG_FW_CTRL_IDX = 493;
   localparam logic [11:0] ELB_REG_FW_CTRL_OFFSET = 12'hF00;
   localparam int unsigned ELB_REG_FW_CTRL_LOCK_LSB = 0;
   localparam int unsigned ELB_REG_FW_CTRL_LOCK_W = 1;
@@ -1311,32 +1342,32 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_FW_CTRL_REGIONS_LSB = 16;
   localparam int unsigned ELB_REG_FW_CTRL_REGIONS_W = 5;
   // FW_LOG_STATUS at 0xf04
-  localparam int unsigned ELB_REG_FW_LOG_STATUS_IDX = 489;
+  localparam int unsigned ELB_REG_FW_LOG_STATUS_IDX = 494;
   localparam logic [11:0] ELB_REG_FW_LOG_STATUS_OFFSET = 12'hF04;
   localparam int unsigned ELB_REG_FW_LOG_STATUS_VALID_LSB = 0;
   localparam int unsigned ELB_REG_FW_LOG_STATUS_VALID_W = 1;
   // FW_CNT at 0xf08
-  localparam int unsigned ELB_REG_FW_CNT_IDX = 490;
+  localparam int unsigned ELB_REG_FW_CNT_IDX = 495;
   localparam logic [11:0] ELB_REG_FW_CNT_OFFSET = 12'hF08;
   localparam int unsigned ELB_REG_FW_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_FW_CNT_COUNT_W = 32;
   // FW_LOCK_CNT at 0xf0c
-  localparam int unsigned ELB_REG_FW_LOCK_CNT_IDX = 491;
+  localparam int unsigned ELB_REG_FW_LOCK_CNT_IDX = 496;
   localparam logic [11:0] ELB_REG_FW_LOCK_CNT_OFFSET = 12'hF0C;
   localparam int unsigned ELB_REG_FW_LOCK_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_FW_LOCK_CNT_COUNT_W = 32;
   // FW_FIRST_ADDR_LO at 0xf10
-  localparam int unsigned ELB_REG_FW_FIRST_ADDR_LO_IDX = 492;
+  localparam int unsigned ELB_REG_FW_FIRST_ADDR_LO_IDX = 497;
   localparam logic [11:0] ELB_REG_FW_FIRST_ADDR_LO_OFFSET = 12'hF10;
   localparam int unsigned ELB_REG_FW_FIRST_ADDR_LO_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_FW_FIRST_ADDR_LO_ADDR_W = 32;
   // FW_FIRST_ADDR_HI at 0xf14
-  localparam int unsigned ELB_REG_FW_FIRST_ADDR_HI_IDX = 493;
+  localparam int unsigned ELB_REG_FW_FIRST_ADDR_HI_IDX = 498;
   localparam logic [11:0] ELB_REG_FW_FIRST_ADDR_HI_OFFSET = 12'hF14;
   localparam int unsigned ELB_REG_FW_FIRST_ADDR_HI_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_FW_FIRST_ADDR_HI_ADDR_W = 8;
   // FW_FIRST_INFO at 0xf18
-  localparam int unsigned ELB_REG_FW_FIRST_INFO_IDX = 494;
+  localparam int unsigned ELB_REG_FW_FIRST_INFO_IDX = 499;
   localparam logic [11:0] ELB_REG_FW_FIRST_INFO_OFFSET = 12'hF18;
   localparam int unsigned ELB_REG_FW_FIRST_INFO_PORT_LSB = 0;
   localparam int unsigned ELB_REG_FW_FIRST_INFO_PORT_W = 3;
@@ -1349,17 +1380,17 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_FW_FIRST_INFO_ID_LSB = 16;
   localparam int unsigned ELB_REG_FW_FIRST_INFO_ID_W = 16;
   // FW_LAST_ADDR_LO at 0xf20
-  localparam int unsigned ELB_REG_FW_LAST_ADDR_LO_IDX = 495;
+  localparam int unsigned ELB_REG_FW_LAST_ADDR_LO_IDX = 500;
   localparam logic [11:0] ELB_REG_FW_LAST_ADDR_LO_OFFSET = 12'hF20;
   localparam int unsigned ELB_REG_FW_LAST_ADDR_LO_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_FW_LAST_ADDR_LO_ADDR_W = 32;
   // FW_LAST_ADDR_HI at 0xf24
-  localparam int unsigned ELB_REG_FW_LAST_ADDR_HI_IDX = 496;
+  localparam int unsigned ELB_REG_FW_LAST_ADDR_HI_IDX = 501;
   localparam logic [11:0] ELB_REG_FW_LAST_ADDR_HI_OFFSET = 12'hF24;
   localparam int unsigned ELB_REG_FW_LAST_ADDR_HI_ADDR_LSB = 0;
   localparam int unsigned ELB_REG_FW_LAST_ADDR_HI_ADDR_W = 8;
   // FW_LAST_INFO at 0xf28
-  localparam int unsigned ELB_REG_FW_LAST_INFO_IDX = 497;
+  localparam int unsigned ELB_REG_FW_LAST_INFO_IDX = 502;
   localparam logic [11:0] ELB_REG_FW_LAST_INFO_OFFSET = 12'hF28;
   localparam int unsigned ELB_REG_FW_LAST_INFO_PORT_LSB = 0;
   localparam int unsigned ELB_REG_FW_LAST_INFO_PORT_W = 3;
@@ -1633,245 +1664,250 @@ package elb_reg_pkg;
       12'h868,  // 256 ALERT_CLS
       12'h86C,  // 257 ALERT_CNT
       12'h870,  // 258 ALERT_STATUS
-      12'h900,  // 259 STAT_CTRL
-      12'h904,  // 260 STAT_SAT
-      12'h908,  // 261 STAT_GRP_CAP
-      12'h910,  // 262 STAT_LAT_EDGE[0]
-      12'h914,  // 263 STAT_LAT_EDGE[1]
-      12'h918,  // 264 STAT_LAT_EDGE[2]
-      12'h91C,  // 265 STAT_LAT_EDGE[3]
-      12'h920,  // 266 STAT_LAT_EDGE[4]
-      12'h924,  // 267 STAT_LAT_EDGE[5]
-      12'h928,  // 268 STAT_LAT_EDGE[6]
-      12'h940,  // 269 STAT_RANK_HIT[0]
-      12'h950,  // 270 STAT_RANK_HIT[1]
-      12'h944,  // 271 STAT_RANK_MISS[0]
-      12'h954,  // 272 STAT_RANK_MISS[1]
-      12'h948,  // 273 STAT_RANK_CONFLICT[0]
-      12'h958,  // 274 STAT_RANK_CONFLICT[1]
-      12'hA00,  // 275 STAT_RD_GRAN[0]
-      12'hA40,  // 276 STAT_RD_GRAN[1]
-      12'hA80,  // 277 STAT_RD_GRAN[2]
-      12'hAC0,  // 278 STAT_RD_GRAN[3]
-      12'hB00,  // 279 STAT_RD_GRAN[4]
-      12'hB40,  // 280 STAT_RD_GRAN[5]
-      12'hB80,  // 281 STAT_RD_GRAN[6]
-      12'hBC0,  // 282 STAT_RD_GRAN[7]
-      12'hA04,  // 283 STAT_RD_BYTES[0]
-      12'hA44,  // 284 STAT_RD_BYTES[1]
-      12'hA84,  // 285 STAT_RD_BYTES[2]
-      12'hAC4,  // 286 STAT_RD_BYTES[3]
-      12'hB04,  // 287 STAT_RD_BYTES[4]
-      12'hB44,  // 288 STAT_RD_BYTES[5]
-      12'hB84,  // 289 STAT_RD_BYTES[6]
-      12'hBC4,  // 290 STAT_RD_BYTES[7]
-      12'hA08,  // 291 STAT_WR_GRAN[0]
-      12'hA48,  // 292 STAT_WR_GRAN[1]
-      12'hA88,  // 293 STAT_WR_GRAN[2]
-      12'hAC8,  // 294 STAT_WR_GRAN[3]
-      12'hB08,  // 295 STAT_WR_GRAN[4]
-      12'hB48,  // 296 STAT_WR_GRAN[5]
-      12'hB88,  // 297 STAT_WR_GRAN[6]
-      12'hBC8,  // 298 STAT_WR_GRAN[7]
-      12'hA0C,  // 299 STAT_WR_BYTES[0]
-      12'hA4C,  // 300 STAT_WR_BYTES[1]
-      12'hA8C,  // 301 STAT_WR_BYTES[2]
-      12'hACC,  // 302 STAT_WR_BYTES[3]
-      12'hB0C,  // 303 STAT_WR_BYTES[4]
-      12'hB4C,  // 304 STAT_WR_BYTES[5]
-      12'hB8C,  // 305 STAT_WR_BYTES[6]
-      12'hBCC,  // 306 STAT_WR_BYTES[7]
-      12'hA10,  // 307 STAT_ROW_HIT[0]
-      12'hA50,  // 308 STAT_ROW_HIT[1]
-      12'hA90,  // 309 STAT_ROW_HIT[2]
-      12'hAD0,  // 310 STAT_ROW_HIT[3]
-      12'hB10,  // 311 STAT_ROW_HIT[4]
-      12'hB50,  // 312 STAT_ROW_HIT[5]
-      12'hB90,  // 313 STAT_ROW_HIT[6]
-      12'hBD0,  // 314 STAT_ROW_HIT[7]
-      12'hA14,  // 315 STAT_ROW_MISS[0]
-      12'hA54,  // 316 STAT_ROW_MISS[1]
-      12'hA94,  // 317 STAT_ROW_MISS[2]
-      12'hAD4,  // 318 STAT_ROW_MISS[3]
-      12'hB14,  // 319 STAT_ROW_MISS[4]
-      12'hB54,  // 320 STAT_ROW_MISS[5]
-      12'hB94,  // 321 STAT_ROW_MISS[6]
-      12'hBD4,  // 322 STAT_ROW_MISS[7]
-      12'hA18,  // 323 STAT_ROW_CONFLICT[0]
-      12'hA58,  // 324 STAT_ROW_CONFLICT[1]
-      12'hA98,  // 325 STAT_ROW_CONFLICT[2]
-      12'hAD8,  // 326 STAT_ROW_CONFLICT[3]
-      12'hB18,  // 327 STAT_ROW_CONFLICT[4]
-      12'hB58,  // 328 STAT_ROW_CONFLICT[5]
-      12'hB98,  // 329 STAT_ROW_CONFLICT[6]
-      12'hBD8,  // 330 STAT_ROW_CONFLICT[7]
-      12'hA20,  // 331 STAT_LAT_BIN[0][0]
-      12'hA24,  // 332 STAT_LAT_BIN[0][1]
-      12'hA28,  // 333 STAT_LAT_BIN[0][2]
-      12'hA2C,  // 334 STAT_LAT_BIN[0][3]
-      12'hA30,  // 335 STAT_LAT_BIN[0][4]
-      12'hA34,  // 336 STAT_LAT_BIN[0][5]
-      12'hA38,  // 337 STAT_LAT_BIN[0][6]
-      12'hA3C,  // 338 STAT_LAT_BIN[0][7]
-      12'hA60,  // 339 STAT_LAT_BIN[1][0]
-      12'hA64,  // 340 STAT_LAT_BIN[1][1]
-      12'hA68,  // 341 STAT_LAT_BIN[1][2]
-      12'hA6C,  // 342 STAT_LAT_BIN[1][3]
-      12'hA70,  // 343 STAT_LAT_BIN[1][4]
-      12'hA74,  // 344 STAT_LAT_BIN[1][5]
-      12'hA78,  // 345 STAT_LAT_BIN[1][6]
-      12'hA7C,  // 346 STAT_LAT_BIN[1][7]
-      12'hAA0,  // 347 STAT_LAT_BIN[2][0]
-      12'hAA4,  // 348 STAT_LAT_BIN[2][1]
-      12'hAA8,  // 349 STAT_LAT_BIN[2][2]
-      12'hAAC,  // 350 STAT_LAT_BIN[2][3]
-      12'hAB0,  // 351 STAT_LAT_BIN[2][4]
-      12'hAB4,  // 352 STAT_LAT_BIN[2][5]
-      12'hAB8,  // 353 STAT_LAT_BIN[2][6]
-      12'hABC,  // 354 STAT_LAT_BIN[2][7]
-      12'hAE0,  // 355 STAT_LAT_BIN[3][0]
-      12'hAE4,  // 356 STAT_LAT_BIN[3][1]
-      12'hAE8,  // 357 STAT_LAT_BIN[3][2]
-      12'hAEC,  // 358 STAT_LAT_BIN[3][3]
-      12'hAF0,  // 359 STAT_LAT_BIN[3][4]
-      12'hAF4,  // 360 STAT_LAT_BIN[3][5]
-      12'hAF8,  // 361 STAT_LAT_BIN[3][6]
-      12'hAFC,  // 362 STAT_LAT_BIN[3][7]
-      12'hB20,  // 363 STAT_LAT_BIN[4][0]
-      12'hB24,  // 364 STAT_LAT_BIN[4][1]
-      12'hB28,  // 365 STAT_LAT_BIN[4][2]
-      12'hB2C,  // 366 STAT_LAT_BIN[4][3]
-      12'hB30,  // 367 STAT_LAT_BIN[4][4]
-      12'hB34,  // 368 STAT_LAT_BIN[4][5]
-      12'hB38,  // 369 STAT_LAT_BIN[4][6]
-      12'hB3C,  // 370 STAT_LAT_BIN[4][7]
-      12'hB60,  // 371 STAT_LAT_BIN[5][0]
-      12'hB64,  // 372 STAT_LAT_BIN[5][1]
-      12'hB68,  // 373 STAT_LAT_BIN[5][2]
-      12'hB6C,  // 374 STAT_LAT_BIN[5][3]
-      12'hB70,  // 375 STAT_LAT_BIN[5][4]
-      12'hB74,  // 376 STAT_LAT_BIN[5][5]
-      12'hB78,  // 377 STAT_LAT_BIN[5][6]
-      12'hB7C,  // 378 STAT_LAT_BIN[5][7]
-      12'hBA0,  // 379 STAT_LAT_BIN[6][0]
-      12'hBA4,  // 380 STAT_LAT_BIN[6][1]
-      12'hBA8,  // 381 STAT_LAT_BIN[6][2]
-      12'hBAC,  // 382 STAT_LAT_BIN[6][3]
-      12'hBB0,  // 383 STAT_LAT_BIN[6][4]
-      12'hBB4,  // 384 STAT_LAT_BIN[6][5]
-      12'hBB8,  // 385 STAT_LAT_BIN[6][6]
-      12'hBBC,  // 386 STAT_LAT_BIN[6][7]
-      12'hBE0,  // 387 STAT_LAT_BIN[7][0]
-      12'hBE4,  // 388 STAT_LAT_BIN[7][1]
-      12'hBE8,  // 389 STAT_LAT_BIN[7][2]
-      12'hBEC,  // 390 STAT_LAT_BIN[7][3]
-      12'hBF0,  // 391 STAT_LAT_BIN[7][4]
-      12'hBF4,  // 392 STAT_LAT_BIN[7][5]
-      12'hBF8,  // 393 STAT_LAT_BIN[7][6]
-      12'hBFC,  // 394 STAT_LAT_BIN[7][7]
-      12'hD00,  // 395 TRAIN_EYE[0][0]
-      12'hD80,  // 396 TRAIN_EYE[0][1]
-      12'hD04,  // 397 TRAIN_EYE[1][0]
-      12'hD84,  // 398 TRAIN_EYE[1][1]
-      12'hD08,  // 399 TRAIN_EYE[2][0]
-      12'hD88,  // 400 TRAIN_EYE[2][1]
-      12'hD0C,  // 401 TRAIN_EYE[3][0]
-      12'hD8C,  // 402 TRAIN_EYE[3][1]
-      12'hD10,  // 403 TRAIN_EYE[4][0]
-      12'hD90,  // 404 TRAIN_EYE[4][1]
-      12'hD14,  // 405 TRAIN_EYE[5][0]
-      12'hD94,  // 406 TRAIN_EYE[5][1]
-      12'hD18,  // 407 TRAIN_EYE[6][0]
-      12'hD98,  // 408 TRAIN_EYE[6][1]
-      12'hD1C,  // 409 TRAIN_EYE[7][0]
-      12'hD9C,  // 410 TRAIN_EYE[7][1]
-      12'hD20,  // 411 TRAIN_EYE[8][0]
-      12'hDA0,  // 412 TRAIN_EYE[8][1]
-      12'hD40,  // 413 TRAIN_CYCLES
-      12'hC00,  // 414 RMW_CTRL
-      12'hC04,  // 415 RMW_STATUS
-      12'hC08,  // 416 RMW_CNT
-      12'hC0C,  // 417 RMW_UE_CNT
-      12'hC10,  // 418 WB_CNT
-      12'hC14,  // 419 WB_DROP_CNT
-      12'hC40,  // 420 SCRUB_INTERVAL
-      12'hC44,  // 421 SCRUB_START
-      12'hC48,  // 422 SCRUB_END
-      12'hC4C,  // 423 SCRUB_CTRL
-      12'hC50,  // 424 SCRUB_STATUS
-      12'hC54,  // 425 SCRUB_ADDR
-      12'hC58,  // 426 SCRUB_PASSES
-      12'hC5C,  // 427 SCRUB_GRANULES
-      12'hC60,  // 428 SCRUB_CE
-      12'hC64,  // 429 SCRUB_UE
-      12'hC68,  // 430 SCRUB_AGE_LIMIT
-      12'hC80,  // 431 ECC_IRQ_STATUS
-      12'hC84,  // 432 ECC_IRQ_ENABLE
-      12'hC88,  // 433 ECC_LOG_CTRL
-      12'hC90,  // 434 ECC_CNT[0]
-      12'hC94,  // 435 ECC_CNT[1]
-      12'hC98,  // 436 ECC_CNT[2]
-      12'hC9C,  // 437 ECC_CNT[3]
-      12'hCA0,  // 438 ECC_LAST_STATUS
-      12'hCA4,  // 439 ECC_LAST_ADDR
-      12'hE00,  // 440 FW_BASE[0]
-      12'hE10,  // 441 FW_BASE[1]
-      12'hE20,  // 442 FW_BASE[2]
-      12'hE30,  // 443 FW_BASE[3]
-      12'hE40,  // 444 FW_BASE[4]
-      12'hE50,  // 445 FW_BASE[5]
-      12'hE60,  // 446 FW_BASE[6]
-      12'hE70,  // 447 FW_BASE[7]
-      12'hE80,  // 448 FW_BASE[8]
-      12'hE90,  // 449 FW_BASE[9]
-      12'hEA0,  // 450 FW_BASE[10]
-      12'hEB0,  // 451 FW_BASE[11]
-      12'hEC0,  // 452 FW_BASE[12]
-      12'hED0,  // 453 FW_BASE[13]
-      12'hEE0,  // 454 FW_BASE[14]
-      12'hEF0,  // 455 FW_BASE[15]
-      12'hE04,  // 456 FW_LIMIT[0]
-      12'hE14,  // 457 FW_LIMIT[1]
-      12'hE24,  // 458 FW_LIMIT[2]
-      12'hE34,  // 459 FW_LIMIT[3]
-      12'hE44,  // 460 FW_LIMIT[4]
-      12'hE54,  // 461 FW_LIMIT[5]
-      12'hE64,  // 462 FW_LIMIT[6]
-      12'hE74,  // 463 FW_LIMIT[7]
-      12'hE84,  // 464 FW_LIMIT[8]
-      12'hE94,  // 465 FW_LIMIT[9]
-      12'hEA4,  // 466 FW_LIMIT[10]
-      12'hEB4,  // 467 FW_LIMIT[11]
-      12'hEC4,  // 468 FW_LIMIT[12]
-      12'hED4,  // 469 FW_LIMIT[13]
-      12'hEE4,  // 470 FW_LIMIT[14]
-      12'hEF4,  // 471 FW_LIMIT[15]
-      12'hE08,  // 472 FW_ATTR[0]
-      12'hE18,  // 473 FW_ATTR[1]
-      12'hE28,  // 474 FW_ATTR[2]
-      12'hE38,  // 475 FW_ATTR[3]
-      12'hE48,  // 476 FW_ATTR[4]
-      12'hE58,  // 477 FW_ATTR[5]
-      12'hE68,  // 478 FW_ATTR[6]
-      12'hE78,  // 479 FW_ATTR[7]
-      12'hE88,  // 480 FW_ATTR[8]
-      12'hE98,  // 481 FW_ATTR[9]
-      12'hEA8,  // 482 FW_ATTR[10]
-      12'hEB8,  // 483 FW_ATTR[11]
-      12'hEC8,  // 484 FW_ATTR[12]
-      12'hED8,  // 485 FW_ATTR[13]
-      12'hEE8,  // 486 FW_ATTR[14]
-      12'hEF8,  // 487 FW_ATTR[15]
-      12'hF00,  // 488 FW_CTRL
-      12'hF04,  // 489 FW_LOG_STATUS
-      12'hF08,  // 490 FW_CNT
-      12'hF0C,  // 491 FW_LOCK_CNT
-      12'hF10,  // 492 FW_FIRST_ADDR_LO
-      12'hF14,  // 493 FW_FIRST_ADDR_HI
-      12'hF18,  // 494 FW_FIRST_INFO
-      12'hF20,  // 495 FW_LAST_ADDR_LO
-      12'hF24,  // 496 FW_LAST_ADDR_HI
-      12'hF28   // 497 FW_LAST_INFO
+      12'h874,  // 259 CRC_CTRL
+      12'h878,  // 260 CRC_WINDOW
+      12'h87C,  // 261 CRC_STATUS
+      12'h880,  // 262 CRC_WIN_FIRST
+      12'h884,  // 263 CRC_WIN_LAST
+      12'h900,  // 264 STAT_CTRL
+      12'h904,  // 265 STAT_SAT
+      12'h908,  // 266 STAT_GRP_CAP
+      12'h910,  // 267 STAT_LAT_EDGE[0]
+      12'h914,  // 268 STAT_LAT_EDGE[1]
+      12'h918,  // 269 STAT_LAT_EDGE[2]
+      12'h91C,  // 270 STAT_LAT_EDGE[3]
+      12'h920,  // 271 STAT_LAT_EDGE[4]
+      12'h924,  // 272 STAT_LAT_EDGE[5]
+      12'h928,  // 273 STAT_LAT_EDGE[6]
+      12'h940,  // 274 STAT_RANK_HIT[0]
+      12'h950,  // 275 STAT_RANK_HIT[1]
+      12'h944,  // 276 STAT_RANK_MISS[0]
+      12'h954,  // 277 STAT_RANK_MISS[1]
+      12'h948,  // 278 STAT_RANK_CONFLICT[0]
+      12'h958,  // 279 STAT_RANK_CONFLICT[1]
+      12'hA00,  // 280 STAT_RD_GRAN[0]
+      12'hA40,  // 281 STAT_RD_GRAN[1]
+      12'hA80,  // 282 STAT_RD_GRAN[2]
+      12'hAC0,  // 283 STAT_RD_GRAN[3]
+      12'hB00,  // 284 STAT_RD_GRAN[4]
+      12'hB40,  // 285 STAT_RD_GRAN[5]
+      12'hB80,  // 286 STAT_RD_GRAN[6]
+      12'hBC0,  // 287 STAT_RD_GRAN[7]
+      12'hA04,  // 288 STAT_RD_BYTES[0]
+      12'hA44,  // 289 STAT_RD_BYTES[1]
+      12'hA84,  // 290 STAT_RD_BYTES[2]
+      12'hAC4,  // 291 STAT_RD_BYTES[3]
+      12'hB04,  // 292 STAT_RD_BYTES[4]
+      12'hB44,  // 293 STAT_RD_BYTES[5]
+      12'hB84,  // 294 STAT_RD_BYTES[6]
+      12'hBC4,  // 295 STAT_RD_BYTES[7]
+      12'hA08,  // 296 STAT_WR_GRAN[0]
+      12'hA48,  // 297 STAT_WR_GRAN[1]
+      12'hA88,  // 298 STAT_WR_GRAN[2]
+      12'hAC8,  // 299 STAT_WR_GRAN[3]
+      12'hB08,  // 300 STAT_WR_GRAN[4]
+      12'hB48,  // 301 STAT_WR_GRAN[5]
+      12'hB88,  // 302 STAT_WR_GRAN[6]
+      12'hBC8,  // 303 STAT_WR_GRAN[7]
+      12'hA0C,  // 304 STAT_WR_BYTES[0]
+      12'hA4C,  // 305 STAT_WR_BYTES[1]
+      12'hA8C,  // 306 STAT_WR_BYTES[2]
+      12'hACC,  // 307 STAT_WR_BYTES[3]
+      12'hB0C,  // 308 STAT_WR_BYTES[4]
+      12'hB4C,  // 309 STAT_WR_BYTES[5]
+      12'hB8C,  // 310 STAT_WR_BYTES[6]
+      12'hBCC,  // 311 STAT_WR_BYTES[7]
+      12'hA10,  // 312 STAT_ROW_HIT[0]
+      12'hA50,  // 313 STAT_ROW_HIT[1]
+      12'hA90,  // 314 STAT_ROW_HIT[2]
+      12'hAD0,  // 315 STAT_ROW_HIT[3]
+      12'hB10,  // 316 STAT_ROW_HIT[4]
+      12'hB50,  // 317 STAT_ROW_HIT[5]
+      12'hB90,  // 318 STAT_ROW_HIT[6]
+      12'hBD0,  // 319 STAT_ROW_HIT[7]
+      12'hA14,  // 320 STAT_ROW_MISS[0]
+      12'hA54,  // 321 STAT_ROW_MISS[1]
+      12'hA94,  // 322 STAT_ROW_MISS[2]
+      12'hAD4,  // 323 STAT_ROW_MISS[3]
+      12'hB14,  // 324 STAT_ROW_MISS[4]
+      12'hB54,  // 325 STAT_ROW_MISS[5]
+      12'hB94,  // 326 STAT_ROW_MISS[6]
+      12'hBD4,  // 327 STAT_ROW_MISS[7]
+      12'hA18,  // 328 STAT_ROW_CONFLICT[0]
+      12'hA58,  // 329 STAT_ROW_CONFLICT[1]
+      12'hA98,  // 330 STAT_ROW_CONFLICT[2]
+      12'hAD8,  // 331 STAT_ROW_CONFLICT[3]
+      12'hB18,  // 332 STAT_ROW_CONFLICT[4]
+      12'hB58,  // 333 STAT_ROW_CONFLICT[5]
+      12'hB98,  // 334 STAT_ROW_CONFLICT[6]
+      12'hBD8,  // 335 STAT_ROW_CONFLICT[7]
+      12'hA20,  // 336 STAT_LAT_BIN[0][0]
+      12'hA24,  // 337 STAT_LAT_BIN[0][1]
+      12'hA28,  // 338 STAT_LAT_BIN[0][2]
+      12'hA2C,  // 339 STAT_LAT_BIN[0][3]
+      12'hA30,  // 340 STAT_LAT_BIN[0][4]
+      12'hA34,  // 341 STAT_LAT_BIN[0][5]
+      12'hA38,  // 342 STAT_LAT_BIN[0][6]
+      12'hA3C,  // 343 STAT_LAT_BIN[0][7]
+      12'hA60,  // 344 STAT_LAT_BIN[1][0]
+      12'hA64,  // 345 STAT_LAT_BIN[1][1]
+      12'hA68,  // 346 STAT_LAT_BIN[1][2]
+      12'hA6C,  // 347 STAT_LAT_BIN[1][3]
+      12'hA70,  // 348 STAT_LAT_BIN[1][4]
+      12'hA74,  // 349 STAT_LAT_BIN[1][5]
+      12'hA78,  // 350 STAT_LAT_BIN[1][6]
+      12'hA7C,  // 351 STAT_LAT_BIN[1][7]
+      12'hAA0,  // 352 STAT_LAT_BIN[2][0]
+      12'hAA4,  // 353 STAT_LAT_BIN[2][1]
+      12'hAA8,  // 354 STAT_LAT_BIN[2][2]
+      12'hAAC,  // 355 STAT_LAT_BIN[2][3]
+      12'hAB0,  // 356 STAT_LAT_BIN[2][4]
+      12'hAB4,  // 357 STAT_LAT_BIN[2][5]
+      12'hAB8,  // 358 STAT_LAT_BIN[2][6]
+      12'hABC,  // 359 STAT_LAT_BIN[2][7]
+      12'hAE0,  // 360 STAT_LAT_BIN[3][0]
+      12'hAE4,  // 361 STAT_LAT_BIN[3][1]
+      12'hAE8,  // 362 STAT_LAT_BIN[3][2]
+      12'hAEC,  // 363 STAT_LAT_BIN[3][3]
+      12'hAF0,  // 364 STAT_LAT_BIN[3][4]
+      12'hAF4,  // 365 STAT_LAT_BIN[3][5]
+      12'hAF8,  // 366 STAT_LAT_BIN[3][6]
+      12'hAFC,  // 367 STAT_LAT_BIN[3][7]
+      12'hB20,  // 368 STAT_LAT_BIN[4][0]
+      12'hB24,  // 369 STAT_LAT_BIN[4][1]
+      12'hB28,  // 370 STAT_LAT_BIN[4][2]
+      12'hB2C,  // 371 STAT_LAT_BIN[4][3]
+      12'hB30,  // 372 STAT_LAT_BIN[4][4]
+      12'hB34,  // 373 STAT_LAT_BIN[4][5]
+      12'hB38,  // 374 STAT_LAT_BIN[4][6]
+      12'hB3C,  // 375 STAT_LAT_BIN[4][7]
+      12'hB60,  // 376 STAT_LAT_BIN[5][0]
+      12'hB64,  // 377 STAT_LAT_BIN[5][1]
+      12'hB68,  // 378 STAT_LAT_BIN[5][2]
+      12'hB6C,  // 379 STAT_LAT_BIN[5][3]
+      12'hB70,  // 380 STAT_LAT_BIN[5][4]
+      12'hB74,  // 381 STAT_LAT_BIN[5][5]
+      12'hB78,  // 382 STAT_LAT_BIN[5][6]
+      12'hB7C,  // 383 STAT_LAT_BIN[5][7]
+      12'hBA0,  // 384 STAT_LAT_BIN[6][0]
+      12'hBA4,  // 385 STAT_LAT_BIN[6][1]
+      12'hBA8,  // 386 STAT_LAT_BIN[6][2]
+      12'hBAC,  // 387 STAT_LAT_BIN[6][3]
+      12'hBB0,  // 388 STAT_LAT_BIN[6][4]
+      12'hBB4,  // 389 STAT_LAT_BIN[6][5]
+      12'hBB8,  // 390 STAT_LAT_BIN[6][6]
+      12'hBBC,  // 391 STAT_LAT_BIN[6][7]
+      12'hBE0,  // 392 STAT_LAT_BIN[7][0]
+      12'hBE4,  // 393 STAT_LAT_BIN[7][1]
+      12'hBE8,  // 394 STAT_LAT_BIN[7][2]
+      12'hBEC,  // 395 STAT_LAT_BIN[7][3]
+      12'hBF0,  // 396 STAT_LAT_BIN[7][4]
+      12'hBF4,  // 397 STAT_LAT_BIN[7][5]
+      12'hBF8,  // 398 STAT_LAT_BIN[7][6]
+      12'hBFC,  // 399 STAT_LAT_BIN[7][7]
+      12'hD00,  // 400 TRAIN_EYE[0][0]
+      12'hD80,  // 401 TRAIN_EYE[0][1]
+      12'hD04,  // 402 TRAIN_EYE[1][0]
+      12'hD84,  // 403 TRAIN_EYE[1][1]
+      12'hD08,  // 404 TRAIN_EYE[2][0]
+      12'hD88,  // 405 TRAIN_EYE[2][1]
+      12'hD0C,  // 406 TRAIN_EYE[3][0]
+      12'hD8C,  // 407 TRAIN_EYE[3][1]
+      12'hD10,  // 408 TRAIN_EYE[4][0]
+      12'hD90,  // 409 TRAIN_EYE[4][1]
+      12'hD14,  // 410 TRAIN_EYE[5][0]
+      12'hD94,  // 411 TRAIN_EYE[5][1]
+      12'hD18,  // 412 TRAIN_EYE[6][0]
+      12'hD98,  // 413 TRAIN_EYE[6][1]
+      12'hD1C,  // 414 TRAIN_EYE[7][0]
+      12'hD9C,  // 415 TRAIN_EYE[7][1]
+      12'hD20,  // 416 TRAIN_EYE[8][0]
+      12'hDA0,  // 417 TRAIN_EYE[8][1]
+      12'hD40,  // 418 TRAIN_CYCLES
+      12'hC00,  // 419 RMW_CTRL
+      12'hC04,  // 420 RMW_STATUS
+      12'hC08,  // 421 RMW_CNT
+      12'hC0C,  // 422 RMW_UE_CNT
+      12'hC10,  // 423 WB_CNT
+      12'hC14,  // 424 WB_DROP_CNT
+      12'hC40,  // 425 SCRUB_INTERVAL
+      12'hC44,  // 426 SCRUB_START
+      12'hC48,  // 427 SCRUB_END
+      12'hC4C,  // 428 SCRUB_CTRL
+      12'hC50,  // 429 SCRUB_STATUS
+      12'hC54,  // 430 SCRUB_ADDR
+      12'hC58,  // 431 SCRUB_PASSES
+      12'hC5C,  // 432 SCRUB_GRANULES
+      12'hC60,  // 433 SCRUB_CE
+      12'hC64,  // 434 SCRUB_UE
+      12'hC68,  // 435 SCRUB_AGE_LIMIT
+      12'hC80,  // 436 ECC_IRQ_STATUS
+      12'hC84,  // 437 ECC_IRQ_ENABLE
+      12'hC88,  // 438 ECC_LOG_CTRL
+      12'hC90,  // 439 ECC_CNT[0]
+      12'hC94,  // 440 ECC_CNT[1]
+      12'hC98,  // 441 ECC_CNT[2]
+      12'hC9C,  // 442 ECC_CNT[3]
+      12'hCA0,  // 443 ECC_LAST_STATUS
+      12'hCA4,  // 444 ECC_LAST_ADDR
+      12'hE00,  // 445 FW_BASE[0]
+      12'hE10,  // 446 FW_BASE[1]
+      12'hE20,  // 447 FW_BASE[2]
+      12'hE30,  // 448 FW_BASE[3]
+      12'hE40,  // 449 FW_BASE[4]
+      12'hE50,  // 450 FW_BASE[5]
+      12'hE60,  // 451 FW_BASE[6]
+      12'hE70,  // 452 FW_BASE[7]
+      12'hE80,  // 453 FW_BASE[8]
+      12'hE90,  // 454 FW_BASE[9]
+      12'hEA0,  // 455 FW_BASE[10]
+      12'hEB0,  // 456 FW_BASE[11]
+      12'hEC0,  // 457 FW_BASE[12]
+      12'hED0,  // 458 FW_BASE[13]
+      12'hEE0,  // 459 FW_BASE[14]
+      12'hEF0,  // 460 FW_BASE[15]
+      12'hE04,  // 461 FW_LIMIT[0]
+      12'hE14,  // 462 FW_LIMIT[1]
+      12'hE24,  // 463 FW_LIMIT[2]
+      12'hE34,  // 464 FW_LIMIT[3]
+      12'hE44,  // 465 FW_LIMIT[4]
+      12'hE54,  // 466 FW_LIMIT[5]
+      12'hE64,  // 467 FW_LIMIT[6]
+      12'hE74,  // 468 FW_LIMIT[7]
+      12'hE84,  // 469 FW_LIMIT[8]
+      12'hE94,  // 470 FW_LIMIT[9]
+      12'hEA4,  // 471 FW_LIMIT[10]
+      12'hEB4,  // 472 FW_LIMIT[11]
+      12'hEC4,  // 473 FW_LIMIT[12]
+      12'hED4,  // 474 FW_LIMIT[13]
+      12'hEE4,  // 475 FW_LIMIT[14]
+      12'hEF4,  // 476 FW_LIMIT[15]
+      12'hE08,  // 477 FW_ATTR[0]
+      12'hE18,  // 478 FW_ATTR[1]
+      12'hE28,  // 479 FW_ATTR[2]
+      12'hE38,  // 480 FW_ATTR[3]
+      12'hE48,  // 481 FW_ATTR[4]
+      12'hE58,  // 482 FW_ATTR[5]
+      12'hE68,  // 483 FW_ATTR[6]
+      12'hE78,  // 484 FW_ATTR[7]
+      12'hE88,  // 485 FW_ATTR[8]
+      12'hE98,  // 486 FW_ATTR[9]
+      12'hEA8,  // 487 FW_ATTR[10]
+      12'hEB8,  // 488 FW_ATTR[11]
+      12'hEC8,  // 489 FW_ATTR[12]
+      12'hED8,  // 490 FW_ATTR[13]
+      12'hEE8,  // 491 FW_ATTR[14]
+      12'hEF8,  // 492 FW_ATTR[15]
+      12'hF00,  // 493 FW_CTRL
+      12'hF04,  // 494 FW_LOG_STATUS
+      12'hF08,  // 495 FW_CNT
+      12'hF0C,  // 496 FW_LOCK_CNT
+      12'hF10,  // 497 FW_FIRST_ADDR_LO
+      12'hF14,  // 498 FW_FIRST_ADDR_HI
+      12'hF18,  // 499 FW_FIRST_INFO
+      12'hF20,  // 500 FW_LAST_ADDR_LO
+      12'hF24,  // 501 FW_LAST_ADDR_HI
+      12'hF28   // 502 FW_LAST_INFO
   };
   // Reset value of the RW fields (W1C and WO fields reset to 0; RO are hardware values)
   localparam logic [31:0] ELB_REG_RESET_TABLE [ELB_REG_NUM] = '{
@@ -2134,245 +2170,250 @@ package elb_reg_pkg;
       32'h00001801,  // 256 ALERT_CLS
       32'h00000000,  // 257 ALERT_CNT
       32'h00000000,  // 258 ALERT_STATUS
-      32'h00000000,  // 259 STAT_CTRL
-      32'h00000000,  // 260 STAT_SAT
-      32'h00000000,  // 261 STAT_GRP_CAP
-      32'h00000020,  // 262 STAT_LAT_EDGE[0]
-      32'h00000030,  // 263 STAT_LAT_EDGE[1]
-      32'h00000040,  // 264 STAT_LAT_EDGE[2]
-      32'h00000060,  // 265 STAT_LAT_EDGE[3]
-      32'h00000080,  // 266 STAT_LAT_EDGE[4]
-      32'h000000C0,  // 267 STAT_LAT_EDGE[5]
-      32'h00000100,  // 268 STAT_LAT_EDGE[6]
-      32'h00000000,  // 269 STAT_RANK_HIT[0]
-      32'h00000000,  // 270 STAT_RANK_HIT[1]
-      32'h00000000,  // 271 STAT_RANK_MISS[0]
-      32'h00000000,  // 272 STAT_RANK_MISS[1]
-      32'h00000000,  // 273 STAT_RANK_CONFLICT[0]
-      32'h00000000,  // 274 STAT_RANK_CONFLICT[1]
-      32'h00000000,  // 275 STAT_RD_GRAN[0]
-      32'h00000000,  // 276 STAT_RD_GRAN[1]
-      32'h00000000,  // 277 STAT_RD_GRAN[2]
-      32'h00000000,  // 278 STAT_RD_GRAN[3]
-      32'h00000000,  // 279 STAT_RD_GRAN[4]
-      32'h00000000,  // 280 STAT_RD_GRAN[5]
-      32'h00000000,  // 281 STAT_RD_GRAN[6]
-      32'h00000000,  // 282 STAT_RD_GRAN[7]
-      32'h00000000,  // 283 STAT_RD_BYTES[0]
-      32'h00000000,  // 284 STAT_RD_BYTES[1]
-      32'h00000000,  // 285 STAT_RD_BYTES[2]
-      32'h00000000,  // 286 STAT_RD_BYTES[3]
-      32'h00000000,  // 287 STAT_RD_BYTES[4]
-      32'h00000000,  // 288 STAT_RD_BYTES[5]
-      32'h00000000,  // 289 STAT_RD_BYTES[6]
-      32'h00000000,  // 290 STAT_RD_BYTES[7]
-      32'h00000000,  // 291 STAT_WR_GRAN[0]
-      32'h00000000,  // 292 STAT_WR_GRAN[1]
-      32'h00000000,  // 293 STAT_WR_GRAN[2]
-      32'h00000000,  // 294 STAT_WR_GRAN[3]
-      32'h00000000,  // 295 STAT_WR_GRAN[4]
-      32'h00000000,  // 296 STAT_WR_GRAN[5]
-      32'h00000000,  // 297 STAT_WR_GRAN[6]
-      32'h00000000,  // 298 STAT_WR_GRAN[7]
-      32'h00000000,  // 299 STAT_WR_BYTES[0]
-      32'h00000000,  // 300 STAT_WR_BYTES[1]
-      32'h00000000,  // 301 STAT_WR_BYTES[2]
-      32'h00000000,  // 302 STAT_WR_BYTES[3]
-      32'h00000000,  // 303 STAT_WR_BYTES[4]
-      32'h00000000,  // 304 STAT_WR_BYTES[5]
-      32'h00000000,  // 305 STAT_WR_BYTES[6]
-      32'h00000000,  // 306 STAT_WR_BYTES[7]
-      32'h00000000,  // 307 STAT_ROW_HIT[0]
-      32'h00000000,  // 308 STAT_ROW_HIT[1]
-      32'h00000000,  // 309 STAT_ROW_HIT[2]
-      32'h00000000,  // 310 STAT_ROW_HIT[3]
-      32'h00000000,  // 311 STAT_ROW_HIT[4]
-      32'h00000000,  // 312 STAT_ROW_HIT[5]
-      32'h00000000,  // 313 STAT_ROW_HIT[6]
-      32'h00000000,  // 314 STAT_ROW_HIT[7]
-      32'h00000000,  // 315 STAT_ROW_MISS[0]
-      32'h00000000,  // 316 STAT_ROW_MISS[1]
-      32'h00000000,  // 317 STAT_ROW_MISS[2]
-      32'h00000000,  // 318 STAT_ROW_MISS[3]
-      32'h00000000,  // 319 STAT_ROW_MISS[4]
-      32'h00000000,  // 320 STAT_ROW_MISS[5]
-      32'h00000000,  // 321 STAT_ROW_MISS[6]
-      32'h00000000,  // 322 STAT_ROW_MISS[7]
-      32'h00000000,  // 323 STAT_ROW_CONFLICT[0]
-      32'h00000000,  // 324 STAT_ROW_CONFLICT[1]
-      32'h00000000,  // 325 STAT_ROW_CONFLICT[2]
-      32'h00000000,  // 326 STAT_ROW_CONFLICT[3]
-      32'h00000000,  // 327 STAT_ROW_CONFLICT[4]
-      32'h00000000,  // 328 STAT_ROW_CONFLICT[5]
-      32'h00000000,  // 329 STAT_ROW_CONFLICT[6]
-      32'h00000000,  // 330 STAT_ROW_CONFLICT[7]
-      32'h00000000,  // 331 STAT_LAT_BIN[0][0]
-      32'h00000000,  // 332 STAT_LAT_BIN[0][1]
-      32'h00000000,  // 333 STAT_LAT_BIN[0][2]
-      32'h00000000,  // 334 STAT_LAT_BIN[0][3]
-      32'h00000000,  // 335 STAT_LAT_BIN[0][4]
-      32'h00000000,  // 336 STAT_LAT_BIN[0][5]
-      32'h00000000,  // 337 STAT_LAT_BIN[0][6]
-      32'h00000000,  // 338 STAT_LAT_BIN[0][7]
-      32'h00000000,  // 339 STAT_LAT_BIN[1][0]
-      32'h00000000,  // 340 STAT_LAT_BIN[1][1]
-      32'h00000000,  // 341 STAT_LAT_BIN[1][2]
-      32'h00000000,  // 342 STAT_LAT_BIN[1][3]
-      32'h00000000,  // 343 STAT_LAT_BIN[1][4]
-      32'h00000000,  // 344 STAT_LAT_BIN[1][5]
-      32'h00000000,  // 345 STAT_LAT_BIN[1][6]
-      32'h00000000,  // 346 STAT_LAT_BIN[1][7]
-      32'h00000000,  // 347 STAT_LAT_BIN[2][0]
-      32'h00000000,  // 348 STAT_LAT_BIN[2][1]
-      32'h00000000,  // 349 STAT_LAT_BIN[2][2]
-      32'h00000000,  // 350 STAT_LAT_BIN[2][3]
-      32'h00000000,  // 351 STAT_LAT_BIN[2][4]
-      32'h00000000,  // 352 STAT_LAT_BIN[2][5]
-      32'h00000000,  // 353 STAT_LAT_BIN[2][6]
-      32'h00000000,  // 354 STAT_LAT_BIN[2][7]
-      32'h00000000,  // 355 STAT_LAT_BIN[3][0]
-      32'h00000000,  // 356 STAT_LAT_BIN[3][1]
-      32'h00000000,  // 357 STAT_LAT_BIN[3][2]
-      32'h00000000,  // 358 STAT_LAT_BIN[3][3]
-      32'h00000000,  // 359 STAT_LAT_BIN[3][4]
-      32'h00000000,  // 360 STAT_LAT_BIN[3][5]
-      32'h00000000,  // 361 STAT_LAT_BIN[3][6]
-      32'h00000000,  // 362 STAT_LAT_BIN[3][7]
-      32'h00000000,  // 363 STAT_LAT_BIN[4][0]
-      32'h00000000,  // 364 STAT_LAT_BIN[4][1]
-      32'h00000000,  // 365 STAT_LAT_BIN[4][2]
-      32'h00000000,  // 366 STAT_LAT_BIN[4][3]
-      32'h00000000,  // 367 STAT_LAT_BIN[4][4]
-      32'h00000000,  // 368 STAT_LAT_BIN[4][5]
-      32'h00000000,  // 369 STAT_LAT_BIN[4][6]
-      32'h00000000,  // 370 STAT_LAT_BIN[4][7]
-      32'h00000000,  // 371 STAT_LAT_BIN[5][0]
-      32'h00000000,  // 372 STAT_LAT_BIN[5][1]
-      32'h00000000,  // 373 STAT_LAT_BIN[5][2]
-      32'h00000000,  // 374 STAT_LAT_BIN[5][3]
-      32'h00000000,  // 375 STAT_LAT_BIN[5][4]
-      32'h00000000,  // 376 STAT_LAT_BIN[5][5]
-      32'h00000000,  // 377 STAT_LAT_BIN[5][6]
-      32'h00000000,  // 378 STAT_LAT_BIN[5][7]
-      32'h00000000,  // 379 STAT_LAT_BIN[6][0]
-      32'h00000000,  // 380 STAT_LAT_BIN[6][1]
-      32'h00000000,  // 381 STAT_LAT_BIN[6][2]
-      32'h00000000,  // 382 STAT_LAT_BIN[6][3]
-      32'h00000000,  // 383 STAT_LAT_BIN[6][4]
-      32'h00000000,  // 384 STAT_LAT_BIN[6][5]
-      32'h00000000,  // 385 STAT_LAT_BIN[6][6]
-      32'h00000000,  // 386 STAT_LAT_BIN[6][7]
-      32'h00000000,  // 387 STAT_LAT_BIN[7][0]
-      32'h00000000,  // 388 STAT_LAT_BIN[7][1]
-      32'h00000000,  // 389 STAT_LAT_BIN[7][2]
-      32'h00000000,  // 390 STAT_LAT_BIN[7][3]
-      32'h00000000,  // 391 STAT_LAT_BIN[7][4]
-      32'h00000000,  // 392 STAT_LAT_BIN[7][5]
-      32'h00000000,  // 393 STAT_LAT_BIN[7][6]
-      32'h00000000,  // 394 STAT_LAT_BIN[7][7]
-      32'h00000000,  // 395 TRAIN_EYE[0][0]
-      32'h00000000,  // 396 TRAIN_EYE[0][1]
-      32'h00000000,  // 397 TRAIN_EYE[1][0]
-      32'h00000000,  // 398 TRAIN_EYE[1][1]
-      32'h00000000,  // 399 TRAIN_EYE[2][0]
-      32'h00000000,  // 400 TRAIN_EYE[2][1]
-      32'h00000000,  // 401 TRAIN_EYE[3][0]
-      32'h00000000,  // 402 TRAIN_EYE[3][1]
-      32'h00000000,  // 403 TRAIN_EYE[4][0]
-      32'h00000000,  // 404 TRAIN_EYE[4][1]
-      32'h00000000,  // 405 TRAIN_EYE[5][0]
-      32'h00000000,  // 406 TRAIN_EYE[5][1]
-      32'h00000000,  // 407 TRAIN_EYE[6][0]
-      32'h00000000,  // 408 TRAIN_EYE[6][1]
-      32'h00000000,  // 409 TRAIN_EYE[7][0]
-      32'h00000000,  // 410 TRAIN_EYE[7][1]
-      32'h00000000,  // 411 TRAIN_EYE[8][0]
-      32'h00000000,  // 412 TRAIN_EYE[8][1]
-      32'h00000000,  // 413 TRAIN_CYCLES
-      32'h00000401,  // 414 RMW_CTRL
-      32'h00000000,  // 415 RMW_STATUS
-      32'h00000000,  // 416 RMW_CNT
-      32'h00000000,  // 417 RMW_UE_CNT
-      32'h00000000,  // 418 WB_CNT
-      32'h00000000,  // 419 WB_DROP_CNT
-      32'h00000000,  // 420 SCRUB_INTERVAL
-      32'h00000000,  // 421 SCRUB_START
-      32'h00000000,  // 422 SCRUB_END
-      32'h00000000,  // 423 SCRUB_CTRL
-      32'h00000000,  // 424 SCRUB_STATUS
-      32'h00000000,  // 425 SCRUB_ADDR
-      32'h00000000,  // 426 SCRUB_PASSES
-      32'h00000000,  // 427 SCRUB_GRANULES
-      32'h00000000,  // 428 SCRUB_CE
-      32'h00000000,  // 429 SCRUB_UE
-      32'h00000000,  // 430 SCRUB_AGE_LIMIT
-      32'h00000000,  // 431 ECC_IRQ_STATUS
-      32'h00000000,  // 432 ECC_IRQ_ENABLE
-      32'h00000000,  // 433 ECC_LOG_CTRL
-      32'h00000000,  // 434 ECC_CNT[0]
-      32'h00000000,  // 435 ECC_CNT[1]
-      32'h00000000,  // 436 ECC_CNT[2]
-      32'h00000000,  // 437 ECC_CNT[3]
-      32'h00000000,  // 438 ECC_LAST_STATUS
-      32'h00000000,  // 439 ECC_LAST_ADDR
-      32'h00000000,  // 440 FW_BASE[0]
-      32'h00000000,  // 441 FW_BASE[1]
-      32'h00000000,  // 442 FW_BASE[2]
-      32'h00000000,  // 443 FW_BASE[3]
-      32'h00000000,  // 444 FW_BASE[4]
-      32'h00000000,  // 445 FW_BASE[5]
-      32'h00000000,  // 446 FW_BASE[6]
-      32'h00000000,  // 447 FW_BASE[7]
-      32'h00000000,  // 448 FW_BASE[8]
-      32'h00000000,  // 449 FW_BASE[9]
-      32'h00000000,  // 450 FW_BASE[10]
-      32'h00000000,  // 451 FW_BASE[11]
-      32'h00000000,  // 452 FW_BASE[12]
-      32'h00000000,  // 453 FW_BASE[13]
-      32'h00000000,  // 454 FW_BASE[14]
-      32'h00000000,  // 455 FW_BASE[15]
-      32'h00000000,  // 456 FW_LIMIT[0]
-      32'h00000000,  // 457 FW_LIMIT[1]
-      32'h00000000,  // 458 FW_LIMIT[2]
-      32'h00000000,  // 459 FW_LIMIT[3]
-      32'h00000000,  // 460 FW_LIMIT[4]
-      32'h00000000,  // 461 FW_LIMIT[5]
-      32'h00000000,  // 462 FW_LIMIT[6]
-      32'h00000000,  // 463 FW_LIMIT[7]
-      32'h00000000,  // 464 FW_LIMIT[8]
-      32'h00000000,  // 465 FW_LIMIT[9]
-      32'h00000000,  // 466 FW_LIMIT[10]
-      32'h00000000,  // 467 FW_LIMIT[11]
-      32'h00000000,  // 468 FW_LIMIT[12]
-      32'h00000000,  // 469 FW_LIMIT[13]
-      32'h00000000,  // 470 FW_LIMIT[14]
-      32'h00000000,  // 471 FW_LIMIT[15]
-      32'hFFFF0001,  // 472 FW_ATTR[0]
-      32'h00000000,  // 473 FW_ATTR[1]
-      32'h00000000,  // 474 FW_ATTR[2]
-      32'h00000000,  // 475 FW_ATTR[3]
-      32'h00000000,  // 476 FW_ATTR[4]
-      32'h00000000,  // 477 FW_ATTR[5]
-      32'h00000000,  // 478 FW_ATTR[6]
-      32'h00000000,  // 479 FW_ATTR[7]
-      32'h00000000,  // 480 FW_ATTR[8]
-      32'h00000000,  // 481 FW_ATTR[9]
-      32'h00000000,  // 482 FW_ATTR[10]
-      32'h00000000,  // 483 FW_ATTR[11]
-      32'h00000000,  // 484 FW_ATTR[12]
-      32'h00000000,  // 485 FW_ATTR[13]
-      32'h00000000,  // 486 FW_ATTR[14]
-      32'h00000000,  // 487 FW_ATTR[15]
-      32'h00000000,  // 488 FW_CTRL
-      32'h00000000,  // 489 FW_LOG_STATUS
-      32'h00000000,  // 490 FW_CNT
-      32'h00000000,  // 491 FW_LOCK_CNT
-      32'h00000000,  // 492 FW_FIRST_ADDR_LO
-      32'h00000000,  // 493 FW_FIRST_ADDR_HI
-      32'h00000000,  // 494 FW_FIRST_INFO
-      32'h00000000,  // 495 FW_LAST_ADDR_LO
-      32'h00000000,  // 496 FW_LAST_ADDR_HI
-      32'h00000000   // 497 FW_LAST_INFO
+      32'h00000030,  // 259 CRC_CTRL
+      32'h00000018,  // 260 CRC_WINDOW
+      32'h00000000,  // 261 CRC_STATUS
+      32'h00000000,  // 262 CRC_WIN_FIRST
+      32'h00000000,  // 263 CRC_WIN_LAST
+      32'h00000000,  // 264 STAT_CTRL
+      32'h00000000,  // 265 STAT_SAT
+      32'h00000000,  // 266 STAT_GRP_CAP
+      32'h00000020,  // 267 STAT_LAT_EDGE[0]
+      32'h00000030,  // 268 STAT_LAT_EDGE[1]
+      32'h00000040,  // 269 STAT_LAT_EDGE[2]
+      32'h00000060,  // 270 STAT_LAT_EDGE[3]
+      32'h00000080,  // 271 STAT_LAT_EDGE[4]
+      32'h000000C0,  // 272 STAT_LAT_EDGE[5]
+      32'h00000100,  // 273 STAT_LAT_EDGE[6]
+      32'h00000000,  // 274 STAT_RANK_HIT[0]
+      32'h00000000,  // 275 STAT_RANK_HIT[1]
+      32'h00000000,  // 276 STAT_RANK_MISS[0]
+      32'h00000000,  // 277 STAT_RANK_MISS[1]
+      32'h00000000,  // 278 STAT_RANK_CONFLICT[0]
+      32'h00000000,  // 279 STAT_RANK_CONFLICT[1]
+      32'h00000000,  // 280 STAT_RD_GRAN[0]
+      32'h00000000,  // 281 STAT_RD_GRAN[1]
+      32'h00000000,  // 282 STAT_RD_GRAN[2]
+      32'h00000000,  // 283 STAT_RD_GRAN[3]
+      32'h00000000,  // 284 STAT_RD_GRAN[4]
+      32'h00000000,  // 285 STAT_RD_GRAN[5]
+      32'h00000000,  // 286 STAT_RD_GRAN[6]
+      32'h00000000,  // 287 STAT_RD_GRAN[7]
+      32'h00000000,  // 288 STAT_RD_BYTES[0]
+      32'h00000000,  // 289 STAT_RD_BYTES[1]
+      32'h00000000,  // 290 STAT_RD_BYTES[2]
+      32'h00000000,  // 291 STAT_RD_BYTES[3]
+      32'h00000000,  // 292 STAT_RD_BYTES[4]
+      32'h00000000,  // 293 STAT_RD_BYTES[5]
+      32'h00000000,  // 294 STAT_RD_BYTES[6]
+      32'h00000000,  // 295 STAT_RD_BYTES[7]
+      32'h00000000,  // 296 STAT_WR_GRAN[0]
+      32'h00000000,  // 297 STAT_WR_GRAN[1]
+      32'h00000000,  // 298 STAT_WR_GRAN[2]
+      32'h00000000,  // 299 STAT_WR_GRAN[3]
+      32'h00000000,  // 300 STAT_WR_GRAN[4]
+      32'h00000000,  // 301 STAT_WR_GRAN[5]
+      32'h00000000,  // 302 STAT_WR_GRAN[6]
+      32'h00000000,  // 303 STAT_WR_GRAN[7]
+      32'h00000000,  // 304 STAT_WR_BYTES[0]
+      32'h00000000,  // 305 STAT_WR_BYTES[1]
+      32'h00000000,  // 306 STAT_WR_BYTES[2]
+      32'h00000000,  // 307 STAT_WR_BYTES[3]
+      32'h00000000,  // 308 STAT_WR_BYTES[4]
+      32'h00000000,  // 309 STAT_WR_BYTES[5]
+      32'h00000000,  // 310 STAT_WR_BYTES[6]
+      32'h00000000,  // 311 STAT_WR_BYTES[7]
+      32'h00000000,  // 312 STAT_ROW_HIT[0]
+      32'h00000000,  // 313 STAT_ROW_HIT[1]
+      32'h00000000,  // 314 STAT_ROW_HIT[2]
+      32'h00000000,  // 315 STAT_ROW_HIT[3]
+      32'h00000000,  // 316 STAT_ROW_HIT[4]
+      32'h00000000,  // 317 STAT_ROW_HIT[5]
+      32'h00000000,  // 318 STAT_ROW_HIT[6]
+      32'h00000000,  // 319 STAT_ROW_HIT[7]
+      32'h00000000,  // 320 STAT_ROW_MISS[0]
+      32'h00000000,  // 321 STAT_ROW_MISS[1]
+      32'h00000000,  // 322 STAT_ROW_MISS[2]
+      32'h00000000,  // 323 STAT_ROW_MISS[3]
+      32'h00000000,  // 324 STAT_ROW_MISS[4]
+      32'h00000000,  // 325 STAT_ROW_MISS[5]
+      32'h00000000,  // 326 STAT_ROW_MISS[6]
+      32'h00000000,  // 327 STAT_ROW_MISS[7]
+      32'h00000000,  // 328 STAT_ROW_CONFLICT[0]
+      32'h00000000,  // 329 STAT_ROW_CONFLICT[1]
+      32'h00000000,  // 330 STAT_ROW_CONFLICT[2]
+      32'h00000000,  // 331 STAT_ROW_CONFLICT[3]
+      32'h00000000,  // 332 STAT_ROW_CONFLICT[4]
+      32'h00000000,  // 333 STAT_ROW_CONFLICT[5]
+      32'h00000000,  // 334 STAT_ROW_CONFLICT[6]
+      32'h00000000,  // 335 STAT_ROW_CONFLICT[7]
+      32'h00000000,  // 336 STAT_LAT_BIN[0][0]
+      32'h00000000,  // 337 STAT_LAT_BIN[0][1]
+      32'h00000000,  // 338 STAT_LAT_BIN[0][2]
+      32'h00000000,  // 339 STAT_LAT_BIN[0][3]
+      32'h00000000,  // 340 STAT_LAT_BIN[0][4]
+      32'h00000000,  // 341 STAT_LAT_BIN[0][5]
+      32'h00000000,  // 342 STAT_LAT_BIN[0][6]
+      32'h00000000,  // 343 STAT_LAT_BIN[0][7]
+      32'h00000000,  // 344 STAT_LAT_BIN[1][0]
+      32'h00000000,  // 345 STAT_LAT_BIN[1][1]
+      32'h00000000,  // 346 STAT_LAT_BIN[1][2]
+      32'h00000000,  // 347 STAT_LAT_BIN[1][3]
+      32'h00000000,  // 348 STAT_LAT_BIN[1][4]
+      32'h00000000,  // 349 STAT_LAT_BIN[1][5]
+      32'h00000000,  // 350 STAT_LAT_BIN[1][6]
+      32'h00000000,  // 351 STAT_LAT_BIN[1][7]
+      32'h00000000,  // 352 STAT_LAT_BIN[2][0]
+      32'h00000000,  // 353 STAT_LAT_BIN[2][1]
+      32'h00000000,  // 354 STAT_LAT_BIN[2][2]
+      32'h00000000,  // 355 STAT_LAT_BIN[2][3]
+      32'h00000000,  // 356 STAT_LAT_BIN[2][4]
+      32'h00000000,  // 357 STAT_LAT_BIN[2][5]
+      32'h00000000,  // 358 STAT_LAT_BIN[2][6]
+      32'h00000000,  // 359 STAT_LAT_BIN[2][7]
+      32'h00000000,  // 360 STAT_LAT_BIN[3][0]
+      32'h00000000,  // 361 STAT_LAT_BIN[3][1]
+      32'h00000000,  // 362 STAT_LAT_BIN[3][2]
+      32'h00000000,  // 363 STAT_LAT_BIN[3][3]
+      32'h00000000,  // 364 STAT_LAT_BIN[3][4]
+      32'h00000000,  // 365 STAT_LAT_BIN[3][5]
+      32'h00000000,  // 366 STAT_LAT_BIN[3][6]
+      32'h00000000,  // 367 STAT_LAT_BIN[3][7]
+      32'h00000000,  // 368 STAT_LAT_BIN[4][0]
+      32'h00000000,  // 369 STAT_LAT_BIN[4][1]
+      32'h00000000,  // 370 STAT_LAT_BIN[4][2]
+      32'h00000000,  // 371 STAT_LAT_BIN[4][3]
+      32'h00000000,  // 372 STAT_LAT_BIN[4][4]
+      32'h00000000,  // 373 STAT_LAT_BIN[4][5]
+      32'h00000000,  // 374 STAT_LAT_BIN[4][6]
+      32'h00000000,  // 375 STAT_LAT_BIN[4][7]
+      32'h00000000,  // 376 STAT_LAT_BIN[5][0]
+      32'h00000000,  // 377 STAT_LAT_BIN[5][1]
+      32'h00000000,  // 378 STAT_LAT_BIN[5][2]
+      32'h00000000,  // 379 STAT_LAT_BIN[5][3]
+      32'h00000000,  // 380 STAT_LAT_BIN[5][4]
+      32'h00000000,  // 381 STAT_LAT_BIN[5][5]
+      32'h00000000,  // 382 STAT_LAT_BIN[5][6]
+      32'h00000000,  // 383 STAT_LAT_BIN[5][7]
+      32'h00000000,  // 384 STAT_LAT_BIN[6][0]
+      32'h00000000,  // 385 STAT_LAT_BIN[6][1]
+      32'h00000000,  // 386 STAT_LAT_BIN[6][2]
+      32'h00000000,  // 387 STAT_LAT_BIN[6][3]
+      32'h00000000,  // 388 STAT_LAT_BIN[6][4]
+      32'h00000000,  // 389 STAT_LAT_BIN[6][5]
+      32'h00000000,  // 390 STAT_LAT_BIN[6][6]
+      32'h00000000,  // 391 STAT_LAT_BIN[6][7]
+      32'h00000000,  // 392 STAT_LAT_BIN[7][0]
+      32'h00000000,  // 393 STAT_LAT_BIN[7][1]
+      32'h00000000,  // 394 STAT_LAT_BIN[7][2]
+      32'h00000000,  // 395 STAT_LAT_BIN[7][3]
+      32'h00000000,  // 396 STAT_LAT_BIN[7][4]
+      32'h00000000,  // 397 STAT_LAT_BIN[7][5]
+      32'h00000000,  // 398 STAT_LAT_BIN[7][6]
+      32'h00000000,  // 399 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 400 TRAIN_EYE[0][0]
+      32'h00000000,  // 401 TRAIN_EYE[0][1]
+      32'h00000000,  // 402 TRAIN_EYE[1][0]
+      32'h00000000,  // 403 TRAIN_EYE[1][1]
+      32'h00000000,  // 404 TRAIN_EYE[2][0]
+      32'h00000000,  // 405 TRAIN_EYE[2][1]
+      32'h00000000,  // 406 TRAIN_EYE[3][0]
+      32'h00000000,  // 407 TRAIN_EYE[3][1]
+      32'h00000000,  // 408 TRAIN_EYE[4][0]
+      32'h00000000,  // 409 TRAIN_EYE[4][1]
+      32'h00000000,  // 410 TRAIN_EYE[5][0]
+      32'h00000000,  // 411 TRAIN_EYE[5][1]
+      32'h00000000,  // 412 TRAIN_EYE[6][0]
+      32'h00000000,  // 413 TRAIN_EYE[6][1]
+      32'h00000000,  // 414 TRAIN_EYE[7][0]
+      32'h00000000,  // 415 TRAIN_EYE[7][1]
+      32'h00000000,  // 416 TRAIN_EYE[8][0]
+      32'h00000000,  // 417 TRAIN_EYE[8][1]
+      32'h00000000,  // 418 TRAIN_CYCLES
+      32'h00000401,  // 419 RMW_CTRL
+      32'h00000000,  // 420 RMW_STATUS
+      32'h00000000,  // 421 RMW_CNT
+      32'h00000000,  // 422 RMW_UE_CNT
+      32'h00000000,  // 423 WB_CNT
+      32'h00000000,  // 424 WB_DROP_CNT
+      32'h00000000,  // 425 SCRUB_INTERVAL
+      32'h00000000,  // 426 SCRUB_START
+      32'h00000000,  // 427 SCRUB_END
+      32'h00000000,  // 428 SCRUB_CTRL
+      32'h00000000,  // 429 SCRUB_STATUS
+      32'h00000000,  // 430 SCRUB_ADDR
+      32'h00000000,  // 431 SCRUB_PASSES
+      32'h00000000,  // 432 SCRUB_GRANULES
+      32'h00000000,  // 433 SCRUB_CE
+      32'h00000000,  // 434 SCRUB_UE
+      32'h00000000,  // 435 SCRUB_AGE_LIMIT
+      32'h00000000,  // 436 ECC_IRQ_STATUS
+      32'h00000000,  // 437 ECC_IRQ_ENABLE
+      32'h00000000,  // 438 ECC_LOG_CTRL
+      32'h00000000,  // 439 ECC_CNT[0]
+      32'h00000000,  // 440 ECC_CNT[1]
+      32'h00000000,  // 441 ECC_CNT[2]
+      32'h00000000,  // 442 ECC_CNT[3]
+      32'h00000000,  // 443 ECC_LAST_STATUS
+      32'h00000000,  // 444 ECC_LAST_ADDR
+      32'h00000000,  // 445 FW_BASE[0]
+      32'h00000000,  // 446 FW_BASE[1]
+      32'h00000000,  // 447 FW_BASE[2]
+      32'h00000000,  // 448 FW_BASE[3]
+      32'h00000000,  // 449 FW_BASE[4]
+      32'h00000000,  // 450 FW_BASE[5]
+      32'h00000000,  // 451 FW_BASE[6]
+      32'h00000000,  // 452 FW_BASE[7]
+      32'h00000000,  // 453 FW_BASE[8]
+      32'h00000000,  // 454 FW_BASE[9]
+      32'h00000000,  // 455 FW_BASE[10]
+      32'h00000000,  // 456 FW_BASE[11]
+      32'h00000000,  // 457 FW_BASE[12]
+      32'h00000000,  // 458 FW_BASE[13]
+      32'h00000000,  // 459 FW_BASE[14]
+      32'h00000000,  // 460 FW_BASE[15]
+      32'h00000000,  // 461 FW_LIMIT[0]
+      32'h00000000,  // 462 FW_LIMIT[1]
+      32'h00000000,  // 463 FW_LIMIT[2]
+      32'h00000000,  // 464 FW_LIMIT[3]
+      32'h00000000,  // 465 FW_LIMIT[4]
+      32'h00000000,  // 466 FW_LIMIT[5]
+      32'h00000000,  // 467 FW_LIMIT[6]
+      32'h00000000,  // 468 FW_LIMIT[7]
+      32'h00000000,  // 469 FW_LIMIT[8]
+      32'h00000000,  // 470 FW_LIMIT[9]
+      32'h00000000,  // 471 FW_LIMIT[10]
+      32'h00000000,  // 472 FW_LIMIT[11]
+      32'h00000000,  // 473 FW_LIMIT[12]
+      32'h00000000,  // 474 FW_LIMIT[13]
+      32'h00000000,  // 475 FW_LIMIT[14]
+      32'h00000000,  // 476 FW_LIMIT[15]
+      32'hFFFF0001,  // 477 FW_ATTR[0]
+      32'h00000000,  // 478 FW_ATTR[1]
+      32'h00000000,  // 479 FW_ATTR[2]
+      32'h00000000,  // 480 FW_ATTR[3]
+      32'h00000000,  // 481 FW_ATTR[4]
+      32'h00000000,  // 482 FW_ATTR[5]
+      32'h00000000,  // 483 FW_ATTR[6]
+      32'h00000000,  // 484 FW_ATTR[7]
+      32'h00000000,  // 485 FW_ATTR[8]
+      32'h00000000,  // 486 FW_ATTR[9]
+      32'h00000000,  // 487 FW_ATTR[10]
+      32'h00000000,  // 488 FW_ATTR[11]
+      32'h00000000,  // 489 FW_ATTR[12]
+      32'h00000000,  // 490 FW_ATTR[13]
+      32'h00000000,  // 491 FW_ATTR[14]
+      32'h00000000,  // 492 FW_ATTR[15]
+      32'h00000000,  // 493 FW_CTRL
+      32'h00000000,  // 494 FW_LOG_STATUS
+      32'h00000000,  // 495 FW_CNT
+      32'h00000000,  // 496 FW_LOCK_CNT
+      32'h00000000,  // 497 FW_FIRST_ADDR_LO
+      32'h00000000,  // 498 FW_FIRST_ADDR_HI
+      32'h00000000,  // 499 FW_FIRST_INFO
+      32'h00000000,  // 500 FW_LAST_ADDR_LO
+      32'h00000000,  // 501 FW_LAST_ADDR_HI
+      32'h00000000   // 502 FW_LAST_INFO
   };
   // Bits of RW fields
   localparam logic [31:0] ELB_REG_RW_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2635,245 +2676,250 @@ package elb_reg_pkg;
       32'h0000FF0F,  // 256 ALERT_CLS
       32'h00000000,  // 257 ALERT_CNT
       32'h00000000,  // 258 ALERT_STATUS
-      32'h00000100,  // 259 STAT_CTRL
-      32'h00000000,  // 260 STAT_SAT
-      32'h00000000,  // 261 STAT_GRP_CAP
-      32'h0000FFFF,  // 262 STAT_LAT_EDGE[0]
-      32'h0000FFFF,  // 263 STAT_LAT_EDGE[1]
-      32'h0000FFFF,  // 264 STAT_LAT_EDGE[2]
-      32'h0000FFFF,  // 265 STAT_LAT_EDGE[3]
-      32'h0000FFFF,  // 266 STAT_LAT_EDGE[4]
-      32'h0000FFFF,  // 267 STAT_LAT_EDGE[5]
-      32'h0000FFFF,  // 268 STAT_LAT_EDGE[6]
-      32'h00000000,  // 269 STAT_RANK_HIT[0]
-      32'h00000000,  // 270 STAT_RANK_HIT[1]
-      32'h00000000,  // 271 STAT_RANK_MISS[0]
-      32'h00000000,  // 272 STAT_RANK_MISS[1]
-      32'h00000000,  // 273 STAT_RANK_CONFLICT[0]
-      32'h00000000,  // 274 STAT_RANK_CONFLICT[1]
-      32'h00000000,  // 275 STAT_RD_GRAN[0]
-      32'h00000000,  // 276 STAT_RD_GRAN[1]
-      32'h00000000,  // 277 STAT_RD_GRAN[2]
-      32'h00000000,  // 278 STAT_RD_GRAN[3]
-      32'h00000000,  // 279 STAT_RD_GRAN[4]
-      32'h00000000,  // 280 STAT_RD_GRAN[5]
-      32'h00000000,  // 281 STAT_RD_GRAN[6]
-      32'h00000000,  // 282 STAT_RD_GRAN[7]
-      32'h00000000,  // 283 STAT_RD_BYTES[0]
-      32'h00000000,  // 284 STAT_RD_BYTES[1]
-      32'h00000000,  // 285 STAT_RD_BYTES[2]
-      32'h00000000,  // 286 STAT_RD_BYTES[3]
-      32'h00000000,  // 287 STAT_RD_BYTES[4]
-      32'h00000000,  // 288 STAT_RD_BYTES[5]
-      32'h00000000,  // 289 STAT_RD_BYTES[6]
-      32'h00000000,  // 290 STAT_RD_BYTES[7]
-      32'h00000000,  // 291 STAT_WR_GRAN[0]
-      32'h00000000,  // 292 STAT_WR_GRAN[1]
-      32'h00000000,  // 293 STAT_WR_GRAN[2]
-      32'h00000000,  // 294 STAT_WR_GRAN[3]
-      32'h00000000,  // 295 STAT_WR_GRAN[4]
-      32'h00000000,  // 296 STAT_WR_GRAN[5]
-      32'h00000000,  // 297 STAT_WR_GRAN[6]
-      32'h00000000,  // 298 STAT_WR_GRAN[7]
-      32'h00000000,  // 299 STAT_WR_BYTES[0]
-      32'h00000000,  // 300 STAT_WR_BYTES[1]
-      32'h00000000,  // 301 STAT_WR_BYTES[2]
-      32'h00000000,  // 302 STAT_WR_BYTES[3]
-      32'h00000000,  // 303 STAT_WR_BYTES[4]
-      32'h00000000,  // 304 STAT_WR_BYTES[5]
-      32'h00000000,  // 305 STAT_WR_BYTES[6]
-      32'h00000000,  // 306 STAT_WR_BYTES[7]
-      32'h00000000,  // 307 STAT_ROW_HIT[0]
-      32'h00000000,  // 308 STAT_ROW_HIT[1]
-      32'h00000000,  // 309 STAT_ROW_HIT[2]
-      32'h00000000,  // 310 STAT_ROW_HIT[3]
-      32'h00000000,  // 311 STAT_ROW_HIT[4]
-      32'h00000000,  // 312 STAT_ROW_HIT[5]
-      32'h00000000,  // 313 STAT_ROW_HIT[6]
-      32'h00000000,  // 314 STAT_ROW_HIT[7]
-      32'h00000000,  // 315 STAT_ROW_MISS[0]
-      32'h00000000,  // 316 STAT_ROW_MISS[1]
-      32'h00000000,  // 317 STAT_ROW_MISS[2]
-      32'h00000000,  // 318 STAT_ROW_MISS[3]
-      32'h00000000,  // 319 STAT_ROW_MISS[4]
-      32'h00000000,  // 320 STAT_ROW_MISS[5]
-      32'h00000000,  // 321 STAT_ROW_MISS[6]
-      32'h00000000,  // 322 STAT_ROW_MISS[7]
-      32'h00000000,  // 323 STAT_ROW_CONFLICT[0]
-      32'h00000000,  // 324 STAT_ROW_CONFLICT[1]
-      32'h00000000,  // 325 STAT_ROW_CONFLICT[2]
-      32'h00000000,  // 326 STAT_ROW_CONFLICT[3]
-      32'h00000000,  // 327 STAT_ROW_CONFLICT[4]
-      32'h00000000,  // 328 STAT_ROW_CONFLICT[5]
-      32'h00000000,  // 329 STAT_ROW_CONFLICT[6]
-      32'h00000000,  // 330 STAT_ROW_CONFLICT[7]
-      32'h00000000,  // 331 STAT_LAT_BIN[0][0]
-      32'h00000000,  // 332 STAT_LAT_BIN[0][1]
-      32'h00000000,  // 333 STAT_LAT_BIN[0][2]
-      32'h00000000,  // 334 STAT_LAT_BIN[0][3]
-      32'h00000000,  // 335 STAT_LAT_BIN[0][4]
-      32'h00000000,  // 336 STAT_LAT_BIN[0][5]
-      32'h00000000,  // 337 STAT_LAT_BIN[0][6]
-      32'h00000000,  // 338 STAT_LAT_BIN[0][7]
-      32'h00000000,  // 339 STAT_LAT_BIN[1][0]
-      32'h00000000,  // 340 STAT_LAT_BIN[1][1]
-      32'h00000000,  // 341 STAT_LAT_BIN[1][2]
-      32'h00000000,  // 342 STAT_LAT_BIN[1][3]
-      32'h00000000,  // 343 STAT_LAT_BIN[1][4]
-      32'h00000000,  // 344 STAT_LAT_BIN[1][5]
-      32'h00000000,  // 345 STAT_LAT_BIN[1][6]
-      32'h00000000,  // 346 STAT_LAT_BIN[1][7]
-      32'h00000000,  // 347 STAT_LAT_BIN[2][0]
-      32'h00000000,  // 348 STAT_LAT_BIN[2][1]
-      32'h00000000,  // 349 STAT_LAT_BIN[2][2]
-      32'h00000000,  // 350 STAT_LAT_BIN[2][3]
-      32'h00000000,  // 351 STAT_LAT_BIN[2][4]
-      32'h00000000,  // 352 STAT_LAT_BIN[2][5]
-      32'h00000000,  // 353 STAT_LAT_BIN[2][6]
-      32'h00000000,  // 354 STAT_LAT_BIN[2][7]
-      32'h00000000,  // 355 STAT_LAT_BIN[3][0]
-      32'h00000000,  // 356 STAT_LAT_BIN[3][1]
-      32'h00000000,  // 357 STAT_LAT_BIN[3][2]
-      32'h00000000,  // 358 STAT_LAT_BIN[3][3]
-      32'h00000000,  // 359 STAT_LAT_BIN[3][4]
-      32'h00000000,  // 360 STAT_LAT_BIN[3][5]
-      32'h00000000,  // 361 STAT_LAT_BIN[3][6]
-      32'h00000000,  // 362 STAT_LAT_BIN[3][7]
-      32'h00000000,  // 363 STAT_LAT_BIN[4][0]
-      32'h00000000,  // 364 STAT_LAT_BIN[4][1]
-      32'h00000000,  // 365 STAT_LAT_BIN[4][2]
-      32'h00000000,  // 366 STAT_LAT_BIN[4][3]
-      32'h00000000,  // 367 STAT_LAT_BIN[4][4]
-      32'h00000000,  // 368 STAT_LAT_BIN[4][5]
-      32'h00000000,  // 369 STAT_LAT_BIN[4][6]
-      32'h00000000,  // 370 STAT_LAT_BIN[4][7]
-      32'h00000000,  // 371 STAT_LAT_BIN[5][0]
-      32'h00000000,  // 372 STAT_LAT_BIN[5][1]
-      32'h00000000,  // 373 STAT_LAT_BIN[5][2]
-      32'h00000000,  // 374 STAT_LAT_BIN[5][3]
-      32'h00000000,  // 375 STAT_LAT_BIN[5][4]
-      32'h00000000,  // 376 STAT_LAT_BIN[5][5]
-      32'h00000000,  // 377 STAT_LAT_BIN[5][6]
-      32'h00000000,  // 378 STAT_LAT_BIN[5][7]
-      32'h00000000,  // 379 STAT_LAT_BIN[6][0]
-      32'h00000000,  // 380 STAT_LAT_BIN[6][1]
-      32'h00000000,  // 381 STAT_LAT_BIN[6][2]
-      32'h00000000,  // 382 STAT_LAT_BIN[6][3]
-      32'h00000000,  // 383 STAT_LAT_BIN[6][4]
-      32'h00000000,  // 384 STAT_LAT_BIN[6][5]
-      32'h00000000,  // 385 STAT_LAT_BIN[6][6]
-      32'h00000000,  // 386 STAT_LAT_BIN[6][7]
-      32'h00000000,  // 387 STAT_LAT_BIN[7][0]
-      32'h00000000,  // 388 STAT_LAT_BIN[7][1]
-      32'h00000000,  // 389 STAT_LAT_BIN[7][2]
-      32'h00000000,  // 390 STAT_LAT_BIN[7][3]
-      32'h00000000,  // 391 STAT_LAT_BIN[7][4]
-      32'h00000000,  // 392 STAT_LAT_BIN[7][5]
-      32'h00000000,  // 393 STAT_LAT_BIN[7][6]
-      32'h00000000,  // 394 STAT_LAT_BIN[7][7]
-      32'h00000000,  // 395 TRAIN_EYE[0][0]
-      32'h00000000,  // 396 TRAIN_EYE[0][1]
-      32'h00000000,  // 397 TRAIN_EYE[1][0]
-      32'h00000000,  // 398 TRAIN_EYE[1][1]
-      32'h00000000,  // 399 TRAIN_EYE[2][0]
-      32'h00000000,  // 400 TRAIN_EYE[2][1]
-      32'h00000000,  // 401 TRAIN_EYE[3][0]
-      32'h00000000,  // 402 TRAIN_EYE[3][1]
-      32'h00000000,  // 403 TRAIN_EYE[4][0]
-      32'h00000000,  // 404 TRAIN_EYE[4][1]
-      32'h00000000,  // 405 TRAIN_EYE[5][0]
-      32'h00000000,  // 406 TRAIN_EYE[5][1]
-      32'h00000000,  // 407 TRAIN_EYE[6][0]
-      32'h00000000,  // 408 TRAIN_EYE[6][1]
-      32'h00000000,  // 409 TRAIN_EYE[7][0]
-      32'h00000000,  // 410 TRAIN_EYE[7][1]
-      32'h00000000,  // 411 TRAIN_EYE[8][0]
-      32'h00000000,  // 412 TRAIN_EYE[8][1]
-      32'h00000000,  // 413 TRAIN_CYCLES
-      32'h00003F01,  // 414 RMW_CTRL
-      32'h00000000,  // 415 RMW_STATUS
-      32'h00000000,  // 416 RMW_CNT
-      32'h00000000,  // 417 RMW_UE_CNT
-      32'h00000000,  // 418 WB_CNT
-      32'h00000000,  // 419 WB_DROP_CNT
-      32'h00FFFFFF,  // 420 SCRUB_INTERVAL
-      32'hFFFFFFFF,  // 421 SCRUB_START
-      32'hFFFFFFFF,  // 422 SCRUB_END
-      32'h00000000,  // 423 SCRUB_CTRL
-      32'h00000000,  // 424 SCRUB_STATUS
-      32'h00000000,  // 425 SCRUB_ADDR
-      32'h00000000,  // 426 SCRUB_PASSES
-      32'h00000000,  // 427 SCRUB_GRANULES
-      32'h00000000,  // 428 SCRUB_CE
-      32'h00000000,  // 429 SCRUB_UE
-      32'h00FFFFFF,  // 430 SCRUB_AGE_LIMIT
-      32'h00000000,  // 431 ECC_IRQ_STATUS
-      32'h0000001F,  // 432 ECC_IRQ_ENABLE
-      32'h00000000,  // 433 ECC_LOG_CTRL
-      32'h00000000,  // 434 ECC_CNT[0]
-      32'h00000000,  // 435 ECC_CNT[1]
-      32'h00000000,  // 436 ECC_CNT[2]
-      32'h00000000,  // 437 ECC_CNT[3]
-      32'h00000000,  // 438 ECC_LAST_STATUS
-      32'h00000000,  // 439 ECC_LAST_ADDR
-      32'h0FFFFFFF,  // 440 FW_BASE[0]
-      32'h0FFFFFFF,  // 441 FW_BASE[1]
-      32'h0FFFFFFF,  // 442 FW_BASE[2]
-      32'h0FFFFFFF,  // 443 FW_BASE[3]
-      32'h0FFFFFFF,  // 444 FW_BASE[4]
-      32'h0FFFFFFF,  // 445 FW_BASE[5]
-      32'h0FFFFFFF,  // 446 FW_BASE[6]
-      32'h0FFFFFFF,  // 447 FW_BASE[7]
-      32'h0FFFFFFF,  // 448 FW_BASE[8]
-      32'h0FFFFFFF,  // 449 FW_BASE[9]
-      32'h0FFFFFFF,  // 450 FW_BASE[10]
-      32'h0FFFFFFF,  // 451 FW_BASE[11]
-      32'h0FFFFFFF,  // 452 FW_BASE[12]
-      32'h0FFFFFFF,  // 453 FW_BASE[13]
-      32'h0FFFFFFF,  // 454 FW_BASE[14]
-      32'h0FFFFFFF,  // 455 FW_BASE[15]
-      32'h0FFFFFFF,  // 456 FW_LIMIT[0]
-      32'h0FFFFFFF,  // 457 FW_LIMIT[1]
-      32'h0FFFFFFF,  // 458 FW_LIMIT[2]
-      32'h0FFFFFFF,  // 459 FW_LIMIT[3]
-      32'h0FFFFFFF,  // 460 FW_LIMIT[4]
-      32'h0FFFFFFF,  // 461 FW_LIMIT[5]
-      32'h0FFFFFFF,  // 462 FW_LIMIT[6]
-      32'h0FFFFFFF,  // 463 FW_LIMIT[7]
-      32'h0FFFFFFF,  // 464 FW_LIMIT[8]
-      32'h0FFFFFFF,  // 465 FW_LIMIT[9]
-      32'h0FFFFFFF,  // 466 FW_LIMIT[10]
-      32'h0FFFFFFF,  // 467 FW_LIMIT[11]
-      32'h0FFFFFFF,  // 468 FW_LIMIT[12]
-      32'h0FFFFFFF,  // 469 FW_LIMIT[13]
-      32'h0FFFFFFF,  // 470 FW_LIMIT[14]
-      32'h0FFFFFFF,  // 471 FW_LIMIT[15]
-      32'hFFFF0083,  // 472 FW_ATTR[0]
-      32'hFFFF0083,  // 473 FW_ATTR[1]
-      32'hFFFF0083,  // 474 FW_ATTR[2]
-      32'hFFFF0083,  // 475 FW_ATTR[3]
-      32'hFFFF0083,  // 476 FW_ATTR[4]
-      32'hFFFF0083,  // 477 FW_ATTR[5]
-      32'hFFFF0083,  // 478 FW_ATTR[6]
-      32'hFFFF0083,  // 479 FW_ATTR[7]
-      32'hFFFF0083,  // 480 FW_ATTR[8]
-      32'hFFFF0083,  // 481 FW_ATTR[9]
-      32'hFFFF0083,  // 482 FW_ATTR[10]
-      32'hFFFF0083,  // 483 FW_ATTR[11]
-      32'hFFFF0083,  // 484 FW_ATTR[12]
-      32'hFFFF0083,  // 485 FW_ATTR[13]
-      32'hFFFF0083,  // 486 FW_ATTR[14]
-      32'hFFFF0083,  // 487 FW_ATTR[15]
-      32'h00000101,  // 488 FW_CTRL
-      32'h00000000,  // 489 FW_LOG_STATUS
-      32'h00000000,  // 490 FW_CNT
-      32'h00000000,  // 491 FW_LOCK_CNT
-      32'h00000000,  // 492 FW_FIRST_ADDR_LO
-      32'h00000000,  // 493 FW_FIRST_ADDR_HI
-      32'h00000000,  // 494 FW_FIRST_INFO
-      32'h00000000,  // 495 FW_LAST_ADDR_LO
-      32'h00000000,  // 496 FW_LAST_ADDR_HI
-      32'h00000000   // 497 FW_LAST_INFO
+      32'h000000F1,  // 259 CRC_CTRL
+      32'h000000FF,  // 260 CRC_WINDOW
+      32'h00000000,  // 261 CRC_STATUS
+      32'h00000000,  // 262 CRC_WIN_FIRST
+      32'h00000000,  // 263 CRC_WIN_LAST
+      32'h00000100,  // 264 STAT_CTRL
+      32'h00000000,  // 265 STAT_SAT
+      32'h00000000,  // 266 STAT_GRP_CAP
+      32'h0000FFFF,  // 267 STAT_LAT_EDGE[0]
+      32'h0000FFFF,  // 268 STAT_LAT_EDGE[1]
+      32'h0000FFFF,  // 269 STAT_LAT_EDGE[2]
+      32'h0000FFFF,  // 270 STAT_LAT_EDGE[3]
+      32'h0000FFFF,  // 271 STAT_LAT_EDGE[4]
+      32'h0000FFFF,  // 272 STAT_LAT_EDGE[5]
+      32'h0000FFFF,  // 273 STAT_LAT_EDGE[6]
+      32'h00000000,  // 274 STAT_RANK_HIT[0]
+      32'h00000000,  // 275 STAT_RANK_HIT[1]
+      32'h00000000,  // 276 STAT_RANK_MISS[0]
+      32'h00000000,  // 277 STAT_RANK_MISS[1]
+      32'h00000000,  // 278 STAT_RANK_CONFLICT[0]
+      32'h00000000,  // 279 STAT_RANK_CONFLICT[1]
+      32'h00000000,  // 280 STAT_RD_GRAN[0]
+      32'h00000000,  // 281 STAT_RD_GRAN[1]
+      32'h00000000,  // 282 STAT_RD_GRAN[2]
+      32'h00000000,  // 283 STAT_RD_GRAN[3]
+      32'h00000000,  // 284 STAT_RD_GRAN[4]
+      32'h00000000,  // 285 STAT_RD_GRAN[5]
+      32'h00000000,  // 286 STAT_RD_GRAN[6]
+      32'h00000000,  // 287 STAT_RD_GRAN[7]
+      32'h00000000,  // 288 STAT_RD_BYTES[0]
+      32'h00000000,  // 289 STAT_RD_BYTES[1]
+      32'h00000000,  // 290 STAT_RD_BYTES[2]
+      32'h00000000,  // 291 STAT_RD_BYTES[3]
+      32'h00000000,  // 292 STAT_RD_BYTES[4]
+      32'h00000000,  // 293 STAT_RD_BYTES[5]
+      32'h00000000,  // 294 STAT_RD_BYTES[6]
+      32'h00000000,  // 295 STAT_RD_BYTES[7]
+      32'h00000000,  // 296 STAT_WR_GRAN[0]
+      32'h00000000,  // 297 STAT_WR_GRAN[1]
+      32'h00000000,  // 298 STAT_WR_GRAN[2]
+      32'h00000000,  // 299 STAT_WR_GRAN[3]
+      32'h00000000,  // 300 STAT_WR_GRAN[4]
+      32'h00000000,  // 301 STAT_WR_GRAN[5]
+      32'h00000000,  // 302 STAT_WR_GRAN[6]
+      32'h00000000,  // 303 STAT_WR_GRAN[7]
+      32'h00000000,  // 304 STAT_WR_BYTES[0]
+      32'h00000000,  // 305 STAT_WR_BYTES[1]
+      32'h00000000,  // 306 STAT_WR_BYTES[2]
+      32'h00000000,  // 307 STAT_WR_BYTES[3]
+      32'h00000000,  // 308 STAT_WR_BYTES[4]
+      32'h00000000,  // 309 STAT_WR_BYTES[5]
+      32'h00000000,  // 310 STAT_WR_BYTES[6]
+      32'h00000000,  // 311 STAT_WR_BYTES[7]
+      32'h00000000,  // 312 STAT_ROW_HIT[0]
+      32'h00000000,  // 313 STAT_ROW_HIT[1]
+      32'h00000000,  // 314 STAT_ROW_HIT[2]
+      32'h00000000,  // 315 STAT_ROW_HIT[3]
+      32'h00000000,  // 316 STAT_ROW_HIT[4]
+      32'h00000000,  // 317 STAT_ROW_HIT[5]
+      32'h00000000,  // 318 STAT_ROW_HIT[6]
+      32'h00000000,  // 319 STAT_ROW_HIT[7]
+      32'h00000000,  // 320 STAT_ROW_MISS[0]
+      32'h00000000,  // 321 STAT_ROW_MISS[1]
+      32'h00000000,  // 322 STAT_ROW_MISS[2]
+      32'h00000000,  // 323 STAT_ROW_MISS[3]
+      32'h00000000,  // 324 STAT_ROW_MISS[4]
+      32'h00000000,  // 325 STAT_ROW_MISS[5]
+      32'h00000000,  // 326 STAT_ROW_MISS[6]
+      32'h00000000,  // 327 STAT_ROW_MISS[7]
+      32'h00000000,  // 328 STAT_ROW_CONFLICT[0]
+      32'h00000000,  // 329 STAT_ROW_CONFLICT[1]
+      32'h00000000,  // 330 STAT_ROW_CONFLICT[2]
+      32'h00000000,  // 331 STAT_ROW_CONFLICT[3]
+      32'h00000000,  // 332 STAT_ROW_CONFLICT[4]
+      32'h00000000,  // 333 STAT_ROW_CONFLICT[5]
+      32'h00000000,  // 334 STAT_ROW_CONFLICT[6]
+      32'h00000000,  // 335 STAT_ROW_CONFLICT[7]
+      32'h00000000,  // 336 STAT_LAT_BIN[0][0]
+      32'h00000000,  // 337 STAT_LAT_BIN[0][1]
+      32'h00000000,  // 338 STAT_LAT_BIN[0][2]
+      32'h00000000,  // 339 STAT_LAT_BIN[0][3]
+      32'h00000000,  // 340 STAT_LAT_BIN[0][4]
+      32'h00000000,  // 341 STAT_LAT_BIN[0][5]
+      32'h00000000,  // 342 STAT_LAT_BIN[0][6]
+      32'h00000000,  // 343 STAT_LAT_BIN[0][7]
+      32'h00000000,  // 344 STAT_LAT_BIN[1][0]
+      32'h00000000,  // 345 STAT_LAT_BIN[1][1]
+      32'h00000000,  // 346 STAT_LAT_BIN[1][2]
+      32'h00000000,  // 347 STAT_LAT_BIN[1][3]
+      32'h00000000,  // 348 STAT_LAT_BIN[1][4]
+      32'h00000000,  // 349 STAT_LAT_BIN[1][5]
+      32'h00000000,  // 350 STAT_LAT_BIN[1][6]
+      32'h00000000,  // 351 STAT_LAT_BIN[1][7]
+      32'h00000000,  // 352 STAT_LAT_BIN[2][0]
+      32'h00000000,  // 353 STAT_LAT_BIN[2][1]
+      32'h00000000,  // 354 STAT_LAT_BIN[2][2]
+      32'h00000000,  // 355 STAT_LAT_BIN[2][3]
+      32'h00000000,  // 356 STAT_LAT_BIN[2][4]
+      32'h00000000,  // 357 STAT_LAT_BIN[2][5]
+      32'h00000000,  // 358 STAT_LAT_BIN[2][6]
+      32'h00000000,  // 359 STAT_LAT_BIN[2][7]
+      32'h00000000,  // 360 STAT_LAT_BIN[3][0]
+      32'h00000000,  // 361 STAT_LAT_BIN[3][1]
+      32'h00000000,  // 362 STAT_LAT_BIN[3][2]
+      32'h00000000,  // 363 STAT_LAT_BIN[3][3]
+      32'h00000000,  // 364 STAT_LAT_BIN[3][4]
+      32'h00000000,  // 365 STAT_LAT_BIN[3][5]
+      32'h00000000,  // 366 STAT_LAT_BIN[3][6]
+      32'h00000000,  // 367 STAT_LAT_BIN[3][7]
+      32'h00000000,  // 368 STAT_LAT_BIN[4][0]
+      32'h00000000,  // 369 STAT_LAT_BIN[4][1]
+      32'h00000000,  // 370 STAT_LAT_BIN[4][2]
+      32'h00000000,  // 371 STAT_LAT_BIN[4][3]
+      32'h00000000,  // 372 STAT_LAT_BIN[4][4]
+      32'h00000000,  // 373 STAT_LAT_BIN[4][5]
+      32'h00000000,  // 374 STAT_LAT_BIN[4][6]
+      32'h00000000,  // 375 STAT_LAT_BIN[4][7]
+      32'h00000000,  // 376 STAT_LAT_BIN[5][0]
+      32'h00000000,  // 377 STAT_LAT_BIN[5][1]
+      32'h00000000,  // 378 STAT_LAT_BIN[5][2]
+      32'h00000000,  // 379 STAT_LAT_BIN[5][3]
+      32'h00000000,  // 380 STAT_LAT_BIN[5][4]
+      32'h00000000,  // 381 STAT_LAT_BIN[5][5]
+      32'h00000000,  // 382 STAT_LAT_BIN[5][6]
+      32'h00000000,  // 383 STAT_LAT_BIN[5][7]
+      32'h00000000,  // 384 STAT_LAT_BIN[6][0]
+      32'h00000000,  // 385 STAT_LAT_BIN[6][1]
+      32'h00000000,  // 386 STAT_LAT_BIN[6][2]
+      32'h00000000,  // 387 STAT_LAT_BIN[6][3]
+      32'h00000000,  // 388 STAT_LAT_BIN[6][4]
+      32'h00000000,  // 389 STAT_LAT_BIN[6][5]
+      32'h00000000,  // 390 STAT_LAT_BIN[6][6]
+      32'h00000000,  // 391 STAT_LAT_BIN[6][7]
+      32'h00000000,  // 392 STAT_LAT_BIN[7][0]
+      32'h00000000,  // 393 STAT_LAT_BIN[7][1]
+      32'h00000000,  // 394 STAT_LAT_BIN[7][2]
+      32'h00000000,  // 395 STAT_LAT_BIN[7][3]
+      32'h00000000,  // 396 STAT_LAT_BIN[7][4]
+      32'h00000000,  // 397 STAT_LAT_BIN[7][5]
+      32'h00000000,  // 398 STAT_LAT_BIN[7][6]
+      32'h00000000,  // 399 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 400 TRAIN_EYE[0][0]
+      32'h00000000,  // 401 TRAIN_EYE[0][1]
+      32'h00000000,  // 402 TRAIN_EYE[1][0]
+      32'h00000000,  // 403 TRAIN_EYE[1][1]
+      32'h00000000,  // 404 TRAIN_EYE[2][0]
+      32'h00000000,  // 405 TRAIN_EYE[2][1]
+      32'h00000000,  // 406 TRAIN_EYE[3][0]
+      32'h00000000,  // 407 TRAIN_EYE[3][1]
+      32'h00000000,  // 408 TRAIN_EYE[4][0]
+      32'h00000000,  // 409 TRAIN_EYE[4][1]
+      32'h00000000,  // 410 TRAIN_EYE[5][0]
+      32'h00000000,  // 411 TRAIN_EYE[5][1]
+      32'h00000000,  // 412 TRAIN_EYE[6][0]
+      32'h00000000,  // 413 TRAIN_EYE[6][1]
+      32'h00000000,  // 414 TRAIN_EYE[7][0]
+      32'h00000000,  // 415 TRAIN_EYE[7][1]
+      32'h00000000,  // 416 TRAIN_EYE[8][0]
+      32'h00000000,  // 417 TRAIN_EYE[8][1]
+      32'h00000000,  // 418 TRAIN_CYCLES
+      32'h00003F01,  // 419 RMW_CTRL
+      32'h00000000,  // 420 RMW_STATUS
+      32'h00000000,  // 421 RMW_CNT
+      32'h00000000,  // 422 RMW_UE_CNT
+      32'h00000000,  // 423 WB_CNT
+      32'h00000000,  // 424 WB_DROP_CNT
+      32'h00FFFFFF,  // 425 SCRUB_INTERVAL
+      32'hFFFFFFFF,  // 426 SCRUB_START
+      32'hFFFFFFFF,  // 427 SCRUB_END
+      32'h00000000,  // 428 SCRUB_CTRL
+      32'h00000000,  // 429 SCRUB_STATUS
+      32'h00000000,  // 430 SCRUB_ADDR
+      32'h00000000,  // 431 SCRUB_PASSES
+      32'h00000000,  // 432 SCRUB_GRANULES
+      32'h00000000,  // 433 SCRUB_CE
+      32'h00000000,  // 434 SCRUB_UE
+      32'h00FFFFFF,  // 435 SCRUB_AGE_LIMIT
+      32'h00000000,  // 436 ECC_IRQ_STATUS
+      32'h0000001F,  // 437 ECC_IRQ_ENABLE
+      32'h00000000,  // 438 ECC_LOG_CTRL
+      32'h00000000,  // 439 ECC_CNT[0]
+      32'h00000000,  // 440 ECC_CNT[1]
+      32'h00000000,  // 441 ECC_CNT[2]
+      32'h00000000,  // 442 ECC_CNT[3]
+      32'h00000000,  // 443 ECC_LAST_STATUS
+      32'h00000000,  // 444 ECC_LAST_ADDR
+      32'h0FFFFFFF,  // 445 FW_BASE[0]
+      32'h0FFFFFFF,  // 446 FW_BASE[1]
+      32'h0FFFFFFF,  // 447 FW_BASE[2]
+      32'h0FFFFFFF,  // 448 FW_BASE[3]
+      32'h0FFFFFFF,  // 449 FW_BASE[4]
+      32'h0FFFFFFF,  // 450 FW_BASE[5]
+      32'h0FFFFFFF,  // 451 FW_BASE[6]
+      32'h0FFFFFFF,  // 452 FW_BASE[7]
+      32'h0FFFFFFF,  // 453 FW_BASE[8]
+      32'h0FFFFFFF,  // 454 FW_BASE[9]
+      32'h0FFFFFFF,  // 455 FW_BASE[10]
+      32'h0FFFFFFF,  // 456 FW_BASE[11]
+      32'h0FFFFFFF,  // 457 FW_BASE[12]
+      32'h0FFFFFFF,  // 458 FW_BASE[13]
+      32'h0FFFFFFF,  // 459 FW_BASE[14]
+      32'h0FFFFFFF,  // 460 FW_BASE[15]
+      32'h0FFFFFFF,  // 461 FW_LIMIT[0]
+      32'h0FFFFFFF,  // 462 FW_LIMIT[1]
+      32'h0FFFFFFF,  // 463 FW_LIMIT[2]
+      32'h0FFFFFFF,  // 464 FW_LIMIT[3]
+      32'h0FFFFFFF,  // 465 FW_LIMIT[4]
+      32'h0FFFFFFF,  // 466 FW_LIMIT[5]
+      32'h0FFFFFFF,  // 467 FW_LIMIT[6]
+      32'h0FFFFFFF,  // 468 FW_LIMIT[7]
+      32'h0FFFFFFF,  // 469 FW_LIMIT[8]
+      32'h0FFFFFFF,  // 470 FW_LIMIT[9]
+      32'h0FFFFFFF,  // 471 FW_LIMIT[10]
+      32'h0FFFFFFF,  // 472 FW_LIMIT[11]
+      32'h0FFFFFFF,  // 473 FW_LIMIT[12]
+      32'h0FFFFFFF,  // 474 FW_LIMIT[13]
+      32'h0FFFFFFF,  // 475 FW_LIMIT[14]
+      32'h0FFFFFFF,  // 476 FW_LIMIT[15]
+      32'hFFFF0083,  // 477 FW_ATTR[0]
+      32'hFFFF0083,  // 478 FW_ATTR[1]
+      32'hFFFF0083,  // 479 FW_ATTR[2]
+      32'hFFFF0083,  // 480 FW_ATTR[3]
+      32'hFFFF0083,  // 481 FW_ATTR[4]
+      32'hFFFF0083,  // 482 FW_ATTR[5]
+      32'hFFFF0083,  // 483 FW_ATTR[6]
+      32'hFFFF0083,  // 484 FW_ATTR[7]
+      32'hFFFF0083,  // 485 FW_ATTR[8]
+      32'hFFFF0083,  // 486 FW_ATTR[9]
+      32'hFFFF0083,  // 487 FW_ATTR[10]
+      32'hFFFF0083,  // 488 FW_ATTR[11]
+      32'hFFFF0083,  // 489 FW_ATTR[12]
+      32'hFFFF0083,  // 490 FW_ATTR[13]
+      32'hFFFF0083,  // 491 FW_ATTR[14]
+      32'hFFFF0083,  // 492 FW_ATTR[15]
+      32'h00000101,  // 493 FW_CTRL
+      32'h00000000,  // 494 FW_LOG_STATUS
+      32'h00000000,  // 495 FW_CNT
+      32'h00000000,  // 496 FW_LOCK_CNT
+      32'h00000000,  // 497 FW_FIRST_ADDR_LO
+      32'h00000000,  // 498 FW_FIRST_ADDR_HI
+      32'h00000000,  // 499 FW_FIRST_INFO
+      32'h00000000,  // 500 FW_LAST_ADDR_LO
+      32'h00000000,  // 501 FW_LAST_ADDR_HI
+      32'h00000000   // 502 FW_LAST_INFO
   };
   // Bits of RO fields
   localparam logic [31:0] ELB_REG_RO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3136,245 +3182,250 @@ package elb_reg_pkg;
       32'h00000000,  // 256 ALERT_CLS
       32'hFFFFFFFF,  // 257 ALERT_CNT
       32'h03FFFFFF,  // 258 ALERT_STATUS
-      32'h00000000,  // 259 STAT_CTRL
-      32'h13FFFFFF,  // 260 STAT_SAT
-      32'hFFFFFFFF,  // 261 STAT_GRP_CAP
-      32'h00000000,  // 262 STAT_LAT_EDGE[0]
-      32'h00000000,  // 263 STAT_LAT_EDGE[1]
-      32'h00000000,  // 264 STAT_LAT_EDGE[2]
-      32'h00000000,  // 265 STAT_LAT_EDGE[3]
-      32'h00000000,  // 266 STAT_LAT_EDGE[4]
-      32'h00000000,  // 267 STAT_LAT_EDGE[5]
-      32'h00000000,  // 268 STAT_LAT_EDGE[6]
-      32'hFFFFFFFF,  // 269 STAT_RANK_HIT[0]
-      32'hFFFFFFFF,  // 270 STAT_RANK_HIT[1]
-      32'hFFFFFFFF,  // 271 STAT_RANK_MISS[0]
-      32'hFFFFFFFF,  // 272 STAT_RANK_MISS[1]
-      32'hFFFFFFFF,  // 273 STAT_RANK_CONFLICT[0]
-      32'hFFFFFFFF,  // 274 STAT_RANK_CONFLICT[1]
-      32'hFFFFFFFF,  // 275 STAT_RD_GRAN[0]
-      32'hFFFFFFFF,  // 276 STAT_RD_GRAN[1]
-      32'hFFFFFFFF,  // 277 STAT_RD_GRAN[2]
-      32'hFFFFFFFF,  // 278 STAT_RD_GRAN[3]
-      32'hFFFFFFFF,  // 279 STAT_RD_GRAN[4]
-      32'hFFFFFFFF,  // 280 STAT_RD_GRAN[5]
-      32'hFFFFFFFF,  // 281 STAT_RD_GRAN[6]
-      32'hFFFFFFFF,  // 282 STAT_RD_GRAN[7]
-      32'hFFFFFFFF,  // 283 STAT_RD_BYTES[0]
-      32'hFFFFFFFF,  // 284 STAT_RD_BYTES[1]
-      32'hFFFFFFFF,  // 285 STAT_RD_BYTES[2]
-      32'hFFFFFFFF,  // 286 STAT_RD_BYTES[3]
-      32'hFFFFFFFF,  // 287 STAT_RD_BYTES[4]
-      32'hFFFFFFFF,  // 288 STAT_RD_BYTES[5]
-      32'hFFFFFFFF,  // 289 STAT_RD_BYTES[6]
-      32'hFFFFFFFF,  // 290 STAT_RD_BYTES[7]
-      32'hFFFFFFFF,  // 291 STAT_WR_GRAN[0]
-      32'hFFFFFFFF,  // 292 STAT_WR_GRAN[1]
-      32'hFFFFFFFF,  // 293 STAT_WR_GRAN[2]
-      32'hFFFFFFFF,  // 294 STAT_WR_GRAN[3]
-      32'hFFFFFFFF,  // 295 STAT_WR_GRAN[4]
-      32'hFFFFFFFF,  // 296 STAT_WR_GRAN[5]
-      32'hFFFFFFFF,  // 297 STAT_WR_GRAN[6]
-      32'hFFFFFFFF,  // 298 STAT_WR_GRAN[7]
-      32'hFFFFFFFF,  // 299 STAT_WR_BYTES[0]
-      32'hFFFFFFFF,  // 300 STAT_WR_BYTES[1]
-      32'hFFFFFFFF,  // 301 STAT_WR_BYTES[2]
-      32'hFFFFFFFF,  // 302 STAT_WR_BYTES[3]
-      32'hFFFFFFFF,  // 303 STAT_WR_BYTES[4]
-      32'hFFFFFFFF,  // 304 STAT_WR_BYTES[5]
-      32'hFFFFFFFF,  // 305 STAT_WR_BYTES[6]
-      32'hFFFFFFFF,  // 306 STAT_WR_BYTES[7]
-      32'hFFFFFFFF,  // 307 STAT_ROW_HIT[0]
-      32'hFFFFFFFF,  // 308 STAT_ROW_HIT[1]
-      32'hFFFFFFFF,  // 309 STAT_ROW_HIT[2]
-      32'hFFFFFFFF,  // 310 STAT_ROW_HIT[3]
-      32'hFFFFFFFF,  // 311 STAT_ROW_HIT[4]
-      32'hFFFFFFFF,  // 312 STAT_ROW_HIT[5]
-      32'hFFFFFFFF,  // 313 STAT_ROW_HIT[6]
-      32'hFFFFFFFF,  // 314 STAT_ROW_HIT[7]
-      32'hFFFFFFFF,  // 315 STAT_ROW_MISS[0]
-      32'hFFFFFFFF,  // 316 STAT_ROW_MISS[1]
-      32'hFFFFFFFF,  // 317 STAT_ROW_MISS[2]
-      32'hFFFFFFFF,  // 318 STAT_ROW_MISS[3]
-      32'hFFFFFFFF,  // 319 STAT_ROW_MISS[4]
-      32'hFFFFFFFF,  // 320 STAT_ROW_MISS[5]
-      32'hFFFFFFFF,  // 321 STAT_ROW_MISS[6]
-      32'hFFFFFFFF,  // 322 STAT_ROW_MISS[7]
-      32'hFFFFFFFF,  // 323 STAT_ROW_CONFLICT[0]
-      32'hFFFFFFFF,  // 324 STAT_ROW_CONFLICT[1]
-      32'hFFFFFFFF,  // 325 STAT_ROW_CONFLICT[2]
-      32'hFFFFFFFF,  // 326 STAT_ROW_CONFLICT[3]
-      32'hFFFFFFFF,  // 327 STAT_ROW_CONFLICT[4]
-      32'hFFFFFFFF,  // 328 STAT_ROW_CONFLICT[5]
-      32'hFFFFFFFF,  // 329 STAT_ROW_CONFLICT[6]
-      32'hFFFFFFFF,  // 330 STAT_ROW_CONFLICT[7]
-      32'hFFFFFFFF,  // 331 STAT_LAT_BIN[0][0]
-      32'hFFFFFFFF,  // 332 STAT_LAT_BIN[0][1]
-      32'hFFFFFFFF,  // 333 STAT_LAT_BIN[0][2]
-      32'hFFFFFFFF,  // 334 STAT_LAT_BIN[0][3]
-      32'hFFFFFFFF,  // 335 STAT_LAT_BIN[0][4]
-      32'hFFFFFFFF,  // 336 STAT_LAT_BIN[0][5]
-      32'hFFFFFFFF,  // 337 STAT_LAT_BIN[0][6]
-      32'hFFFFFFFF,  // 338 STAT_LAT_BIN[0][7]
-      32'hFFFFFFFF,  // 339 STAT_LAT_BIN[1][0]
-      32'hFFFFFFFF,  // 340 STAT_LAT_BIN[1][1]
-      32'hFFFFFFFF,  // 341 STAT_LAT_BIN[1][2]
-      32'hFFFFFFFF,  // 342 STAT_LAT_BIN[1][3]
-      32'hFFFFFFFF,  // 343 STAT_LAT_BIN[1][4]
-      32'hFFFFFFFF,  // 344 STAT_LAT_BIN[1][5]
-      32'hFFFFFFFF,  // 345 STAT_LAT_BIN[1][6]
-      32'hFFFFFFFF,  // 346 STAT_LAT_BIN[1][7]
-      32'hFFFFFFFF,  // 347 STAT_LAT_BIN[2][0]
-      32'hFFFFFFFF,  // 348 STAT_LAT_BIN[2][1]
-      32'hFFFFFFFF,  // 349 STAT_LAT_BIN[2][2]
-      32'hFFFFFFFF,  // 350 STAT_LAT_BIN[2][3]
-      32'hFFFFFFFF,  // 351 STAT_LAT_BIN[2][4]
-      32'hFFFFFFFF,  // 352 STAT_LAT_BIN[2][5]
-      32'hFFFFFFFF,  // 353 STAT_LAT_BIN[2][6]
-      32'hFFFFFFFF,  // 354 STAT_LAT_BIN[2][7]
-      32'hFFFFFFFF,  // 355 STAT_LAT_BIN[3][0]
-      32'hFFFFFFFF,  // 356 STAT_LAT_BIN[3][1]
-      32'hFFFFFFFF,  // 357 STAT_LAT_BIN[3][2]
-      32'hFFFFFFFF,  // 358 STAT_LAT_BIN[3][3]
-      32'hFFFFFFFF,  // 359 STAT_LAT_BIN[3][4]
-      32'hFFFFFFFF,  // 360 STAT_LAT_BIN[3][5]
-      32'hFFFFFFFF,  // 361 STAT_LAT_BIN[3][6]
-      32'hFFFFFFFF,  // 362 STAT_LAT_BIN[3][7]
-      32'hFFFFFFFF,  // 363 STAT_LAT_BIN[4][0]
-      32'hFFFFFFFF,  // 364 STAT_LAT_BIN[4][1]
-      32'hFFFFFFFF,  // 365 STAT_LAT_BIN[4][2]
-      32'hFFFFFFFF,  // 366 STAT_LAT_BIN[4][3]
-      32'hFFFFFFFF,  // 367 STAT_LAT_BIN[4][4]
-      32'hFFFFFFFF,  // 368 STAT_LAT_BIN[4][5]
-      32'hFFFFFFFF,  // 369 STAT_LAT_BIN[4][6]
-      32'hFFFFFFFF,  // 370 STAT_LAT_BIN[4][7]
-      32'hFFFFFFFF,  // 371 STAT_LAT_BIN[5][0]
-      32'hFFFFFFFF,  // 372 STAT_LAT_BIN[5][1]
-      32'hFFFFFFFF,  // 373 STAT_LAT_BIN[5][2]
-      32'hFFFFFFFF,  // 374 STAT_LAT_BIN[5][3]
-      32'hFFFFFFFF,  // 375 STAT_LAT_BIN[5][4]
-      32'hFFFFFFFF,  // 376 STAT_LAT_BIN[5][5]
-      32'hFFFFFFFF,  // 377 STAT_LAT_BIN[5][6]
-      32'hFFFFFFFF,  // 378 STAT_LAT_BIN[5][7]
-      32'hFFFFFFFF,  // 379 STAT_LAT_BIN[6][0]
-      32'hFFFFFFFF,  // 380 STAT_LAT_BIN[6][1]
-      32'hFFFFFFFF,  // 381 STAT_LAT_BIN[6][2]
-      32'hFFFFFFFF,  // 382 STAT_LAT_BIN[6][3]
-      32'hFFFFFFFF,  // 383 STAT_LAT_BIN[6][4]
-      32'hFFFFFFFF,  // 384 STAT_LAT_BIN[6][5]
-      32'hFFFFFFFF,  // 385 STAT_LAT_BIN[6][6]
-      32'hFFFFFFFF,  // 386 STAT_LAT_BIN[6][7]
-      32'hFFFFFFFF,  // 387 STAT_LAT_BIN[7][0]
-      32'hFFFFFFFF,  // 388 STAT_LAT_BIN[7][1]
-      32'hFFFFFFFF,  // 389 STAT_LAT_BIN[7][2]
-      32'hFFFFFFFF,  // 390 STAT_LAT_BIN[7][3]
-      32'hFFFFFFFF,  // 391 STAT_LAT_BIN[7][4]
-      32'hFFFFFFFF,  // 392 STAT_LAT_BIN[7][5]
-      32'hFFFFFFFF,  // 393 STAT_LAT_BIN[7][6]
-      32'hFFFFFFFF,  // 394 STAT_LAT_BIN[7][7]
-      32'h00007F7F,  // 395 TRAIN_EYE[0][0]
-      32'h00007F7F,  // 396 TRAIN_EYE[0][1]
-      32'h00007F7F,  // 397 TRAIN_EYE[1][0]
-      32'h00007F7F,  // 398 TRAIN_EYE[1][1]
-      32'h00007F7F,  // 399 TRAIN_EYE[2][0]
-      32'h00007F7F,  // 400 TRAIN_EYE[2][1]
-      32'h00007F7F,  // 401 TRAIN_EYE[3][0]
-      32'h00007F7F,  // 402 TRAIN_EYE[3][1]
-      32'h00007F7F,  // 403 TRAIN_EYE[4][0]
-      32'h00007F7F,  // 404 TRAIN_EYE[4][1]
-      32'h00007F7F,  // 405 TRAIN_EYE[5][0]
-      32'h00007F7F,  // 406 TRAIN_EYE[5][1]
-      32'h00007F7F,  // 407 TRAIN_EYE[6][0]
-      32'h00007F7F,  // 408 TRAIN_EYE[6][1]
-      32'h00007F7F,  // 409 TRAIN_EYE[7][0]
-      32'h00007F7F,  // 410 TRAIN_EYE[7][1]
-      32'h00007F7F,  // 411 TRAIN_EYE[8][0]
-      32'h00007F7F,  // 412 TRAIN_EYE[8][1]
-      32'h00FFFFFF,  // 413 TRAIN_CYCLES
-      32'h00000000,  // 414 RMW_CTRL
-      32'h0000017F,  // 415 RMW_STATUS
-      32'hFFFFFFFF,  // 416 RMW_CNT
-      32'hFFFFFFFF,  // 417 RMW_UE_CNT
-      32'hFFFFFFFF,  // 418 WB_CNT
-      32'hFFFFFFFF,  // 419 WB_DROP_CNT
-      32'h00000000,  // 420 SCRUB_INTERVAL
-      32'h00000000,  // 421 SCRUB_START
-      32'h00000000,  // 422 SCRUB_END
-      32'h00000000,  // 423 SCRUB_CTRL
-      32'h00000033,  // 424 SCRUB_STATUS
-      32'hFFFFFFFF,  // 425 SCRUB_ADDR
-      32'hFFFFFFFF,  // 426 SCRUB_PASSES
-      32'hFFFFFFFF,  // 427 SCRUB_GRANULES
-      32'hFFFFFFFF,  // 428 SCRUB_CE
-      32'hFFFFFFFF,  // 429 SCRUB_UE
-      32'h00000000,  // 430 SCRUB_AGE_LIMIT
-      32'h00000000,  // 431 ECC_IRQ_STATUS
-      32'h00000000,  // 432 ECC_IRQ_ENABLE
-      32'h00000000,  // 433 ECC_LOG_CTRL
-      32'hFFFFFFFF,  // 434 ECC_CNT[0]
-      32'hFFFFFFFF,  // 435 ECC_CNT[1]
-      32'hFFFFFFFF,  // 436 ECC_CNT[2]
-      32'hFFFFFFFF,  // 437 ECC_CNT[3]
-      32'h00FFFF30,  // 438 ECC_LAST_STATUS
-      32'hFFFFFFFF,  // 439 ECC_LAST_ADDR
-      32'h00000000,  // 440 FW_BASE[0]
-      32'h00000000,  // 441 FW_BASE[1]
-      32'h00000000,  // 442 FW_BASE[2]
-      32'h00000000,  // 443 FW_BASE[3]
-      32'h00000000,  // 444 FW_BASE[4]
-      32'h00000000,  // 445 FW_BASE[5]
-      32'h00000000,  // 446 FW_BASE[6]
-      32'h00000000,  // 447 FW_BASE[7]
-      32'h00000000,  // 448 FW_BASE[8]
-      32'h00000000,  // 449 FW_BASE[9]
-      32'h00000000,  // 450 FW_BASE[10]
-      32'h00000000,  // 451 FW_BASE[11]
-      32'h00000000,  // 452 FW_BASE[12]
-      32'h00000000,  // 453 FW_BASE[13]
-      32'h00000000,  // 454 FW_BASE[14]
-      32'h00000000,  // 455 FW_BASE[15]
-      32'h00000000,  // 456 FW_LIMIT[0]
-      32'h00000000,  // 457 FW_LIMIT[1]
-      32'h00000000,  // 458 FW_LIMIT[2]
-      32'h00000000,  // 459 FW_LIMIT[3]
-      32'h00000000,  // 460 FW_LIMIT[4]
-      32'h00000000,  // 461 FW_LIMIT[5]
-      32'h00000000,  // 462 FW_LIMIT[6]
-      32'h00000000,  // 463 FW_LIMIT[7]
-      32'h00000000,  // 464 FW_LIMIT[8]
-      32'h00000000,  // 465 FW_LIMIT[9]
-      32'h00000000,  // 466 FW_LIMIT[10]
-      32'h00000000,  // 467 FW_LIMIT[11]
-      32'h00000000,  // 468 FW_LIMIT[12]
-      32'h00000000,  // 469 FW_LIMIT[13]
-      32'h00000000,  // 470 FW_LIMIT[14]
-      32'h00000000,  // 471 FW_LIMIT[15]
-      32'h00000000,  // 472 FW_ATTR[0]
-      32'h00000000,  // 473 FW_ATTR[1]
-      32'h00000000,  // 474 FW_ATTR[2]
-      32'h00000000,  // 475 FW_ATTR[3]
-      32'h00000000,  // 476 FW_ATTR[4]
-      32'h00000000,  // 477 FW_ATTR[5]
-      32'h00000000,  // 478 FW_ATTR[6]
-      32'h00000000,  // 479 FW_ATTR[7]
-      32'h00000000,  // 480 FW_ATTR[8]
-      32'h00000000,  // 481 FW_ATTR[9]
-      32'h00000000,  // 482 FW_ATTR[10]
-      32'h00000000,  // 483 FW_ATTR[11]
-      32'h00000000,  // 484 FW_ATTR[12]
-      32'h00000000,  // 485 FW_ATTR[13]
-      32'h00000000,  // 486 FW_ATTR[14]
-      32'h00000000,  // 487 FW_ATTR[15]
-      32'h001F0000,  // 488 FW_CTRL
-      32'h00000000,  // 489 FW_LOG_STATUS
-      32'hFFFFFFFF,  // 490 FW_CNT
-      32'hFFFFFFFF,  // 491 FW_LOCK_CNT
-      32'hFFFFFFFF,  // 492 FW_FIRST_ADDR_LO
-      32'h000000FF,  // 493 FW_FIRST_ADDR_HI
-      32'hFFFF0F7F,  // 494 FW_FIRST_INFO
-      32'hFFFFFFFF,  // 495 FW_LAST_ADDR_LO
-      32'h000000FF,  // 496 FW_LAST_ADDR_HI
-      32'hFFFF0F7F   // 497 FW_LAST_INFO
+      32'h00000000,  // 259 CRC_CTRL
+      32'h00000000,  // 260 CRC_WINDOW
+      32'hFFFFFFFF,  // 261 CRC_STATUS
+      32'hFFFFFFFF,  // 262 CRC_WIN_FIRST
+      32'hFFFFFFFF,  // 263 CRC_WIN_LAST
+      32'h00000000,  // 264 STAT_CTRL
+      32'h13FFFFFF,  // 265 STAT_SAT
+      32'hFFFFFFFF,  // 266 STAT_GRP_CAP
+      32'h00000000,  // 267 STAT_LAT_EDGE[0]
+      32'h00000000,  // 268 STAT_LAT_EDGE[1]
+      32'h00000000,  // 269 STAT_LAT_EDGE[2]
+      32'h00000000,  // 270 STAT_LAT_EDGE[3]
+      32'h00000000,  // 271 STAT_LAT_EDGE[4]
+      32'h00000000,  // 272 STAT_LAT_EDGE[5]
+      32'h00000000,  // 273 STAT_LAT_EDGE[6]
+      32'hFFFFFFFF,  // 274 STAT_RANK_HIT[0]
+      32'hFFFFFFFF,  // 275 STAT_RANK_HIT[1]
+      32'hFFFFFFFF,  // 276 STAT_RANK_MISS[0]
+      32'hFFFFFFFF,  // 277 STAT_RANK_MISS[1]
+      32'hFFFFFFFF,  // 278 STAT_RANK_CONFLICT[0]
+      32'hFFFFFFFF,  // 279 STAT_RANK_CONFLICT[1]
+      32'hFFFFFFFF,  // 280 STAT_RD_GRAN[0]
+      32'hFFFFFFFF,  // 281 STAT_RD_GRAN[1]
+      32'hFFFFFFFF,  // 282 STAT_RD_GRAN[2]
+      32'hFFFFFFFF,  // 283 STAT_RD_GRAN[3]
+      32'hFFFFFFFF,  // 284 STAT_RD_GRAN[4]
+      32'hFFFFFFFF,  // 285 STAT_RD_GRAN[5]
+      32'hFFFFFFFF,  // 286 STAT_RD_GRAN[6]
+      32'hFFFFFFFF,  // 287 STAT_RD_GRAN[7]
+      32'hFFFFFFFF,  // 288 STAT_RD_BYTES[0]
+      32'hFFFFFFFF,  // 289 STAT_RD_BYTES[1]
+      32'hFFFFFFFF,  // 290 STAT_RD_BYTES[2]
+      32'hFFFFFFFF,  // 291 STAT_RD_BYTES[3]
+      32'hFFFFFFFF,  // 292 STAT_RD_BYTES[4]
+      32'hFFFFFFFF,  // 293 STAT_RD_BYTES[5]
+      32'hFFFFFFFF,  // 294 STAT_RD_BYTES[6]
+      32'hFFFFFFFF,  // 295 STAT_RD_BYTES[7]
+      32'hFFFFFFFF,  // 296 STAT_WR_GRAN[0]
+      32'hFFFFFFFF,  // 297 STAT_WR_GRAN[1]
+      32'hFFFFFFFF,  // 298 STAT_WR_GRAN[2]
+      32'hFFFFFFFF,  // 299 STAT_WR_GRAN[3]
+      32'hFFFFFFFF,  // 300 STAT_WR_GRAN[4]
+      32'hFFFFFFFF,  // 301 STAT_WR_GRAN[5]
+      32'hFFFFFFFF,  // 302 STAT_WR_GRAN[6]
+      32'hFFFFFFFF,  // 303 STAT_WR_GRAN[7]
+      32'hFFFFFFFF,  // 304 STAT_WR_BYTES[0]
+      32'hFFFFFFFF,  // 305 STAT_WR_BYTES[1]
+      32'hFFFFFFFF,  // 306 STAT_WR_BYTES[2]
+      32'hFFFFFFFF,  // 307 STAT_WR_BYTES[3]
+      32'hFFFFFFFF,  // 308 STAT_WR_BYTES[4]
+      32'hFFFFFFFF,  // 309 STAT_WR_BYTES[5]
+      32'hFFFFFFFF,  // 310 STAT_WR_BYTES[6]
+      32'hFFFFFFFF,  // 311 STAT_WR_BYTES[7]
+      32'hFFFFFFFF,  // 312 STAT_ROW_HIT[0]
+      32'hFFFFFFFF,  // 313 STAT_ROW_HIT[1]
+      32'hFFFFFFFF,  // 314 STAT_ROW_HIT[2]
+      32'hFFFFFFFF,  // 315 STAT_ROW_HIT[3]
+      32'hFFFFFFFF,  // 316 STAT_ROW_HIT[4]
+      32'hFFFFFFFF,  // 317 STAT_ROW_HIT[5]
+      32'hFFFFFFFF,  // 318 STAT_ROW_HIT[6]
+      32'hFFFFFFFF,  // 319 STAT_ROW_HIT[7]
+      32'hFFFFFFFF,  // 320 STAT_ROW_MISS[0]
+      32'hFFFFFFFF,  // 321 STAT_ROW_MISS[1]
+      32'hFFFFFFFF,  // 322 STAT_ROW_MISS[2]
+      32'hFFFFFFFF,  // 323 STAT_ROW_MISS[3]
+      32'hFFFFFFFF,  // 324 STAT_ROW_MISS[4]
+      32'hFFFFFFFF,  // 325 STAT_ROW_MISS[5]
+      32'hFFFFFFFF,  // 326 STAT_ROW_MISS[6]
+      32'hFFFFFFFF,  // 327 STAT_ROW_MISS[7]
+      32'hFFFFFFFF,  // 328 STAT_ROW_CONFLICT[0]
+      32'hFFFFFFFF,  // 329 STAT_ROW_CONFLICT[1]
+      32'hFFFFFFFF,  // 330 STAT_ROW_CONFLICT[2]
+      32'hFFFFFFFF,  // 331 STAT_ROW_CONFLICT[3]
+      32'hFFFFFFFF,  // 332 STAT_ROW_CONFLICT[4]
+      32'hFFFFFFFF,  // 333 STAT_ROW_CONFLICT[5]
+      32'hFFFFFFFF,  // 334 STAT_ROW_CONFLICT[6]
+      32'hFFFFFFFF,  // 335 STAT_ROW_CONFLICT[7]
+      32'hFFFFFFFF,  // 336 STAT_LAT_BIN[0][0]
+      32'hFFFFFFFF,  // 337 STAT_LAT_BIN[0][1]
+      32'hFFFFFFFF,  // 338 STAT_LAT_BIN[0][2]
+      32'hFFFFFFFF,  // 339 STAT_LAT_BIN[0][3]
+      32'hFFFFFFFF,  // 340 STAT_LAT_BIN[0][4]
+      32'hFFFFFFFF,  // 341 STAT_LAT_BIN[0][5]
+      32'hFFFFFFFF,  // 342 STAT_LAT_BIN[0][6]
+      32'hFFFFFFFF,  // 343 STAT_LAT_BIN[0][7]
+      32'hFFFFFFFF,  // 344 STAT_LAT_BIN[1][0]
+      32'hFFFFFFFF,  // 345 STAT_LAT_BIN[1][1]
+      32'hFFFFFFFF,  // 346 STAT_LAT_BIN[1][2]
+      32'hFFFFFFFF,  // 347 STAT_LAT_BIN[1][3]
+      32'hFFFFFFFF,  // 348 STAT_LAT_BIN[1][4]
+      32'hFFFFFFFF,  // 349 STAT_LAT_BIN[1][5]
+      32'hFFFFFFFF,  // 350 STAT_LAT_BIN[1][6]
+      32'hFFFFFFFF,  // 351 STAT_LAT_BIN[1][7]
+      32'hFFFFFFFF,  // 352 STAT_LAT_BIN[2][0]
+      32'hFFFFFFFF,  // 353 STAT_LAT_BIN[2][1]
+      32'hFFFFFFFF,  // 354 STAT_LAT_BIN[2][2]
+      32'hFFFFFFFF,  // 355 STAT_LAT_BIN[2][3]
+      32'hFFFFFFFF,  // 356 STAT_LAT_BIN[2][4]
+      32'hFFFFFFFF,  // 357 STAT_LAT_BIN[2][5]
+      32'hFFFFFFFF,  // 358 STAT_LAT_BIN[2][6]
+      32'hFFFFFFFF,  // 359 STAT_LAT_BIN[2][7]
+      32'hFFFFFFFF,  // 360 STAT_LAT_BIN[3][0]
+      32'hFFFFFFFF,  // 361 STAT_LAT_BIN[3][1]
+      32'hFFFFFFFF,  // 362 STAT_LAT_BIN[3][2]
+      32'hFFFFFFFF,  // 363 STAT_LAT_BIN[3][3]
+      32'hFFFFFFFF,  // 364 STAT_LAT_BIN[3][4]
+      32'hFFFFFFFF,  // 365 STAT_LAT_BIN[3][5]
+      32'hFFFFFFFF,  // 366 STAT_LAT_BIN[3][6]
+      32'hFFFFFFFF,  // 367 STAT_LAT_BIN[3][7]
+      32'hFFFFFFFF,  // 368 STAT_LAT_BIN[4][0]
+      32'hFFFFFFFF,  // 369 STAT_LAT_BIN[4][1]
+      32'hFFFFFFFF,  // 370 STAT_LAT_BIN[4][2]
+      32'hFFFFFFFF,  // 371 STAT_LAT_BIN[4][3]
+      32'hFFFFFFFF,  // 372 STAT_LAT_BIN[4][4]
+      32'hFFFFFFFF,  // 373 STAT_LAT_BIN[4][5]
+      32'hFFFFFFFF,  // 374 STAT_LAT_BIN[4][6]
+      32'hFFFFFFFF,  // 375 STAT_LAT_BIN[4][7]
+      32'hFFFFFFFF,  // 376 STAT_LAT_BIN[5][0]
+      32'hFFFFFFFF,  // 377 STAT_LAT_BIN[5][1]
+      32'hFFFFFFFF,  // 378 STAT_LAT_BIN[5][2]
+      32'hFFFFFFFF,  // 379 STAT_LAT_BIN[5][3]
+      32'hFFFFFFFF,  // 380 STAT_LAT_BIN[5][4]
+      32'hFFFFFFFF,  // 381 STAT_LAT_BIN[5][5]
+      32'hFFFFFFFF,  // 382 STAT_LAT_BIN[5][6]
+      32'hFFFFFFFF,  // 383 STAT_LAT_BIN[5][7]
+      32'hFFFFFFFF,  // 384 STAT_LAT_BIN[6][0]
+      32'hFFFFFFFF,  // 385 STAT_LAT_BIN[6][1]
+      32'hFFFFFFFF,  // 386 STAT_LAT_BIN[6][2]
+      32'hFFFFFFFF,  // 387 STAT_LAT_BIN[6][3]
+      32'hFFFFFFFF,  // 388 STAT_LAT_BIN[6][4]
+      32'hFFFFFFFF,  // 389 STAT_LAT_BIN[6][5]
+      32'hFFFFFFFF,  // 390 STAT_LAT_BIN[6][6]
+      32'hFFFFFFFF,  // 391 STAT_LAT_BIN[6][7]
+      32'hFFFFFFFF,  // 392 STAT_LAT_BIN[7][0]
+      32'hFFFFFFFF,  // 393 STAT_LAT_BIN[7][1]
+      32'hFFFFFFFF,  // 394 STAT_LAT_BIN[7][2]
+      32'hFFFFFFFF,  // 395 STAT_LAT_BIN[7][3]
+      32'hFFFFFFFF,  // 396 STAT_LAT_BIN[7][4]
+      32'hFFFFFFFF,  // 397 STAT_LAT_BIN[7][5]
+      32'hFFFFFFFF,  // 398 STAT_LAT_BIN[7][6]
+      32'hFFFFFFFF,  // 399 STAT_LAT_BIN[7][7]
+      32'h00007F7F,  // 400 TRAIN_EYE[0][0]
+      32'h00007F7F,  // 401 TRAIN_EYE[0][1]
+      32'h00007F7F,  // 402 TRAIN_EYE[1][0]
+      32'h00007F7F,  // 403 TRAIN_EYE[1][1]
+      32'h00007F7F,  // 404 TRAIN_EYE[2][0]
+      32'h00007F7F,  // 405 TRAIN_EYE[2][1]
+      32'h00007F7F,  // 406 TRAIN_EYE[3][0]
+      32'h00007F7F,  // 407 TRAIN_EYE[3][1]
+      32'h00007F7F,  // 408 TRAIN_EYE[4][0]
+      32'h00007F7F,  // 409 TRAIN_EYE[4][1]
+      32'h00007F7F,  // 410 TRAIN_EYE[5][0]
+      32'h00007F7F,  // 411 TRAIN_EYE[5][1]
+      32'h00007F7F,  // 412 TRAIN_EYE[6][0]
+      32'h00007F7F,  // 413 TRAIN_EYE[6][1]
+      32'h00007F7F,  // 414 TRAIN_EYE[7][0]
+      32'h00007F7F,  // 415 TRAIN_EYE[7][1]
+      32'h00007F7F,  // 416 TRAIN_EYE[8][0]
+      32'h00007F7F,  // 417 TRAIN_EYE[8][1]
+      32'h00FFFFFF,  // 418 TRAIN_CYCLES
+      32'h00000000,  // 419 RMW_CTRL
+      32'h0000017F,  // 420 RMW_STATUS
+      32'hFFFFFFFF,  // 421 RMW_CNT
+      32'hFFFFFFFF,  // 422 RMW_UE_CNT
+      32'hFFFFFFFF,  // 423 WB_CNT
+      32'hFFFFFFFF,  // 424 WB_DROP_CNT
+      32'h00000000,  // 425 SCRUB_INTERVAL
+      32'h00000000,  // 426 SCRUB_START
+      32'h00000000,  // 427 SCRUB_END
+      32'h00000000,  // 428 SCRUB_CTRL
+      32'h00000033,  // 429 SCRUB_STATUS
+      32'hFFFFFFFF,  // 430 SCRUB_ADDR
+      32'hFFFFFFFF,  // 431 SCRUB_PASSES
+      32'hFFFFFFFF,  // 432 SCRUB_GRANULES
+      32'hFFFFFFFF,  // 433 SCRUB_CE
+      32'hFFFFFFFF,  // 434 SCRUB_UE
+      32'h00000000,  // 435 SCRUB_AGE_LIMIT
+      32'h00000000,  // 436 ECC_IRQ_STATUS
+      32'h00000000,  // 437 ECC_IRQ_ENABLE
+      32'h00000000,  // 438 ECC_LOG_CTRL
+      32'hFFFFFFFF,  // 439 ECC_CNT[0]
+      32'hFFFFFFFF,  // 440 ECC_CNT[1]
+      32'hFFFFFFFF,  // 441 ECC_CNT[2]
+      32'hFFFFFFFF,  // 442 ECC_CNT[3]
+      32'h00FFFF30,  // 443 ECC_LAST_STATUS
+      32'hFFFFFFFF,  // 444 ECC_LAST_ADDR
+      32'h00000000,  // 445 FW_BASE[0]
+      32'h00000000,  // 446 FW_BASE[1]
+      32'h00000000,  // 447 FW_BASE[2]
+      32'h00000000,  // 448 FW_BASE[3]
+      32'h00000000,  // 449 FW_BASE[4]
+      32'h00000000,  // 450 FW_BASE[5]
+      32'h00000000,  // 451 FW_BASE[6]
+      32'h00000000,  // 452 FW_BASE[7]
+      32'h00000000,  // 453 FW_BASE[8]
+      32'h00000000,  // 454 FW_BASE[9]
+      32'h00000000,  // 455 FW_BASE[10]
+      32'h00000000,  // 456 FW_BASE[11]
+      32'h00000000,  // 457 FW_BASE[12]
+      32'h00000000,  // 458 FW_BASE[13]
+      32'h00000000,  // 459 FW_BASE[14]
+      32'h00000000,  // 460 FW_BASE[15]
+      32'h00000000,  // 461 FW_LIMIT[0]
+      32'h00000000,  // 462 FW_LIMIT[1]
+      32'h00000000,  // 463 FW_LIMIT[2]
+      32'h00000000,  // 464 FW_LIMIT[3]
+      32'h00000000,  // 465 FW_LIMIT[4]
+      32'h00000000,  // 466 FW_LIMIT[5]
+      32'h00000000,  // 467 FW_LIMIT[6]
+      32'h00000000,  // 468 FW_LIMIT[7]
+      32'h00000000,  // 469 FW_LIMIT[8]
+      32'h00000000,  // 470 FW_LIMIT[9]
+      32'h00000000,  // 471 FW_LIMIT[10]
+      32'h00000000,  // 472 FW_LIMIT[11]
+      32'h00000000,  // 473 FW_LIMIT[12]
+      32'h00000000,  // 474 FW_LIMIT[13]
+      32'h00000000,  // 475 FW_LIMIT[14]
+      32'h00000000,  // 476 FW_LIMIT[15]
+      32'h00000000,  // 477 FW_ATTR[0]
+      32'h00000000,  // 478 FW_ATTR[1]
+      32'h00000000,  // 479 FW_ATTR[2]
+      32'h00000000,  // 480 FW_ATTR[3]
+      32'h00000000,  // 481 FW_ATTR[4]
+      32'h00000000,  // 482 FW_ATTR[5]
+      32'h00000000,  // 483 FW_ATTR[6]
+      32'h00000000,  // 484 FW_ATTR[7]
+      32'h00000000,  // 485 FW_ATTR[8]
+      32'h00000000,  // 486 FW_ATTR[9]
+      32'h00000000,  // 487 FW_ATTR[10]
+      32'h00000000,  // 488 FW_ATTR[11]
+      32'h00000000,  // 489 FW_ATTR[12]
+      32'h00000000,  // 490 FW_ATTR[13]
+      32'h00000000,  // 491 FW_ATTR[14]
+      32'h00000000,  // 492 FW_ATTR[15]
+      32'h001F0000,  // 493 FW_CTRL
+      32'h00000000,  // 494 FW_LOG_STATUS
+      32'hFFFFFFFF,  // 495 FW_CNT
+      32'hFFFFFFFF,  // 496 FW_LOCK_CNT
+      32'hFFFFFFFF,  // 497 FW_FIRST_ADDR_LO
+      32'h000000FF,  // 498 FW_FIRST_ADDR_HI
+      32'hFFFF0F7F,  // 499 FW_FIRST_INFO
+      32'hFFFFFFFF,  // 500 FW_LAST_ADDR_LO
+      32'h000000FF,  // 501 FW_LAST_ADDR_HI
+      32'hFFFF0F7F   // 502 FW_LAST_INFO
   };
   // Bits of W1C fields
   localparam logic [31:0] ELB_REG_W1C_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3637,245 +3688,250 @@ package elb_reg_pkg;
       32'h00000000,  // 256 ALERT_CLS
       32'h00000000,  // 257 ALERT_CNT
       32'h00000000,  // 258 ALERT_STATUS
-      32'h00000000,  // 259 STAT_CTRL
-      32'h00000000,  // 260 STAT_SAT
-      32'h00000000,  // 261 STAT_GRP_CAP
-      32'h00000000,  // 262 STAT_LAT_EDGE[0]
-      32'h00000000,  // 263 STAT_LAT_EDGE[1]
-      32'h00000000,  // 264 STAT_LAT_EDGE[2]
-      32'h00000000,  // 265 STAT_LAT_EDGE[3]
-      32'h00000000,  // 266 STAT_LAT_EDGE[4]
-      32'h00000000,  // 267 STAT_LAT_EDGE[5]
-      32'h00000000,  // 268 STAT_LAT_EDGE[6]
-      32'h00000000,  // 269 STAT_RANK_HIT[0]
-      32'h00000000,  // 270 STAT_RANK_HIT[1]
-      32'h00000000,  // 271 STAT_RANK_MISS[0]
-      32'h00000000,  // 272 STAT_RANK_MISS[1]
-      32'h00000000,  // 273 STAT_RANK_CONFLICT[0]
-      32'h00000000,  // 274 STAT_RANK_CONFLICT[1]
-      32'h00000000,  // 275 STAT_RD_GRAN[0]
-      32'h00000000,  // 276 STAT_RD_GRAN[1]
-      32'h00000000,  // 277 STAT_RD_GRAN[2]
-      32'h00000000,  // 278 STAT_RD_GRAN[3]
-      32'h00000000,  // 279 STAT_RD_GRAN[4]
-      32'h00000000,  // 280 STAT_RD_GRAN[5]
-      32'h00000000,  // 281 STAT_RD_GRAN[6]
-      32'h00000000,  // 282 STAT_RD_GRAN[7]
-      32'h00000000,  // 283 STAT_RD_BYTES[0]
-      32'h00000000,  // 284 STAT_RD_BYTES[1]
-      32'h00000000,  // 285 STAT_RD_BYTES[2]
-      32'h00000000,  // 286 STAT_RD_BYTES[3]
-      32'h00000000,  // 287 STAT_RD_BYTES[4]
-      32'h00000000,  // 288 STAT_RD_BYTES[5]
-      32'h00000000,  // 289 STAT_RD_BYTES[6]
-      32'h00000000,  // 290 STAT_RD_BYTES[7]
-      32'h00000000,  // 291 STAT_WR_GRAN[0]
-      32'h00000000,  // 292 STAT_WR_GRAN[1]
-      32'h00000000,  // 293 STAT_WR_GRAN[2]
-      32'h00000000,  // 294 STAT_WR_GRAN[3]
-      32'h00000000,  // 295 STAT_WR_GRAN[4]
-      32'h00000000,  // 296 STAT_WR_GRAN[5]
-      32'h00000000,  // 297 STAT_WR_GRAN[6]
-      32'h00000000,  // 298 STAT_WR_GRAN[7]
-      32'h00000000,  // 299 STAT_WR_BYTES[0]
-      32'h00000000,  // 300 STAT_WR_BYTES[1]
-      32'h00000000,  // 301 STAT_WR_BYTES[2]
-      32'h00000000,  // 302 STAT_WR_BYTES[3]
-      32'h00000000,  // 303 STAT_WR_BYTES[4]
-      32'h00000000,  // 304 STAT_WR_BYTES[5]
-      32'h00000000,  // 305 STAT_WR_BYTES[6]
-      32'h00000000,  // 306 STAT_WR_BYTES[7]
-      32'h00000000,  // 307 STAT_ROW_HIT[0]
-      32'h00000000,  // 308 STAT_ROW_HIT[1]
-      32'h00000000,  // 309 STAT_ROW_HIT[2]
-      32'h00000000,  // 310 STAT_ROW_HIT[3]
-      32'h00000000,  // 311 STAT_ROW_HIT[4]
-      32'h00000000,  // 312 STAT_ROW_HIT[5]
-      32'h00000000,  // 313 STAT_ROW_HIT[6]
-      32'h00000000,  // 314 STAT_ROW_HIT[7]
-      32'h00000000,  // 315 STAT_ROW_MISS[0]
-      32'h00000000,  // 316 STAT_ROW_MISS[1]
-      32'h00000000,  // 317 STAT_ROW_MISS[2]
-      32'h00000000,  // 318 STAT_ROW_MISS[3]
-      32'h00000000,  // 319 STAT_ROW_MISS[4]
-      32'h00000000,  // 320 STAT_ROW_MISS[5]
-      32'h00000000,  // 321 STAT_ROW_MISS[6]
-      32'h00000000,  // 322 STAT_ROW_MISS[7]
-      32'h00000000,  // 323 STAT_ROW_CONFLICT[0]
-      32'h00000000,  // 324 STAT_ROW_CONFLICT[1]
-      32'h00000000,  // 325 STAT_ROW_CONFLICT[2]
-      32'h00000000,  // 326 STAT_ROW_CONFLICT[3]
-      32'h00000000,  // 327 STAT_ROW_CONFLICT[4]
-      32'h00000000,  // 328 STAT_ROW_CONFLICT[5]
-      32'h00000000,  // 329 STAT_ROW_CONFLICT[6]
-      32'h00000000,  // 330 STAT_ROW_CONFLICT[7]
-      32'h00000000,  // 331 STAT_LAT_BIN[0][0]
-      32'h00000000,  // 332 STAT_LAT_BIN[0][1]
-      32'h00000000,  // 333 STAT_LAT_BIN[0][2]
-      32'h00000000,  // 334 STAT_LAT_BIN[0][3]
-      32'h00000000,  // 335 STAT_LAT_BIN[0][4]
-      32'h00000000,  // 336 STAT_LAT_BIN[0][5]
-      32'h00000000,  // 337 STAT_LAT_BIN[0][6]
-      32'h00000000,  // 338 STAT_LAT_BIN[0][7]
-      32'h00000000,  // 339 STAT_LAT_BIN[1][0]
-      32'h00000000,  // 340 STAT_LAT_BIN[1][1]
-      32'h00000000,  // 341 STAT_LAT_BIN[1][2]
-      32'h00000000,  // 342 STAT_LAT_BIN[1][3]
-      32'h00000000,  // 343 STAT_LAT_BIN[1][4]
-      32'h00000000,  // 344 STAT_LAT_BIN[1][5]
-      32'h00000000,  // 345 STAT_LAT_BIN[1][6]
-      32'h00000000,  // 346 STAT_LAT_BIN[1][7]
-      32'h00000000,  // 347 STAT_LAT_BIN[2][0]
-      32'h00000000,  // 348 STAT_LAT_BIN[2][1]
-      32'h00000000,  // 349 STAT_LAT_BIN[2][2]
-      32'h00000000,  // 350 STAT_LAT_BIN[2][3]
-      32'h00000000,  // 351 STAT_LAT_BIN[2][4]
-      32'h00000000,  // 352 STAT_LAT_BIN[2][5]
-      32'h00000000,  // 353 STAT_LAT_BIN[2][6]
-      32'h00000000,  // 354 STAT_LAT_BIN[2][7]
-      32'h00000000,  // 355 STAT_LAT_BIN[3][0]
-      32'h00000000,  // 356 STAT_LAT_BIN[3][1]
-      32'h00000000,  // 357 STAT_LAT_BIN[3][2]
-      32'h00000000,  // 358 STAT_LAT_BIN[3][3]
-      32'h00000000,  // 359 STAT_LAT_BIN[3][4]
-      32'h00000000,  // 360 STAT_LAT_BIN[3][5]
-      32'h00000000,  // 361 STAT_LAT_BIN[3][6]
-      32'h00000000,  // 362 STAT_LAT_BIN[3][7]
-      32'h00000000,  // 363 STAT_LAT_BIN[4][0]
-      32'h00000000,  // 364 STAT_LAT_BIN[4][1]
-      32'h00000000,  // 365 STAT_LAT_BIN[4][2]
-      32'h00000000,  // 366 STAT_LAT_BIN[4][3]
-      32'h00000000,  // 367 STAT_LAT_BIN[4][4]
-      32'h00000000,  // 368 STAT_LAT_BIN[4][5]
-      32'h00000000,  // 369 STAT_LAT_BIN[4][6]
-      32'h00000000,  // 370 STAT_LAT_BIN[4][7]
-      32'h00000000,  // 371 STAT_LAT_BIN[5][0]
-      32'h00000000,  // 372 STAT_LAT_BIN[5][1]
-      32'h00000000,  // 373 STAT_LAT_BIN[5][2]
-      32'h00000000,  // 374 STAT_LAT_BIN[5][3]
-      32'h00000000,  // 375 STAT_LAT_BIN[5][4]
-      32'h00000000,  // 376 STAT_LAT_BIN[5][5]
-      32'h00000000,  // 377 STAT_LAT_BIN[5][6]
-      32'h00000000,  // 378 STAT_LAT_BIN[5][7]
-      32'h00000000,  // 379 STAT_LAT_BIN[6][0]
-      32'h00000000,  // 380 STAT_LAT_BIN[6][1]
-      32'h00000000,  // 381 STAT_LAT_BIN[6][2]
-      32'h00000000,  // 382 STAT_LAT_BIN[6][3]
-      32'h00000000,  // 383 STAT_LAT_BIN[6][4]
-      32'h00000000,  // 384 STAT_LAT_BIN[6][5]
-      32'h00000000,  // 385 STAT_LAT_BIN[6][6]
-      32'h00000000,  // 386 STAT_LAT_BIN[6][7]
-      32'h00000000,  // 387 STAT_LAT_BIN[7][0]
-      32'h00000000,  // 388 STAT_LAT_BIN[7][1]
-      32'h00000000,  // 389 STAT_LAT_BIN[7][2]
-      32'h00000000,  // 390 STAT_LAT_BIN[7][3]
-      32'h00000000,  // 391 STAT_LAT_BIN[7][4]
-      32'h00000000,  // 392 STAT_LAT_BIN[7][5]
-      32'h00000000,  // 393 STAT_LAT_BIN[7][6]
-      32'h00000000,  // 394 STAT_LAT_BIN[7][7]
-      32'h00000000,  // 395 TRAIN_EYE[0][0]
-      32'h00000000,  // 396 TRAIN_EYE[0][1]
-      32'h00000000,  // 397 TRAIN_EYE[1][0]
-      32'h00000000,  // 398 TRAIN_EYE[1][1]
-      32'h00000000,  // 399 TRAIN_EYE[2][0]
-      32'h00000000,  // 400 TRAIN_EYE[2][1]
-      32'h00000000,  // 401 TRAIN_EYE[3][0]
-      32'h00000000,  // 402 TRAIN_EYE[3][1]
-      32'h00000000,  // 403 TRAIN_EYE[4][0]
-      32'h00000000,  // 404 TRAIN_EYE[4][1]
-      32'h00000000,  // 405 TRAIN_EYE[5][0]
-      32'h00000000,  // 406 TRAIN_EYE[5][1]
-      32'h00000000,  // 407 TRAIN_EYE[6][0]
-      32'h00000000,  // 408 TRAIN_EYE[6][1]
-      32'h00000000,  // 409 TRAIN_EYE[7][0]
-      32'h00000000,  // 410 TRAIN_EYE[7][1]
-      32'h00000000,  // 411 TRAIN_EYE[8][0]
-      32'h00000000,  // 412 TRAIN_EYE[8][1]
-      32'h00000000,  // 413 TRAIN_CYCLES
-      32'h00000000,  // 414 RMW_CTRL
-      32'h00000000,  // 415 RMW_STATUS
-      32'h00000000,  // 416 RMW_CNT
-      32'h00000000,  // 417 RMW_UE_CNT
-      32'h00000000,  // 418 WB_CNT
-      32'h00000000,  // 419 WB_DROP_CNT
-      32'h00000000,  // 420 SCRUB_INTERVAL
-      32'h00000000,  // 421 SCRUB_START
-      32'h00000000,  // 422 SCRUB_END
-      32'h00000000,  // 423 SCRUB_CTRL
-      32'h00000000,  // 424 SCRUB_STATUS
-      32'h00000000,  // 425 SCRUB_ADDR
-      32'h00000000,  // 426 SCRUB_PASSES
-      32'h00000000,  // 427 SCRUB_GRANULES
-      32'h00000000,  // 428 SCRUB_CE
-      32'h00000000,  // 429 SCRUB_UE
-      32'h00000000,  // 430 SCRUB_AGE_LIMIT
-      32'h0000001F,  // 431 ECC_IRQ_STATUS
-      32'h00000000,  // 432 ECC_IRQ_ENABLE
-      32'h00000000,  // 433 ECC_LOG_CTRL
-      32'h00000000,  // 434 ECC_CNT[0]
-      32'h00000000,  // 435 ECC_CNT[1]
-      32'h00000000,  // 436 ECC_CNT[2]
-      32'h00000000,  // 437 ECC_CNT[3]
-      32'h00000001,  // 438 ECC_LAST_STATUS
-      32'h00000000,  // 439 ECC_LAST_ADDR
-      32'h00000000,  // 440 FW_BASE[0]
-      32'h00000000,  // 441 FW_BASE[1]
-      32'h00000000,  // 442 FW_BASE[2]
-      32'h00000000,  // 443 FW_BASE[3]
-      32'h00000000,  // 444 FW_BASE[4]
-      32'h00000000,  // 445 FW_BASE[5]
-      32'h00000000,  // 446 FW_BASE[6]
-      32'h00000000,  // 447 FW_BASE[7]
-      32'h00000000,  // 448 FW_BASE[8]
-      32'h00000000,  // 449 FW_BASE[9]
-      32'h00000000,  // 450 FW_BASE[10]
-      32'h00000000,  // 451 FW_BASE[11]
-      32'h00000000,  // 452 FW_BASE[12]
-      32'h00000000,  // 453 FW_BASE[13]
-      32'h00000000,  // 454 FW_BASE[14]
-      32'h00000000,  // 455 FW_BASE[15]
-      32'h00000000,  // 456 FW_LIMIT[0]
-      32'h00000000,  // 457 FW_LIMIT[1]
-      32'h00000000,  // 458 FW_LIMIT[2]
-      32'h00000000,  // 459 FW_LIMIT[3]
-      32'h00000000,  // 460 FW_LIMIT[4]
-      32'h00000000,  // 461 FW_LIMIT[5]
-      32'h00000000,  // 462 FW_LIMIT[6]
-      32'h00000000,  // 463 FW_LIMIT[7]
-      32'h00000000,  // 464 FW_LIMIT[8]
-      32'h00000000,  // 465 FW_LIMIT[9]
-      32'h00000000,  // 466 FW_LIMIT[10]
-      32'h00000000,  // 467 FW_LIMIT[11]
-      32'h00000000,  // 468 FW_LIMIT[12]
-      32'h00000000,  // 469 FW_LIMIT[13]
-      32'h00000000,  // 470 FW_LIMIT[14]
-      32'h00000000,  // 471 FW_LIMIT[15]
-      32'h00000000,  // 472 FW_ATTR[0]
-      32'h00000000,  // 473 FW_ATTR[1]
-      32'h00000000,  // 474 FW_ATTR[2]
-      32'h00000000,  // 475 FW_ATTR[3]
-      32'h00000000,  // 476 FW_ATTR[4]
-      32'h00000000,  // 477 FW_ATTR[5]
-      32'h00000000,  // 478 FW_ATTR[6]
-      32'h00000000,  // 479 FW_ATTR[7]
-      32'h00000000,  // 480 FW_ATTR[8]
-      32'h00000000,  // 481 FW_ATTR[9]
-      32'h00000000,  // 482 FW_ATTR[10]
-      32'h00000000,  // 483 FW_ATTR[11]
-      32'h00000000,  // 484 FW_ATTR[12]
-      32'h00000000,  // 485 FW_ATTR[13]
-      32'h00000000,  // 486 FW_ATTR[14]
-      32'h00000000,  // 487 FW_ATTR[15]
-      32'h00000000,  // 488 FW_CTRL
-      32'h00000001,  // 489 FW_LOG_STATUS
-      32'h00000000,  // 490 FW_CNT
-      32'h00000000,  // 491 FW_LOCK_CNT
-      32'h00000000,  // 492 FW_FIRST_ADDR_LO
-      32'h00000000,  // 493 FW_FIRST_ADDR_HI
-      32'h00000000,  // 494 FW_FIRST_INFO
-      32'h00000000,  // 495 FW_LAST_ADDR_LO
-      32'h00000000,  // 496 FW_LAST_ADDR_HI
-      32'h00000000   // 497 FW_LAST_INFO
+      32'h00000000,  // 259 CRC_CTRL
+      32'h00000000,  // 260 CRC_WINDOW
+      32'h00000000,  // 261 CRC_STATUS
+      32'h00000000,  // 262 CRC_WIN_FIRST
+      32'h00000000,  // 263 CRC_WIN_LAST
+      32'h00000000,  // 264 STAT_CTRL
+      32'h00000000,  // 265 STAT_SAT
+      32'h00000000,  // 266 STAT_GRP_CAP
+      32'h00000000,  // 267 STAT_LAT_EDGE[0]
+      32'h00000000,  // 268 STAT_LAT_EDGE[1]
+      32'h00000000,  // 269 STAT_LAT_EDGE[2]
+      32'h00000000,  // 270 STAT_LAT_EDGE[3]
+      32'h00000000,  // 271 STAT_LAT_EDGE[4]
+      32'h00000000,  // 272 STAT_LAT_EDGE[5]
+      32'h00000000,  // 273 STAT_LAT_EDGE[6]
+      32'h00000000,  // 274 STAT_RANK_HIT[0]
+      32'h00000000,  // 275 STAT_RANK_HIT[1]
+      32'h00000000,  // 276 STAT_RANK_MISS[0]
+      32'h00000000,  // 277 STAT_RANK_MISS[1]
+      32'h00000000,  // 278 STAT_RANK_CONFLICT[0]
+      32'h00000000,  // 279 STAT_RANK_CONFLICT[1]
+      32'h00000000,  // 280 STAT_RD_GRAN[0]
+      32'h00000000,  // 281 STAT_RD_GRAN[1]
+      32'h00000000,  // 282 STAT_RD_GRAN[2]
+      32'h00000000,  // 283 STAT_RD_GRAN[3]
+      32'h00000000,  // 284 STAT_RD_GRAN[4]
+      32'h00000000,  // 285 STAT_RD_GRAN[5]
+      32'h00000000,  // 286 STAT_RD_GRAN[6]
+      32'h00000000,  // 287 STAT_RD_GRAN[7]
+      32'h00000000,  // 288 STAT_RD_BYTES[0]
+      32'h00000000,  // 289 STAT_RD_BYTES[1]
+      32'h00000000,  // 290 STAT_RD_BYTES[2]
+      32'h00000000,  // 291 STAT_RD_BYTES[3]
+      32'h00000000,  // 292 STAT_RD_BYTES[4]
+      32'h00000000,  // 293 STAT_RD_BYTES[5]
+      32'h00000000,  // 294 STAT_RD_BYTES[6]
+      32'h00000000,  // 295 STAT_RD_BYTES[7]
+      32'h00000000,  // 296 STAT_WR_GRAN[0]
+      32'h00000000,  // 297 STAT_WR_GRAN[1]
+      32'h00000000,  // 298 STAT_WR_GRAN[2]
+      32'h00000000,  // 299 STAT_WR_GRAN[3]
+      32'h00000000,  // 300 STAT_WR_GRAN[4]
+      32'h00000000,  // 301 STAT_WR_GRAN[5]
+      32'h00000000,  // 302 STAT_WR_GRAN[6]
+      32'h00000000,  // 303 STAT_WR_GRAN[7]
+      32'h00000000,  // 304 STAT_WR_BYTES[0]
+      32'h00000000,  // 305 STAT_WR_BYTES[1]
+      32'h00000000,  // 306 STAT_WR_BYTES[2]
+      32'h00000000,  // 307 STAT_WR_BYTES[3]
+      32'h00000000,  // 308 STAT_WR_BYTES[4]
+      32'h00000000,  // 309 STAT_WR_BYTES[5]
+      32'h00000000,  // 310 STAT_WR_BYTES[6]
+      32'h00000000,  // 311 STAT_WR_BYTES[7]
+      32'h00000000,  // 312 STAT_ROW_HIT[0]
+      32'h00000000,  // 313 STAT_ROW_HIT[1]
+      32'h00000000,  // 314 STAT_ROW_HIT[2]
+      32'h00000000,  // 315 STAT_ROW_HIT[3]
+      32'h00000000,  // 316 STAT_ROW_HIT[4]
+      32'h00000000,  // 317 STAT_ROW_HIT[5]
+      32'h00000000,  // 318 STAT_ROW_HIT[6]
+      32'h00000000,  // 319 STAT_ROW_HIT[7]
+      32'h00000000,  // 320 STAT_ROW_MISS[0]
+      32'h00000000,  // 321 STAT_ROW_MISS[1]
+      32'h00000000,  // 322 STAT_ROW_MISS[2]
+      32'h00000000,  // 323 STAT_ROW_MISS[3]
+      32'h00000000,  // 324 STAT_ROW_MISS[4]
+      32'h00000000,  // 325 STAT_ROW_MISS[5]
+      32'h00000000,  // 326 STAT_ROW_MISS[6]
+      32'h00000000,  // 327 STAT_ROW_MISS[7]
+      32'h00000000,  // 328 STAT_ROW_CONFLICT[0]
+      32'h00000000,  // 329 STAT_ROW_CONFLICT[1]
+      32'h00000000,  // 330 STAT_ROW_CONFLICT[2]
+      32'h00000000,  // 331 STAT_ROW_CONFLICT[3]
+      32'h00000000,  // 332 STAT_ROW_CONFLICT[4]
+      32'h00000000,  // 333 STAT_ROW_CONFLICT[5]
+      32'h00000000,  // 334 STAT_ROW_CONFLICT[6]
+      32'h00000000,  // 335 STAT_ROW_CONFLICT[7]
+      32'h00000000,  // 336 STAT_LAT_BIN[0][0]
+      32'h00000000,  // 337 STAT_LAT_BIN[0][1]
+      32'h00000000,  // 338 STAT_LAT_BIN[0][2]
+      32'h00000000,  // 339 STAT_LAT_BIN[0][3]
+      32'h00000000,  // 340 STAT_LAT_BIN[0][4]
+      32'h00000000,  // 341 STAT_LAT_BIN[0][5]
+      32'h00000000,  // 342 STAT_LAT_BIN[0][6]
+      32'h00000000,  // 343 STAT_LAT_BIN[0][7]
+      32'h00000000,  // 344 STAT_LAT_BIN[1][0]
+      32'h00000000,  // 345 STAT_LAT_BIN[1][1]
+      32'h00000000,  // 346 STAT_LAT_BIN[1][2]
+      32'h00000000,  // 347 STAT_LAT_BIN[1][3]
+      32'h00000000,  // 348 STAT_LAT_BIN[1][4]
+      32'h00000000,  // 349 STAT_LAT_BIN[1][5]
+      32'h00000000,  // 350 STAT_LAT_BIN[1][6]
+      32'h00000000,  // 351 STAT_LAT_BIN[1][7]
+      32'h00000000,  // 352 STAT_LAT_BIN[2][0]
+      32'h00000000,  // 353 STAT_LAT_BIN[2][1]
+      32'h00000000,  // 354 STAT_LAT_BIN[2][2]
+      32'h00000000,  // 355 STAT_LAT_BIN[2][3]
+      32'h00000000,  // 356 STAT_LAT_BIN[2][4]
+      32'h00000000,  // 357 STAT_LAT_BIN[2][5]
+      32'h00000000,  // 358 STAT_LAT_BIN[2][6]
+      32'h00000000,  // 359 STAT_LAT_BIN[2][7]
+      32'h00000000,  // 360 STAT_LAT_BIN[3][0]
+      32'h00000000,  // 361 STAT_LAT_BIN[3][1]
+      32'h00000000,  // 362 STAT_LAT_BIN[3][2]
+      32'h00000000,  // 363 STAT_LAT_BIN[3][3]
+      32'h00000000,  // 364 STAT_LAT_BIN[3][4]
+      32'h00000000,  // 365 STAT_LAT_BIN[3][5]
+      32'h00000000,  // 366 STAT_LAT_BIN[3][6]
+      32'h00000000,  // 367 STAT_LAT_BIN[3][7]
+      32'h00000000,  // 368 STAT_LAT_BIN[4][0]
+      32'h00000000,  // 369 STAT_LAT_BIN[4][1]
+      32'h00000000,  // 370 STAT_LAT_BIN[4][2]
+      32'h00000000,  // 371 STAT_LAT_BIN[4][3]
+      32'h00000000,  // 372 STAT_LAT_BIN[4][4]
+      32'h00000000,  // 373 STAT_LAT_BIN[4][5]
+      32'h00000000,  // 374 STAT_LAT_BIN[4][6]
+      32'h00000000,  // 375 STAT_LAT_BIN[4][7]
+      32'h00000000,  // 376 STAT_LAT_BIN[5][0]
+      32'h00000000,  // 377 STAT_LAT_BIN[5][1]
+      32'h00000000,  // 378 STAT_LAT_BIN[5][2]
+      32'h00000000,  // 379 STAT_LAT_BIN[5][3]
+      32'h00000000,  // 380 STAT_LAT_BIN[5][4]
+      32'h00000000,  // 381 STAT_LAT_BIN[5][5]
+      32'h00000000,  // 382 STAT_LAT_BIN[5][6]
+      32'h00000000,  // 383 STAT_LAT_BIN[5][7]
+      32'h00000000,  // 384 STAT_LAT_BIN[6][0]
+      32'h00000000,  // 385 STAT_LAT_BIN[6][1]
+      32'h00000000,  // 386 STAT_LAT_BIN[6][2]
+      32'h00000000,  // 387 STAT_LAT_BIN[6][3]
+      32'h00000000,  // 388 STAT_LAT_BIN[6][4]
+      32'h00000000,  // 389 STAT_LAT_BIN[6][5]
+      32'h00000000,  // 390 STAT_LAT_BIN[6][6]
+      32'h00000000,  // 391 STAT_LAT_BIN[6][7]
+      32'h00000000,  // 392 STAT_LAT_BIN[7][0]
+      32'h00000000,  // 393 STAT_LAT_BIN[7][1]
+      32'h00000000,  // 394 STAT_LAT_BIN[7][2]
+      32'h00000000,  // 395 STAT_LAT_BIN[7][3]
+      32'h00000000,  // 396 STAT_LAT_BIN[7][4]
+      32'h00000000,  // 397 STAT_LAT_BIN[7][5]
+      32'h00000000,  // 398 STAT_LAT_BIN[7][6]
+      32'h00000000,  // 399 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 400 TRAIN_EYE[0][0]
+      32'h00000000,  // 401 TRAIN_EYE[0][1]
+      32'h00000000,  // 402 TRAIN_EYE[1][0]
+      32'h00000000,  // 403 TRAIN_EYE[1][1]
+      32'h00000000,  // 404 TRAIN_EYE[2][0]
+      32'h00000000,  // 405 TRAIN_EYE[2][1]
+      32'h00000000,  // 406 TRAIN_EYE[3][0]
+      32'h00000000,  // 407 TRAIN_EYE[3][1]
+      32'h00000000,  // 408 TRAIN_EYE[4][0]
+      32'h00000000,  // 409 TRAIN_EYE[4][1]
+      32'h00000000,  // 410 TRAIN_EYE[5][0]
+      32'h00000000,  // 411 TRAIN_EYE[5][1]
+      32'h00000000,  // 412 TRAIN_EYE[6][0]
+      32'h00000000,  // 413 TRAIN_EYE[6][1]
+      32'h00000000,  // 414 TRAIN_EYE[7][0]
+      32'h00000000,  // 415 TRAIN_EYE[7][1]
+      32'h00000000,  // 416 TRAIN_EYE[8][0]
+      32'h00000000,  // 417 TRAIN_EYE[8][1]
+      32'h00000000,  // 418 TRAIN_CYCLES
+      32'h00000000,  // 419 RMW_CTRL
+      32'h00000000,  // 420 RMW_STATUS
+      32'h00000000,  // 421 RMW_CNT
+      32'h00000000,  // 422 RMW_UE_CNT
+      32'h00000000,  // 423 WB_CNT
+      32'h00000000,  // 424 WB_DROP_CNT
+      32'h00000000,  // 425 SCRUB_INTERVAL
+      32'h00000000,  // 426 SCRUB_START
+      32'h00000000,  // 427 SCRUB_END
+      32'h00000000,  // 428 SCRUB_CTRL
+      32'h00000000,  // 429 SCRUB_STATUS
+      32'h00000000,  // 430 SCRUB_ADDR
+      32'h00000000,  // 431 SCRUB_PASSES
+      32'h00000000,  // 432 SCRUB_GRANULES
+      32'h00000000,  // 433 SCRUB_CE
+      32'h00000000,  // 434 SCRUB_UE
+      32'h00000000,  // 435 SCRUB_AGE_LIMIT
+      32'h0000001F,  // 436 ECC_IRQ_STATUS
+      32'h00000000,  // 437 ECC_IRQ_ENABLE
+      32'h00000000,  // 438 ECC_LOG_CTRL
+      32'h00000000,  // 439 ECC_CNT[0]
+      32'h00000000,  // 440 ECC_CNT[1]
+      32'h00000000,  // 441 ECC_CNT[2]
+      32'h00000000,  // 442 ECC_CNT[3]
+      32'h00000001,  // 443 ECC_LAST_STATUS
+      32'h00000000,  // 444 ECC_LAST_ADDR
+      32'h00000000,  // 445 FW_BASE[0]
+      32'h00000000,  // 446 FW_BASE[1]
+      32'h00000000,  // 447 FW_BASE[2]
+      32'h00000000,  // 448 FW_BASE[3]
+      32'h00000000,  // 449 FW_BASE[4]
+      32'h00000000,  // 450 FW_BASE[5]
+      32'h00000000,  // 451 FW_BASE[6]
+      32'h00000000,  // 452 FW_BASE[7]
+      32'h00000000,  // 453 FW_BASE[8]
+      32'h00000000,  // 454 FW_BASE[9]
+      32'h00000000,  // 455 FW_BASE[10]
+      32'h00000000,  // 456 FW_BASE[11]
+      32'h00000000,  // 457 FW_BASE[12]
+      32'h00000000,  // 458 FW_BASE[13]
+      32'h00000000,  // 459 FW_BASE[14]
+      32'h00000000,  // 460 FW_BASE[15]
+      32'h00000000,  // 461 FW_LIMIT[0]
+      32'h00000000,  // 462 FW_LIMIT[1]
+      32'h00000000,  // 463 FW_LIMIT[2]
+      32'h00000000,  // 464 FW_LIMIT[3]
+      32'h00000000,  // 465 FW_LIMIT[4]
+      32'h00000000,  // 466 FW_LIMIT[5]
+      32'h00000000,  // 467 FW_LIMIT[6]
+      32'h00000000,  // 468 FW_LIMIT[7]
+      32'h00000000,  // 469 FW_LIMIT[8]
+      32'h00000000,  // 470 FW_LIMIT[9]
+      32'h00000000,  // 471 FW_LIMIT[10]
+      32'h00000000,  // 472 FW_LIMIT[11]
+      32'h00000000,  // 473 FW_LIMIT[12]
+      32'h00000000,  // 474 FW_LIMIT[13]
+      32'h00000000,  // 475 FW_LIMIT[14]
+      32'h00000000,  // 476 FW_LIMIT[15]
+      32'h00000000,  // 477 FW_ATTR[0]
+      32'h00000000,  // 478 FW_ATTR[1]
+      32'h00000000,  // 479 FW_ATTR[2]
+      32'h00000000,  // 480 FW_ATTR[3]
+      32'h00000000,  // 481 FW_ATTR[4]
+      32'h00000000,  // 482 FW_ATTR[5]
+      32'h00000000,  // 483 FW_ATTR[6]
+      32'h00000000,  // 484 FW_ATTR[7]
+      32'h00000000,  // 485 FW_ATTR[8]
+      32'h00000000,  // 486 FW_ATTR[9]
+      32'h00000000,  // 487 FW_ATTR[10]
+      32'h00000000,  // 488 FW_ATTR[11]
+      32'h00000000,  // 489 FW_ATTR[12]
+      32'h00000000,  // 490 FW_ATTR[13]
+      32'h00000000,  // 491 FW_ATTR[14]
+      32'h00000000,  // 492 FW_ATTR[15]
+      32'h00000000,  // 493 FW_CTRL
+      32'h00000001,  // 494 FW_LOG_STATUS
+      32'h00000000,  // 495 FW_CNT
+      32'h00000000,  // 496 FW_LOCK_CNT
+      32'h00000000,  // 497 FW_FIRST_ADDR_LO
+      32'h00000000,  // 498 FW_FIRST_ADDR_HI
+      32'h00000000,  // 499 FW_FIRST_INFO
+      32'h00000000,  // 500 FW_LAST_ADDR_LO
+      32'h00000000,  // 501 FW_LAST_ADDR_HI
+      32'h00000000   // 502 FW_LAST_INFO
   };
   // Bits of WO fields
   localparam logic [31:0] ELB_REG_WO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -4138,245 +4194,250 @@ package elb_reg_pkg;
       32'h00000000,  // 256 ALERT_CLS
       32'h00000000,  // 257 ALERT_CNT
       32'h00000000,  // 258 ALERT_STATUS
-      32'h00000001,  // 259 STAT_CTRL
-      32'h00000000,  // 260 STAT_SAT
-      32'h00000000,  // 261 STAT_GRP_CAP
-      32'h00000000,  // 262 STAT_LAT_EDGE[0]
-      32'h00000000,  // 263 STAT_LAT_EDGE[1]
-      32'h00000000,  // 264 STAT_LAT_EDGE[2]
-      32'h00000000,  // 265 STAT_LAT_EDGE[3]
-      32'h00000000,  // 266 STAT_LAT_EDGE[4]
-      32'h00000000,  // 267 STAT_LAT_EDGE[5]
-      32'h00000000,  // 268 STAT_LAT_EDGE[6]
-      32'h00000000,  // 269 STAT_RANK_HIT[0]
-      32'h00000000,  // 270 STAT_RANK_HIT[1]
-      32'h00000000,  // 271 STAT_RANK_MISS[0]
-      32'h00000000,  // 272 STAT_RANK_MISS[1]
-      32'h00000000,  // 273 STAT_RANK_CONFLICT[0]
-      32'h00000000,  // 274 STAT_RANK_CONFLICT[1]
-      32'h00000000,  // 275 STAT_RD_GRAN[0]
-      32'h00000000,  // 276 STAT_RD_GRAN[1]
-      32'h00000000,  // 277 STAT_RD_GRAN[2]
-      32'h00000000,  // 278 STAT_RD_GRAN[3]
-      32'h00000000,  // 279 STAT_RD_GRAN[4]
-      32'h00000000,  // 280 STAT_RD_GRAN[5]
-      32'h00000000,  // 281 STAT_RD_GRAN[6]
-      32'h00000000,  // 282 STAT_RD_GRAN[7]
-      32'h00000000,  // 283 STAT_RD_BYTES[0]
-      32'h00000000,  // 284 STAT_RD_BYTES[1]
-      32'h00000000,  // 285 STAT_RD_BYTES[2]
-      32'h00000000,  // 286 STAT_RD_BYTES[3]
-      32'h00000000,  // 287 STAT_RD_BYTES[4]
-      32'h00000000,  // 288 STAT_RD_BYTES[5]
-      32'h00000000,  // 289 STAT_RD_BYTES[6]
-      32'h00000000,  // 290 STAT_RD_BYTES[7]
-      32'h00000000,  // 291 STAT_WR_GRAN[0]
-      32'h00000000,  // 292 STAT_WR_GRAN[1]
-      32'h00000000,  // 293 STAT_WR_GRAN[2]
-      32'h00000000,  // 294 STAT_WR_GRAN[3]
-      32'h00000000,  // 295 STAT_WR_GRAN[4]
-      32'h00000000,  // 296 STAT_WR_GRAN[5]
-      32'h00000000,  // 297 STAT_WR_GRAN[6]
-      32'h00000000,  // 298 STAT_WR_GRAN[7]
-      32'h00000000,  // 299 STAT_WR_BYTES[0]
-      32'h00000000,  // 300 STAT_WR_BYTES[1]
-      32'h00000000,  // 301 STAT_WR_BYTES[2]
-      32'h00000000,  // 302 STAT_WR_BYTES[3]
-      32'h00000000,  // 303 STAT_WR_BYTES[4]
-      32'h00000000,  // 304 STAT_WR_BYTES[5]
-      32'h00000000,  // 305 STAT_WR_BYTES[6]
-      32'h00000000,  // 306 STAT_WR_BYTES[7]
-      32'h00000000,  // 307 STAT_ROW_HIT[0]
-      32'h00000000,  // 308 STAT_ROW_HIT[1]
-      32'h00000000,  // 309 STAT_ROW_HIT[2]
-      32'h00000000,  // 310 STAT_ROW_HIT[3]
-      32'h00000000,  // 311 STAT_ROW_HIT[4]
-      32'h00000000,  // 312 STAT_ROW_HIT[5]
-      32'h00000000,  // 313 STAT_ROW_HIT[6]
-      32'h00000000,  // 314 STAT_ROW_HIT[7]
-      32'h00000000,  // 315 STAT_ROW_MISS[0]
-      32'h00000000,  // 316 STAT_ROW_MISS[1]
-      32'h00000000,  // 317 STAT_ROW_MISS[2]
-      32'h00000000,  // 318 STAT_ROW_MISS[3]
-      32'h00000000,  // 319 STAT_ROW_MISS[4]
-      32'h00000000,  // 320 STAT_ROW_MISS[5]
-      32'h00000000,  // 321 STAT_ROW_MISS[6]
-      32'h00000000,  // 322 STAT_ROW_MISS[7]
-      32'h00000000,  // 323 STAT_ROW_CONFLICT[0]
-      32'h00000000,  // 324 STAT_ROW_CONFLICT[1]
-      32'h00000000,  // 325 STAT_ROW_CONFLICT[2]
-      32'h00000000,  // 326 STAT_ROW_CONFLICT[3]
-      32'h00000000,  // 327 STAT_ROW_CONFLICT[4]
-      32'h00000000,  // 328 STAT_ROW_CONFLICT[5]
-      32'h00000000,  // 329 STAT_ROW_CONFLICT[6]
-      32'h00000000,  // 330 STAT_ROW_CONFLICT[7]
-      32'h00000000,  // 331 STAT_LAT_BIN[0][0]
-      32'h00000000,  // 332 STAT_LAT_BIN[0][1]
-      32'h00000000,  // 333 STAT_LAT_BIN[0][2]
-      32'h00000000,  // 334 STAT_LAT_BIN[0][3]
-      32'h00000000,  // 335 STAT_LAT_BIN[0][4]
-      32'h00000000,  // 336 STAT_LAT_BIN[0][5]
-      32'h00000000,  // 337 STAT_LAT_BIN[0][6]
-      32'h00000000,  // 338 STAT_LAT_BIN[0][7]
-      32'h00000000,  // 339 STAT_LAT_BIN[1][0]
-      32'h00000000,  // 340 STAT_LAT_BIN[1][1]
-      32'h00000000,  // 341 STAT_LAT_BIN[1][2]
-      32'h00000000,  // 342 STAT_LAT_BIN[1][3]
-      32'h00000000,  // 343 STAT_LAT_BIN[1][4]
-      32'h00000000,  // 344 STAT_LAT_BIN[1][5]
-      32'h00000000,  // 345 STAT_LAT_BIN[1][6]
-      32'h00000000,  // 346 STAT_LAT_BIN[1][7]
-      32'h00000000,  // 347 STAT_LAT_BIN[2][0]
-      32'h00000000,  // 348 STAT_LAT_BIN[2][1]
-      32'h00000000,  // 349 STAT_LAT_BIN[2][2]
-      32'h00000000,  // 350 STAT_LAT_BIN[2][3]
-      32'h00000000,  // 351 STAT_LAT_BIN[2][4]
-      32'h00000000,  // 352 STAT_LAT_BIN[2][5]
-      32'h00000000,  // 353 STAT_LAT_BIN[2][6]
-      32'h00000000,  // 354 STAT_LAT_BIN[2][7]
-      32'h00000000,  // 355 STAT_LAT_BIN[3][0]
-      32'h00000000,  // 356 STAT_LAT_BIN[3][1]
-      32'h00000000,  // 357 STAT_LAT_BIN[3][2]
-      32'h00000000,  // 358 STAT_LAT_BIN[3][3]
-      32'h00000000,  // 359 STAT_LAT_BIN[3][4]
-      32'h00000000,  // 360 STAT_LAT_BIN[3][5]
-      32'h00000000,  // 361 STAT_LAT_BIN[3][6]
-      32'h00000000,  // 362 STAT_LAT_BIN[3][7]
-      32'h00000000,  // 363 STAT_LAT_BIN[4][0]
-      32'h00000000,  // 364 STAT_LAT_BIN[4][1]
-      32'h00000000,  // 365 STAT_LAT_BIN[4][2]
-      32'h00000000,  // 366 STAT_LAT_BIN[4][3]
-      32'h00000000,  // 367 STAT_LAT_BIN[4][4]
-      32'h00000000,  // 368 STAT_LAT_BIN[4][5]
-      32'h00000000,  // 369 STAT_LAT_BIN[4][6]
-      32'h00000000,  // 370 STAT_LAT_BIN[4][7]
-      32'h00000000,  // 371 STAT_LAT_BIN[5][0]
-      32'h00000000,  // 372 STAT_LAT_BIN[5][1]
-      32'h00000000,  // 373 STAT_LAT_BIN[5][2]
-      32'h00000000,  // 374 STAT_LAT_BIN[5][3]
-      32'h00000000,  // 375 STAT_LAT_BIN[5][4]
-      32'h00000000,  // 376 STAT_LAT_BIN[5][5]
-      32'h00000000,  // 377 STAT_LAT_BIN[5][6]
-      32'h00000000,  // 378 STAT_LAT_BIN[5][7]
-      32'h00000000,  // 379 STAT_LAT_BIN[6][0]
-      32'h00000000,  // 380 STAT_LAT_BIN[6][1]
-      32'h00000000,  // 381 STAT_LAT_BIN[6][2]
-      32'h00000000,  // 382 STAT_LAT_BIN[6][3]
-      32'h00000000,  // 383 STAT_LAT_BIN[6][4]
-      32'h00000000,  // 384 STAT_LAT_BIN[6][5]
-      32'h00000000,  // 385 STAT_LAT_BIN[6][6]
-      32'h00000000,  // 386 STAT_LAT_BIN[6][7]
-      32'h00000000,  // 387 STAT_LAT_BIN[7][0]
-      32'h00000000,  // 388 STAT_LAT_BIN[7][1]
-      32'h00000000,  // 389 STAT_LAT_BIN[7][2]
-      32'h00000000,  // 390 STAT_LAT_BIN[7][3]
-      32'h00000000,  // 391 STAT_LAT_BIN[7][4]
-      32'h00000000,  // 392 STAT_LAT_BIN[7][5]
-      32'h00000000,  // 393 STAT_LAT_BIN[7][6]
-      32'h00000000,  // 394 STAT_LAT_BIN[7][7]
-      32'h00000000,  // 395 TRAIN_EYE[0][0]
-      32'h00000000,  // 396 TRAIN_EYE[0][1]
-      32'h00000000,  // 397 TRAIN_EYE[1][0]
-      32'h00000000,  // 398 TRAIN_EYE[1][1]
-      32'h00000000,  // 399 TRAIN_EYE[2][0]
-      32'h00000000,  // 400 TRAIN_EYE[2][1]
-      32'h00000000,  // 401 TRAIN_EYE[3][0]
-      32'h00000000,  // 402 TRAIN_EYE[3][1]
-      32'h00000000,  // 403 TRAIN_EYE[4][0]
-      32'h00000000,  // 404 TRAIN_EYE[4][1]
-      32'h00000000,  // 405 TRAIN_EYE[5][0]
-      32'h00000000,  // 406 TRAIN_EYE[5][1]
-      32'h00000000,  // 407 TRAIN_EYE[6][0]
-      32'h00000000,  // 408 TRAIN_EYE[6][1]
-      32'h00000000,  // 409 TRAIN_EYE[7][0]
-      32'h00000000,  // 410 TRAIN_EYE[7][1]
-      32'h00000000,  // 411 TRAIN_EYE[8][0]
-      32'h00000000,  // 412 TRAIN_EYE[8][1]
-      32'h00000000,  // 413 TRAIN_CYCLES
-      32'h00000000,  // 414 RMW_CTRL
-      32'h00000000,  // 415 RMW_STATUS
-      32'h00000000,  // 416 RMW_CNT
-      32'h00000000,  // 417 RMW_UE_CNT
-      32'h00000000,  // 418 WB_CNT
-      32'h00000000,  // 419 WB_DROP_CNT
-      32'h00000000,  // 420 SCRUB_INTERVAL
-      32'h00000000,  // 421 SCRUB_START
-      32'h00000000,  // 422 SCRUB_END
-      32'h00000001,  // 423 SCRUB_CTRL
-      32'h00000000,  // 424 SCRUB_STATUS
-      32'h00000000,  // 425 SCRUB_ADDR
-      32'h00000000,  // 426 SCRUB_PASSES
-      32'h00000000,  // 427 SCRUB_GRANULES
-      32'h00000000,  // 428 SCRUB_CE
-      32'h00000000,  // 429 SCRUB_UE
-      32'h00000000,  // 430 SCRUB_AGE_LIMIT
-      32'h00000000,  // 431 ECC_IRQ_STATUS
-      32'h00000000,  // 432 ECC_IRQ_ENABLE
-      32'h00000001,  // 433 ECC_LOG_CTRL
-      32'h00000000,  // 434 ECC_CNT[0]
-      32'h00000000,  // 435 ECC_CNT[1]
-      32'h00000000,  // 436 ECC_CNT[2]
-      32'h00000000,  // 437 ECC_CNT[3]
-      32'h00000000,  // 438 ECC_LAST_STATUS
-      32'h00000000,  // 439 ECC_LAST_ADDR
-      32'h00000000,  // 440 FW_BASE[0]
-      32'h00000000,  // 441 FW_BASE[1]
-      32'h00000000,  // 442 FW_BASE[2]
-      32'h00000000,  // 443 FW_BASE[3]
-      32'h00000000,  // 444 FW_BASE[4]
-      32'h00000000,  // 445 FW_BASE[5]
-      32'h00000000,  // 446 FW_BASE[6]
-      32'h00000000,  // 447 FW_BASE[7]
-      32'h00000000,  // 448 FW_BASE[8]
-      32'h00000000,  // 449 FW_BASE[9]
-      32'h00000000,  // 450 FW_BASE[10]
-      32'h00000000,  // 451 FW_BASE[11]
-      32'h00000000,  // 452 FW_BASE[12]
-      32'h00000000,  // 453 FW_BASE[13]
-      32'h00000000,  // 454 FW_BASE[14]
-      32'h00000000,  // 455 FW_BASE[15]
-      32'h00000000,  // 456 FW_LIMIT[0]
-      32'h00000000,  // 457 FW_LIMIT[1]
-      32'h00000000,  // 458 FW_LIMIT[2]
-      32'h00000000,  // 459 FW_LIMIT[3]
-      32'h00000000,  // 460 FW_LIMIT[4]
-      32'h00000000,  // 461 FW_LIMIT[5]
-      32'h00000000,  // 462 FW_LIMIT[6]
-      32'h00000000,  // 463 FW_LIMIT[7]
-      32'h00000000,  // 464 FW_LIMIT[8]
-      32'h00000000,  // 465 FW_LIMIT[9]
-      32'h00000000,  // 466 FW_LIMIT[10]
-      32'h00000000,  // 467 FW_LIMIT[11]
-      32'h00000000,  // 468 FW_LIMIT[12]
-      32'h00000000,  // 469 FW_LIMIT[13]
-      32'h00000000,  // 470 FW_LIMIT[14]
-      32'h00000000,  // 471 FW_LIMIT[15]
-      32'h00000000,  // 472 FW_ATTR[0]
-      32'h00000000,  // 473 FW_ATTR[1]
-      32'h00000000,  // 474 FW_ATTR[2]
-      32'h00000000,  // 475 FW_ATTR[3]
-      32'h00000000,  // 476 FW_ATTR[4]
-      32'h00000000,  // 477 FW_ATTR[5]
-      32'h00000000,  // 478 FW_ATTR[6]
-      32'h00000000,  // 479 FW_ATTR[7]
-      32'h00000000,  // 480 FW_ATTR[8]
-      32'h00000000,  // 481 FW_ATTR[9]
-      32'h00000000,  // 482 FW_ATTR[10]
-      32'h00000000,  // 483 FW_ATTR[11]
-      32'h00000000,  // 484 FW_ATTR[12]
-      32'h00000000,  // 485 FW_ATTR[13]
-      32'h00000000,  // 486 FW_ATTR[14]
-      32'h00000000,  // 487 FW_ATTR[15]
-      32'h00000000,  // 488 FW_CTRL
-      32'h00000000,  // 489 FW_LOG_STATUS
-      32'h00000000,  // 490 FW_CNT
-      32'h00000000,  // 491 FW_LOCK_CNT
-      32'h00000000,  // 492 FW_FIRST_ADDR_LO
-      32'h00000000,  // 493 FW_FIRST_ADDR_HI
-      32'h00000000,  // 494 FW_FIRST_INFO
-      32'h00000000,  // 495 FW_LAST_ADDR_LO
-      32'h00000000,  // 496 FW_LAST_ADDR_HI
-      32'h00000000   // 497 FW_LAST_INFO
+      32'h00000000,  // 259 CRC_CTRL
+      32'h00000000,  // 260 CRC_WINDOW
+      32'h00000000,  // 261 CRC_STATUS
+      32'h00000000,  // 262 CRC_WIN_FIRST
+      32'h00000000,  // 263 CRC_WIN_LAST
+      32'h00000001,  // 264 STAT_CTRL
+      32'h00000000,  // 265 STAT_SAT
+      32'h00000000,  // 266 STAT_GRP_CAP
+      32'h00000000,  // 267 STAT_LAT_EDGE[0]
+      32'h00000000,  // 268 STAT_LAT_EDGE[1]
+      32'h00000000,  // 269 STAT_LAT_EDGE[2]
+      32'h00000000,  // 270 STAT_LAT_EDGE[3]
+      32'h00000000,  // 271 STAT_LAT_EDGE[4]
+      32'h00000000,  // 272 STAT_LAT_EDGE[5]
+      32'h00000000,  // 273 STAT_LAT_EDGE[6]
+      32'h00000000,  // 274 STAT_RANK_HIT[0]
+      32'h00000000,  // 275 STAT_RANK_HIT[1]
+      32'h00000000,  // 276 STAT_RANK_MISS[0]
+      32'h00000000,  // 277 STAT_RANK_MISS[1]
+      32'h00000000,  // 278 STAT_RANK_CONFLICT[0]
+      32'h00000000,  // 279 STAT_RANK_CONFLICT[1]
+      32'h00000000,  // 280 STAT_RD_GRAN[0]
+      32'h00000000,  // 281 STAT_RD_GRAN[1]
+      32'h00000000,  // 282 STAT_RD_GRAN[2]
+      32'h00000000,  // 283 STAT_RD_GRAN[3]
+      32'h00000000,  // 284 STAT_RD_GRAN[4]
+      32'h00000000,  // 285 STAT_RD_GRAN[5]
+      32'h00000000,  // 286 STAT_RD_GRAN[6]
+      32'h00000000,  // 287 STAT_RD_GRAN[7]
+      32'h00000000,  // 288 STAT_RD_BYTES[0]
+      32'h00000000,  // 289 STAT_RD_BYTES[1]
+      32'h00000000,  // 290 STAT_RD_BYTES[2]
+      32'h00000000,  // 291 STAT_RD_BYTES[3]
+      32'h00000000,  // 292 STAT_RD_BYTES[4]
+      32'h00000000,  // 293 STAT_RD_BYTES[5]
+      32'h00000000,  // 294 STAT_RD_BYTES[6]
+      32'h00000000,  // 295 STAT_RD_BYTES[7]
+      32'h00000000,  // 296 STAT_WR_GRAN[0]
+      32'h00000000,  // 297 STAT_WR_GRAN[1]
+      32'h00000000,  // 298 STAT_WR_GRAN[2]
+      32'h00000000,  // 299 STAT_WR_GRAN[3]
+      32'h00000000,  // 300 STAT_WR_GRAN[4]
+      32'h00000000,  // 301 STAT_WR_GRAN[5]
+      32'h00000000,  // 302 STAT_WR_GRAN[6]
+      32'h00000000,  // 303 STAT_WR_GRAN[7]
+      32'h00000000,  // 304 STAT_WR_BYTES[0]
+      32'h00000000,  // 305 STAT_WR_BYTES[1]
+      32'h00000000,  // 306 STAT_WR_BYTES[2]
+      32'h00000000,  // 307 STAT_WR_BYTES[3]
+      32'h00000000,  // 308 STAT_WR_BYTES[4]
+      32'h00000000,  // 309 STAT_WR_BYTES[5]
+      32'h00000000,  // 310 STAT_WR_BYTES[6]
+      32'h00000000,  // 311 STAT_WR_BYTES[7]
+      32'h00000000,  // 312 STAT_ROW_HIT[0]
+      32'h00000000,  // 313 STAT_ROW_HIT[1]
+      32'h00000000,  // 314 STAT_ROW_HIT[2]
+      32'h00000000,  // 315 STAT_ROW_HIT[3]
+      32'h00000000,  // 316 STAT_ROW_HIT[4]
+      32'h00000000,  // 317 STAT_ROW_HIT[5]
+      32'h00000000,  // 318 STAT_ROW_HIT[6]
+      32'h00000000,  // 319 STAT_ROW_HIT[7]
+      32'h00000000,  // 320 STAT_ROW_MISS[0]
+      32'h00000000,  // 321 STAT_ROW_MISS[1]
+      32'h00000000,  // 322 STAT_ROW_MISS[2]
+      32'h00000000,  // 323 STAT_ROW_MISS[3]
+      32'h00000000,  // 324 STAT_ROW_MISS[4]
+      32'h00000000,  // 325 STAT_ROW_MISS[5]
+      32'h00000000,  // 326 STAT_ROW_MISS[6]
+      32'h00000000,  // 327 STAT_ROW_MISS[7]
+      32'h00000000,  // 328 STAT_ROW_CONFLICT[0]
+      32'h00000000,  // 329 STAT_ROW_CONFLICT[1]
+      32'h00000000,  // 330 STAT_ROW_CONFLICT[2]
+      32'h00000000,  // 331 STAT_ROW_CONFLICT[3]
+      32'h00000000,  // 332 STAT_ROW_CONFLICT[4]
+      32'h00000000,  // 333 STAT_ROW_CONFLICT[5]
+      32'h00000000,  // 334 STAT_ROW_CONFLICT[6]
+      32'h00000000,  // 335 STAT_ROW_CONFLICT[7]
+      32'h00000000,  // 336 STAT_LAT_BIN[0][0]
+      32'h00000000,  // 337 STAT_LAT_BIN[0][1]
+      32'h00000000,  // 338 STAT_LAT_BIN[0][2]
+      32'h00000000,  // 339 STAT_LAT_BIN[0][3]
+      32'h00000000,  // 340 STAT_LAT_BIN[0][4]
+      32'h00000000,  // 341 STAT_LAT_BIN[0][5]
+      32'h00000000,  // 342 STAT_LAT_BIN[0][6]
+      32'h00000000,  // 343 STAT_LAT_BIN[0][7]
+      32'h00000000,  // 344 STAT_LAT_BIN[1][0]
+      32'h00000000,  // 345 STAT_LAT_BIN[1][1]
+      32'h00000000,  // 346 STAT_LAT_BIN[1][2]
+      32'h00000000,  // 347 STAT_LAT_BIN[1][3]
+      32'h00000000,  // 348 STAT_LAT_BIN[1][4]
+      32'h00000000,  // 349 STAT_LAT_BIN[1][5]
+      32'h00000000,  // 350 STAT_LAT_BIN[1][6]
+      32'h00000000,  // 351 STAT_LAT_BIN[1][7]
+      32'h00000000,  // 352 STAT_LAT_BIN[2][0]
+      32'h00000000,  // 353 STAT_LAT_BIN[2][1]
+      32'h00000000,  // 354 STAT_LAT_BIN[2][2]
+      32'h00000000,  // 355 STAT_LAT_BIN[2][3]
+      32'h00000000,  // 356 STAT_LAT_BIN[2][4]
+      32'h00000000,  // 357 STAT_LAT_BIN[2][5]
+      32'h00000000,  // 358 STAT_LAT_BIN[2][6]
+      32'h00000000,  // 359 STAT_LAT_BIN[2][7]
+      32'h00000000,  // 360 STAT_LAT_BIN[3][0]
+      32'h00000000,  // 361 STAT_LAT_BIN[3][1]
+      32'h00000000,  // 362 STAT_LAT_BIN[3][2]
+      32'h00000000,  // 363 STAT_LAT_BIN[3][3]
+      32'h00000000,  // 364 STAT_LAT_BIN[3][4]
+      32'h00000000,  // 365 STAT_LAT_BIN[3][5]
+      32'h00000000,  // 366 STAT_LAT_BIN[3][6]
+      32'h00000000,  // 367 STAT_LAT_BIN[3][7]
+      32'h00000000,  // 368 STAT_LAT_BIN[4][0]
+      32'h00000000,  // 369 STAT_LAT_BIN[4][1]
+      32'h00000000,  // 370 STAT_LAT_BIN[4][2]
+      32'h00000000,  // 371 STAT_LAT_BIN[4][3]
+      32'h00000000,  // 372 STAT_LAT_BIN[4][4]
+      32'h00000000,  // 373 STAT_LAT_BIN[4][5]
+      32'h00000000,  // 374 STAT_LAT_BIN[4][6]
+      32'h00000000,  // 375 STAT_LAT_BIN[4][7]
+      32'h00000000,  // 376 STAT_LAT_BIN[5][0]
+      32'h00000000,  // 377 STAT_LAT_BIN[5][1]
+      32'h00000000,  // 378 STAT_LAT_BIN[5][2]
+      32'h00000000,  // 379 STAT_LAT_BIN[5][3]
+      32'h00000000,  // 380 STAT_LAT_BIN[5][4]
+      32'h00000000,  // 381 STAT_LAT_BIN[5][5]
+      32'h00000000,  // 382 STAT_LAT_BIN[5][6]
+      32'h00000000,  // 383 STAT_LAT_BIN[5][7]
+      32'h00000000,  // 384 STAT_LAT_BIN[6][0]
+      32'h00000000,  // 385 STAT_LAT_BIN[6][1]
+      32'h00000000,  // 386 STAT_LAT_BIN[6][2]
+      32'h00000000,  // 387 STAT_LAT_BIN[6][3]
+      32'h00000000,  // 388 STAT_LAT_BIN[6][4]
+      32'h00000000,  // 389 STAT_LAT_BIN[6][5]
+      32'h00000000,  // 390 STAT_LAT_BIN[6][6]
+      32'h00000000,  // 391 STAT_LAT_BIN[6][7]
+      32'h00000000,  // 392 STAT_LAT_BIN[7][0]
+      32'h00000000,  // 393 STAT_LAT_BIN[7][1]
+      32'h00000000,  // 394 STAT_LAT_BIN[7][2]
+      32'h00000000,  // 395 STAT_LAT_BIN[7][3]
+      32'h00000000,  // 396 STAT_LAT_BIN[7][4]
+      32'h00000000,  // 397 STAT_LAT_BIN[7][5]
+      32'h00000000,  // 398 STAT_LAT_BIN[7][6]
+      32'h00000000,  // 399 STAT_LAT_BIN[7][7]
+      32'h00000000,  // 400 TRAIN_EYE[0][0]
+      32'h00000000,  // 401 TRAIN_EYE[0][1]
+      32'h00000000,  // 402 TRAIN_EYE[1][0]
+      32'h00000000,  // 403 TRAIN_EYE[1][1]
+      32'h00000000,  // 404 TRAIN_EYE[2][0]
+      32'h00000000,  // 405 TRAIN_EYE[2][1]
+      32'h00000000,  // 406 TRAIN_EYE[3][0]
+      32'h00000000,  // 407 TRAIN_EYE[3][1]
+      32'h00000000,  // 408 TRAIN_EYE[4][0]
+      32'h00000000,  // 409 TRAIN_EYE[4][1]
+      32'h00000000,  // 410 TRAIN_EYE[5][0]
+      32'h00000000,  // 411 TRAIN_EYE[5][1]
+      32'h00000000,  // 412 TRAIN_EYE[6][0]
+      32'h00000000,  // 413 TRAIN_EYE[6][1]
+      32'h00000000,  // 414 TRAIN_EYE[7][0]
+      32'h00000000,  // 415 TRAIN_EYE[7][1]
+      32'h00000000,  // 416 TRAIN_EYE[8][0]
+      32'h00000000,  // 417 TRAIN_EYE[8][1]
+      32'h00000000,  // 418 TRAIN_CYCLES
+      32'h00000000,  // 419 RMW_CTRL
+      32'h00000000,  // 420 RMW_STATUS
+      32'h00000000,  // 421 RMW_CNT
+      32'h00000000,  // 422 RMW_UE_CNT
+      32'h00000000,  // 423 WB_CNT
+      32'h00000000,  // 424 WB_DROP_CNT
+      32'h00000000,  // 425 SCRUB_INTERVAL
+      32'h00000000,  // 426 SCRUB_START
+      32'h00000000,  // 427 SCRUB_END
+      32'h00000001,  // 428 SCRUB_CTRL
+      32'h00000000,  // 429 SCRUB_STATUS
+      32'h00000000,  // 430 SCRUB_ADDR
+      32'h00000000,  // 431 SCRUB_PASSES
+      32'h00000000,  // 432 SCRUB_GRANULES
+      32'h00000000,  // 433 SCRUB_CE
+      32'h00000000,  // 434 SCRUB_UE
+      32'h00000000,  // 435 SCRUB_AGE_LIMIT
+      32'h00000000,  // 436 ECC_IRQ_STATUS
+      32'h00000000,  // 437 ECC_IRQ_ENABLE
+      32'h00000001,  // 438 ECC_LOG_CTRL
+      32'h00000000,  // 439 ECC_CNT[0]
+      32'h00000000,  // 440 ECC_CNT[1]
+      32'h00000000,  // 441 ECC_CNT[2]
+      32'h00000000,  // 442 ECC_CNT[3]
+      32'h00000000,  // 443 ECC_LAST_STATUS
+      32'h00000000,  // 444 ECC_LAST_ADDR
+      32'h00000000,  // 445 FW_BASE[0]
+      32'h00000000,  // 446 FW_BASE[1]
+      32'h00000000,  // 447 FW_BASE[2]
+      32'h00000000,  // 448 FW_BASE[3]
+      32'h00000000,  // 449 FW_BASE[4]
+      32'h00000000,  // 450 FW_BASE[5]
+      32'h00000000,  // 451 FW_BASE[6]
+      32'h00000000,  // 452 FW_BASE[7]
+      32'h00000000,  // 453 FW_BASE[8]
+      32'h00000000,  // 454 FW_BASE[9]
+      32'h00000000,  // 455 FW_BASE[10]
+      32'h00000000,  // 456 FW_BASE[11]
+      32'h00000000,  // 457 FW_BASE[12]
+      32'h00000000,  // 458 FW_BASE[13]
+      32'h00000000,  // 459 FW_BASE[14]
+      32'h00000000,  // 460 FW_BASE[15]
+      32'h00000000,  // 461 FW_LIMIT[0]
+      32'h00000000,  // 462 FW_LIMIT[1]
+      32'h00000000,  // 463 FW_LIMIT[2]
+      32'h00000000,  // 464 FW_LIMIT[3]
+      32'h00000000,  // 465 FW_LIMIT[4]
+      32'h00000000,  // 466 FW_LIMIT[5]
+      32'h00000000,  // 467 FW_LIMIT[6]
+      32'h00000000,  // 468 FW_LIMIT[7]
+      32'h00000000,  // 469 FW_LIMIT[8]
+      32'h00000000,  // 470 FW_LIMIT[9]
+      32'h00000000,  // 471 FW_LIMIT[10]
+      32'h00000000,  // 472 FW_LIMIT[11]
+      32'h00000000,  // 473 FW_LIMIT[12]
+      32'h00000000,  // 474 FW_LIMIT[13]
+      32'h00000000,  // 475 FW_LIMIT[14]
+      32'h00000000,  // 476 FW_LIMIT[15]
+      32'h00000000,  // 477 FW_ATTR[0]
+      32'h00000000,  // 478 FW_ATTR[1]
+      32'h00000000,  // 479 FW_ATTR[2]
+      32'h00000000,  // 480 FW_ATTR[3]
+      32'h00000000,  // 481 FW_ATTR[4]
+      32'h00000000,  // 482 FW_ATTR[5]
+      32'h00000000,  // 483 FW_ATTR[6]
+      32'h00000000,  // 484 FW_ATTR[7]
+      32'h00000000,  // 485 FW_ATTR[8]
+      32'h00000000,  // 486 FW_ATTR[9]
+      32'h00000000,  // 487 FW_ATTR[10]
+      32'h00000000,  // 488 FW_ATTR[11]
+      32'h00000000,  // 489 FW_ATTR[12]
+      32'h00000000,  // 490 FW_ATTR[13]
+      32'h00000000,  // 491 FW_ATTR[14]
+      32'h00000000,  // 492 FW_ATTR[15]
+      32'h00000000,  // 493 FW_CTRL
+      32'h00000000,  // 494 FW_LOG_STATUS
+      32'h00000000,  // 495 FW_CNT
+      32'h00000000,  // 496 FW_LOCK_CNT
+      32'h00000000,  // 497 FW_FIRST_ADDR_LO
+      32'h00000000,  // 498 FW_FIRST_ADDR_HI
+      32'h00000000,  // 499 FW_FIRST_INFO
+      32'h00000000,  // 500 FW_LAST_ADDR_LO
+      32'h00000000,  // 501 FW_LAST_ADDR_HI
+      32'h00000000   // 502 FW_LAST_INFO
   };
   // Registers of the shadowed timing set
   localparam logic [0:0] ELB_REG_SHADOW_TABLE [ELB_REG_NUM] = '{
@@ -4639,245 +4700,250 @@ package elb_reg_pkg;
       1'h0,  // 256 ALERT_CLS
       1'h0,  // 257 ALERT_CNT
       1'h0,  // 258 ALERT_STATUS
-      1'h0,  // 259 STAT_CTRL
-      1'h0,  // 260 STAT_SAT
-      1'h0,  // 261 STAT_GRP_CAP
-      1'h0,  // 262 STAT_LAT_EDGE[0]
-      1'h0,  // 263 STAT_LAT_EDGE[1]
-      1'h0,  // 264 STAT_LAT_EDGE[2]
-      1'h0,  // 265 STAT_LAT_EDGE[3]
-      1'h0,  // 266 STAT_LAT_EDGE[4]
-      1'h0,  // 267 STAT_LAT_EDGE[5]
-      1'h0,  // 268 STAT_LAT_EDGE[6]
-      1'h0,  // 269 STAT_RANK_HIT[0]
-      1'h0,  // 270 STAT_RANK_HIT[1]
-      1'h0,  // 271 STAT_RANK_MISS[0]
-      1'h0,  // 272 STAT_RANK_MISS[1]
-      1'h0,  // 273 STAT_RANK_CONFLICT[0]
-      1'h0,  // 274 STAT_RANK_CONFLICT[1]
-      1'h0,  // 275 STAT_RD_GRAN[0]
-      1'h0,  // 276 STAT_RD_GRAN[1]
-      1'h0,  // 277 STAT_RD_GRAN[2]
-      1'h0,  // 278 STAT_RD_GRAN[3]
-      1'h0,  // 279 STAT_RD_GRAN[4]
-      1'h0,  // 280 STAT_RD_GRAN[5]
-      1'h0,  // 281 STAT_RD_GRAN[6]
-      1'h0,  // 282 STAT_RD_GRAN[7]
-      1'h0,  // 283 STAT_RD_BYTES[0]
-      1'h0,  // 284 STAT_RD_BYTES[1]
-      1'h0,  // 285 STAT_RD_BYTES[2]
-      1'h0,  // 286 STAT_RD_BYTES[3]
-      1'h0,  // 287 STAT_RD_BYTES[4]
-      1'h0,  // 288 STAT_RD_BYTES[5]
-      1'h0,  // 289 STAT_RD_BYTES[6]
-      1'h0,  // 290 STAT_RD_BYTES[7]
-      1'h0,  // 291 STAT_WR_GRAN[0]
-      1'h0,  // 292 STAT_WR_GRAN[1]
-      1'h0,  // 293 STAT_WR_GRAN[2]
-      1'h0,  // 294 STAT_WR_GRAN[3]
-      1'h0,  // 295 STAT_WR_GRAN[4]
-      1'h0,  // 296 STAT_WR_GRAN[5]
-      1'h0,  // 297 STAT_WR_GRAN[6]
-      1'h0,  // 298 STAT_WR_GRAN[7]
-      1'h0,  // 299 STAT_WR_BYTES[0]
-      1'h0,  // 300 STAT_WR_BYTES[1]
-      1'h0,  // 301 STAT_WR_BYTES[2]
-      1'h0,  // 302 STAT_WR_BYTES[3]
-      1'h0,  // 303 STAT_WR_BYTES[4]
-      1'h0,  // 304 STAT_WR_BYTES[5]
-      1'h0,  // 305 STAT_WR_BYTES[6]
-      1'h0,  // 306 STAT_WR_BYTES[7]
-      1'h0,  // 307 STAT_ROW_HIT[0]
-      1'h0,  // 308 STAT_ROW_HIT[1]
-      1'h0,  // 309 STAT_ROW_HIT[2]
-      1'h0,  // 310 STAT_ROW_HIT[3]
-      1'h0,  // 311 STAT_ROW_HIT[4]
-      1'h0,  // 312 STAT_ROW_HIT[5]
-      1'h0,  // 313 STAT_ROW_HIT[6]
-      1'h0,  // 314 STAT_ROW_HIT[7]
-      1'h0,  // 315 STAT_ROW_MISS[0]
-      1'h0,  // 316 STAT_ROW_MISS[1]
-      1'h0,  // 317 STAT_ROW_MISS[2]
-      1'h0,  // 318 STAT_ROW_MISS[3]
-      1'h0,  // 319 STAT_ROW_MISS[4]
-      1'h0,  // 320 STAT_ROW_MISS[5]
-      1'h0,  // 321 STAT_ROW_MISS[6]
-      1'h0,  // 322 STAT_ROW_MISS[7]
-      1'h0,  // 323 STAT_ROW_CONFLICT[0]
-      1'h0,  // 324 STAT_ROW_CONFLICT[1]
-      1'h0,  // 325 STAT_ROW_CONFLICT[2]
-      1'h0,  // 326 STAT_ROW_CONFLICT[3]
-      1'h0,  // 327 STAT_ROW_CONFLICT[4]
-      1'h0,  // 328 STAT_ROW_CONFLICT[5]
-      1'h0,  // 329 STAT_ROW_CONFLICT[6]
-      1'h0,  // 330 STAT_ROW_CONFLICT[7]
-      1'h0,  // 331 STAT_LAT_BIN[0][0]
-      1'h0,  // 332 STAT_LAT_BIN[0][1]
-      1'h0,  // 333 STAT_LAT_BIN[0][2]
-      1'h0,  // 334 STAT_LAT_BIN[0][3]
-      1'h0,  // 335 STAT_LAT_BIN[0][4]
-      1'h0,  // 336 STAT_LAT_BIN[0][5]
-      1'h0,  // 337 STAT_LAT_BIN[0][6]
-      1'h0,  // 338 STAT_LAT_BIN[0][7]
-      1'h0,  // 339 STAT_LAT_BIN[1][0]
-      1'h0,  // 340 STAT_LAT_BIN[1][1]
-      1'h0,  // 341 STAT_LAT_BIN[1][2]
-      1'h0,  // 342 STAT_LAT_BIN[1][3]
-      1'h0,  // 343 STAT_LAT_BIN[1][4]
-      1'h0,  // 344 STAT_LAT_BIN[1][5]
-      1'h0,  // 345 STAT_LAT_BIN[1][6]
-      1'h0,  // 346 STAT_LAT_BIN[1][7]
-      1'h0,  // 347 STAT_LAT_BIN[2][0]
-      1'h0,  // 348 STAT_LAT_BIN[2][1]
-      1'h0,  // 349 STAT_LAT_BIN[2][2]
-      1'h0,  // 350 STAT_LAT_BIN[2][3]
-      1'h0,  // 351 STAT_LAT_BIN[2][4]
-      1'h0,  // 352 STAT_LAT_BIN[2][5]
-      1'h0,  // 353 STAT_LAT_BIN[2][6]
-      1'h0,  // 354 STAT_LAT_BIN[2][7]
-      1'h0,  // 355 STAT_LAT_BIN[3][0]
-      1'h0,  // 356 STAT_LAT_BIN[3][1]
-      1'h0,  // 357 STAT_LAT_BIN[3][2]
-      1'h0,  // 358 STAT_LAT_BIN[3][3]
-      1'h0,  // 359 STAT_LAT_BIN[3][4]
-      1'h0,  // 360 STAT_LAT_BIN[3][5]
-      1'h0,  // 361 STAT_LAT_BIN[3][6]
-      1'h0,  // 362 STAT_LAT_BIN[3][7]
-      1'h0,  // 363 STAT_LAT_BIN[4][0]
-      1'h0,  // 364 STAT_LAT_BIN[4][1]
-      1'h0,  // 365 STAT_LAT_BIN[4][2]
-      1'h0,  // 366 STAT_LAT_BIN[4][3]
-      1'h0,  // 367 STAT_LAT_BIN[4][4]
-      1'h0,  // 368 STAT_LAT_BIN[4][5]
-      1'h0,  // 369 STAT_LAT_BIN[4][6]
-      1'h0,  // 370 STAT_LAT_BIN[4][7]
-      1'h0,  // 371 STAT_LAT_BIN[5][0]
-      1'h0,  // 372 STAT_LAT_BIN[5][1]
-      1'h0,  // 373 STAT_LAT_BIN[5][2]
-      1'h0,  // 374 STAT_LAT_BIN[5][3]
-      1'h0,  // 375 STAT_LAT_BIN[5][4]
-      1'h0,  // 376 STAT_LAT_BIN[5][5]
-      1'h0,  // 377 STAT_LAT_BIN[5][6]
-      1'h0,  // 378 STAT_LAT_BIN[5][7]
-      1'h0,  // 379 STAT_LAT_BIN[6][0]
-      1'h0,  // 380 STAT_LAT_BIN[6][1]
-      1'h0,  // 381 STAT_LAT_BIN[6][2]
-      1'h0,  // 382 STAT_LAT_BIN[6][3]
-      1'h0,  // 383 STAT_LAT_BIN[6][4]
-      1'h0,  // 384 STAT_LAT_BIN[6][5]
-      1'h0,  // 385 STAT_LAT_BIN[6][6]
-      1'h0,  // 386 STAT_LAT_BIN[6][7]
-      1'h0,  // 387 STAT_LAT_BIN[7][0]
-      1'h0,  // 388 STAT_LAT_BIN[7][1]
-      1'h0,  // 389 STAT_LAT_BIN[7][2]
-      1'h0,  // 390 STAT_LAT_BIN[7][3]
-      1'h0,  // 391 STAT_LAT_BIN[7][4]
-      1'h0,  // 392 STAT_LAT_BIN[7][5]
-      1'h0,  // 393 STAT_LAT_BIN[7][6]
-      1'h0,  // 394 STAT_LAT_BIN[7][7]
-      1'h0,  // 395 TRAIN_EYE[0][0]
-      1'h0,  // 396 TRAIN_EYE[0][1]
-      1'h0,  // 397 TRAIN_EYE[1][0]
-      1'h0,  // 398 TRAIN_EYE[1][1]
-      1'h0,  // 399 TRAIN_EYE[2][0]
-      1'h0,  // 400 TRAIN_EYE[2][1]
-      1'h0,  // 401 TRAIN_EYE[3][0]
-      1'h0,  // 402 TRAIN_EYE[3][1]
-      1'h0,  // 403 TRAIN_EYE[4][0]
-      1'h0,  // 404 TRAIN_EYE[4][1]
-      1'h0,  // 405 TRAIN_EYE[5][0]
-      1'h0,  // 406 TRAIN_EYE[5][1]
-      1'h0,  // 407 TRAIN_EYE[6][0]
-      1'h0,  // 408 TRAIN_EYE[6][1]
-      1'h0,  // 409 TRAIN_EYE[7][0]
-      1'h0,  // 410 TRAIN_EYE[7][1]
-      1'h0,  // 411 TRAIN_EYE[8][0]
-      1'h0,  // 412 TRAIN_EYE[8][1]
-      1'h0,  // 413 TRAIN_CYCLES
-      1'h0,  // 414 RMW_CTRL
-      1'h0,  // 415 RMW_STATUS
-      1'h0,  // 416 RMW_CNT
-      1'h0,  // 417 RMW_UE_CNT
-      1'h0,  // 418 WB_CNT
-      1'h0,  // 419 WB_DROP_CNT
-      1'h0,  // 420 SCRUB_INTERVAL
-      1'h0,  // 421 SCRUB_START
-      1'h0,  // 422 SCRUB_END
-      1'h0,  // 423 SCRUB_CTRL
-      1'h0,  // 424 SCRUB_STATUS
-      1'h0,  // 425 SCRUB_ADDR
-      1'h0,  // 426 SCRUB_PASSES
-      1'h0,  // 427 SCRUB_GRANULES
-      1'h0,  // 428 SCRUB_CE
-      1'h0,  // 429 SCRUB_UE
-      1'h0,  // 430 SCRUB_AGE_LIMIT
-      1'h0,  // 431 ECC_IRQ_STATUS
-      1'h0,  // 432 ECC_IRQ_ENABLE
-      1'h0,  // 433 ECC_LOG_CTRL
-      1'h0,  // 434 ECC_CNT[0]
-      1'h0,  // 435 ECC_CNT[1]
-      1'h0,  // 436 ECC_CNT[2]
-      1'h0,  // 437 ECC_CNT[3]
-      1'h0,  // 438 ECC_LAST_STATUS
-      1'h0,  // 439 ECC_LAST_ADDR
-      1'h0,  // 440 FW_BASE[0]
-      1'h0,  // 441 FW_BASE[1]
-      1'h0,  // 442 FW_BASE[2]
-      1'h0,  // 443 FW_BASE[3]
-      1'h0,  // 444 FW_BASE[4]
-      1'h0,  // 445 FW_BASE[5]
-      1'h0,  // 446 FW_BASE[6]
-      1'h0,  // 447 FW_BASE[7]
-      1'h0,  // 448 FW_BASE[8]
-      1'h0,  // 449 FW_BASE[9]
-      1'h0,  // 450 FW_BASE[10]
-      1'h0,  // 451 FW_BASE[11]
-      1'h0,  // 452 FW_BASE[12]
-      1'h0,  // 453 FW_BASE[13]
-      1'h0,  // 454 FW_BASE[14]
-      1'h0,  // 455 FW_BASE[15]
-      1'h0,  // 456 FW_LIMIT[0]
-      1'h0,  // 457 FW_LIMIT[1]
-      1'h0,  // 458 FW_LIMIT[2]
-      1'h0,  // 459 FW_LIMIT[3]
-      1'h0,  // 460 FW_LIMIT[4]
-      1'h0,  // 461 FW_LIMIT[5]
-      1'h0,  // 462 FW_LIMIT[6]
-      1'h0,  // 463 FW_LIMIT[7]
-      1'h0,  // 464 FW_LIMIT[8]
-      1'h0,  // 465 FW_LIMIT[9]
-      1'h0,  // 466 FW_LIMIT[10]
-      1'h0,  // 467 FW_LIMIT[11]
-      1'h0,  // 468 FW_LIMIT[12]
-      1'h0,  // 469 FW_LIMIT[13]
-      1'h0,  // 470 FW_LIMIT[14]
-      1'h0,  // 471 FW_LIMIT[15]
-      1'h0,  // 472 FW_ATTR[0]
-      1'h0,  // 473 FW_ATTR[1]
-      1'h0,  // 474 FW_ATTR[2]
-      1'h0,  // 475 FW_ATTR[3]
-      1'h0,  // 476 FW_ATTR[4]
-      1'h0,  // 477 FW_ATTR[5]
-      1'h0,  // 478 FW_ATTR[6]
-      1'h0,  // 479 FW_ATTR[7]
-      1'h0,  // 480 FW_ATTR[8]
-      1'h0,  // 481 FW_ATTR[9]
-      1'h0,  // 482 FW_ATTR[10]
-      1'h0,  // 483 FW_ATTR[11]
-      1'h0,  // 484 FW_ATTR[12]
-      1'h0,  // 485 FW_ATTR[13]
-      1'h0,  // 486 FW_ATTR[14]
-      1'h0,  // 487 FW_ATTR[15]
-      1'h0,  // 488 FW_CTRL
-      1'h0,  // 489 FW_LOG_STATUS
-      1'h0,  // 490 FW_CNT
-      1'h0,  // 491 FW_LOCK_CNT
-      1'h0,  // 492 FW_FIRST_ADDR_LO
-      1'h0,  // 493 FW_FIRST_ADDR_HI
-      1'h0,  // 494 FW_FIRST_INFO
-      1'h0,  // 495 FW_LAST_ADDR_LO
-      1'h0,  // 496 FW_LAST_ADDR_HI
-      1'h0   // 497 FW_LAST_INFO
+      1'h0,  // 259 CRC_CTRL
+      1'h0,  // 260 CRC_WINDOW
+      1'h0,  // 261 CRC_STATUS
+      1'h0,  // 262 CRC_WIN_FIRST
+      1'h0,  // 263 CRC_WIN_LAST
+      1'h0,  // 264 STAT_CTRL
+      1'h0,  // 265 STAT_SAT
+      1'h0,  // 266 STAT_GRP_CAP
+      1'h0,  // 267 STAT_LAT_EDGE[0]
+      1'h0,  // 268 STAT_LAT_EDGE[1]
+      1'h0,  // 269 STAT_LAT_EDGE[2]
+      1'h0,  // 270 STAT_LAT_EDGE[3]
+      1'h0,  // 271 STAT_LAT_EDGE[4]
+      1'h0,  // 272 STAT_LAT_EDGE[5]
+      1'h0,  // 273 STAT_LAT_EDGE[6]
+      1'h0,  // 274 STAT_RANK_HIT[0]
+      1'h0,  // 275 STAT_RANK_HIT[1]
+      1'h0,  // 276 STAT_RANK_MISS[0]
+      1'h0,  // 277 STAT_RANK_MISS[1]
+      1'h0,  // 278 STAT_RANK_CONFLICT[0]
+      1'h0,  // 279 STAT_RANK_CONFLICT[1]
+      1'h0,  // 280 STAT_RD_GRAN[0]
+      1'h0,  // 281 STAT_RD_GRAN[1]
+      1'h0,  // 282 STAT_RD_GRAN[2]
+      1'h0,  // 283 STAT_RD_GRAN[3]
+      1'h0,  // 284 STAT_RD_GRAN[4]
+      1'h0,  // 285 STAT_RD_GRAN[5]
+      1'h0,  // 286 STAT_RD_GRAN[6]
+      1'h0,  // 287 STAT_RD_GRAN[7]
+      1'h0,  // 288 STAT_RD_BYTES[0]
+      1'h0,  // 289 STAT_RD_BYTES[1]
+      1'h0,  // 290 STAT_RD_BYTES[2]
+      1'h0,  // 291 STAT_RD_BYTES[3]
+      1'h0,  // 292 STAT_RD_BYTES[4]
+      1'h0,  // 293 STAT_RD_BYTES[5]
+      1'h0,  // 294 STAT_RD_BYTES[6]
+      1'h0,  // 295 STAT_RD_BYTES[7]
+      1'h0,  // 296 STAT_WR_GRAN[0]
+      1'h0,  // 297 STAT_WR_GRAN[1]
+      1'h0,  // 298 STAT_WR_GRAN[2]
+      1'h0,  // 299 STAT_WR_GRAN[3]
+      1'h0,  // 300 STAT_WR_GRAN[4]
+      1'h0,  // 301 STAT_WR_GRAN[5]
+      1'h0,  // 302 STAT_WR_GRAN[6]
+      1'h0,  // 303 STAT_WR_GRAN[7]
+      1'h0,  // 304 STAT_WR_BYTES[0]
+      1'h0,  // 305 STAT_WR_BYTES[1]
+      1'h0,  // 306 STAT_WR_BYTES[2]
+      1'h0,  // 307 STAT_WR_BYTES[3]
+      1'h0,  // 308 STAT_WR_BYTES[4]
+      1'h0,  // 309 STAT_WR_BYTES[5]
+      1'h0,  // 310 STAT_WR_BYTES[6]
+      1'h0,  // 311 STAT_WR_BYTES[7]
+      1'h0,  // 312 STAT_ROW_HIT[0]
+      1'h0,  // 313 STAT_ROW_HIT[1]
+      1'h0,  // 314 STAT_ROW_HIT[2]
+      1'h0,  // 315 STAT_ROW_HIT[3]
+      1'h0,  // 316 STAT_ROW_HIT[4]
+      1'h0,  // 317 STAT_ROW_HIT[5]
+      1'h0,  // 318 STAT_ROW_HIT[6]
+      1'h0,  // 319 STAT_ROW_HIT[7]
+      1'h0,  // 320 STAT_ROW_MISS[0]
+      1'h0,  // 321 STAT_ROW_MISS[1]
+      1'h0,  // 322 STAT_ROW_MISS[2]
+      1'h0,  // 323 STAT_ROW_MISS[3]
+      1'h0,  // 324 STAT_ROW_MISS[4]
+      1'h0,  // 325 STAT_ROW_MISS[5]
+      1'h0,  // 326 STAT_ROW_MISS[6]
+      1'h0,  // 327 STAT_ROW_MISS[7]
+      1'h0,  // 328 STAT_ROW_CONFLICT[0]
+      1'h0,  // 329 STAT_ROW_CONFLICT[1]
+      1'h0,  // 330 STAT_ROW_CONFLICT[2]
+      1'h0,  // 331 STAT_ROW_CONFLICT[3]
+      1'h0,  // 332 STAT_ROW_CONFLICT[4]
+      1'h0,  // 333 STAT_ROW_CONFLICT[5]
+      1'h0,  // 334 STAT_ROW_CONFLICT[6]
+      1'h0,  // 335 STAT_ROW_CONFLICT[7]
+      1'h0,  // 336 STAT_LAT_BIN[0][0]
+      1'h0,  // 337 STAT_LAT_BIN[0][1]
+      1'h0,  // 338 STAT_LAT_BIN[0][2]
+      1'h0,  // 339 STAT_LAT_BIN[0][3]
+      1'h0,  // 340 STAT_LAT_BIN[0][4]
+      1'h0,  // 341 STAT_LAT_BIN[0][5]
+      1'h0,  // 342 STAT_LAT_BIN[0][6]
+      1'h0,  // 343 STAT_LAT_BIN[0][7]
+      1'h0,  // 344 STAT_LAT_BIN[1][0]
+      1'h0,  // 345 STAT_LAT_BIN[1][1]
+      1'h0,  // 346 STAT_LAT_BIN[1][2]
+      1'h0,  // 347 STAT_LAT_BIN[1][3]
+      1'h0,  // 348 STAT_LAT_BIN[1][4]
+      1'h0,  // 349 STAT_LAT_BIN[1][5]
+      1'h0,  // 350 STAT_LAT_BIN[1][6]
+      1'h0,  // 351 STAT_LAT_BIN[1][7]
+      1'h0,  // 352 STAT_LAT_BIN[2][0]
+      1'h0,  // 353 STAT_LAT_BIN[2][1]
+      1'h0,  // 354 STAT_LAT_BIN[2][2]
+      1'h0,  // 355 STAT_LAT_BIN[2][3]
+      1'h0,  // 356 STAT_LAT_BIN[2][4]
+      1'h0,  // 357 STAT_LAT_BIN[2][5]
+      1'h0,  // 358 STAT_LAT_BIN[2][6]
+      1'h0,  // 359 STAT_LAT_BIN[2][7]
+      1'h0,  // 360 STAT_LAT_BIN[3][0]
+      1'h0,  // 361 STAT_LAT_BIN[3][1]
+      1'h0,  // 362 STAT_LAT_BIN[3][2]
+      1'h0,  // 363 STAT_LAT_BIN[3][3]
+      1'h0,  // 364 STAT_LAT_BIN[3][4]
+      1'h0,  // 365 STAT_LAT_BIN[3][5]
+      1'h0,  // 366 STAT_LAT_BIN[3][6]
+      1'h0,  // 367 STAT_LAT_BIN[3][7]
+      1'h0,  // 368 STAT_LAT_BIN[4][0]
+      1'h0,  // 369 STAT_LAT_BIN[4][1]
+      1'h0,  // 370 STAT_LAT_BIN[4][2]
+      1'h0,  // 371 STAT_LAT_BIN[4][3]
+      1'h0,  // 372 STAT_LAT_BIN[4][4]
+      1'h0,  // 373 STAT_LAT_BIN[4][5]
+      1'h0,  // 374 STAT_LAT_BIN[4][6]
+      1'h0,  // 375 STAT_LAT_BIN[4][7]
+      1'h0,  // 376 STAT_LAT_BIN[5][0]
+      1'h0,  // 377 STAT_LAT_BIN[5][1]
+      1'h0,  // 378 STAT_LAT_BIN[5][2]
+      1'h0,  // 379 STAT_LAT_BIN[5][3]
+      1'h0,  // 380 STAT_LAT_BIN[5][4]
+      1'h0,  // 381 STAT_LAT_BIN[5][5]
+      1'h0,  // 382 STAT_LAT_BIN[5][6]
+      1'h0,  // 383 STAT_LAT_BIN[5][7]
+      1'h0,  // 384 STAT_LAT_BIN[6][0]
+      1'h0,  // 385 STAT_LAT_BIN[6][1]
+      1'h0,  // 386 STAT_LAT_BIN[6][2]
+      1'h0,  // 387 STAT_LAT_BIN[6][3]
+      1'h0,  // 388 STAT_LAT_BIN[6][4]
+      1'h0,  // 389 STAT_LAT_BIN[6][5]
+      1'h0,  // 390 STAT_LAT_BIN[6][6]
+      1'h0,  // 391 STAT_LAT_BIN[6][7]
+      1'h0,  // 392 STAT_LAT_BIN[7][0]
+      1'h0,  // 393 STAT_LAT_BIN[7][1]
+      1'h0,  // 394 STAT_LAT_BIN[7][2]
+      1'h0,  // 395 STAT_LAT_BIN[7][3]
+      1'h0,  // 396 STAT_LAT_BIN[7][4]
+      1'h0,  // 397 STAT_LAT_BIN[7][5]
+      1'h0,  // 398 STAT_LAT_BIN[7][6]
+      1'h0,  // 399 STAT_LAT_BIN[7][7]
+      1'h0,  // 400 TRAIN_EYE[0][0]
+      1'h0,  // 401 TRAIN_EYE[0][1]
+      1'h0,  // 402 TRAIN_EYE[1][0]
+      1'h0,  // 403 TRAIN_EYE[1][1]
+      1'h0,  // 404 TRAIN_EYE[2][0]
+      1'h0,  // 405 TRAIN_EYE[2][1]
+      1'h0,  // 406 TRAIN_EYE[3][0]
+      1'h0,  // 407 TRAIN_EYE[3][1]
+      1'h0,  // 408 TRAIN_EYE[4][0]
+      1'h0,  // 409 TRAIN_EYE[4][1]
+      1'h0,  // 410 TRAIN_EYE[5][0]
+      1'h0,  // 411 TRAIN_EYE[5][1]
+      1'h0,  // 412 TRAIN_EYE[6][0]
+      1'h0,  // 413 TRAIN_EYE[6][1]
+      1'h0,  // 414 TRAIN_EYE[7][0]
+      1'h0,  // 415 TRAIN_EYE[7][1]
+      1'h0,  // 416 TRAIN_EYE[8][0]
+      1'h0,  // 417 TRAIN_EYE[8][1]
+      1'h0,  // 418 TRAIN_CYCLES
+      1'h0,  // 419 RMW_CTRL
+      1'h0,  // 420 RMW_STATUS
+      1'h0,  // 421 RMW_CNT
+      1'h0,  // 422 RMW_UE_CNT
+      1'h0,  // 423 WB_CNT
+      1'h0,  // 424 WB_DROP_CNT
+      1'h0,  // 425 SCRUB_INTERVAL
+      1'h0,  // 426 SCRUB_START
+      1'h0,  // 427 SCRUB_END
+      1'h0,  // 428 SCRUB_CTRL
+      1'h0,  // 429 SCRUB_STATUS
+      1'h0,  // 430 SCRUB_ADDR
+      1'h0,  // 431 SCRUB_PASSES
+      1'h0,  // 432 SCRUB_GRANULES
+      1'h0,  // 433 SCRUB_CE
+      1'h0,  // 434 SCRUB_UE
+      1'h0,  // 435 SCRUB_AGE_LIMIT
+      1'h0,  // 436 ECC_IRQ_STATUS
+      1'h0,  // 437 ECC_IRQ_ENABLE
+      1'h0,  // 438 ECC_LOG_CTRL
+      1'h0,  // 439 ECC_CNT[0]
+      1'h0,  // 440 ECC_CNT[1]
+      1'h0,  // 441 ECC_CNT[2]
+      1'h0,  // 442 ECC_CNT[3]
+      1'h0,  // 443 ECC_LAST_STATUS
+      1'h0,  // 444 ECC_LAST_ADDR
+      1'h0,  // 445 FW_BASE[0]
+      1'h0,  // 446 FW_BASE[1]
+      1'h0,  // 447 FW_BASE[2]
+      1'h0,  // 448 FW_BASE[3]
+      1'h0,  // 449 FW_BASE[4]
+      1'h0,  // 450 FW_BASE[5]
+      1'h0,  // 451 FW_BASE[6]
+      1'h0,  // 452 FW_BASE[7]
+      1'h0,  // 453 FW_BASE[8]
+      1'h0,  // 454 FW_BASE[9]
+      1'h0,  // 455 FW_BASE[10]
+      1'h0,  // 456 FW_BASE[11]
+      1'h0,  // 457 FW_BASE[12]
+      1'h0,  // 458 FW_BASE[13]
+      1'h0,  // 459 FW_BASE[14]
+      1'h0,  // 460 FW_BASE[15]
+      1'h0,  // 461 FW_LIMIT[0]
+      1'h0,  // 462 FW_LIMIT[1]
+      1'h0,  // 463 FW_LIMIT[2]
+      1'h0,  // 464 FW_LIMIT[3]
+      1'h0,  // 465 FW_LIMIT[4]
+      1'h0,  // 466 FW_LIMIT[5]
+      1'h0,  // 467 FW_LIMIT[6]
+      1'h0,  // 468 FW_LIMIT[7]
+      1'h0,  // 469 FW_LIMIT[8]
+      1'h0,  // 470 FW_LIMIT[9]
+      1'h0,  // 471 FW_LIMIT[10]
+      1'h0,  // 472 FW_LIMIT[11]
+      1'h0,  // 473 FW_LIMIT[12]
+      1'h0,  // 474 FW_LIMIT[13]
+      1'h0,  // 475 FW_LIMIT[14]
+      1'h0,  // 476 FW_LIMIT[15]
+      1'h0,  // 477 FW_ATTR[0]
+      1'h0,  // 478 FW_ATTR[1]
+      1'h0,  // 479 FW_ATTR[2]
+      1'h0,  // 480 FW_ATTR[3]
+      1'h0,  // 481 FW_ATTR[4]
+      1'h0,  // 482 FW_ATTR[5]
+      1'h0,  // 483 FW_ATTR[6]
+      1'h0,  // 484 FW_ATTR[7]
+      1'h0,  // 485 FW_ATTR[8]
+      1'h0,  // 486 FW_ATTR[9]
+      1'h0,  // 487 FW_ATTR[10]
+      1'h0,  // 488 FW_ATTR[11]
+      1'h0,  // 489 FW_ATTR[12]
+      1'h0,  // 490 FW_ATTR[13]
+      1'h0,  // 491 FW_ATTR[14]
+      1'h0,  // 492 FW_ATTR[15]
+      1'h0,  // 493 FW_CTRL
+      1'h0,  // 494 FW_LOG_STATUS
+      1'h0,  // 495 FW_CNT
+      1'h0,  // 496 FW_LOCK_CNT
+      1'h0,  // 497 FW_FIRST_ADDR_LO
+      1'h0,  // 498 FW_FIRST_ADDR_HI
+      1'h0,  // 499 FW_FIRST_INFO
+      1'h0,  // 500 FW_LAST_ADDR_LO
+      1'h0,  // 501 FW_LAST_ADDR_HI
+      1'h0   // 502 FW_LAST_INFO
   };
 
 endpackage : elb_reg_pkg
