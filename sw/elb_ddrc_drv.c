@@ -188,6 +188,13 @@ int elb_ddrc_bringup(const elb_ddrc_io_t *io, const elb_ddrc_cfg_t *cfg, uint32_
   if (cfg->alert_window != 0u) {
     wr(io, ELB_DDRC_ALERT_WINDOW_OFFSET, FLD(cfg->alert_window, ELB_DDRC_ALERT_WINDOW_VALUE));
   }
+  if (cfg->crc_window != 0u) {
+    wr(io, ELB_DDRC_CRC_WINDOW_OFFSET, FLD(cfg->crc_window, ELB_DDRC_CRC_WINDOW_VALUE));
+  }
+  if (cfg->crc_retry != 0u) {
+    wr(io, ELB_DDRC_CRC_CTRL_OFFSET,
+       ELB_DDRC_CRC_CTRL_RETRY_EN_MASK | FLD(3u, ELB_DDRC_CRC_CTRL_RETRY_MAX));
+  }
   wr(io, ELB_DDRC_IRQ_STATUS_OFFSET,
      ELB_DDRC_IRQ_STATUS_INIT_DONE_MASK | ELB_DDRC_IRQ_STATUS_TRAIN_DONE_MASK |
          ELB_DDRC_IRQ_STATUS_APPLY_DONE_MASK);

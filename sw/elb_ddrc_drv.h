@@ -74,6 +74,11 @@ typedef struct {
   uint32_t alert_window; /* CA parity: core cycles from a command to its ALERT_n seen by the
                           * controller (PHY command delay + PL + tPAR_ALERT_ON + PHY alert delay,
                           * plus 1); 0 keeps the reset value. Used when dfi.parity_en is set. */
+  uint32_t crc_retry;    /* write CRC (dfi.wr_crc_en): 1 retries a write-CRC error (retention of
+                          * issued writes for crc_window); MR[r][5] then keeps A3 = 0 */
+  uint32_t crc_window;   /* core cycles from a write's issue to its CRC ALERT_n in the input
+                          * register (PHY command delay, WL, 10-UI burst, tCRC_ALERT max, slip,
+                          * PHY alert delay, plus 2); 0 keeps the reset value */
 } elb_ddrc_cfg_t;
 
 /* Return codes */

@@ -352,9 +352,9 @@ package elb_pkg;
 
   // Fault classes that drive fault_ue (the others drive fault_ce).
   localparam logic [ELB_NUM_FAULTS-1:0] ELB_FAULT_IS_UE = 16'b0010_1011_1101_0110;
-  // Fault classes whose kind is programmed (FW_CTRL.FAULT_UE for FIREWALL); IS_UE is their reset
-  // kind.
-  localparam logic [ELB_NUM_FAULTS-1:0] ELB_FAULT_PROG = 16'b0001_0000_0000_0000;
+  // Fault classes whose kind is programmed (FW_CTRL.FAULT_UE for FIREWALL; for WRITE_CRC the
+  // write-CRC retry's state); IS_UE is their reset kind.
+  localparam logic [ELB_NUM_FAULTS-1:0] ELB_FAULT_PROG = 16'b0011_0000_0000_0000;
 
   // ------------------------------------------------------------------------------------------
   // Register outputs into the units (applied values). Timing fields are command-to-command
@@ -613,6 +613,9 @@ package elb_pkg;
     logic [ELB_MAX_LANES-1:0]  inj_crc_lanes;   // byte lanes whose CRC is inverted
     logic [3:0]                glitch_min;      // ALERT_n pulses below this (nCK): glitches
     logic [7:0]                crc_max;         // pulses up to this width (nCK): write CRC
+    logic                      crc_retry_en;    // write-CRC retry (CRC_CTRL.RETRY_EN)
+    logic [3:0]                crc_retry_max;   // retries before WRITE_CRC is uncorrectable
+    logic [7:0]                crc_window;      // CRC window Wc, core cycles
   } elb_safety_cfg_t;
 
   // Statistics counters: snapshot, latency bucket edges (rtl/regs).
@@ -877,6 +880,12 @@ package elb_pkg;
     logic [15:0]                     glitch_cnt;       // ALERT_STATUS.GLITCH
     logic [7:0]                      alert_width;      // ALERT_STATUS.LAST_WIDTH, nCK
     logic [1:0]                      alert_class;      // ALERT_STATUS.LAST_CLASS
+    logic [15:0]                     crc_retries;      // CRC_STATUS.RETRIES
+    logic [7:0]                      crc_ue_cnt;       // CRC_STATUS.UE
+    logic [7:0]                      crc_retained;     // CRC_STATUS.RETAINED
+    logic [31:0]                     crc_win_first;    // CRC_WIN_FIRST
+    logic [31:0]                     crc_win_last;     // CRC_WIN_LAST
+    logic                            crc_kind_ue;      // kind of WRITE_CRC (FAULT_CLASS bit 13)
   } elb_safety_sts_t;
 
   // DFI interface status: write CRC injection (INJ_CRC_STATUS).

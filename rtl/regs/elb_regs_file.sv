@@ -360,6 +360,7 @@ module elb_regs_file
     hw_val[ELB_REG_FAULT_CLASS_IDX] = ELB_REG_RESET_TABLE[ELB_REG_FAULT_CLASS_IDX];
     hw_val[ELB_REG_FAULT_CLASS_IDX][ELB_REG_FAULT_STATUS_FIREWALL_LSB] =
         rw_val[ELB_REG_FW_CTRL_IDX][ELB_REG_FW_CTRL_FAULT_UE_LSB];
+    hw_val[ELB_REG_FAULT_CLASS_IDX][ELB_REG_FAULT_STATUS_WRITE_CRC_LSB] = sts_i.safety.crc_kind_ue;
     hw_val[ELB_REG_HW_CFG_IDX][ELB_REG_HW_CFG_NUM_PORTS_LSB +: ELB_REG_HW_CFG_NUM_PORTS_W] =
         ELB_REG_HW_CFG_NUM_PORTS_W'(CFG.num_ports);
     hw_val[ELB_REG_HW_CFG_IDX][ELB_REG_HW_CFG_NUM_RANKS_LSB +: ELB_REG_HW_CFG_NUM_RANKS_W] =
@@ -515,6 +516,11 @@ module elb_regs_file
         sts_i.safety.alert_width;
     hw_val[ELB_REG_ALERT_STATUS_IDX][ELB_REG_ALERT_STATUS_LAST_CLASS_LSB+:2] =
         sts_i.safety.alert_class;
+    hw_val[ELB_REG_CRC_STATUS_IDX][ELB_REG_CRC_STATUS_RETRIES_LSB+:16] = sts_i.safety.crc_retries;
+    hw_val[ELB_REG_CRC_STATUS_IDX][ELB_REG_CRC_STATUS_UE_LSB+:8] = sts_i.safety.crc_ue_cnt;
+    hw_val[ELB_REG_CRC_STATUS_IDX][ELB_REG_CRC_STATUS_RETAINED_LSB+:8] = sts_i.safety.crc_retained;
+    hw_val[ELB_REG_CRC_WIN_FIRST_IDX] = sts_i.safety.crc_win_first;
+    hw_val[ELB_REG_CRC_WIN_LAST_IDX] = sts_i.safety.crc_win_last;
 
     // Training status
     hw_val[ELB_REG_TRAIN_STATUS_IDX][ELB_REG_TRAIN_STATUS_ERROR_LANES_LSB+:ELB_MAX_LANES] =
@@ -815,6 +821,9 @@ module elb_regs_file
         rw_val[ELB_REG_INJ_CRC_IDX][ELB_REG_INJ_CRC_LANES_LSB +: ELB_MAX_LANES];
     csr_o.safety.glitch_min = rw_val[ELB_REG_ALERT_CLS_IDX][ELB_REG_ALERT_CLS_GLITCH_MIN_LSB+:4];
     csr_o.safety.crc_max = rw_val[ELB_REG_ALERT_CLS_IDX][ELB_REG_ALERT_CLS_CRC_MAX_LSB+:8];
+    csr_o.safety.crc_retry_en = rw_val[ELB_REG_CRC_CTRL_IDX][ELB_REG_CRC_CTRL_RETRY_EN_LSB];
+    csr_o.safety.crc_retry_max = rw_val[ELB_REG_CRC_CTRL_IDX][ELB_REG_CRC_CTRL_RETRY_MAX_LSB+:4];
+    csr_o.safety.crc_window = rw_val[ELB_REG_CRC_WINDOW_IDX][ELB_REG_CRC_WINDOW_VALUE_LSB+:8];
 
     // Statistics counters
     for (int unsigned e = 0; e < ELB_LAT_BINS - 1; e++) begin

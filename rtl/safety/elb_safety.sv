@@ -3,8 +3,9 @@
 //   fault_ue_o, fault interrupt); the replay buffer of the issued column, REF and MRS commands
 //   (elb_safety_rbuf) with its releases of write-data slots and return-buffer entries; the CA
 //   parity alert sequencer (elb_safety_replay) with the command mux in front of the DFI
-//   interface; the DFI handshake watchdogs (elb_safety_wdog); the CA parity injection; the
-//   status for the register block.
+//   interface; the retention FIFO of the write-CRC retry (elb_safety_wret) with the read hold;
+//   the DFI handshake watchdogs (elb_safety_wdog); the CA parity injection; the status for the
+//   register block.
 // Latency: fault source bits in t -> fault_ce_o / fault_ue_o / sts_o.fault_irq at t + 3.
 //   dfi_alert_n low in t -> input register t + 1 -> maint_stop_o from t + 2. Command mux:
 //   combinational (the replayed commands come from registers). Releases: combinational from
@@ -105,6 +106,9 @@ module elb_safety #(
   localparam int unsigned DEPTH = CFG.replay_depth;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+  // Replay list: the retention FIFO, then the replay buffer.
+  localparam int unsigned LPTR_W = $clog2(2 * DEPTH);
+  localparam int unsigned LCNT_W = $clog2(2 * DEPTH + 1);
   // Occupancy at which issue stops: the stop acts within one cycle, two commands a cycle.
   localparam int unsigned FULL_STOP = DEPTH - 4;
 
@@ -203,6 +207,14 @@ module elb_safety #(
   // Without CA parity no alert can come: commands leave the window at once.
   assign win = csr_i.dfi.parity_en ? csr_i.safety.alert_window : 8'd0;
 
+  // Write-CRC retry (retention on): the CRC window, else 0 (the retention FIFO passes every
+  // entry straight on and holds no read).
+  logic ret_on;
+  logic [7:0] crc_win;
+
+  assign ret_on  = csr_i.dfi.wr_crc_en && csr_i.safety.crc_retry_en && csr_i.safety.replay_en;
+  assign crc_win = ret_on ? csr_i.safety.crc_window : 8'd0;
+
   logic rb_count_en;
   logic rb_flush;
   logic rb_flush_err;
@@ -218,6 +230,13 @@ module elb_safety #(
   logic [CNT_W-1:0] rb_rd_pending;
   logic [PTR_W-1:0] rb_idx;
   entry_t rb_entry;
+  logic rel_hold;
+  logic [7:0] rel_ts;
+  logic [7:0] rb_now;
+  logic rb_block;
+  logic rb_cmp_hit;
+  logic hold_col;
+  logic rb_count_en_q;  // releases allowed (sequencer idle, no raw ALERT_n low)
 
   // A burst completes in the DFI read path in t, leaves it in t + 1 and fills its return-buffer
   // entry ELB_DEC_LAT later: the release of its read comes no earlier.
@@ -233,37 +252,121 @@ module elb_safety #(
       .push_row_e_i(row_e),
       .push_col_i  (push_col),
       .push_col_e_i(col_e),
+      .hold_push_i (hold_col),
       .fetch_i     (wrd_req_valid_i),
       .done_i      (rd_pop_i),
-      .count_en_i  (rb_count_en && !(alert_raw && !alert_q)),
+      .count_en_i  (rb_count_en_q),
       .flush_i     (rb_flush),
       .flush_err_i (rb_flush_err),
+      .block_i     (rb_block),
       .par_inv_i   (rbuf_inv_done),
       .rd_chk_i    (rb_rd_chk),
       .perr_o      (rbuf_perr),
       .rel_valid_o (rel_valid),
       .rel_o       (rel_e),
       .rel_err_o   (rel_err),
+      .rel_hold_o  (rel_hold),
+      .rel_ts_o    (rel_ts),
+      .now_o       (rb_now),
+      .cmp_e_i     (col_e),
+      .cmp_hit_o   (rb_cmp_hit),
       .count_o     (rb_count),
       .rd_pending_o(rb_rd_pending),
       .idx_i       (rb_idx),
       .entry_o     (rb_entry)
   );
 
-  // Releases: a write frees its data slot, a port read lets its return-buffer entry deliver (an
-  // internal read has no return-buffer entry).
+  assign rb_count_en_q = rb_count_en && !(alert_raw && !alert_q);
+
+  // ------------------------------------------------------------------------------------------
+  // Retention FIFO (write-CRC retry) and the releases
+  // ------------------------------------------------------------------------------------------
+  // Every write and every held read leaving the replay buffer moves into the retention FIFO,
+  // which releases it once its CRC window has passed (at once with retention off: bypass). A
+  // port read that is not held releases from the replay buffer directly; one read release per
+  // cycle, the retention FIFO's first: the replay buffer's head read then waits a cycle. A
+  // full retention FIFO keeps the replay buffer's write or held read at its head.
   logic rel_is_wr;
   logic rel_is_rd;
+  logic rel_to_wret;
+  logic wr_rel_valid;
+  entry_t wr_rel_e;
+  logic wr_rel_rd;
+  logic wr_rel_err;
+  logic wr_head_rd_rel;
+  logic wr_full;
+  logic [CNT_W-1:0] wr_count;
+  logic [PTR_W-1:0] wr_idx;
+  entry_t wr_entry;
+  logic wr_rd_chk;
+  logic wret_perr;
+  logic wr_cmp_hit;
+  logic col_port_rd;
 
   assign rel_is_wr = rel_e.cmd inside {elb_pkg::ELB_CMD_WR, elb_pkg::ELB_CMD_WRA};
   assign rel_is_rd = (rel_e.cmd inside {elb_pkg::ELB_CMD_RD, elb_pkg::ELB_CMD_RDA})
       && (rel_e.src == elb_pkg::ELB_SRC_PORT);
-  assign wslot_rel_valid_o = rel_valid && rel_is_wr;
-  assign wslot_rel_idx_o = ELB_WSLOT_W'(rel_e.buf_idx);
-  assign rd_rel_valid_o = rel_valid && rel_is_rd;
-  assign rd_rel_port_o = rel_e.port;
-  assign rd_rel_idx_o = ELB_ROB_W'(rel_e.buf_idx);
-  assign rd_rel_err_o = rel_err;
+  assign rel_to_wret = rel_is_wr || (rel_is_rd && rel_hold);
+  assign rb_block = (rel_is_rd && !rel_hold && wr_head_rd_rel) || (rel_to_wret && wr_full);
+
+  elb_safety_wret #(
+      .DEPTH  (DEPTH),
+      .entry_t(entry_t)
+  ) u_wret (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .win_i        (crc_win),
+      .now_i        (rb_now),
+      .push_i       (rel_valid && rel_to_wret),
+      .push_e_i     (rel_e),
+      .push_ts_i    (rel_ts),
+      .push_rd_i    (rel_is_rd),
+      .rel_en_i     (rb_count_en_q),
+      .flush_i      (rb_flush),
+      .flush_err_i  (rb_flush_err),
+      .rel_valid_o  (wr_rel_valid),
+      .rel_o        (wr_rel_e),
+      .rel_rd_o     (wr_rel_rd),
+      .rel_err_o    (wr_rel_err),
+      .head_rd_rel_o(wr_head_rd_rel),
+      .full_o       (wr_full),
+      .count_o      (wr_count),
+      .idx_i        (wr_idx),
+      .entry_o      (wr_entry),
+      .rd_chk_i     (wr_rd_chk),
+      .perr_o       (wret_perr),
+      .cmp_e_i      (col_e),
+      .cmp_hit_o    (wr_cmp_hit)
+  );
+
+  // Read hold: a port read recorded with retention on, whose granule a retained write has, is
+  // held; the compare of the issue register's read goes straight into the stored flag.
+  assign col_port_rd = (col_issue_i.cmd inside {elb_pkg::ELB_CMD_RD, elb_pkg::ELB_CMD_RDA}) &&
+      (col_issue_i.req.src == elb_pkg::ELB_SRC_PORT);
+  assign hold_col = ret_on && col_port_rd && (rb_cmp_hit || wr_cmp_hit);
+
+  assign wslot_rel_valid_o = wr_rel_valid && !wr_rel_rd;
+  assign wslot_rel_idx_o = ELB_WSLOT_W'(wr_rel_e.buf_idx);
+  assign rd_rel_valid_o = (wr_rel_valid && wr_rel_rd) || (rel_valid && rel_is_rd && !rel_hold);
+  assign rd_rel_port_o = (wr_rel_valid && wr_rel_rd) ? wr_rel_e.port : rel_e.port;
+  assign rd_rel_idx_o = (wr_rel_valid && wr_rel_rd) ? ELB_ROB_W'(wr_rel_e.buf_idx) :
+      ELB_ROB_W'(rel_e.buf_idx);
+  assign rd_rel_err_o = (wr_rel_valid && wr_rel_rd) ? wr_rel_err : rel_err;
+
+  // Replay list: entry idx of the retention FIFO (older), then of the replay buffer.
+  logic [LPTR_W-1:0] rp_idx;
+  logic [LCNT_W-1:0] rp_count;
+  logic rp_in_wret;
+  logic rp_rd_chk;
+  entry_t rp_entry;
+
+  assign rp_count = LCNT_W'(wr_count) + LCNT_W'(rb_count);
+  assign rp_in_wret = (LCNT_W'(rp_idx) < LCNT_W'(wr_count));
+  assign wr_idx = PTR_W'(rp_idx);
+  assign rb_idx = PTR_W'(LCNT_W'(rp_idx) - LCNT_W'(wr_count));
+  assign rp_entry = rp_in_wret ? wr_entry : rb_entry;
+  assign wr_rd_chk = rp_rd_chk && rp_in_wret;
+  assign rb_rd_chk = rp_rd_chk && !rp_in_wret;
 
   // ------------------------------------------------------------------------------------------
   // Alert sequencer and command mux
@@ -280,6 +383,11 @@ module elb_safety #(
   logic [3:0] rp_attempts;
   logic [7:0] rp_last_len;
   logic full_stop_q;
+  logic crc_ce;  // a retry with a write-CRC pulse succeeded
+  logic crc_ue;  // a retry passed CRC_CTRL.RETRY_MAX
+  logic crc_retry;  // a replay of a sequence with a write-CRC pulse starts
+  logic [31:0] crc_win_first;
+  logic [31:0] crc_win_last;
 
   elb_safety_replay #(
       .CFG        (CFG),
@@ -293,6 +401,8 @@ module elb_safety #(
       .csr_i          (csr_i),
       .alert_i        (alert_q),
       .par_evt_i      (alert_par),
+      .crc_evt_i      (alert_crc),
+      .ret_on_i       (ret_on),
       .rd_lost_i      (flt_wdog[elb_pkg::ELB_WDOG_RDDATA]),
       .foreign_pend_i (foreign_pend),
       .foreign_issue_i(foreign_issue),
@@ -300,14 +410,14 @@ module elb_safety #(
       .dfi_idle_i     (dfi_idle_i),
       .init_start_i   (init_start_i),
       .train_i        (train_i),
-      .rb_count_i     (rb_count),
+      .rb_count_i     (rp_count),
       .rb_rd_pending_i(rb_rd_pending),
-      .rb_entry_i     (rb_entry),
-      .rb_idx_o       (rb_idx),
+      .rb_entry_i     (rp_entry),
+      .rb_idx_o       (rp_idx),
       .rb_count_en_o  (rb_count_en),
       .rb_flush_o     (rb_flush),
       .rb_flush_err_o (rb_flush_err),
-      .rb_rd_chk_o    (rb_rd_chk),
+      .rb_rd_chk_o    (rp_rd_chk),
       .stop_o         (rp_stop),
       .maint_valid_o  (maint_valid_o),
       .maint_o        (maint_o),
@@ -319,6 +429,11 @@ module elb_safety #(
       .rd_flush_o     (rd_flush_o),
       .flt_ce_o       (flt_ca_ce),
       .flt_ue_o       (flt_ca_ue),
+      .crc_ce_o       (crc_ce),
+      .crc_ue_o       (crc_ue),
+      .crc_retry_o    (crc_retry),
+      .win_first_o    (crc_win_first),
+      .win_last_o     (crc_win_last),
       .active_o       (rp_active),
       .stopped_o      (rp_stopped),
       .attempts_o     (rp_attempts),
@@ -330,7 +445,7 @@ module elb_safety #(
     if (!rst_n) begin
       full_stop_q <= 1'b0;
     end else begin
-      full_stop_q <= (32'(rb_count) >= FULL_STOP);
+      full_stop_q <= (32'(rb_count) >= FULL_STOP) || (32'(wr_count) >= FULL_STOP);
     end
   end
 
@@ -541,9 +656,10 @@ module elb_safety #(
     flt_src = flt_src_i;
     flt_src[elb_pkg::ELB_FLT_CA_PAR_CE][0] = flt_ca_ce;
     flt_src[elb_pkg::ELB_FLT_CA_PAR_UE][0] = flt_ca_ue;
-    flt_src[elb_pkg::ELB_FLT_WRITE_CRC] = NS'(alert_crc);
+    // Retention off: each write-CRC pulse at its end; on: the retry's outcome.
+    flt_src[elb_pkg::ELB_FLT_WRITE_CRC] = ret_on ? NS'(crc_ce || crc_ue) : NS'(alert_crc);
     flt_src[elb_pkg::ELB_FLT_DFI_TIMEOUT] = NS'(flt_wdog);
-    flt_src[elb_pkg::ELB_FLT_RAM_PARITY][int'(elb_pkg::ELB_PAR_RBUF)] = rbuf_perr;
+    flt_src[elb_pkg::ELB_FLT_RAM_PARITY][int'(elb_pkg::ELB_PAR_RBUF)] = rbuf_perr || wret_perr;
   end
 
   // Parity status per RAM kind (W1C), from the RAM_PARITY sources (bit = elb_par_ram_e).
@@ -558,12 +674,43 @@ module elb_safety #(
     end
   end
 
-  // The programmable class's kind on its bit; the other bits are not read.
+  // Kind of WRITE_CRC: uncorrectable with the retry off, and after an uncorrectable write-CRC
+  // fault until software clears its status bit. Retry counts (saturating, CNT_CTRL.CLEAR).
+  logic crc_ue_seen_q;
+  logic crc_kind_ue;
+  logic [15:0] crc_retries_q;
+  logic [7:0] crc_ue_cnt_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_ue_seen_q <= 1'b0;
+      crc_retries_q <= '0;
+      crc_ue_cnt_q  <= '0;
+    end else begin
+      if (ret_on && crc_ue) begin
+        crc_ue_seen_q <= 1'b1;
+      end else if (csr_i.safety.fault_clr[elb_pkg::ELB_FLT_WRITE_CRC]) begin
+        crc_ue_seen_q <= 1'b0;
+      end
+      if (cnt_clr_i) begin
+        crc_retries_q <= '0;
+        crc_ue_cnt_q  <= '0;
+      end else begin
+        if (crc_retry && (crc_retries_q != '1)) crc_retries_q <= crc_retries_q + 1'b1;
+        if (crc_ue && (crc_ue_cnt_q != '1)) crc_ue_cnt_q <= crc_ue_cnt_q + 1'b1;
+      end
+    end
+  end
+
+  assign crc_kind_ue = !csr_i.safety.crc_retry_en || crc_ue_seen_q;
+
+  // The programmable classes' kinds on their bits; the other bits are not read.
   logic [NF-1:0] fw_prog_ue;
 
   always_comb begin
     fw_prog_ue = '0;
     fw_prog_ue[elb_pkg::ELB_FLT_FIREWALL] = fw_fault_ue_i;
+    fw_prog_ue[elb_pkg::ELB_FLT_WRITE_CRC] = crc_kind_ue;
   end
 
   elb_safety_flt #(
@@ -616,6 +763,12 @@ module elb_safety #(
     sts_o.glitch_cnt = alert_glitch_cnt;
     sts_o.alert_width = alert_last_width;
     sts_o.alert_class = alert_last_class;
+    sts_o.crc_retries = crc_retries_q;
+    sts_o.crc_ue_cnt = crc_ue_cnt_q;
+    sts_o.crc_retained = 8'(wr_count);
+    sts_o.crc_win_first = crc_win_first;
+    sts_o.crc_win_last = crc_win_last;
+    sts_o.crc_kind_ue = crc_kind_ue;
   end
 
   // Classes whose detectors live in this unit are driven here, not by the other units.
@@ -623,7 +776,7 @@ module elb_safety #(
   assign unused_src = ^{flt_src_i[elb_pkg::ELB_FLT_CA_PAR_CE],
                         flt_src_i[elb_pkg::ELB_FLT_WRITE_CRC],
                         flt_src_i[elb_pkg::ELB_FLT_CA_PAR_UE],
-                        flt_src_i[elb_pkg::ELB_FLT_DFI_TIMEOUT], csr_i, rel_e};
+                        flt_src_i[elb_pkg::ELB_FLT_DFI_TIMEOUT], csr_i, rel_e, wr_rel_e};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -642,9 +795,28 @@ module elb_safety #(
   assert property (@(posedge clk) disable iff (!rst_n)
       own_issue |-> row_issue_i.valid && row_issue_i.maint)
   else $error("elb_safety: own maintenance command not on row_issue_i at its issue latency");
-  a_rel_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) !(wslot_rel_valid_o && rd_rel_valid_o))
-  else $error("elb_safety: two releases in one cycle");
+  // One read release per cycle: the replay buffer's head read waits while the retention FIFO
+  // releases a read.
+  a_rd_rel_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(wr_rel_valid && wr_rel_rd && rel_valid && rel_is_rd && !rel_hold))
+  else $error("elb_safety: two read releases in one cycle");
+  a_hold_port_rd :
+  assert property (@(posedge clk) disable iff (!rst_n) (push_col && hold_col) |-> col_port_rd)
+  else $error("elb_safety: held flag on a command that is not a port read");
+  // Nothing leaves the retention FIFO while the sequencer runs, except when it is emptied.
+  a_wret_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_rel_valid && !rb_flush) |-> rb_count_en_q)
+  else $error("elb_safety: retention FIFO release during the alert sequence");
+  // With retention off no read is held and the retention FIFO stays empty.
+  a_wret_off_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) (!ret_on && $past(
+      !ret_on
+  ) && $past(
+      wr_count == '0
+  )) |-> (wr_count == '0))
+  else $error("elb_safety: retention FIFO holds an entry with retention off");
 `endif
 
 endmodule : elb_safety

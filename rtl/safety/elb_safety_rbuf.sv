@@ -12,6 +12,10 @@
 //   Parity: PARITY_W even-parity bits over interleaved groups of each entry, stored on entry
 //   (par_inv_i inverts bit 0 of the first entry of the cycle: error injection) and checked when
 //   the entry leaves and when the replay reads it (rd_chk_i); perr_o pulses the next cycle.
+//   Write-CRC retry: the column command's held flag (hold_push_i) is stored with it and shown
+//   with the leaving entry; block_i keeps the head for a cycle (the owner's single release
+//   port or a full retention FIFO); cmp_hit_o: some write of the buffer has the granule of
+//   cmp_e_i (combinational from registered state).
 // Latency: a command entering in t can leave from t + 1; rel_valid_o is combinational from
 //   registered state; the leaving entry is gone in t + 1. A read can leave in the cycle of its
 //   fill (done_i in t, release in t + DONE_LAT), so that an idle return buffer passes the fill
@@ -35,6 +39,7 @@ module elb_safety_rbuf #(
     input  entry_t             push_row_e_i,
     input  logic               push_col_i,
     input  entry_t             push_col_e_i,
+    input  logic               hold_push_i,
     // Write-data fetches and completed read bursts, in issue order
     input  logic               fetch_i,
     input  logic               done_i,
@@ -42,6 +47,7 @@ module elb_safety_rbuf #(
     input  logic               count_en_i,
     input  logic               flush_i,
     input  logic               flush_err_i,
+    input  logic               block_i,
     // Parity: injection into this cycle's first entry, check of the replay read, error pulse
     input  logic               par_inv_i,
     input  logic               rd_chk_i,
@@ -50,6 +56,12 @@ module elb_safety_rbuf #(
     output logic               rel_valid_o,
     output entry_t             rel_o,
     output logic               rel_err_o,
+    output logic               rel_hold_o,
+    output logic   [      7:0] rel_ts_o,
+    output logic   [      7:0] now_o,
+    // Granule compare of a recorded read against the writes of the buffer
+    input  entry_t             cmp_e_i,
+    output logic               cmp_hit_o,
     // Occupancy and reads whose burst has not come yet
     output logic   [CNT_W-1:0] count_o,
     output logic   [CNT_W-1:0] rd_pending_o,
@@ -89,6 +101,8 @@ module elb_safety_rbuf #(
   entry_t [DEPTH-1:0] mem_q;
   par_t [DEPTH-1:0] par_q;
   ts_t [DEPTH-1:0] ts_q;
+  logic [DEPTH-1:0] hold_q;  // held read (write-CRC retry)
+  logic [DEPTH-1:0] wr_vld_q;  // entry in the buffer and a write (granule compare)
   ptr_t head_q;
   ptr_t tail_q;
   cnt_t count_q;
@@ -157,9 +171,33 @@ module elb_safety_rbuf #(
       ts_q[tail_q]  <= now_q;
     end
     if (push_col_i) begin
-      mem_q[tail_q+ptr_t'(push_row_i)] <= push_col_e_i;
-      par_q[tail_q+ptr_t'(push_row_i)] <= col_par ^ par_t'(par_inv_i && !push_row_i);
-      ts_q[tail_q+ptr_t'(push_row_i)]  <= now_q;
+      mem_q[tail_q+ptr_t'(push_row_i)]  <= push_col_e_i;
+      par_q[tail_q+ptr_t'(push_row_i)]  <= col_par ^ par_t'(par_inv_i && !push_row_i);
+      ts_q[tail_q+ptr_t'(push_row_i)]   <= now_q;
+      hold_q[tail_q+ptr_t'(push_row_i)] <= hold_push_i;
+    end
+    if (push_row_i) begin
+      hold_q[tail_q] <= 1'b0;
+    end
+  end
+
+  // Writes in the buffer, for the granule compare of the read hold (control state: reset).
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_vld_q <= '0;
+    end else begin
+      if (pop) wr_vld_q[head_q] <= 1'b0;
+      if (push_col_i) wr_vld_q[tail_q+ptr_t'(push_row_i)] <= is_wr(push_col_e_i.cmd);
+      if (push_row_i) wr_vld_q[tail_q] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    cmp_hit_o = 1'b0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      cmp_hit_o |= wr_vld_q[i] && (mem_q[i].cs == cmp_e_i.cs) && (mem_q[i].bg == cmp_e_i.bg) &&
+          (mem_q[i].ba == cmp_e_i.ba) && (mem_q[i].a == cmp_e_i.a) &&
+          (mem_q[i].col == cmp_e_i.col);
     end
   end
 
@@ -186,12 +224,14 @@ module elb_safety_rbuf #(
   cnt_t rd_q;  // reads in the buffer
   logic due;
   logic normal_pop;
+  logic normal_due;
   ts_t age;
 
   assign age = now_q - ts_q[head_q];
   assign due = (age >= win_i);
-  assign normal_pop = count_en_i && (count_q != '0) && due && (!head_wr || (fetch_q != '0))
+  assign normal_due = count_en_i && (count_q != '0) && due && (!head_wr || (fetch_q != '0))
                    && (!head_rd || (filled_q != '0) || filled);
+  assign normal_pop = normal_due && !block_i;
   assign filled = done_dly_q[DONE_LAT-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -203,7 +243,7 @@ module elb_safety_rbuf #(
       done_dly_q <= {done_dly_q[DONE_LAT-2:0], done_i};
     end
   end
-  assign pop = normal_pop || (flush_i && (count_q != '0));
+  assign pop = normal_pop || (flush_i && (count_q != '0) && !block_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,6 +273,9 @@ module elb_safety_rbuf #(
   assign rel_valid_o = pop;
   assign rel_o = head_e;
   assign rel_err_o = flush_i && flush_err_i;
+  assign rel_hold_o = hold_q[head_q];
+  assign rel_ts_o = ts_q[head_q];
+  assign now_o = now_q;
   assign count_o = count_q;
   assign rd_pending_o = rd_q - done_q;
   assign entry_o = mem_q[head_q+idx_i];
@@ -254,6 +297,10 @@ module elb_safety_rbuf #(
   end
 
   assign perr_o = perr_q;
+
+  // The compare reads the granule fields only.
+  logic unused_cmp;
+  assign unused_cmp = ^cmp_e_i;
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -15,6 +15,11 @@
 //   (foreign_pend_i), the wait after a foreign REF, ZQ, MRS or MPR read covers its time
 //   (foreign_issue_i), and a foreign power-down, self-refresh or ACT ends in the uncorrectable
 //   path; so does a read declared lost (rd_lost_i: the DFI read watchdog), the read path flushed.
+//   Write-CRC retry (ret_on_i): the list replayed is the retention FIFO, then the replay buffer
+//   (the owner's combined index); the hold waits for the classification of the sequence's
+//   pulses, which are counted per class against their own limits; after the replay MR5 is
+//   written again (clearing the CRC error status), the end waits the larger window; a sequence
+//   with a write-CRC pulse ends in crc_ce_o or, past CRC_CTRL.RETRY_MAX, crc_ue_o.
 // Latency: alert_i in cycle a -> stop_o from a + 1 (registered). Replayed commands are
 //   registered (row_o, col_o valid for one cycle each).
 // Handshakes: maintenance port valid/ready (valid and payload held until ready).
@@ -27,53 +32,64 @@ module elb_safety_replay #(
     parameter type col_issue_t = logic,
     parameter type maint_req_t = logic,
     localparam int unsigned NR = CFG.num_ranks,
-    localparam int unsigned PTR_W = $clog2(CFG.replay_depth),
-    localparam int unsigned CNT_W = $clog2(CFG.replay_depth + 1)
+    // The replay list: retention FIFO and replay buffer, each CFG.replay_depth entries.
+    localparam int unsigned PTR_W = $clog2(2 * CFG.replay_depth),
+    localparam int unsigned CNT_W = $clog2(2 * CFG.replay_depth + 1),
+    localparam int unsigned RCNT_W = $clog2(CFG.replay_depth + 1)
 ) (
     // Clock and reset
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // Register outputs (csr.tm, csr.safety, csr.init)
-    input  elb_pkg::elb_csr_t             csr_i,
+    input  elb_pkg::elb_csr_t              csr_i,
     // ALERT_n low on any phase (registered), DFI interface idle, software init start
-    input  logic                          alert_i,
+    input  logic                           alert_i,
     // A pulse of the sequence classified as CA parity (elb_safety_alert)
-    input  logic                          par_evt_i,
-    input  logic                          rd_lost_i,
-    input  logic                          foreign_pend_i,
-    input  logic                          foreign_issue_i,
-    input  elb_pkg::elb_cmd_e             foreign_cmd_i,
-    input  logic                          dfi_idle_i,
-    input  logic                          init_start_i,
-    input  logic                          train_i,
+    input  logic                           par_evt_i,
+    // Write-CRC pulses ended (elb_safety_alert); write-CRC retry on
+    input  logic              [       1:0] crc_evt_i,
+    input  logic                           ret_on_i,
+    input  logic                           rd_lost_i,
+    input  logic                           foreign_pend_i,
+    input  logic                           foreign_issue_i,
+    input  elb_pkg::elb_cmd_e              foreign_cmd_i,
+    input  logic                           dfi_idle_i,
+    input  logic                           init_start_i,
+    input  logic                           train_i,
     // Replay buffer
-    input  logic              [CNT_W-1:0] rb_count_i,
-    input  logic              [CNT_W-1:0] rb_rd_pending_i,
-    input  entry_t                        rb_entry_i,
-    output logic              [PTR_W-1:0] rb_idx_o,
-    output logic                          rb_count_en_o,
-    output logic                          rb_flush_o,
-    output logic                          rb_flush_err_o,
-    output logic                          rb_rd_chk_o,
+    input  logic              [ CNT_W-1:0] rb_count_i,
+    input  logic              [RCNT_W-1:0] rb_rd_pending_i,
+    input  entry_t                         rb_entry_i,
+    output logic              [ PTR_W-1:0] rb_idx_o,
+    output logic                           rb_count_en_o,
+    output logic                           rb_flush_o,
+    output logic                           rb_flush_err_o,
+    output logic                           rb_rd_chk_o,
     // Issue stop (every rank) and maintenance port
-    output logic                          stop_o,
-    output logic                          maint_valid_o,
-    output maint_req_t                    maint_o,
-    input  logic                          maint_ready_i,
+    output logic                           stop_o,
+    output logic                           maint_valid_o,
+    output maint_req_t                     maint_o,
+    input  logic                           maint_ready_i,
     // Replayed commands into the command mux
-    output row_issue_t                    row_o,
-    output col_issue_t                    col_o,
-    output logic                          drive_o,
+    output row_issue_t                     row_o,
+    output col_issue_t                     col_o,
+    output logic                           drive_o,
     // Reads in flight to discard (DFI read path): the youngest rd_discard_o
-    output logic              [      5:0] rd_discard_o,
-    output logic                          rd_flush_o,
+    output logic              [       5:0] rd_discard_o,
+    output logic                           rd_flush_o,
     // Fault pulses and status
-    output logic                          flt_ce_o,
-    output logic                          flt_ue_o,
-    output logic                          active_o,
-    output logic                          stopped_o,
-    output logic              [      3:0] attempts_o,
-    output logic              [      7:0] last_len_o
+    output logic                           flt_ce_o,
+    output logic                           flt_ue_o,
+    // Write-CRC retry: succeeded, passed its limit, a replay starts; the last retry's window
+    output logic                           crc_ce_o,
+    output logic                           crc_ue_o,
+    output logic                           crc_retry_o,
+    output logic              [      31:0] win_first_o,
+    output logic              [      31:0] win_last_o,
+    output logic                           active_o,
+    output logic                           stopped_o,
+    output logic              [       3:0] attempts_o,
+    output logic              [       7:0] last_len_o
 );
 
   `ELB_TYPEDEFS(CFG)
@@ -168,6 +184,15 @@ module elb_safety_replay #(
   logic [CNT_W-1:0] len_q;
   logic [NR-1:0] ranks;
   logic [NR-1:0] mrs_rank_q;  // one-hot rank of the MR5 write
+  logic post_q;  // the MR5 writes after the replay (write-CRC retry)
+  logic [4:0] n_crc_q;  // write-CRC pulses of the sequence (saturating)
+  logic [4:0] n_par_q;  // CA parity pulses of the sequence (saturating)
+  logic [1:0] alert_lo_q;  // cycles since the qualified alert fell (saturating)
+  logic classified;  // every pulse of the sequence has its class
+  logic crc_over;  // more write-CRC pulses than CRC_CTRL.RETRY_MAX + 1
+  logic par_over;  // more CA parity pulses than REPLAY_CTRL.RETRY_MAX + 1
+  logic cnt_fail;  // retry on: a class passed its limit
+  logic [7:0] win_end;  // the larger window at the end of a retry
 
   logic alert_tmo;
   logic restart;
@@ -182,6 +207,12 @@ module elb_safety_replay #(
   assign granted = maint_valid_o && maint_ready_i;
   assign tmr_done = (tmr_q == '0);
   assign last_step = (CNT_W'(idx_q) + 1'b1 >= len_q);
+  // A pulse's class comes one cycle after its end, registered in the counts one cycle later.
+  assign classified = (alert_lo_q >= 2'd2);
+  assign crc_over = (n_crc_q > (5'(csr_i.safety.crc_retry_max) + 5'd1));
+  assign par_over = (n_par_q > (5'(csr_i.safety.retry_max) + 5'd1));
+  assign cnt_fail = ret_on_i && (crc_over || par_over);
+  assign win_end = max2(csr_i.safety.alert_window, csr_i.safety.crc_window);
   // Next populated rank above the current one (one-hot), zero when none.
   always_comb begin
     logic above;
@@ -202,9 +233,10 @@ module elb_safety_replay #(
     case (state_q)
       ST_IDLE:  if (alert_i || rd_lost_i) state_d = ST_HOLD;
       ST_HOLD: begin
-        if ((!alert_i || ue_q) && dfi_idle_i && (tmr_q == '0)) begin
+        if ((!alert_i || ue_q) && dfi_idle_i && (tmr_q == '0) && (!ret_on_i || ue_q || classified))
+        begin
           // During training no bank is open: straight to the MR5 writes.
-          if (ue_q || fg_fail_q) state_d = ST_FAIL;
+          if (ue_q || fg_fail_q || cnt_fail) state_d = ST_FAIL;
           else state_d = train_i ? ST_MRS : ST_PREA;
         end
       end
@@ -216,7 +248,8 @@ module elb_safety_replay #(
       end
       ST_ROW:   state_d = is_col(rb_entry_i.cmd) ? ST_COL : ST_GAP;
       ST_COL:   if (tmr_done) state_d = ST_GAP;
-      ST_GAP:   if (tmr_done) state_d = last_step ? ST_END : ST_ROW;
+      // With the write-CRC retry the MR5 writes follow the last step.
+      ST_GAP:   if (tmr_done) state_d = last_step ? (ret_on_i ? ST_MRS : ST_END) : ST_ROW;
       ST_END:   if (tmr_done && dfi_idle_i) state_d = ST_FLUSH;
       ST_FLUSH: if (rb_count_i == '0) state_d = ST_IDLE;
       ST_FAIL:  if (init_start_i) state_d = ST_IDLE;
@@ -256,7 +289,8 @@ module elb_safety_replay #(
         restarts_q <= '0;
         attempts_q <= '0;
       end else if (enter_hold) begin
-        ue_q <= ue_q || fg_fail_q || (restarts_q >= csr_i.safety.retry_max);
+        // With the write-CRC retry the limits are per class, decided at the end of the hold.
+        ue_q <= ue_q || fg_fail_q || (!ret_on_i && (restarts_q >= csr_i.safety.retry_max));
         discard_all_q <= 1'b1;
         restarts_q <= restarts_q + 1'b1;
       end else if (alert_tmo) begin
@@ -317,6 +351,7 @@ module elb_safety_replay #(
       idx_q <= '0;
       len_q <= '0;
       mrs_rank_q <= '0;
+      post_q <= 1'b0;
     end else begin
       if (!tmr_done) tmr_q <= tmr_q - 1'b1;
       case (state_q)
@@ -327,6 +362,7 @@ module elb_safety_replay #(
           idx_q <= '0;
           len_q <= rb_count_i;
           mrs_rank_q <= ranks & ~(ranks - NR'(1));
+          post_q <= 1'b0;
         end
         ST_PREA: begin
           if (granted) begin
@@ -338,8 +374,14 @@ module elb_safety_replay #(
         ST_MRS: begin
           if (granted) begin
             tmr_q <= tmr_t'(csr_i.tm.mod) + tmr_t'(3);
+            // The last MR5 write after a retry's replay: the end waits the larger window too.
+            if (post_q && (mrs_next == '0) &&
+                (tmr_t'(win_end) + tmr_t'(HOLD_MIN) > tmr_t'(csr_i.tm.mod) + tmr_t'(3))) begin
+              tmr_q <= tmr_t'(win_end) + tmr_t'(HOLD_MIN);
+            end
             mrs_rank_q <= mrs_next;
-            after_wait_q <= (mrs_next != '0) ? ST_MRS : ((len_q == '0) ? ST_END : ST_ROW);
+            after_wait_q <= (mrs_next != '0) ? ST_MRS :
+                ((post_q || (len_q == '0)) ? ST_END : ST_ROW);
           end
         end
         ST_ROW: begin
@@ -356,7 +398,10 @@ module elb_safety_replay #(
         end
         ST_GAP: begin
           if (tmr_done) begin
-            if (last_step) begin
+            if (last_step && ret_on_i) begin
+              mrs_rank_q <= ranks & ~(ranks - NR'(1));
+              post_q <= 1'b1;
+            end else if (last_step) begin
               tmr_q <= tmr_t'(csr_i.safety.alert_window) + tmr_t'(HOLD_MIN);
             end else begin
               idx_q <= idx_q + 1'b1;
@@ -365,11 +410,45 @@ module elb_safety_replay #(
         end
         default: ;
       endcase
-      if (enter_hold && state_q != ST_IDLE) tmr_q <= tmr_t'(HOLD_MIN);
+      if (enter_hold && state_q != ST_IDLE) begin
+        tmr_q  <= tmr_t'(HOLD_MIN);
+        post_q <= 1'b0;
+      end
       // A foreign command granted while waiting: the wait covers its time too, on top of any
       // wait this unit's own PREA or MRS may load in the same cycle.
       if (foreign_issue_i && (state_q inside {ST_PREA, ST_MRS, ST_WAIT}) && (tmr_q < fg_wait)) begin
         tmr_q <= fg_wait;
+      end
+    end
+  end
+
+  // Pulses of the sequence per class (the one that starts it included) and the time since the
+  // qualified alert fell, for the write-CRC retry's limits.
+  function automatic logic [4:0] sat_add(input logic [4:0] a, input logic [1:0] b);
+    return (6'(a) + 6'(b) > 6'd31) ? 5'd31 : 5'(a + 5'(b));
+  endfunction
+
+  logic [1:0] crc_n;
+
+  assign crc_n = 2'(crc_evt_i[0]) + 2'(crc_evt_i[1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      n_crc_q <= '0;
+      n_par_q <= '0;
+      alert_lo_q <= '0;
+    end else begin
+      if (state_q == ST_IDLE) begin
+        n_crc_q <= 5'(crc_n);
+        n_par_q <= 5'(par_evt_i);
+      end else begin
+        n_crc_q <= sat_add(n_crc_q, crc_n);
+        n_par_q <= sat_add(n_par_q, 2'(par_evt_i));
+      end
+      if (alert_i) begin
+        alert_lo_q <= '0;
+      end else if (alert_lo_q != '1) begin
+        alert_lo_q <= alert_lo_q + 1'b1;
       end
     end
   end
@@ -476,19 +555,66 @@ module elb_safety_replay #(
     end
   end
   logic ue_pulse_q;
+  logic crc_ce_q;
+  logic crc_ue_q;
+  logic crc_retry_q;
   logic [7:0] last_len_q;
+  logic to_fail;
+  logic crc_fail;  // the retry's failure is write CRC's alone
+  logic replay_start;
+
+  assign to_fail = (state_q == ST_HOLD) && (state_d == ST_FAIL);
+  assign crc_fail = ret_on_i && crc_over;
+  assign replay_start = (state_q == ST_HOLD) && (state_d inside {ST_PREA, ST_MRS});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stop_q <= 1'b0;
       ce_q <= 1'b0;
       ue_pulse_q <= 1'b0;
+      crc_ce_q <= 1'b0;
+      crc_ue_q <= 1'b0;
+      crc_retry_q <= 1'b0;
       last_len_q <= '0;
     end else begin
       stop_q <= (state_d != ST_IDLE);
       ce_q <= (state_q == ST_FLUSH) && (state_d == ST_IDLE) && (par_seen_q || par_evt_i);
-      ue_pulse_q <= (state_q == ST_HOLD) && (state_d == ST_FAIL);
+      ue_pulse_q <= to_fail && (!crc_fail || par_over || ue_q || fg_fail_q);
+      crc_ce_q <= ret_on_i && (state_q == ST_FLUSH) && (state_d == ST_IDLE) &&
+          ((n_crc_q != '0) || (crc_n != '0));
+      crc_ue_q <= to_fail && crc_fail;
+      crc_retry_q <= replay_start && ret_on_i && (n_crc_q != '0);
       if (state_q == ST_HOLD && state_d == ST_PREA) last_len_q <= 8'(rb_count_i);
+    end
+  end
+
+  // The last retry's window: first and last write re-issued by the replays of the last sequence
+  // with a write-CRC pulse (every replay of a sequence re-issues the same list from its head).
+  logic cap_q;
+  logic cap_first_q;
+  logic [31:0] win_first_q;
+  logic [31:0] win_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_q <= 1'b0;
+      cap_first_q <= 1'b0;
+      win_first_q <= '0;
+      win_last_q <= '0;
+    end else begin
+      if (state_q == ST_IDLE) begin
+        cap_q <= 1'b0;
+      end else if (replay_start && ret_on_i && (n_crc_q != '0) && !cap_q) begin
+        cap_q <= 1'b1;
+        cap_first_q <= 1'b1;
+        win_first_q <= '0;
+        win_last_q <= '0;
+      end
+      if (cap_q && col_q.valid && col_q.req.write) begin
+        if (cap_first_q) win_first_q <= 32'(col_q.req.addr);
+        cap_first_q <= 1'b0;
+        win_last_q  <= 32'(col_q.req.addr);
+      end
     end
   end
 
@@ -502,6 +628,11 @@ module elb_safety_replay #(
   assign rd_flush_o = (state_q == ST_HOLD) && lost_q;
   assign flt_ce_o = ce_q;
   assign flt_ue_o = ue_pulse_q;
+  assign crc_ce_o = crc_ce_q;
+  assign crc_ue_o = crc_ue_q;
+  assign crc_retry_o = crc_retry_q;
+  assign win_first_o = win_first_q;
+  assign win_last_o = win_last_q;
   assign active_o = (state_q != ST_IDLE) && (state_q != ST_FAIL);
   assign stopped_o = (state_q == ST_FAIL);
   assign attempts_o = attempts_q;
