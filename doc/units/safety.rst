@@ -497,8 +497,11 @@ replay buffer (section "Replay buffer": age at least ``W``, data fetched or fill
 write (port write, read-modify-write or write-back: every ``WR`` / ``WRA``) or a held read (below)
 moves into it in the same cycle, with its issue time, instead of releasing. The retention FIFO
 keeps issue order (its entries are all older than every entry of the replay buffer) and releases
-from its head, one entry per cycle, when the head's age (core cycles since its issue) is at least
-``Wc`` (0 with retention off):
+from its head, one entry per cycle, when the head's age (core cycles since its issue) is above
+``Wc`` (0 with retention off; an entry leaving the replay buffer is at least 1 cycle old). Above,
+not at: releases may still run in the cycle the first low phase is in the input register (the
+sequencer stops them from the next cycle), so a write whose pulse comes exactly ``Wc`` cycles
+after its issue is still retained:
 
 * a write: ``wslot_rel`` (its slot) to ``elb_dbuf``: the slot is freed then, exactly once;
 * a held read: ``rd_rel`` to ``elb_dbuf``. In that cycle the replay buffer does not release a read
@@ -547,8 +550,9 @@ write in the replay buffer and in the retention FIFO (all issued before it, none
 the window); on a match the read's entry is marked *held*. The compare is registered: its result
 is the held flag written with the entry (the command scheduler's issue register, one equality per
 retained write and their OR, then the flag). A held read leaves the replay buffer under the usual
-conditions and moves into the retention FIFO, which releases it at age ``Wc``: the return buffer
-delivers its data only then, when every write issued before it has left the window. After a
+conditions and moves into the retention FIFO, which releases it at an age above ``Wc``: the
+return buffer delivers its data only then, when every write issued before it has left the
+window. After a
 retry the read is replayed (it is in the list of step 5) and its return-buffer entry is written
 again, so the data delivered is the one read after the re-issued write. A read that matches no
 retained write is not held. Internal reads (read-modify-write, scrubber) have no return-buffer

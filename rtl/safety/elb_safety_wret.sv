@@ -2,7 +2,7 @@
 //   retry", "Retention").
 // Function: flop FIFO of DEPTH entries in issue order behind the replay buffer: writes and held
 //   reads that left the replay buffer, each with its issue time. The head leaves when its age is
-//   at least win_i (CRC window; 0 with retention off) while rel_en_i, or at once in a flush; an
+//   above win_i (CRC window; 0 with retention off) while rel_en_i, or at once in a flush; an
 //   entry pushed into an empty FIFO that is already due leaves in the same cycle (bypass), so
 //   with a zero window the FIFO adds no cycle. Entry idx_i positions after the head is shown on
 //   entry_o for the replay. cmp_hit_o: some retained write has the granule of cmp_e_i.
@@ -94,8 +94,12 @@ module elb_safety_wret #(
   assign push_age = now_i - push_ts_i;
 
   // The stored head leaves when due; a push into an empty FIFO that is due passes straight on.
-  assign head_pop = !empty && (flush_i || (rel_en_i && (head_age >= win_i)));
-  assign bypass = empty && push_i && (flush_i || (rel_en_i && (push_age >= win_i)));
+  // Due means above the window: releases may still run in the first cycle an alert is in the
+  // input register (the sequencer stops them from the next), so a write whose alert comes
+  // exactly Wc cycles after its issue is still retained then. An entry from the replay buffer is
+  // at least 1 cycle old, so a zero window passes every entry on at once.
+  assign head_pop = !empty && (flush_i || (rel_en_i && (head_age > win_i)));
+  assign bypass = empty && push_i && (flush_i || (rel_en_i && (push_age > win_i)));
   assign store = push_i && !bypass;
 
   elb_parity #(
