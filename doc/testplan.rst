@@ -417,6 +417,16 @@ test                       what it does and checks
                            the data UIs, a CA parity pulse, a CRC pulse inside a parity pulse,
                            ALERT_n glitches: classes, counts, fault outputs, read-back (section
                            "Write CRC" below)
+``wr_crc``                 write CRC with its retry: random traffic of every port, PHY bit
+                           errors in 1 % of the write bursts; every read beat, the retry counts
+                           against the injected errors (section "Write CRC retry" below)
+``wr_crc_persist``         a write that fails its CRC every time: retries up to
+                           ``CRC_CTRL.RETRY_MAX``, then ``WRITE_CRC`` uncorrectable within its
+                           bound, issue stopped, recovery by init (section "Write CRC retry")
+``wr_crc_rd_hold``         reads right behind suspect writes to the same granule, forwarding
+                           off: the new data after the retry (section "Write CRC retry")
+``wr_crc_race``            CRC alerts meeting a CA parity alert, refresh, ZQCS, DFI updates,
+                           power-down entry and a quiesce request (section "Write CRC retry")
 =========================  ===================================================================
 
 Every test trains: the firmware model enables every training step (``TRAIN_CTRL``), waits for
@@ -521,7 +531,11 @@ lane, 5-nCK write spacing on any phase,  ``cam_mix`` with             ``cg_crc_a
 INJ_CRC, ALERT_n classification (glitch, ``+DV_WR_CRC=1``, unit
 write CRC, CA parity), fault class       ``wr_crc``
 ``WRITE_CRC``
-Write CRC retry of suspect writes        planned (not built)
+Write CRC retry: retention of issued     wr_crc, wr_crc_persist,      ``cg_crc_retry``,
+writes, re-issue on a CRC alert, read    wr_crc_rd_hold,              ``cg_crc_hold``,
+hold, retry limit, correctable and       wr_crc_race, ``cam_mix``     ``cg_crc_alert``
+uncorrectable ``WRITE_CRC``              with ``+DV_WR_CRC=1``
+                                         ``+DV_CRC_RETRY=14``
 =======================================  ===========================  ==========================
 
 Write CRC
@@ -575,8 +589,7 @@ CRC; the device model and the PHY model do (``dv/models/README.rst``).
   in every lane; INJ_CRC counts, lanes, cancel and status, no injection with CRC off; data starts
   on every DFI phase.
 * Not tested: write CRC with DM on (the firmware model turns DM off), BC4 and x4 frames (not
-  built), the retry of suspect writes (not built: ``wr_crc``, ``wr_crc_persist`` and
-  ``wr_crc_rd_hold`` are not written).
+  built). The retry: section "Write CRC retry".
 
 Last run (this revision): ``make utest UTEST=wr_crc`` passes seeds 1 and 2 (84,570 and 84,582
 checks, none failed); on the previous DFI write path, whose frame was the transpose of the
@@ -594,6 +607,84 @@ above, ``WRITE_CRC`` on ``fault_ue`` 6 to 10 core cycles after the pulse's fall 
 overlapped pulse 48 nCK classified CA parity with both causes low together, the corrupted writes
 read back right). Not run: both tests in ``vision_main`` and ``cam_mix`` with ``+DV_WR_CRC=1``,
 so the ``vision_main`` write column rate and DQ utilization with CRC are not measured yet.
+
+Write CRC retry
+---------------
+
+Written from the safety monitor specification ("Write-CRC retry": CRC window, retention, read
+hold, retry sequence, limit, detection bounds, registers), the architecture ("Write CRC with
+retry") and the DDR4 standard (tCRC_ALERT, tCRC_ALERT_PW, the CRC error status MR5 A3 cleared by
+an MRS). Every test turns write CRC and the retry on as firmware would (``DFI_CTRL.WR_CRC_EN``,
+MR2 A12, DM off, ``CRC_CTRL.RETRY_EN``) and programs ``CRC_WINDOW`` at the specification's bound
+for the testbench's PHY (command delay 0, no ALERT_n delay beyond its output register):
+``ceil((AL + CWL + PL + 5 + ceil(13 ns / tCK) + R - 1) / R) + 2``. The reference model knows
+nothing of the retry: the data must simply be right.
+
+* Device model (``dv/models/README.rst``, "Write CRC retry tracker"): the data is stored as
+  received, every failed burst is recorded with its address, and the tracker follows each
+  failed burst until a later write carries its sent data (repaired) or other data (superseded),
+  counts reads of the granule before the repair (held-read candidates) and the first read after
+  it (re-issued), and counts the writes re-sent after each mismatch. Every test ends with no open
+  failure (a missing retry) and checks the model's own storage (every open failure's granule
+  holds the received data). A missing or misordered retry therefore shows three ways: an open
+  failure, a scoreboard mismatch on a later read (three bit errors in the data UIs put two in one
+  beat in about a third of the bursts, beyond the SECDED code), or ECC errors beyond the reads of
+  failed bursts.
+* ``wr_crc``, both configurations: every port random full-strobe bursts with R and B
+  backpressure, PHY errors of three bits in the data UIs of 1 % of the write bursts, the region
+  read back after the traffic. Checks: every read beat; device-model mismatches = bursts
+  corrupted with CRC on minus the undetected ones; ``ALERT_CNT.CRC`` = CRC pulses on the DFI;
+  0 < ``FAULT_CNT[WRITE_CRC]`` (one per sequence) <= ``CRC_STATUS.RETRIES`` <= ``ALERT_CNT.CRC``;
+  ``CRC_STATUS.UE`` 0 and nothing retained when idle; ``WRITE_CRC`` correctable (``fault_ce``,
+  no ``fault_ue``), issue never stopped; no ``ECC_UE`` and no more ``ECC_CE`` than reads of failed
+  bursts; the tracker as above.
+* ``wr_crc_persist``, both configurations: ``CRC_CTRL.RETRY_MAX`` 2, every write burst to one
+  granule corrupted, one write to it: ``RETRY_MAX + 2`` CRC pulses and as many failed bursts at
+  that address in the device model; ``fault_ue`` within ``cyc(10 nCK) + max(3, D + 2) + 2 *
+  replay_depth + 3 + 1`` of the last pulse's fall ("Detection bounds", plus one cycle of
+  sampling); ``WRITE_CRC`` set, ``CRC_STATUS.UE`` + 1, ``REPLAY_STATUS.STOPPED``; no ACT or column
+  command for 2,000 cycles with reads queued; the granule holds the last data received; then
+  ``INIT_CTRL.START`` recovers and new data reads back.
+* ``wr_crc_rd_hold``, both configurations, forwarding off (``SCHED_CTRL.FWD_EN`` = 0): 16 cases of
+  a corrupted write and, once its B is back, a read of the granule on every port (every fourth
+  case writes the granule twice first, every fourth reads the previous case's granule too; the
+  device model's CRC alert delay alternates between its latest value and the standard's range).
+  Checks: every read beat; the tracker saw held-read candidates and re-issued reads, no open
+  failure; one CRC pulse per case; ``CRC_WIN_FIRST`` = ``CRC_WIN_LAST`` = the case's granule
+  address; ``WRITE_CRC`` correctable; issue running.
+* ``wr_crc_race``, both configurations, CA parity on, ZQCS every 500 and controller updates every
+  700 cycles, ``CRC_CTRL.RETRY_MAX`` 15 (so that a re-sent write failing again does not end the
+  test at the limit): (1) six corrupted writes each followed by a parity error 1 to 3 commands
+  later (``ALERT_CNT.PARITY`` + 6); (2) random traffic of every port with errors in 3 % of the
+  write bursts and 24 PHY update requests: at least one CRC pulse raced by a REF, one by a ZQCS,
+  one by a controller-update request and one by a PHY-update acknowledge (the event from 32
+  cycles before the pulse's fall to 160 after it, inside the retry sequence), else the race did
+  not happen and the test fails; (3) eight corrupted single writes with ``PD_IDLE`` 2 to 23: a
+  CRC pulse raced by a CKE fall; (4) six corrupted writes each followed 0 to 20 cycles after its
+  B by a quiesce request, accepted or denied within 20,000 cycles. Every written granule is read
+  back; no ``fault_ue``, no open failure, issue running, every port drained within its bound (a
+  hang fails).
+* ``cam_mix`` with ``+DV_WR_CRC=1 +DV_CRC_RETRY=14`` in ``vision_main``: DQ utilization of the data
+  UIs with the retry on (retained slots cost write-buffer space) against the 70 % target, beside
+  the CRC-off figure.
+* Cover points: ``cg_crc_wr`` (CRC on and off, write start on each DFI phase, writes 5 nCK apart),
+  ``cg_crc_alert`` (short, long, overlapped pulses), ``cg_crc_retry`` (a retry of one write, of
+  several, of the window's maximum ``ceil(Wc * R / 5)`` writes of one stream, the retry limit
+  reached), ``cg_crc_hold`` (a held read, its re-issue); bins the runs do not reach are in
+  ``dv/cov/known_miss.txt``.
+
+Last run (this revision, whose RTL has the retry specified but not built): in ``dashcam_lite``,
+seed 1, every test runs to its end and fails as it should without a retry: ``wr_crc`` (944
+write bursts checked, 4 corrupted by the PHY, 4 CRC pulses, 3 failed bursts never re-sent, reads
+answered SLVERR, ``WRITE_CRC`` uncorrectable, ``CRC_STATUS.RETRIES`` 0), ``wr_crc_persist`` (the
+write is sent once, no retry limit, no stop), ``wr_crc_rd_hold`` (reads behind the failed
+writes return their corrupted data, ``CRC_WIN_FIRST`` / ``LAST`` 0), ``wr_crc_race`` (a CRC pulse
+overlapping a parity pulse is one 48-nCK parity run, three of six; the CA parity sequence that a
+CRC pulse runs issues commands while ``dfi_ctrlupd_ack`` is high and during PHY updates, rules
+``ctrlupd_idle`` and ``phyupd_idle`` of the device model, and the safety unit's assertion
+``a_no_issue_in_replay`` stops the run). The dense write stream of ``wr_crc`` and the race
+windows of ``wr_crc_race`` as written above were not in that run. Not run: ``vision_main``,
+``cam_mix`` with the retry.
 
 Address firewall
 ----------------

@@ -101,6 +101,12 @@ class elb_fw;
        (32'(cfg.odt_rd_delay) << elb_reg_pkg::ELB_REG_DFI_CTRL_ODT_RD_DELAY_LSB) |
        (32'(cfg.odt_rd_len) << elb_reg_pkg::ELB_REG_DFI_CTRL_ODT_RD_LEN_LSB) |
        (32'(cfg.wr_crc) << elb_reg_pkg::ELB_REG_DFI_CTRL_WR_CRC_EN_LSB));
+    // Write-CRC retry (safety monitor specification, "Write-CRC retry"): the window first, then
+    // the enable.
+    if (cfg.crc_retry_win != 0) begin
+      wr(elb_reg_pkg::ELB_REG_CRC_WINDOW_OFFSET, cfg.crc_retry_win);
+      wr(elb_reg_pkg::ELB_REG_CRC_CTRL_OFFSET, 32'h31);
+    end
   endtask
 
   task program_mr();

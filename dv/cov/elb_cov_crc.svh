@@ -5,13 +5,28 @@
 // DFI by its cause and width: a CRC pulse alone (short, 6 to 10 nCK), a CA parity pulse alone
 // (long), a CRC and a parity pulse low in the same nCK (overlapped), a glitch of the PHY below
 // the CRC minimum. Plain crosses only; the phase bins are those of DFI 1:4 (phases 2 and 3 are
-// hit by vision_main only).
+// hit by vision_main only). The retry, from the device model's retry tracker (writes re-sent
+// after a CRC mismatch, reads of a failed granule before and after its repair) and from the
+// tests (the retry limit reached): a retry of one write, of several, of the window's maximum
+// (win_max, set by the test that knows the CRC window; 0 leaves that bin unreachable); a held
+// read and its re-issue; the retry limit.
 class elb_cov_crc;
   bit crc;
   int unsigned phase;
   int unsigned gap;
   int unsigned kind;
   int unsigned width;
+
+  int unsigned retry_kind;
+  int unsigned hold_kind;
+  int unsigned win_max;  // writes of a full CRC window (0: unknown)
+
+  localparam int unsigned RETRY_ONE = 0;
+  localparam int unsigned RETRY_SEVERAL = 1;
+  localparam int unsigned RETRY_WINDOW = 2;
+  localparam int unsigned RETRY_LIMIT = 3;
+  localparam int unsigned HOLD_HELD = 1;
+  localparam int unsigned HOLD_REISSUED = 2;
 
   localparam int unsigned ALERT_CRC = 0;
   localparam int unsigned ALERT_PARITY = 1;
@@ -42,9 +57,46 @@ class elb_cov_crc;
     x_kind_width: cross cp_kind, cp_width;
   endgroup
 
+  covergroup cg_crc_retry;
+    cp_retry: coverpoint retry_kind {
+      bins one = {RETRY_ONE};
+      bins several = {RETRY_SEVERAL};
+      bins window_max = {RETRY_WINDOW};
+      bins limit_reached = {RETRY_LIMIT};
+    }
+  endgroup
+
+  covergroup cg_crc_hold;
+    cp_hold: coverpoint hold_kind {bins held = {HOLD_HELD}; bins reissued = {HOLD_REISSUED};}
+  endgroup
+
   function new();
     cg_crc_wr = new;
     cg_crc_alert = new;
+    cg_crc_retry = new;
+    cg_crc_hold = new;
+    win_max = 0;
+  endfunction
+
+  // A retry that re-sent n writes (the device model's retry tracker).
+  function void sample_retry(int unsigned n);
+    if (n == 0) return;
+    if (n == 1) retry_kind = RETRY_ONE;
+    else if (win_max != 0 && n >= win_max) retry_kind = RETRY_WINDOW;
+    else retry_kind = RETRY_SEVERAL;
+    cg_crc_retry.sample();
+  endfunction
+
+  // The retry limit reached (WRITE_CRC uncorrectable after the last permitted retry).
+  function void sample_limit();
+    retry_kind = RETRY_LIMIT;
+    cg_crc_retry.sample();
+  endfunction
+
+  // A read of a failed granule before its repair (1) or the first after it (2).
+  function void sample_hold(int unsigned k);
+    hold_kind = k;
+    cg_crc_hold.sample();
   endfunction
 
   // A write burst: CRC on, phase of its first dfi_wrdata_en, nCK from the previous burst's

@@ -261,6 +261,41 @@ CFG
   int unsigned wr_start_ph_q[$];
   bit wr_start_crc_q[$];
   int unsigned wr_start_gap_q[$];
+  // Write CRC retry, as the devices see it (independent of the design): every executed write
+  // burst with CRC on is kept, with the data the controller sent (before the PHY's bit errors),
+  // in a history of the last CRC_HIST bursts. A CRC mismatch opens a retry group whose
+  // candidates are the history up to the failed burst; a later executed write equal in granule,
+  // column and sent data to a candidate not yet matched is a re-sent write. The group closes,
+  // and its length (re-sent writes) is recorded, when a write that matches no candidate follows
+  // a match, or when the next mismatch opens a new group. A failed burst is repaired when a later
+  // executed write to its granule carries the data it was sent with, superseded when a later
+  // write carries other data; reads of its granule before that are held-read candidates (the
+  // device returns the corrupted data), and the first read after the repair of a granule that
+  // had one is the re-issued read.
+  localparam int unsigned CRC_HIST = 64;
+  typedef struct {
+    longint key;  // granule (elb_ddr4_key with column bits 2..0 zero)
+    int unsigned col;
+    elb_ddr4_beat_t sent[ELB_DDR4_BURST_BEATS];
+    bit matched;
+  } crc_wr_rec_t;
+  typedef struct {
+    longint key;
+    int unsigned col;
+    elb_ddr4_beat_t sent[ELB_DDR4_BURST_BEATS];
+    int unsigned state;  // 0 open, 1 repaired, 2 superseded
+    int unsigned n_rd_before;  // reads of the granule while open
+    bit reissued;  // a read of the granule came after the repair, with n_rd_before > 0
+    elb_ddr4_burst rx;  // the burst as received (address, burst type, corrupted data)
+  } crc_fail_rec_t;
+  crc_wr_rec_t crc_hist[$];
+  crc_wr_rec_t crc_cand[$];
+  crc_fail_rec_t crc_fail_q[$];
+  bit crc_grp_open = 1'b0;
+  int unsigned crc_grp_len = 0;
+  int unsigned crc_grp_len_q[$];  // lengths of the closed groups (tests)
+  int unsigned cov_retry_len_q[$];  // the same for the coverage (taken by the testbench top)
+  int unsigned cov_hold_q[$];  // 1: a held-read candidate, 2: its re-issued read (coverage)
 
   // Next values of the outputs (driven at the clock edge)
   logic [NPH-1:0][DFI_DW-1:0] nx_rddata;
@@ -761,10 +796,136 @@ CFG
     b.inj_bits = nbits;
   endfunction
 
+  // ---- Write CRC retry tracker (see the declarations) ----
+  function automatic bit crc_same(elb_ddr4_beat_t a[ELB_DDR4_BURST_BEATS],
+                                  elb_ddr4_beat_t b[ELB_DDR4_BURST_BEATS]);
+    for (int unsigned i = 0; i < ELB_DDR4_BURST_BEATS; i++) if (a[i] !== b[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void crc_grp_close();
+    if (crc_grp_open && crc_grp_len != 0) begin
+      crc_grp_len_q.push_back(crc_grp_len);
+      if (cov_retry_len_q.size() < 64) cov_retry_len_q.push_back(crc_grp_len);
+      $display("[mem] write CRC retry: %0d write(s) re-sent (t=%0t)", crc_grp_len, $time);
+    end
+    crc_grp_open = 1'b0;
+    crc_grp_len  = 0;
+    crc_cand.delete();
+  endfunction
+
+  // An executed write burst with CRC on: sent = the data before the PHY's bit errors, bad = its
+  // CRC mismatched.
+  function automatic void crc_track_write(elb_ddr4_burst b,
+                                          elb_ddr4_beat_t sent[ELB_DDR4_BURST_BEATS], bit bad);
+    crc_wr_rec_t w;
+    bit hit;
+    bit again;
+    w.key = elb_ddr4_key(b.rank, b.bg, b.ba, b.row, b.col & ~32'd7, 0);
+    w.col = b.col;
+    w.sent = sent;
+    w.matched = 1'b0;
+    // Failed bursts of this granule: repaired or superseded by this write; a re-sent write that
+    // fails again leaves its failure open (again).
+    again = 1'b0;
+    foreach (crc_fail_q[i]) begin
+      bit same;
+      if (crc_fail_q[i].key != w.key || crc_fail_q[i].state != 0) continue;
+      same = (crc_fail_q[i].col == w.col) && crc_same(crc_fail_q[i].sent, sent);
+      if (same && bad) again = 1'b1;
+      else crc_fail_q[i].state = same ? 1 : 2;
+    end
+    // Re-sent write of the open group?
+    hit = 1'b0;
+    if (crc_grp_open) begin
+      foreach (crc_cand[i]) begin
+        if (crc_cand[i].matched || crc_cand[i].key != w.key || crc_cand[i].col != w.col) continue;
+        if (!crc_same(crc_cand[i].sent, sent)) continue;
+        crc_cand[i].matched = 1'b1;
+        hit = 1'b1;
+        break;
+      end
+      if (hit) crc_grp_len++;
+      else if (crc_grp_len != 0) crc_grp_close();
+    end
+    crc_hist.push_back(w);
+    while (crc_hist.size() > CRC_HIST) void'(crc_hist.pop_front());
+    if (bad) begin
+      crc_fail_rec_t f;
+      crc_grp_close();
+      crc_grp_open = 1'b1;
+      crc_cand = crc_hist;
+      f.key = w.key;
+      f.col = w.col;
+      f.sent = sent;
+      f.state = 0;
+      f.n_rd_before = 0;
+      f.reissued = 1'b0;
+      f.rx = b;
+      if (!again) crc_fail_q.push_back(f);
+    end
+  endfunction
+
+  // An executed read burst (not MPR): held-read candidates and re-issued reads.
+  function automatic void crc_track_read(elb_ddr4_burst b);
+    longint key;
+    key = elb_ddr4_key(b.rank, b.bg, b.ba, b.row, b.col & ~32'd7, 0);
+    foreach (crc_fail_q[i]) begin
+      if (crc_fail_q[i].key != key) continue;
+      if (crc_fail_q[i].state == 0) begin
+        crc_fail_q[i].n_rd_before++;
+        if (cov_hold_q.size() < 64) cov_hold_q.push_back(1);
+      end else if (crc_fail_q[i].state == 1 && crc_fail_q[i].n_rd_before != 0 &&
+                   !crc_fail_q[i].reissued) begin
+        crc_fail_q[i].reissued = 1'b1;
+        if (cov_hold_q.size() < 64) cov_hold_q.push_back(2);
+      end
+    end
+  endfunction
+
+  // Self-check of the device model's storage: for every failed burst still open (not repaired
+  // or superseded), the stored granule must hold the data as received; st[0] open failures,
+  // st[1] of those stored as received, st[2] of those whose received data differs from the sent
+  // data (bit errors in the data UIs).
+  function automatic void crc_stored_check(output int st[3]);
+    st = '{default: 0};
+    foreach (crc_fail_q[i]) begin
+      elb_ddr4_burst t;
+      if (crc_fail_q[i].state != 0) continue;
+      st[0]++;
+      t = new();
+      t.rank = crc_fail_q[i].rx.rank;
+      t.bg = crc_fail_q[i].rx.bg;
+      t.ba = crc_fail_q[i].rx.ba;
+      t.row = crc_fail_q[i].rx.row;
+      t.col = crc_fail_q[i].rx.col;
+      t.bt = crc_fail_q[i].rx.bt;
+      rk[t.rank].read_data(t);
+      if (crc_same(t.data, crc_fail_q[i].rx.data)) st[1]++;
+      if (!crc_same(crc_fail_q[i].rx.data, crc_fail_q[i].sent)) st[2]++;
+    end
+  endfunction
+
+  // Counts of the tracker: st[0] failed bursts, [1] repaired, [2] superseded, [3] still open,
+  // [4] held-read candidates, [5] failed bursts with a re-issued read, [6] closed groups.
+  function automatic void crc_retry_stats(output int st[7]);
+    st = '{default: 0};
+    st[0] = crc_fail_q.size();
+    foreach (crc_fail_q[i]) begin
+      st[1+crc_fail_q[i].state] += (crc_fail_q[i].state == 0) ? 0 : 1;
+      if (crc_fail_q[i].state == 0) st[3]++;
+      st[4] += int'(crc_fail_q[i].n_rd_before);
+      if (crc_fail_q[i].reissued) st[5]++;
+    end
+    st[6] = crc_grp_len_q.size() + ((crc_grp_open && crc_grp_len != 0) ? 1 : 0);
+  endfunction
+
   // A completed write burst: PHY injection, lane taps, the device's CRC check, then storage.
   function automatic void wr_complete(elb_ddr4_burst b);
     logic [15:0] bad;
     longint t_end;
+    elb_ddr4_beat_t sent[ELB_DDR4_BURST_BEATS];
+    sent = b.data;
     if (b.execute && wr_err_chosen(b)) begin
       wr_err_apply(b);
       n_wr_inj++;
@@ -794,6 +955,7 @@ CFG
         $display("[mem] write bit errors in %s not detected by the CRC (%0d bits)", b.sprint(),
                  b.inj_bits);
       end
+      if (b.dq && !b.mpr) crc_track_write(b, sent, bad != '0);
     end
     rk[b.rank].commit(b);
   endfunction
@@ -987,6 +1149,7 @@ CFG
         expect_at(exp_rden, k);
         if (b.execute) dq_map[b.pos+longint'(b.lat)+longint'(w)] = 1'b1;
       end
+      if (b.execute && !b.mpr && crc_fail_q.size() != 0) crc_track_read(b);
     end else if (b.dq) begin
       // dfi_wrdata_en for every word (5 with CRC); DQ utilization counts the data UIs only.
       for (int unsigned w = 0; w < b.n_words(); w++) begin

@@ -5,7 +5,7 @@
 // Register settings can be overridden for an experiment by plusargs (apply_plusargs, called by
 // the firmware model before it programs them): +DV_PAGE_POLICY, +DV_PICK_MODE, +DV_WR_HI_WM,
 // +DV_WR_LO_WM, +DV_PROMOTE, +DV_WR_QUOTA (every port), +DV_RD_HP_RESERVE, +DV_WR_CRC (write
-// CRC on: set_wr_crc).
+// CRC on: set_wr_crc), +DV_CRC_RETRY=<CRC_WINDOW> (the write-CRC retry on with that window).
 class elb_dv_cfg;
   string name;
   elb_pkg::elb_cfg_t hw;
@@ -22,6 +22,7 @@ class elb_dv_cfg;
 
   // Write CRC (DFI_CTRL.WR_CRC_EN, MR2 A12; set_wr_crc)
   bit wr_crc = 0;
+  int unsigned crc_retry_win = 0;  // CRC_WINDOW with CRC_CTRL.RETRY_EN set; 0: retry off
 
   // Clock periods (ps) and per-port aclk phase offsets
   longint unsigned core_ps = 2500;
@@ -133,6 +134,7 @@ class elb_dv_cfg;
     if ($value$plusargs("DV_ZQCS_INTERVAL=%d", v)) zqcs_interval = v;
     if ($value$plusargs("DV_CTRLUPD_INTERVAL=%d", v)) ctrlupd_interval = v;
     if ($value$plusargs("DV_WR_CRC=%d", v)) set_wr_crc(v != 0);
+    if ($value$plusargs("DV_CRC_RETRY=%d", v)) crc_retry_win = v;
     if ($test$plusargs("DV_MAP_RESET")) begin
       reset_map();
       $display("[cfg] address map: the register reset values (+DV_MAP_RESET)");

@@ -149,6 +149,12 @@ package elb_dv_pkg;
   `include "elb_test_init_grant_timeout.svh"
   `include "elb_test_wr_crc_rate.svh"
   `include "elb_test_wr_crc_inject.svh"
+  // Write CRC retry
+  `include "elb_test_wr_crc_base.svh"
+  `include "elb_test_wr_crc.svh"
+  `include "elb_test_wr_crc_persist.svh"
+  `include "elb_test_wr_crc_rd_hold.svh"
+  `include "elb_test_wr_crc_race.svh"
   // Test selection by name (+TEST=<name>); null for an unknown name.
   function automatic elb_test_base create_test(string name, elb_tb_env env);
     elb_test_smoke t_smoke;
@@ -211,6 +217,10 @@ package elb_dv_pkg;
     elb_test_init_grant_timeout t_igt;
     elb_test_wr_crc_rate t_crcr;
     elb_test_wr_crc_inject t_crci;
+    elb_test_wr_crc t_crc;
+    elb_test_wr_crc_persist t_crcp;
+    elb_test_wr_crc_rd_hold t_crch;
+    elb_test_wr_crc_race t_crcx;
     case (name)
       "refresh": begin
         t_ref = new(env);
@@ -429,6 +439,22 @@ package elb_dv_pkg;
       "wr_crc_inject": begin
         t_crci = new(env);
         return t_crci;
+      end
+      "wr_crc": begin
+        t_crc = new(env);
+        return t_crc;
+      end
+      "wr_crc_persist": begin
+        t_crcp = new(env);
+        return t_crcp;
+      end
+      "wr_crc_rd_hold": begin
+        t_crch = new(env);
+        return t_crch;
+      end
+      "wr_crc_race": begin
+        t_crcx = new(env);
+        return t_crcx;
       end
       default: return null;
     endcase

@@ -53,7 +53,13 @@ class elb_mem_cmd;
     MEM_CRC_STATS,
     MEM_EXPECT,  // name = rule, args[0] = its next n violations are planted (not errors)
     MEM_PLANTED,  // name = rule: args[0] planted violations seen, args[1] announced, not seen
-    MEM_CRC_FAILS  // res_q = per failed burst: rank, bg, ba, row, col, PHY bits (6 words each)
+    MEM_CRC_FAILS,  // res_q = per failed burst: rank, bg, ba, row, col, PHY bits (6 words each)
+    // Write CRC retry as the devices see it: args[0..6] the retry tracker's counts (failed
+    // bursts, repaired, superseded, open, held-read candidates, re-issued reads, groups), res_q
+    // the re-sent writes of each group; a group under way is closed first (ask with the ports
+    // drained)
+    MEM_CRC_RETRY,
+    MEM_CRC_STORED  // args[0..2]: open failures, of those stored as received, data UIs corrupted
   } kind_e;
   kind_e kind;
   string name;

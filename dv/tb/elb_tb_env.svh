@@ -282,6 +282,27 @@ class elb_tb_env;
     rec = c.res_q;
   endtask
 
+  // The device model's write CRC retry tracker (elb_mem_cmd::MEM_CRC_RETRY): st[0] failed
+  // bursts, [1] repaired, [2] superseded, [3] open, [4] held-read candidates, [5] re-issued
+  // reads, [6] retry groups; len = re-sent writes of each group (one under way is closed
+  // first: ask with the ports drained).
+  task crc_retry(output int st[7], output int unsigned len[$]);
+    elb_mem_cmd c = new(elb_mem_cmd::MEM_CRC_RETRY);
+    mem(c);
+    st  = c.args;
+    len = c.res_q;
+  endtask
+
+  // Self-check of the device model's storage of failed bursts (elb_mem_cmd::MEM_CRC_STORED):
+  // open failures, of those stored as received, of those with corrupted data UIs.
+  task crc_stored(output int st[3]);
+    elb_mem_cmd c = new(elb_mem_cmd::MEM_CRC_STORED);
+    mem(c);
+    st[0] = c.args[0];
+    st[1] = c.args[1];
+    st[2] = c.args[2];
+  endtask
+
   // The next n violations of a memory-model rule are planted by the test (not errors).
   task mem_expect(string rule, int unsigned n);
     elb_mem_cmd c = new(elb_mem_cmd::MEM_EXPECT);

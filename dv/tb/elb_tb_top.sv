@@ -585,6 +585,18 @@ module elb_tb_top #(
             c.args[0] = int'(u_mem.planted_count(c.name));
             c.args[1] = int'(u_mem.planted_pending(c.name));
           end
+          elb_mem_cmd::MEM_CRC_RETRY: begin
+            u_mem.crc_grp_close();
+            u_mem.crc_retry_stats(c.args);
+            c.res_q = u_mem.crc_grp_len_q;
+          end
+          elb_mem_cmd::MEM_CRC_STORED: begin
+            int st3[3];
+            u_mem.crc_stored_check(st3);
+            c.args[0] = st3[0];
+            c.args[1] = st3[1];
+            c.args[2] = st3[2];
+          end
           elb_mem_cmd::MEM_CRC_FAILS:
           for (int unsigned r = 0; r < NR; r++) begin
             foreach (u_mem.rk[r].crc_fail[i]) begin
@@ -603,7 +615,8 @@ module elb_tb_top #(
     end
   end
 
-  // Write CRC coverage (elb_cov_crc): the PHY model's records of write bursts and ALERT_n runs.
+  // Write CRC coverage (elb_cov_crc): the PHY model's records of write bursts and ALERT_n runs,
+  // and the device model's retry tracker (re-sent writes per retry, held and re-issued reads).
   always @(posedge cif.core_clk) begin
     if (env != null) begin
       while (u_mem.wr_start_ph_q.size() > 0)
@@ -611,6 +624,9 @@ module elb_tb_top #(
                             u_mem.wr_start_gap_q.pop_front());
       while (u_mem.cov_alert_w_q.size() > 0)
       env.cov_crc.sample_alert(u_mem.cov_alert_w_q.pop_front(), u_mem.cov_alert_why_q.pop_front());
+      while (u_mem.cov_retry_len_q.size() > 0)
+      env.cov_crc.sample_retry(u_mem.cov_retry_len_q.pop_front());
+      while (u_mem.cov_hold_q.size() > 0) env.cov_crc.sample_hold(u_mem.cov_hold_q.pop_front());
     end
   end
 

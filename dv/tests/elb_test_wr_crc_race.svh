@@ -1,0 +1,276 @@
+// elb_test_wr_crc_race: write-CRC alerts that meet other events (architecture, "Write CRC with
+// retry": a CRC pulse and a parity pulse can overlap and the retry covers both; safety monitor
+// specification, "Contracts with other units"). Write CRC and CA parity on. Phases:
+// (1) CA parity: a write with data bit errors followed by a write (or read) that is a parity
+//     error, 1 to 3 commands later, so that the CRC pulse falls inside or right after the parity
+//     pulse;
+// (2) refresh, ZQ calibration and DFI updates: random traffic of every port with data bit errors
+//     in 3 % of the write bursts while ZQCS and controller-update windows come every few hundred
+//     cycles and the PHY model requests updates; the CRC pulses raced by a REF, a ZQCS, a
+//     controller-update request or a PHY-update acknowledge (the event from RACE_BEFORE cycles
+//     before the pulse's fall to RACE_AFTER after it) are counted per kind, and each kind must
+//     have one (CRC_CTRL.RETRY_MAX 15, so that the limit does not end the test);
+// (3) power-down entry: a corrupted write, then idle with a power-down idle time of a few cycles,
+//     so that CKE falls around the CRC pulse (counted as in (2));
+// (4) quiesce: a corrupted write, then qreq_n low 0 to 24 cycles after its B; the request must be
+//     accepted or denied within a bound, and released.
+// Every case ends with correct data (every written granule read back and checked against the
+// reference model), no open failed burst in the device model's retry tracker, issue running,
+// and no hang (every port drains within its bound).
+class elb_test_wr_crc_race extends elb_test_wr_crc_base;
+  // An event races a CRC pulse when it comes from RACE_BEFORE cycles before the pulse's fall (a
+  // command granted or issued as the alert arrives) to RACE_AFTER cycles after it (inside the
+  // retry sequence, whose duration is about that).
+  localparam int unsigned RACE_BEFORE = 32;
+  localparam int unsigned RACE_AFTER = 160;
+  int unsigned n_written;  // granules written at base + k * gran, read back at the end
+  bit [63:0] base;
+
+  function new(elb_tb_env e);
+    super.new(e, "wr_crc_race");
+    // The retry limit at its largest: at 3 % of the bursts a re-sent write fails again now and
+    // then, and the test is about the races, not about the limit (wr_crc_persist).
+    crc_retry_max = 15;
+  endfunction
+
+  // Next granule address of the single-write phases.
+  function bit [63:0] next_gran();
+    bit [63:0] a;
+    a = base + 64'(n_written) * 64'(env.cfg.gran_bytes);
+    n_written++;
+    return a;
+  endfunction
+
+  task write_wait(int unsigned p, bit [63:0] a, int unsigned bytes);
+    elb_axi_txn t;
+    t = burst(p, 1, a, bytes, 8'h1);
+    env.axi[p].push(t);
+    while (t.t_done == 0 && !t.dropped) env.wait_core(1);
+  endtask
+
+  // Alert falls from index n0 on that an event of ev races.
+  function int unsigned near(int unsigned n0, longint unsigned ev[$]);
+    int unsigned n;
+    n = 0;
+    for (int unsigned i = n0; i < env.alert_fall_q.size(); i++) begin
+      foreach (ev[j]) begin
+        if (ev[j] + RACE_BEFORE >= env.alert_fall_q[i] && ev[j] <= env.alert_fall_q[i] + RACE_AFTER)
+        begin
+          n++;
+          break;
+        end
+      end
+    end
+    return n;
+  endfunction
+
+  task need(string what, int unsigned n);
+    if (n == 0) env.error($sformatf("%s: no CRC pulse raced by the event: no race happened", what));
+    else begin
+      env.sb.n_pass++;
+      note($sformatf(
+           "%s: %0d CRC pulses raced (the event %0d cycles before to %0d after the fall)",
+           what,
+           n,
+           RACE_BEFORE,
+           RACE_AFTER
+           ));
+    end
+  endtask
+
+  // (1) CRC pulse with a parity pulse.
+  task phase_parity();
+    int unsigned c0, p0, c1, p1, runs0, n_crc, n_par, n_gl, n_all;
+    alert_counts(c0, p0);
+    dfi_runs(0, n_crc, n_par, n_gl, runs0);
+    for (int unsigned k = 0; k < 6; k++) begin
+      bit [63:0] a;
+      a = next_gran();
+      void'(next_gran());
+      void'(next_gran());
+      env.wr_err(0, 1, 3, 1);
+      if (k < 4) env.inject_parity_cmd("WR", 2 + k % 2);
+      else env.inject_parity_cmd("RD", 1);
+      if (k < 4) write_wait(0, a, 3 * env.cfg.gran_bytes);
+      else begin
+        elb_axi_txn r;
+        write_wait(0, a, 3 * env.cfg.gran_bytes);
+        r = burst(1 % env.cfg.num_ports, 0, base, env.cfg.gran_bytes, 8'h2);
+        env.axi[1%env.cfg.num_ports].push(r);
+        while (r.t_done == 0) env.wait_core(1);
+      end
+      env.wait_core(2000);
+    end
+    finish();
+    alert_counts(c1, p1);
+    dfi_runs(runs0, n_crc, n_par, n_gl, n_all);
+    note($sformatf(
+         "(1) parity: DFI runs %0d (%0d CRC alone, %0d with parity); ALERT_CNT CRC + %0d, %s",
+         n_all,
+         n_crc,
+         n_par,
+         c1 - c0,
+         $sformatf(
+             "PARITY + %0d", p1 - p0
+         )
+         ));
+    if (p1 - p0 != 6) env.error($sformatf("(1) ALERT_CNT.PARITY + %0d, expected 6", p1 - p0));
+    else env.sb.n_pass++;
+    clear_faults(32'(1) << elb_pkg::ELB_FLT_CA_PAR_CE);
+  endtask
+
+  // (2) Refresh, ZQCS, controller and PHY updates under random traffic with bit errors.
+  task phase_maint();
+    elb_traffic_random g[DV_MAX_PORTS];
+    bit [63:0] rbase;
+    longint unsigned span;
+    longint unsigned t[$];
+    longint unsigned ev[$];
+    int unsigned n0, np;
+    np = env.cfg.num_ports;
+    rbase = 64'h0040_0000;
+    span = 16 * 1024;
+    env.fill(0, rbase, span);
+    n0 = env.alert_fall_q.size();
+    env.mlog.ev.delete();
+    env.mlog.on = 1;
+    env.ctrlupd_rise_q.delete();
+    env.phyupd_ack_q.delete();
+    env.wr_err(0, 0, 3, 1, 300);
+    for (int unsigned p = 0; p < np; p++) begin
+      g[p] = new(env.cfg, p, "random", rbase, span);
+      g[p].rd_pct = 40;
+      g[p].limit = 0;
+      g[p].max_beats = 16;
+    end
+    for (int unsigned p = 0; p < np; p++) begin
+      automatic int unsigned pp = p;
+      fork
+        env.feed(pp, g[pp], 4);
+      join_none
+    end
+    for (int unsigned i = 0; i < 24; i++) begin
+      int unsigned k;
+      env.wait_core(300 + $urandom_range(600));
+      env.mlog.phy_req_q.push_back(((i % 4) << 16) | (8 + $urandom_range(24)));
+      k = 0;
+      while (env.mlog.n_phy_ack <= i && k < 4000) begin
+        env.wait_core(1);
+        k++;
+      end
+    end
+    for (int unsigned p = 0; p < np; p++) env.feed_stop[p] = 1;
+    wait fork;
+    finish(200000);
+    env.wr_err(0, 0, 3, 1, 0);
+    env.mlog.on = 0;
+    ev.delete();
+    for (int unsigned r = 0; r < env.cfg.hw.num_ranks; r++) begin
+      env.mlog.times(r, elb_dfi_ev::EV_REF, 0, 64'hFFFF_FFFF_FFFF, t);
+      foreach (t[i]) ev.push_back(t[i]);
+    end
+    need("(2) refresh", near(n0, ev));
+    ev.delete();
+    for (int unsigned r = 0; r < env.cfg.hw.num_ranks; r++) begin
+      env.mlog.times(r, elb_dfi_ev::EV_ZQCS, 0, 64'hFFFF_FFFF_FFFF, t);
+      foreach (t[i]) ev.push_back(t[i]);
+    end
+    need("(2) ZQ calibration", near(n0, ev));
+    need("(2) controller update", near(n0, env.ctrlupd_rise_q));
+    need("(2) PHY update", near(n0, env.phyupd_ack_q));
+    // The region read back once more, after every retry.
+    begin
+      elb_traffic_raster rg;
+      rg = new(env.cfg, 0, "read_back", 0, rbase, span, 1, span);
+      rg.burst_bytes = 256;
+      rg.limit = int'(span / 256);
+      env.feed(0, rg, 4);
+      finish();
+    end
+  endtask
+
+  // (3) Power-down entry around the CRC pulse.
+  task phase_power_down();
+    longint unsigned ev[$];
+    int unsigned n0;
+    n0 = env.alert_fall_q.size();
+    env.dfi_ev.delete();
+    env.dfi_log_on = 1;
+    for (int unsigned k = 0; k < 8; k++) begin
+      env.fw.wr(elb_reg_pkg::ELB_REG_PD_IDLE_OFFSET, 2 + 3 * k);
+      env.wr_err(0, 1, 3, 1);
+      write_wait(0, next_gran(), env.cfg.gran_bytes);
+      env.wait_core(1500);
+    end
+    env.dfi_log_on = 0;
+    env.fw.wr(elb_reg_pkg::ELB_REG_PD_IDLE_OFFSET, 0);
+    foreach (env.dfi_ev[i])
+      if (env.dfi_ev[i].kind == elb_dfi_ev::EV_CKE && !env.dfi_ev[i].level)
+        ev.push_back(env.dfi_ev[i].cycle);
+    need("(3) power-down entry", near(n0, ev));
+  endtask
+
+  // (4) Quiesce request right after a corrupted write.
+  task phase_quiesce();
+    for (int unsigned k = 0; k < 6; k++) begin
+      int unsigned n;
+      env.wr_err(0, 1, 3, 1);
+      write_wait(k % env.cfg.num_ports, next_gran(), env.cfg.gran_bytes);
+      env.wait_core(4 * k);
+      env.q_req_n = 0;
+      n = 0;
+      while (env.q_accept_n && !env.q_deny && n < 20000) begin
+        env.wait_core(1);
+        n++;
+      end
+      if (env.q_accept_n && !env.q_deny)
+        env.error($sformatf("(4.%0d) quiesce neither accepted nor denied in 20000 cycles", k));
+      else begin
+        env.sb.n_pass++;
+        note($sformatf(
+             "(4.%0d) quiesce %s after %0d cycles", k, env.q_deny ? "denied" : "accepted", n));
+      end
+      env.q_req_n = 1;
+      env.wait_core(200);
+    end
+  endtask
+
+  virtual task run();
+    int unsigned n_ue0;
+    elb_traffic_raster rg;
+    crc_on();
+    parity_on();
+    env.cfg.zqcs_interval = 500;
+    env.cfg.ctrlupd_interval = 700;
+    bring_up();
+    crc_setup();
+    base = 64'h0050_0000;
+    n_written = 0;
+    n_ue0 = env.fault_ue_rise_q.size();
+    phase_parity();
+    phase_maint();
+    phase_power_down();
+    phase_quiesce();
+    finish();
+    rg = new(
+        env.cfg,
+        0,
+        "read_back",
+        0,
+        base,
+        n_written * env.cfg.gran_bytes,
+        1,
+        n_written * env.cfg.gran_bytes
+    );
+    rg.burst_bytes = env.cfg.gran_bytes;
+    rg.limit = int'(n_written);
+    env.feed(0, rg, 4);
+    finish();
+    if (env.fault_ue_rise_q.size() != n_ue0)
+      env.error($sformatf("fault_ue rose %0d times", env.fault_ue_rise_q.size() - n_ue0));
+    else env.sb.n_pass++;
+    check_running("race");
+    check_tracker("race");
+    check_ecc("race");
+  endtask
+endclass
