@@ -946,3 +946,19 @@ with the testbench before those tests (a PHY model with one delay set, given the
 last command's rank): ``smoke``, ``training`` (both ranks trained), ``init_mr``, ``dfi_update``
 and ``ca_parity_replay`` pass, ``fault_detect`` fails only in its former case of the init timeout
 on ``dfi_init_complete``; the merged tests were not run on vision_main.
+
+Write-CRC retry (this revision): built as section "Write-CRC retry" states (``elb_safety_wret``,
+the held flag and granule compare in ``elb_safety_rbuf`` and ``elb_safety_wret``, the sequencer's
+second MR5 round, per-class limits and window capture, the programmable kind of ``WRITE_CRC``,
+the ``CRC_*`` registers). Run on dashcam_lite: lint and elaboration; with the retry off (reset)
+``smoke``, ``all_ports_random``, ``wr_crc_rate``, ``wr_crc_inject``, ``ca_parity_replay``,
+``partial_write``, ``fault_detect``, ``alert_b2b``, ``safety_corner`` and ``fault_inject`` pass;
+with the retry on ``wr_crc`` passes, ``wr_crc_persist`` and ``wr_crc_rd_hold`` fail only in
+device-model tracker checks and ``wr_crc_race`` stops on ``a_no_issue_in_replay`` when an alert
+sequence meets a DFI update (``dv/tests/known_fail.txt``). A designer check outside the suite ran
+``wr_crc_rate`` with the retry on (``Wc`` 24): the 5-nCK write stream is not sustained, as the
+eight write-data slots of dashcam_lite are held for the window ("Write-data slots"). Not run:
+lint of the retry's last change on vision_main (lint of the first version passed), the retry
+tests on vision_main. Internal reads (read-modify-write, scrubber) are not held: a partial write
+or a scrub write-back of a granule right behind a write with a CRC error can merge the
+corrupted data.
