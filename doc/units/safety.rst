@@ -958,8 +958,10 @@ device-model tracker checks and ``wr_crc_race`` stops on ``a_no_issue_in_replay`
 sequence meets a DFI update (``dv/tests/known_fail.txt``). A designer check outside the suite ran
 ``wr_crc_rate`` with the retry on (``Wc`` 24): the 5-nCK write stream is not sustained, as the
 eight write-data slots of dashcam_lite are held for the window ("Write-data slots"). On
-vision_main, with the retry off, ``smoke`` and ``wr_crc_rate`` pass. Not run: Verilator lint of
-the retry's last change on vision_main (its slang lint and the Verilator lint of the first
-version passed), elaboration of the last change, the retry tests on vision_main. Internal reads (read-modify-write, scrubber) are not held: a partial write
+vision_main, with the retry off, ``smoke`` and ``wr_crc_rate`` pass; with the retry on
+``wr_crc`` passes and ``wr_crc_rd_hold`` fails only in the device-model tracker check, as in
+dashcam_lite. Not run: Verilator lint of the retry's last change on vision_main (its slang lint
+and the Verilator lint of the first version passed), elaboration of the last change,
+``wr_crc_persist`` and ``wr_crc_race`` on vision_main. Internal reads (read-modify-write, scrubber) are not held: a partial write
 or a scrub write-back of a granule right behind a write with a CRC error can merge the
 corrupted data.
