@@ -673,18 +673,39 @@ nothing of the retry: the data must simply be right.
   reached), ``cg_crc_hold`` (a held read, its re-issue); bins the runs do not reach are in
   ``dv/cov/known_miss.txt``.
 
-Last run (this revision, whose RTL has the retry specified but not built): in ``dashcam_lite``,
-seed 1, every test runs to its end and fails as it should without a retry: ``wr_crc`` (944
-write bursts checked, 4 corrupted by the PHY, 4 CRC pulses, 3 failed bursts never re-sent, reads
-answered SLVERR, ``WRITE_CRC`` uncorrectable, ``CRC_STATUS.RETRIES`` 0), ``wr_crc_persist`` (the
-write is sent once, no retry limit, no stop), ``wr_crc_rd_hold`` (reads behind the failed
-writes return their corrupted data, ``CRC_WIN_FIRST`` / ``LAST`` 0), ``wr_crc_race`` (a CRC pulse
-overlapping a parity pulse is one 48-nCK parity run, three of six; the CA parity sequence that a
-CRC pulse runs issues commands while ``dfi_ctrlupd_ack`` is high and during PHY updates, rules
-``ctrlupd_idle`` and ``phyupd_idle`` of the device model, and the safety unit's assertion
-``a_no_issue_in_replay`` stops the run). The dense write stream of ``wr_crc`` and the race
-windows of ``wr_crc_race`` as written above were not in that run. Not run: ``vision_main``,
-``cam_mix`` with the retry.
+Last run (this revision, with the retry's RTL), ``dashcam_lite``, seed 1, simulator built
+without line coverage at -O0:
+
+* ``wr_crc`` passes (11,000 checks): 2,438 write bursts CRC-checked, 9 corrupted by the PHY, 9
+  mismatches, 9 CRC pulses, ``ALERT_CNT.CRC`` 9, 9 sequences (``FAULT_CNT[WRITE_CRC]``) and 9
+  retries, every failed burst repaired (re-sent with its data), retries of 1 or 2 writes; the
+  dense stream's retry re-sent 1 write against the 6 of a full window of one stream.
+* ``wr_crc_persist`` passes (88 checks): the write sent 4 times (``RETRY_MAX`` 2), each answered
+  by a CRC pulse, then ``fault_ue`` within the bound, ``CRC_STATUS.UE`` + 1, issue stopped, the
+  device model holding the last received data; init recovers.
+* ``wr_crc_rd_hold`` passes (251 checks): 16 failed bursts, all repaired; 28 reads of failed
+  bursts reached the DRAM before the repair (held) and 16 were re-issued after it; no ECC error;
+  ``CRC_WIN_FIRST`` = ``CRC_WIN_LAST`` = the case's granule every time.
+* ``wr_crc_race`` fails: (1) passes (three of six CRC pulses merged into the 48-nCK parity
+  pulse); in (2) CRC pulses are raced by ZQCS, controller updates and PHY updates, and the retry
+  sequence issues commands while ``dfi_ctrlupd_ack`` is high and during PHY updates (device-model
+  rules ``ctrlupd_idle`` and ``phyupd_idle``, 23 times); in (2b) 70 CRC pulses in 2.5 tREFI
+  and only one REF, not raced (refresh postponed under back-to-back retries); in (3), a
+  power-down entry racing a retry, the safety unit's assertion ``a_no_issue_in_replay`` (a bank
+  command during a replay) stops the run, so (4) did not run. Listed in
+  ``dv/tests/known_fail.txt``.
+* ``wr_crc_inject`` (retention off) still passes (79 checks) with the retry's RTL.
+* Planted faults (``dv/mutants/mutants.txt`` m31 to m33), each on a copy of the tree: the CRC over
+  the transposed frame fails ``wr_crc_rate`` (rule ``wr_crc`` on every write); the replay ending
+  one entry early fails the unit bench ``safety_alert`` (cycle watchdog); a zero retention window
+  (slots released right after issue, nothing retained) fails ``wr_crc`` (reads answered SLVERR,
+  failed bursts never re-sent) and ``wr_crc_persist`` (no retry, no uncorrectable fault).
+* Cover points hit by these runs: ``cg_crc_retry`` one, several, limit reached; ``cg_crc_hold``
+  held, re-issued; not hit: the window's maximum (``dv/cov/known_miss.txt``).
+
+Not run: ``vision_main`` (its simulator with the retry did not finish building under the
+machine's load), so ``cam_mix`` with ``+DV_WR_CRC=1 +DV_CRC_RETRY=14`` and its DQ utilization
+are not measured.
 
 Address firewall
 ----------------

@@ -832,8 +832,19 @@ CFG
       bit same;
       if (crc_fail_q[i].key != w.key || crc_fail_q[i].state != 0) continue;
       same = (crc_fail_q[i].col == w.col) && crc_same(crc_fail_q[i].sent, sent);
-      if (same && bad) again = 1'b1;
-      else crc_fail_q[i].state = same ? 1 : 2;
+      if (same && bad) begin
+        // Sent again and failed again: the granule now holds this burst as received.
+        again = 1'b1;
+        crc_fail_q[i].rx = b;
+      end else begin
+        crc_fail_q[i].state = same ? 1 : 2;
+        if (!same)
+          $display(
+              "[mem] write CRC retry: failed %s superseded by other data (t=%0t)",
+              crc_fail_q[i].rx.sprint(),
+              $time
+          );
+      end
     end
     // Re-sent write of the open group?
     hit = 1'b0;
@@ -912,8 +923,9 @@ CFG
     st = '{default: 0};
     st[0] = crc_fail_q.size();
     foreach (crc_fail_q[i]) begin
-      st[1+crc_fail_q[i].state] += (crc_fail_q[i].state == 0) ? 0 : 1;
-      if (crc_fail_q[i].state == 0) st[3]++;
+      if (crc_fail_q[i].state == 1) st[1]++;
+      else if (crc_fail_q[i].state == 2) st[2]++;
+      else st[3]++;
       st[4] += int'(crc_fail_q[i].n_rd_before);
       if (crc_fail_q[i].reissued) st[5]++;
     end

@@ -12,7 +12,7 @@
 // <= CRC_STATUS.RETRIES <= ALERT_CNT.CRC, no uncorrectable count, nothing retained at the end.
 // Then a dense write stream of every port with one corrupted burst (a retry of a full window).
 class elb_test_wr_crc extends elb_test_wr_crc_base;
-  int unsigned n_bursts = 200;
+  int unsigned n_bursts = 400;
   int unsigned rate = 100;  // PHY bit errors per 10,000 write bursts
 
   function new(elb_tb_env e);

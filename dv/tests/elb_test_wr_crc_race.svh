@@ -9,7 +9,9 @@
 //     cycles and the PHY model requests updates; the CRC pulses raced by a REF, a ZQCS, a
 //     controller-update request or a PHY-update acknowledge (the event from RACE_BEFORE cycles
 //     before the pulse's fall to RACE_AFTER after it) are counted per kind, and each kind must
-//     have one (CRC_CTRL.RETRY_MAX 15, so that the limit does not end the test);
+//     have one but refresh (CRC_CTRL.RETRY_MAX 15, so that the limit does not end the test);
+// (2b) refresh: a corrupted single write every 20 to 60 cycles for 2.5 tREFI; a CRC pulse
+//     raced by a REF, as in (2);
 // (3) power-down entry: a corrupted write, then idle with a power-down idle time of a few cycles,
 //     so that CKE falls around the CRC pulse (counted as in (2));
 // (4) quiesce: a corrupted write, then qreq_n low 0 to 24 cycles after its B; the request must be
@@ -169,7 +171,7 @@ class elb_test_wr_crc_race extends elb_test_wr_crc_base;
       env.mlog.times(r, elb_dfi_ev::EV_REF, 0, 64'hFFFF_FFFF_FFFF, t);
       foreach (t[i]) ev.push_back(t[i]);
     end
-    need("(2) refresh", near(n0, ev));
+    note($sformatf("(2) %0d REFs raced (not required: phase (2b))", near(n0, ev)));
     ev.delete();
     for (int unsigned r = 0; r < env.cfg.hw.num_ranks; r++) begin
       env.mlog.times(r, elb_dfi_ev::EV_ZQCS, 0, 64'hFFFF_FFFF_FFFF, t);
@@ -187,6 +189,32 @@ class elb_test_wr_crc_race extends elb_test_wr_crc_base;
       env.feed(0, rg, 4);
       finish();
     end
+  endtask
+
+  // (2b) Refresh: a corrupted single write every few tens of cycles for 2.5 tREFI, so that every
+  // REF of the span comes within a retry sequence or right before one.
+  task phase_refresh();
+    longint unsigned t[$];
+    longint unsigned ev[$];
+    longint unsigned t_end;
+    int unsigned n0;
+    n0 = env.alert_fall_q.size();
+    env.mlog.ev.delete();
+    env.mlog.on = 1;
+    t_end = env.vif.core_cycle + longint'(env.cfg.tm.refi / int'(ratio)) * 5 / 2;
+    while (env.vif.core_cycle < t_end) begin
+      env.wr_err(0, 1, 3, 1);
+      write_wait(n_written % env.cfg.num_ports, next_gran(), env.cfg.gran_bytes);
+      env.wait_core(20 + $urandom_range(40));
+    end
+    finish();
+    env.mlog.on = 0;
+    for (int unsigned r = 0; r < env.cfg.hw.num_ranks; r++) begin
+      env.mlog.times(r, elb_dfi_ev::EV_REF, 0, 64'hFFFF_FFFF_FFFF, t);
+      foreach (t[i]) ev.push_back(t[i]);
+    end
+    note($sformatf("(2b) %0d REFs, %0d CRC pulses", ev.size(), env.alert_fall_q.size() - n0));
+    need("(2b) refresh", near(n0, ev));
   endtask
 
   // (3) Power-down entry around the CRC pulse.
@@ -249,6 +277,7 @@ class elb_test_wr_crc_race extends elb_test_wr_crc_base;
     n_ue0 = env.fault_ue_rise_q.size();
     phase_parity();
     phase_maint();
+    phase_refresh();
     phase_power_down();
     phase_quiesce();
     finish();

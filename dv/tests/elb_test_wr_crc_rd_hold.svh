@@ -5,12 +5,13 @@
 // to the DRAM right after the write's column command). Per case, the PHY model inverts three data
 // bits of the next write burst; a write to a granule and, as soon as its B is back, reads of the
 // same granule on every port (cases alternate the device model's CRC alert delay between its
-// latest value, so that the reads issue before the pulse, and the standard's range); some cases
-// write the granule twice before the read (the read must see the second data) or also read the
-// previous case's granule. Checks: every read beat against the reference model; the device model's
-// retry tracker saw reads of failed bursts before their repair (else the case did not test the
-// hold) and re-issued reads after it, and no failed burst left open; one CRC pulse per case,
-// CRC_WIN_FIRST and CRC_WIN_LAST name the case's write, WRITE_CRC correctable, issue running.
+// latest value, so that the reads issue before the pulse, and the standard's range); every fourth
+// case writes the granule once before, without error (the reads must see the second data), every
+// fourth also reads the previous case's granule; at the end every case's granule is read back.
+// Checks: every read beat against the reference model; the device model's retry tracker saw
+// reads of failed bursts before their repair (else the case did not test the hold) and re-issued
+// reads after it, and no failed burst left open; one CRC pulse per case; CRC_WIN_FIRST and
+// CRC_WIN_LAST name the case's write; WRITE_CRC correctable; issue running.
 class elb_test_wr_crc_rd_hold extends elb_test_wr_crc_base;
   int unsigned n_case_max = 16;
 
@@ -46,6 +47,7 @@ class elb_test_wr_crc_rd_hold extends elb_test_wr_crc_base;
         w2 = burst(0, 1, a, gb, 8'h1);
         env.axi[0].push(w2);
         while (w2.t_done == 0) env.wait_core(1);
+        env.wait_core(200);  // B is posted: let the first write reach the DRAM before the error
       end
       env.wr_err(0, 1, 3, 1);
       w = burst(k % np, 1, a, gb, 8'h1);
@@ -79,6 +81,10 @@ class elb_test_wr_crc_rd_hold extends elb_test_wr_crc_base;
     end
     finish();
     env.set_crc_alert(-1, -1, -1, -1);
+    // Every case's granule read back once more, after every retry.
+    for (int unsigned k = 0; k < n_case_max; k++)
+      env.axi[k%np].push(burst(k % np, 0, base + 64'(k * 4 * gb), gb, 8'h3));
+    finish();
     alert_counts(c1, p1);
     if (c1 - c0 != n_case_max)
       env.error($sformatf("ALERT_CNT.CRC + %0d, expected one per case (%0d)", c1 - c0, n_case_max));
