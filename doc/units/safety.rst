@@ -497,8 +497,11 @@ replay buffer (section "Replay buffer": age at least ``W``, data fetched or fill
 write (port write, read-modify-write or write-back: every ``WR`` / ``WRA``) or a held read (below)
 moves into it in the same cycle, with its issue time, instead of releasing. The retention FIFO
 keeps issue order (its entries are all older than every entry of the replay buffer) and releases
-from its head, one entry per cycle, when the head's age (core cycles since its issue) is at least
-``Wc`` (0 with retention off):
+from its head, one entry per cycle, when the head's age (core cycles since its issue) is above
+``Wc`` (0 with retention off; an entry leaving the replay buffer is at least 1 cycle old). Above,
+not at: releases may still run in the cycle the first low phase is in the input register (the
+sequencer stops them from the next cycle), so a write whose pulse comes exactly ``Wc`` cycles
+after its issue is still retained:
 
 * a write: ``wslot_rel`` (its slot) to ``elb_dbuf``: the slot is freed then, exactly once;
 * a held read: ``rd_rel`` to ``elb_dbuf``. In that cycle the replay buffer does not release a read
@@ -547,8 +550,9 @@ write in the replay buffer and in the retention FIFO (all issued before it, none
 the window); on a match the read's entry is marked *held*. The compare is registered: its result
 is the held flag written with the entry (the command scheduler's issue register, one equality per
 retained write and their OR, then the flag). A held read leaves the replay buffer under the usual
-conditions and moves into the retention FIFO, which releases it at age ``Wc``: the return buffer
-delivers its data only then, when every write issued before it has left the window. After a
+conditions and moves into the retention FIFO, which releases it at an age above ``Wc``: the
+return buffer delivers its data only then, when every write issued before it has left the
+window. After a
 retry the read is replayed (it is in the list of step 5) and its return-buffer entry is written
 again, so the data delivered is the one read after the re-issued write. A read that matches no
 retained write is not held. Internal reads (read-modify-write, scrubber) have no return-buffer
@@ -942,3 +946,19 @@ with the testbench before those tests (a PHY model with one delay set, given the
 last command's rank): ``smoke``, ``training`` (both ranks trained), ``init_mr``, ``dfi_update``
 and ``ca_parity_replay`` pass, ``fault_detect`` fails only in its former case of the init timeout
 on ``dfi_init_complete``; the merged tests were not run on vision_main.
+
+Write-CRC retry (this revision): built as section "Write-CRC retry" states (``elb_safety_wret``,
+the held flag and granule compare in ``elb_safety_rbuf`` and ``elb_safety_wret``, the sequencer's
+second MR5 round, per-class limits and window capture, the programmable kind of ``WRITE_CRC``,
+the ``CRC_*`` registers). Run on dashcam_lite: lint and elaboration; with the retry off (reset)
+``smoke``, ``all_ports_random``, ``wr_crc_rate``, ``wr_crc_inject``, ``ca_parity_replay``,
+``partial_write``, ``fault_detect``, ``alert_b2b``, ``safety_corner`` and ``fault_inject`` pass;
+with the retry on ``wr_crc`` passes, ``wr_crc_persist`` and ``wr_crc_rd_hold`` fail only in
+device-model tracker checks and ``wr_crc_race`` stops on ``a_no_issue_in_replay`` when an alert
+sequence meets a DFI update (``dv/tests/known_fail.txt``). A designer check outside the suite ran
+``wr_crc_rate`` with the retry on (``Wc`` 24): the 5-nCK write stream is not sustained, as the
+eight write-data slots of dashcam_lite are held for the window ("Write-data slots"). Not run:
+lint of the retry's last change on vision_main (lint of the first version passed), the retry
+tests on vision_main. Internal reads (read-modify-write, scrubber) are not held: a partial write
+or a scrub write-back of a granule right behind a write with a CRC error can merge the
+corrupted data.
