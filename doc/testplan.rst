@@ -673,9 +673,10 @@ nothing of the retry: the data must simply be right.
   reached), ``cg_crc_hold`` (a held read, its re-issue); bins the runs do not reach are in
   ``dv/cov/known_miss.txt``.
 
-Last run (with the retry's first RTL, before its retention FIFO's leave condition became "age
-above the window"; not re-run on that change), ``dashcam_lite``, seed 1, simulator built without
-line coverage at -O0:
+Last run, ``dashcam_lite``, seed 1, simulator built without line coverage at -O0: ``wr_crc``,
+``wr_crc_persist``, ``wr_crc_rd_hold`` and ``wr_crc_inject`` on this revision's RTL (the same
+figures as below); ``wr_crc_race`` and the planted faults on the retry's first RTL, before its
+retention FIFO's leave condition became "age above the window":
 
 * ``wr_crc`` passes (11,000 checks): 2,438 write bursts CRC-checked, 9 corrupted by the PHY, 9
   mismatches, 9 CRC pulses, ``ALERT_CNT.CRC`` 9, 9 sequences (``FAULT_CNT[WRITE_CRC]``) and 9
