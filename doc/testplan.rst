@@ -674,11 +674,12 @@ nothing of the retry: the data must simply be right.
   ``dv/cov/known_miss.txt``.
 
 Last run, ``dashcam_lite``, seed 1, simulator built without line coverage at -O0: ``wr_crc``,
-``wr_crc_persist``, ``wr_crc_rd_hold`` and ``wr_crc_inject`` on this revision's RTL (the same
-figures as below); ``wr_crc_race`` and the planted faults on the retry's first RTL, before its
+``wr_crc_persist``, ``wr_crc_rd_hold`` and ``wr_crc_inject`` on this revision's RTL (the
+figures below; ``wr_crc`` there checked 2,441 bursts, retries of 1 to 3 writes, one held and
+re-issued read); ``wr_crc_race`` and the planted faults on the retry's first RTL, before its
 retention FIFO's leave condition became "age above the window":
 
-* ``wr_crc`` passes (11,000 checks): 2,438 write bursts CRC-checked, 9 corrupted by the PHY, 9
+* ``wr_crc`` passes (11,000 checks; first RTL): 2,438 write bursts CRC-checked, 9 corrupted by the PHY, 9
   mismatches, 9 CRC pulses, ``ALERT_CNT.CRC`` 9, 9 sequences (``FAULT_CNT[WRITE_CRC]``) and 9
   retries, every failed burst repaired (re-sent with its data), retries of 1 or 2 writes; the
   dense stream's retry re-sent 1 write against the 6 of a full window of one stream.
