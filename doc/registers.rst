@@ -190,7 +190,8 @@ Status, interrupts and faults
 * Outputs: ``fault_ce`` = any set ``FAULT_STATUS`` bit of a correctable class, ``fault_ue`` = any set
   bit of an uncorrectable class, ``irq`` = any bit set in both ``{FAULT_STATUS, IRQ_STATUS[2:0]}`` and
   ``IRQ_ENABLE``, or in both ``ECC_IRQ_STATUS`` and ``ECC_IRQ_ENABLE`` (error log, below), or
-  the interference monitor's boost level. All three are registered and stay high until software clears the status (or the
+  the interference monitor's boost level, or ``RHM_STATUS.ALARM`` with ``RHM_CTRL.IRQ_EN``
+  (activation counting, below). All three are registered and stay high until software clears the status (or the
   enable, for ``irq``). Latency: a detector pulse in core cycle ``t`` shows on ``fault_ce`` /
   ``fault_ue`` at ``t + 3`` (input register, status register, output register of the safety
   monitor) and on ``irq`` at ``t + 4`` (the register block's output register), within the 8-cycle
@@ -260,6 +261,31 @@ rules and the timing).
   then region 0's attributes if the background is to be narrowed (for example ``RD`` = ``WR`` = 0
   for deny-by-default), then the locks. Programming while the ports are disabled (before
   ``PORT_EN``) avoids any access seeing a half-written table.
+
+Activation counting
+-------------------
+
+Offsets 0xF40 to 0xFFF (``doc/units/rhm.rst`` gives the tracker, the guarantee and the latency).
+``RHM_CTRL.EN`` (reset 0: off) counts every issued ACT except victim-refresh ACTs in a per-bank
+table of K rows (8 in ``vision_main``, 4 in ``dashcam_lite``) with a spillover count; a tracked
+row whose count reaches ``RHM_THRESHOLD`` (reset 2048) triggers a mitigation of
+``RHM_CTRL.MODE``: 0, a victim refresh (ACT and PRE to rows r - 1 and r + 1, and r - 2 and r + 2
+with ``RHM_CTRL.BLAST`` = 2, clipped at row 0 and the last row), or 1, one extra REF to the rank.
+The tables of a rank are reset every ``RHM_WINDOW`` refresh intervals of that rank (reset 8192).
+A row that receives ``RHM_THRESHOLD + floor(W / (K + 1))`` ACTs in one window, ``W`` being the
+ACTs of its bank in that window, is always mitigated.
+
+* Every trigger sets ``RHM_STATUS.ALARM`` (W1C), increments ``RHM_ALARM_CNT`` and records
+  ``RHM_LAST_ROW`` and ``RHM_LAST_BANK``; with ``RHM_CTRL.IRQ_EN`` the alarm raises ``irq`` five
+  core cycles after the triggering ACT's issue.
+* A trigger of a row whose request is queued and not started is merged (``RHM_MERGE_CNT``); no
+  request is dropped. ``RHM_STATUS.PEND`` shows per rank that a request is queued or running.
+* ``RHM_VIC_CNT`` counts victim ACT/PRE pairs, ``RHM_XREF_CNT[r]`` the extra REFs of rank ``r``
+  (not counted in ``REF_CNT``). ``RHM_ACT_CNT[b]`` holds the ACTs of flat bank ``b`` in the last
+  completed window of its rank.
+* ``CNT_CTRL.CLEAR`` zeroes the four counters and clears ``RHM_LAST_BANK.VALID``; an
+  ``INIT_CTRL.START`` clears the tables and any pending request (the DRAM is reset).
+* The fields are not shadowed. Victim ACTs do not count in ``ROW_MISS_CNT`` or the statistics.
 
 Counters
 --------

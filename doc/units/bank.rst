@@ -75,6 +75,12 @@ port                     dir    type                       meaning
 ``rank_idle_o``          out    ``[NR]``                   rank *r* idle (below)
 ``rank_closed_o``        out    ``[NR]``                   rank *r* closed (below)
 ``row_hit_o``            out    logic                      row-hit event for ``ROW_HIT_CNT``
+``vic_req_i``            in     ``[NB]``                   victim refresh requested for bank *b*
+                                                           (register of ``elb_rhm``; below)
+``vic_done_o``           out    ``[NB]``                   bank *b*'s victim row is closed again
+                                                           (pulse; below)
+``key_vic_o``            out    ``[NB]``                   order key: the request is a victim-
+                                                           refresh request (ahead of all others)
 =======================  =====  =========================  =======================================
 
 Cycle conventions
@@ -291,6 +297,47 @@ Order keys of the request computed in ``q``: ``key_real_o[b] = cv``, ``key_hp_o[
 request, if any, is a policy precharge, which the command scheduler ranks below every request
 with ``key_real = 1`` (next sections).
 
+Victim refresh
+--------------
+
+``vic_req_i[b]`` (a register of the activation-counting unit, ``doc/units/rhm.rst``) asks bank
+*b* for one victim ACT/PRE pair to the row ``vic_row`` that the unit shows beside it. While it is
+high the bank is in *victim mode*: it takes no candidate (no ACT, column command or policy
+precharge for a queued request; ``cand_i`` and ``cand_next_i`` are ignored) and makes, instead of
+rules 2 and 3 of the request rule (rule 1 still applies):
+
+=================================  ==========================  ================================
+bank state                         request                     when
+=================================  ==========================  ================================
+``OPEN``, row not a victim row     PRE                         PRE allowed (so after the column
+                                                               commands already granted: tRTP,
+                                                               write recovery, and tRAS)
+``CLOSED``                         ACT (victim)                ACT allowed (tRP, tRC, the
+                                                               auto-precharge bounds)
+``OPEN``, the victim row           PRE                         PRE allowed (tRAS from the
+                                                               victim ACT)
+=================================  ==========================  ================================
+
+Every such request has ``vic`` = 1 in ``bank_req_o[b]`` (``write`` = 0, ``hp`` = 0, ``ts`` = 0,
+``entry`` = 0) and order keys ``key_real_o`` = 1, ``key_vic_o`` = 1, ``key_hp_o`` = 0,
+``key_ts_o`` = 0; the command scheduler ranks victim requests ahead of every other bank request
+and takes the ACT's row from ``vic_row`` (``doc/units/cmd.rst``). The victim ACT's grant (seen in
+``g + 1``) opens the bank with the state table's ACT bounds and marks the open row as a victim
+row. ``vic_done_o[b]`` pulses for one cycle when the victim row is closed: in the cycle its own
+PRE grant is seen, or a maintenance PREA or PRE of the bank is seen (``row_issue_i``) while the
+open row is a victim row. The unit then shows the next victim row or drops ``vic_req_i[b]`` at
+the end of that cycle, so the bank sees the new value in the next cycle (in the done cycle itself
+it makes no request, rule 1). A victim row is never served by a column command. If
+``vic_req_i[b]`` falls while a victim row is open (the unit was cleared by an init start), the
+row is treated as an ordinary open row. The ACT and PRE of victim mode are ordinary bank-machine
+row commands for every timing rule (state table, ``rank_idle_o``, ``rank_closed_o``), and the
+victim ACT does not count as a row miss. Between a victim ACT and the following PRE the
+transaction scheduler's row-hit bits follow the victim row; victim mode does not read them, and
+after the PRE the bank is closed and requests an ACT for its candidate as usual.
+
+Timing: ``vic_req_i`` is a register, so the victim-mode select is a 2:1 choice in front of the
+request register with no new path from the candidates.
+
 Page policy and idle-bank close
 -------------------------------
 
@@ -428,7 +475,8 @@ PRE) in the pick cycle, a column grant one whose register held that column comma
 policy-precharge select per rank at most under the adaptive policy; ``a_ras_covers_hit_lag``: an
 own ACT is granted only while ``ras > HIT_LAG``.
 
-``elb_bank_fsm``: no ACT request while open, no column or PRE request while closed; no request in
+``elb_bank_fsm``: in victim mode no column request and no request with ``vic`` = 0;
+``vic_done_o`` only in victim mode; no ACT request while open, no column or PRE request while closed; no request in
 the cycle its own row or auto-precharge grant is seen; the request computed in the cycle of an own
 column grant names another entry than the granted one; no grant to the bank while a maintenance
 command to it is in issue; a maintenance PREA or PRE of an open bank only where a PRE was allowed;

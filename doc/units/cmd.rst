@@ -63,6 +63,10 @@ port                         dir  meaning
                                   of this cycle: it serves a candidate (0: policy precharge)
 ``key_hp_i[NB]``             in   order key: high priority
 ``key_ts_i[NB][AGE_W]``      in   order key: age (``ts``), compared wrap-safe
+``key_vic_i[NB]``            in   order key: a victim-refresh request (``doc/units/bank.rst``,
+                                  "Victim refresh")
+``vic_row_i[NB]``            in   the victim row of bank ``b`` (register of ``elb_rhm``): the
+                                  row of a victim ACT, read one cycle after its grant
 ``act_block_i[NR]``          in   no new bank-machine ACT to rank ``r`` (level)
 ``row_gnt_o``                out  ``elb_gnt_t``, registered: the bank-machine row command granted
                                   by stage 2 in the cycle before (``valid``, ``cmd`` ACT or PRE,
@@ -115,7 +119,9 @@ Issued commands
 
 * bank-machine ACT / PRE: ``cmd``; ``maint`` = 0; ``cs`` = one-hot of the bank's rank; ``bank`` =
   ``b``; ``bg``, ``ba`` of ``b``; ``a`` = ``row_rd_i.addr.row`` (zero-extended to A17..A0) for ACT,
-  0 for PRE (A10 = 0).
+  0 for PRE (A10 = 0). For a victim-refresh request (``bank_req_i[b].vic`` = 1, carried in
+  ``row_gnt_o.vic``) ``vic`` = 1 and an ACT's ``a`` = ``vic_row_i[b]`` (a ``NB``:1 select by the
+  registered grant, in the same cycle as the pool read); ``vic`` = 0 on every other command.
 * maintenance command of source ``s``: ``cmd``; ``maint`` = 1; ``cs``, ``bg``, ``ba`` and ``a`` of
   the request, except that A10 is forced to 1 for PREA and ZQCL and to 0 for PRE and ZQCS;
   ``bank`` = the flat index of (lowest rank in ``cs``, ``bg``, ``ba``). A maintenance RD (MPR
@@ -272,6 +278,9 @@ and the type of their registered commands, ``b`` is ahead of ``c`` when, in this
 
 1. ``real`` differs: the one with ``real`` = 1 (a policy precharge, ``real`` = 0, loses the row
    slot to every request that serves a candidate).
+1a. ``vic`` differs (both ``real``): the one with ``vic`` = 1 (a victim-refresh ACT or PRE goes
+   ahead of every request of the queues; victim requests have ``hp`` = 0 and ``ts`` = 0, so among
+   themselves rules 4 and 5 decide).
 2. ``hp`` differs (both ``real``): the one with ``hp`` = 1 (``hp`` as the transaction scheduler
    sets it: a high-priority, promoted or regulated read, or an urgent write; also for its PRE and
    ACT).
@@ -281,7 +290,7 @@ and the type of their registered commands, ``b`` is ahead of ``c`` when, in this
 4. type differs: PRE > ACT > RD > WR (RDA ranks as RD, WRA as WR).
 5. the lower bank index.
 
-Rules 1 to 3 are computed in stage 1 from the keys and registered (one "ahead" and one "equal" bit
+Rules 1 to 3 (with 1a) are computed in stage 1 from the keys and registered (one "ahead" and one "equal" bit
 per pair); rules 4 and 5 are applied in stage 2 from the registered commands. The row pick grants
 the legal row request that is ahead of every other legal row request; the column pick does the
 same among the legal column requests. When the live time stamps span half the range or more the

@@ -114,6 +114,17 @@ Ports of ``elb_refresh`` (``core_clk``), with the nets of ``rtl/top/elb_ddrc.sv`
    * - ``sts_o``
      - out
      - ``sts.refresh`` (``elb_ref_sts_t``): counters, owed counts, flags
+   * - ``refi_tick_o[NR]``
+     - out
+     - one-cycle pulse at every interval expiry of rank *r* (the window time base of
+       ``elb_rhm``)
+   * - ``xref_req_i[NR]``
+     - in
+     - ``xref_req_o`` of ``elb_rhm``: an extra REF is requested for rank *r* (level, held until
+       ``xref_done_o[r]``)
+   * - ``xref_done_o[NR]``
+     - out
+     - one-cycle pulse in the grant cycle of an extra REF to rank *r*
 
 Registers
 ---------
@@ -209,9 +220,10 @@ One operation at a time (rank ``r``, command REF or ZQCS). Choice in state ``IDL
 1. a pending PHY update, or an owed controller-update window while no urgent refresh is owed:
    the updater runs (next sections) and the sequencer stays in ``IDLE`` until it ends;
 2. an urgent refresh (lowest rank first);
-3. an owed ZQCS;
-4. a normal refresh;
-5. a pull-in refresh.
+3. an extra REF requested by ``xref_req_i`` (lowest rank first; below);
+4. an owed ZQCS;
+5. a normal refresh;
+6. a pull-in refresh.
 
 States of one operation:
 
@@ -231,7 +243,7 @@ state          action, exit
 ``CMD``        request REF or ZQCS (``cs`` = rank ``r``) until granted; then ``IDLE``
 =============  ==================================================================================
 
-Urgent, pull-in and ZQCS operations start in ``STOP``. A normal refresh that becomes urgent in
+Urgent, pull-in, extra and ZQCS operations start in ``STOP``. A normal refresh that becomes urgent in
 ``RUN_WAIT`` or ``FLUSH`` goes to ``STOP`` at once: an urgent refresh pre-empts a write drain run
 (writes to the other ranks continue; writes to rank ``r`` wait for the refresh). A PHY update
 request, or an urgent refresh of another rank, arriving in ``RUN_WAIT`` or ``FLUSH`` returns the
@@ -248,7 +260,22 @@ and a higher-priority maintenance source. The distance between two REFs to a ran
 ``P`` intervals plus that bound, plus an update window that opened before (at most
 ``CTRLUPD_TIME.MAX`` or the PHY's update time).
 
-``ref_due_o[r]`` = ``o`` >= 1 or ZQCS owed (rank not in self-refresh), or an operation for rank
+Extra REF
+~~~~~~~~~
+
+An extra REF (activation counting, ``doc/units/rhm.rst``, mode 1) is requested per rank by
+``xref_req_i[r]``, a level held until ``xref_done_o[r]``; the sequencer runs it as an operation
+(``STOP``, ``PREA`` if the rank is not idle, ``CMD`` REF) and pulses ``xref_done_o[r]`` in the
+cycle of the REF's grant. It does not change the owed count ``o`` and is not counted in
+``REF_CNT``, ``REF_POSTPONE_CNT`` or ``REF_PULLIN_CNT`` (the activation-counting unit counts it in
+``RHM_XREF_CNT``), so the periodic refresh the rank is owed is never reduced. It comes after an
+urgent refresh and before ZQCS and normal refreshes; nothing is issued to a rank in self-refresh,
+so an extra REF requested then waits for the exit. With ``xref_req_i`` low (the reset state of the
+activation-counting unit) the sequencer behaves exactly as before.
+
+``refi_tick_o[r]`` is the interval expiry of rank *r* (``o`` + 1), one pulse per interval.
+
+``ref_due_o[r]`` = ``o`` >= 1 or ZQCS owed or ``xref_req_i[r]`` (rank not in self-refresh), or an operation for rank
 ``r`` in progress, or the updater between its start and its end. A rank in power-down takes no
 command: the power manager must bring it out (PDX) for the operation to be granted.
 

@@ -7,7 +7,7 @@
 package elb_reg_pkg;
 
   localparam int unsigned ELB_REG_ADDR_W = 12;
-  localparam int unsigned ELB_REG_NUM = 475;
+  localparam int unsigned ELB_REG_NUM = 518;
 
   // ID at 0x000
   localparam int unsigned ELB_REG_ID_IDX = 0;
@@ -1318,6 +1318,79 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_FW_LAST_INFO_REGION_W = 4;
   localparam int unsigned ELB_REG_FW_LAST_INFO_ID_LSB = 16;
   localparam int unsigned ELB_REG_FW_LAST_INFO_ID_W = 16;
+  // RHM_CTRL at 0xf40
+  localparam int unsigned ELB_REG_RHM_CTRL_IDX = 475;
+  localparam logic [11:0] ELB_REG_RHM_CTRL_OFFSET = 12'hF40;
+  localparam int unsigned ELB_REG_RHM_CTRL_EN_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_CTRL_EN_W = 1;
+  localparam int unsigned ELB_REG_RHM_CTRL_MODE_LSB = 1;
+  localparam int unsigned ELB_REG_RHM_CTRL_MODE_W = 1;
+  localparam int unsigned ELB_REG_RHM_CTRL_BLAST_LSB = 4;
+  localparam int unsigned ELB_REG_RHM_CTRL_BLAST_W = 2;
+  localparam int unsigned ELB_REG_RHM_CTRL_IRQ_EN_LSB = 8;
+  localparam int unsigned ELB_REG_RHM_CTRL_IRQ_EN_W = 1;
+  // RHM_THRESHOLD at 0xf44
+  localparam int unsigned ELB_REG_RHM_THRESHOLD_IDX = 476;
+  localparam logic [11:0] ELB_REG_RHM_THRESHOLD_OFFSET = 12'hF44;
+  localparam int unsigned ELB_REG_RHM_THRESHOLD_VALUE_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_THRESHOLD_VALUE_W = 16;
+  // RHM_WINDOW at 0xf48
+  localparam int unsigned ELB_REG_RHM_WINDOW_IDX = 477;
+  localparam logic [11:0] ELB_REG_RHM_WINDOW_OFFSET = 12'hF48;
+  localparam int unsigned ELB_REG_RHM_WINDOW_REFI_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_WINDOW_REFI_W = 16;
+  // RHM_STATUS at 0xf4c
+  localparam int unsigned ELB_REG_RHM_STATUS_IDX = 478;
+  localparam logic [11:0] ELB_REG_RHM_STATUS_OFFSET = 12'hF4C;
+  localparam int unsigned ELB_REG_RHM_STATUS_ALARM_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_STATUS_ALARM_W = 1;
+  localparam int unsigned ELB_REG_RHM_STATUS_PEND_LSB = 8;
+  localparam int unsigned ELB_REG_RHM_STATUS_PEND_W = 2;
+  // RHM_ALARM_CNT at 0xf50
+  localparam int unsigned ELB_REG_RHM_ALARM_CNT_IDX = 479;
+  localparam logic [11:0] ELB_REG_RHM_ALARM_CNT_OFFSET = 12'hF50;
+  localparam int unsigned ELB_REG_RHM_ALARM_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_ALARM_CNT_COUNT_W = 32;
+  // RHM_MERGE_CNT at 0xf54
+  localparam int unsigned ELB_REG_RHM_MERGE_CNT_IDX = 480;
+  localparam logic [11:0] ELB_REG_RHM_MERGE_CNT_OFFSET = 12'hF54;
+  localparam int unsigned ELB_REG_RHM_MERGE_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_MERGE_CNT_COUNT_W = 32;
+  // RHM_VIC_CNT at 0xf58
+  localparam int unsigned ELB_REG_RHM_VIC_CNT_IDX = 481;
+  localparam logic [11:0] ELB_REG_RHM_VIC_CNT_OFFSET = 12'hF58;
+  localparam int unsigned ELB_REG_RHM_VIC_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_VIC_CNT_COUNT_W = 32;
+  // RHM_LAST_ROW at 0xf5c
+  localparam int unsigned ELB_REG_RHM_LAST_ROW_IDX = 482;
+  localparam logic [11:0] ELB_REG_RHM_LAST_ROW_OFFSET = 12'hF5C;
+  localparam int unsigned ELB_REG_RHM_LAST_ROW_ROW_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_LAST_ROW_ROW_W = 16;
+  // RHM_LAST_BANK at 0xf60
+  localparam int unsigned ELB_REG_RHM_LAST_BANK_IDX = 483;
+  localparam logic [11:0] ELB_REG_RHM_LAST_BANK_OFFSET = 12'hF60;
+  localparam int unsigned ELB_REG_RHM_LAST_BANK_BA_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_LAST_BANK_BA_W = 2;
+  localparam int unsigned ELB_REG_RHM_LAST_BANK_BG_LSB = 4;
+  localparam int unsigned ELB_REG_RHM_LAST_BANK_BG_W = 2;
+  localparam int unsigned ELB_REG_RHM_LAST_BANK_RANK_LSB = 8;
+  localparam int unsigned ELB_REG_RHM_LAST_BANK_RANK_W = 1;
+  localparam int unsigned ELB_REG_RHM_LAST_BANK_VALID_LSB = 31;
+  localparam int unsigned ELB_REG_RHM_LAST_BANK_VALID_W = 1;
+  // RHM_XREF_CNT[2] at 0xf68
+  localparam int unsigned ELB_REG_RHM_XREF_CNT_IDX = 484;
+  localparam logic [11:0] ELB_REG_RHM_XREF_CNT_OFFSET = 12'hF68;
+  localparam int unsigned ELB_REG_RHM_XREF_CNT_N0 = 2;
+  localparam int unsigned ELB_REG_RHM_XREF_CNT_STRIDE0 = 4;
+  localparam int unsigned ELB_REG_RHM_XREF_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_XREF_CNT_COUNT_W = 32;
+  // RHM_ACT_CNT[32] at 0xf80
+  localparam int unsigned ELB_REG_RHM_ACT_CNT_IDX = 486;
+  localparam logic [11:0] ELB_REG_RHM_ACT_CNT_OFFSET = 12'hF80;
+  localparam int unsigned ELB_REG_RHM_ACT_CNT_N0 = 32;
+  localparam int unsigned ELB_REG_RHM_ACT_CNT_STRIDE0 = 4;
+  localparam int unsigned ELB_REG_RHM_ACT_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_ACT_CNT_COUNT_W = 21;
 
   // Byte offset of each register
   localparam logic [11:0] ELB_REG_OFFSET_TABLE [ELB_REG_NUM] = '{
@@ -1795,7 +1868,50 @@ package elb_reg_pkg;
       12'hF18,  // 471 FW_FIRST_INFO
       12'hF20,  // 472 FW_LAST_ADDR_LO
       12'hF24,  // 473 FW_LAST_ADDR_HI
-      12'hF28   // 474 FW_LAST_INFO
+      12'hF28,  // 474 FW_LAST_INFO
+      12'hF40,  // 475 RHM_CTRL
+      12'hF44,  // 476 RHM_THRESHOLD
+      12'hF48,  // 477 RHM_WINDOW
+      12'hF4C,  // 478 RHM_STATUS
+      12'hF50,  // 479 RHM_ALARM_CNT
+      12'hF54,  // 480 RHM_MERGE_CNT
+      12'hF58,  // 481 RHM_VIC_CNT
+      12'hF5C,  // 482 RHM_LAST_ROW
+      12'hF60,  // 483 RHM_LAST_BANK
+      12'hF68,  // 484 RHM_XREF_CNT[0]
+      12'hF6C,  // 485 RHM_XREF_CNT[1]
+      12'hF80,  // 486 RHM_ACT_CNT[0]
+      12'hF84,  // 487 RHM_ACT_CNT[1]
+      12'hF88,  // 488 RHM_ACT_CNT[2]
+      12'hF8C,  // 489 RHM_ACT_CNT[3]
+      12'hF90,  // 490 RHM_ACT_CNT[4]
+      12'hF94,  // 491 RHM_ACT_CNT[5]
+      12'hF98,  // 492 RHM_ACT_CNT[6]
+      12'hF9C,  // 493 RHM_ACT_CNT[7]
+      12'hFA0,  // 494 RHM_ACT_CNT[8]
+      12'hFA4,  // 495 RHM_ACT_CNT[9]
+      12'hFA8,  // 496 RHM_ACT_CNT[10]
+      12'hFAC,  // 497 RHM_ACT_CNT[11]
+      12'hFB0,  // 498 RHM_ACT_CNT[12]
+      12'hFB4,  // 499 RHM_ACT_CNT[13]
+      12'hFB8,  // 500 RHM_ACT_CNT[14]
+      12'hFBC,  // 501 RHM_ACT_CNT[15]
+      12'hFC0,  // 502 RHM_ACT_CNT[16]
+      12'hFC4,  // 503 RHM_ACT_CNT[17]
+      12'hFC8,  // 504 RHM_ACT_CNT[18]
+      12'hFCC,  // 505 RHM_ACT_CNT[19]
+      12'hFD0,  // 506 RHM_ACT_CNT[20]
+      12'hFD4,  // 507 RHM_ACT_CNT[21]
+      12'hFD8,  // 508 RHM_ACT_CNT[22]
+      12'hFDC,  // 509 RHM_ACT_CNT[23]
+      12'hFE0,  // 510 RHM_ACT_CNT[24]
+      12'hFE4,  // 511 RHM_ACT_CNT[25]
+      12'hFE8,  // 512 RHM_ACT_CNT[26]
+      12'hFEC,  // 513 RHM_ACT_CNT[27]
+      12'hFF0,  // 514 RHM_ACT_CNT[28]
+      12'hFF4,  // 515 RHM_ACT_CNT[29]
+      12'hFF8,  // 516 RHM_ACT_CNT[30]
+      12'hFFC   // 517 RHM_ACT_CNT[31]
   };
   // Reset value of the RW fields (W1C and WO fields reset to 0; RO are hardware values)
   localparam logic [31:0] ELB_REG_RESET_TABLE [ELB_REG_NUM] = '{
@@ -2273,7 +2389,50 @@ package elb_reg_pkg;
       32'h00000000,  // 471 FW_FIRST_INFO
       32'h00000000,  // 472 FW_LAST_ADDR_LO
       32'h00000000,  // 473 FW_LAST_ADDR_HI
-      32'h00000000   // 474 FW_LAST_INFO
+      32'h00000000,  // 474 FW_LAST_INFO
+      32'h00000010,  // 475 RHM_CTRL
+      32'h00000800,  // 476 RHM_THRESHOLD
+      32'h00002000,  // 477 RHM_WINDOW
+      32'h00000000,  // 478 RHM_STATUS
+      32'h00000000,  // 479 RHM_ALARM_CNT
+      32'h00000000,  // 480 RHM_MERGE_CNT
+      32'h00000000,  // 481 RHM_VIC_CNT
+      32'h00000000,  // 482 RHM_LAST_ROW
+      32'h00000000,  // 483 RHM_LAST_BANK
+      32'h00000000,  // 484 RHM_XREF_CNT[0]
+      32'h00000000,  // 485 RHM_XREF_CNT[1]
+      32'h00000000,  // 486 RHM_ACT_CNT[0]
+      32'h00000000,  // 487 RHM_ACT_CNT[1]
+      32'h00000000,  // 488 RHM_ACT_CNT[2]
+      32'h00000000,  // 489 RHM_ACT_CNT[3]
+      32'h00000000,  // 490 RHM_ACT_CNT[4]
+      32'h00000000,  // 491 RHM_ACT_CNT[5]
+      32'h00000000,  // 492 RHM_ACT_CNT[6]
+      32'h00000000,  // 493 RHM_ACT_CNT[7]
+      32'h00000000,  // 494 RHM_ACT_CNT[8]
+      32'h00000000,  // 495 RHM_ACT_CNT[9]
+      32'h00000000,  // 496 RHM_ACT_CNT[10]
+      32'h00000000,  // 497 RHM_ACT_CNT[11]
+      32'h00000000,  // 498 RHM_ACT_CNT[12]
+      32'h00000000,  // 499 RHM_ACT_CNT[13]
+      32'h00000000,  // 500 RHM_ACT_CNT[14]
+      32'h00000000,  // 501 RHM_ACT_CNT[15]
+      32'h00000000,  // 502 RHM_ACT_CNT[16]
+      32'h00000000,  // 503 RHM_ACT_CNT[17]
+      32'h00000000,  // 504 RHM_ACT_CNT[18]
+      32'h00000000,  // 505 RHM_ACT_CNT[19]
+      32'h00000000,  // 506 RHM_ACT_CNT[20]
+      32'h00000000,  // 507 RHM_ACT_CNT[21]
+      32'h00000000,  // 508 RHM_ACT_CNT[22]
+      32'h00000000,  // 509 RHM_ACT_CNT[23]
+      32'h00000000,  // 510 RHM_ACT_CNT[24]
+      32'h00000000,  // 511 RHM_ACT_CNT[25]
+      32'h00000000,  // 512 RHM_ACT_CNT[26]
+      32'h00000000,  // 513 RHM_ACT_CNT[27]
+      32'h00000000,  // 514 RHM_ACT_CNT[28]
+      32'h00000000,  // 515 RHM_ACT_CNT[29]
+      32'h00000000,  // 516 RHM_ACT_CNT[30]
+      32'h00000000   // 517 RHM_ACT_CNT[31]
   };
   // Bits of RW fields
   localparam logic [31:0] ELB_REG_RW_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2751,7 +2910,50 @@ package elb_reg_pkg;
       32'h00000000,  // 471 FW_FIRST_INFO
       32'h00000000,  // 472 FW_LAST_ADDR_LO
       32'h00000000,  // 473 FW_LAST_ADDR_HI
-      32'h00000000   // 474 FW_LAST_INFO
+      32'h00000000,  // 474 FW_LAST_INFO
+      32'h00000133,  // 475 RHM_CTRL
+      32'h0000FFFF,  // 476 RHM_THRESHOLD
+      32'h0000FFFF,  // 477 RHM_WINDOW
+      32'h00000000,  // 478 RHM_STATUS
+      32'h00000000,  // 479 RHM_ALARM_CNT
+      32'h00000000,  // 480 RHM_MERGE_CNT
+      32'h00000000,  // 481 RHM_VIC_CNT
+      32'h00000000,  // 482 RHM_LAST_ROW
+      32'h00000000,  // 483 RHM_LAST_BANK
+      32'h00000000,  // 484 RHM_XREF_CNT[0]
+      32'h00000000,  // 485 RHM_XREF_CNT[1]
+      32'h00000000,  // 486 RHM_ACT_CNT[0]
+      32'h00000000,  // 487 RHM_ACT_CNT[1]
+      32'h00000000,  // 488 RHM_ACT_CNT[2]
+      32'h00000000,  // 489 RHM_ACT_CNT[3]
+      32'h00000000,  // 490 RHM_ACT_CNT[4]
+      32'h00000000,  // 491 RHM_ACT_CNT[5]
+      32'h00000000,  // 492 RHM_ACT_CNT[6]
+      32'h00000000,  // 493 RHM_ACT_CNT[7]
+      32'h00000000,  // 494 RHM_ACT_CNT[8]
+      32'h00000000,  // 495 RHM_ACT_CNT[9]
+      32'h00000000,  // 496 RHM_ACT_CNT[10]
+      32'h00000000,  // 497 RHM_ACT_CNT[11]
+      32'h00000000,  // 498 RHM_ACT_CNT[12]
+      32'h00000000,  // 499 RHM_ACT_CNT[13]
+      32'h00000000,  // 500 RHM_ACT_CNT[14]
+      32'h00000000,  // 501 RHM_ACT_CNT[15]
+      32'h00000000,  // 502 RHM_ACT_CNT[16]
+      32'h00000000,  // 503 RHM_ACT_CNT[17]
+      32'h00000000,  // 504 RHM_ACT_CNT[18]
+      32'h00000000,  // 505 RHM_ACT_CNT[19]
+      32'h00000000,  // 506 RHM_ACT_CNT[20]
+      32'h00000000,  // 507 RHM_ACT_CNT[21]
+      32'h00000000,  // 508 RHM_ACT_CNT[22]
+      32'h00000000,  // 509 RHM_ACT_CNT[23]
+      32'h00000000,  // 510 RHM_ACT_CNT[24]
+      32'h00000000,  // 511 RHM_ACT_CNT[25]
+      32'h00000000,  // 512 RHM_ACT_CNT[26]
+      32'h00000000,  // 513 RHM_ACT_CNT[27]
+      32'h00000000,  // 514 RHM_ACT_CNT[28]
+      32'h00000000,  // 515 RHM_ACT_CNT[29]
+      32'h00000000,  // 516 RHM_ACT_CNT[30]
+      32'h00000000   // 517 RHM_ACT_CNT[31]
   };
   // Bits of RO fields
   localparam logic [31:0] ELB_REG_RO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3229,7 +3431,50 @@ package elb_reg_pkg;
       32'hFFFF0F7F,  // 471 FW_FIRST_INFO
       32'hFFFFFFFF,  // 472 FW_LAST_ADDR_LO
       32'h000000FF,  // 473 FW_LAST_ADDR_HI
-      32'hFFFF0F7F   // 474 FW_LAST_INFO
+      32'hFFFF0F7F,  // 474 FW_LAST_INFO
+      32'h00000000,  // 475 RHM_CTRL
+      32'h00000000,  // 476 RHM_THRESHOLD
+      32'h00000000,  // 477 RHM_WINDOW
+      32'h00000300,  // 478 RHM_STATUS
+      32'hFFFFFFFF,  // 479 RHM_ALARM_CNT
+      32'hFFFFFFFF,  // 480 RHM_MERGE_CNT
+      32'hFFFFFFFF,  // 481 RHM_VIC_CNT
+      32'h0000FFFF,  // 482 RHM_LAST_ROW
+      32'h80000133,  // 483 RHM_LAST_BANK
+      32'hFFFFFFFF,  // 484 RHM_XREF_CNT[0]
+      32'hFFFFFFFF,  // 485 RHM_XREF_CNT[1]
+      32'h001FFFFF,  // 486 RHM_ACT_CNT[0]
+      32'h001FFFFF,  // 487 RHM_ACT_CNT[1]
+      32'h001FFFFF,  // 488 RHM_ACT_CNT[2]
+      32'h001FFFFF,  // 489 RHM_ACT_CNT[3]
+      32'h001FFFFF,  // 490 RHM_ACT_CNT[4]
+      32'h001FFFFF,  // 491 RHM_ACT_CNT[5]
+      32'h001FFFFF,  // 492 RHM_ACT_CNT[6]
+      32'h001FFFFF,  // 493 RHM_ACT_CNT[7]
+      32'h001FFFFF,  // 494 RHM_ACT_CNT[8]
+      32'h001FFFFF,  // 495 RHM_ACT_CNT[9]
+      32'h001FFFFF,  // 496 RHM_ACT_CNT[10]
+      32'h001FFFFF,  // 497 RHM_ACT_CNT[11]
+      32'h001FFFFF,  // 498 RHM_ACT_CNT[12]
+      32'h001FFFFF,  // 499 RHM_ACT_CNT[13]
+      32'h001FFFFF,  // 500 RHM_ACT_CNT[14]
+      32'h001FFFFF,  // 501 RHM_ACT_CNT[15]
+      32'h001FFFFF,  // 502 RHM_ACT_CNT[16]
+      32'h001FFFFF,  // 503 RHM_ACT_CNT[17]
+      32'h001FFFFF,  // 504 RHM_ACT_CNT[18]
+      32'h001FFFFF,  // 505 RHM_ACT_CNT[19]
+      32'h001FFFFF,  // 506 RHM_ACT_CNT[20]
+      32'h001FFFFF,  // 507 RHM_ACT_CNT[21]
+      32'h001FFFFF,  // 508 RHM_ACT_CNT[22]
+      32'h001FFFFF,  // 509 RHM_ACT_CNT[23]
+      32'h001FFFFF,  // 510 RHM_ACT_CNT[24]
+      32'h001FFFFF,  // 511 RHM_ACT_CNT[25]
+      32'h001FFFFF,  // 512 RHM_ACT_CNT[26]
+      32'h001FFFFF,  // 513 RHM_ACT_CNT[27]
+      32'h001FFFFF,  // 514 RHM_ACT_CNT[28]
+      32'h001FFFFF,  // 515 RHM_ACT_CNT[29]
+      32'h001FFFFF,  // 516 RHM_ACT_CNT[30]
+      32'h001FFFFF   // 517 RHM_ACT_CNT[31]
   };
   // Bits of W1C fields
   localparam logic [31:0] ELB_REG_W1C_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3707,7 +3952,50 @@ package elb_reg_pkg;
       32'h00000000,  // 471 FW_FIRST_INFO
       32'h00000000,  // 472 FW_LAST_ADDR_LO
       32'h00000000,  // 473 FW_LAST_ADDR_HI
-      32'h00000000   // 474 FW_LAST_INFO
+      32'h00000000,  // 474 FW_LAST_INFO
+      32'h00000000,  // 475 RHM_CTRL
+      32'h00000000,  // 476 RHM_THRESHOLD
+      32'h00000000,  // 477 RHM_WINDOW
+      32'h00000001,  // 478 RHM_STATUS
+      32'h00000000,  // 479 RHM_ALARM_CNT
+      32'h00000000,  // 480 RHM_MERGE_CNT
+      32'h00000000,  // 481 RHM_VIC_CNT
+      32'h00000000,  // 482 RHM_LAST_ROW
+      32'h00000000,  // 483 RHM_LAST_BANK
+      32'h00000000,  // 484 RHM_XREF_CNT[0]
+      32'h00000000,  // 485 RHM_XREF_CNT[1]
+      32'h00000000,  // 486 RHM_ACT_CNT[0]
+      32'h00000000,  // 487 RHM_ACT_CNT[1]
+      32'h00000000,  // 488 RHM_ACT_CNT[2]
+      32'h00000000,  // 489 RHM_ACT_CNT[3]
+      32'h00000000,  // 490 RHM_ACT_CNT[4]
+      32'h00000000,  // 491 RHM_ACT_CNT[5]
+      32'h00000000,  // 492 RHM_ACT_CNT[6]
+      32'h00000000,  // 493 RHM_ACT_CNT[7]
+      32'h00000000,  // 494 RHM_ACT_CNT[8]
+      32'h00000000,  // 495 RHM_ACT_CNT[9]
+      32'h00000000,  // 496 RHM_ACT_CNT[10]
+      32'h00000000,  // 497 RHM_ACT_CNT[11]
+      32'h00000000,  // 498 RHM_ACT_CNT[12]
+      32'h00000000,  // 499 RHM_ACT_CNT[13]
+      32'h00000000,  // 500 RHM_ACT_CNT[14]
+      32'h00000000,  // 501 RHM_ACT_CNT[15]
+      32'h00000000,  // 502 RHM_ACT_CNT[16]
+      32'h00000000,  // 503 RHM_ACT_CNT[17]
+      32'h00000000,  // 504 RHM_ACT_CNT[18]
+      32'h00000000,  // 505 RHM_ACT_CNT[19]
+      32'h00000000,  // 506 RHM_ACT_CNT[20]
+      32'h00000000,  // 507 RHM_ACT_CNT[21]
+      32'h00000000,  // 508 RHM_ACT_CNT[22]
+      32'h00000000,  // 509 RHM_ACT_CNT[23]
+      32'h00000000,  // 510 RHM_ACT_CNT[24]
+      32'h00000000,  // 511 RHM_ACT_CNT[25]
+      32'h00000000,  // 512 RHM_ACT_CNT[26]
+      32'h00000000,  // 513 RHM_ACT_CNT[27]
+      32'h00000000,  // 514 RHM_ACT_CNT[28]
+      32'h00000000,  // 515 RHM_ACT_CNT[29]
+      32'h00000000,  // 516 RHM_ACT_CNT[30]
+      32'h00000000   // 517 RHM_ACT_CNT[31]
   };
   // Bits of WO fields
   localparam logic [31:0] ELB_REG_WO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -4185,7 +4473,50 @@ package elb_reg_pkg;
       32'h00000000,  // 471 FW_FIRST_INFO
       32'h00000000,  // 472 FW_LAST_ADDR_LO
       32'h00000000,  // 473 FW_LAST_ADDR_HI
-      32'h00000000   // 474 FW_LAST_INFO
+      32'h00000000,  // 474 FW_LAST_INFO
+      32'h00000000,  // 475 RHM_CTRL
+      32'h00000000,  // 476 RHM_THRESHOLD
+      32'h00000000,  // 477 RHM_WINDOW
+      32'h00000000,  // 478 RHM_STATUS
+      32'h00000000,  // 479 RHM_ALARM_CNT
+      32'h00000000,  // 480 RHM_MERGE_CNT
+      32'h00000000,  // 481 RHM_VIC_CNT
+      32'h00000000,  // 482 RHM_LAST_ROW
+      32'h00000000,  // 483 RHM_LAST_BANK
+      32'h00000000,  // 484 RHM_XREF_CNT[0]
+      32'h00000000,  // 485 RHM_XREF_CNT[1]
+      32'h00000000,  // 486 RHM_ACT_CNT[0]
+      32'h00000000,  // 487 RHM_ACT_CNT[1]
+      32'h00000000,  // 488 RHM_ACT_CNT[2]
+      32'h00000000,  // 489 RHM_ACT_CNT[3]
+      32'h00000000,  // 490 RHM_ACT_CNT[4]
+      32'h00000000,  // 491 RHM_ACT_CNT[5]
+      32'h00000000,  // 492 RHM_ACT_CNT[6]
+      32'h00000000,  // 493 RHM_ACT_CNT[7]
+      32'h00000000,  // 494 RHM_ACT_CNT[8]
+      32'h00000000,  // 495 RHM_ACT_CNT[9]
+      32'h00000000,  // 496 RHM_ACT_CNT[10]
+      32'h00000000,  // 497 RHM_ACT_CNT[11]
+      32'h00000000,  // 498 RHM_ACT_CNT[12]
+      32'h00000000,  // 499 RHM_ACT_CNT[13]
+      32'h00000000,  // 500 RHM_ACT_CNT[14]
+      32'h00000000,  // 501 RHM_ACT_CNT[15]
+      32'h00000000,  // 502 RHM_ACT_CNT[16]
+      32'h00000000,  // 503 RHM_ACT_CNT[17]
+      32'h00000000,  // 504 RHM_ACT_CNT[18]
+      32'h00000000,  // 505 RHM_ACT_CNT[19]
+      32'h00000000,  // 506 RHM_ACT_CNT[20]
+      32'h00000000,  // 507 RHM_ACT_CNT[21]
+      32'h00000000,  // 508 RHM_ACT_CNT[22]
+      32'h00000000,  // 509 RHM_ACT_CNT[23]
+      32'h00000000,  // 510 RHM_ACT_CNT[24]
+      32'h00000000,  // 511 RHM_ACT_CNT[25]
+      32'h00000000,  // 512 RHM_ACT_CNT[26]
+      32'h00000000,  // 513 RHM_ACT_CNT[27]
+      32'h00000000,  // 514 RHM_ACT_CNT[28]
+      32'h00000000,  // 515 RHM_ACT_CNT[29]
+      32'h00000000,  // 516 RHM_ACT_CNT[30]
+      32'h00000000   // 517 RHM_ACT_CNT[31]
   };
   // Registers of the shadowed timing set
   localparam logic [0:0] ELB_REG_SHADOW_TABLE [ELB_REG_NUM] = '{
@@ -4663,7 +4994,50 @@ package elb_reg_pkg;
       1'h0,  // 471 FW_FIRST_INFO
       1'h0,  // 472 FW_LAST_ADDR_LO
       1'h0,  // 473 FW_LAST_ADDR_HI
-      1'h0   // 474 FW_LAST_INFO
+      1'h0,  // 474 FW_LAST_INFO
+      1'h0,  // 475 RHM_CTRL
+      1'h0,  // 476 RHM_THRESHOLD
+      1'h0,  // 477 RHM_WINDOW
+      1'h0,  // 478 RHM_STATUS
+      1'h0,  // 479 RHM_ALARM_CNT
+      1'h0,  // 480 RHM_MERGE_CNT
+      1'h0,  // 481 RHM_VIC_CNT
+      1'h0,  // 482 RHM_LAST_ROW
+      1'h0,  // 483 RHM_LAST_BANK
+      1'h0,  // 484 RHM_XREF_CNT[0]
+      1'h0,  // 485 RHM_XREF_CNT[1]
+      1'h0,  // 486 RHM_ACT_CNT[0]
+      1'h0,  // 487 RHM_ACT_CNT[1]
+      1'h0,  // 488 RHM_ACT_CNT[2]
+      1'h0,  // 489 RHM_ACT_CNT[3]
+      1'h0,  // 490 RHM_ACT_CNT[4]
+      1'h0,  // 491 RHM_ACT_CNT[5]
+      1'h0,  // 492 RHM_ACT_CNT[6]
+      1'h0,  // 493 RHM_ACT_CNT[7]
+      1'h0,  // 494 RHM_ACT_CNT[8]
+      1'h0,  // 495 RHM_ACT_CNT[9]
+      1'h0,  // 496 RHM_ACT_CNT[10]
+      1'h0,  // 497 RHM_ACT_CNT[11]
+      1'h0,  // 498 RHM_ACT_CNT[12]
+      1'h0,  // 499 RHM_ACT_CNT[13]
+      1'h0,  // 500 RHM_ACT_CNT[14]
+      1'h0,  // 501 RHM_ACT_CNT[15]
+      1'h0,  // 502 RHM_ACT_CNT[16]
+      1'h0,  // 503 RHM_ACT_CNT[17]
+      1'h0,  // 504 RHM_ACT_CNT[18]
+      1'h0,  // 505 RHM_ACT_CNT[19]
+      1'h0,  // 506 RHM_ACT_CNT[20]
+      1'h0,  // 507 RHM_ACT_CNT[21]
+      1'h0,  // 508 RHM_ACT_CNT[22]
+      1'h0,  // 509 RHM_ACT_CNT[23]
+      1'h0,  // 510 RHM_ACT_CNT[24]
+      1'h0,  // 511 RHM_ACT_CNT[25]
+      1'h0,  // 512 RHM_ACT_CNT[26]
+      1'h0,  // 513 RHM_ACT_CNT[27]
+      1'h0,  // 514 RHM_ACT_CNT[28]
+      1'h0,  // 515 RHM_ACT_CNT[29]
+      1'h0,  // 516 RHM_ACT_CNT[30]
+      1'h0   // 517 RHM_ACT_CNT[31]
   };
 
 endpackage : elb_reg_pkg
