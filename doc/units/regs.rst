@@ -218,7 +218,8 @@ Status block (``elb_regs_status``)
 
 * ``evt_i`` is registered first (one stage; the event sources are spread over the die).
 * Output, registered: ``irq_o = sts_i.safety.fault_irq | sts_i.scrub.log.irq | sts_i.qos.irq |
-  |(irq_sts & enable)``. A fault source
+  sts_i.rhm.irq | |(irq_sts & enable)`` (``sts_i.rhm.irq``: the activation-counting alarm,
+  ``doc/units/rhm.rst``). A fault source
   bit in cycle ``t`` reaches the safety monitor's fault interrupt at ``t + 3`` and ``irq_o`` at
   ``t + 4``: fixed, within the architecture's 8-cycle bound (fault status, counters and
   ``fault_ce`` / ``fault_ue``: ``doc/units/safety.rst``, "Fault reporting").

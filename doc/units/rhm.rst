@@ -47,9 +47,10 @@ num_bg + bg) * banks_per_bg + ba`` as in the bank machines.
 port                       dir    meaning
 =========================  =====  ===============================================================
 ``clk``, ``rst_n``         in     core clock, reset
-``csr_i``                  in     ``csr.rhm`` (enable, mode, threshold, blast radius, window,
-                                  interrupt enable, clears), ``csr.dfi.parity_en``,
-                                  ``csr.safety.alert_window``
+``rhm_i``                  in     ``elb_rhm_cfg_t`` of the register block (enable, mode,
+                                  threshold, blast radius, window, interrupt enable, alarm clear
+                                  pulse); not part of ``csr``, only this unit reads it
+``csr_i``                  in     ``csr.dfi.parity_en``, ``csr.safety.alert_window``
 ``cnt_clr_i``              in     ``CNT_CTRL.CLEAR`` pulse: zero the counters
 ``init_start_i``           in     ``INIT_CTRL.START`` pulse: clear tables, queues, windows
 ``row_issue_i``            in     ``row_issue`` of the command scheduler (before the safety
@@ -68,8 +69,10 @@ port                       dir    meaning
                                   (to the power-state manager's ``rank_pend`` and so the rank is
                                   woken and kept out of power states)
 ``sts_o``                  out    ``sts.rhm`` (``elb_rhm_sts_t``): status, counters, last
-                                  aggressor, per-bank ACT counts of the last window
-``irq_o``                  out    register: ``RHM_STATUS.ALARM`` and ``RHM_CTRL.IRQ_EN``
+                                  aggressor, per-bank ACT counts of the last window, and
+                                  ``irq`` (register: ``RHM_STATUS.ALARM`` and
+                                  ``RHM_CTRL.IRQ_EN``), which the register block ORs into
+                                  ``irq``
 =========================  =====  ===============================================================
 
 Signals for verification (internal, stable names in ``elb_rhm``): ``trig_valid``,
@@ -102,7 +105,9 @@ Table update (Misra-Gries with a spillover count ``s``), in S2, for the event's 
 
 1. ``r`` is tracked (an entry matches): its count increments.
 2. else an entry is replaceable: the lowest-index one takes ``r`` with count ``s + 1``.
-3. else ``s`` increments.
+3. else ``s`` increments, and every queued entry whose count equals the old ``s`` moves to
+   ``s + 1`` with it (a queued entry is not replaceable, so without this it could fall below
+   ``s``).
 
 Counts saturate at ``2^21 - 1``. The new count is compared with ``T`` = ``RHM_THRESHOLD`` (0 acts
 as 1): when it is ``>= T`` (cases 1 and 2) the row **triggers**: the entry's count restarts at
@@ -113,8 +118,10 @@ aggressor is recorded and ``RHM_STATUS.ALARM`` is set, and the request is queued
   ``RHM_CTRL.MODE`` at this cycle, and its *queued* flag is set;
 * the entry is queued and its request has not started: the trigger is merged into it
   (``RHM_MERGE_CNT`` increments): the one mitigation after both triggers covers both;
-* the entry's request is running (or held, below): its *again* flag is set, and the entry is
-  pushed again at the tail when the running request completes.
+* the entry's request is running (or held, below): its *again* flag is set, and when the running
+  request completes it runs once more (from its first victim row, or one more extra REF) before
+  the next queued request; the entry leaves the queue only after a run with no trigger of its
+  own during it.
 
 A queued entry is never replaced (it is not replaceable), so its row stays in the table until its
 request completes. Every entry is queued at most once, so the queue (depth K) never overflows
@@ -142,14 +149,23 @@ Guarantee
 ---------
 
 Let ``K`` be the table entries, ``T`` the threshold and ``W_b`` the events (tracked ACTs) of bank
-*b* in one window. Every entry's count is at least ``s`` at all times, and ``(K + 1) * s`` never
-exceeds the events of the window, so ``s <= floor(W_b / (K + 1))``. For every row, the ACTs it
-received since the window started or since its last trigger (whichever is later) are at most its
-entry's count if it is tracked, and at most ``s`` if not. Hence:
+*b* in one window. For every row, the ACTs it received since the window started or since its
+last trigger (whichever is later) are at most its entry's count if it is tracked, and at most
+``s`` if not (an untracked row's ACTs each incremented ``s`` or made it tracked). Every entry's
+count is at least ``s`` at all times, so at each increment of ``s`` the sum of ``s`` and the K
+counts is at least ``(K + 1) * s``; that sum grows by one per event, plus one per queued entry
+moved with ``s`` (rule 3), and a restart only lowers it. So ``s <= floor((W_b + M_b) / (K +
+1))``, with ``M_b`` the moves of rule 3 in the window. Hence:
 
-* **A row that receives ``T + floor(W_b / (K + 1))`` ACTs in one window (counted from the window
-  start or its last trigger) triggers at the latest at that ACT**, and its mitigation is queued in
-  the same window. (It is in fact at most ``max(T, floor(W_b / (K + 1)) + 1)``.)
+* **A row that receives ``T + floor((W_b + M_b) / (K + 1))`` ACTs in one window (counted from
+  the window start or its last trigger) triggers at the latest at that ACT**, and its mitigation
+  is queued in the same window. (It is in fact at most ``max(T, s + 1)``.)
+* ``M_b`` is at most ``K`` times the events of the bank that find no replaceable entry while a
+  request of the bank is queued. In victim-refresh mode the bank takes no ACT of its own while a
+  request is queued (victim mode, below), so only the ACTs of a replay and the held requests
+  with CA parity on contribute: without CA parity ``M_b = 0``, and the bound is the work item's
+  ``T + W_b / (K + 1)``. In extra-REF mode the bank serves traffic while its request waits for
+  the REF (the refresh unit runs it next, after urgent refreshes), so ``M_b`` counts those ACTs.
 * ``W_b`` is at most ``window * refi / rc`` core cycles' worth of ACTs (one ACT per bank per tRC).
   ``vision_main`` (K = 8), reset values ``T`` = 2048, window 8192 tREFI, ``refi`` = 1560,
   ``rc`` = 19: ``W_b <= 672,606``, so the bound is 2048 + 74,734 = 76,782 ACTs. ``dashcam_lite``
@@ -249,7 +265,7 @@ register                   use
 ``CNT_CTRL.CLEAR`` zeroes ``RHM_ALARM_CNT``, ``RHM_MERGE_CNT``, ``RHM_VIC_CNT``,
 ``RHM_XREF_CNT`` and clears ``RHM_LAST_BANK.VALID``; it does not touch the tables or
 ``RHM_ACT_CNT``. ``irq``: ``RHM_STATUS.ALARM`` with ``RHM_CTRL.IRQ_EN`` raises the controller's
-``irq``: the status is set at the end of S2 (``i + 2``), ``irq_o`` one cycle later, ``irq`` of
+``irq``: the status is set at the end of S2 (``i + 2``), ``sts_o.irq`` one cycle later, ``irq`` of
 the register block one more (issue cycle + 5). The register fields are not shadowed: they take
 effect at once. Software changes ``MODE`` and ``BLAST`` at any time (each request uses the
 values of its trigger and start); a lower ``RHM_THRESHOLD`` makes every tracked row at or above
