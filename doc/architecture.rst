@@ -83,6 +83,9 @@ unit (``rtl/`` folder)  owns
 ``refresh``             per-rank refresh, ZQCS, DFI update windows (later)
 ``power``               power-down, self-refresh, DFI low power, Q-channel quiesce, quiesced state
 ``init``                DDR4 power-up, MR programming from registers, ZQCL; training (later)
+``rhm``                 activation counting against row hammer: per-bank aggressor tables of the
+                        issued ACTs, victim refresh requests to the bank machines, extra REF
+                        requests to the refresh unit (``doc/units/rhm.rst``)
 ``safety``              CA parity replay (replay buffer, alert sequencer, command mux in front of
                         the DFI interface), DFI watchdogs, RAM parity collection, error injection,
                         fault status, counters and outputs (the ECC boot self-test is in ``ecc``,
@@ -433,6 +436,6 @@ Next release
 
 The architecture keeps room for LPDDR4X with per-bank refresh (``mem_type`` in the configuration),
 inline ECC (a reserved region in the mapper), write CRC with retry (on the replay mechanism),
-per-region address firewalls (in the port before the split), two-channel interleaving (a channel
-select bit in the mapper) and activation counting against row hammer (ACT counts from the bank
-machines).
+per-region address firewalls (in the port before the split) and two-channel interleaving (a
+channel select bit in the mapper). Activation counting against row hammer is built (``rhm``
+above).

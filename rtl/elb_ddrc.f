@@ -14,4 +14,5 @@ rtl/pkg/elb_pkg.sv
 -f rtl/refresh/refresh.f
 -f rtl/power/power.f
 -f rtl/safety/safety.f
+-f rtl/rhm/rhm.f
 rtl/top/elb_ddrc.sv

@@ -316,3 +316,50 @@ void elb_ddrc_fw_lock_all(const elb_ddrc_io_t *io, int ue)
   wr(io, ELB_DDRC_FW_CTRL_OFFSET,
      ELB_DDRC_FW_CTRL_LOCK_MASK | FLD(ue ? 1u : 0u, ELB_DDRC_FW_CTRL_FAULT_UE));
 }
+
+/* Activation counting --------------------------------------------------------------------- */
+
+void elb_ddrc_rhm_config(const elb_ddrc_io_t *io, const elb_ddrc_rhm_cfg_t *cfg)
+{
+  wr(io, ELB_DDRC_RHM_THRESHOLD_OFFSET, FLD(cfg->threshold, ELB_DDRC_RHM_THRESHOLD_VALUE));
+  wr(io, ELB_DDRC_RHM_WINDOW_OFFSET, FLD(cfg->window, ELB_DDRC_RHM_WINDOW_REFI));
+  wr(io, ELB_DDRC_RHM_CTRL_OFFSET,
+     FLD(cfg->enable ? 1u : 0u, ELB_DDRC_RHM_CTRL_EN) |
+         FLD(cfg->extra_ref ? 1u : 0u, ELB_DDRC_RHM_CTRL_MODE) |
+         FLD(cfg->blast, ELB_DDRC_RHM_CTRL_BLAST) |
+         FLD(cfg->irq ? 1u : 0u, ELB_DDRC_RHM_CTRL_IRQ_EN));
+}
+
+void elb_ddrc_rhm_status_read(const elb_ddrc_io_t *io, int clear_alarm, elb_ddrc_rhm_sts_t *st)
+{
+  uint32_t v = rd(io, ELB_DDRC_RHM_STATUS_OFFSET);
+  uint32_t r;
+
+  st->alarm = (v & ELB_DDRC_RHM_STATUS_ALARM_MASK) != 0u;
+  st->pend = (v & ELB_DDRC_RHM_STATUS_PEND_MASK) >> ELB_DDRC_RHM_STATUS_PEND_SHIFT;
+  st->alarms = rd(io, ELB_DDRC_RHM_ALARM_CNT_OFFSET);
+  st->merged = rd(io, ELB_DDRC_RHM_MERGE_CNT_OFFSET);
+  st->victim_pairs = rd(io, ELB_DDRC_RHM_VIC_CNT_OFFSET);
+  for (r = 0u; r < ELB_DDRC_RHM_XREF_CNT_COUNT; r++) {
+    st->extra_ref[r] = rd(io, ELB_DDRC_RHM_XREF_CNT_OFFSET(r));
+  }
+  st->last_row = (rd(io, ELB_DDRC_RHM_LAST_ROW_OFFSET) & ELB_DDRC_RHM_LAST_ROW_ROW_MASK) >>
+                 ELB_DDRC_RHM_LAST_ROW_ROW_SHIFT;
+  v = rd(io, ELB_DDRC_RHM_LAST_BANK_OFFSET);
+  st->last_valid = (v & ELB_DDRC_RHM_LAST_BANK_VALID_MASK) != 0u;
+  st->last_rank = (v & ELB_DDRC_RHM_LAST_BANK_RANK_MASK) >> ELB_DDRC_RHM_LAST_BANK_RANK_SHIFT;
+  st->last_bg = (v & ELB_DDRC_RHM_LAST_BANK_BG_MASK) >> ELB_DDRC_RHM_LAST_BANK_BG_SHIFT;
+  st->last_ba = (v & ELB_DDRC_RHM_LAST_BANK_BA_MASK) >> ELB_DDRC_RHM_LAST_BANK_BA_SHIFT;
+  if (clear_alarm) {
+    wr(io, ELB_DDRC_RHM_STATUS_OFFSET, ELB_DDRC_RHM_STATUS_ALARM_MASK);
+  }
+}
+
+uint32_t elb_ddrc_rhm_act_count(const elb_ddrc_io_t *io, uint32_t b)
+{
+  if (b >= ELB_DDRC_RHM_ACT_CNT_COUNT) {
+    return 0u;
+  }
+  return (rd(io, ELB_DDRC_RHM_ACT_CNT_OFFSET(b)) & ELB_DDRC_RHM_ACT_CNT_COUNT_MASK) >>
+         ELB_DDRC_RHM_ACT_CNT_COUNT_SHIFT;
+}

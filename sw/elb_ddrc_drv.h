@@ -167,4 +167,36 @@ void elb_ddrc_fw_log_read(const elb_ddrc_io_t *io, int clear, elb_ddrc_fw_log_t 
 /* Sets the global firewall lock (FW_CTRL.LOCK, with the fault kind ue != 0: uncorrectable). */
 void elb_ddrc_fw_lock_all(const elb_ddrc_io_t *io, int ue);
 
+/* Activation counting against row hammer (doc/registers.rst, "Activation counting"). */
+typedef struct {
+  uint32_t enable;
+  uint32_t extra_ref; /* mitigation: 0 victim refresh of the neighbouring rows, 1 extra REF */
+  uint32_t blast;     /* blast radius: 1 (rows r +- 1) or 2 (also r +- 2) */
+  uint32_t irq;       /* interrupt on RHM_STATUS.ALARM */
+  uint32_t threshold; /* ACTs of a tracked row that trigger its mitigation, 1 to 65535 */
+  uint32_t window;    /* table reset period in refresh intervals (8192: 64 ms at 7.8 us) */
+} elb_ddrc_rhm_cfg_t;
+
+/* Writes threshold and window, then RHM_CTRL (enable in the same write as mode and radius).
+ * The fields are not shadowed and take effect at once. */
+void elb_ddrc_rhm_config(const elb_ddrc_io_t *io, const elb_ddrc_rhm_cfg_t *cfg);
+
+typedef struct {
+  int alarm;              /* a row reached the threshold since the last clear */
+  uint32_t pend;          /* per rank: a mitigation queued or running */
+  uint32_t alarms;        /* triggers, merged ones included */
+  uint32_t merged;        /* triggers merged into a request not yet started */
+  uint32_t victim_pairs;  /* victim ACT/PRE pairs completed */
+  uint32_t extra_ref[ELB_DDRC_RHM_XREF_CNT_COUNT]; /* extra REFs per rank */
+  int last_valid;
+  uint32_t last_rank, last_bg, last_ba, last_row; /* aggressor of the last trigger */
+} elb_ddrc_rhm_sts_t;
+
+/* Reads the status and counters; clear_alarm != 0 then clears RHM_STATUS.ALARM (a trigger
+ * between the read and the clear sets it again only if it comes after the clear). */
+void elb_ddrc_rhm_status_read(const elb_ddrc_io_t *io, int clear_alarm, elb_ddrc_rhm_sts_t *st);
+
+/* ACTs of flat bank b ((rank * bank groups + bg) * 4 + ba) in the last completed window. */
+uint32_t elb_ddrc_rhm_act_count(const elb_ddrc_io_t *io, uint32_t b);
+
 #endif /* ELB_DDRC_DRV_H */

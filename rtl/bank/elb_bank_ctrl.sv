@@ -7,7 +7,8 @@
 //   when no other queued request hits the row, policy precharge of every eligible bank); adaptive
 //   (the least recently used eligible bank of a rank); close_req_i: every eligible bank. Eligible:
 //   open, no candidate, no queued hit, no own grant seen. A policy precharge has key_real = 0.
-//   Maintenance PREA/PRE/ACT on row_issue_i update the banks.
+//   Maintenance PREA/PRE/ACT on row_issue_i update the banks. vic_req_i puts a bank into victim
+//   mode (doc/units/bank.rst, "Victim refresh"); vic_done_o reports each victim row closed.
 // Latency: the request register shows in q + 1 the request computed in q from registered inputs;
 //   the registered grants (picked in g, seen in g + 1) and maintenance commands (seen on
 //   row_issue_i in g + 2) update the banks at the end of the cycle they are seen. row_hit_o pulses
@@ -41,6 +42,7 @@ module elb_bank_ctrl #(
     output logic              [NB-1:0]            bank_req_valid_o,
     output bank_req_t         [NB-1:0]            bank_req_o,
     output logic              [NB-1:0]            key_real_o,
+    output logic              [NB-1:0]            key_vic_o,
     output logic              [NB-1:0]            key_hp_o,
     output logic              [NB-1:0][AGE_W-1:0] key_ts_o,
     // Registered grants of the command scheduler (index form)
@@ -52,7 +54,10 @@ module elb_bank_ctrl #(
     output logic              [NR-1:0]            rank_idle_o,
     output logic              [NR-1:0]            rank_closed_o,
     // Row-hit event for the counters (one pulse per column command that hits an open row)
-    output logic                                  row_hit_o
+    output logic                                  row_hit_o,
+    // Victim refresh (elb_rhm): request register per bank, victim row closed (pulse)
+    input  logic              [NB-1:0]            vic_req_i,
+    output logic              [NB-1:0]            vic_done_o
 );
 
   // ------------------------------------------------------------------------------------------
@@ -70,9 +75,9 @@ module elb_bank_ctrl #(
   localparam int unsigned DFI_A_W = elb_pkg::ELB_DFI_ADDR_W;
   // Struct widths of ELB_TYPEDEFS for this configuration.
   localparam int unsigned CAND_W = 5 + AGE_W + ENTRY_W;
-  localparam int unsigned BANK_REQ_W = CMD_W + 2 + AGE_W + ENTRY_W;
-  localparam int unsigned GNT_W = 1 + CMD_W + 1 + BANK_W + ENTRY_W;
-  localparam int unsigned ROW_ISSUE_W = 1 + CMD_W + 1 + NR + BANK_W + BG_W + BA_W + DFI_A_W;
+  localparam int unsigned BANK_REQ_W = CMD_W + 3 + AGE_W + ENTRY_W;
+  localparam int unsigned GNT_W = 1 + CMD_W + 2 + BANK_W + ENTRY_W;
+  localparam int unsigned ROW_ISSUE_W = 1 + CMD_W + 2 + NR + BANK_W + BG_W + BA_W + DFI_A_W;
 
   if (!elb_pkg::elb_cfg_ok(CFG)) begin : g_chk_cfg
     $error("elb_bank_ctrl: configuration outside the supported bounds");
@@ -279,9 +284,13 @@ module elb_bank_ctrl #(
         .maint_close_i    (maint_close),
         .maint_open_i     (maint_open_v[b]),
         .maint_idle_chk_i (maint_ref[RANK_IDX]),
+        .vic_req_i        (vic_req_i[b]),
+        .gnt_vic_i        (row_gnt_i.vic),
+        .vic_done_o       (vic_done_o[b]),
         .req_valid_o      (bank_req_valid_o[b]),
         .req_o            (bank_req_o[b]),
         .key_real_o       (key_real_o[b]),
+        .key_vic_o        (key_vic_o[b]),
         .key_hp_o         (key_hp_o[b]),
         .key_ts_o         (key_ts_o[b]),
         .state_open_o     (state_open[b]),
@@ -357,7 +366,8 @@ module elb_bank_ctrl #(
                            csr_i.tm.zqinit, csr_i.tm.zqoper, csr_i.sched.pick_mode,
                            csr_i.sched.group_cap, csr_i.sched.wr_hi_wm, csr_i.sched.wr_lo_wm,
                            csr_i.sched.promote_cycles, csr_i.sched.fwd_en, row_issue_i.a,
-                           row_issue_i.bank, row_gnt_i.entry, row_gnt_i.write};
+                           row_issue_i.bank, row_issue_i.vic, row_gnt_i.entry, row_gnt_i.write,
+                           col_gnt_i.vic};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -4,7 +4,9 @@
 //   is seen, when it names another entry) it requests ACT (closed), RD/WR or, under the closed
 //   policy with no other queued hit, RDA/WRA (open, row_hit) or PRE (open, no hit), each only when
 //   its timers allow a grant in the next cycle; with no candidate a policy precharge when
-//   policy_pre_i asks. key_*_o: the order key of that request (candidate fields only).
+//   policy_pre_i asks. key_*_o: the order key of that request (candidate fields only). While
+//   vic_req_i (victim refresh, elb_rhm) it takes no candidate: PRE of an open row, then ACT and
+//   PRE of the victim row (vic = 1, key_vic_o = 1); vic_done_o when the victim row closes.
 // Timers: down counters; a request is allowed while the counter is zero. The bank learns of its
 //   own grant (cycle g) in g + 1 and loads max(v - 3, 0); a maintenance command is seen on
 //   row_issue in g + 2 and loads max(v - 4, 0). Column and PRE bounds after an ACT include the
@@ -63,10 +65,15 @@ module elb_bank_fsm #(
     input logic maint_close_i,  // PREA of the rank or PRE of the bank
     input logic maint_open_i,  // ACT of the bank
     input logic maint_idle_chk_i,  // REF or SRE of the rank (checked only)
+    // Victim refresh (elb_rhm register; the grant's vic bit of an own ACT seen this cycle)
+    input logic vic_req_i,
+    input logic gnt_vic_i,
+    output logic vic_done_o,  // the victim row is closed in this cycle (pulse)
     // Request register (the command scheduler's stage 1) and the key of the request computed now
     output logic req_valid_o,
     output bank_req_t req_o,
     output logic key_real_o,
+    output logic key_vic_o,
     output logic key_hp_o,
     output logic [AGE_W-1:0] key_ts_o,
     // State
@@ -116,10 +123,12 @@ module elb_bank_fsm #(
   assign sel = gnt_col_i ? cand_next_i : cand_i;
 
   // Order key of the request computed in this cycle; a policy precharge (no selected candidate)
-  // has key_real = 0 and ranks below every request that serves a candidate.
-  assign key_real_o = sel_valid;
-  assign key_hp_o = sel.hp;
-  assign key_ts_o = sel.ts;
+  // has key_real = 0 and ranks below every request that serves a candidate. A victim-refresh
+  // request ranks ahead of all others (key_vic) and carries no age.
+  assign key_real_o = sel_valid || vic_req_i;
+  assign key_vic_o = vic_req_i;
+  assign key_hp_o = sel.hp && !vic_req_i;
+  assign key_ts_o = vic_req_i ? '0 : sel.ts;
 
   // ------------------------------------------------------------------------------------------
   // Request (combinational from registered values only), then the request register
@@ -134,6 +143,7 @@ module elb_bank_fsm #(
   elb_pkg::elb_cmd_e req_cmd;
   logic req_valid;
   logic req_policy;
+  logic req_vic;
   bank_req_t req_d;
 
   assign act_ok = (act_tmr_q == '0);
@@ -153,12 +163,26 @@ module elb_bank_fsm #(
 
   // After an own RD/WR is seen only a column may be requested: the PRE timer is loaded at the end
   // of this cycle (the bank is open then, so no ACT either).
+  // Victim mode: no candidate is served. An open row (the aggressor's or any other) is closed
+  // once its PRE timer allows it (so after the column commands already granted); then the victim
+  // row is opened and, after tRAS, closed. In the cycle of an own column grant nothing is
+  // requested (the PRE timer is loaded at the end of it).
   always_comb begin
     req_valid  = 1'b0;
     req_policy = 1'b0;
+    req_vic    = 1'b0;
     req_cmd    = elb_pkg::ELB_CMD_NOP;
     if (!hold_all) begin
-      if (sel_valid) begin
+      if (vic_req_i) begin
+        req_vic = 1'b1;
+        if (!open_q) begin
+          req_cmd   = elb_pkg::ELB_CMD_ACT;
+          req_valid = act_ok && !gnt_col_i;
+        end else begin
+          req_cmd   = elb_pkg::ELB_CMD_PRE;
+          req_valid = pre_ok && !gnt_col_i;
+        end
+      end else if (sel_valid) begin
         if (!open_q) begin
           req_cmd   = elb_pkg::ELB_CMD_ACT;
           req_valid = act_ok && !gnt_col_i;
@@ -177,11 +201,12 @@ module elb_bank_fsm #(
     end
   end
 
-  // A policy precharge has no entry behind it.
+  // A policy precharge and a victim-refresh command have no entry behind them.
   always_comb begin
     req_d = '0;
     req_d.cmd = req_cmd;
-    if (!req_policy) begin
+    req_d.vic = req_vic;
+    if (!req_policy && !req_vic) begin
       req_d.write = sel.write;
       req_d.hp = sel.hp;
       req_d.ts = sel.ts;
@@ -306,6 +331,25 @@ module elb_bank_fsm #(
   end
 
   assign state_open_o = open_q;
+
+  // Victim row: opened by an own ACT granted with vic = 1; closed by the own PRE or a maintenance
+  // PREA/PRE (a replay's), which completes the victim pair. If the request falls while the victim
+  // row is open (elb_rhm cleared by an init start), the row is an ordinary open row.
+  logic vic_open_q;
+  logic vic_close;
+
+  assign vic_close  = vic_open_q && (gnt_pre_i || maint_close_i);
+  assign vic_done_o = vic_close && vic_req_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vic_open_q <= 1'b0;
+    end else if (gnt_act_i) begin
+      vic_open_q <= gnt_vic_i;
+    end else if (vic_close || gnt_ap_i || !vic_req_i) begin
+      vic_open_q <= 1'b0;
+    end
+  end
   assign idle_o = !open_q && act_ready_q && !event_seen;
 
   // The grouping bit of the candidate is the transaction scheduler's; the timing registers serve
@@ -356,6 +400,21 @@ module elb_bank_fsm #(
   a_gnt_open :
   assert property (@(posedge clk) disable iff (!rst_n) (gnt_pre_i || gnt_col_i) |-> open_q)
   else $error("elb_bank_fsm[%0d]: PRE or column granted to a closed bank", BANK);
+  // Victim mode serves no candidate; a victim row is never read or written.
+  a_vic_no_col :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_valid && vic_req_i) |-> (!req_is_col
+      && req_vic))
+  else $error("elb_bank_fsm[%0d]: column or candidate request in victim mode", BANK);
+  a_vic_only_in_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_valid && req_vic) |-> vic_req_i)
+  else $error("elb_bank_fsm[%0d]: victim request outside victim mode", BANK);
+  a_vic_row_no_col :
+  assert property (@(posedge clk) disable iff (!rst_n) vic_open_q |-> !gnt_col_i)
+  else $error("elb_bank_fsm[%0d]: column command granted to a victim row", BANK);
+  a_vic_done_in_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) vic_done_o |-> vic_req_i)
+  else $error("elb_bank_fsm[%0d]: victim row closed outside victim mode", BANK);
+
   a_one_event :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {gnt_act_i, gnt_pre_i, gnt_col_i, maint_close_i || maint_open_i}

@@ -5,7 +5,8 @@
 //   the bank machines' request registers), the row-slot command in issue form (row_pre_o: a
 //   maintenance grant or the bank's cs, bank, bg, ba, without the ACT row), and one cycle later
 //   the issue registers row_issue_o / col_issue_o with the pool-read payload (ACT row from
-//   row_rd_i, column request from col_rd_i).
+//   row_rd_i, or from vic_row_i of the bank for a victim-refresh ACT; column request from
+//   col_rd_i).
 // Latency: pick in g, grants and row_pre_o in g + 1, issue registers in g + 2.
 // Handshakes: none; the winners are one-hot or zero (checked in elb_cmd_sched).
 module elb_cmd_gnt #(
@@ -15,7 +16,8 @@ module elb_cmd_gnt #(
     parameter type col_issue_t = logic,
     parameter type row_issue_t = logic,
     localparam int unsigned NB = elb_pkg::num_banks(CFG),
-    localparam int unsigned ENTRY_W = elb_pkg::entry_w(CFG)
+    localparam int unsigned ENTRY_W = elb_pkg::entry_w(CFG),
+    localparam int unsigned ROW_W = CFG.row_w
 ) (
     // Clock and reset
     input  logic                                    clk,
@@ -27,6 +29,9 @@ module elb_cmd_gnt #(
     input  elb_pkg::elb_cmd_e [NB-1:0]              s1_cmd_i,
     input  logic              [NB-1:0]              s1_write_i,
     input  logic              [NB-1:0][ENTRY_W-1:0] s1_entry_i,
+    input  logic              [NB-1:0]              s1_vic_i,
+    // Victim rows of the banks (elb_rhm registers), read for a victim-refresh ACT
+    input  logic              [NB-1:0][  ROW_W-1:0] vic_row_i,
     // Maintenance grant of this cycle in issue form; maint_init_gnt_i: granted to the init port
     input  logic                                    maint_gnt_any_i,
     input  row_issue_t                              row_maint_i,
@@ -103,6 +108,7 @@ module elb_cmd_gnt #(
     logic [CMD_W-1:0] row_cmd;
     logic [CMD_W-1:0] col_cmd;
     logic row_write;
+    logic row_vic;
     logic col_write;
     logic [ENTRY_W-1:0] row_entry;
     logic [ENTRY_W-1:0] col_entry;
@@ -111,6 +117,7 @@ module elb_cmd_gnt #(
     row_cmd   = '0;
     col_cmd   = '0;
     row_write = 1'b0;
+    row_vic   = 1'b0;
     col_write = 1'b0;
     row_entry = '0;
     col_entry = '0;
@@ -118,6 +125,7 @@ module elb_cmd_gnt #(
       row_bank |= {BANK_W{row_win_i[b]}} & BANK_W'(b);
       row_cmd |= {CMD_W{row_win_i[b]}} & CMD_W'(s1_cmd_i[b]);
       row_write |= row_win_i[b] && s1_write_i[b];
+      row_vic |= row_win_i[b] && s1_vic_i[b];
       row_entry |= {ENTRY_W{row_win_i[b]}} & s1_entry_i[b];
       col_bank |= {BANK_W{col_win_i[b]}} & BANK_W'(b);
       col_cmd |= {CMD_W{col_win_i[b]}} & CMD_W'(s1_cmd_i[b]);
@@ -128,6 +136,7 @@ module elb_cmd_gnt #(
     row_gnt_d.valid = |row_win_i;
     row_gnt_d.cmd = elb_pkg::elb_cmd_e'(row_cmd);
     row_gnt_d.write = row_write;
+    row_gnt_d.vic = row_vic;
     row_gnt_d.bank = row_bank;
     row_gnt_d.entry = row_entry;
     col_gnt_d = '0;
@@ -156,6 +165,7 @@ module elb_cmd_gnt #(
       row_pre_d.valid = row_gnt_d.valid;
       row_pre_d.cmd = row_gnt_d.cmd;
       row_pre_d.maint = 1'b0;
+      row_pre_d.vic = row_gnt_d.vic;
       row_pre_d.cs = NR'(1) << row_gnt_rank;
       row_pre_d.bank = row_gnt_d.bank;
       row_pre_d.bg = row_gnt_d.bank[BA_W+:BG_W];
@@ -201,7 +211,7 @@ module elb_cmd_gnt #(
   always_comb begin
     row_iss_d = row_pre;
     if (!row_pre.maint && (row_pre.cmd == elb_pkg::ELB_CMD_ACT)) begin
-      row_iss_d.a = ADDR_W'(row_rd_i.addr.row);
+      row_iss_d.a = row_pre.vic ? ADDR_W'(vic_row_i[row_pre.bank]) : ADDR_W'(row_rd_i.addr.row);
     end
     col_iss_d = '0;
     col_iss_d.valid = col_gnt.valid;

@@ -1,12 +1,12 @@
 // elb_cmd_order: the pairwise order of the command pick over N bank requests, in two parts.
 // Function: stage 1 registers, for banks b < c, "b ahead of c by the keys" and "keys equal" from
 //   the order keys of the requests being registered in the bank machines: a request that serves a
-//   candidate (real_i) is ahead of a policy precharge; among real requests hp_i first, then the
-//   older ts_i (b older when (ts_b - ts_c) mod 2**AGE_W >= 2**(AGE_W-1)). Stage 2 applies the
-//   command type (type_i of the registered requests: PRE 3 > ACT 2 > RD 1 > WR 0) to equal keys,
-//   then the lower index: ahead_o[b][c] = ahead_q | (equal_q & type_b >= type_c), and
-//   ahead_o[c][b] its complement, so the order is antisymmetric and at most one request is ahead
-//   of all others; ahead_o[b][b] = 1.
+//   candidate (real_i) is ahead of a policy precharge; among real requests a victim-refresh
+//   request (vic_i) first, then hp_i, then the older ts_i (b older when (ts_b - ts_c) mod
+//   2**AGE_W >= 2**(AGE_W-1)). Stage 2 applies the command type (type_i of the registered
+//   requests: PRE 3 > ACT 2 > RD 1 > WR 0) to equal keys, then the lower index: ahead_o[b][c] =
+//   ahead_q | (equal_q & type_b >= type_c), and ahead_o[c][b] its complement, so the order is
+//   antisymmetric and at most one request is ahead of all others; ahead_o[b][b] = 1.
 // Latency: the keys of cycle q shape ahead_o in q + 1 with the types of the requests shown in
 //   q + 1 (registered in q). The order flops are datapath (no reset, loaded every cycle); the
 //   scheduler reads them only for requests whose valid bit, which is reset, is set.
@@ -20,6 +20,7 @@ module elb_cmd_order #(
     input  logic                    clk,
     // Stage 1: order keys of the requests registered at the end of this cycle
     input  logic [N-1:0]            real_i,
+    input  logic [N-1:0]            vic_i,
     input  logic [N-1:0]            hp_i,
     input  logic [N-1:0][AGE_W-1:0] ts_i,
     // Stage 2: command types of the registered requests
@@ -43,8 +44,8 @@ module elb_cmd_order #(
 
       assign ts_diff = ts_i[b] - ts_i[c];
 
-      // Stage 1: real, then hp, then age; policy precharges (real = 0) are equal among
-      // themselves.
+      // Stage 1: real, then victim refresh, then hp, then age; policy precharges (real = 0) are
+      // equal among themselves.
       always_comb begin
         key_first = 1'b0;
         key_equal = 1'b0;
@@ -52,6 +53,8 @@ module elb_cmd_order #(
           key_first = real_i[b];
         end else if (!real_i[b]) begin
           key_equal = 1'b1;
+        end else if (vic_i[b] != vic_i[c]) begin
+          key_first = vic_i[b];
         end else if (hp_i[b] != hp_i[c]) begin
           key_first = hp_i[b];
         end else if (ts_i[b] != ts_i[c]) begin

@@ -1,13 +1,14 @@
 // elb_cmd_sched: command scheduler, the second level of the Elbe-DDRC scheduler, in two stages.
 // Function: stage 1 is the bank machines' request registers (bank_req_*, legal by the banks' own
 //   timers in the cycle shown) and the registered pairwise order of their keys (elb_cmd_order:
-//   candidate before policy precharge, high priority, wrap-safe ts; the type PRE > ACT > RD > WR
-//   and the bank index applied in stage 2). Stage 2 sees only registers: it masks the requests
-//   with the rank and bank-group constraints (elb_cmd_rank_timing), the maintenance timing
-//   (elb_cmd_maint_timing), maint_stop_i, act_block_i and the stale-request rule, and picks one
-//   row-slot and one column command (elb_cmd_pick). Maintenance ports (fixed priority, index 0
-//   highest) enter at stage 2 and take the row slot first. A bypass guard bounds how often the
-//   oldest column request can be passed over.
+//   candidate before policy precharge, victim refresh, high priority, wrap-safe ts; the type
+//   PRE > ACT > RD > WR and the bank index applied in stage 2). Stage 2 sees only registers: it
+//   masks the requests with the rank and bank-group constraints (elb_cmd_rank_timing), the
+//   maintenance timing (elb_cmd_maint_timing), maint_stop_i, act_block_i and the stale-request
+//   rule, and picks one row-slot and one column command (elb_cmd_pick). Maintenance ports (fixed
+//   priority, index 0 highest) enter at stage 2 and take the row slot first. A bypass guard
+//   bounds how often the oldest column request can be passed over. A victim-refresh ACT takes its
+//   row from vic_row_i.
 // Latency: request registered in q, pick in q + 1, index-form grants row_gnt_o / col_gnt_o
 //   registered in q + 2 (they drive the pool reads row_rd_i / col_rd_i of the transaction
 //   scheduler), issue registers row_issue_o / col_issue_o (the DFI command output register) in
@@ -28,7 +29,8 @@ module elb_cmd_sched #(
     parameter int unsigned AGE_W = CFG.ts_w,  // width of bank_req_t's ts field (checked)
     localparam int unsigned NB = elb_pkg::num_banks(CFG),
     localparam int unsigned NR = CFG.num_ranks,
-    localparam int unsigned NM = elb_pkg::ELB_NUM_MAINT
+    localparam int unsigned NM = elb_pkg::ELB_NUM_MAINT,
+    localparam int unsigned ROW_W = CFG.row_w
 ) (
     // Clock and reset
     input  logic                                  clk,
@@ -40,6 +42,7 @@ module elb_cmd_sched #(
     input  logic              [NB-1:0]            bank_req_valid_i,
     input  bank_req_t         [NB-1:0]            bank_req_i,
     input  logic              [NB-1:0]            key_real_i,
+    input  logic              [NB-1:0]            key_vic_i,
     input  logic              [NB-1:0]            key_hp_i,
     input  logic              [NB-1:0][AGE_W-1:0] key_ts_i,
     input  logic              [NR-1:0]            act_block_i,
@@ -48,6 +51,8 @@ module elb_cmd_sched #(
     output gnt_t                                  col_gnt_o,
     input  sched_req_t                            row_rd_i,
     input  sched_req_t                            col_rd_i,
+    // Victim rows of the banks (elb_rhm registers): the row of a victim-refresh ACT
+    input  logic              [NB-1:0][ROW_W-1:0] vic_row_i,
     // Maintenance ports (elb_pkg::elb_maint_src_e order) and per-rank issue stop
     input  logic              [NM-1:0]            maint_valid_i,
     input  maint_req_t        [NM-1:0]            maint_i,
@@ -83,8 +88,8 @@ module elb_cmd_sched #(
   localparam logic [1:0] TYPE_RD = 2'd1;
   localparam logic [1:0] TYPE_WR = 2'd0;
 
-  localparam int unsigned BANK_REQ_W = CMD_W + 2 + AGE_W + ENTRY_W;
-  localparam int unsigned GNT_W = 1 + CMD_W + 1 + BANK_W + ENTRY_W;
+  localparam int unsigned BANK_REQ_W = CMD_W + 3 + AGE_W + ENTRY_W;
+  localparam int unsigned GNT_W = 1 + CMD_W + 2 + BANK_W + ENTRY_W;
 
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [ENTRY_W-1:0] entry_t;
@@ -227,6 +232,7 @@ module elb_cmd_sched #(
   elb_pkg::elb_cmd_e [NB-1:0] s1_cmd;
   logic [NB-1:0] s1_write;
   entry_t [NB-1:0] s1_entry;
+  logic [NB-1:0] s1_vic;
   logic [NB-1:0][1:0] s1_type;
   logic [NB-1:0][NB-1:0] s1_ahead;
 
@@ -245,6 +251,7 @@ module elb_cmd_sched #(
       s1_cmd[b]   = bank_req_i[b].cmd;
       s1_write[b] = bank_req_i[b].write;
       s1_entry[b] = bank_req_i[b].entry;
+      s1_vic[b]   = bank_req_i[b].vic;
       s1_type[b]  = cmd_type(bank_req_i[b].cmd);
     end
   end
@@ -255,6 +262,7 @@ module elb_cmd_sched #(
   ) u_order (
       .clk    (clk),
       .real_i (key_real_i),
+      .vic_i  (key_vic_i),
       .hp_i   (key_hp_i),
       .ts_i   (key_ts_i),
       .type_i (s1_type),
@@ -404,6 +412,8 @@ module elb_cmd_sched #(
       .s1_cmd_i          (s1_cmd),
       .s1_write_i        (s1_write),
       .s1_entry_i        (s1_entry),
+      .s1_vic_i          (s1_vic),
+      .vic_row_i         (vic_row_i),
       .maint_gnt_any_i   (maint_gnt_any),
       .row_maint_i       (row_maint),
       .maint_init_gnt_i  (maint_ready_o[elb_pkg::ELB_MAINT_INIT]),

@@ -31,6 +31,7 @@ package elb_pkg;
   localparam int unsigned ELB_DFI_ADDR_W = 18;
   localparam int unsigned ELB_BURST_LEN = 8;
   localparam int unsigned ELB_MAX_FW_REGIONS = 16;  // address firewall regions
+  localparam int unsigned ELB_RHM_MAX_K = 16;  // activation-counting table entries per bank
   localparam int unsigned ELB_MAX_ID_W = 16;  // AXI ID bits
 
   // Fixed pipeline depths that units schedule against (core cycles).
@@ -72,6 +73,7 @@ package elb_pkg;
     int unsigned replay_depth;    // CA-parity replay buffer entries
     int unsigned mem_type;        // elb_mem_e
     int unsigned fw_regions;      // address firewall regions (region 0 is the background)
+    int unsigned rhm_k;           // activation counting: aggressor-table entries per bank
   } elb_cfg_t;
 
   localparam elb_cfg_t ELB_CFG_VISION_MAIN = '{
@@ -99,7 +101,8 @@ package elb_pkg;
       cnt_w: 32,
       replay_depth: 32,
       mem_type: 0,
-      fw_regions: 16
+      fw_regions: 16,
+      rhm_k: 8
   };
 
   localparam elb_cfg_t ELB_CFG_DASHCAM_LITE = '{
@@ -127,7 +130,8 @@ package elb_pkg;
       cnt_w: 32,
       replay_depth: 16,
       mem_type: 0,
-      fw_regions: 8
+      fw_regions: 8,
+      rhm_k: 4
   };
 
   // Selects a shipped configuration by name (for tool command lines, which cannot pass a struct).
@@ -258,6 +262,7 @@ package elb_pkg;
     ok &= (num_lanes(c) <= ELB_MAX_LANES);
     ok &= (gcol_w(c) <= ELB_MAX_GCOL_W);
     ok &= (c.fw_regions >= 1) && (c.fw_regions <= ELB_MAX_FW_REGIONS);
+    ok &= (c.rhm_k >= 1) && (c.rhm_k <= ELB_RHM_MAX_K);
     return ok;
   endfunction
 
@@ -912,6 +917,37 @@ package elb_pkg;
     elb_ecc_log_sts_t log;
   } elb_scrub_sts_t;
 
+  // Activation counting against row hammer (rtl/rhm). Not in csr: only the unit reads it.
+  localparam int unsigned ELB_RHM_CNT_W = 21;  // counts, spillover and window ACT counts
+  localparam int unsigned ELB_RHM_THR_W = 16;  // threshold
+  localparam int unsigned ELB_RHM_WIN_W = 16;  // window, tREFI units
+
+  typedef struct packed {
+    logic                     en;         // count ACTs and trigger
+    logic                     mode;       // 0 victim refresh, 1 extra REF
+    logic [1:0]               blast;      // blast radius (0 acts as 1, 3 as 2)
+    logic                     irq_en;     // interrupt of the alarm status
+    logic [ELB_RHM_THR_W-1:0] threshold;  // trigger count (0 acts as 1)
+    logic [ELB_RHM_WIN_W-1:0] window;     // tREFI expiries per window (0 acts as 1)
+    logic                     alarm_clr;  // RHM_STATUS.ALARM written with 1 (pulse)
+  } elb_rhm_cfg_t;
+
+  typedef struct packed {
+    logic                                        alarm;       // RHM_STATUS.ALARM
+    logic                                        irq;         // alarm and its enable (registered)
+    logic [ELB_MAX_RANKS-1:0]                    pend;        // a request queued or running
+    logic [31:0]                                 alarm_cnt;   // triggers, saturating
+    logic [31:0]                                 merge_cnt;   // merged triggers, saturating
+    logic [31:0]                                 vic_cnt;     // victim pairs, saturating
+    logic [ELB_MAX_RANKS-1:0][31:0]              xref_cnt;    // extra REFs per rank, saturating
+    logic                                        last_valid;
+    logic [ELB_MAX_ROW_W-1:0]                    last_row;
+    logic [ELB_MAX_BA_W-1:0]                     last_ba;
+    logic [ELB_MAX_BG_W-1:0]                     last_bg;
+    logic [$clog2(ELB_MAX_RANKS)-1:0]            last_rank;
+    logic [ELB_MAX_BANKS-1:0][ELB_RHM_CNT_W-1:0] act_cnt;     // ACTs per bank, last window
+  } elb_rhm_sts_t;
+
   typedef struct packed {
     elb_sched_sts_t sched;
     elb_qos_sts_t qos;
@@ -922,6 +958,7 @@ package elb_pkg;
     elb_rmw_sts_t rmw;
     elb_scrub_sts_t scrub;
     elb_fw_sts_t fw;
+    elb_rhm_sts_t rhm;
   } elb_sts_t;
 
   // Events from the units into the register block's counters and status (one core cycle each).

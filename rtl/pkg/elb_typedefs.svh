@@ -67,6 +67,7 @@
   /* Bank command request in index form: bank machine -> command scheduler. */ \
   typedef struct packed { \
     elb_pkg::elb_cmd_e cmd;  /* ACT, PRE, RD, RDA, WR, WRA */ \
+    logic vic;  /* victim-refresh ACT or PRE (row of elb_rhm, not counted by it) */ \
     logic write; \
     logic hp; \
     logic [ELB_TS_W-1:0] ts; \
@@ -77,6 +78,7 @@
   typedef struct packed { \
     logic valid; \
     elb_pkg::elb_cmd_e cmd; \
+    logic vic;  /* victim-refresh ACT or PRE */ \
     logic write; \
     logic [ELB_BANK_W-1:0] bank; \
     logic [ELB_ENTRY_W-1:0] entry; \
@@ -97,6 +99,7 @@
     logic valid; \
     elb_pkg::elb_cmd_e cmd; \
     logic maint; \
+    logic vic;  /* victim-refresh ACT or PRE of a bank machine (maint = 0) */ \
     logic [C.num_ranks-1:0] cs; \
     logic [ELB_BANK_W-1:0] bank; \
     logic [ELB_BG_W-1:0] bg; \

@@ -5,7 +5,8 @@
 //   waits for a write drain run to end, then blocks ACTs to its rank (act_block_o) and drains the
 //   writes (drain_req_o) until the rank is idle or quiet, then stops the rank (maint_stop_o),
 //   requests PREA if a bank is open, then REF; urgent refreshes, ZQCS and pull-ins start at the
-//   stop.
+//   stop. An extra REF (xref_req_i, activation counting) runs like an urgent one after the urgent
+//   refreshes, leaves the owed count alone and is reported by xref_done_o at its grant.
 //   elb_refresh_upd runs the update windows: every rank stopped and closed, DFI idle, then the
 //   handshake. Nothing is requested for a rank in self-refresh. Refresh and ZQCS count from
 //   ref_en_i (the init unit's ZQCL), the update windows from init_done_i; while ref_hold_i no
@@ -60,7 +61,11 @@ module elb_refresh
     input  logic                  dfi_phyupd_req,
     output logic                  dfi_phyupd_ack,
     // Status
-    output elb_ref_sts_t          sts_o
+    output elb_ref_sts_t          sts_o,
+    // Activation counting: interval expiries (window time base), extra REF requests and grants
+    output logic         [NR-1:0] refi_tick_o,
+    input  logic         [NR-1:0] xref_req_i,
+    output logic         [NR-1:0] xref_done_o
 );
 
   localparam int unsigned RANK_W = idx_w(NR);
@@ -97,6 +102,8 @@ module elb_refresh
   logic [RANK_W-1:0] rank_d;
   logic zq_q;
   logic zq_d;
+  logic xref_q;  // the operation is an extra REF
+  logic xref_d;
   logic granted;
   logic [NR-1:0] rank_en;
   logic run;
@@ -126,8 +133,9 @@ module elb_refresh
 
     // Rank r's first interval is longer by r / NR of an interval: the ranks come due apart.
     assign first_extra = 16'(r) * (csr_i.tm.refi >> NR_SHIFT);
-    assign ref_gnt[r]  = granted && (state_q == S_CMD) && !zq_q && (rank_q == RANK_W'(r));
-    assign zq_gnt[r]   = granted && (state_q == S_CMD) && zq_q && (rank_q == RANK_W'(r));
+    assign ref_gnt[r] = granted && (state_q == S_CMD) && !zq_q && !xref_q && (rank_q == RANK_W'(r));
+    assign xref_done_o[r] = granted && (state_q == S_CMD) && xref_q && (rank_q == RANK_W'(r));
+    assign zq_gnt[r] = granted && (state_q == S_CMD) && zq_q && (rank_q == RANK_W'(r));
 
     elb_refresh_rank u_rank (
         .clk            (clk),
@@ -152,6 +160,7 @@ module elb_refresh
         .deadline_o     (deadline[r]),
         .zq_owed_o      (zq_owed[r]),
         .flt_deadline_o (flt_deadline[r]),
+        .expire_o       (refi_tick_o[r]),
         .ref_cnt_o      (ref_cnt[r]),
         .postpone_cnt_o (postpone_cnt[r]),
         .pullin_cnt_o   (pullin_cnt[r])
@@ -240,26 +249,31 @@ module elb_refresh
   // Choice of the next operation (lowest rank first within a class)
   // ------------------------------------------------------------------------------------------
   logic [NR-1:0] act_urgent;
+  logic [NR-1:0] act_xref;
   logic [NR-1:0] act_zq;
   logic [NR-1:0] act_normal;
   logic [NR-1:0] act_pullin;
   logic [RANK_W-1:0] pick_urgent;
+  logic [RANK_W-1:0] pick_xref;
   logic [RANK_W-1:0] pick_zq;
   logic [RANK_W-1:0] pick_normal;
   logic [RANK_W-1:0] pick_pullin;
 
   assign act_urgent = urgent & ~rank_sr_i;
+  assign act_xref = xref_req_i & rank_en & ~rank_sr_i & {NR{run}};
   assign act_zq = zq_owed & ~rank_sr_i;
   assign act_normal = normal & ~rank_sr_i;
   assign act_pullin = pullin & ~rank_sr_i;
 
   always_comb begin
     pick_urgent = '0;
+    pick_xref = '0;
     pick_zq = '0;
     pick_normal = '0;
     pick_pullin = '0;
     for (int r = NR - 1; r >= 0; r--) begin
       if (act_urgent[r]) pick_urgent = RANK_W'(r);
+      if (act_xref[r]) pick_xref = RANK_W'(r);
       if (act_zq[r]) pick_zq = RANK_W'(r);
       if (act_normal[r]) pick_normal = RANK_W'(r);
       if (act_pullin[r]) pick_pullin = RANK_W'(r);
@@ -307,6 +321,7 @@ module elb_refresh
     state_d = state_q;
     rank_d = rank_q;
     zq_d = zq_q;
+    xref_d = xref_q;
     upd_go = 1'b0;
     case (state_q)
       // While held (initialization between ZQCL and done, outside a training window) no
@@ -321,18 +336,27 @@ module elb_refresh
           state_d = S_STOP;
           rank_d  = pick_urgent;
           zq_d    = 1'b0;
+          xref_d  = 1'b0;
+        end else if (act_xref != '0) begin
+          state_d = S_STOP;
+          rank_d  = pick_xref;
+          zq_d    = 1'b0;
+          xref_d  = 1'b1;
         end else if (act_zq != '0) begin
           state_d = S_STOP;
           rank_d  = pick_zq;
           zq_d    = 1'b1;
+          xref_d  = 1'b0;
         end else if (act_normal != '0) begin
           state_d = S_RUN_WAIT;
           rank_d  = pick_normal;
           zq_d    = 1'b0;
+          xref_d  = 1'b0;
         end else if (act_pullin != '0) begin
           state_d = S_STOP;
           rank_d  = pick_pullin;
           zq_d    = 1'b0;
+          xref_d  = 1'b0;
         end
       end
       S_RUN_WAIT: begin
@@ -386,10 +410,12 @@ module elb_refresh
       state_q <= S_IDLE;
       rank_q  <= '0;
       zq_q    <= 1'b0;
+      xref_q  <= 1'b0;
     end else begin
       state_q <= state_d;
       rank_q  <= rank_d;
       zq_q    <= zq_d;
+      xref_q  <= xref_d;
     end
   end
 
@@ -411,8 +437,8 @@ module elb_refresh
       maint_stop_o[r] = all_stop || (op_stop && (rank_q == RANK_W'(r)));
       // No block while waiting for a drain run to end: the run may need ACTs to this rank.
       act_block_o[r] = maint_stop_o[r] || ((state_q == S_FLUSH) && (rank_q == RANK_W'(r)));
-      ref_due_o[r] = ((normal[r] || urgent[r] || zq_owed[r]) && !rank_sr_i[r]) ||
-                     (op_busy && (rank_q == RANK_W'(r))) || upd_active;
+      ref_due_o[r] = ((normal[r] || urgent[r] || zq_owed[r] || xref_req_i[r]) && !rank_sr_i[r])
+                  || (op_busy && (rank_q == RANK_W'(r))) || upd_active;
     end
   end
 
@@ -421,7 +447,7 @@ module elb_refresh
   // start (keeps it open); both from registers.
   assign ref_owed_o = (act_normal != '0);
   assign ref_busy_o = (state_q != S_IDLE)
-                   || ((act_urgent | act_zq | act_normal | act_pullin) != '0);
+                   || ((act_urgent | act_xref | act_zq | act_normal | act_pullin) != '0);
   assign flt_ref_deadline_o = |flt_deadline;
 
   assign maint_valid_o = ref_en_i &&
@@ -498,6 +524,11 @@ module elb_refresh
   a_go_from_idle :
   assert property (@(posedge clk) disable iff (!rst_n) upd_go |-> (state_q == S_IDLE))
   else $error("elb_refresh: update started during an operation");
+  a_xref_ref :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (maint_valid_o && (state_q == S_CMD) && xref_q) |-> ((maint_o.cmd == ELB_CMD_REF)
+      && xref_req_i[rank_q]))
+  else $error("elb_refresh: extra REF without its request");
   a_flt_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) flt_ref_deadline_o |=> !flt_ref_deadline_o)
   else $error("elb_refresh: deadline pulse longer than one cycle");

@@ -44,6 +44,7 @@ module elb_refresh_rank
     output logic          deadline_o,
     output logic          zq_owed_o,
     output logic          flt_deadline_o,
+    output logic          expire_o,         // interval expiry (one cycle)
     // Counters
     output logic [  31:0] ref_cnt_o,
     output logic [  31:0] postpone_cnt_o,
@@ -71,6 +72,7 @@ module elb_refresh_rank
   assign hold = !run_i || sr_i;
   assign refi_on = (refi_i != '0);
   assign expire = !hold && refi_on && iv_started_q && (iv_q == '0);
+  assign expire_o = expire;
 
   // The limit of owed refreshes: a postponement of 0 acts as 1 (the refresh due now).
   assign limit = (postpone_i == '0) ? OWED_ONE : $signed({1'b0, postpone_i});

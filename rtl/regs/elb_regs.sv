@@ -10,7 +10,7 @@
 //   core_clk 400 MHz (request crossing, 2 core cycles in the register file, response crossing,
 //   PREADY from the state register). The safety monitor's fault interrupt reaches irq_o
 //   one core cycle later (4 core cycles after the detector's pulse); the interference monitor's
-//   boost interrupt level and the ECC error log's interrupt level join it there.
+//   boost interrupt level, the ECC error log's and the activation-counting alarm join it there.
 // Handshakes: APB4 (PREADY wait states, PSLVERR for an offset not in the map or a write to a
 //   register without a writable field; PSTRB honoured); one access in flight.
 // Resets: presetn (synchronized here) and rst_n are asserted together; see doc/units/regs.rst.
@@ -20,43 +20,45 @@ module elb_regs
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN
 ) (
     // APB4 slave (pclk domain)
-    input  logic                               pclk,
-    input  logic                               presetn,
-    input  logic        [  ELB_APB_ADDR_W-1:0] paddr,
-    input  logic                               psel,
-    input  logic                               penable,
-    input  logic                               pwrite,
-    input  logic        [  ELB_APB_DATA_W-1:0] pwdata,
-    input  logic        [ELB_APB_DATA_W/8-1:0] pstrb,
-    input  logic        [                 2:0] pprot,
-    output logic        [  ELB_APB_DATA_W-1:0] prdata,
-    output logic                               pready,
-    output logic                               pslverr,
+    input  logic                                pclk,
+    input  logic                                presetn,
+    input  logic         [  ELB_APB_ADDR_W-1:0] paddr,
+    input  logic                                psel,
+    input  logic                                penable,
+    input  logic                                pwrite,
+    input  logic         [  ELB_APB_DATA_W-1:0] pwdata,
+    input  logic         [ELB_APB_DATA_W/8-1:0] pstrb,
+    input  logic         [                 2:0] pprot,
+    output logic         [  ELB_APB_DATA_W-1:0] prdata,
+    output logic                                pready,
+    output logic                                pslverr,
     // Core clock, reset and scan mode
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               test_mode_i,
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                test_mode_i,
     // Programmed values into the units
-    output elb_csr_t                           csr_o,
+    output elb_csr_t                            csr_o,
     // Address firewall region table and log pulses (ports, firewall log, safety monitor)
-    output elb_fw_cfg_t                        fw_o,
+    output elb_fw_cfg_t                         fw_o,
+    // Activation counting fields (not in csr_o: only elb_rhm reads them)
+    output elb_rhm_cfg_t                        rhm_o,
     // Init sequencer
-    output logic                               init_start_o,
-    input  logic                               init_busy_i,
-    input  logic                               init_done_i,
-    input  logic                               train_done_i,
+    output logic                                init_start_o,
+    input  logic                                init_busy_i,
+    input  logic                                init_done_i,
+    input  logic                                train_done_i,
     // Quiesced state of the channel (power-state manager; a requested apply waits for it)
-    input  logic                               quiesced_i,
+    input  logic                                quiesced_i,
     // A timing apply waits for the quiesced state (the bank machines close idle banks)
-    output logic                               apply_pending_o,
+    output logic                                apply_pending_o,
     // Events and fault pulses
-    input  elb_event_t                         evt_i,
+    input  elb_event_t                          evt_i,
     // Unit status (read-only register values)
-    input  elb_sts_t                           sts_i,
+    input  elb_sts_t                            sts_i,
     // Counter clear (CNT_CTRL.CLEAR, one-cycle pulse) for counters kept in the units
-    output logic                               cnt_clr_o,
+    output logic                                cnt_clr_o,
     // Interrupt output
-    output logic                               irq_o
+    output logic                                irq_o
 );
 
   localparam int unsigned NSH = elb_reg_pkg::ELB_REG_DFI_CTRL_IDX -
@@ -219,6 +221,7 @@ module elb_regs
       .rsp_err_o      (dst_rsp.err),
       .csr_o          (csr_file),
       .fw_o           (fw_o),
+      .rhm_o          (rhm_o),
       .shadow_o       (shadow),
       .irq_en_o       (irq_en),
       .shadow_wr_o    (shadow_wr),
@@ -268,22 +271,22 @@ module elb_regs
   elb_regs_status #(
       .CFG(CFG)
   ) u_status (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .evt_i       (evt_i),
-      .init_done_i (init_done_i),
+      .clk(clk),
+      .rst_n(rst_n),
+      .evt_i(evt_i),
+      .init_done_i(init_done_i),
       .train_done_i(train_done_i),
       .apply_done_i(apply_done),
-      .fault_irq_i (sts_i.safety.fault_irq || sts_i.qos.irq || sts_i.scrub.log.irq),
-      .irq_clr_i   (irq_clr),
-      .cnt_clr_i   (cnt_clr),
-      .irq_en_i    (irq_en),
-      .irq_sts_o   (irq_sts),
-      .rd_cnt_o    (rd_cnt),
-      .wr_cnt_o    (wr_cnt),
-      .hit_cnt_o   (hit_cnt),
-      .miss_cnt_o  (miss_cnt),
-      .irq_o       (irq_o)
+      .fault_irq_i(sts_i.safety.fault_irq || sts_i.qos.irq || sts_i.scrub.log.irq || sts_i.rhm.irq),
+      .irq_clr_i(irq_clr),
+      .cnt_clr_i(cnt_clr),
+      .irq_en_i(irq_en),
+      .irq_sts_o(irq_sts),
+      .rd_cnt_o(rd_cnt),
+      .wr_cnt_o(wr_cnt),
+      .hit_cnt_o(hit_cnt),
+      .miss_cnt_o(miss_cnt),
+      .irq_o(irq_o)
   );
 
   elb_regs_cnt #(

@@ -18,47 +18,49 @@ module elb_regs_file
     localparam int unsigned NSH = ELB_REG_DFI_CTRL_IDX - ELB_REG_T_RCD_IDX + 1
 ) (
     // Clock and reset
-    input  logic                                   clk,
-    input  logic                                   rst_n,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
     // Access from the APB crossing
-    input  logic                                   req_valid_i,
-    input  logic        [ELB_REG_ADDR_W-1:2]       req_addr_i,
-    input  logic                                   req_write_i,
-    input  logic        [              31:0]       req_wdata_i,
-    input  logic        [               3:0]       req_strb_i,
-    output logic                                   rsp_valid_o,
-    output logic        [              31:0]       rsp_rdata_o,
-    output logic                                   rsp_err_o,
+    input  logic                                    req_valid_i,
+    input  logic         [ELB_REG_ADDR_W-1:2]       req_addr_i,
+    input  logic                                    req_write_i,
+    input  logic         [              31:0]       req_wdata_i,
+    input  logic         [               3:0]       req_strb_i,
+    output logic                                    rsp_valid_o,
+    output logic         [              31:0]       rsp_rdata_o,
+    output logic                                    rsp_err_o,
     // Programmed values (csr_o.tm and csr_o.dfi are zero here)
-    output elb_csr_t                               csr_o,
+    output elb_csr_t                                csr_o,
     // Address firewall region table, its fault kind and the log pulses
-    output elb_fw_cfg_t                            fw_o,
-    output logic        [           NSH-1:0][31:0] shadow_o,
-    output logic        [               2:0]       irq_en_o,
+    output elb_fw_cfg_t                             fw_o,
+    // Activation counting fields and the alarm clear pulse
+    output elb_rhm_cfg_t                            rhm_o,
+    output logic         [           NSH-1:0][31:0] shadow_o,
+    output logic         [               2:0]       irq_en_o,
     // Actions (one-cycle pulses)
-    output logic                                   shadow_wr_o,
-    output logic                                   apply_req_o,
-    output logic                                   init_req_o,
-    output logic                                   cnt_clr_o,
-    output logic                                   stat_snap_o,
-    output logic                                   stat_snap_clr_o,
-    output logic        [               2:0]       irq_clr_o,
+    output logic                                    shadow_wr_o,
+    output logic                                    apply_req_o,
+    output logic                                    init_req_o,
+    output logic                                    cnt_clr_o,
+    output logic                                    stat_snap_o,
+    output logic                                    stat_snap_clr_o,
+    output logic         [               2:0]       irq_clr_o,
     // Hardware values read back
-    input  logic                                   init_busy_i,
-    input  logic                                   init_done_i,
-    input  logic                                   train_done_i,
-    input  logic                                   quiesced_i,
-    input  logic                                   apply_pending_i,
-    input  logic                                   applied_i,
-    input  logic        [               2:0]       irq_sts_i,
-    input  logic        [ ELB_MAX_PORTS-1:0][31:0] rd_cnt_i,
-    input  logic        [ ELB_MAX_PORTS-1:0][31:0] wr_cnt_i,
-    input  logic        [              31:0]       hit_cnt_i,
-    input  logic        [              31:0]       miss_cnt_i,
+    input  logic                                    init_busy_i,
+    input  logic                                    init_done_i,
+    input  logic                                    train_done_i,
+    input  logic                                    quiesced_i,
+    input  logic                                    apply_pending_i,
+    input  logic                                    applied_i,
+    input  logic         [               2:0]       irq_sts_i,
+    input  logic         [ ELB_MAX_PORTS-1:0][31:0] rd_cnt_i,
+    input  logic         [ ELB_MAX_PORTS-1:0][31:0] wr_cnt_i,
+    input  logic         [              31:0]       hit_cnt_i,
+    input  logic         [              31:0]       miss_cnt_i,
     // Statistics counter snapshots
-    input  elb_stat_t                              stat_i,
+    input  elb_stat_t                               stat_i,
     // Unit status (read-only register values; fault status and counters in sts_i.safety)
-    input  elb_sts_t                               sts_i
+    input  elb_sts_t                                sts_i
 );
 
   localparam int unsigned IDX_W = $clog2(ELB_REG_NUM);
@@ -571,6 +573,26 @@ module elb_regs_file
     hw_val[ELB_REG_FW_LAST_INFO_IDX][ELB_REG_FW_LAST_INFO_REGION_LSB+:ELB_FW_REGION_W] =
         sts_i.fw.last.region;
     hw_val[ELB_REG_FW_LAST_INFO_IDX][ELB_REG_FW_LAST_INFO_ID_LSB+:ELB_MAX_ID_W] = sts_i.fw.last.id;
+    // Activation counting
+    hw_val[ELB_REG_RHM_STATUS_IDX][ELB_REG_RHM_STATUS_ALARM_LSB] = sts_i.rhm.alarm;
+    hw_val[ELB_REG_RHM_STATUS_IDX][ELB_REG_RHM_STATUS_PEND_LSB+:ELB_MAX_RANKS] = sts_i.rhm.pend;
+    hw_val[ELB_REG_RHM_ALARM_CNT_IDX] = sts_i.rhm.alarm_cnt;
+    hw_val[ELB_REG_RHM_MERGE_CNT_IDX] = sts_i.rhm.merge_cnt;
+    hw_val[ELB_REG_RHM_VIC_CNT_IDX] = sts_i.rhm.vic_cnt;
+    hw_val[ELB_REG_RHM_LAST_ROW_IDX][ELB_REG_RHM_LAST_ROW_ROW_LSB+:ELB_REG_RHM_LAST_ROW_ROW_W] =
+        ELB_REG_RHM_LAST_ROW_ROW_W'(sts_i.rhm.last_row);
+    hw_val[ELB_REG_RHM_LAST_BANK_IDX][ELB_REG_RHM_LAST_BANK_BA_LSB+:ELB_MAX_BA_W] =
+        sts_i.rhm.last_ba;
+    hw_val[ELB_REG_RHM_LAST_BANK_IDX][ELB_REG_RHM_LAST_BANK_BG_LSB+:ELB_MAX_BG_W] =
+        sts_i.rhm.last_bg;
+    hw_val[ELB_REG_RHM_LAST_BANK_IDX][ELB_REG_RHM_LAST_BANK_RANK_LSB] = sts_i.rhm.last_rank[0];
+    hw_val[ELB_REG_RHM_LAST_BANK_IDX][ELB_REG_RHM_LAST_BANK_VALID_LSB] = sts_i.rhm.last_valid;
+    for (int unsigned r = 0; r < ELB_MAX_RANKS; r++) begin
+      hw_val[ELB_REG_RHM_XREF_CNT_IDX+r] = sts_i.rhm.xref_cnt[r];
+    end
+    for (int unsigned b = 0; b < ELB_MAX_BANKS; b++) begin
+      hw_val[ELB_REG_RHM_ACT_CNT_IDX+b][ELB_RHM_CNT_W-1:0] = sts_i.rhm.act_cnt[b];
+    end
   end
 
   // Status fields not shown in a register yet.
@@ -837,6 +859,20 @@ module elb_regs_file
     fw_o.fault_ue = rw_val[ELB_REG_FW_CTRL_IDX][ELB_REG_FW_CTRL_FAULT_UE_LSB];
     fw_o.log_clr  = fw_log_clr;
     fw_o.lock_ign = fw_lock_ign;
+  end
+
+  // Activation counting (not shadowed: the fields take effect at once)
+  always_comb begin
+    rhm_o = '0;
+    rhm_o.en = rw_val[ELB_REG_RHM_CTRL_IDX][ELB_REG_RHM_CTRL_EN_LSB];
+    rhm_o.mode = rw_val[ELB_REG_RHM_CTRL_IDX][ELB_REG_RHM_CTRL_MODE_LSB];
+    rhm_o.blast = rw_val[ELB_REG_RHM_CTRL_IDX][ELB_REG_RHM_CTRL_BLAST_LSB+:2];
+    rhm_o.irq_en = rw_val[ELB_REG_RHM_CTRL_IDX][ELB_REG_RHM_CTRL_IRQ_EN_LSB];
+    rhm_o.threshold =
+        rw_val[ELB_REG_RHM_THRESHOLD_IDX][ELB_REG_RHM_THRESHOLD_VALUE_LSB+:ELB_RHM_THR_W];
+    rhm_o.window = rw_val[ELB_REG_RHM_WINDOW_IDX][ELB_REG_RHM_WINDOW_REFI_LSB+:ELB_RHM_WIN_W];
+    rhm_o.alarm_clr = wr_go && (idx_q == IDX_W'(ELB_REG_RHM_STATUS_IDX)) &&
+        wbits[ELB_REG_RHM_STATUS_ALARM_LSB];
   end
 
 `ifndef SYNTHESIS

@@ -270,6 +270,7 @@ module elb_ddrc #(
   logic [NB-1:0] bank_req_valid;
   elb_bank_req_t [NB-1:0] bank_req;
   logic [NB-1:0] bank_key_real;
+  logic [NB-1:0] bank_key_vic;
   logic [NB-1:0] bank_key_hp;
   logic [NB-1:0][$bits(bank_req[0].ts)-1:0] bank_key_ts;
   elb_gnt_t row_gnt;
@@ -324,6 +325,16 @@ module elb_ddrc #(
   logic [NP-1:0] port_idle;  // AXI side held and every accepted burst answered
   logic [NP-1:0] port_busy;  // a burst unanswered or a request waiting on AW, AR or W
   logic [NR-1:0] rank_pend;  // a queued request targets the rank
+  logic [NR-1:0] txn_rank_pend;  // ... of the transaction scheduler
+  // Activation counting: victim refresh per bank, extra REF per rank, window time base
+  elb_pkg::elb_rhm_cfg_t rhm_cfg;
+  logic [NB-1:0] vic_req;
+  logic [NB-1:0][CFG.row_w-1:0] vic_row;
+  logic [NB-1:0] vic_done;
+  logic [NR-1:0] rhm_pend;
+  logic [NR-1:0] refi_tick;
+  logic [NR-1:0] xref_req;
+  logic [NR-1:0] xref_done;
   logic [NR-1:0] ref_due;  // refresh unit: a refresh or ZQCS is due
   logic [NR-1:0] rank_sr;  // rank in self-refresh (to the refresh unit)
   logic [NR-1:0] pwr_close_req;  // to close_req_i of the bank machines
@@ -407,6 +418,7 @@ module elb_ddrc #(
       .test_mode_i    (test_mode),
       .csr_o          (csr),
       .fw_o           (fw_cfg),
+      .rhm_o          (rhm_cfg),
       .init_start_o   (init_start),
       .init_busy_i    (init_busy),
       .init_done_i    (init_done),
@@ -439,7 +451,8 @@ module elb_ddrc #(
     end
     evt.row_hit = row_hit_evt;
     evt.grp_cap_hit = grp_cap_hit;
-    evt.row_miss = row_issue.valid && (row_issue.cmd == elb_pkg::ELB_CMD_ACT) && !row_issue.maint;
+    evt.row_miss = row_issue.valid && (row_issue.cmd == elb_pkg::ELB_CMD_ACT) && !row_issue.maint
+                && !row_issue.vic;
     // Statistics counters: port front-end events and the issued command stream
     for (int unsigned p = 0; p < NP; p++) begin
       evt.st_ar[p] = elb_pkg::ELB_STAT_AR_W'(st_ar[p]);
@@ -460,8 +473,8 @@ module elb_ddrc #(
     evt.st_col_port = $bits(evt.st_col_port)'(col_issue.req.port);
     evt.st_col_bank = $bits(evt.st_col_bank)
         '({col_issue.req.addr.rank, col_issue.req.addr.bg, col_issue.req.addr.ba});
-    evt.st_act = row_issue.valid && (row_issue.cmd == elb_pkg::ELB_CMD_ACT);
-    evt.st_pre = row_issue.valid && (row_issue.cmd == elb_pkg::ELB_CMD_PRE);
+    evt.st_act = row_issue.valid && (row_issue.cmd == elb_pkg::ELB_CMD_ACT) && !row_issue.vic;
+    evt.st_pre = row_issue.valid && (row_issue.cmd == elb_pkg::ELB_CMD_PRE) && !row_issue.vic;
     evt.st_row_bank = $bits(evt.st_row_bank)'(row_issue.bank);
   end
 
@@ -548,7 +561,10 @@ module elb_ddrc #(
       .dfi_ctrlupd_ack   (dfi_ctrlupd_ack),
       .dfi_phyupd_req    (dfi_phyupd_req),
       .dfi_phyupd_ack    (dfi_phyupd_ack),
-      .sts_o             (sts.refresh)
+      .sts_o             (sts.refresh),
+      .refi_tick_o       (refi_tick),
+      .xref_req_i        (xref_req),
+      .xref_done_o       (xref_done)
   );
 
   assign maint_stop[elb_pkg::ELB_MAINT_REFRESH] = ref_stop;
@@ -816,7 +832,7 @@ module elb_ddrc #(
       .snoop_addr_o      (snoop_addr),
       .drain_req_i       (ref_drain_req || pwr_drain_req),
       .drain_o           (txn_drain),
-      .rank_pend_o       (rank_pend),
+      .rank_pend_o       (txn_rank_pend),
       .empty_o           (txn_empty),
       .cap_hit_o         (grp_cap_hit),
       .sts_o             (txn_sts),
@@ -877,6 +893,7 @@ module elb_ddrc #(
       .bank_req_valid_o (bank_req_valid),
       .bank_req_o       (bank_req),
       .key_real_o       (bank_key_real),
+      .key_vic_o        (bank_key_vic),
       .key_hp_o         (bank_key_hp),
       .key_ts_o         (bank_key_ts),
       .row_gnt_i        (row_gnt),
@@ -884,8 +901,39 @@ module elb_ddrc #(
       .row_issue_i      (row_issue),
       .rank_idle_o      (rank_idle),
       .rank_closed_o    (rank_closed),
-      .row_hit_o        (row_hit_evt)
+      .row_hit_o        (row_hit_evt),
+      .vic_req_i        (vic_req),
+      .vic_done_o       (vic_done)
   );
+
+  // ------------------------------------------------------------------------------------------
+  // Activation counting against row hammer: watches the issued ACTs, asks the bank machines
+  // for victim refreshes and the refresh unit for extra REFs
+  // ------------------------------------------------------------------------------------------
+  elb_rhm #(
+      .CFG        (CFG),
+      .row_issue_t(elb_row_issue_t)
+  ) u_rhm (
+      .clk            (core_clk),
+      .rst_n          (rst_n),
+      .rhm_i          (rhm_cfg),
+      .csr_i          (csr),
+      .cnt_clr_i      (cnt_clr),
+      .init_start_i   (init_start),
+      .row_issue_i    (row_issue),
+      .refi_tick_i    (refi_tick),
+      .xref_req_o     (xref_req),
+      .xref_done_i    (xref_done),
+      .replay_active_i(safety_sts.replay_active),
+      .vic_req_o      (vic_req),
+      .vic_row_o      (vic_row),
+      .vic_done_i     (vic_done),
+      .pend_o         (rhm_pend),
+      .sts_o          (sts.rhm)
+  );
+
+  // A queued or running mitigation keeps its rank awake like a queued request.
+  assign rank_pend = txn_rank_pend | rhm_pend;
 
   // ------------------------------------------------------------------------------------------
   // Command scheduler (second level)
@@ -906,6 +954,7 @@ module elb_ddrc #(
       .bank_req_valid_i(bank_req_valid),
       .bank_req_i      (bank_req),
       .key_real_i      (bank_key_real),
+      .key_vic_i       (bank_key_vic),
       .key_hp_i        (bank_key_hp),
       .key_ts_i        (bank_key_ts),
       .act_block_i     (ref_act_block),
@@ -913,6 +962,7 @@ module elb_ddrc #(
       .col_gnt_o       (col_gnt),
       .row_rd_i        (row_rd),
       .col_rd_i        (col_rd),
+      .vic_row_i       (vic_row),
       .maint_valid_i   (maint_valid_sched),
       .maint_i         (maint_req),
       .maint_ready_o   (maint_ready),

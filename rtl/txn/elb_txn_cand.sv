@@ -295,9 +295,10 @@ module elb_txn_cand #(
     );
   end
 
-  // Request fields the candidate does not carry (id, qos, buffer index, full, column).
+  // Request fields the candidate does not carry (id, qos, buffer index, full, column); the
+  // grant's victim-refresh bit (column grants never carry it).
   logic unused;
-  assign unused = ^{rd_req_i, wr_req_i};
+  assign unused = ^{rd_req_i, wr_req_i, col_rd_i.vic};
 
 `ifndef SYNTHESIS
   a_fp_onehot :

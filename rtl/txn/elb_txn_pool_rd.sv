@@ -129,6 +129,7 @@ module elb_txn_pool_rd #(
 
   // Grant fields the reads do not use (the command scheduler qualifies valid and command).
   logic unused;
-  assign unused = ^{row_rd_i.valid, row_rd_i.cmd, col_rd_i.valid, col_rd_i.cmd};
+  assign unused = ^{row_rd_i.valid, row_rd_i.cmd, row_rd_i.vic, col_rd_i.valid, col_rd_i.cmd,
+                    col_rd_i.vic};
 
 endmodule : elb_txn_pool_rd

@@ -56,7 +56,8 @@ module fv_dbuf_rob (
       cnt_w: 32,
       replay_depth: 16,
       mem_type: 0,
-      fw_regions: 1
+      fw_regions: 1,
+      rhm_k: 1
   };
 
   typedef struct packed {

@@ -146,6 +146,7 @@ module tb_bank_env #(
       .bank_req_valid_o (bank_req_valid),
       .bank_req_o       (bank_req),
       .key_real_o       (key_real),
+      .key_vic_o        (),
       .key_hp_o         (key_hp),
       .key_ts_o         (key_ts),
       .row_gnt_i        (row_gnt),
@@ -153,7 +154,10 @@ module tb_bank_env #(
       .row_issue_i      (row_issue),
       .rank_idle_o      (rank_idle),
       .rank_closed_o    (),
-      .row_hit_o        (row_hit)
+      .row_hit_o        (row_hit),
+      // Victim refresh off: activation counting has its own tests
+      .vic_req_i        ('0),
+      .vic_done_o       ()
   );
 
   tb_bank_timing_chk #(

@@ -1,0 +1,2 @@
+rtl/rhm/elb_rhm_bank.sv
+rtl/rhm/elb_rhm.sv
