@@ -8,6 +8,7 @@ package elb_ddr4_pkg;
   `include "elb_ddr4_burst.svh"
   `include "elb_ddr4_bus.svh"
   `include "elb_ddr4_timing.svh"
+  `include "elb_ddr4_hammer.svh"
   `include "elb_ddr4_rank.svh"
   `include "elb_phy_lanes.svh"
 endpackage : elb_ddr4_pkg

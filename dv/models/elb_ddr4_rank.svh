@@ -24,6 +24,7 @@ class elb_ddr4_rank;
   elb_ddr4_report rep;
   elb_ddr4_timing tc;
   elb_ddr4_bus bus;
+  elb_ddr4_hammer hammer;  // ACT counts per row per window (rule row_hammer)
   elb_tb_timing_pkg::elb_tb_timing_t tm;
   string cmd_str;
   bit last_exec;  // step() executed its command
@@ -90,6 +91,7 @@ class elb_ddr4_rank;
     rep = r;
     bus = b;
     tc = new(r, this, num_bg, num_ba);
+    hammer = new(r, rank_id, num_bg * num_ba, row_bits);
     min_reset_low = 64;
     min_cke_wait = 64;
     ps = PS_OFF;
@@ -165,6 +167,10 @@ class elb_ddr4_rank;
     alert_end   = ELB_DDR4_NEVER;
     alert_lo    = ELB_DDR4_NEVER;
     tc.clear();
+    if (hammer != null) begin
+      foreach (hammer.act_open[i]) hammer.act_open[i] = 1'b0;
+      hammer.new_window();
+    end
   endfunction
 
   function int al();
@@ -472,6 +478,7 @@ class elb_ddr4_rank;
     for (int unsigned i = 0; i < nbg * nba; i++) begin
       if (open[i]) begin
         open[i] = 1'b0;
+        hammer.pre(i, alert_end);
         tc.t_pre[i] = alert_end - longint'(tm.rp);
       end
     end
@@ -611,15 +618,18 @@ class elb_ddr4_rank;
         tc.update(c);
         open[b] = 1'b1;
         row[b]  = act_row(c);
+        hammer.act(b, row[b], c.t, c.pos);
       end
       ELB_DDR4_PRE: begin
         tc.check(c);
         tc.update(c);
+        if (open[b]) hammer.pre(b, c.t);
         open[b] = 1'b0;
       end
       ELB_DDR4_PREA: begin
         tc.check(c);
         tc.update(c);
+        for (int unsigned i = 0; i < nbg * nba; i++) if (open[i]) hammer.pre(i, c.t);
         foreach (open[i]) open[i] = 1'b0;
       end
       ELB_DDR4_REF, ELB_DDR4_MRS, ELB_DDR4_ZQCL, ELB_DDR4_ZQCS: begin
@@ -633,6 +643,7 @@ class elb_ddr4_rank;
         if (c.cmd == ELB_DDR4_REF) need_mr();
         tc.check(c);
         tc.update(c);
+        if (c.cmd == ELB_DDR4_REF) hammer.refresh();
         if (c.cmd == ELB_DDR4_MRS) begin
           write_mr(int'({c.bg[0], c.ba[1:0]}), {c.a[17], 3'b000, c.a[13:0]});
           if ({c.bg[0], c.ba[1:0]} == 3'd1) t_mr1 = c.t;
@@ -703,6 +714,7 @@ class elb_ddr4_rank;
     tc.update(c);
     bu = new_burst(c, 1'b1);
     if (!bu.write) read_data(bu);
+    hammer.column(b, c.cmd == ELB_DDR4_RDA || c.cmd == ELB_DDR4_WRA);
     if (c.cmd == ELB_DDR4_RDA || c.cmd == ELB_DDR4_WRA) open[b] = 1'b0;
     last_exec = 1'b1;
     return bu;

@@ -44,6 +44,7 @@ class elb_ddr4_report;
     // Refresh, maintenance, power
     add("tRFC");
     add("refresh_interval");
+    add("row_hammer");
     add("tMOD");
     add("tMRD");
     add("tZQinit");

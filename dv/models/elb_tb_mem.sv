@@ -372,6 +372,19 @@ module elb_tb_mem #(
     rk[rank].mem[key] = rk[rank].load(key) ^ (mask & rk[rank].beat_mask());
   endfunction
 
+  // Row hammer: the ACT counts per row of every rank (elb_ddr4_hammer, rule row_hammer).
+  function automatic void hammer_setup(bit on, bit ref_mode, int unsigned radius, int unsigned thr,
+                                       int unsigned k, int unsigned slack);
+    ensure_init();
+    for (int unsigned r = 0; r < NR; r++) rk[r].hammer.setup(on, ref_mode, radius, thr, k, slack);
+  endfunction
+
+  // A new window of rank r for the activations counted from DFI position pos on.
+  function automatic void hammer_window(int unsigned r, longint pos);
+    ensure_init();
+    rk[r].hammer.new_window(pos);
+  endfunction
+
   function automatic void report();
     ensure_init();
     $display("[mem] %s: DFI 1:%0d, %0d rank(s); PHY rdlat %0d cycles, rd phase %0d,", CFG_NAME,
@@ -399,6 +412,9 @@ module elb_tb_mem #(
              lanes.tap_check ? "checked" : "not checked", n_tap_corrupt_wr, n_tap_corrupt_rd);
     for (int unsigned l = 0; l < NL; l++) $display("[mem]   %s", lanes.sprint(l));
     if (n_rd_dropped != 0) $display("[mem] read bursts dropped on request: %0d", n_rd_dropped);
+    for (int unsigned r = 0; r < NR; r++) begin
+      if (rk[r].hammer.on) $display("[mem] row hammer %s", rk[r].hammer.sprint());
+    end
     if (!rep.is_on("refresh_interval")) begin
       $display(
           "[mem] refresh interval check (tREFI postponement, pull-in) OFF: rule refresh_interval");

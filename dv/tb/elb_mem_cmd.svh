@@ -9,7 +9,8 @@
 // tests MEM_PEEK_GRAN reads a granule's stored code words and MEM_XOR_GRAN plants bit errors;
 // MEM_GET_TRAIN returns the write-leveling strobes, those in write-leveling mode, MPR read
 // words, gate-mode and eye-mode read words, and write bursts and read words corrupted by lane
-// taps, in args[0] to args[6].
+// taps, in args[0] to args[6]; MEM_HAMMER_* set up and read the device model's ACT counts per
+// row (row hammer tests).
 class elb_mem_cmd;
   typedef enum int {
     MEM_SET_CHECK,
@@ -34,7 +35,17 @@ class elb_mem_cmd;
     // tctrlupd_max on purpose
     MEM_SET_CTRLUPD,
     MEM_SET_LP,  // args[0] accept, args[1] acknowledge delay, args[2] hold after the requests
-    MEM_DROP_RD  // args[0] = n-th read burst from now returns no dfi_rddata_valid
+    MEM_DROP_RD,  // args[0] = n-th read burst from now returns no dfi_rddata_valid
+    // Row hammer: the device model's ACT counts per row (elb_ddr4_hammer of every rank)
+    // args[0] on, args[1] REF mode, args[2] blast radius, args[3] threshold, args[4] entries K,
+    // args[5] ACTs allowed beyond the guarantee
+    MEM_HAMMER_SETUP,
+    // args[0] = rank in; out: args[0] checks, args[1] counts above the bound, args[2] largest
+    // count since a victim's activation, args[3] largest row count in a window, args[4] ACTs,
+    // args[5] windows, args[6] REFs; keys / key_t / key_len: the activations without a column
+    // command (bank << 32 | row), their ACT times and ACT-to-PRE distances (nCK); vals: the
+    // counted ACTs of each bank of the rank in its last completed window
+    MEM_HAMMER_GET
   } kind_e;
   kind_e kind;
   string name;
@@ -43,6 +54,10 @@ class elb_mem_cmd;
   elb_tb_timing_pkg::elb_tb_timing_t tm;  // MEM_SET_TIMING: the checker's new timing set
   bit [71:0] beats[8];  // MEM_PEEK_GRAN result, MEM_XOR_GRAN masks (check bits above data)
   bit [7:0] written;  // MEM_PEEK_GRAN: beats stored since RESET_n
+  longint unsigned keys[$];  // MEM_HAMMER_GET results
+  longint key_t[$];
+  longint key_len[$];
+  int vals[$];  // MEM_HAMMER_GET: counted ACTs of each bank of the rank in its last window
   bit done;
 
   function new(kind_e k);

@@ -14,6 +14,7 @@ class elb_tb_env;
   elb_cov_dfi cov_dfi;
   elb_cov_fault cov_fault;  // fault classes at the fault outputs (sampled by the testbench top)
   elb_cov_race cov_race;  // the races of the requirements (sampled by the top and the DFI monitor)
+  elb_cov_rhm cov_rhm;  // activation counting (sampled by the testbench top and the tests)
   elb_axi_agent axi[DV_MAX_PORTS];
   elb_apb_agent apb;
   elb_fw fw;
@@ -85,6 +86,10 @@ class elb_tb_env;
     dfi_ev_max = 16384;
     dfi_ev_lost = 0;
     ins_log_on = 0;
+    irq_seen = 0;
+    rh_race_log = 0;
+    rh_vic_busy = 0;
+    rh_vic_ref_due = 0;
     mlog = new();
     q_req_n = 1;
     q_accept_n = 1;
@@ -108,6 +113,7 @@ class elb_tb_env;
     g_env_cov_fault = cov_fault;
     cov_ctl = new();
     cov_race = new();
+    cov_rhm = new(elb_pkg::num_banks(cfg.hw), cfg.hw.rhm_k);
     g_env_cov_race = cov_race;
     cov_race.ccd_max = (cfg.tm.ccd_l + cfg.hw.dfi_ratio - 1) / cfg.hw.dfi_ratio;
     sb.perf = perf;
@@ -231,6 +237,53 @@ class elb_tb_env;
     elb_mem_cmd c = new(elb_mem_cmd::MEM_GET_TRAIN);
     mem(c);
     cnt = c.args;
+  endtask
+
+  // ---- Row hammer: the device model's ACT counts per row (elb_ddr4_hammer) ----
+  // Window ends of the activation-counting unit per rank (core cycles, testbench top) and
+  // whether irq was ever high.
+  longint unsigned rh_win_q[2][$];
+  bit irq_seen;
+  // Races of a victim refresh (rh_race_log): a victim request is up (any bank), the victim
+  // requests that rose while a refresh of their rank was due, and the spans of core cycles with a
+  // victim request up.
+  bit rh_race_log;
+  bit rh_vic_busy;
+  int unsigned rh_vic_ref_due;
+  longint unsigned rh_vic_span_s[$];
+  longint unsigned rh_vic_span_e[$];
+
+  function bit vic_busy_at(longint unsigned t);
+    foreach (rh_vic_span_s[i]) begin
+      if (t >= rh_vic_span_s[i] && (i >= rh_vic_span_e.size() || t <= rh_vic_span_e[i])) return 1;
+    end
+    return 0;
+  endfunction
+  // Checks every aggressor ACT against the guarantee threshold + floor(W / (K + 1)) + slack
+  // from now on; the windows follow the activation-counting unit's window ends (testbench top).
+  task hammer_setup(bit on, bit ref_mode, int unsigned radius, int unsigned thr, int unsigned k,
+                    int unsigned slack = 0);
+    elb_mem_cmd c = new(elb_mem_cmd::MEM_HAMMER_SETUP);
+    c.args[0] = int'(on);
+    c.args[1] = int'(ref_mode);
+    c.args[2] = int'(radius);
+    c.args[3] = int'(thr);
+    c.args[4] = int'(k);
+    c.args[5] = int'(slack);
+    mem(c);
+  endtask
+
+  // Counts of rank r (elb_mem_cmd::MEM_HAMMER_GET) and its activations without a column command.
+  task hammer_get(int unsigned r, output int res[7], output longint unsigned keys[$],
+                  output longint key_t[$], output longint key_len[$], output int last_w[$]);
+    elb_mem_cmd c = new(elb_mem_cmd::MEM_HAMMER_GET);
+    c.args[0] = int'(r);
+    mem(c);
+    res = c.args;
+    keys = c.keys;
+    key_t = c.key_t;
+    key_len = c.key_len;
+    last_w = c.vals;
   endtask
 
   // Reloads the memory model's timing set from cfg.tm (after a test changes the CA parity

@@ -527,6 +527,30 @@ module elb_tb_top #(
           u_mem.set_phy_ctrlupd(c.args[0] != 0, c.args[1], c.args[2], c.args[3] != 0);
           elb_mem_cmd::MEM_SET_LP: u_mem.set_phy_lp(c.args[0] != 0, c.args[1], c.args[2]);
           elb_mem_cmd::MEM_DROP_RD: u_mem.drop_rd_burst(c.args[0]);
+          elb_mem_cmd::MEM_HAMMER_SETUP:
+          u_mem.hammer_setup(c.args[0] != 0, c.args[1] != 0, c.args[2], c.args[3], c.args[4],
+                             c.args[5]);
+          elb_mem_cmd::MEM_HAMMER_GET:
+          if (c.args[0] >= 0 && c.args[0] < int'(NR)) begin
+            automatic elb_ddr4_pkg::elb_ddr4_hammer h = u_mem.rk[c.args[0]].hammer;
+            c.args = '{
+                int'(h.n_check),
+                int'(h.n_viol),
+                int'(h.max_n_since),
+                int'(h.max_cum),
+                int'(h.n_act),
+                int'(h.n_windows),
+                int'(h.n_ref)
+            };
+            c.keys = h.empty_key;
+            c.key_t = h.empty_t;
+            c.key_len = h.empty_len;
+            c.vals.delete();
+            for (int unsigned b = 0; b < h.nbank; b++) c.vals.push_back(int'(h.last_w[b]));
+          end else begin
+            $display("ELB_TB_ERROR: MEM_HAMMER_GET: rank %0d of %0d", c.args[0], NR);
+            env.n_err++;
+          end
           default: ;
         endcase
         c.done = 1;
@@ -976,5 +1000,55 @@ module elb_tb_top #(
     if (fails != 0) $fatal(1, "%s failed", test_name);
     $finish;
   end
+
+`ifndef ELB_GL
+  // ------------------------------------------------------------------------------------------
+  // Activation counting (doc/units/rhm.rst): the unit's window ends start the device model's
+  // windows (an event issued two cycles before the end, whose S2 falls in the end cycle, counts in
+  // the new window: position of cycle - 2); irq seen; coverage of triggers, update cases, victim
+  // rows and the races; the race log of the row-hammer race test.
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned NB_ALL = elb_pkg::num_banks(CFG);
+  logic [NB_ALL-1:0] rh_vic_q;
+  logic [NB_ALL-1:0][CFG.row_w-1:0] rh_row_q;
+  always @(posedge cif.core_clk) begin
+    if (!cif.core_rst_n) begin
+      rh_vic_q <= '0;
+    end else if (env != null) begin
+      if (irq) env.irq_seen = 1;
+      for (int unsigned r = 0; r < NR; r++) begin
+        if (u_dut.u_rhm.win_end[r]) begin
+          env.rh_win_q[r].push_back(cif.core_cycle);
+          u_mem.hammer_window(r, (u_mem.cyc - 2) * longint'(NPH));
+          env.cov_rhm.window(r * NB_ALL / NR, NB_ALL / NR);
+        end
+      end
+      if (u_dut.u_rhm.trig_valid)
+        env.cov_rhm.trigger(u_dut.u_rhm.rhm_i.mode, int'(u_dut.u_rhm.trig_row), 1 << CFG.row_w);
+      if (u_dut.u_rhm.row_issue_i.valid && u_dut.u_rhm.row_issue_i.cmd == elb_pkg::ELB_CMD_ACT &&
+          !u_dut.u_rhm.row_issue_i.vic && u_dut.u_rhm.rhm_i.en)
+        env.cov_rhm.event_act(int'(u_dut.u_rhm.row_issue_i.bank),
+                              int'(u_dut.u_rhm.row_issue_i.a[CFG.row_w-1:0]),
+                              int'(u_dut.u_rhm.rhm_i.threshold));
+      for (int unsigned b = 0; b < NB_ALL; b++) begin
+        if (u_dut.u_rhm.vic_req_o[b] && (!rh_vic_q[b] || rh_row_q[b] != u_dut.u_rhm.vic_row_o[b]))
+          env.cov_rhm.victim_row(int'(u_dut.u_rhm.rhm_i.blast));
+        if (env.rh_race_log && u_dut.u_rhm.vic_req_o[b] && !rh_vic_q[b] &&
+            u_dut.ref_due[b/(NB_ALL/NR)]) begin
+          env.rh_vic_ref_due++;
+          env.cov_rhm.race_hit(elb_cov_rhm::RACE_REF_DUE);
+        end
+      end
+      rh_vic_q <= u_dut.u_rhm.vic_req_o;
+      rh_row_q <= u_dut.u_rhm.vic_row_o;
+      if (env.rh_race_log) begin
+        if (|u_dut.u_rhm.vic_req_o && !env.rh_vic_busy) env.rh_vic_span_s.push_back(cif.core_cycle);
+        if (!(|u_dut.u_rhm.vic_req_o) && env.rh_vic_busy)
+          env.rh_vic_span_e.push_back(cif.core_cycle);
+        env.rh_vic_busy = |u_dut.u_rhm.vic_req_o;
+      end
+    end
+  end
+`endif
 
 endmodule : elb_tb_top

@@ -1,0 +1,172 @@
+// elb_test_row_hammer_race: the races of a victim refresh (doc/units/rhm.rst, "Latency",
+// "Victim refresh", "Power states, self-refresh, replay, init"), one phase each, port 0 hammering
+// two rows of one bank at a low threshold (8) in victim mode, blast radius 2:
+// 1. refresh due: postponement limit 1 and no idle pull-in, so that a refresh of the rank falls
+//    due while victim requests run; counted: victim requests that rise while ref_due of their rank
+//    is high (at least one), with every REF in time (refresh_interval) and tRFC kept;
+// 2. read-modify-write lock: ports 0 and 1 write partial granules of the aggressor rows (locked
+//    read-modify-writes: the internal read, the merge, the merged write) while port 0 hammers;
+//    counted: victim ACTs of the bank between the read of a read-modify-write and its merged write
+//    (at least one), with every stored code word clean and holding the model's data at the end;
+// 3. ALERT_n during a victim refresh: CA parity on; when a victim request is running, the next
+//    DFI command is made a parity error; counted: alerts whose ALERT_n falls while a victim
+//    request is up (at least one), each followed by a successful replay (CA_PAR_CE), after which
+//    the victim rows are refreshed again (the device model's guarantee check still holds).
+// In every phase the device model checks the guarantee at every ACT and every timing parameter,
+// the scoreboard every beat; phase_check of elb_test_rh_base runs its checks (with RHM_VIC_CNT
+// allowed to exceed the device's victim activations by the victim rows an alert closed).
+class elb_test_row_hammer_race extends elb_test_rh_base;
+  int unsigned n_reads = 400;
+  int unsigned win = 4;
+
+  function new(elb_tb_env e);
+    super.new(e, "row_hammer_race");
+  endfunction
+
+  task run_hammer(int unsigned rank, int unsigned bg, int unsigned ba, int unsigned rows[$],
+                  bit partial);
+    bit stop;
+    bit [63:0] base;
+    base = 64'h0040_0000;
+    note_rows(base, 32 * 1024);
+    stop = 0;
+    random_traffic(partial ? 2 : 1, base, 32 * 1024, stop);
+    if (partial) begin
+      fork
+        begin
+          for (int unsigned i = 0; i < n_reads / 4; i++) begin
+            while (env.axi[1].pending() >= 2) env.wait_core(1);
+            env.axi[1].push(partial_write(1, row_addr(rank, bg, ba, rows[i%2], $urandom_range(3)),
+                                          8'(i % 4)));
+          end
+        end
+      join_none
+    end
+    hammer(0, rank, bg, ba, rows, 4, n_reads);
+    stop = 1;
+    finish(100000);
+  endtask
+
+  virtual task run();
+    int unsigned rows[$];
+    int unsigned n_ref_race, n_rmw_race, n_alert_race, n_alert;
+    bit [31:0] st;
+    // CA parity on from bring-up (all phases; the alerts of phase 3), at the speed bin's lowest
+    // parity latency
+    env.cfg.tm.pl = (env.cfg.tm.tck_ps >= 938) ? 4 : 6;
+    env.reload_timing();
+    env.cfg.ref_postpone = 1;
+    env.cfg.ref_pullin_idle = 0;
+    bring_up();
+    env.fill(2 % env.cfg.num_ports, 64'h0040_0000, 32 * 1024);
+    env.rh_race_log = 1;
+    // ---- 1. refresh due ----
+    rows = '{16'h0300, 16'h0305};
+    rows_used.delete();
+    rh_program(1, 0, 2, 8, win);
+    phase_start();
+    fill_rows(0, 0, 0, 2, rows, 4);
+    env.rh_vic_ref_due = 0;
+    run_hammer(0, 0, 2, rows, 0);
+    n_ref_race = env.rh_vic_ref_due;
+    wait_window_end(0, win + 2);
+    phase_check("victim refresh against a due refresh", flat(0, 0, 2));
+    note($sformatf("%0d victim requests rose while a refresh of their rank was due", n_ref_race));
+    check(n_ref_race > 0, "no victim request while a refresh of its rank was due");
+    // ---- 2. read-modify-write lock ----
+    rows = '{16'h0350, 16'h0354};
+    rows_used.delete();
+    rh_program(1, 0, 2, 8, win);
+    phase_start();
+    fill_rows(0, 0, 1, 3, rows, 4);
+    env.rmw_log_on = 1;
+    env.rmw_log_reset();
+    run_hammer(0, 1, 3, rows, 1);
+    settle();
+    env.rmw_log_on = 0;
+    count_vic_in_rmw(flat(0, 1, 3), n_rmw_race);
+    repeat (n_rmw_race) env.cov_rhm.race_hit(elb_cov_rhm::RACE_RMW);
+    foreach (rows[i]) for (int unsigned c = 0; c < 4; c++)
+    check_stored_clean(row_addr(0, 1, 3, rows[i], c), "after the read-modify-writes");
+    wait_window_end(0, win + 2);
+    phase_check("victim refresh against read-modify-writes", flat(0, 1, 3));
+    note($sformatf("%0d victim ACTs fell inside a read-modify-write of their bank", n_rmw_race));
+    check(n_rmw_race > 0, "no victim ACT between a read-modify-write read and its merged write");
+    // ---- 3. ALERT_n during a victim refresh ----
+    rows = '{16'h0380, 16'h0386};
+    rows_used.delete();
+    rh_program(1, 0, 2, 8, win);
+    phase_start();
+    fill_rows(0, 0, 0, 1, rows, 4);
+    n_alert = env.alert_fall_q.size();
+    fork
+      run_hammer(0, 0, 1, rows, 0);
+      begin
+        for (int unsigned i = 0; i < 3; i++) begin
+          int unsigned w;
+          w = 0;
+          while (!env.rh_vic_busy && w < 20000) begin
+            env.wait_core(1);
+            w++;
+          end
+          if (env.rh_vic_busy) env.inject_parity_cmd("any", 1);
+          env.wait_core(600);
+        end
+      end
+    join
+    settle();
+    n_alert = env.alert_fall_q.size() - n_alert;
+    n_alert_race = 0;
+    for (int unsigned i = env.alert_fall_q.size() - n_alert; i < env.alert_fall_q.size(); i++)
+    if (env.vic_busy_at(env.alert_fall_q[i])) begin
+      n_alert_race++;
+      env.cov_rhm.race_hit(elb_cov_rhm::RACE_ALERT);
+    end
+    env.fw.rd(elb_reg_pkg::ELB_REG_FAULT_STATUS_OFFSET, st);
+    check(n_alert > 0 && st[elb_pkg::ELB_FLT_CA_PAR_CE] && !st[elb_pkg::ELB_FLT_CA_PAR_UE],
+          $sformatf("%0d alerts, FAULT_STATUS %08h: expected CA_PAR_CE only", n_alert, st));
+    env.fw.wr(elb_reg_pkg::ELB_REG_FAULT_STATUS_OFFSET, 32'(1) << elb_pkg::ELB_FLT_CA_PAR_CE);
+    wait_window_end(0, win + 2);
+    vic_slack = 4 * n_alert * env.cfg.hw.num_bg * env.cfg.hw.banks_per_bg;
+    phase_check("victim refresh against ALERT_n", flat(0, 0, 1));
+    vic_slack = 0;
+    note($sformatf("%0d of %0d alerts fell while a victim request was up", n_alert_race, n_alert));
+    check(n_alert_race > 0, "no ALERT_n during a victim refresh");
+    env.rh_race_log = 0;
+    rh_program(0, 0, 1, 8, win);
+    finish();
+  endtask
+
+  // Victim ACTs of flat bank hb (device log) between a read column command of a granule of that
+  // bank and the next write column command of the same granule (its merged write).
+  task count_vic_in_rmw(int unsigned hb, output int unsigned n);
+    int res[7];
+    longint unsigned keys[$];
+    longint kt[$], kl[$];
+    int lw[$];
+    longint unsigned vt[$];
+    int unsigned r;
+    r = hb / bpr;
+    env.hammer_get(r, res, keys, kt, kl, lw);
+    for (int unsigned i = e0[r]; i < keys.size(); i++)
+    if (int'(keys[i] >> 32) == int'(hb % bpr)) vt.push_back(kt[i] / env.cfg.hw.dfi_ratio);
+    n = 0;
+    foreach (env.col_key[i]) begin
+      longint key;
+      longint unsigned t_rd, t_wr;
+      key = env.col_key[i];
+      if (env.col_write[i]) continue;
+      if (flat(int'(key >> 40), int'((key >> 36) & 15), int'((key >> 32) & 15)) != hb) continue;
+      t_rd = env.col_cycle[i];
+      t_wr = 0;
+      for (int j = i + 1; j < env.col_key.size(); j++) begin
+        if (env.col_write[j] && env.col_key[j] == key) begin
+          t_wr = env.col_cycle[j];
+          break;
+        end
+      end
+      if (t_wr == 0) continue;
+      foreach (vt[v]) if (vt[v] > t_rd && vt[v] < t_wr) n++;
+    end
+  endtask
+endclass
