@@ -11,8 +11,8 @@
 // Rows come from a per-bank hot set of more than K rows (the spillover path), the array's end
 // rows, and random rows. Checked every cycle against the model: the S2 trigger (trig_valid,
 // trig_bank, trig_row, trig_merge), the window ends (win_end), each bank's victim request and row
-// and its queue count; within two cycles: xref_req_o, pend_o, ALARM and sts_o.irq; at quiet points and
-// the end of each phase: every counter of sts_o, the last aggressor, and the ACT counts per bank.
+// and its queue count; within two cycles: xref_req_o, pend_o, ALARM and sts_o.irq; at quiet points
+// and the end of each phase: every counter of sts_o, the last aggressor, and the ACT counts per bank.
 // Inputs are driven at the falling clock edge and everything is sampled 1 ps later.
 `include "elb_typedefs.svh"
 
@@ -234,8 +234,8 @@ module tb_rhm_env #(
     if (faw_q[r].size() > 8) void'(faw_q[r].pop_front());
   endfunction
 
-  function automatic elb_row_issue_t mk_cmd(elb_cmd_e c, int unsigned b, int unsigned r,
-                                            bit maint, bit vic);
+  function automatic elb_row_issue_t mk_cmd(elb_cmd_e c, int unsigned b, int unsigned r, bit maint,
+                                            bit vic);
     elb_row_issue_t x;
     x = '0;
     x.valid = 1'b1;
@@ -256,7 +256,7 @@ module tb_rhm_env #(
   task automatic drive_cycle(output ev_t ev, output bit tick[], output bit vdone[],
                              output bit xdone[], output bit rp_fall, output bit aclr);
     bit slot_used;
-    tick  = new[NR];
+    tick = new[NR];
     vdone = new[NB];
     xdone = new[NR];
     ev = '{0, 0, 0};
@@ -292,7 +292,7 @@ module tb_rhm_env #(
     for (int unsigned r = 0; r < NR; r++) begin
       if (xref_req[r] && !xr_wait[r]) begin
         xr_wait[r] = 1;
-        xr_at[r] = cyc_n + 1 + $urandom_range(xref_lat_max);
+        xr_at[r]   = cyc_n + 1 + $urandom_range(xref_lat_max);
       end
       if (xr_wait[r] && cyc_n >= xr_at[r] && !replay_active) begin
         xr_wait[r] = 0;
@@ -315,8 +315,8 @@ module tb_rhm_env #(
         if (!vic_req[b]) begin
           bm[b] = BM_IDLE;
         end else if (!slot_used && cyc_n >= bm_at[b] && act_ok(b) && !replay_active) begin
-          if (vic_row[b] != bm_row[b]) fail($sformatf("bank %0d: vic_row changed before its done",
-                                                      b));
+          if (vic_row[b] != bm_row[b])
+            fail($sformatf("bank %0d: vic_row changed before its done", b));
           row_issue <= mk_cmd(ELB_CMD_ACT, b, vic_row[b], 1'b0, 1'b1);
           note_act(b);
           slot_used = 1;
@@ -380,8 +380,7 @@ module tb_rhm_env #(
     // Normal ACT stream at the highest legal rate; other row commands in the free slots. During
     // a replay only the replay's own ACTs (maintenance ACTs, counted) reach any bank, one in
     // eight cycles.
-    if (!slot_used && traffic_on && quiet == 0 && (!replay_active || $urandom_range(7) == 0))
-    begin
+    if (!slot_used && traffic_on && quiet == 0 && (!replay_active || $urandom_range(7) == 0)) begin
       int unsigned b0;
       b0 = $urandom_range(NB - 1);
       for (int unsigned j = 0; j < NB; j++) begin
@@ -390,10 +389,11 @@ module tb_rhm_env #(
         if (!replay_active && (vic_req[b] || bm[b] != BM_IDLE)) continue;
         if (!act_ok(b)) continue;
         ev.valid = 1;
-        ev.bank = b;
-        ev.row = pick_row(b);
-        row_issue <= mk_cmd(ELB_CMD_ACT, b, ev.row,
-                            replay_active || ($urandom_range(99) < maint_act_pct), 1'b0);
+        ev.bank  = b;
+        ev.row   = pick_row(b);
+        row_issue <= mk_cmd(
+            ELB_CMD_ACT, b, ev.row, replay_active || ($urandom_range(99) < maint_act_pct), 1'b0
+        );
         note_act(b);
         slot_used = 1;
         if (ev.row == 0) cov_edge_row0++;
@@ -403,8 +403,21 @@ module tb_rhm_env #(
     end
     if (!slot_used && traffic_on && $urandom_range(9) == 0) begin
       elb_cmd_e oc[4] = '{ELB_CMD_PRE, ELB_CMD_REF, ELB_CMD_PREA, ELB_CMD_RD};
-      row_issue <= mk_cmd(oc[$urandom_range(3)], $urandom_range(NB - 1), $urandom_range(NROWS - 1),
-                          $urandom_range(1), 1'b0);
+      row_issue <= mk_cmd(
+          oc[$urandom_range(
+              3
+          )],
+          $urandom_range(
+              NB - 1
+          ),
+          $urandom_range(
+              NROWS - 1
+          ),
+          $urandom_range(
+              1
+          ),
+          1'b0
+      );
     end
     replay_prev = replay_active;
   endtask
@@ -412,22 +425,72 @@ module tb_rhm_env #(
   // ------------------------------------------------------------------------------------------
   // Checks of one cycle against the model (after model.step and model.load)
   // ------------------------------------------------------------------------------------------
+  // The push latency (doc/units/rhm.rst, "Pipeline" and "Latency": pushed at the end of S2, the
+  // first victim row shown two cycles later): measured at a trigger into an empty queue; a late
+  // push fails once, and the model then follows it (push_extra) so that later checks stay
+  // meaningful.
+  int lat_bank = -1;
+  int unsigned lat_n;
+  bit lat_done;
+  function automatic void check_push_latency();
+    if (lat_done) return;
+    if (lat_bank < 0) begin
+      if (m.trig_valid && !m.trig_merge && m.queue[m.trig_bank].size() == 1 &&
+          dut_qcount[m.trig_bank] == 0) begin
+        lat_bank = int'(m.trig_bank);
+        lat_n = 0;
+      end
+      return;
+    end
+    lat_n++;
+    if (dut_qcount[lat_bank] != 0 || lat_n > 4) begin
+      lat_done = 1;
+      if (lat_n != 1) begin
+        fail($sformatf(
+             "bank %0d: the trigger's push shows in q_count %0d cycles after S2, %s",
+             lat_bank,
+             lat_n,
+             "the specification's push at the end of S2 shows after 1"
+             ));
+        m.push_extra = lat_n - 1;
+        for (int unsigned b = 0; b < NB; b++)
+        foreach (m.queue[b][i]) if (m.queue[b][i].fresh > 0) m.queue[b][i].fresh += m.push_extra;
+      end else pass();
+    end
+  endfunction
+
   function automatic void check_cycle(bit strict_seq);
+    check_push_latency();
     // S2 trigger
     if (u_dut.trig_valid !== m.trig_valid) begin
-      fail($sformatf("trig_valid %0b, model %0b (bank %0d row %0h)", u_dut.trig_valid,
-                     m.trig_valid, m.trig_bank, m.trig_row));
+      fail($sformatf(
+           "trig_valid %0b, model %0b (bank %0d row %0h)",
+           u_dut.trig_valid,
+           m.trig_valid,
+           m.trig_bank,
+           m.trig_row
+           ));
     end else if (m.trig_valid) begin
       if (int'(u_dut.trig_bank) != int'(m.trig_bank) || int'(u_dut.trig_row) != int'(m.trig_row))
-        fail($sformatf("trigger bank %0d row %0h, model bank %0d row %0h", u_dut.trig_bank,
-                       u_dut.trig_row, m.trig_bank, m.trig_row));
+        fail($sformatf(
+             "trigger bank %0d row %0h, model bank %0d row %0h",
+             u_dut.trig_bank,
+             u_dut.trig_row,
+             m.trig_bank,
+             m.trig_row
+             ));
       else pass();
       if (m.trig_race) begin
         if (!u_dut.trig_merge) m.race_again();
         pass();
       end else if (u_dut.trig_merge !== m.trig_merge) begin
-        fail($sformatf("trig_merge %0b, model %0b (bank %0d row %0h)", u_dut.trig_merge,
-                       m.trig_merge, m.trig_bank, m.trig_row));
+        fail($sformatf(
+             "trig_merge %0b, model %0b (bank %0d row %0h)",
+             u_dut.trig_merge,
+             m.trig_merge,
+             m.trig_bank,
+             m.trig_row
+             ));
       end
     end
     for (int unsigned r = 0; r < NR; r++) begin
@@ -442,8 +505,8 @@ module tb_rhm_env #(
         end else if (vic_req[b] && int'(vic_row[b]) != int'(m.vic_row(b))) begin
           fail($sformatf("bank %0d: vic_row_o %0h, model %0h", b, vic_row[b], m.vic_row(b)));
         end
-        if (dut_qcount[b] != m.queue[b].size())
-          fail($sformatf("bank %0d: q_count %0d, model %0d", b, dut_qcount[b], m.queue[b].size()));
+        if (dut_qcount[b] != m.qlen(b))
+          fail($sformatf("bank %0d: q_count %0d, model %0d", b, dut_qcount[b], m.qlen(b)));
       end else if (vic_req[b] && m.seq[b] == SEQ_RUN) begin
         bit found;
         found = 0;
@@ -459,8 +522,8 @@ module tb_rhm_env #(
       if (xref_req[r] !== m.xref_want(r)) mis_xref[r]++;
       else mis_xref[r] = 0;
       if (mis_xref[r] > 2) begin
-        fail($sformatf("xref_req_o[%0d] %0b, model %0b for 3 cycles", r, xref_req[r],
-                       m.xref_want(r)));
+        fail($sformatf("xref_req_o[%0d] %0b, model %0b for 3 cycles", r, xref_req[r], m.xref_want(r)
+             ));
         mis_xref[r] = 0;
       end
       if (pend[r] !== m.pend(r)) mis_pend[r]++;
@@ -499,10 +562,14 @@ module tb_rhm_env #(
       if (int'(sts.last_bg) != int'(bg_of(m.last_bank))) nbad++;
       if (sts.last_rank[rank_of(m.last_bank)] !== 1'b1) nbad++;
     end
-    for (int unsigned b = 0; b < NB; b++) if (int'(sts.act_cnt[b]) != int'(m.act_cnt_reg[b])) nbad++;
+    for (int unsigned b = 0; b < NB; b++)
+    if (int'(sts.act_cnt[b]) != int'(m.act_cnt_reg[b])) nbad++;
     if (nbad != 0) begin
       fail($sformatf(
-           "%s: %0d counter fields differ: alarm %0d/%0d merge %0d/%0d vic %0d/%0d last %0b %0h/%0b %0h",
+           {
+             "%s: %0d counter fields differ: alarm %0d/%0d merge %0d/%0d vic %0d/%0d ",
+             "last %0b %0h/%0b %0h"
+           },
            where,
            nbad,
            sts.alarm_cnt,
@@ -518,8 +585,9 @@ module tb_rhm_env #(
            ));
       for (int unsigned b = 0; b < NB; b++)
       if (int'(sts.act_cnt[b]) != int'(m.act_cnt_reg[b]))
-        $display("tb_rhm %s   act_cnt[%0d] %0d, model %0d", NAME, b, sts.act_cnt[b],
-                 m.act_cnt_reg[b]);
+        $display(
+            "tb_rhm %s   act_cnt[%0d] %0d, model %0d", NAME, b, sts.act_cnt[b], m.act_cnt_reg[b]
+        );
     end else pass();
   endfunction
 
@@ -580,15 +648,17 @@ module tb_rhm_env #(
     end
     for (int unsigned r = 0; r < NR; r++) begin
       last_act_rank[r] = 0;
-      last_act_bg[r] = 0;
+      last_act_bg[r]   = 0;
       faw_q[r].delete();
       next_tick[r] = 20 + $urandom_range(tper);
-      xr_wait[r] = 0;
-      mis_xref[r] = 0;
-      mis_pend[r] = 0;
+      xr_wait[r]   = 0;
+      mis_xref[r]  = 0;
+      mis_pend[r]  = 0;
     end
     mis_irq = 0;
     mis_alarm = 0;
+    lat_bank = -1;
+    lat_done = 0;
     rp_next = 300;
     cyc_n = 0;
     repeat (4) @(negedge clk);
@@ -630,8 +700,12 @@ module tb_rhm_env #(
           // one cycle; a re-push keeps the count).
           if (hdone[b]) begin
             if (dut_qcount[b] != m.queue[b].size() && prev_qcount[b] != m.queue[b].size())
-              fail($sformatf("bank %0d: q_count %0d at the end of the hold, model %0d", b,
-                             dut_qcount[b], m.queue[b].size()));
+              fail($sformatf(
+                   "bank %0d: q_count %0d at the end of the hold, model %0d",
+                   b,
+                   dut_qcount[b],
+                   m.queue[b].size()
+                   ));
             else n_hold_ok++;
           end
           prev_qcount[b] = dut_qcount[b];
@@ -648,9 +722,11 @@ module tb_rhm_env #(
     end
     if (quiet_run < 8) fail("requests still pending 3000 cycles after the traffic stopped");
     $display(
-        "tb_rhm %s: phase %s: %0d events, %0d triggers, %0d merged, %0d again (%0d runs once more), %0d replaced, %0d spill (%0d queued moved), %0d clipped, %0d window-end S2, %0d extra REF, queue max %0d",
-        NAME, pname, m.n_ev, m.n_trig, m.n_merge, m.n_again, m.n_rerun, m.n_repl, m.n_spill,
-        m.n_move, m.n_clip, m.n_win_s2, m.n_xref_done, m.n_queue_max);
+        {"tb_rhm %s: phase %s: %0d events, %0d triggers, %0d merged, %0d again (%0d runs once ",
+         "more), %0d replaced, %0d spill (%0d queued moved), %0d clipped, %0d window-end S2, ",
+         "%0d extra REF, queue max %0d"}, NAME, pname, m.n_ev, m.n_trig, m.n_merge, m.n_again,
+          m.n_rerun, m.n_repl, m.n_spill, m.n_move, m.n_clip, m.n_win_s2, m.n_xref_done,
+          m.n_queue_max);
     if (m.n_trig == 0) fail("phase without a trigger");
   endtask
 

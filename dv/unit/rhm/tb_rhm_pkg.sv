@@ -15,15 +15,15 @@ package tb_rhm_pkg;
 
   typedef enum int {
     SEQ_IDLE,
-    SEQ_RUN,  // mode 0: victim rows shown one by one
+    SEQ_RUN,   // mode 0: victim rows shown one by one
     SEQ_XREF,  // mode 1: extra REF requested for the rank
-    SEQ_HELD  // mode 0 with CA parity on: done, held for the alert window
+    SEQ_HELD   // mode 0 with CA parity on: done, held for the alert window
   } seq_e;
 
   typedef struct {
     int unsigned idx;
     bit mode;
-    bit fresh;  // pushed in the current cycle (loaded at the earliest at the end of the next)
+    int unsigned fresh;  // cycles until the push shows (1 + push_extra at the push)
   } qent_t;
 
   // One event as the unit sees it (row_issue ACT with vic = 0).
@@ -71,6 +71,10 @@ package tb_rhm_pkg;
     int unsigned seq_pos[];
     int unsigned hold_left[];  // held cycles left (CA parity on)
     int unsigned hold;  // ALERT_WINDOW + 4 with CA parity on, else 0
+    // Cycles by which the design's queue push comes after the specification's (end of S2); the
+    // testbench fails a design whose push is late and then sets this, so that the later checks
+    // still compare the rest of the behaviour.
+    int unsigned push_extra;
     bit started[][];  // entry's request loaded by the sequencer
     bit was_idle[];  // sequencer idle at the start of the current cycle
     int merged_bank;  // the merge of the current cycle (-1: none)
@@ -154,6 +158,7 @@ package tb_rhm_pkg;
       window = 1;
       parity = 0;
       hold = 0;
+      push_extra = 0;
       n_ev = 0;
       n_trig = 0;
       n_merge = 0;
@@ -209,7 +214,7 @@ package tb_rhm_pkg;
     function void cnt_clear();
       alarm_cnt = 0;
       merge_cnt = 0;
-      vic_cnt = 0;
+      vic_cnt   = 0;
       foreach (xref_cnt[r]) xref_cnt[r] = 0;
       last_valid = 0;
     endfunction
@@ -248,10 +253,10 @@ package tb_rhm_pkg;
     function s1_t s1(ev_t e);
       s1_t s;
       s.valid = e.valid;
-      s.bank = e.bank;
-      s.row = e.row;
+      s.bank  = e.bank;
+      s.row   = e.row;
       s.match = -1;
-      s.repl = -1;
+      s.repl  = -1;
       s.stale = 0;
       if (!e.valid) return s;
       for (int i = 0; i < int'(k); i++) begin
@@ -301,18 +306,18 @@ package tb_rhm_pkg;
     // completes at the end of the hold-th cycle after its last done.
     function void step(ev_t ev, bit tick[], bit vic_done[], bit xref_done[], bit replay_fall,
                        bit alarm_clr);
-      bit clr_bank[];
-      bit trig_now;
+      bit  clr_bank [];
+      bit  trig_now;
       s1_t s1_new;
       clr_bank = new[nb];
       // S1 of the registered event against the table as it is during this cycle
-      s1_new = s1(ev_q);
+      s1_new   = s1(ev_q);
       for (int unsigned b = 0; b < nb; b++) begin
         was_idle[b] = (seq[b] == SEQ_IDLE);
-        foreach (queue[b][i]) queue[b][i].fresh = 0;
+        foreach (queue[b][i]) if (queue[b][i].fresh > 0) queue[b][i].fresh--;
       end
       merged_bank = -1;
-      merged_idx = -1;
+      merged_idx  = -1;
       // ---- this cycle's window ends ----
       foreach (win_end[r]) win_end[r] = win_end_next[r];
       for (int unsigned b = 0; b < nb; b++) clr_bank[b] = win_end[rank_of(b)];
@@ -366,24 +371,24 @@ package tb_rhm_pkg;
           m = -1;
         end
         if (m >= 0 && c >= thr_eff()) begin
-          trig_now = 1;
+          trig_now   = 1;
           trig_valid = 1;
-          trig_bank = b;
-          trig_row = r;
+          trig_bank  = b;
+          trig_row   = r;
           n_trig++;
-          cnt[b][m] = spill[b];
-          alarm_cnt = sat32(alarm_cnt);
+          cnt[b][m]  = spill[b];
+          alarm_cnt  = sat32(alarm_cnt);
           last_valid = 1;
-          last_bank = b;
-          last_row = r;
+          last_bank  = b;
+          last_row   = r;
           if (!q[b][m]) begin
             q[b][m] = 1;
-            queue[b].push_back('{m, mode, 1});
+            queue[b].push_back('{m, mode, 1 + push_extra});
           end else if (!started[b][m]) begin
-            trig_merge = 1;
+            trig_merge  = 1;
             merged_bank = int'(b);
-            merged_idx = m;
-            merge_cnt = sat32(merge_cnt);
+            merged_idx  = m;
+            merge_cnt   = sat32(merge_cnt);
             n_merge++;
           end else begin
             again[b][m] = 1;
@@ -464,7 +469,7 @@ package tb_rhm_pkg;
     function void load(int unsigned blast_now);
       for (int unsigned b = 0; b < nb; b++) begin
         if (!was_idle[b] || seq[b] != SEQ_IDLE || queue[b].size() == 0) continue;
-        if (queue[b][0].fresh) continue;
+        if (queue[b][0].fresh > 0) continue;
         if (queue[b].size() > n_queue_max) n_queue_max = queue[b].size();
         started[b][queue[b][0].idx] = 1;
         if (merged_bank == int'(b) && merged_idx == int'(queue[b][0].idx)) trig_race = 1;
@@ -504,6 +509,14 @@ package tb_rhm_pkg;
     function bit pend(int unsigned r);
       for (int unsigned b = r * bpr; b < (r + 1) * bpr; b++) if (queue[b].size() != 0) return 1;
       return 0;
+    endfunction
+
+    // Queue length as the design's q_count shows it (pushes of the last push_extra cycles not yet).
+    function int unsigned qlen(int unsigned b);
+      int unsigned n;
+      n = 0;
+      foreach (queue[b][i]) if (queue[b][i].fresh == 0) n++;
+      return n;
     endfunction
 
     function bit busy();
