@@ -47,6 +47,7 @@ package elb_dv_pkg;
   `include "elb_ref_model.svh"
   `include "elb_ref_secded.svh"
   `include "elb_ref_firewall.svh"
+  `include "elb_ref_mg.svh"
   `include "elb_cov_axi.svh"
   `include "elb_cov_dfi.svh"
   `include "elb_cov_fault.svh"
@@ -54,6 +55,7 @@ package elb_dv_pkg;
   `include "elb_cov_ecc.svh"
   `include "elb_cov_firewall.svh"
   `include "elb_cov_race.svh"
+  `include "elb_cov_rhm.svh"
   `include "elb_perf_mon.svh"
   `include "elb_excl_resv.svh"
   `include "elb_scoreboard.svh"
@@ -137,6 +139,11 @@ package elb_dv_pkg;
   // Address firewall
   `include "elb_test_firewall.svh"
   `include "elb_test_firewall_lock.svh"
+  // Activation counting against row hammer
+  `include "elb_test_rh_base.svh"
+  `include "elb_test_row_hammer.svh"
+  `include "elb_test_row_hammer_many.svh"
+  `include "elb_test_row_hammer_race.svh"
   // Test selection by name (+TEST=<name>); null for an unknown name.
   function automatic elb_test_base create_test(string name, elb_tb_env env);
     elb_test_smoke t_smoke;
@@ -189,6 +196,10 @@ package elb_dv_pkg;
     // Address firewall
     elb_test_firewall t_fwl;
     elb_test_firewall_lock t_fwk;
+    // Activation counting against row hammer
+    elb_test_row_hammer t_rh;
+    elb_test_row_hammer_many t_rhm;
+    elb_test_row_hammer_race t_rhr;
     case (name)
       "refresh": begin
         t_ref = new(env);
@@ -369,6 +380,18 @@ package elb_dv_pkg;
       "firewall_lock": begin
         t_fwk = new(env);
         return t_fwk;
+      end
+      "row_hammer": begin
+        t_rh = new(env);
+        return t_rh;
+      end
+      "row_hammer_many": begin
+        t_rhm = new(env);
+        return t_rhm;
+      end
+      "row_hammer_race": begin
+        t_rhr = new(env);
+        return t_rhr;
       end
       default: return null;
     endcase

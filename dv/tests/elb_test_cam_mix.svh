@@ -12,8 +12,23 @@
 // checked.
 // With fewer ports (dashcam_lite) the first profiles in the order ISP write, display read run,
 // at rates scaled to its peak.
+// +DV_RH=<0|1> turns activation counting on after bring-up at the register reset threshold and
+// window, in victim-refresh (0) or extra-REF (1) mode, and prints the mitigation's row-slot
+// cycles in the window (two per victim ACT/PRE pair, one per extra REF) beside DQ utilization.
 class elb_test_cam_mix extends elb_test_base;
   int unsigned window;  // core cycles: eight tREFI and a half
+  int rh_mode = -1;  // +DV_RH: activation counting mode, -1 off
+  bit [31:0] rh_vic0, rh_xref0[2], rh_alarm0;
+
+  task rh_counts(output bit [31:0] vic, output bit [31:0] xref[2], output bit [31:0] alarm);
+    env.fw.rd(elb_reg_pkg::ELB_REG_RHM_VIC_CNT_OFFSET, vic);
+    env.fw.rd(elb_reg_pkg::ELB_REG_RHM_ALARM_CNT_OFFSET, alarm);
+    for (int unsigned r = 0; r < 2; r++) begin
+      xref[r] = 0;
+      if (r < env.cfg.hw.num_ranks)
+        env.fw.rd(elb_reg_pkg::ELB_REG_RHM_XREF_CNT_OFFSET + 12'(4 * r), xref[r]);
+    end
+  endtask
 
   function new(elb_tb_env e);
     super.new(e, "cam_mix");
@@ -31,6 +46,16 @@ class elb_test_cam_mix extends elb_test_base;
     frame = 64 * 1024;
     camera_setup(np, region);
     bring_up();
+    if ($value$plusargs("DV_RH=%d", rh_mode)) begin
+      env.fw.wr(elb_reg_pkg::ELB_REG_RHM_CTRL_OFFSET,
+                (32'(1) << elb_reg_pkg::ELB_REG_RHM_CTRL_EN_LSB) |
+                (32'(rh_mode != 0) << elb_reg_pkg::ELB_REG_RHM_CTRL_MODE_LSB) |
+                (32'(1) << elb_reg_pkg::ELB_REG_RHM_CTRL_BLAST_LSB));
+      note($sformatf(
+           "activation counting on: %s, threshold and window at their reset values",
+           (rh_mode != 0) ? "extra REF" : "victim refresh"
+           ));
+    end
     rate[0] = 4.0;
     rate[1] = 4.0;
     rate[2] = 3.2;
@@ -92,8 +117,29 @@ class elb_test_cam_mix extends elb_test_base;
     end
     window = env.perf.min_window();
     start_steady_window(0);
+    if (rh_mode >= 0) rh_counts(rh_vic0, rh_xref0, rh_alarm0);
     env.wait_core(window);
     env.perf.stop();
+    if (rh_mode >= 0) begin
+      bit [31:0] vic, xref[2], alarm;
+      longint unsigned slots;
+      rh_counts(vic, xref, alarm);
+      slots = 2 * longint'(vic - rh_vic0) + longint'(xref[0] - rh_xref0[0]) +
+          longint'(xref[1] - rh_xref0[1]);
+      note($sformatf(
+           {
+             "activation counting: %0d triggers, %0d victim pairs, %0d extra REF in the window; ",
+             "%s %0d of %0d core cycles (%0.3f %%)"
+           },
+           alarm - rh_alarm0,
+           vic - rh_vic0,
+           (xref[0] - rh_xref0[0]) + (xref[1] - rh_xref0[1]),
+           "mitigation row-slot cycles",
+           slots,
+           env.perf.cycles,
+           100.0 * real'(slots) / real'(env.perf.cycles)
+           ));
+    end
     for (int unsigned p = 0; p < np; p++) env.feed_stop[p] = 1;
     wait fork;
     finish();

@@ -69,9 +69,15 @@ class elb_test_rh_base extends elb_test_ecc_base;
         (32'(irq_en) << elb_reg_pkg::ELB_REG_RHM_CTRL_IRQ_EN_LSB);
     env.hammer_setup(en, mode, bl, t, k, slack);
     env.fw.wr(RHM_CTRL, v);
-    note($sformatf("activation counting: %s, mode %s, blast radius %0d, threshold %0d, %s %0d",
-                   en ? "on" : "off", mode ? "extra REF" : "victim refresh", bl, t,
-                   "window (tREFI)", win));
+    note($sformatf(
+         "activation counting: %s, mode %s, blast radius %0d, threshold %0d, %s %0d",
+         en ? "on" : "off",
+         mode ? "extra REF" : "victim refresh",
+         bl,
+         t,
+         "window (tREFI)",
+         win
+         ));
   endtask
 
   // Flat bank index of rank, bank group, bank (the bank machines' numbering).
@@ -87,8 +93,9 @@ class elb_test_rh_base extends elb_test_ecc_base;
     a = sys_addr(rank, bg, ba, row, gcol);
     env.cfg.dram_addr(a, rk2, bg2, ba2, row2, col2);
     if (rk2 != rank || bg2 != bg || ba2 != ba || row2 != row || col2 != gcol)
-      env.error($sformatf("address map: row %0h of rank %0d bg %0d ba %0d does not map back", row,
-                          rank, bg, ba));
+      env.error(
+          $sformatf(
+          "address map: row %0h of rank %0d bg %0d ba %0d does not map back", row, rank, bg, ba));
     if (a >= env.cfg.capacity_bytes())
       env.error($sformatf("row %0h of rank %0d lies above the programmed capacity", row, rank));
     return a;
@@ -126,8 +133,10 @@ class elb_test_rh_base extends elb_test_ecc_base;
       r = rows[i%rows.size()];
       if (seq.size() != 0) r = rows[seq[i%seq.size()]];
       while (env.axi[p].pending() >= 2) env.wait_core(1);
-      env.axi[p].push(burst(p, 0, row_addr(rank, bg, ba, r, $urandom_range(ncol - 1)),
-                            env.cfg.gran_bytes, 8'(i % 2)));
+      env.axi[p].push(
+          burst(
+          p, 0, row_addr(rank, bg, ba, r, $urandom_range(ncol - 1)), env.cfg.gran_bytes, 8'(i % 2)
+          ));
     end
   endtask
 
@@ -195,11 +204,11 @@ class elb_test_rh_base extends elb_test_ecc_base;
     env.fw.rd(RHM_STATUS, st);
     env.fw.rd(RHM_LAST_ROW, lrow);
     env.fw.rd(RHM_LAST_BANK, lbank);
-    n_req = alarm - merge;
+    n_req   = alarm - merge;
     n_empty = 0;
-    n_bad = 0;
-    n_chk = 0;
-    n_viol = 0;
+    n_bad   = 0;
+    n_chk   = 0;
+    n_viol  = 0;
     max_cum = 0;
     for (int unsigned r = 0; r < env.cfg.hw.num_ranks; r++) begin
       env.hammer_get(r, res, keys, kt, kl, lw);
@@ -214,8 +223,13 @@ class elb_test_rh_base extends elb_test_ecc_base;
         if (ref_mode || !is_victim(b, v)) begin
           n_bad++;
           if (n_bad <= 5)
-            env.error($sformatf("%s: activation of row %0h in bank %0d without a column %s",
-                                what, v, b, "command that is no victim of the phase's rows"));
+            env.error($sformatf(
+                      "%s: activation of row %0h in bank %0d without a column %s",
+                      what,
+                      v,
+                      b,
+                      "command that is no victim of the phase's rows"
+                      ));
         end
       end
       env.fw.rd(elb_reg_pkg::ELB_REG_RHM_XREF_CNT_OFFSET + 12'(4 * r), xref);
@@ -223,8 +237,13 @@ class elb_test_rh_base extends elb_test_ecc_base;
       if (ref_mode) begin
         // Every REF the device took is a regular one (REF_CNT) or an extra one (RHM_XREF_CNT).
         check(res[6] - dev_ref0[r] == int'((refcnt - refcnt0[r]) + (xref - xref0[r])), $sformatf(
-              "%s: rank %0d took %0d REF, REF_CNT counted %0d and RHM_XREF_CNT %0d", what, r,
-              res[6] - dev_ref0[r], refcnt - refcnt0[r], xref - xref0[r]));
+              "%s: rank %0d took %0d REF, REF_CNT counted %0d and RHM_XREF_CNT %0d",
+              what,
+              r,
+              res[6] - dev_ref0[r],
+              refcnt - refcnt0[r],
+              xref - xref0[r]
+              ));
       end
       xref_sum += xref - xref0[r];
       if (r == hr) w_hb = lw[hb%bpr];
@@ -233,36 +252,70 @@ class elb_test_rh_base extends elb_test_ecc_base;
     // merged ones (a trigger during a run makes one more run; several during one run make one).
     if (ref_mode)
       check(xref_sum > 0 && xref_sum <= n_req, $sformatf(
-            "%s: RHM_XREF_CNT grew by %0d for %0d requests (triggers %0d, merged %0d)", what,
-            xref_sum, n_req, alarm, merge));
+            "%s: RHM_XREF_CNT grew by %0d for %0d requests (triggers %0d, merged %0d)",
+            what,
+            xref_sum,
+            n_req,
+            alarm,
+            merge
+            ));
     note($sformatf(
-         "%s: %0d triggers (%0d merged), %0d victim pairs, %0d activations without column; %s %0d, %s %0d; largest row count in a window %0d",
-         what, alarm, merge, vic, n_empty, "device checks", n_chk, "above the bound", n_viol,
-         max_cum));
+         {
+           "%s: %0d triggers (%0d merged), %0d victim pairs, %0d activations without column; ",
+           "%s %0d, %s %0d; largest row count in a window %0d"
+         },
+         what,
+         alarm,
+         merge,
+         vic,
+         n_empty,
+         "device checks",
+         n_chk,
+         "above the bound",
+         n_viol,
+         max_cum
+         ));
     check(alarm > 0, $sformatf("%s: no trigger", what));
     check(n_chk > 0, $sformatf("%s: the device model checked no aggressor ACT", what));
     // The hammering took a row past the guarantee's bound for the bank's ACTs of the window: the
     // device check would have failed without the mitigation.
     check(max_cum > thr + (w_hb / (k + 1)), $sformatf(
-          "%s: the largest row count in a window, %0d, stays within T + W / (K + 1) = %0d + %0d / %0d",
-          what, max_cum, thr, w_hb, k + 1));
+          {
+            "%s: the largest row count in a window, %0d, stays within T + W / (K + 1) = ",
+            "%0d + %0d / %0d"
+          },
+          what,
+          max_cum,
+          thr,
+          w_hb,
+          k + 1
+          ));
     if (!ref_mode) begin
       check(vic >= n_empty && vic <= n_empty + vic_slack, $sformatf(
             "%s: RHM_VIC_CNT %0d, the device saw %0d activations without a column command (%s %0d)",
-            what, vic, n_empty, "victim rows closed by a replay at most", vic_slack));
+            what,
+            vic,
+            n_empty,
+            "victim rows closed by a replay at most",
+            vic_slack
+            ));
       check(vic > 0 && vic <= 2 * blast * n_req, $sformatf(
             "%s: %0d victim pairs for %0d requests of blast radius %0d", what, vic, n_req, blast));
     end else begin
       check(vic == 0 && n_empty == 0, $sformatf(
             "%s: extra-REF mode made %0d victim pairs, %0d activations without a column command",
-            what, vic, n_empty));
+            what,
+            vic,
+            n_empty
+            ));
     end
     check(st[elb_reg_pkg::ELB_REG_RHM_STATUS_ALARM_LSB] == 1'b1, $sformatf(
           "%s: RHM_STATUS %08h: ALARM not set after %0d triggers", what, st, alarm));
     check(lbank[elb_reg_pkg::ELB_REG_RHM_LAST_BANK_VALID_LSB] == 1'b1 && rows_used.exists(
-          flat(lbank[elb_reg_pkg::ELB_REG_RHM_LAST_BANK_RANK_LSB], lbank[5:4], lbank[1:0])) &&
-          rows_used[flat(lbank[elb_reg_pkg::ELB_REG_RHM_LAST_BANK_RANK_LSB], lbank[5:4], lbank[1:0])
-          ].exists(lrow[15:0]), $sformatf(
+          flat(lbank[elb_reg_pkg::ELB_REG_RHM_LAST_BANK_RANK_LSB], lbank[5:4], lbank[1:0])
+          ) && rows_used[flat(
+          lbank[elb_reg_pkg::ELB_REG_RHM_LAST_BANK_RANK_LSB], lbank[5:4], lbank[1:0])].exists(
+          lrow[15:0]), $sformatf(
           "%s: RHM_LAST_BANK %08h RHM_LAST_ROW %08h name no row of the phase", what, lbank, lrow));
     check(env.irq_seen, $sformatf("%s: irq never high with RHM_CTRL.IRQ_EN and ALARM", what));
     // Window ACT counts of every bank of the hammered rank: read in the window after an end.
@@ -271,7 +324,11 @@ class elb_test_rh_base extends elb_test_ecc_base;
       env.hammer_get(hr, res, keys, kt, kl, lw);
       check(actc == 32'(lw[b%bpr]), $sformatf(
             "%s: RHM_ACT_CNT[%0d] %0d, the device counted %0d ACTs of the bank in the last window",
-            what, b, actc, lw[b%bpr]));
+            what,
+            b,
+            actc,
+            lw[b%bpr]
+            ));
     end
   endtask
 
@@ -279,9 +336,9 @@ class elb_test_rh_base extends elb_test_ecc_base;
   task wait_window_end(int unsigned r, int unsigned max_refi);
     int unsigned n0;
     longint unsigned lim, t;
-    n0 = env.rh_win_q[r].size();
+    n0  = env.rh_win_q[r].size();
     lim = longint'(max_refi) * longint'(env.perf.refi_cycles());
-    t = 0;
+    t   = 0;
     while (env.rh_win_q[r].size() == n0 && t < lim) begin
       env.wait_core(16);
       t += 16;
@@ -295,18 +352,24 @@ class elb_test_rh_base extends elb_test_ecc_base;
   task check_window_period(int unsigned r, int unsigned win);
     longint unsigned per;
     int unsigned n_ok;
-    per = longint'(win) * longint'(env.perf.refi_cycles());
+    per  = longint'(win) * longint'(env.perf.refi_cycles());
     n_ok = 0;
     // The first end after the test programs RHM_WINDOW closes a window begun under the reset value
     for (int i = 2; i < env.rh_win_q[r].size(); i++) begin
       longint unsigned d;
       d = env.rh_win_q[r][i] - env.rh_win_q[r][i-1];
       if (d != per)
-        env.error($sformatf("rank %0d: window ends %0d core cycles apart, RHM_WINDOW * tREFI = %0d",
-                            r, d, per));
+        env.error($sformatf(
+                  "rank %0d: window ends %0d core cycles apart, RHM_WINDOW * tREFI = %0d", r, d, per
+                  ));
       else n_ok++;
     end
-    note($sformatf("rank %0d: %0d window ends, %0d intervals of %0d core cycles", r,
-                   env.rh_win_q[r].size(), n_ok, per));
+    note($sformatf(
+         "rank %0d: %0d window ends, %0d intervals of %0d core cycles",
+         r,
+         env.rh_win_q[r].size(),
+         n_ok,
+         per
+         ));
   endtask
 endclass

@@ -3,8 +3,9 @@
 // outstanding, so that the bank sees a row conflict at every read) while the other ports run
 // random bursts in another window; three phases, each with a fresh counter clear:
 // 1. victim refresh, blast radius 1, two interior rows of rank 0;
-// 2. victim refresh, blast radius 2, the rows 1 and the last row of another bank (victims clipped
-//    at the array's ends: row 0 is a victim, row -1 and the row past the last do not exist);
+// 2. victim refresh, blast radius 2, row 0 and the last row of another bank (victims clipped at
+//    the array's ends: rows -2, -1 and the two past the last do not exist, and a victim row that
+//    wrapped around would be no victim of the phase's rows);
 // 3. extra REF, two interior rows of the last rank.
 // A low threshold (32, 16 in REF mode) and a window of 4 tREFI make several triggers and window
 // ends per phase. The device model checks every ACT against the guarantee and logs every
@@ -47,7 +48,7 @@ class elb_test_row_hammer extends elb_test_rh_base;
     env.fill(1, 64'h0040_0000, 32 * 1024);
     rows = '{16'h0123, 16'h0126};
     one_phase("victim refresh, blast radius 1", 0, 1, 32, 0, 0, 1, rows);
-    rows = '{1, nrows - 1};
+    rows = '{0, nrows - 1};
     one_phase("victim refresh, blast radius 2, array ends", 0, 2, 32, 0, 1, 2, rows);
     rows = '{16'h0411, 16'h0417};
     one_phase("extra REF", 1, 1, 16, last_rank, env.cfg.hw.num_bg - 1, 3, rows);

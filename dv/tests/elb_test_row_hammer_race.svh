@@ -36,8 +36,8 @@ class elb_test_row_hammer_race extends elb_test_rh_base;
         begin
           for (int unsigned i = 0; i < n_reads / 4; i++) begin
             while (env.axi[1].pending() >= 2) env.wait_core(1);
-            env.axi[1].push(partial_write(1, row_addr(rank, bg, ba, rows[i%2], $urandom_range(3)),
-                                          8'(i % 4)));
+            env.axi[1].push(partial_write(
+                            1, row_addr(rank, bg, ba, rows[i%2], $urandom_range(3)), 8'(i % 4)));
           end
         end
       join_none
@@ -86,8 +86,9 @@ class elb_test_row_hammer_race extends elb_test_rh_base;
     env.rmw_log_on = 0;
     count_vic_in_rmw(flat(0, 1, 3), n_rmw_race);
     repeat (n_rmw_race) env.cov_rhm.race_hit(elb_cov_rhm::RACE_RMW);
-    foreach (rows[i]) for (int unsigned c = 0; c < 4; c++)
-    check_stored_clean(row_addr(0, 1, 3, rows[i], c), "after the read-modify-writes");
+    foreach (rows[i])
+      for (int unsigned c = 0; c < 4; c++)
+        check_stored_clean(row_addr(0, 1, 3, rows[i], c), "after the read-modify-writes");
     wait_window_end(0, win + 2);
     phase_check("victim refresh against read-modify-writes", flat(0, 1, 3));
     note($sformatf("%0d victim ACTs fell inside a read-modify-write of their bank", n_rmw_race));
@@ -118,10 +119,10 @@ class elb_test_row_hammer_race extends elb_test_rh_base;
     n_alert = env.alert_fall_q.size() - n_alert;
     n_alert_race = 0;
     for (int unsigned i = env.alert_fall_q.size() - n_alert; i < env.alert_fall_q.size(); i++)
-    if (env.vic_busy_at(env.alert_fall_q[i])) begin
-      n_alert_race++;
-      env.cov_rhm.race_hit(elb_cov_rhm::RACE_ALERT);
-    end
+      if (env.vic_busy_at(env.alert_fall_q[i])) begin
+        n_alert_race++;
+        env.cov_rhm.race_hit(elb_cov_rhm::RACE_ALERT);
+      end
     env.fw.rd(elb_reg_pkg::ELB_REG_FAULT_STATUS_OFFSET, st);
     check(n_alert > 0 && st[elb_pkg::ELB_FLT_CA_PAR_CE] && !st[elb_pkg::ELB_FLT_CA_PAR_UE],
           $sformatf("%0d alerts, FAULT_STATUS %08h: expected CA_PAR_CE only", n_alert, st));
@@ -149,7 +150,7 @@ class elb_test_row_hammer_race extends elb_test_rh_base;
     r = hb / bpr;
     env.hammer_get(r, res, keys, kt, kl, lw);
     for (int unsigned i = e0[r]; i < keys.size(); i++)
-    if (int'(keys[i] >> 32) == int'(hb % bpr)) vt.push_back(kt[i] / env.cfg.hw.dfi_ratio);
+      if (int'(keys[i] >> 32) == int'(hb % bpr)) vt.push_back(kt[i] / env.cfg.hw.dfi_ratio);
     n = 0;
     foreach (env.col_key[i]) begin
       longint key;
