@@ -501,6 +501,57 @@ with only its listed known failure; of the ``vision_main`` list ``smoke``,
 ``bist_fail`` were run and pass, the others were not run. ``make coverage`` was not run, so the
 firewall cover points have no counts yet.
 
+Activation counting against row hammer
+--------------------------------------
+
+Written from ``doc/units/rhm.rst`` (tracker, guarantee, victim refresh, extra REF, windows,
+registers), the bank machines' "Victim refresh" and the refresh unit's "Extra REF", and the
+register map ("Activation counting"). The device model counts ACTs per row per window and checks
+the guarantee at every ACT (``dv/models/README.rst``, "Activation counting", rule
+``row_hammer``); the unit testbench ``rhm`` checks the tracker against its own model
+(``dv/unit/rhm/tb_rhm_pkg.sv``).
+
+* ``row_hammer``, both configurations. Port 0 hammers two aggressor rows of one bank (reads that
+  alternate between the rows, at most two outstanding: a row conflict at every read) while the
+  other ports run random bursts in another window. Three phases after a counter clear each:
+  victim refresh with blast radius 1 on two interior rows; victim refresh with blast radius 2 on
+  row 0 and the last row (victims clipped at the array's ends; a wrapped victim row would be no
+  victim of the phase's rows); extra REF on the last rank.
+  Threshold 32 (16 in REF mode), window 4 tREFI. Checks per phase
+  (``elb_test_rh_base::phase_check``): the device model's guarantee check at every ACT, with at
+  least one check made and an aggressor past the bound in a window (so the check could fail);
+  victim mode: every activation without a column command a victim of a row of the phase (within
+  the blast radius, inside the array), ``RHM_VIC_CNT`` equal to those activations and at most 2B
+  pairs per run (runs: triggers less merged ones); REF mode: ``RHM_XREF_CNT`` at least one and at
+  most one per run, the device's REFs equal to ``REF_CNT`` plus ``RHM_XREF_CNT`` on every rank,
+  no victim pair;
+  ``RHM_STATUS.ALARM``, ``irq``, ``RHM_LAST_*`` one of the phase's rows, ``RHM_ACT_CNT`` of every
+  bank of the hammered rank equal to the device's counted ACTs of that bank in the last window;
+  the window ends ``RHM_WINDOW`` tREFI apart; every beat by the scoreboard, every victim ACT and
+  PRE by the timing checker.
+* ``row_hammer_many``, both configurations: K + 3 aggressor rows in one bank (two heavy, K + 1
+  light in turn), so that light rows replace one another and the spillover count rises; the
+  guarantee still holds at every ACT and the heavy rows pass the bound without mitigation; the
+  checks of ``phase_check``.
+* ``row_hammer_race``, both configurations, CA parity on, victim refresh, blast radius 2,
+  threshold 8: a victim request rising while a refresh of its rank is due (postponement limit 1,
+  no idle pull-in); victim ACTs between the read and the merged write of read-modify-writes of
+  the aggressor rows, with every stored code word clean at the end; ALERT_n falling during a
+  victim request (a parity error on the next command once a victim request is up), replayed with
+  ``CA_PAR_CE``. Each race counted at least once; the guarantee and ``phase_check`` as above
+  (``RHM_VIC_CNT`` may exceed the device's victim activations by the victim rows a replay closed).
+* ``cam_mix`` with ``PLUSARGS=+DV_RH=0`` (or ``1``): the camera mix with activation counting on at
+  the register reset threshold and window; prints the triggers, victim pairs, extra REFs and the
+  mitigation's row-slot cycles in the window beside DQ utilization (target 70 %).
+* Every other test runs with activation counting off (``RHM_CTRL.EN`` reset 0).
+* Cover points (``elb_cov_rhm``): a trigger in each mode; the update case of each ACT event
+  (counted, a free entry, a replacement, a spillover increment; from the testbench's own
+  update of the events, ``elb_ref_mg``); victim rows shown with blast radius 1 and 2; triggers of
+  row 0, of an interior row and of the last row (victims clipped at the array's ends); the three
+  races above.
+* Not covered at the top level: saturation of the 21-bit counts (a window of more than two
+  million ACTs of one bank); the rule-3 moves of queued entries (unit testbench only).
+
 Races of the requirements
 -------------------------
 
@@ -651,6 +702,19 @@ testbench         what it checks
                   granule of each region's first and last page, the pages beside them, the
                   address space's first and last granule; verdict and region every cycle, and
                   every case class hit
+``rhm``           activation counting, both configurations, against its own model of the
+                  Misra-Gries table (rules 1 to 3 with the queued moves, restart at the
+                  spillover count), the event pipeline, windows, request queues (merge, a run
+                  hit by its own trigger running once more), victim-row sequences (blast radius
+                  1 and 2, clipped at row 0 and the last row), extra-REF completion and the
+                  counters: ACT streams at the highest rate tRC, tRRD and tFAW allow, from hot
+                  sets of more than K rows per bank; phases victim refresh, blast radius 2,
+                  extra REF, modes switched, controls in traffic (EN, ALARM and counter clears,
+                  an init start with requests pending), a window end every expiry, threshold 0
+                  and 1, CA parity with replays; every cycle the S2 trigger, window ends, victim
+                  requests and rows, queue counts, and within two cycles the extra-REF requests,
+                  pending, ALARM and the interrupt; the counters, last aggressor and window ACT
+                  counts at the end of each phase
 ================  ==========================================================================
 
 Formal proofs
