@@ -552,6 +552,16 @@ the guarantee at every ACT (``dv/models/README.rst``, "Activation counting", rul
 * Not covered at the top level: saturation of the 21-bit counts (a window of more than two
   million ACTs of one bank); the rule-3 moves of queued entries (unit testbench only).
 
+Last run: ``rhm`` (unit testbench) seed 1 against the first design of the unit: the trigger,
+window-end and queue-count checks pass in both configurations; it fails on the victim requests'
+timing (shown one cycle after the specification's latency and held one cycle after a request's
+last done) and on the design's assertion ``a_xref_pop_onehot`` in the extra-REF phase
+(``dv/unit/known_fail.txt``). The top-level tests ``row_hammer``, ``row_hammer_many`` and
+``row_hammer_race`` and the ``cam_mix +DV_RH`` figure have not been run (their simulator builds
+did not finish); the testbench passes lint with the design. The device model's additions are
+inert with the check off, and every other test runs with activation counting off; the CI lists
+were not rerun with them.
+
 Races of the requirements
 -------------------------
 
