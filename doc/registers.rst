@@ -265,7 +265,7 @@ rules and the timing).
 Activation counting
 -------------------
 
-Offsets 0xF40 to 0xFFF (``doc/units/rhm.rst`` gives the tracker, the guarantee and the latency).
+Offsets 0xF40 to 0xFEF (``doc/units/rhm.rst`` gives the tracker, the guarantee and the latency).
 ``RHM_CTRL.EN`` (reset 0: off) counts every issued ACT except victim-refresh ACTs in a per-bank
 table of K rows (8 in ``vision_main``, 4 in ``dashcam_lite``) with a spillover count; a tracked
 row whose count reaches ``RHM_THRESHOLD`` (reset 2048) triggers a mitigation of

@@ -31,11 +31,20 @@ Configuration
 ``vision_main``, 4 in ``dashcam_lite``**. Elaboration check: ``1 <= rhm_k <= 16``.
 Counts and the spillover count are ``ELB_RHM_CNT_W`` = 21 bits, saturating (enough for every
 ACT one bank can take in a window of 8192 tREFI of up to 3,120 core cycles at tRC >= 13 core
-cycles: 8192 * 3120 / 13 = 1,966,080 < 2^21). Flops per bank: K * (row_w + 21 + 2) + 21 + the
-queue (K entries of ``clog2(K) + 1`` bits) and the sequencer (about 40): 353 + 32 + 40 in
-``vision_main`` (32 banks: about 13,600 flops), 177 + 12 + 40 in ``dashcam_lite`` (8 banks: about
-1,800 flops). The table is flops (no RAM, so no RAM parity applies); the compare is a K-entry CAM
-per bank on flops.
+cycles: 8192 * 3120 / 13 = 1,966,080 < 2^21). The table is flops (no RAM, so no RAM parity
+applies); the compare is a K-entry CAM per bank on flops. Per bank: K rows, counts and flags, the
+spillover count, a one-cycle-late ``count == s`` flag per entry, the S1 match register, the queue
+(K entries of ``clog2(K) + 1`` bits), the sequencer and the two window ACT counts.
+
+Size, measured by ``syn/unit_synth.sh elb_rhm vision_main <dir>`` (Yosys and ABC with the flow's
+script at the slow corner, before placement): 106,979 cells, 15,616 um^2, 15,477 flops (3,036
+cells per bank); worst register-to-register path 1.76 ns of the 2.5 ns period (OpenSTA on that
+netlist, no wires; the path runs from the replay-end flag over its 160-fanout net, not yet
+buffered, into the victim-row adder), and +77 ps slack with 30 % of the period taken by the
+unit's inputs (from ``replay_active_i``; the replay end has been registered since, which takes
+that input off the path; not re-synthesized). ``dashcam_lite`` (``syn/unit_synth.sh elb_rhm
+dashcam_lite <dir>``): 18,148 cells, 2,565 um^2, 2,517 flops. The area scales as banks x K x (row + count
+bits).
 
 Interfaces
 ----------
@@ -241,7 +250,8 @@ Power states, self-refresh, replay, init
 Registers
 ---------
 
-``RHM_*`` at offsets 0xF40 to 0xFFF (``doc/registers.rst``, "Activation counting"):
+``RHM_*`` at offsets 0xF40 to 0xFEF, 0xFF0 to 0xFFF unmapped (``doc/registers.rst``,
+"Activation counting"):
 
 =========================  ====================================================================
 register                   use

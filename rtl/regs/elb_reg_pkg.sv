@@ -1384,9 +1384,9 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_RHM_XREF_CNT_STRIDE0 = 4;
   localparam int unsigned ELB_REG_RHM_XREF_CNT_COUNT_LSB = 0;
   localparam int unsigned ELB_REG_RHM_XREF_CNT_COUNT_W = 32;
-  // RHM_ACT_CNT[32] at 0xf80
+  // RHM_ACT_CNT[32] at 0xf70
   localparam int unsigned ELB_REG_RHM_ACT_CNT_IDX = 486;
-  localparam logic [11:0] ELB_REG_RHM_ACT_CNT_OFFSET = 12'hF80;
+  localparam logic [11:0] ELB_REG_RHM_ACT_CNT_OFFSET = 12'hF70;
   localparam int unsigned ELB_REG_RHM_ACT_CNT_N0 = 32;
   localparam int unsigned ELB_REG_RHM_ACT_CNT_STRIDE0 = 4;
   localparam int unsigned ELB_REG_RHM_ACT_CNT_COUNT_LSB = 0;
@@ -1880,38 +1880,38 @@ package elb_reg_pkg;
       12'hF60,  // 483 RHM_LAST_BANK
       12'hF68,  // 484 RHM_XREF_CNT[0]
       12'hF6C,  // 485 RHM_XREF_CNT[1]
-      12'hF80,  // 486 RHM_ACT_CNT[0]
-      12'hF84,  // 487 RHM_ACT_CNT[1]
-      12'hF88,  // 488 RHM_ACT_CNT[2]
-      12'hF8C,  // 489 RHM_ACT_CNT[3]
-      12'hF90,  // 490 RHM_ACT_CNT[4]
-      12'hF94,  // 491 RHM_ACT_CNT[5]
-      12'hF98,  // 492 RHM_ACT_CNT[6]
-      12'hF9C,  // 493 RHM_ACT_CNT[7]
-      12'hFA0,  // 494 RHM_ACT_CNT[8]
-      12'hFA4,  // 495 RHM_ACT_CNT[9]
-      12'hFA8,  // 496 RHM_ACT_CNT[10]
-      12'hFAC,  // 497 RHM_ACT_CNT[11]
-      12'hFB0,  // 498 RHM_ACT_CNT[12]
-      12'hFB4,  // 499 RHM_ACT_CNT[13]
-      12'hFB8,  // 500 RHM_ACT_CNT[14]
-      12'hFBC,  // 501 RHM_ACT_CNT[15]
-      12'hFC0,  // 502 RHM_ACT_CNT[16]
-      12'hFC4,  // 503 RHM_ACT_CNT[17]
-      12'hFC8,  // 504 RHM_ACT_CNT[18]
-      12'hFCC,  // 505 RHM_ACT_CNT[19]
-      12'hFD0,  // 506 RHM_ACT_CNT[20]
-      12'hFD4,  // 507 RHM_ACT_CNT[21]
-      12'hFD8,  // 508 RHM_ACT_CNT[22]
-      12'hFDC,  // 509 RHM_ACT_CNT[23]
-      12'hFE0,  // 510 RHM_ACT_CNT[24]
-      12'hFE4,  // 511 RHM_ACT_CNT[25]
-      12'hFE8,  // 512 RHM_ACT_CNT[26]
-      12'hFEC,  // 513 RHM_ACT_CNT[27]
-      12'hFF0,  // 514 RHM_ACT_CNT[28]
-      12'hFF4,  // 515 RHM_ACT_CNT[29]
-      12'hFF8,  // 516 RHM_ACT_CNT[30]
-      12'hFFC   // 517 RHM_ACT_CNT[31]
+      12'hF70,  // 486 RHM_ACT_CNT[0]
+      12'hF74,  // 487 RHM_ACT_CNT[1]
+      12'hF78,  // 488 RHM_ACT_CNT[2]
+      12'hF7C,  // 489 RHM_ACT_CNT[3]
+      12'hF80,  // 490 RHM_ACT_CNT[4]
+      12'hF84,  // 491 RHM_ACT_CNT[5]
+      12'hF88,  // 492 RHM_ACT_CNT[6]
+      12'hF8C,  // 493 RHM_ACT_CNT[7]
+      12'hF90,  // 494 RHM_ACT_CNT[8]
+      12'hF94,  // 495 RHM_ACT_CNT[9]
+      12'hF98,  // 496 RHM_ACT_CNT[10]
+      12'hF9C,  // 497 RHM_ACT_CNT[11]
+      12'hFA0,  // 498 RHM_ACT_CNT[12]
+      12'hFA4,  // 499 RHM_ACT_CNT[13]
+      12'hFA8,  // 500 RHM_ACT_CNT[14]
+      12'hFAC,  // 501 RHM_ACT_CNT[15]
+      12'hFB0,  // 502 RHM_ACT_CNT[16]
+      12'hFB4,  // 503 RHM_ACT_CNT[17]
+      12'hFB8,  // 504 RHM_ACT_CNT[18]
+      12'hFBC,  // 505 RHM_ACT_CNT[19]
+      12'hFC0,  // 506 RHM_ACT_CNT[20]
+      12'hFC4,  // 507 RHM_ACT_CNT[21]
+      12'hFC8,  // 508 RHM_ACT_CNT[22]
+      12'hFCC,  // 509 RHM_ACT_CNT[23]
+      12'hFD0,  // 510 RHM_ACT_CNT[24]
+      12'hFD4,  // 511 RHM_ACT_CNT[25]
+      12'hFD8,  // 512 RHM_ACT_CNT[26]
+      12'hFDC,  // 513 RHM_ACT_CNT[27]
+      12'hFE0,  // 514 RHM_ACT_CNT[28]
+      12'hFE4,  // 515 RHM_ACT_CNT[29]
+      12'hFE8,  // 516 RHM_ACT_CNT[30]
+      12'hFEC   // 517 RHM_ACT_CNT[31]
   };
   // Reset value of the RW fields (W1C and WO fields reset to 0; RO are hardware values)
   localparam logic [31:0] ELB_REG_RESET_TABLE [ELB_REG_NUM] = '{
