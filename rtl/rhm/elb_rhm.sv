@@ -146,19 +146,20 @@ module elb_rhm #(
     assign win_end[r] = win_end_q;
   end
 
-  // A replay ends when the safety monitor's replay flag falls.
+  // A replay ends when the safety monitor's replay flag falls; the end is registered before it
+  // fans out to every bank.
   logic replay_q;
   logic replay_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      replay_q <= 1'b0;
+      replay_q   <= 1'b0;
+      replay_end <= 1'b0;
     end else begin
-      replay_q <= replay_active_i;
+      replay_q   <= replay_active_i;
+      replay_end <= replay_q && !replay_active_i;
     end
   end
-
-  assign replay_end = replay_q && !replay_active_i;
 
   // ------------------------------------------------------------------------------------------
   // Banks
