@@ -230,7 +230,11 @@ A head of mode 1 raises ``xref_req_o[r]`` for the bank's rank; the refresh unit 
 REF to the rank (``doc/units/refresh.rst``, "Extra REF") and pulses ``xref_done_i[r]`` at its
 grant, which completes the mode-1 head of the lowest-index bank of the rank that has one (each
 request gets its own REF; they are not merged). Extra REFs are counted in ``RHM_XREF_CNT[r]``,
-not in ``REF_CNT``, and never change the refresh the rank is owed.
+not in ``REF_CNT``, and never change the refresh the rank is owed. The rank therefore runs
+ahead of the refresh schedule by one REF per extra REF. The DDR4 standard allows more than eight
+REFs in advance; those beyond eight reduce no later REF, so the periodic schedule and its bound
+of 9 x tREFI between REFs are unchanged; a checker that limits REFs in advance to eight flags
+every extra REF once the rank is eight ahead.
 
 Power states, self-refresh, replay, init
 ----------------------------------------
@@ -306,4 +310,35 @@ replaced; ``vic_row_o`` stable while ``vic_req_o`` is high and no ``vic_done_i``
 What was run
 ------------
 
-Nothing yet: this is the specification, committed before the RTL.
+These are the designer's own checks; the unit's verification is the test plan's.
+
+* Lint (``make lint-verilator-<cfg> lint-slang-<cfg> lint-format``) and ``make elab-<cfg>`` of
+  both configurations: clean.
+* Unit testbenches ``bank`` and ``cmd_sched`` (seed 1), with victim refresh tied off: pass.
+* A standalone directed bench of ``elb_rhm`` (not in the project): triggers at the threshold and
+  count restart, victim rows with radius 1 and 2 and the clipping at rows 0, 1 and 65535, the
+  spillover count, extra REF request and completion, window end with the ACT counts, merging, the
+  hold with CA parity and the restart at a replay end, and a re-triggered running request run
+  once more: no error, no assertion.
+* ``dashcam_lite`` top-level tests with the tracker off (reset state), seeds of
+  ``dv/tests/ci_tests.txt``: smoke, single_port_random, all_ports_random, reset_traffic,
+  random_init, raw_cross_port, ecc_error, stream_rd, idle_read_latency, cam_mix, partial_write,
+  display_latency, quiesce, sr_r_backpressure, dfi_update (on the first RTL of the unit, before
+  the replay end was registered and the register map moved), and smoke, apb_regs,
+  ca_parity_replay, all_ports_random, counters, refresh, power_down, refresh_rmw, random_init,
+  alert_b2b, fault_detect (on this RTL): all pass. The other tests of the list were not run on
+  this RTL.
+* ``dashcam_lite`` with the tracker on, through a firmware hook that is not in the project
+  (threshold, mode and radius written after bring-up, alarm interrupt enabled), every beat and
+  every device timing rule checked: victim refresh passes in cam_mix (threshold 16: 8 triggers,
+  15 victim pairs; threshold 4, radius 2: 130 triggers, 457 pairs), quiesce (threshold 8: 72
+  pairs; radius 2: 144 pairs), power_down (22 pairs), all_ports_random, refresh and random_init
+  (no row reached the threshold). ca_parity_replay with the tracker on (16 pairs) fails in its
+  re-initialization after the uncorrectable replay: the hook's alarm interrupt is raised while
+  the test's firmware waits for the training-done interrupt (not run with the interrupt off).
+  Extra-REF mode (cam_mix, quiesce, power_down) fails only on the device model's rule of at most
+  eight REFs in advance (above); no data or other timing error.
+* ``vision_main``: lint and elaboration only; no simulation (``cam_mix`` with the tracker on is
+  the verifier's measurement).
+* ``vision_main``: lint and elaboration only; no simulation (``cam_mix`` with the tracker on is
+  the verifier's measurement).
