@@ -310,7 +310,7 @@ replaced; ``vic_row_o`` stable while ``vic_req_o`` is high and no ``vic_done_i``
 What was run
 ------------
 
-These are the designer's own checks; the unit's verification is the test plan's.
+These checks are not the unit's verification, which is the test plan's.
 
 * Lint (``make lint-verilator-<cfg> lint-slang-<cfg> lint-format``) and ``make elab-<cfg>`` of
   both configurations: clean.
@@ -338,7 +338,5 @@ These are the designer's own checks; the unit's verification is the test plan's.
   the test's firmware waits for the training-done interrupt (not run with the interrupt off).
   Extra-REF mode (cam_mix, quiesce, power_down) fails only on the device model's rule of at most
   eight REFs in advance (above); no data or other timing error.
-* ``vision_main``: lint and elaboration only; no simulation (``cam_mix`` with the tracker on is
-  the verifier's measurement).
-* ``vision_main``: lint and elaboration only; no simulation (``cam_mix`` with the tracker on is
-  the verifier's measurement).
+* ``vision_main``: lint and elaboration only; no simulation here (``cam_mix`` with the tracker on
+  at the reset threshold is a test of the test plan).
