@@ -320,14 +320,10 @@ These checks are not the unit's verification, which is the test plan's.
   spillover count, extra REF request and completion, window end with the ACT counts, merging, the
   hold with CA parity and the restart at a replay end, and a re-triggered running request run
   once more: no error, no assertion.
-* ``dashcam_lite`` top-level tests with the tracker off (reset state), seeds of
-  ``dv/tests/ci_tests.txt``: smoke, single_port_random, all_ports_random, reset_traffic,
-  random_init, raw_cross_port, ecc_error, stream_rd, idle_read_latency, cam_mix, partial_write,
-  display_latency, quiesce, sr_r_backpressure, dfi_update (on the first RTL of the unit, before
-  the replay end was registered and the register map moved), and smoke, apb_regs,
-  ca_parity_replay, all_ports_random, counters, refresh, power_down, refresh_rmw, random_init,
-  alert_b2b, fault_detect (on this RTL): all pass. The other tests of the list were not run on
-  this RTL.
+* ``dashcam_lite`` top-level tests with the tracker off (reset state): all 43 tests of
+  ``dv/tests/ci_tests.txt`` with their seeds pass on this RTL, except ``col_rate`` and
+  ``min_bw``, which fail on the reasons listed in ``dv/tests/known_fail.txt``. The build carried
+  the firmware hook of the next item, which does nothing without its plusarg.
 * ``dashcam_lite`` with the tracker on, through a firmware hook that is not in the project
   (threshold, mode and radius written after bring-up, alarm interrupt enabled), every beat and
   every device timing rule checked: victim refresh passes in cam_mix (threshold 16: 8 triggers,
