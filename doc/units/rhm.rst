@@ -314,7 +314,8 @@ These checks are not the unit's verification, which is the test plan's.
 
 * Lint (``make lint-verilator-<cfg> lint-slang-<cfg> lint-format``) and ``make elab-<cfg>`` of
   both configurations: clean.
-* Unit testbenches ``bank`` and ``cmd_sched`` (seed 1), with victim refresh tied off: pass.
+* Unit testbenches ``bank`` and ``cmd_sched`` (seed 1, victim refresh tied off) and
+  ``txn_sched`` (seed 1): pass; ``make formal``: 9 proofs, all proved.
 * A standalone directed bench of ``elb_rhm`` (not in the project): triggers at the threshold and
   count restart, victim rows with radius 1 and 2 and the clipping at rows 0, 1 and 65535, the
   spillover count, extra REF request and completion, window end with the ACT counts, merging, the
