@@ -31,11 +31,20 @@ Configuration
 ``vision_main``, 4 in ``dashcam_lite``**. Elaboration check: ``1 <= rhm_k <= 16``.
 Counts and the spillover count are ``ELB_RHM_CNT_W`` = 21 bits, saturating (enough for every
 ACT one bank can take in a window of 8192 tREFI of up to 3,120 core cycles at tRC >= 13 core
-cycles: 8192 * 3120 / 13 = 1,966,080 < 2^21). Flops per bank: K * (row_w + 21 + 2) + 21 + the
-queue (K entries of ``clog2(K) + 1`` bits) and the sequencer (about 40): 353 + 32 + 40 in
-``vision_main`` (32 banks: about 13,600 flops), 177 + 12 + 40 in ``dashcam_lite`` (8 banks: about
-1,800 flops). The table is flops (no RAM, so no RAM parity applies); the compare is a K-entry CAM
-per bank on flops.
+cycles: 8192 * 3120 / 13 = 1,966,080 < 2^21). The table is flops (no RAM, so no RAM parity
+applies); the compare is a K-entry CAM per bank on flops. Per bank: K rows, counts and flags, the
+spillover count, a one-cycle-late ``count == s`` flag per entry, the S1 match register, the queue
+(K entries of ``clog2(K) + 1`` bits), the sequencer and the two window ACT counts.
+
+Size, measured by ``syn/unit_synth.sh elb_rhm vision_main <dir>`` (Yosys and ABC with the flow's
+script at the slow corner, before placement): 106,979 cells, 15,616 um^2, 15,477 flops (3,036
+cells per bank); worst register-to-register path 1.76 ns of the 2.5 ns period (OpenSTA on that
+netlist, no wires; the path runs from the replay-end flag over its 160-fanout net, not yet
+buffered, into the victim-row adder), and +77 ps slack with 30 % of the period taken by the
+unit's inputs (from ``replay_active_i``; the replay end has been registered since, which takes
+that input off the path; not re-synthesized). ``dashcam_lite`` (``syn/unit_synth.sh elb_rhm
+dashcam_lite <dir>``): 18,148 cells, 2,565 um^2, 2,517 flops. The area scales as banks x K x (row + count
+bits).
 
 Interfaces
 ----------
@@ -221,7 +230,11 @@ A head of mode 1 raises ``xref_req_o[r]`` for the bank's rank; the refresh unit 
 REF to the rank (``doc/units/refresh.rst``, "Extra REF") and pulses ``xref_done_i[r]`` at its
 grant, which completes the mode-1 head of the lowest-index bank of the rank that has one (each
 request gets its own REF; they are not merged). Extra REFs are counted in ``RHM_XREF_CNT[r]``,
-not in ``REF_CNT``, and never change the refresh the rank is owed.
+not in ``REF_CNT``, and never change the refresh the rank is owed. The rank therefore runs
+ahead of the refresh schedule by one REF per extra REF. The DDR4 standard allows more than eight
+REFs in advance; those beyond eight reduce no later REF, so the periodic schedule and its bound
+of 9 x tREFI between REFs are unchanged; a checker that limits REFs in advance to eight flags
+every extra REF once the rank is eight ahead.
 
 Power states, self-refresh, replay, init
 ----------------------------------------
@@ -241,7 +254,8 @@ Power states, self-refresh, replay, init
 Registers
 ---------
 
-``RHM_*`` at offsets 0xF40 to 0xFFF (``doc/registers.rst``, "Activation counting"):
+``RHM_*`` at offsets 0xF40 to 0xFEF, 0xFF0 to 0xFFF unmapped (``doc/registers.rst``,
+"Activation counting"):
 
 =========================  ====================================================================
 register                   use
@@ -296,4 +310,30 @@ replaced; ``vic_row_o`` stable while ``vic_req_o`` is high and no ``vic_done_i``
 What was run
 ------------
 
-Nothing yet: this is the specification, committed before the RTL.
+These checks are not the unit's verification, which is the test plan's.
+
+* Lint (``make lint-verilator-<cfg> lint-slang-<cfg> lint-format``) and ``make elab-<cfg>`` of
+  both configurations: clean.
+* Unit testbenches ``bank`` and ``cmd_sched`` (seed 1, victim refresh tied off) and
+  ``txn_sched`` (seed 1): pass; ``make formal``: 9 proofs, all proved.
+* A standalone directed bench of ``elb_rhm`` (not in the project): triggers at the threshold and
+  count restart, victim rows with radius 1 and 2 and the clipping at rows 0, 1 and 65535, the
+  spillover count, extra REF request and completion, window end with the ACT counts, merging, the
+  hold with CA parity and the restart at a replay end, and a re-triggered running request run
+  once more: no error, no assertion.
+* ``dashcam_lite`` top-level tests with the tracker off (reset state): all 43 tests of
+  ``dv/tests/ci_tests.txt`` with their seeds pass on this RTL, except ``col_rate`` and
+  ``min_bw``, which fail on the reasons listed in ``dv/tests/known_fail.txt``. The build carried
+  the firmware hook of the next item, which does nothing without its plusarg.
+* ``dashcam_lite`` with the tracker on, through a firmware hook that is not in the project
+  (threshold, mode and radius written after bring-up, alarm interrupt enabled), every beat and
+  every device timing rule checked: victim refresh passes in cam_mix (threshold 16: 8 triggers,
+  15 victim pairs; threshold 4, radius 2: 130 triggers, 457 pairs), quiesce (threshold 8: 72
+  pairs; radius 2: 144 pairs), power_down (22 pairs), all_ports_random, refresh and random_init
+  (no row reached the threshold). ca_parity_replay with the tracker on (16 pairs) fails in its
+  re-initialization after the uncorrectable replay: the hook's alarm interrupt is raised while
+  the test's firmware waits for the training-done interrupt (not run with the interrupt off).
+  Extra-REF mode (cam_mix, quiesce, power_down) fails only on the device model's rule of at most
+  eight REFs in advance (above); no data or other timing error.
+* ``vision_main``: lint and elaboration only; no simulation here (``cam_mix`` with the tracker on
+  at the reset threshold is a test of the test plan).
