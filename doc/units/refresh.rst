@@ -273,6 +273,17 @@ urgent refresh and before ZQCS and normal refreshes; nothing is issued to a rank
 so an extra REF requested then waits for the exit. With ``xref_req_i`` low (the reset state of the
 activation-counting unit) the sequencer behaves exactly as before.
 
+Per rank a count of the REFs granted to the rank since its last interval expiry (periodic,
+urgent, pulled-in and extra REFs; 3 bits, saturating at 7; an expiry sets it to 0, or to 1 when
+a REF of the rank is granted in the expiry's cycle; it is not cleared at a self-refresh exit, so
+the interval that holds the exit only counts longer) holds the extra REF: ``xref_req_i[r]`` is
+taken only while the count is at most 4. The rank then gets at most five REFs in one interval
+with an extra REF among them, and a window of 2 x tREFI, which covers at most three intervals
+(every interval is at least ``refi`` cycles long), at most 15 REFs while the periodic schedule
+issues at most five per interval (the DDR4 rule of at most 16 REFs within 2 x tREFI). An extra
+REF takes no credit against the periodic schedule (``doc/units/rhm.rst``, "Extra REF", gives the
+DDR4 rules on REFs in advance). A held extra REF still raises ``ref_due_o[r]``.
+
 ``refi_tick_o[r]`` is the interval expiry of rank *r* (``o`` + 1), one pulse per interval.
 
 ``ref_due_o[r]`` = ``o`` >= 1 or ZQCS owed or ``xref_req_i[r]`` (rank not in self-refresh), or an operation for rank

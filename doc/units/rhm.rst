@@ -231,10 +231,32 @@ REF to the rank (``doc/units/refresh.rst``, "Extra REF") and pulses ``xref_done_
 grant, which completes the mode-1 head of the lowest-index bank of the rank that has one (each
 request gets its own REF; they are not merged). Extra REFs are counted in ``RHM_XREF_CNT[r]``,
 not in ``REF_CNT``, and never change the refresh the rank is owed. The rank therefore runs
-ahead of the refresh schedule by one REF per extra REF. The DDR4 standard allows more than eight
-REFs in advance; those beyond eight reduce no later REF, so the periodic schedule and its bound
-of 9 x tREFI between REFs are unchanged; a checker that limits REFs in advance to eight flags
-every extra REF once the rank is eight ahead.
+ahead of the refresh schedule by one REF per extra REF.
+
+DDR4 rules on REFs in advance (JEDEC DDR4 SDRAM standard, "Refresh Command"): up to eight REFs
+may be pulled in, each one reducing the REFs required later by one; pulling in more than eight
+reduces no further REF, so the interval between two surrounding REFs stays at most 9 x tREFI;
+and at any time at most 16 REF commands may be issued within 2 x tREFI. A DDR4 device keeps no
+time of its own in normal operation: "in advance" is the controller's credit, and a REF it takes
+no credit for (an extra REF) is a refresh at a shorter interval, which the standard allows (the
+average interval is a maximum). The controller therefore (``doc/units/refresh.rst``, "Extra
+REF"):
+
+* never takes credit for an extra REF: the periodic schedule, its owed count and its bound of
+  9 x tREFI between REFs are those of the refresh unit alone (the credit it takes, pull-ins, is
+  at most eight, ``REF_CTRL.PULLIN``);
+* holds an extra REF of a rank while the REFs granted to the rank since its last interval
+  expiry are five or more, so that with the extra REF at most five REFs fall in one interval of
+  the refresh unit; a window of 2 x tREFI covers at most three intervals, so the extra REFs keep
+  the rank within 16 REFs per 2 x tREFI whenever the periodic schedule issues at most five REFs
+  in each of those intervals (a catch-up of postponed refreshes may issue more on its own; the
+  extra REFs then wait).
+
+The held request stays at the head of its bank's queue (``xref_req_o`` high); it is granted
+after the next interval expiry of the rank at the latest. A device checker that counts every
+REF beyond the schedule as credit (REFs issued minus intervals elapsed, without the limit of
+eight on the credit) flags every extra REF once the rank is eight REFs ahead; the standard's
+rule that more than eight pulled-in REFs reduce no later REF makes that behaviour legal.
 
 Power states, self-refresh, replay, init
 ----------------------------------------
