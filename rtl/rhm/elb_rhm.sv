@@ -368,9 +368,13 @@ module elb_rhm #(
   a_trigger_bank :
   assert property (@(posedge clk) disable iff (!rst_n) trig_valid |-> trig[s2_bank_q])
   else $error("elb_rhm: trigger of another bank than the event's");
-  a_xref_pop_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(xref_pop))
-  else $error("elb_rhm: two extra REF requests completed by one REF");
+  // One grant completes one request of its rank; grants of two ranks in one cycle complete one
+  // request each.
+  for (genvar r = 0; r < NR; r++) begin : g_chk_xref
+    a_xref_pop_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(xref_pop[r*BPR+:BPR]))
+    else $error("elb_rhm: two extra REF requests of rank %0d completed by one REF", r);
+  end
   a_xref_done_req :
   assert property (@(posedge clk) disable iff (!rst_n) ((xref_done_i & ~xref_req_o) == '0))
   else $error("elb_rhm: extra REF granted without a request");
