@@ -6,7 +6,8 @@
 //   writes (drain_req_o) until the rank is idle or quiet, then stops the rank (maint_stop_o),
 //   requests PREA if a bank is open, then REF; urgent refreshes, ZQCS and pull-ins start at the
 //   stop. An extra REF (xref_req_i, activation counting) runs like an urgent one after the urgent
-//   refreshes, leaves the owed count alone and is reported by xref_done_o at its grant.
+//   refreshes, leaves the owed count alone, waits while the rank had 5 REFs in its interval, and
+//   is reported by xref_done_o at its grant.
 //   elb_refresh_upd runs the update windows: every rank stopped and closed, DFI idle, then the
 //   handshake. Nothing is requested for a rank in self-refresh. Refresh and ZQCS count from
 //   ref_en_i (the init unit's ZQCL), the update windows from init_done_i; while ref_hold_i no
@@ -128,6 +129,12 @@ module elb_refresh
   logic [NR-1:0][31:0] postpone_cnt;
   logic [NR-1:0][31:0] pullin_cnt;
 
+  // Extra REFs of a rank are held while this many REFs were granted to it in its current
+  // interval (doc/units/refresh.rst, "Extra REF").
+  localparam int unsigned XREF_IVL_MAX = 5;
+  logic [NR-1:0] xref_ok;
+  logic [NR-1:0][2:0] ivl_refs_q;
+
   for (genvar r = 0; r < NR; r++) begin : g_rank
     logic [15:0] first_extra;
 
@@ -165,6 +172,27 @@ module elb_refresh
         .postpone_cnt_o (postpone_cnt[r]),
         .pullin_cnt_o   (pullin_cnt[r])
     );
+
+    // REFs granted to the rank since its last interval expiry (every kind, extra ones too),
+    // saturating: an extra REF is taken only while it is at most XREF_IVL_MAX - 1, so with it at
+    // most XREF_IVL_MAX REFs fall in one interval, and a window of 2 x tREFI (at most three
+    // intervals) holds at most 15 (DDR4: at most 16 REFs within 2 x tREFI). Not cleared at a
+    // self-refresh exit: the interval that holds the exit only counts longer.
+    logic ref_any_gnt;
+
+    assign ref_any_gnt = ref_gnt[r] || xref_done_o[r];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ivl_refs_q[r] <= '0;
+      end else if (refi_tick_o[r]) begin
+        ivl_refs_q[r] <= 3'(ref_any_gnt);
+      end else if (ref_any_gnt && (ivl_refs_q[r] != '1)) begin
+        ivl_refs_q[r] <= ivl_refs_q[r] + 1'b1;
+      end
+    end
+
+    assign xref_ok[r] = (ivl_refs_q[r] < 3'(XREF_IVL_MAX));
   end
 
   // ------------------------------------------------------------------------------------------
@@ -260,7 +288,7 @@ module elb_refresh
   logic [RANK_W-1:0] pick_pullin;
 
   assign act_urgent = urgent & ~rank_sr_i;
-  assign act_xref = xref_req_i & rank_en & ~rank_sr_i & {NR{run}};
+  assign act_xref = xref_req_i & xref_ok & rank_en & ~rank_sr_i & {NR{run}};
   assign act_zq = zq_owed & ~rank_sr_i;
   assign act_normal = normal & ~rank_sr_i;
   assign act_pullin = pullin & ~rank_sr_i;
@@ -529,6 +557,13 @@ module elb_refresh
     (maint_valid_o && (state_q == S_CMD) && xref_q) |-> ((maint_o.cmd == ELB_CMD_REF)
       && xref_req_i[rank_q]))
   else $error("elb_refresh: extra REF without its request");
+  for (genvar r = 0; r < NR; r++) begin : g_chk_xref
+    a_xref_ivl_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      xref_done_o[r] |-> (ivl_refs_q[r] < 3'(XREF_IVL_MAX)))
+    else
+      $error("elb_refresh: extra REF to rank %0d with %0d REFs in its interval", r, ivl_refs_q[r]);
+  end
   a_flt_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) flt_ref_deadline_o |=> !flt_ref_deadline_o)
   else $error("elb_refresh: deadline pulse longer than one cycle");
