@@ -359,3 +359,10 @@ These checks are not the unit's verification, which is the test plan's.
   eight REFs in advance (above); no data or other timing error.
 * ``vision_main``: lint and elaboration only; no simulation here (``cam_mix`` with the tracker on
   at the reset threshold is a test of the test plan).
+* With the extra-REF hold of the refresh unit (``doc/units/refresh.rst``, "Extra REF") and the
+  extra-REF completion assertion per rank: lint and ``make elab-dashcam_lite`` clean;
+  ``dashcam_lite`` ``smoke`` (seed 1) and ``all_ports_random`` (seed 2) pass with the tracker
+  off; ``row_hammer`` and ``row_hammer_many`` (seed 1) fail as listed in
+  ``dv/tests/known_fail.txt`` (no device timing rule other than the count of REFs in advance is
+  flagged); the unit testbench ``rhm`` (seed 1) runs through all phases without an assertion and
+  fails as listed in ``dv/unit/known_fail.txt``. ``vision_main`` was not simulated.
