@@ -437,6 +437,19 @@ CFG
     rk[rank].mem[key] = rk[rank].load(key) ^ (mask & rk[rank].beat_mask());
   endfunction
 
+  // Row hammer: the ACT counts per row of every rank (elb_ddr4_hammer, rule row_hammer).
+  function automatic void hammer_setup(bit on, bit ref_mode, int unsigned radius, int unsigned thr,
+                                       int unsigned k, int unsigned slack);
+    ensure_init();
+    for (int unsigned r = 0; r < NR; r++) rk[r].hammer.setup(on, ref_mode, radius, thr, k, slack);
+  endfunction
+
+  // A new window of rank r for the activations counted from DFI position pos on.
+  function automatic void hammer_window(int unsigned r, longint pos);
+    ensure_init();
+    rk[r].hammer.new_window(pos);
+  endfunction
+
   function automatic void report();
     ensure_init();
     $display("[mem] %s: DFI 1:%0d, %0d rank(s); PHY rdlat %0d cycles, rd phase %0d,", CFG_NAME,
@@ -472,6 +485,7 @@ CFG
       $display(
           "[mem] rank %0d write CRC %s: %0d bursts checked, %0d mismatches, status MR5 A3 %0d", r,
           rk[r].crc_en ? "on" : "off", rk[r].n_crc_checked, rk[r].n_crc_err, rk[r].crc_status);
+      if (rk[r].hammer.on) $display("[mem] row hammer %s", rk[r].hammer.sprint());
     end
     $display("[mem] write CRC: %0d bursts checked, %0d mismatches (%0d not PHY-caused); %s",
              n_wr_crc, n_crc_mismatch, n_crc_unexpected,
