@@ -301,8 +301,27 @@ Victim refresh
 --------------
 
 ``vic_req_i[b]`` (a register of the activation-counting unit, ``doc/units/rhm.rst``) asks bank
-*b* for one victim ACT/PRE pair to the row ``vic_row`` that the unit shows beside it. While it is
-high the bank is in *victim mode*: it takes no candidate (no ACT, column command or policy
+*b* for one victim ACT/PRE pair to the row ``vic_row`` that the unit shows beside it.
+
+**A row opened for a request gets its column command first.** The bank keeps a *column owed*
+flag: set when its own ACT with ``vic`` = 0 is seen (the row was opened for its candidate), cleared
+when its own column grant is seen or the row closes (own PRE, auto-precharge, maintenance PREA or
+PRE) and when a maintenance ACT opens the bank. While ``vic_req_i[b]`` is high, column owed is set,
+the selected candidate ``c`` is valid (``cv``) and a row hit, and no own column grant is seen in the
+cycle, the bank is not yet in victim mode: it makes the column request of rule 2 with its ordinary
+order keys. Victim mode begins in the cycle that column grant is seen (the bank then requests
+nothing, rule 1) or as soon as the selected candidate is no valid row hit. So a victim refresh
+never closes a row between the ACT of a queued request and that request's column command: such a
+close would make the request activate its row again, each re-ACT counts against the row's
+threshold and may trigger the next victim refresh, and the request could be closed out again and
+again (a livelock of the request). The wait is bounded: the candidate is a row hit whose column
+command is allowed once tRCD and the row-hit lag have passed, before tRAS allows the PRE that
+victim mode would make; if the candidate changes to a miss or disappears (a dropped write-back), the
+bank enters victim mode at once. An ACT granted in the cycle ``vic_req_i[b]`` rises (requested
+before) is covered the same way.
+
+While ``vic_req_i[b]`` is high and the bank is not held by a column owed, it is in *victim mode*:
+it takes no candidate (no ACT, column command or policy
 precharge for a queued request; ``cand_i`` and ``cand_next_i`` are ignored) and makes, instead of
 rules 2 and 3 of the request rule (rule 1 still applies):
 
@@ -475,7 +494,9 @@ PRE) in the pick cycle, a column grant one whose register held that column comma
 policy-precharge select per rank at most under the adaptive policy; ``a_ras_covers_hit_lag``: an
 own ACT is granted only while ``ras > HIT_LAG``.
 
-``elb_bank_fsm``: in victim mode no column request and no request with ``vic`` = 0;
+``elb_bank_fsm``: in victim mode no column request and no request with ``vic`` = 0; while
+``vic_req_i`` is high, a request with ``vic`` = 0 only as the column command of a row with column
+owed, and no victim PRE of such a row while its candidate is a row hit;
 ``vic_done_o`` only in victim mode; no ACT request while open, no column or PRE request while closed; no request in
 the cycle its own row or auto-precharge grant is seen; the request computed in the cycle of an own
 column grant names another entry than the granted one; no grant to the bank while a maintenance

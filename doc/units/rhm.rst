@@ -191,7 +191,13 @@ rank has a victim request:
   sequencer loads the first victim row at the end of ``g0 + 5``).
 * The bank closes the aggressor's row: at most one column command of the bank is granted after
   ``g0`` and before it sees the request (in ``g0 + 6`` at the latest), so its PRE is granted at
-  ``max(g0 + 7, g0 + ras, g0 + 6 + wtp)`` plus the row-slot wait ``w``.
+  ``max(g0 + 7, g0 + ras, g0 + 6 + wtp)`` plus the row-slot wait ``w``. The exception is a row
+  opened for a queued request that has had no column command yet (the trigger's own ACT is one):
+  the bank first takes that column command (``doc/units/bank.rst``, "Victim refresh": a row opened
+  for a request gets its column command first), granted at ``c >= g0 + rcd``, and the PRE
+  follows at ``max(g0 + ras, c + wtp)`` plus ``w``. Without this a victim refresh could close the
+  row between the ACT and its column command, the request would activate the row again, and each
+  such re-ACT counts and may trigger again.
 * The victim ACT is granted at ``max(PRE + rp, g0 + rc)`` plus ``w``; victim requests are ahead
   of every other bank request, so ``w <= faw + rrd_l`` (ACTs granted before it).
 
