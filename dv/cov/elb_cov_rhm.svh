@@ -8,6 +8,8 @@
 // - cp_blast: a victim row shown with blast radius 1 or 2 (RHM_CTRL.BLAST, 0 as 1 and 3 as 2);
 // - cp_vic_end: a trigger of row 0 or of the last row (victims clipped at the array's ends) and
 //   of an interior row (trig_row);
+// - cp_vic_row: a victim row shown that is row 0, the last row or an interior row (the victim
+//   rows at the array's ends);
 // - cp_race: a victim request rising while a refresh of its rank is due; a victim ACT between the
 //   read and the merged write of a read-modify-write of its bank; ALERT_n falling while a victim
 //   request is up (counted by the race test and sampled here).
@@ -28,6 +30,7 @@ class elb_cov_rhm;
   int unsigned upd;
   int unsigned blast;
   int unsigned vend;
+  int unsigned vrow;
   int unsigned race;
   elb_ref_mg   mg;
 
@@ -48,6 +51,9 @@ class elb_cov_rhm;
   covergroup cg_rhm_end;
     cp_vic_end: coverpoint vend {bins row_0 = {0}; bins interior = {1}; bins row_last = {2};}
   endgroup
+  covergroup cg_rhm_vrow;
+    cp_vic_row: coverpoint vrow {bins row_0 = {0}; bins interior = {1}; bins row_last = {2};}
+  endgroup
   covergroup cg_rhm_race;
     cp_race: coverpoint race {
       bins ref_due = {RACE_REF_DUE}; bins rmw_lock = {RACE_RMW}; bins alert = {RACE_ALERT};
@@ -59,6 +65,7 @@ class elb_cov_rhm;
     cg_rhm_upd = new;
     cg_rhm_vic = new;
     cg_rhm_end = new;
+    cg_rhm_vrow = new;
     cg_rhm_race = new;
     mg = new(banks, k, 1);
   endfunction
@@ -101,10 +108,12 @@ class elb_cov_rhm;
     end
   endfunction
 
-  // A victim row shown to a bank with RHM_CTRL.BLAST bl.
-  function void victim_row(int unsigned bl);
+  // A victim row r (of an array of nrows rows) shown to a bank with RHM_CTRL.BLAST bl.
+  function void victim_row(int unsigned bl, int unsigned r, int unsigned nrows);
     blast = (bl >= 2) ? 2 : 1;
     cg_rhm_vic.sample();
+    vrow = (r == 0) ? 0 : (r == nrows - 1) ? 2 : 1;
+    cg_rhm_vrow.sample();
   endfunction
 
   function void race_hit(race_e r);

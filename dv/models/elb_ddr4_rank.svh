@@ -185,7 +185,11 @@ class elb_ddr4_rank;
     alert_lo    = ELB_DDR4_NEVER;
     tc.clear();
     if (hammer != null) begin
-      foreach (hammer.act_open[i]) hammer.act_open[i] = 1'b0;
+      foreach (hammer.act_open[i]) begin
+        hammer.act_open[i] = 1'b0;
+        hammer.ann_vic[i] = 1'b0;
+        hammer.closed_pend[i] = 1'b0;
+      end
       hammer.new_window();
     end
   endfunction
@@ -572,7 +576,7 @@ class elb_ddr4_rank;
     for (int unsigned i = 0; i < nbg * nba; i++) begin
       if (open[i]) begin
         open[i] = 1'b0;
-        hammer.pre(i, alert_end);
+        hammer.pre(i, alert_end, 1'b1);
         tc.t_pre[i] = alert_end - longint'(tm.rp);
       end
     end
@@ -723,7 +727,7 @@ class elb_ddr4_rank;
       ELB_DDR4_PREA: begin
         tc.check(c);
         tc.update(c);
-        for (int unsigned i = 0; i < nbg * nba; i++) if (open[i]) hammer.pre(i, c.t);
+        for (int unsigned i = 0; i < nbg * nba; i++) if (open[i]) hammer.pre(i, c.t, 1'b1);
         foreach (open[i]) open[i] = 1'b0;
       end
       ELB_DDR4_REF, ELB_DDR4_MRS, ELB_DDR4_ZQCL, ELB_DDR4_ZQCS: begin

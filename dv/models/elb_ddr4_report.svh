@@ -44,6 +44,8 @@ class elb_ddr4_report;
     // Refresh, maintenance, power
     add("tRFC");
     add("refresh_interval");
+    add("refresh_periodic");
+    add("refresh_burst");
     add("row_hammer");
     add("tMOD");
     add("tMRD");

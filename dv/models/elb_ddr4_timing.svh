@@ -50,13 +50,21 @@ class elb_ddr4_timing;
   longint t_mpr_wr;  // last MPR write (tWR_MPRR)
   bit zq_first;  // the next ZQCL is the one after power-up (tZQinit)
 
-  // Refresh interval: REFs due since ref_t0 against REFs issued.
+  // Refresh interval: REFs due since ref_t0 against REFs issued. ref_issued counts the REFs the
+  // schedule takes (a REF beyond the credit of eight pulled-in REFs reduces no later REF);
+  // ref_periodic counts the controller's periodic REFs (every REF but those announced as extra
+  // REFs, extra_ref()); ref_hist holds the last 16 REF times (16 REFs within 2 x tREFI).
   bit ref_run;
   longint ref_t0;
   longint ref_issued;
+  longint ref_periodic;
+  int ref_extra_pend;
   longint ref_debt_flagged;
+  longint ref_per_flagged;
+  longint ref_hist[$];
   int ref_max_postponed;
   int ref_max_pulled_in;
+  int ref_n_extra;
 
   function new(elb_ddr4_report r, elb_ddr4_rank k, int unsigned num_bg, int unsigned num_ba);
     rep = r;
@@ -65,6 +73,7 @@ class elb_ddr4_timing;
     nba = num_ba;
     ref_max_postponed = 0;
     ref_max_pulled_in = 0;
+    ref_n_extra = 0;
     clear();
   endfunction
 
@@ -104,7 +113,11 @@ class elb_ddr4_timing;
     ref_run = 1'b0;
     ref_t0 = 0;
     ref_issued = 0;
+    ref_periodic = 0;
+    ref_extra_pend = 0;
     ref_debt_flagged = 0;
+    ref_per_flagged = 0;
+    ref_hist.delete();
   endfunction
 
   function int unsigned bank(int unsigned bg, int unsigned ba);
@@ -336,21 +349,57 @@ class elb_ddr4_timing;
     t_cke_edge = t;
   endfunction
 
-  // ---- Refresh interval: at most 8 REFs postponed and at most 8 pulled in ----
+  // ---- Refresh interval (DDR4 standard, "Refresh Command") ----
+  // The device's rules: at no time more than 8 REFs postponed; up to 8 REFs may be pulled in, each
+  // reducing the REFs required later by one, and pulling in more than 8 reduces no further REF
+  // (so a REF beyond that credit is legal but takes no credit: ref_issued stays at due + 8);
+  // at any time at most 16 REFs within 2 x tREFI (rule refresh_burst). The controller's own
+  // schedule (rule refresh_periodic): its periodic REFs, every REF but the extra REFs the
+  // testbench announces (extra_ref(), activation counting), at most 8 pulled in and at most 8
+  // postponed, so that an extra REF never stands in for a periodic REF still owed. A periodic REF
+  // that is late is flagged as refresh_interval when the device rule is broken as well, else as
+  // refresh_periodic. Without extra REFs both counts are the same and refresh_periodic flags the
+  // ninth pulled-in REF.
   function void start_refresh(longint t);
     ref_run = 1'b1;
     ref_t0 = t;
     ref_issued = 0;
+    ref_periodic = 0;
     ref_debt_flagged = 0;
+    ref_per_flagged = 0;
   endfunction
 
   function void stop_refresh();
     ref_run = 1'b0;
   endfunction
 
+  // The next REF of the rank is an extra REF of activation counting (announced at its grant,
+  // before it reaches the pins).
+  function void extra_ref();
+    ref_extra_pend++;
+  endfunction
+
   function void refresh(longint t);
     longint due;
+    bit extra;
+    extra = (ref_extra_pend > 0);
+    if (extra) begin
+      ref_extra_pend--;
+      ref_n_extra++;
+    end
     if (tm.refi <= 0) return;
+    // At most 16 REFs within 2 x tREFI: this REF and the 16 before it span at least 2 x tREFI.
+    if (ref_hist.size() == 16 && t - ref_hist[0] < 2 * longint'(tm.refi)) begin
+      rep.flag("refresh_burst", $sformatf(
+               "rank %0d: REF at nCK %0d is the 17th since nCK %0d, within 2 x tREFI (%0d nCK)",
+               rk.id,
+               t,
+               ref_hist[0],
+               2 * tm.refi
+               ));
+    end
+    ref_hist.push_back(t);
+    if (ref_hist.size() > 16) void'(ref_hist.pop_front());
     // Counting starts at the first ZQCL after power-up, at self-refresh exit, or else at the
     // first REF, which is then the one due at its own time.
     if (!ref_run) begin
@@ -358,38 +407,61 @@ class elb_ddr4_timing;
       ref_t0 = t - longint'(tm.refi);
     end
     due = (t - ref_t0) / longint'(tm.refi);
-    ref_issued++;
-    if (ref_issued - due > longint'(ref_max_pulled_in)) ref_max_pulled_in = int'(ref_issued - due);
-    if (ref_issued - due > 8) begin
-      rep.flag("refresh_interval", $sformatf(
-               "rank %0d: REF at nCK %0d is the %0d-th pulled in (at most 8 in advance, tREFI %0d)",
-               rk.id,
-               t,
-               ref_issued - due,
-               tm.refi
-               ));
+    // The credit of pulled-in REFs is at most 8: a REF beyond it reduces no later REF.
+    if (ref_issued + 1 - due <= 8) ref_issued++;
+    if (!extra) begin
+      ref_periodic++;
+      if (ref_periodic - due > longint'(ref_max_pulled_in))
+        ref_max_pulled_in = int'(ref_periodic - due);
+      if (ref_periodic - due > 8) begin
+        rep.flag("refresh_periodic", $sformatf(
+                 "rank %0d: periodic REF at nCK %0d is the %0d-th pulled in (%s, tREFI %0d)",
+                 rk.id,
+                 t,
+                 ref_periodic - due,
+                 "at most 8 in advance",
+                 tm.refi
+                 ));
+      end
     end
   endfunction
 
-  // REFs due by nCK t minus REFs issued (0 while the interval rule is not running).
+  // Periodic REFs due by nCK t minus periodic REFs issued (0 while the interval rule is not
+  // running).
   function int debt(longint t);
     if (!ref_run || tm.refi <= 0) return 0;
-    return int'((t - ref_t0) / longint'(tm.refi) - ref_issued);
+    return int'((t - ref_t0) / longint'(tm.refi) - ref_periodic);
   endfunction
 
   function void tick(longint t);
     longint due;
     if (!ref_run || tm.refi <= 0) return;
     due = (t - ref_t0) / longint'(tm.refi);
-    if (due - ref_issued > longint'(ref_max_postponed)) ref_max_postponed = int'(due - ref_issued);
-    if (due - ref_issued > 8 && due > ref_debt_flagged) begin
-      ref_debt_flagged = due;
-      rep.flag("refresh_interval", $sformatf(
-               "rank %0d: %0d REFs due by nCK %0d, %0d issued: more than 8 postponed (tREFI %0d)",
+    if (due - ref_periodic > longint'(ref_max_postponed))
+      ref_max_postponed = int'(due - ref_periodic);
+    if (due - ref_issued > 8) begin
+      if (due > ref_debt_flagged) begin
+        ref_debt_flagged = due;
+        ref_per_flagged  = due;
+        rep.flag("refresh_interval", $sformatf(
+                 "rank %0d: %0d REFs due by nCK %0d, %0d taken: more than 8 postponed (tREFI %0d)",
+                 rk.id,
+                 due,
+                 t,
+                 ref_issued,
+                 tm.refi
+                 ));
+      end
+    end else if (due - ref_periodic > 8 && due > ref_per_flagged) begin
+      ref_per_flagged = due;
+      rep.flag("refresh_periodic", $sformatf(
+               "rank %0d: %0d REFs due by nCK %0d, %0d periodic issued (%0d extra): %s %0d)",
                rk.id,
                due,
                t,
-               ref_issued,
+               ref_periodic,
+               ref_n_extra,
+               "more than 8 periodic REFs postponed (tREFI",
                tm.refi
                ));
     end

@@ -322,7 +322,10 @@ CFG
     refresh_check_off = $test$plusargs("MEM_REFRESH_CHECK_OFF");
     if (refresh_check_off) begin
       void'(rep.set("refresh_interval", 1'b0));
-      $display("[mem] +MEM_REFRESH_CHECK_OFF: rule refresh_interval (tREFI) is off");
+      void'(rep.set("refresh_periodic", 1'b0));
+      void'(rep.set("refresh_burst", 1'b0));
+      $display("[mem] +MEM_REFRESH_CHECK_OFF: rules %s are off",
+               "refresh_interval, refresh_periodic and refresh_burst (tREFI)");
     end
   endfunction
 
@@ -361,6 +364,17 @@ CFG
     // +MEM_REFRESH_CHECK_OFF wins over a test that turns the refresh-interval rule on.
     if (refresh_check_off && name == "refresh_interval" && on) return;
     if (!rep.set(name, on)) rep.usage($sformatf("set_check: unknown rule %s", name));
+    // The refresh-interval rule takes the other two refresh-schedule rules with it.
+    if (name == "refresh_interval") begin
+      void'(rep.set("refresh_periodic", on));
+      void'(rep.set("refresh_burst", on));
+    end
+  endfunction
+
+  // The next REF of rank r is an extra REF of activation counting (the testbench calls this at
+  // the refresh unit's grant of the extra REF; rule refresh_periodic leaves it out).
+  function automatic void extra_ref(int unsigned r);
+    rk[r].tc.extra_ref();
   endfunction
 
   function automatic int unsigned error_count();
@@ -445,6 +459,11 @@ CFG
   endfunction
 
   // A new window of rank r for the activations counted from DFI position pos on.
+  // The controller issued a victim ACT to rank r, bank b of the rank (bg * banks + ba), row row.
+  function automatic void victim_act(int unsigned r, int unsigned b, int unsigned row);
+    rk[r].hammer.victim_act(b, row);
+  endfunction
+
   function automatic void hammer_window(int unsigned r, longint pos);
     ensure_init();
     rk[r].hammer.new_window(pos);

@@ -63,7 +63,10 @@ class elb_mem_cmd;
     // count since a victim's activation, args[3] largest row count in a window, args[4] ACTs,
     // args[5] windows, args[6] REFs; keys / key_t / key_len: the activations without a column
     // command (bank << 32 | row), their ACT times and ACT-to-PRE distances (nCK); vals: the
-    // counted ACTs of each bank of the rank in its last completed window
+    // counted ACTs of each bank of the rank in its last completed window; hx: request
+    // activations closed without a column command by a PRE before another ACT (or undecided),
+    // victim activations used by a column command, request activations closed by a PRE before
+    // a victim ACT, and by PREA or an alert
     MEM_HAMMER_GET
   } kind_e;
   kind_e kind;
@@ -79,6 +82,7 @@ class elb_mem_cmd;
   longint key_t[$];
   longint key_len[$];
   int vals[$];  // MEM_HAMMER_GET: counted ACTs of each bank of the rank in its last window
+  int hx[4];  // MEM_HAMMER_GET: closed activations (above)
   bit done;
 
   function new(kind_e k);
@@ -86,6 +90,7 @@ class elb_mem_cmd;
     name = "";
     on   = 0;
     foreach (args[i]) args[i] = 0;
+    foreach (hx[i]) hx[i] = 0;
     foreach (beats[i]) beats[i] = '0;
     written = '0;
     done = 0;

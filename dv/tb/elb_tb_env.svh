@@ -360,6 +360,17 @@ class elb_tb_env;
     last_w = c.vals;
   endtask
 
+  // Closed activations of rank r (elb_mem_cmd::MEM_HAMMER_GET, hx): request activations closed
+  // without a column command [0] by a PRE before another ACT (or undecided), [2] by a PRE
+  // before a victim ACT, [3] by PREA or an alert; [1] victim activations used by a column
+  // command.
+  task hammer_closed(int unsigned r, output int hx[4]);
+    elb_mem_cmd c = new(elb_mem_cmd::MEM_HAMMER_GET);
+    c.args[0] = int'(r);
+    mem(c);
+    hx = c.hx;
+  endtask
+
   // Reloads the memory model's timing set from cfg.tm (after a test changes the CA parity
   // latency, before bring-up).
   task reload_timing();

@@ -616,6 +616,12 @@ module elb_tb_top #(
             c.key_len = h.empty_len;
             c.vals.delete();
             for (int unsigned b = 0; b < h.nbank; b++) c.vals.push_back(int'(h.last_w[b]));
+            c.hx = '{
+                int'(h.n_closed_bad + h.closed_undecided()),
+                int'(h.n_vic_col),
+                int'(h.n_closed_vic),
+                int'(h.n_closed_maint)
+            };
           end else begin
             $display("ELB_TB_ERROR: MEM_HAMMER_GET: rank %0d of %0d", c.args[0], NR);
             env.n_err++;
@@ -1104,6 +1110,13 @@ module elb_tb_top #(
           env.cov_rhm.window(r * NB_ALL / NR, NB_ALL / NR);
         end
       end
+      // Victim ACTs and extra REFs announced to the device model before they reach the pins
+      if (u_dut.u_rhm.row_issue_i.valid && u_dut.u_rhm.row_issue_i.cmd == elb_pkg::ELB_CMD_ACT &&
+          u_dut.u_rhm.row_issue_i.vic)
+        u_mem.victim_act(int'(u_dut.u_rhm.row_issue_i.bank) / (NB_ALL / NR),
+                         int'(u_dut.u_rhm.row_issue_i.bank) % (NB_ALL / NR),
+                         int'(u_dut.u_rhm.row_issue_i.a[CFG.row_w-1:0]));
+      for (int unsigned r = 0; r < NR; r++) if (u_dut.u_rhm.xref_done_i[r]) u_mem.extra_ref(r);
       if (u_dut.u_rhm.trig_valid)
         env.cov_rhm.trigger(u_dut.u_rhm.rhm_i.mode, int'(u_dut.u_rhm.trig_row), 1 << CFG.row_w);
       if (u_dut.u_rhm.row_issue_i.valid && u_dut.u_rhm.row_issue_i.cmd == elb_pkg::ELB_CMD_ACT &&
@@ -1113,7 +1126,8 @@ module elb_tb_top #(
                               int'(u_dut.u_rhm.rhm_i.threshold));
       for (int unsigned b = 0; b < NB_ALL; b++) begin
         if (u_dut.u_rhm.vic_req_o[b] && (!rh_vic_q[b] || rh_row_q[b] != u_dut.u_rhm.vic_row_o[b]))
-          env.cov_rhm.victim_row(int'(u_dut.u_rhm.rhm_i.blast));
+          env.cov_rhm.victim_row(int'(u_dut.u_rhm.rhm_i.blast), int'(u_dut.u_rhm.vic_row_o[b]),
+                                 1 << CFG.row_w);
         if (env.rh_race_log && u_dut.u_rhm.vic_req_o[b] && !rh_vic_q[b] &&
             u_dut.ref_due[b/(NB_ALL/NR)]) begin
           env.rh_vic_ref_due++;

@@ -403,11 +403,49 @@ task automatic sc_refresh_postpone(bit v);
   s.c_ref(s.zq_pos + 9 * longint'(s.cur.refi) - 1 + v, s.all_ranks());
 endtask
 
-// Right after power-up: 8 REFs pulled in are the limit, a ninth is one too many.
+// Right after power-up: 8 periodic REFs pulled in are the limit of the controller's schedule, a
+// ninth is one too many (rule refresh_periodic; the device takes it without credit).
 task automatic sc_refresh_pull_in(bit v);
   longint b;
   powerup(base_tm(), b);
   for (int i = 0; i < 8 + int'(v); i++) s.c_ref(b + i * s.cur.rfc, s.rk_mask(0));
+endtask
+
+// Right after power-up: 16 extra REFs tRFC apart are the most that 2 x tREFI may hold, a 17th
+// is one too many (rule refresh_burst); extra REFs take no credit of the periodic schedule.
+task automatic sc_refresh_burst(bit v);
+  longint b;
+  powerup(base_tm(), b);
+  for (int i = 0; i < 16 + int'(v); i++) begin
+    u_mem.extra_ref(0);
+    s.c_ref(b + i * s.cur.rfc, s.rk_mask(0));
+  end
+endtask
+
+// Right after power-up: 8 periodic and 2 extra REFs pulled in give the device a credit of 8
+// only (REFs pulled in beyond 8 reduce no later REF), so the next REF is due before the 17th
+// tREFI from the power-up ZQCL ends; one on that nCK is late (rule refresh_interval, every rank).
+task automatic sc_refresh_credit(bit v);
+  longint b;
+  powerup(base_tm(), b);
+  for (int i = 0; i < 10; i++) begin
+    if (i >= 8) for (int unsigned r = 0; r < NR; r++) u_mem.extra_ref(r);
+    s.c_ref(b + i * s.cur.rfc, s.all_ranks());
+  end
+  s.c_ref(s.zq_pos + 17 * longint'(s.cur.refi) - 1 + v, s.all_ranks());
+endtask
+
+// Right after power-up: 8 extra REFs stand in for no periodic REF, so the periodic REF is due
+// before the ninth tREFI from the power-up ZQCL ends, although the device has a credit of 8;
+// one on that nCK is late (rule refresh_periodic, every rank).
+task automatic sc_refresh_extra_owed(bit v);
+  longint b;
+  powerup(base_tm(), b);
+  for (int i = 0; i < 8; i++) begin
+    for (int unsigned r = 0; r < NR; r++) u_mem.extra_ref(r);
+    s.c_ref(b + i * s.cur.rfc, s.all_ranks());
+  end
+  s.c_ref(s.zq_pos + 9 * longint'(s.cur.refi) - 1 + v, s.all_ranks());
 endtask
 
 // ------------------------------------------------------------------------------------------

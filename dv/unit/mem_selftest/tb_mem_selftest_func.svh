@@ -191,7 +191,8 @@ task automatic fc_write_leveling();
   logic [NL-1:0] r2;
   logic [NL-1:0] early;
   powerup(base_tm(), b);
-  for (int unsigned l = 0; l < NL; l++) u_mem.set_lane_delay(l, 20 + 2 * l, 0, 64, 63);
+  for (int unsigned r = 0; r < NR; r++)
+    for (int unsigned l = 0; l < NL; l++) u_mem.set_lane_delay(r, l, 20 + 2 * l, 0, 64, 63);
   m1 = s.mr_value(1, s.cur);
   m1[7] = 1'b1;
   s.c_mrs(b, s.all_ranks(), 1, m1);
@@ -223,7 +224,8 @@ task automatic fc_write_leveling();
           ));
   s.c_mrs(s.fut(), s.all_ranks(), 1, s.mr_value(1, s.cur));
   wait_pos(s.last_pos + s.cur.mod);
-  for (int unsigned l = 0; l < NL; l++) u_mem.set_lane_delay(l, 0, 0, 0, 127);
+  for (int unsigned r = 0; r < NR; r++)
+    for (int unsigned l = 0; l < NL; l++) u_mem.set_lane_delay(r, l, 0, 0, 0, 127);
 endtask
 
 // Lane delays outside training (tap check on): lane l has W = 0, G = 24, E = 64, H = 24. With
@@ -244,7 +246,8 @@ task automatic fc_eye();
   int bad_other;
   logic [17:0] m3;
   powerup(base_tm(), b);
-  for (int unsigned l = 0; l < NL; l++) u_mem.set_lane_delay(l, 0, 24, 64, 24);
+  for (int unsigned r = 0; r < NR; r++)
+    for (int unsigned l = 0; l < NL; l++) u_mem.set_lane_delay(r, l, 0, 24, 64, 24);
   u_mem.set_tap_check(1'b1);
   for (int unsigned l = 0; l < NL; l++) begin
     phy_rdeye_delay[l]  <= TAPW'(64);
@@ -352,7 +355,8 @@ task automatic fc_eye();
   s.c_mrs(s.fut() + s.rl + 8, s.rk_mask(0), 3, s.mr_value(3, s.cur));
   wait_pos(s.last_pos + s.cur.mod);
   u_mem.set_tap_check(1'b0);
-  for (int unsigned l = 0; l < NL; l++) u_mem.set_lane_delay(l, 0, 0, 0, 127);
+  for (int unsigned r = 0; r < NR; r++)
+    for (int unsigned l = 0; l < NL; l++) u_mem.set_lane_delay(r, l, 0, 0, 0, 127);
   phy_rdeye_delay  <= '0;
   phy_rdgate_delay <= '0;
 endtask

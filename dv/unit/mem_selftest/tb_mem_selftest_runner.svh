@@ -48,6 +48,9 @@ task automatic play(string name, bit v);
     "tDLLK": sc_tdllk(v);
     "tREFI postponed": sc_refresh_postpone(v);
     "tREFI pulled in": sc_refresh_pull_in(v);
+    "16 REFs in 2 x tREFI": sc_refresh_burst(v);
+    "tREFI credit of 8": sc_refresh_credit(v);
+    "tREFI extra REFs owed": sc_refresh_extra_owed(v);
     "act_open_bank": sc_act_open_bank(v);
     "col_closed_bank": sc_col_closed_bank(v);
     "ref_open_banks": sc_open_banks(v, 0);
@@ -114,7 +117,7 @@ typedef struct {
   bit    two_ranks;
 } rule_case_t;
 
-localparam int unsigned N_RULE_CASES = 64;
+localparam int unsigned N_RULE_CASES = 67;
 
 function automatic rule_case_t rule_cases(int i);
   rule_case_t t[N_RULE_CASES] = '{
@@ -155,7 +158,10 @@ function automatic rule_case_t rule_cases(int i);
       '{"pd_entry", "pd_entry", 1, 1'b0},
       '{"tDLLK", "tDLLK", 1, 1'b0},
       '{"tREFI postponed", "refresh_interval", 0, 1'b0},
-      '{"tREFI pulled in", "refresh_interval", 1, 1'b0},
+      '{"tREFI pulled in", "refresh_periodic", 1, 1'b0},
+      '{"16 REFs in 2 x tREFI", "refresh_burst", 1, 1'b0},
+      '{"tREFI credit of 8", "refresh_interval", 0, 1'b0},
+      '{"tREFI extra REFs owed", "refresh_periodic", 0, 1'b0},
       '{"act_open_bank", "act_open_bank", 1, 1'b0},
       '{"col_closed_bank", "col_closed_bank", 1, 1'b0},
       '{"ref_open_banks", "ref_open_banks", 1, 1'b0},
