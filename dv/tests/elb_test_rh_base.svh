@@ -7,9 +7,12 @@
 //   guarantee T + floor(W / (K + 1)) since each of its victims was last activated (victim mode) or
 //   since the last REF (REF mode); the phase fails if nothing was checked or if the hammering did
 //   not take an aggressor past that bound in a window (the check could not have failed);
-// - victim mode: every activation without a column command is a victim row of a row of its bank
-//   that the phase's traffic activated (within the blast radius, inside the array), RHM_VIC_CNT
-//   equals those activations and is at most 2 * B per run (runs: triggers less merged ones);
+// - victim mode: every victim activation (victim ACTs, announced to the device model by the
+//   testbench top) is a victim row of a row of its bank that the phase's traffic activated
+//   (within the blast radius, inside the array), RHM_VIC_CNT equals those activations and is at
+//   most 2 * B per run (runs: triggers less merged ones); no victim activation used by a column
+//   command; rows opened for a request and closed before their column command are counted
+//   (no rule forbids them);
 // - REF mode: RHM_XREF_CNT at least one and at most one per run, and the device took the REFs of
 //   REF_CNT plus RHM_XREF_CNT on every rank; no victim pair;
 // - RHM_STATUS.ALARM and the interrupt after a trigger, RHM_LAST_* one of the phase's rows,
@@ -39,6 +42,7 @@ class elb_test_rh_base extends elb_test_ecc_base;
   bit [31:0] xref0[2];
   bit [31:0] refcnt0[2];
   int dev_ref0[2];
+  int hx0[2][4];  // the device model's closed-activation counts (env.hammer_closed)
   int unsigned vic_slack;  // victim pairs RHM_VIC_CNT may count beyond the device's (alerts)
 
   function new(elb_tb_env e, string n);
@@ -140,8 +144,10 @@ class elb_test_rh_base extends elb_test_ecc_base;
     end
   endtask
 
-  // Random bursts on ports lo.. of the configuration in [base, base + span), until stop is set.
-  task random_traffic(int unsigned lo, bit [63:0] base, longint unsigned span, ref bit stop);
+  // Random bursts on ports lo.. of the configuration in [base, base + span), until rt_stop is
+  // set (a member, so that the forked loops see the caller's stop).
+  bit rt_stop;
+  task random_traffic(int unsigned lo, bit [63:0] base, longint unsigned span);
     for (int unsigned p = lo; p < env.cfg.num_ports; p++) begin
       automatic int unsigned pp = p;
       automatic elb_traffic_random g = new(env.cfg, pp, "random", base, span);
@@ -151,7 +157,7 @@ class elb_test_rh_base extends elb_test_ecc_base;
       env.axi[pp].max_wr_out = 4;
       env.axi[pp].set_backpressure(70, 70, 80);
       fork
-        while (!stop) begin
+        while (!rt_stop) begin
           while (env.axi[pp].pending() < 2) env.axi[pp].push(g.next());
           env.wait_core(1);
         end
@@ -167,6 +173,7 @@ class elb_test_rh_base extends elb_test_ecc_base;
     int lw[$];
     for (int unsigned r = 0; r < env.cfg.hw.num_ranks; r++) begin
       env.hammer_get(r, res, keys, kt, kl, lw);
+      env.hammer_closed(r, hx0[r]);
       e0[r] = keys.size();
       dev_ref0[r] = res[6];
       env.fw.rd(elb_reg_pkg::ELB_REG_RHM_XREF_CNT_OFFSET + 12'(4 * r), xref0[r]);
@@ -215,6 +222,8 @@ class elb_test_rh_base extends elb_test_ecc_base;
       n_chk += res[0];
       n_viol += res[1];
       if (res[3] > int'(max_cum)) max_cum = res[3];
+      // Victim activations (announced victim ACTs the device executed): each a victim row of a
+      // row of the phase in its bank, none in REF mode.
       for (int unsigned i = e0[r]; i < keys.size(); i++) begin
         int unsigned b, v;
         b = r * bpr + int'(keys[i] >> 32);
@@ -224,13 +233,41 @@ class elb_test_rh_base extends elb_test_ecc_base;
           n_bad++;
           if (n_bad <= 5)
             env.error($sformatf(
-                      "%s: activation of row %0h in bank %0d without a column %s",
+                      "%s: victim activation of row %0h in bank %0d, %s",
                       what,
                       v,
                       b,
-                      "command that is no victim of the phase's rows"
+                      ref_mode ? "in extra-REF mode" : "no victim of the phase's rows"
                       ));
         end
+      end
+      // Activations closed without a column command: a victim row is never served by a column
+      // command (doc/units/bank.rst, "Victim refresh"); a row opened for a request and closed
+      // before its column command is no rule break (the bank's candidate may change before it),
+      // and is counted: closed by a PRE followed by a victim ACT (victim mode; with the column
+      // owed only where the candidate was no longer a row hit), by a PREA or an alert, or by a
+      // PRE followed by another ACT.
+      begin
+        int hx[4];
+        env.hammer_closed(r, hx);
+        check(hx[1] == hx0[r][1], $sformatf(
+              "%s: rank %0d: %0d victim activations used by a column command",
+              what,
+              r,
+              hx[1] - hx0[r][1]
+              ));
+        note($sformatf(
+             "%s: rank %0d: %s: %0d %s, %0d %s, %0d %s",
+             what,
+             r,
+             "rows opened for a request closed without a column command",
+             hx[2] - hx0[r][2],
+             "before a victim ACT",
+             hx[3] - hx0[r][3],
+             "by PREA or an alert",
+             hx[0] - hx0[r][0],
+             "before another ACT"
+             ));
       end
       env.fw.rd(elb_reg_pkg::ELB_REG_RHM_XREF_CNT_OFFSET + 12'(4 * r), xref);
       env.fw.rd(elb_reg_pkg::ELB_REG_REF_CNT_OFFSET + 12'(4 * r), refcnt);

@@ -3,9 +3,10 @@
 // outstanding, so that the bank sees a row conflict at every read) while the other ports run
 // random bursts in another window; three phases, each with a fresh counter clear:
 // 1. victim refresh, blast radius 1, two interior rows of rank 0;
-// 2. victim refresh, blast radius 2, row 0 and the last row of another bank (victims clipped at
-//    the array's ends: rows -2, -1 and the two past the last do not exist, and a victim row that
-//    wrapped around would be no victim of the phase's rows);
+// 2. victim refresh, blast radius 2, rows 0, 1 and the last two rows of another bank (victims
+//    clipped at the array's ends: rows -2, -1 and the two past the last do not exist, and a
+//    victim row that wrapped around would be no victim of the phase's rows; rows 0 and the last
+//    are victims of their neighbours);
 // 3. extra REF, two interior rows of the last rank.
 // A low threshold (32, 16 in REF mode) and a window of 4 tREFI make several triggers and window
 // ends per phase. The device model checks every ACT against the guarantee and logs every
@@ -21,8 +22,7 @@ class elb_test_row_hammer extends elb_test_rh_base;
   endfunction
 
   task one_phase(string what, bit mode, int unsigned bl, int unsigned t, int unsigned rank,
-                 int unsigned bg, int unsigned ba, int unsigned rows[$]);
-    bit stop;
+                 int unsigned bg, int unsigned ba, int unsigned rows[$], int unsigned seq[$] = {});
     bit [63:0] base;
     rows_used.delete();
     rh_program(1, mode, bl, t, win);
@@ -30,10 +30,10 @@ class elb_test_row_hammer extends elb_test_rh_base;
     fill_rows(0, rank, bg, ba, rows, 4);
     base = 64'h0040_0000;
     note_rows(base, 32 * 1024);
-    stop = 0;
-    random_traffic(1, base, 32 * 1024, stop);
-    hammer(0, rank, bg, ba, rows, 4, n_reads);
-    stop = 1;
+    rt_stop = 0;
+    random_traffic(1, base, 32 * 1024);
+    hammer(0, rank, bg, ba, rows, 4, n_reads, seq);
+    rt_stop = 1;
     finish(100000);
     wait_window_end(rank, win + 2);
     phase_check(what, flat(rank, bg, ba));
@@ -42,14 +42,16 @@ class elb_test_row_hammer extends elb_test_rh_base;
   virtual task run();
     int unsigned last_rank;
     int unsigned rows[$];
-    bit stop;
     last_rank = env.cfg.hw.num_ranks - 1;
     bring_up();
     env.fill(1, 64'h0040_0000, 32 * 1024);
     rows = '{16'h0123, 16'h0126};
     one_phase("victim refresh, blast radius 1", 0, 1, 32, 0, 0, 1, rows);
-    rows = '{0, nrows - 1};
-    one_phase("victim refresh, blast radius 2, array ends", 0, 2, 32, 0, 1, 2, rows);
+    // Rows 0 and the last take two reads in six each (they must pass the bound of the bank's
+    // ACTs in the window), rows 1 and the last but one one each.
+    rows = '{0, 1, nrows - 2, nrows - 1};
+    one_phase("victim refresh, blast radius 2, array ends", 0, 2, 32, 0, 1, 2, rows,
+              '{0, 3, 0, 3, 1, 2});
     rows = '{16'h0411, 16'h0417};
     one_phase("extra REF", 1, 1, 16, last_rank, env.cfg.hw.num_bg - 1, 3, rows);
     for (int unsigned r = 0; r < env.cfg.hw.num_ranks; r++) check_window_period(r, win);

@@ -25,12 +25,11 @@ class elb_test_row_hammer_race extends elb_test_rh_base;
 
   task run_hammer(int unsigned rank, int unsigned bg, int unsigned ba, int unsigned rows[$],
                   bit partial);
-    bit stop;
     bit [63:0] base;
     base = 64'h0040_0000;
     note_rows(base, 32 * 1024);
-    stop = 0;
-    random_traffic(partial ? 2 : 1, base, 32 * 1024, stop);
+    rt_stop = 0;
+    random_traffic(partial ? 2 : 1, base, 32 * 1024);
     if (partial) begin
       fork
         begin
@@ -43,7 +42,7 @@ class elb_test_row_hammer_race extends elb_test_rh_base;
       join_none
     end
     hammer(0, rank, bg, ba, rows, 4, n_reads);
-    stop = 1;
+    rt_stop = 1;
     finish(100000);
   endtask
 
