@@ -10,9 +10,12 @@
 // pending), window ends every expiry, and CA parity on with replays (held heads and restarts).
 // Rows come from a per-bank hot set of more than K rows (the spillover path), the array's end
 // rows, and random rows. Checked every cycle against the model: the S2 trigger (trig_valid,
-// trig_bank, trig_row, trig_merge), the window ends (win_end), each bank's victim request and row
-// and its queue count; within two cycles: xref_req_o, pend_o, ALARM and sts_o.irq; at quiet points
-// and the end of each phase: every counter of sts_o, the last aggressor, and the ACT counts per bank.
+// trig_bank, trig_row, trig_merge), the window ends (win_end); the registers vic_req_o, vic_row_o,
+// the queue count and RHM_STATUS.ALARM against the model's state at the end of the cycle before
+// (sts_o.irq one cycle after ALARM); within two cycles: xref_req_o and pend_o; with CA parity on,
+// the pop of a held head in the cycle after the hold; at quiet points and the end of each phase:
+// every counter of sts_o, the last aggressor (RHM_LAST_BANK.RANK a rank number), and the ACT
+// counts per bank.
 // Inputs are driven at the falling clock edge and everything is sampled 1 ps later.
 `include "elb_typedefs.svh"
 
@@ -139,6 +142,8 @@ module tb_rhm_env #(
   longint unsigned bm_at[NB];
   int unsigned bm_row[NB];
   longint unsigned bm_done_cyc[NB];
+  longint unsigned bm_seen[NB];  // cycle the bank took its current victim row
+  longint unsigned rp_fall_cyc;  // last cycle in which replay_active was seen falling
   // Refresh-unit model of the extra REF
   longint unsigned xr_at[NR];
   bit xr_wait[NR];
@@ -151,11 +156,15 @@ module tb_rhm_env #(
   // Tolerance counters of the two-cycle checks
   int unsigned mis_xref[NR];
   int unsigned mis_pend[NR];
-  int unsigned mis_irq;
-  int unsigned mis_alarm;
+  bit alarm_d;  // RHM_STATUS.ALARM of the last cycle (model)
+  bit irq_en_d;
+  longint unsigned last_trig_cyc;
+  longint unsigned last_aclr_cyc;
   // Held heads (CA parity): last done cycle per bank, hold checks
   longint unsigned last_done[NB];
-  int unsigned prev_qcount[NB];
+  bit hold_chk[NB];  // the model completed a held head in the last cycle
+  bit hold_watch[NB];  // a late pop is being measured
+  int unsigned hold_q0[NB];
   int unsigned n_hold_ok;
   int unsigned n_restart;
   // Coverage summary
@@ -277,6 +286,7 @@ module tb_rhm_env #(
         rp_until = cyc_n + 20 + $urandom_range(80);
       end else if (replay_active && cyc_n >= rp_until) begin
         replay_active <= 1'b0;
+        rp_fall_cyc = cyc_n + 1;
         rp_next = cyc_n + 200 + $urandom_range(600);
       end
     end
@@ -308,6 +318,7 @@ module tb_rhm_env #(
         BM_IDLE:
         if (vic_req[b] && cyc_n > bm_done_cyc[b] + 1 && !replay_active) begin
           bm[b] = BM_ACT_WAIT;
+          bm_seen[b] = cyc_n;
           bm_at[b] = cyc_n + 1 + $urandom_range(2);
           bm_row[b] = vic_row[b];
         end
@@ -315,8 +326,13 @@ module tb_rhm_env #(
         if (!vic_req[b]) begin
           bm[b] = BM_IDLE;
         end else if (!slot_used && cyc_n >= bm_at[b] && act_ok(b) && !replay_active) begin
-          if (vic_row[b] != bm_row[b])
-            fail($sformatf("bank %0d: vic_row changed before its done", b));
+          // The row changes only after a done or at the end of a replay (restart).
+          if (vic_row[b] != bm_row[b]) begin
+            if (rp_fall_cyc <= bm_seen[b])
+              fail($sformatf("bank %0d: vic_row changed before its done", b));
+            bm_row[b]  = vic_row[b];
+            bm_seen[b] = cyc_n;
+          end
           row_issue <= mk_cmd(ELB_CMD_ACT, b, vic_row[b], 1'b0, 1'b1);
           note_act(b);
           slot_used = 1;
@@ -499,21 +515,22 @@ module tb_rhm_env #(
     end
     // Victim requests and queue counts
     for (int unsigned b = 0; b < NB; b++) begin
+      // Registered outputs against the model's state at the end of the last cycle (m.snap()).
       if (strict_seq) begin
-        if (vic_req[b] !== m.vic_req(b)) begin
-          fail($sformatf("bank %0d: vic_req_o %0b, model %0b", b, vic_req[b], m.vic_req(b)));
-        end else if (vic_req[b] && int'(vic_row[b]) != int'(m.vic_row(b))) begin
-          fail($sformatf("bank %0d: vic_row_o %0h, model %0h", b, vic_row[b], m.vic_row(b)));
-        end
-        if (dut_qcount[b] != m.qlen(b))
-          fail($sformatf("bank %0d: q_count %0d, model %0d", b, dut_qcount[b], m.qlen(b)));
-      end else if (vic_req[b] && m.seq[b] == SEQ_RUN) begin
+        if (vic_req[b] !== m.x_vic_req[b]) begin
+          fail($sformatf("bank %0d: vic_req_o %0b, model %0b", b, vic_req[b], m.x_vic_req[b]));
+        end else if (vic_req[b] && int'(vic_row[b]) != int'(m.x_vic_row[b])) begin
+          fail($sformatf("bank %0d: vic_row_o %0h, model %0h", b, vic_row[b], m.x_vic_row[b]));
+        end else if (vic_req[b]) pass();
+        if (dut_qcount[b] != m.x_qlen[b])
+          fail($sformatf("bank %0d: q_count %0d, model %0d", b, dut_qcount[b], m.x_qlen[b]));
+      end else if (vic_req[b] && m.x_seq[b] == SEQ_RUN) begin
         bit found;
         found = 0;
-        foreach (m.seq_rows[b][i]) if (int'(vic_row[b]) == int'(m.seq_rows[b][i])) found = 1;
+        foreach (m.x_rows[b][i]) if (int'(vic_row[b]) == int'(m.x_rows[b][i])) found = 1;
         if (!found)
           fail($sformatf("bank %0d: vic_row_o %0h is no victim of the head's row", b, vic_row[b]));
-      end else if (vic_req[b] && m.seq[b] != SEQ_RUN && m.seq[b] != SEQ_HELD) begin
+      end else if (vic_req[b] && m.x_seq[b] != SEQ_RUN && m.x_seq[b] != SEQ_HELD) begin
         fail($sformatf("bank %0d: vic_req_o with no running victim refresh in the model", b));
       end
     end
@@ -533,18 +550,31 @@ module tb_rhm_env #(
         mis_pend[r] = 0;
       end
     end
-    if (sts.alarm !== m.alarm) mis_alarm++;
-    else mis_alarm = 0;
-    if (mis_alarm > 1) begin
-      fail($sformatf("RHM_STATUS.ALARM %0b, model %0b for 2 cycles", sts.alarm, m.alarm));
-      mis_alarm = 0;
+    if (m.trig_valid) last_trig_cyc = cyc_n;
+    if (rhm.alarm_clr) last_aclr_cyc = cyc_n;
+    // RHM_STATUS.ALARM is a register set at the end of S2 (a trigger in the clearing cycle
+    // wins): its value is the model's at the end of the last cycle (x_alarm); sts_o.irq is
+    // registered one cycle later from the alarm and IRQ_EN.
+    if (sts.alarm !== m.x_alarm) begin
+      fail($sformatf(
+           "RHM_STATUS.ALARM %0b, model %0b (last trigger %0d, clear %0d)",
+           sts.alarm,
+           m.x_alarm,
+           last_trig_cyc,
+           last_aclr_cyc
+           ));
+    end else pass();
+    if (irq !== (alarm_d && irq_en_d)) begin
+      fail($sformatf(
+           "irq %0b, model %0b (last trigger %0d, clear %0d)",
+           irq,
+           alarm_d && irq_en_d,
+           last_trig_cyc,
+           last_aclr_cyc
+           ));
     end
-    if (irq !== (m.alarm && rhm.irq_en)) mis_irq++;
-    else mis_irq = 0;
-    if (mis_irq > 2) begin
-      fail($sformatf("irq %0b, model %0b for 3 cycles", irq, m.alarm && rhm.irq_en));
-      mis_irq = 0;
-    end
+    alarm_d  = m.x_alarm;
+    irq_en_d = rhm.irq_en;
   endfunction
 
   // Counters, last aggressor and ACT counts against the model (at a quiet point).
@@ -560,7 +590,8 @@ module tb_rhm_env #(
       if (int'(sts.last_row) != int'(m.last_row)) nbad++;
       if (int'(sts.last_ba) != int'(m.last_bank % BPG)) nbad++;
       if (int'(sts.last_bg) != int'(bg_of(m.last_bank))) nbad++;
-      if (sts.last_rank[rank_of(m.last_bank)] !== 1'b1) nbad++;
+      // RHM_LAST_BANK.RANK is the rank number (a binary field, doc/registers.rst)
+      if (int'(sts.last_rank) != int'(rank_of(m.last_bank))) nbad++;
     end
     for (int unsigned b = 0; b < NB; b++)
     if (int'(sts.act_cnt[b]) != int'(m.act_cnt_reg[b])) nbad++;
@@ -617,7 +648,13 @@ module tb_rhm_env #(
     m.en = 1;
     m.mode = mode;
     m.blast = blast;
-    m.thr = (pname == "thr1") ? $urandom_range(1) : 4 + $urandom_range(20);
+    // Thresholds low enough for triggers within the phase: the window of 7 to 12 cycles of
+    // window1 clears the tables all the time, and EN is toggled off in controls.
+    if (pname == "thr1") m.thr = $urandom_range(1);
+    else if (pname == "window1") m.thr = 1;
+    else if (pname == "controls") m.thr = 2 + $urandom_range(4);
+    else if (pname == "parity") m.thr = 4 + $urandom_range(6);
+    else m.thr = 4 + $urandom_range(20);
     m.window = window;
     m.parity = parity;
     rhm.en = 1'b1;
@@ -644,7 +681,8 @@ module tb_rhm_env #(
       bm[b] = BM_IDLE;
       bm_done_cyc[b] = 0;
       last_done[b] = 0;
-      prev_qcount[b] = 0;
+      hold_chk[b] = 0;
+      hold_watch[b] = 0;
     end
     for (int unsigned r = 0; r < NR; r++) begin
       last_act_rank[r] = 0;
@@ -655,11 +693,12 @@ module tb_rhm_env #(
       mis_xref[r]  = 0;
       mis_pend[r]  = 0;
     end
-    mis_irq = 0;
-    mis_alarm = 0;
+    alarm_d = 0;
+    irq_en_d = 0;
     lat_bank = -1;
     lat_done = 0;
     rp_next = 300;
+    rp_fall_cyc = 0;
     cyc_n = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -677,6 +716,7 @@ module tb_rhm_env #(
       hdone = new[NB];
       for (int unsigned b = 0; b < NB; b++) hdone[b] = 0;
       rp_fall = replay_prev && !replay_active;
+      m.snap();
       if (init_start) begin
         m.step(ev, tick, vdone, xdone, rp_fall, aclr);
         m.load(blast);
@@ -696,19 +736,30 @@ module tb_rhm_env #(
       if (parity) begin
         for (int unsigned b = 0; b < NB; b++) begin
           if (vdone[b]) last_done[b] = cyc_n;
-          // Held heads: the design's queue count at the model's completion of the hold (within
-          // one cycle; a re-push keeps the count).
-          if (hdone[b]) begin
-            if (dut_qcount[b] != m.queue[b].size() && prev_qcount[b] != m.queue[b].size())
+          // Held heads: the model completes the hold at the end of the ALERT_WINDOW + 4-th cycle
+          // after the last done; the design's registered queue count shows the pop in the next
+          // cycle (a re-run keeps the count).
+          if (hold_chk[b]) begin
+            if (dut_qcount[b] != m.x_qlen[b]) begin
               fail($sformatf(
-                   "bank %0d: q_count %0d at the end of the hold, model %0d",
+                   "bank %0d: q_count %0d in the cycle after the hold of %0d cycles, model %0d",
                    b,
                    dut_qcount[b],
-                   m.queue[b].size()
+                   hold_cycles,
+                   m.x_qlen[b]
                    ));
-            else n_hold_ok++;
+              hold_watch[b] = 1;
+              hold_q0[b] = dut_qcount[b];
+            end else n_hold_ok++;
           end
-          prev_qcount[b] = dut_qcount[b];
+          hold_chk[b] = hdone[b];
+          // A hold that ended late: the design's hold, measured at its pop
+          if (hold_watch[b] && dut_qcount[b] < hold_q0[b]) begin
+            $display("tb_rhm %s [%s] bank %0d: the design popped %0d cycles after the last done",
+                     NAME, phase_name, b, cyc_n - last_done[b]);
+            hold_watch[b] = 0;
+          end
+          if (hold_watch[b] && cyc_n > last_done[b] + 200) hold_watch[b] = 0;
         end
       end
       cyc_n++;
@@ -721,12 +772,12 @@ module tb_rhm_env #(
       end
     end
     if (quiet_run < 8) fail("requests still pending 3000 cycles after the traffic stopped");
-    $display(
-        {"tb_rhm %s: phase %s: %0d events, %0d triggers, %0d merged, %0d again (%0d runs once ",
-         "more), %0d replaced, %0d spill (%0d queued moved), %0d clipped, %0d window-end S2, ",
-         "%0d extra REF, queue max %0d"}, NAME, pname, m.n_ev, m.n_trig, m.n_merge, m.n_again,
-          m.n_rerun, m.n_repl, m.n_spill, m.n_move, m.n_clip, m.n_win_s2, m.n_xref_done,
-          m.n_queue_max);
+    $display("tb_rhm %s: phase %s: %0d events, %0d triggers, %0d merged, %0d again", NAME, pname,
+             m.n_ev, m.n_trig, m.n_merge, m.n_again);
+    $display("tb_rhm %s: phase %s: %0d runs once more, %0d replaced, %0d spill, %0d queued moved",
+             NAME, pname, m.n_rerun, m.n_repl, m.n_spill, m.n_move);
+    $display("tb_rhm %s: phase %s: %0d clipped, %0d window-end S2, %0d extra REF, queue max %0d",
+             NAME, pname, m.n_clip, m.n_win_s2, m.n_xref_done, m.n_queue_max);
     if (m.n_trig == 0) fail("phase without a trigger");
   endtask
 

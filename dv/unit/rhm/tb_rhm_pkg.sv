@@ -9,6 +9,11 @@
 // is loaded at the end of the first cycle in which its bank's sequencer is idle and the queue
 // holds it); with CA parity on, the completion of a held head is taken from the design's queue
 // count (the hold time is checked by the testbench against ALERT_WINDOW + 4).
+// vic_req_o, vic_row_o and the queue count are registers: their value in a cycle is the model's
+// state at the end of the cycle before. snap() records that state at the start of each cycle
+// (before step()); the x_* fields are what the design must show in the cycle. So the first
+// victim request shows in issue + 4 (push at the end of S2, load at the end of the next cycle),
+// and the next row or the drop of the request, and the pop, in the cycle after vic_done.
 package tb_rhm_pkg;
   localparam int unsigned MAXK = 16;
   localparam int unsigned CNT_MAX = (1 << 21) - 1;
@@ -116,6 +121,13 @@ package tb_rhm_pkg;
     int unsigned n_win_s2;  // events whose S2 fell in a window-end cycle
     int unsigned n_xref_done;
     int unsigned n_queue_max;
+    // Registered outputs of the current cycle (snap(), start of the cycle)
+    bit x_vic_req[];
+    int unsigned x_vic_row[];
+    int unsigned x_qlen[];
+    seq_e x_seq[];
+    int unsigned x_rows[][$];
+    bit x_alarm;
 
     function new(int unsigned banks, int unsigned ranks, int unsigned entries,
                  int unsigned row_bits);
@@ -147,6 +159,11 @@ package tb_rhm_pkg;
       hold_left = new[nb];
       was_idle = new[nb];
       act_cnt_reg = new[nb];
+      x_vic_req = new[nb];
+      x_vic_row = new[nb];
+      x_qlen = new[nb];
+      x_seq = new[nb];
+      x_rows = new[nb];
       win_cnt = new[nr];
       win_end_next = new[nr];
       win_end = new[nr];
@@ -511,12 +528,26 @@ package tb_rhm_pkg;
       return 0;
     endfunction
 
-    // Queue length as the design's q_count shows it (pushes of the last push_extra cycles not yet).
-    function int unsigned qlen(int unsigned b);
+    // Queue length at the end of the last cycle as the design's q_count shows it in this one
+    // (called before step(): an entry pushed at the end of the last cycle has fresh = 1, one
+    // pushed push_extra cycles late has fresh > 1 for those cycles).
+    function int unsigned qlen_reg(int unsigned b);
       int unsigned n;
       n = 0;
-      foreach (queue[b][i]) if (queue[b][i].fresh == 0) n++;
+      foreach (queue[b][i]) if (queue[b][i].fresh <= 1) n++;
       return n;
+    endfunction
+
+    // The registered outputs of this cycle: the state the last cycle's step() and load() left.
+    function void snap();
+      x_alarm = alarm;
+      for (int unsigned b = 0; b < nb; b++) begin
+        x_seq[b] = seq[b];
+        x_vic_req[b] = vic_req(b);
+        x_vic_row[b] = x_vic_req[b] ? vic_row(b) : 0;
+        x_qlen[b] = qlen_reg(b);
+        x_rows[b] = seq_rows[b];
+      end
     endfunction
 
     function bit busy();
