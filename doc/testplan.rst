@@ -660,23 +660,34 @@ Written from ``doc/units/rhm.rst`` (tracker, guarantee, victim refresh, extra RE
 registers), the bank machines' "Victim refresh" and the refresh unit's "Extra REF", and the
 register map ("Activation counting"). The device model counts ACTs per row per window and checks
 the guarantee at every ACT (``dv/models/README.rst``, "Activation counting", rule
-``row_hammer``); the unit testbench ``rhm`` checks the tracker against its own model
-(``dv/unit/rhm/tb_rhm_pkg.sv``).
+``row_hammer``): the testbench top announces every victim ACT (``row_issue`` with ``vic`` = 1)
+and every extra REF (``xref_done``) to it before they reach the pins, so that every other ACT
+counts as an event at the ACT itself and the REFs of the periodic schedule are told from the
+extra ones (rules ``refresh_interval``, ``refresh_burst``, ``refresh_periodic``: at most 8
+postponed with a pull-in credit of at most 8, at most 16 REFs within 2 x tREFI, and the periodic
+REFs still owed never replaced by extra REFs). The unit testbench ``rhm`` checks the tracker
+against its own model (``dv/unit/rhm/tb_rhm_pkg.sv``), with the registered outputs
+(``vic_req_o``, ``vic_row_o``, the queue count, ``RHM_STATUS.ALARM``, the interrupt) compared
+with the model's state at the end of the cycle before: the first victim request in issue + 4, the
+next row or the drop and the pop in the cycle after ``vic_done``.
 
 * ``row_hammer``, both configurations. Port 0 hammers two aggressor rows of one bank (reads that
   alternate between the rows, at most two outstanding: a row conflict at every read) while the
   other ports run random bursts in another window. Three phases after a counter clear each:
   victim refresh with blast radius 1 on two interior rows; victim refresh with blast radius 2 on
-  row 0 and the last row (victims clipped at the array's ends; a wrapped victim row would be no
-  victim of the phase's rows); extra REF on the last rank.
+  rows 0, 1 and the last two rows (victims clipped at the array's ends, rows 0 and the last
+  victims of their neighbours; a wrapped victim row would be no victim of the phase's rows);
+  extra REF on the last rank.
   Threshold 32 (16 in REF mode), window 4 tREFI. Checks per phase
   (``elb_test_rh_base::phase_check``): the device model's guarantee check at every ACT, with at
   least one check made and an aggressor past the bound in a window (so the check could fail);
-  victim mode: every activation without a column command a victim of a row of the phase (within
-  the blast radius, inside the array), ``RHM_VIC_CNT`` equal to those activations and at most 2B
-  pairs per run (runs: triggers less merged ones); REF mode: ``RHM_XREF_CNT`` at least one and at
-  most one per run, the device's REFs equal to ``REF_CNT`` plus ``RHM_XREF_CNT`` on every rank,
-  no victim pair;
+  victim mode: every victim activation a victim of a row of the phase (within the blast radius,
+  inside the array), none used by a column command, ``RHM_VIC_CNT`` equal to those activations
+  and at most 2B pairs per run (runs: triggers less merged ones); rows opened for a request and
+  closed without their column command counted and printed (by a PRE before a victim ACT, by a
+  PREA or an alert, by a PRE before another ACT; no rule forbids them); REF
+  mode: ``RHM_XREF_CNT`` at least one and at most one per run, the device's REFs equal to
+  ``REF_CNT`` plus ``RHM_XREF_CNT`` on every rank, no victim pair, the refresh rules above;
   ``RHM_STATUS.ALARM``, ``irq``, ``RHM_LAST_*`` one of the phase's rows, ``RHM_ACT_CNT`` of every
   bank of the hammered rank equal to the device's counted ACTs of that bank in the last window;
   the window ends ``RHM_WINDOW`` tREFI apart; every beat by the scoreboard, every victim ACT and
@@ -699,20 +710,37 @@ the guarantee at every ACT (``dv/models/README.rst``, "Activation counting", rul
 * Cover points (``elb_cov_rhm``): a trigger in each mode; the update case of each ACT event
   (counted, a free entry, a replacement, a spillover increment; from the testbench's own
   update of the events, ``elb_ref_mg``); victim rows shown with blast radius 1 and 2; triggers of
-  row 0, of an interior row and of the last row (victims clipped at the array's ends); the three
-  races above.
+  row 0, of an interior row and of the last row (victims clipped at the array's ends); victim
+  rows shown that are row 0, an interior row and the last row (``cp_vic_row``); the three races
+  above.
 * Not covered at the top level: saturation of the 21-bit counts (a window of more than two
   million ACTs of one bank); the rule-3 moves of queued entries (unit testbench only).
 
-Last run: ``rhm`` (unit testbench) seed 1 against the first design of the unit: the trigger,
-window-end and queue-count checks pass in both configurations; it fails on the victim requests'
-timing (shown one cycle after the specification's latency and held one cycle after a request's
-last done) and on the design's assertion ``a_xref_pop_onehot`` in the extra-REF phase
-(``dv/unit/known_fail.txt``). The top-level tests ``row_hammer``, ``row_hammer_many`` and
-``row_hammer_race`` and the ``cam_mix +DV_RH`` figure have not been run (their simulator builds
-did not finish); the testbench passes lint with the design. The device model's additions are
-inert with the check off, and every other test runs with activation counting off; the CI lists
-were not rerun with them.
+Last run, this revision (the unit as merged with the current transaction scheduler):
+
+* ``make utest UTEST=rhm SEED=1``: 352,244 checks pass, 450 fail, all in the phase with CA parity
+  on: the design pops a held head one cycle after the model's reading of "held for
+  ALERT_WINDOW + 4 core cycles after its last vic_done" (``dv/unit/known_fail.txt``); every other
+  phase passes, the victim requests at issue + 4 and the row steps and pops in the cycle after
+  ``vic_done`` included.
+* ``make test CFG=dashcam_lite TEST=row_hammer SEED=1``: passes (61,115 checks); guarantee checks
+  2,412, 3,625 and 2,578 per phase, none above the bound, the largest row counts in a window
+  (143, 124, 121) past it; ``RHM_VIC_CNT`` equal to the victim activations (64 and 486 pairs);
+  refresh rules clean in the extra-REF phase (at most 8 pulled in, 1 postponed). Rows opened for a
+  request and closed without a column command: 11, 25 and 0 before a victim ACT, 50, 28 and 39
+  before another ACT. Its coverage data hits every bin of ``elb_cov_rhm`` but the three races.
+* ``row_hammer_many`` (``dashcam_lite``, seed 1): passes (206 triggers, 412 victim pairs, no
+  guarantee check above the bound, the largest row count 139).
+* ``row_hammer_race`` (``dashcam_lite``, seed 1): the read-modify-write phase passes (360 victim
+  ACTs inside read-modify-writes); the due-refresh phase saw no victim request rise while a
+  refresh was due, and the ALERT_n phase flags a row above the guarantee
+  (``dv/tests/known_fail.txt``).
+* ``mem_selftest``: every refresh rule case passes in both configurations (met exactly and crossed
+  by one REF or one nCK, the new cases of ``refresh_burst``, the credit of 8 and extra REFs owed
+  included); it fails on its write-leveling functional case with two ranks (the per-rank delay
+  sets; not in the CI lists).
+* ``vision_main`` and ``cam_mix +DV_RH`` were not run (the simulator build was stopped under the
+  machine's load); ``make coverage`` was not run.
 
 Races of the requirements
 -------------------------
