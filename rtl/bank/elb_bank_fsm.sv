@@ -6,7 +6,8 @@
 //   its timers allow a grant in the next cycle; with no candidate a policy precharge when
 //   policy_pre_i asks. key_*_o: the order key of that request (candidate fields only). While
 //   vic_req_i (victim refresh, elb_rhm) it takes no candidate: PRE of an open row, then ACT and
-//   PRE of the victim row (vic = 1, key_vic_o = 1); vic_done_o when the victim row closes.
+//   PRE of the victim row (vic = 1, key_vic_o = 1); vic_done_o when the victim row closes. A row
+//   opened for a request first gets that request's column command (column owed).
 // Timers: down counters; a request is allowed while the counter is zero. The bank learns of its
 //   own grant (cycle g) in g + 1 and loads max(v - 3, 0); a maintenance command is seen on
 //   row_issue in g + 2 and loads max(v - 4, 0). Column and PRE bounds after an ACT include the
@@ -122,13 +123,37 @@ module elb_bank_fsm #(
   assign sel_valid = gnt_col_i ? (cand_next_valid_i && !next_is_gnt) : cand_valid_i;
   assign sel = gnt_col_i ? cand_next_i : cand_i;
 
+  // Column owed: the open row was opened by an own ACT for a request (vic = 0) and has had no
+  // column command since. Victim mode waits while the selected candidate is a row hit of such a
+  // row, so that a victim refresh never closes a row between a request's ACT and its column
+  // command: the request would activate the row again, each re-ACT counts against the row's
+  // threshold and may trigger the next victim refresh (a livelock of the request). The wait ends
+  // with that column grant (nothing is requested in its cycle) or as soon as the candidate is no
+  // row hit; the column is allowed (tRCD, row-hit lag) before tRAS allows the victim-mode PRE.
+  logic col_owed_q;
+  logic vic_defer;
+  logic vic_mode;
+
+  assign vic_defer = vic_req_i && col_owed_q && sel_valid && sel.row_hit && !gnt_col_i;
+  assign vic_mode  = vic_req_i && !vic_defer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_owed_q <= 1'b0;
+    end else if (gnt_act_i) begin
+      col_owed_q <= !gnt_vic_i;
+    end else if (gnt_col_i || gnt_pre_i || maint_close_i || maint_open_i) begin
+      col_owed_q <= 1'b0;
+    end
+  end
+
   // Order key of the request computed in this cycle; a policy precharge (no selected candidate)
   // has key_real = 0 and ranks below every request that serves a candidate. A victim-refresh
   // request ranks ahead of all others (key_vic) and carries no age.
-  assign key_real_o = sel_valid || vic_req_i;
-  assign key_vic_o = vic_req_i;
-  assign key_hp_o = sel.hp && !vic_req_i;
-  assign key_ts_o = vic_req_i ? '0 : sel.ts;
+  assign key_real_o = sel_valid || vic_mode;
+  assign key_vic_o  = vic_mode;
+  assign key_hp_o   = sel.hp && !vic_mode;
+  assign key_ts_o   = vic_mode ? '0 : sel.ts;
 
   // ------------------------------------------------------------------------------------------
   // Request (combinational from registered values only), then the request register
@@ -166,14 +191,15 @@ module elb_bank_fsm #(
   // Victim mode: no candidate is served. An open row (the aggressor's or any other) is closed
   // once its PRE timer allows it (so after the column commands already granted); then the victim
   // row is opened and, after tRAS, closed. In the cycle of an own column grant nothing is
-  // requested (the PRE timer is loaded at the end of it).
+  // requested (the PRE timer is loaded at the end of it). With a column owed and a row-hit
+  // candidate the bank is not yet in victim mode (vic_defer) and requests that column.
   always_comb begin
     req_valid  = 1'b0;
     req_policy = 1'b0;
     req_vic    = 1'b0;
     req_cmd    = elb_pkg::ELB_CMD_NOP;
     if (!hold_all) begin
-      if (vic_req_i) begin
+      if (vic_mode) begin
         req_vic = 1'b1;
         if (!open_q) begin
           req_cmd   = elb_pkg::ELB_CMD_ACT;
@@ -402,9 +428,24 @@ module elb_bank_fsm #(
   else $error("elb_bank_fsm[%0d]: PRE or column granted to a closed bank", BANK);
   // Victim mode serves no candidate; a victim row is never read or written.
   a_vic_no_col :
-  assert property (@(posedge clk) disable iff (!rst_n) (req_valid && vic_req_i) |-> (!req_is_col
+  assert property (@(posedge clk) disable iff (!rst_n) (req_valid && vic_mode) |-> (!req_is_col
       && req_vic))
   else $error("elb_bank_fsm[%0d]: column or candidate request in victim mode", BANK);
+  // While a victim refresh is requested, a request for a candidate is only the owed column
+  // command of a row opened for a request, and that row is not closed by victim mode while its
+  // candidate hits it.
+  a_vic_defer_col_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (req_valid && vic_req_i && !req_vic) |-> (req_is_col && col_owed_q && !vic_open_q))
+  else $error("elb_bank_fsm[%0d]: candidate request other than an owed column", BANK);
+  a_vic_no_close_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (req_valid && req_vic && (req_cmd == elb_pkg::ELB_CMD_PRE) && col_owed_q) |-> !(sel_valid
+      && sel.row_hit))
+  else $error("elb_bank_fsm[%0d]: victim PRE of a row owed its column command", BANK);
+  a_col_owed_open :
+  assert property (@(posedge clk) disable iff (!rst_n) col_owed_q |-> (open_q && !vic_open_q))
+  else $error("elb_bank_fsm[%0d]: column owed while closed or on a victim row", BANK);
   a_vic_only_in_mode :
   assert property (@(posedge clk) disable iff (!rst_n) (req_valid && req_vic) |-> vic_req_i)
   else $error("elb_bank_fsm[%0d]: victim request outside victim mode", BANK);
