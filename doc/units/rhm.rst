@@ -372,3 +372,15 @@ These checks are not the unit's verification, which is the test plan's.
   ``dv/tests/known_fail.txt`` (no device timing rule other than the count of REFs in advance is
   flagged); the unit testbench ``rhm`` (seed 1) runs through all phases without an assertion and
   fails as listed in ``dv/unit/known_fail.txt``. ``vision_main`` was not simulated.
+* With the column-owed rule of the bank machines (``doc/units/bank.rst``, "Victim refresh"), on
+  ``dashcam_lite``: lint and ``make elab-dashcam_lite`` clean; ``smoke`` (1),
+  ``all_ports_random`` (2), ``training`` (1), ``wr_crc_rate`` (1) and every other
+  ``dashcam_lite`` row of ``dv/tests/ci_tests.txt`` but the row-hammer ones, with the tracker
+  off: 49 pass, 3 fail as listed in ``dv/tests/known_fail.txt``. ``row_hammer``,
+  ``row_hammer_many`` and ``row_hammer_race`` (seed 1) still fail: the activations without a
+  column command beyond the victim pairs fell from 61 to 51 (``row_hammer``, phase 1), 66 to 52
+  (phase 2) and 85 to 66 (``row_hammer_many``); the rest are about as many as the REFs of the
+  phase, whose PREA closes a freshly opened row before its column command (not confirmed by a
+  probe). ``row_hammer_race`` now sees a victim request rise while a refresh is due.
+  ``vision_main`` was not simulated (its simulator build did not finish), so ``cam_mix`` seed 3
+  with the tracker on at the reset threshold has not been run.
