@@ -75,6 +75,12 @@ port                     dir    type                       meaning
 ``rank_idle_o``          out    ``[NR]``                   rank *r* idle (below)
 ``rank_closed_o``        out    ``[NR]``                   rank *r* closed (below)
 ``row_hit_o``            out    logic                      row-hit event for ``ROW_HIT_CNT``
+``vic_req_i``            in     ``[NB]``                   victim refresh requested for bank *b*
+                                                           (register of ``elb_rhm``; below)
+``vic_done_o``           out    ``[NB]``                   bank *b*'s victim row is closed again
+                                                           (pulse; below)
+``key_vic_o``            out    ``[NB]``                   order key: the request is a victim-
+                                                           refresh request (ahead of all others)
 =======================  =====  =========================  =======================================
 
 Cycle conventions
@@ -291,6 +297,66 @@ Order keys of the request computed in ``q``: ``key_real_o[b] = cv``, ``key_hp_o[
 request, if any, is a policy precharge, which the command scheduler ranks below every request
 with ``key_real = 1`` (next sections).
 
+Victim refresh
+--------------
+
+``vic_req_i[b]`` (a register of the activation-counting unit, ``doc/units/rhm.rst``) asks bank
+*b* for one victim ACT/PRE pair to the row ``vic_row`` that the unit shows beside it.
+
+**A row opened for a request gets its column command first.** The bank keeps a *column owed*
+flag: set when its own ACT with ``vic`` = 0 is seen (the row was opened for its candidate), cleared
+when its own column grant is seen or the row closes (own PRE, auto-precharge, maintenance PREA or
+PRE) and when a maintenance ACT opens the bank. While ``vic_req_i[b]`` is high, column owed is set,
+the selected candidate ``c`` is valid (``cv``) and a row hit, and no own column grant is seen in the
+cycle, the bank is not yet in victim mode: it makes the column request of rule 2 with its ordinary
+order keys. Victim mode begins in the cycle that column grant is seen (the bank then requests
+nothing, rule 1) or as soon as the selected candidate is no valid row hit. So a victim refresh
+never closes a row between the ACT of a queued request and that request's column command: such a
+close would make the request activate its row again, each re-ACT counts against the row's
+threshold and may trigger the next victim refresh, and the request could be closed out again and
+again (a livelock of the request). The wait is bounded: the candidate is a row hit whose column
+command is allowed once tRCD and the row-hit lag have passed, before tRAS allows the PRE that
+victim mode would make; if the candidate changes to a miss or disappears (a dropped write-back), the
+bank enters victim mode at once. An ACT granted in the cycle ``vic_req_i[b]`` rises (requested
+before) is covered the same way.
+
+While ``vic_req_i[b]`` is high and the bank is not held by a column owed, it is in *victim mode*:
+it takes no candidate (no ACT, column command or policy
+precharge for a queued request; ``cand_i`` and ``cand_next_i`` are ignored) and makes, instead of
+rules 2 and 3 of the request rule (rule 1 still applies):
+
+=================================  ==========================  ================================
+bank state                         request                     when
+=================================  ==========================  ================================
+``OPEN``, row not a victim row     PRE                         PRE allowed (so after the column
+                                                               commands already granted: tRTP,
+                                                               write recovery, and tRAS)
+``CLOSED``                         ACT (victim)                ACT allowed (tRP, tRC, the
+                                                               auto-precharge bounds)
+``OPEN``, the victim row           PRE                         PRE allowed (tRAS from the
+                                                               victim ACT)
+=================================  ==========================  ================================
+
+Every such request has ``vic`` = 1 in ``bank_req_o[b]`` (``write`` = 0, ``hp`` = 0, ``ts`` = 0,
+``entry`` = 0) and order keys ``key_real_o`` = 1, ``key_vic_o`` = 1, ``key_hp_o`` = 0,
+``key_ts_o`` = 0; the command scheduler ranks victim requests ahead of every other bank request
+and takes the ACT's row from ``vic_row`` (``doc/units/cmd.rst``). The victim ACT's grant (seen in
+``g + 1``) opens the bank with the state table's ACT bounds and marks the open row as a victim
+row. ``vic_done_o[b]`` pulses for one cycle when the victim row is closed: in the cycle its own
+PRE grant is seen, or a maintenance PREA or PRE of the bank is seen (``row_issue_i``) while the
+open row is a victim row. The unit then shows the next victim row or drops ``vic_req_i[b]`` at
+the end of that cycle, so the bank sees the new value in the next cycle (in the done cycle itself
+it makes no request, rule 1). A victim row is never served by a column command. If
+``vic_req_i[b]`` falls while a victim row is open (the unit was cleared by an init start), the
+row is treated as an ordinary open row. The ACT and PRE of victim mode are ordinary bank-machine
+row commands for every timing rule (state table, ``rank_idle_o``, ``rank_closed_o``), and the
+victim ACT does not count as a row miss. Between a victim ACT and the following PRE the
+transaction scheduler's row-hit bits follow the victim row; victim mode does not read them, and
+after the PRE the bank is closed and requests an ACT for its candidate as usual.
+
+Timing: ``vic_req_i`` is a register, so the victim-mode select is a 2:1 choice in front of the
+request register with no new path from the candidates.
+
 Page policy and idle-bank close
 -------------------------------
 
@@ -428,7 +494,10 @@ PRE) in the pick cycle, a column grant one whose register held that column comma
 policy-precharge select per rank at most under the adaptive policy; ``a_ras_covers_hit_lag``: an
 own ACT is granted only while ``ras > HIT_LAG``.
 
-``elb_bank_fsm``: no ACT request while open, no column or PRE request while closed; no request in
+``elb_bank_fsm``: in victim mode no column request and no request with ``vic`` = 0; while
+``vic_req_i`` is high, a request with ``vic`` = 0 only as the column command of a row with column
+owed, and no victim PRE of such a row while its candidate is a row hit;
+``vic_done_o`` only in victim mode; no ACT request while open, no column or PRE request while closed; no request in
 the cycle its own row or auto-precharge grant is seen; the request computed in the cycle of an own
 column grant names another entry than the granted one; no grant to the bank while a maintenance
 command to it is in issue; a maintenance PREA or PRE of an open bank only where a PRE was allowed;

@@ -12,7 +12,8 @@
 // taps, in args[0] to args[6]; MEM_GET_TRAIN_RANK the write-leveling strobes in write-leveling
 // mode of rank r in args[r] and the MPR read words of rank r in args[2 + r]. Write CRC tests: PHY
 // bit errors in write bursts, the CRC alert timing, ALERT_n glitches, the model's CRC counts and
-// ALERT_n low runs, announced violations.
+// ALERT_n low runs, announced violations. MEM_HAMMER_* set up and read the device model's
+// ACT counts per row (row hammer tests).
 class elb_mem_cmd;
   typedef enum int {
     MEM_SET_CHECK,
@@ -59,7 +60,20 @@ class elb_mem_cmd;
     // the re-sent writes of each group; a group under way is closed first (ask with the ports
     // drained)
     MEM_CRC_RETRY,
-    MEM_CRC_STORED  // args[0..2]: open failures, of those stored as received, data UIs corrupted
+    MEM_CRC_STORED,  // args[0..2]: open failures, of those stored as received, data UIs corrupted
+    // Row hammer: the device model's ACT counts per row (elb_ddr4_hammer of every rank)
+    // args[0] on, args[1] REF mode, args[2] blast radius, args[3] threshold, args[4] entries K,
+    // args[5] ACTs allowed beyond the guarantee
+    MEM_HAMMER_SETUP,
+    // args[0] = rank in; out: args[0] checks, args[1] counts above the bound, args[2] largest
+    // count since a victim's activation, args[3] largest row count in a window, args[4] ACTs,
+    // args[5] windows, args[6] REFs; keys / key_t / key_len: the activations without a column
+    // command (bank << 32 | row), their ACT times and ACT-to-PRE distances (nCK); vals: the
+    // counted ACTs of each bank of the rank in its last completed window; hx: request
+    // activations closed without a column command by a PRE before another ACT (or undecided),
+    // victim activations used by a column command, request activations closed by a PRE before
+    // a victim ACT, and by PREA or an alert
+    MEM_HAMMER_GET
   } kind_e;
   kind_e kind;
   string name;
@@ -70,6 +84,11 @@ class elb_mem_cmd;
   bit [7:0] written;  // MEM_PEEK_GRAN: beats stored since RESET_n
   int unsigned res_q[$];  // MEM_CRC_STATS, MEM_CRC_FAILS results
   int unsigned res2_q[$];
+  longint unsigned keys[$];  // MEM_HAMMER_GET results
+  longint key_t[$];
+  longint key_len[$];
+  int vals[$];  // MEM_HAMMER_GET: counted ACTs of each bank of the rank in its last window
+  int hx[4];  // MEM_HAMMER_GET: closed activations (above)
   bit done;
 
   function new(kind_e k);
@@ -77,6 +96,7 @@ class elb_mem_cmd;
     name = "";
     on   = 0;
     foreach (args[i]) args[i] = 0;
+    foreach (hx[i]) hx[i] = 0;
     foreach (beats[i]) beats[i] = '0;
     written = '0;
     done = 0;

@@ -7,7 +7,7 @@
 package elb_reg_pkg;
 
   localparam int unsigned ELB_REG_ADDR_W = 12;
-  localparam int unsigned ELB_REG_NUM = 503;
+  localparam int unsigned ELB_REG_NUM = 546;
 
   // ID at 0x000
   localparam int unsigned ELB_REG_ID_IDX = 0;
@@ -1402,6 +1402,79 @@ package elb_reg_pkg;
   localparam int unsigned ELB_REG_FW_LAST_INFO_REGION_W = 4;
   localparam int unsigned ELB_REG_FW_LAST_INFO_ID_LSB = 16;
   localparam int unsigned ELB_REG_FW_LAST_INFO_ID_W = 16;
+  // RHM_CTRL at 0xf40
+  localparam int unsigned ELB_REG_RHM_CTRL_IDX = 503;
+  localparam logic [11:0] ELB_REG_RHM_CTRL_OFFSET = 12'hF40;
+  localparam int unsigned ELB_REG_RHM_CTRL_EN_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_CTRL_EN_W = 1;
+  localparam int unsigned ELB_REG_RHM_CTRL_MODE_LSB = 1;
+  localparam int unsigned ELB_REG_RHM_CTRL_MODE_W = 1;
+  localparam int unsigned ELB_REG_RHM_CTRL_BLAST_LSB = 4;
+  localparam int unsigned ELB_REG_RHM_CTRL_BLAST_W = 2;
+  localparam int unsigned ELB_REG_RHM_CTRL_IRQ_EN_LSB = 8;
+  localparam int unsigned ELB_REG_RHM_CTRL_IRQ_EN_W = 1;
+  // RHM_THRESHOLD at 0xf44
+  localparam int unsigned ELB_REG_RHM_THRESHOLD_IDX = 504;
+  localparam logic [11:0] ELB_REG_RHM_THRESHOLD_OFFSET = 12'hF44;
+  localparam int unsigned ELB_REG_RHM_THRESHOLD_VALUE_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_THRESHOLD_VALUE_W = 16;
+  // RHM_WINDOW at 0xf48
+  localparam int unsigned ELB_REG_RHM_WINDOW_IDX = 505;
+  localparam logic [11:0] ELB_REG_RHM_WINDOW_OFFSET = 12'hF48;
+  localparam int unsigned ELB_REG_RHM_WINDOW_REFI_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_WINDOW_REFI_W = 16;
+  // RHM_STATUS at 0xf4c
+  localparam int unsigned ELB_REG_RHM_STATUS_IDX = 506;
+  localparam logic [11:0] ELB_REG_RHM_STATUS_OFFSET = 12'hF4C;
+  localparam int unsigned ELB_REG_RHM_STATUS_ALARM_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_STATUS_ALARM_W = 1;
+  localparam int unsigned ELB_REG_RHM_STATUS_PEND_LSB = 8;
+  localparam int unsigned ELB_REG_RHM_STATUS_PEND_W = 2;
+  // RHM_ALARM_CNT at 0xf50
+  localparam int unsigned ELB_REG_RHM_ALARM_CNT_IDX = 507;
+  localparam logic [11:0] ELB_REG_RHM_ALARM_CNT_OFFSET = 12'hF50;
+  localparam int unsigned ELB_REG_RHM_ALARM_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_ALARM_CNT_COUNT_W = 32;
+  // RHM_MERGE_CNT at 0xf54
+  localparam int unsigned ELB_REG_RHM_MERGE_CNT_IDX = 508;
+  localparam logic [11:0] ELB_REG_RHM_MERGE_CNT_OFFSET = 12'hF54;
+  localparam int unsigned ELB_REG_RHM_MERGE_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_MERGE_CNT_COUNT_W = 32;
+  // RHM_VIC_CNT at 0xf58
+  localparam int unsigned ELB_REG_RHM_VIC_CNT_IDX = 509;
+  localparam logic [11:0] ELB_REG_RHM_VIC_CNT_OFFSET = 12'hF58;
+  localparam int unsigned ELB_REG_RHM_VIC_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_VIC_CNT_COUNT_W = 32;
+  // RHM_LAST_ROW at 0xf5c
+  localparam int unsigned ELB_REG_RHM_LAST_ROW_IDX = 510;
+  localparam logic [11:0] ELB_REG_RHM_LAST_ROW_OFFSET = 12'hF5C;
+  localparam int unsigned ELB_REG_RHM_LAST_ROW_ROW_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_LAST_ROW_ROW_W = 16;
+  // RHM_LAST_BANK at 0xf60
+  localparam int unsigned ELB_REG_RHM_LAST_BANK_IDX = 511;
+  localparam logic [11:0] ELB_REG_RHM_LAST_BANK_OFFSET = 12'hF60;
+  localparam int unsigned ELB_REG_RHM_LAST_BANK_BA_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_LAST_BANK_BA_W = 2;
+  localparam int unsigned ELB_REG_RHM_LAST_BANK_BG_LSB = 4;
+  localparam int unsigned ELB_REG_RHM_LAST_BANK_BG_W = 2;
+  localparam int unsigned ELB_REG_RHM_LAST_BANK_RANK_LSB = 8;
+  localparam int unsigned ELB_REG_RHM_LAST_BANK_RANK_W = 1;
+  localparam int unsigned ELB_REG_RHM_LAST_BANK_VALID_LSB = 31;
+  localparam int unsigned ELB_REG_RHM_LAST_BANK_VALID_W = 1;
+  // RHM_XREF_CNT[2] at 0xf68
+  localparam int unsigned ELB_REG_RHM_XREF_CNT_IDX = 512;
+  localparam logic [11:0] ELB_REG_RHM_XREF_CNT_OFFSET = 12'hF68;
+  localparam int unsigned ELB_REG_RHM_XREF_CNT_N0 = 2;
+  localparam int unsigned ELB_REG_RHM_XREF_CNT_STRIDE0 = 4;
+  localparam int unsigned ELB_REG_RHM_XREF_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_XREF_CNT_COUNT_W = 32;
+  // RHM_ACT_CNT[32] at 0xf70
+  localparam int unsigned ELB_REG_RHM_ACT_CNT_IDX = 514;
+  localparam logic [11:0] ELB_REG_RHM_ACT_CNT_OFFSET = 12'hF70;
+  localparam int unsigned ELB_REG_RHM_ACT_CNT_N0 = 32;
+  localparam int unsigned ELB_REG_RHM_ACT_CNT_STRIDE0 = 4;
+  localparam int unsigned ELB_REG_RHM_ACT_CNT_COUNT_LSB = 0;
+  localparam int unsigned ELB_REG_RHM_ACT_CNT_COUNT_W = 21;
 
   // Byte offset of each register
   localparam logic [11:0] ELB_REG_OFFSET_TABLE [ELB_REG_NUM] = '{
@@ -1907,7 +1980,50 @@ package elb_reg_pkg;
       12'hF18,  // 499 FW_FIRST_INFO
       12'hF20,  // 500 FW_LAST_ADDR_LO
       12'hF24,  // 501 FW_LAST_ADDR_HI
-      12'hF28   // 502 FW_LAST_INFO
+      12'hF28,  // 502 FW_LAST_INFO
+      12'hF40,  // 503 RHM_CTRL
+      12'hF44,  // 504 RHM_THRESHOLD
+      12'hF48,  // 505 RHM_WINDOW
+      12'hF4C,  // 506 RHM_STATUS
+      12'hF50,  // 507 RHM_ALARM_CNT
+      12'hF54,  // 508 RHM_MERGE_CNT
+      12'hF58,  // 509 RHM_VIC_CNT
+      12'hF5C,  // 510 RHM_LAST_ROW
+      12'hF60,  // 511 RHM_LAST_BANK
+      12'hF68,  // 512 RHM_XREF_CNT[0]
+      12'hF6C,  // 513 RHM_XREF_CNT[1]
+      12'hF70,  // 514 RHM_ACT_CNT[0]
+      12'hF74,  // 515 RHM_ACT_CNT[1]
+      12'hF78,  // 516 RHM_ACT_CNT[2]
+      12'hF7C,  // 517 RHM_ACT_CNT[3]
+      12'hF80,  // 518 RHM_ACT_CNT[4]
+      12'hF84,  // 519 RHM_ACT_CNT[5]
+      12'hF88,  // 520 RHM_ACT_CNT[6]
+      12'hF8C,  // 521 RHM_ACT_CNT[7]
+      12'hF90,  // 522 RHM_ACT_CNT[8]
+      12'hF94,  // 523 RHM_ACT_CNT[9]
+      12'hF98,  // 524 RHM_ACT_CNT[10]
+      12'hF9C,  // 525 RHM_ACT_CNT[11]
+      12'hFA0,  // 526 RHM_ACT_CNT[12]
+      12'hFA4,  // 527 RHM_ACT_CNT[13]
+      12'hFA8,  // 528 RHM_ACT_CNT[14]
+      12'hFAC,  // 529 RHM_ACT_CNT[15]
+      12'hFB0,  // 530 RHM_ACT_CNT[16]
+      12'hFB4,  // 531 RHM_ACT_CNT[17]
+      12'hFB8,  // 532 RHM_ACT_CNT[18]
+      12'hFBC,  // 533 RHM_ACT_CNT[19]
+      12'hFC0,  // 534 RHM_ACT_CNT[20]
+      12'hFC4,  // 535 RHM_ACT_CNT[21]
+      12'hFC8,  // 536 RHM_ACT_CNT[22]
+      12'hFCC,  // 537 RHM_ACT_CNT[23]
+      12'hFD0,  // 538 RHM_ACT_CNT[24]
+      12'hFD4,  // 539 RHM_ACT_CNT[25]
+      12'hFD8,  // 540 RHM_ACT_CNT[26]
+      12'hFDC,  // 541 RHM_ACT_CNT[27]
+      12'hFE0,  // 542 RHM_ACT_CNT[28]
+      12'hFE4,  // 543 RHM_ACT_CNT[29]
+      12'hFE8,  // 544 RHM_ACT_CNT[30]
+      12'hFEC   // 545 RHM_ACT_CNT[31]
   };
   // Reset value of the RW fields (W1C and WO fields reset to 0; RO are hardware values)
   localparam logic [31:0] ELB_REG_RESET_TABLE [ELB_REG_NUM] = '{
@@ -2413,7 +2529,50 @@ package elb_reg_pkg;
       32'h00000000,  // 499 FW_FIRST_INFO
       32'h00000000,  // 500 FW_LAST_ADDR_LO
       32'h00000000,  // 501 FW_LAST_ADDR_HI
-      32'h00000000   // 502 FW_LAST_INFO
+      32'h00000000,  // 502 FW_LAST_INFO
+      32'h00000010,  // 503 RHM_CTRL
+      32'h00000800,  // 504 RHM_THRESHOLD
+      32'h00002000,  // 505 RHM_WINDOW
+      32'h00000000,  // 506 RHM_STATUS
+      32'h00000000,  // 507 RHM_ALARM_CNT
+      32'h00000000,  // 508 RHM_MERGE_CNT
+      32'h00000000,  // 509 RHM_VIC_CNT
+      32'h00000000,  // 510 RHM_LAST_ROW
+      32'h00000000,  // 511 RHM_LAST_BANK
+      32'h00000000,  // 512 RHM_XREF_CNT[0]
+      32'h00000000,  // 513 RHM_XREF_CNT[1]
+      32'h00000000,  // 514 RHM_ACT_CNT[0]
+      32'h00000000,  // 515 RHM_ACT_CNT[1]
+      32'h00000000,  // 516 RHM_ACT_CNT[2]
+      32'h00000000,  // 517 RHM_ACT_CNT[3]
+      32'h00000000,  // 518 RHM_ACT_CNT[4]
+      32'h00000000,  // 519 RHM_ACT_CNT[5]
+      32'h00000000,  // 520 RHM_ACT_CNT[6]
+      32'h00000000,  // 521 RHM_ACT_CNT[7]
+      32'h00000000,  // 522 RHM_ACT_CNT[8]
+      32'h00000000,  // 523 RHM_ACT_CNT[9]
+      32'h00000000,  // 524 RHM_ACT_CNT[10]
+      32'h00000000,  // 525 RHM_ACT_CNT[11]
+      32'h00000000,  // 526 RHM_ACT_CNT[12]
+      32'h00000000,  // 527 RHM_ACT_CNT[13]
+      32'h00000000,  // 528 RHM_ACT_CNT[14]
+      32'h00000000,  // 529 RHM_ACT_CNT[15]
+      32'h00000000,  // 530 RHM_ACT_CNT[16]
+      32'h00000000,  // 531 RHM_ACT_CNT[17]
+      32'h00000000,  // 532 RHM_ACT_CNT[18]
+      32'h00000000,  // 533 RHM_ACT_CNT[19]
+      32'h00000000,  // 534 RHM_ACT_CNT[20]
+      32'h00000000,  // 535 RHM_ACT_CNT[21]
+      32'h00000000,  // 536 RHM_ACT_CNT[22]
+      32'h00000000,  // 537 RHM_ACT_CNT[23]
+      32'h00000000,  // 538 RHM_ACT_CNT[24]
+      32'h00000000,  // 539 RHM_ACT_CNT[25]
+      32'h00000000,  // 540 RHM_ACT_CNT[26]
+      32'h00000000,  // 541 RHM_ACT_CNT[27]
+      32'h00000000,  // 542 RHM_ACT_CNT[28]
+      32'h00000000,  // 543 RHM_ACT_CNT[29]
+      32'h00000000,  // 544 RHM_ACT_CNT[30]
+      32'h00000000   // 545 RHM_ACT_CNT[31]
   };
   // Bits of RW fields
   localparam logic [31:0] ELB_REG_RW_MASK_TABLE [ELB_REG_NUM] = '{
@@ -2919,7 +3078,50 @@ package elb_reg_pkg;
       32'h00000000,  // 499 FW_FIRST_INFO
       32'h00000000,  // 500 FW_LAST_ADDR_LO
       32'h00000000,  // 501 FW_LAST_ADDR_HI
-      32'h00000000   // 502 FW_LAST_INFO
+      32'h00000000,  // 502 FW_LAST_INFO
+      32'h00000133,  // 503 RHM_CTRL
+      32'h0000FFFF,  // 504 RHM_THRESHOLD
+      32'h0000FFFF,  // 505 RHM_WINDOW
+      32'h00000000,  // 506 RHM_STATUS
+      32'h00000000,  // 507 RHM_ALARM_CNT
+      32'h00000000,  // 508 RHM_MERGE_CNT
+      32'h00000000,  // 509 RHM_VIC_CNT
+      32'h00000000,  // 510 RHM_LAST_ROW
+      32'h00000000,  // 511 RHM_LAST_BANK
+      32'h00000000,  // 512 RHM_XREF_CNT[0]
+      32'h00000000,  // 513 RHM_XREF_CNT[1]
+      32'h00000000,  // 514 RHM_ACT_CNT[0]
+      32'h00000000,  // 515 RHM_ACT_CNT[1]
+      32'h00000000,  // 516 RHM_ACT_CNT[2]
+      32'h00000000,  // 517 RHM_ACT_CNT[3]
+      32'h00000000,  // 518 RHM_ACT_CNT[4]
+      32'h00000000,  // 519 RHM_ACT_CNT[5]
+      32'h00000000,  // 520 RHM_ACT_CNT[6]
+      32'h00000000,  // 521 RHM_ACT_CNT[7]
+      32'h00000000,  // 522 RHM_ACT_CNT[8]
+      32'h00000000,  // 523 RHM_ACT_CNT[9]
+      32'h00000000,  // 524 RHM_ACT_CNT[10]
+      32'h00000000,  // 525 RHM_ACT_CNT[11]
+      32'h00000000,  // 526 RHM_ACT_CNT[12]
+      32'h00000000,  // 527 RHM_ACT_CNT[13]
+      32'h00000000,  // 528 RHM_ACT_CNT[14]
+      32'h00000000,  // 529 RHM_ACT_CNT[15]
+      32'h00000000,  // 530 RHM_ACT_CNT[16]
+      32'h00000000,  // 531 RHM_ACT_CNT[17]
+      32'h00000000,  // 532 RHM_ACT_CNT[18]
+      32'h00000000,  // 533 RHM_ACT_CNT[19]
+      32'h00000000,  // 534 RHM_ACT_CNT[20]
+      32'h00000000,  // 535 RHM_ACT_CNT[21]
+      32'h00000000,  // 536 RHM_ACT_CNT[22]
+      32'h00000000,  // 537 RHM_ACT_CNT[23]
+      32'h00000000,  // 538 RHM_ACT_CNT[24]
+      32'h00000000,  // 539 RHM_ACT_CNT[25]
+      32'h00000000,  // 540 RHM_ACT_CNT[26]
+      32'h00000000,  // 541 RHM_ACT_CNT[27]
+      32'h00000000,  // 542 RHM_ACT_CNT[28]
+      32'h00000000,  // 543 RHM_ACT_CNT[29]
+      32'h00000000,  // 544 RHM_ACT_CNT[30]
+      32'h00000000   // 545 RHM_ACT_CNT[31]
   };
   // Bits of RO fields
   localparam logic [31:0] ELB_REG_RO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3425,7 +3627,50 @@ package elb_reg_pkg;
       32'hFFFF0F7F,  // 499 FW_FIRST_INFO
       32'hFFFFFFFF,  // 500 FW_LAST_ADDR_LO
       32'h000000FF,  // 501 FW_LAST_ADDR_HI
-      32'hFFFF0F7F   // 502 FW_LAST_INFO
+      32'hFFFF0F7F,  // 502 FW_LAST_INFO
+      32'h00000000,  // 503 RHM_CTRL
+      32'h00000000,  // 504 RHM_THRESHOLD
+      32'h00000000,  // 505 RHM_WINDOW
+      32'h00000300,  // 506 RHM_STATUS
+      32'hFFFFFFFF,  // 507 RHM_ALARM_CNT
+      32'hFFFFFFFF,  // 508 RHM_MERGE_CNT
+      32'hFFFFFFFF,  // 509 RHM_VIC_CNT
+      32'h0000FFFF,  // 510 RHM_LAST_ROW
+      32'h80000133,  // 511 RHM_LAST_BANK
+      32'hFFFFFFFF,  // 512 RHM_XREF_CNT[0]
+      32'hFFFFFFFF,  // 513 RHM_XREF_CNT[1]
+      32'h001FFFFF,  // 514 RHM_ACT_CNT[0]
+      32'h001FFFFF,  // 515 RHM_ACT_CNT[1]
+      32'h001FFFFF,  // 516 RHM_ACT_CNT[2]
+      32'h001FFFFF,  // 517 RHM_ACT_CNT[3]
+      32'h001FFFFF,  // 518 RHM_ACT_CNT[4]
+      32'h001FFFFF,  // 519 RHM_ACT_CNT[5]
+      32'h001FFFFF,  // 520 RHM_ACT_CNT[6]
+      32'h001FFFFF,  // 521 RHM_ACT_CNT[7]
+      32'h001FFFFF,  // 522 RHM_ACT_CNT[8]
+      32'h001FFFFF,  // 523 RHM_ACT_CNT[9]
+      32'h001FFFFF,  // 524 RHM_ACT_CNT[10]
+      32'h001FFFFF,  // 525 RHM_ACT_CNT[11]
+      32'h001FFFFF,  // 526 RHM_ACT_CNT[12]
+      32'h001FFFFF,  // 527 RHM_ACT_CNT[13]
+      32'h001FFFFF,  // 528 RHM_ACT_CNT[14]
+      32'h001FFFFF,  // 529 RHM_ACT_CNT[15]
+      32'h001FFFFF,  // 530 RHM_ACT_CNT[16]
+      32'h001FFFFF,  // 531 RHM_ACT_CNT[17]
+      32'h001FFFFF,  // 532 RHM_ACT_CNT[18]
+      32'h001FFFFF,  // 533 RHM_ACT_CNT[19]
+      32'h001FFFFF,  // 534 RHM_ACT_CNT[20]
+      32'h001FFFFF,  // 535 RHM_ACT_CNT[21]
+      32'h001FFFFF,  // 536 RHM_ACT_CNT[22]
+      32'h001FFFFF,  // 537 RHM_ACT_CNT[23]
+      32'h001FFFFF,  // 538 RHM_ACT_CNT[24]
+      32'h001FFFFF,  // 539 RHM_ACT_CNT[25]
+      32'h001FFFFF,  // 540 RHM_ACT_CNT[26]
+      32'h001FFFFF,  // 541 RHM_ACT_CNT[27]
+      32'h001FFFFF,  // 542 RHM_ACT_CNT[28]
+      32'h001FFFFF,  // 543 RHM_ACT_CNT[29]
+      32'h001FFFFF,  // 544 RHM_ACT_CNT[30]
+      32'h001FFFFF   // 545 RHM_ACT_CNT[31]
   };
   // Bits of W1C fields
   localparam logic [31:0] ELB_REG_W1C_MASK_TABLE [ELB_REG_NUM] = '{
@@ -3931,7 +4176,50 @@ package elb_reg_pkg;
       32'h00000000,  // 499 FW_FIRST_INFO
       32'h00000000,  // 500 FW_LAST_ADDR_LO
       32'h00000000,  // 501 FW_LAST_ADDR_HI
-      32'h00000000   // 502 FW_LAST_INFO
+      32'h00000000,  // 502 FW_LAST_INFO
+      32'h00000000,  // 503 RHM_CTRL
+      32'h00000000,  // 504 RHM_THRESHOLD
+      32'h00000000,  // 505 RHM_WINDOW
+      32'h00000001,  // 506 RHM_STATUS
+      32'h00000000,  // 507 RHM_ALARM_CNT
+      32'h00000000,  // 508 RHM_MERGE_CNT
+      32'h00000000,  // 509 RHM_VIC_CNT
+      32'h00000000,  // 510 RHM_LAST_ROW
+      32'h00000000,  // 511 RHM_LAST_BANK
+      32'h00000000,  // 512 RHM_XREF_CNT[0]
+      32'h00000000,  // 513 RHM_XREF_CNT[1]
+      32'h00000000,  // 514 RHM_ACT_CNT[0]
+      32'h00000000,  // 515 RHM_ACT_CNT[1]
+      32'h00000000,  // 516 RHM_ACT_CNT[2]
+      32'h00000000,  // 517 RHM_ACT_CNT[3]
+      32'h00000000,  // 518 RHM_ACT_CNT[4]
+      32'h00000000,  // 519 RHM_ACT_CNT[5]
+      32'h00000000,  // 520 RHM_ACT_CNT[6]
+      32'h00000000,  // 521 RHM_ACT_CNT[7]
+      32'h00000000,  // 522 RHM_ACT_CNT[8]
+      32'h00000000,  // 523 RHM_ACT_CNT[9]
+      32'h00000000,  // 524 RHM_ACT_CNT[10]
+      32'h00000000,  // 525 RHM_ACT_CNT[11]
+      32'h00000000,  // 526 RHM_ACT_CNT[12]
+      32'h00000000,  // 527 RHM_ACT_CNT[13]
+      32'h00000000,  // 528 RHM_ACT_CNT[14]
+      32'h00000000,  // 529 RHM_ACT_CNT[15]
+      32'h00000000,  // 530 RHM_ACT_CNT[16]
+      32'h00000000,  // 531 RHM_ACT_CNT[17]
+      32'h00000000,  // 532 RHM_ACT_CNT[18]
+      32'h00000000,  // 533 RHM_ACT_CNT[19]
+      32'h00000000,  // 534 RHM_ACT_CNT[20]
+      32'h00000000,  // 535 RHM_ACT_CNT[21]
+      32'h00000000,  // 536 RHM_ACT_CNT[22]
+      32'h00000000,  // 537 RHM_ACT_CNT[23]
+      32'h00000000,  // 538 RHM_ACT_CNT[24]
+      32'h00000000,  // 539 RHM_ACT_CNT[25]
+      32'h00000000,  // 540 RHM_ACT_CNT[26]
+      32'h00000000,  // 541 RHM_ACT_CNT[27]
+      32'h00000000,  // 542 RHM_ACT_CNT[28]
+      32'h00000000,  // 543 RHM_ACT_CNT[29]
+      32'h00000000,  // 544 RHM_ACT_CNT[30]
+      32'h00000000   // 545 RHM_ACT_CNT[31]
   };
   // Bits of WO fields
   localparam logic [31:0] ELB_REG_WO_MASK_TABLE [ELB_REG_NUM] = '{
@@ -4437,7 +4725,50 @@ package elb_reg_pkg;
       32'h00000000,  // 499 FW_FIRST_INFO
       32'h00000000,  // 500 FW_LAST_ADDR_LO
       32'h00000000,  // 501 FW_LAST_ADDR_HI
-      32'h00000000   // 502 FW_LAST_INFO
+      32'h00000000,  // 502 FW_LAST_INFO
+      32'h00000000,  // 503 RHM_CTRL
+      32'h00000000,  // 504 RHM_THRESHOLD
+      32'h00000000,  // 505 RHM_WINDOW
+      32'h00000000,  // 506 RHM_STATUS
+      32'h00000000,  // 507 RHM_ALARM_CNT
+      32'h00000000,  // 508 RHM_MERGE_CNT
+      32'h00000000,  // 509 RHM_VIC_CNT
+      32'h00000000,  // 510 RHM_LAST_ROW
+      32'h00000000,  // 511 RHM_LAST_BANK
+      32'h00000000,  // 512 RHM_XREF_CNT[0]
+      32'h00000000,  // 513 RHM_XREF_CNT[1]
+      32'h00000000,  // 514 RHM_ACT_CNT[0]
+      32'h00000000,  // 515 RHM_ACT_CNT[1]
+      32'h00000000,  // 516 RHM_ACT_CNT[2]
+      32'h00000000,  // 517 RHM_ACT_CNT[3]
+      32'h00000000,  // 518 RHM_ACT_CNT[4]
+      32'h00000000,  // 519 RHM_ACT_CNT[5]
+      32'h00000000,  // 520 RHM_ACT_CNT[6]
+      32'h00000000,  // 521 RHM_ACT_CNT[7]
+      32'h00000000,  // 522 RHM_ACT_CNT[8]
+      32'h00000000,  // 523 RHM_ACT_CNT[9]
+      32'h00000000,  // 524 RHM_ACT_CNT[10]
+      32'h00000000,  // 525 RHM_ACT_CNT[11]
+      32'h00000000,  // 526 RHM_ACT_CNT[12]
+      32'h00000000,  // 527 RHM_ACT_CNT[13]
+      32'h00000000,  // 528 RHM_ACT_CNT[14]
+      32'h00000000,  // 529 RHM_ACT_CNT[15]
+      32'h00000000,  // 530 RHM_ACT_CNT[16]
+      32'h00000000,  // 531 RHM_ACT_CNT[17]
+      32'h00000000,  // 532 RHM_ACT_CNT[18]
+      32'h00000000,  // 533 RHM_ACT_CNT[19]
+      32'h00000000,  // 534 RHM_ACT_CNT[20]
+      32'h00000000,  // 535 RHM_ACT_CNT[21]
+      32'h00000000,  // 536 RHM_ACT_CNT[22]
+      32'h00000000,  // 537 RHM_ACT_CNT[23]
+      32'h00000000,  // 538 RHM_ACT_CNT[24]
+      32'h00000000,  // 539 RHM_ACT_CNT[25]
+      32'h00000000,  // 540 RHM_ACT_CNT[26]
+      32'h00000000,  // 541 RHM_ACT_CNT[27]
+      32'h00000000,  // 542 RHM_ACT_CNT[28]
+      32'h00000000,  // 543 RHM_ACT_CNT[29]
+      32'h00000000,  // 544 RHM_ACT_CNT[30]
+      32'h00000000   // 545 RHM_ACT_CNT[31]
   };
   // Registers of the shadowed timing set
   localparam logic [0:0] ELB_REG_SHADOW_TABLE [ELB_REG_NUM] = '{
@@ -4943,7 +5274,50 @@ package elb_reg_pkg;
       1'h0,  // 499 FW_FIRST_INFO
       1'h0,  // 500 FW_LAST_ADDR_LO
       1'h0,  // 501 FW_LAST_ADDR_HI
-      1'h0   // 502 FW_LAST_INFO
+      1'h0,  // 502 FW_LAST_INFO
+      1'h0,  // 503 RHM_CTRL
+      1'h0,  // 504 RHM_THRESHOLD
+      1'h0,  // 505 RHM_WINDOW
+      1'h0,  // 506 RHM_STATUS
+      1'h0,  // 507 RHM_ALARM_CNT
+      1'h0,  // 508 RHM_MERGE_CNT
+      1'h0,  // 509 RHM_VIC_CNT
+      1'h0,  // 510 RHM_LAST_ROW
+      1'h0,  // 511 RHM_LAST_BANK
+      1'h0,  // 512 RHM_XREF_CNT[0]
+      1'h0,  // 513 RHM_XREF_CNT[1]
+      1'h0,  // 514 RHM_ACT_CNT[0]
+      1'h0,  // 515 RHM_ACT_CNT[1]
+      1'h0,  // 516 RHM_ACT_CNT[2]
+      1'h0,  // 517 RHM_ACT_CNT[3]
+      1'h0,  // 518 RHM_ACT_CNT[4]
+      1'h0,  // 519 RHM_ACT_CNT[5]
+      1'h0,  // 520 RHM_ACT_CNT[6]
+      1'h0,  // 521 RHM_ACT_CNT[7]
+      1'h0,  // 522 RHM_ACT_CNT[8]
+      1'h0,  // 523 RHM_ACT_CNT[9]
+      1'h0,  // 524 RHM_ACT_CNT[10]
+      1'h0,  // 525 RHM_ACT_CNT[11]
+      1'h0,  // 526 RHM_ACT_CNT[12]
+      1'h0,  // 527 RHM_ACT_CNT[13]
+      1'h0,  // 528 RHM_ACT_CNT[14]
+      1'h0,  // 529 RHM_ACT_CNT[15]
+      1'h0,  // 530 RHM_ACT_CNT[16]
+      1'h0,  // 531 RHM_ACT_CNT[17]
+      1'h0,  // 532 RHM_ACT_CNT[18]
+      1'h0,  // 533 RHM_ACT_CNT[19]
+      1'h0,  // 534 RHM_ACT_CNT[20]
+      1'h0,  // 535 RHM_ACT_CNT[21]
+      1'h0,  // 536 RHM_ACT_CNT[22]
+      1'h0,  // 537 RHM_ACT_CNT[23]
+      1'h0,  // 538 RHM_ACT_CNT[24]
+      1'h0,  // 539 RHM_ACT_CNT[25]
+      1'h0,  // 540 RHM_ACT_CNT[26]
+      1'h0,  // 541 RHM_ACT_CNT[27]
+      1'h0,  // 542 RHM_ACT_CNT[28]
+      1'h0,  // 543 RHM_ACT_CNT[29]
+      1'h0,  // 544 RHM_ACT_CNT[30]
+      1'h0   // 545 RHM_ACT_CNT[31]
   };
 
 endpackage : elb_reg_pkg

@@ -526,7 +526,8 @@ module elb_txn_entries #(
 
   // Read only by the assertions of the unit top, or not used here.
   logic unused;
-  assign unused = ^{csr_i, wr_free_cnt, rd_new_idx, rd_promote_fire, wr_aged_fire, wr_timeout_flag};
+  assign unused = ^{csr_i, wr_free_cnt, rd_new_idx, rd_promote_fire, wr_aged_fire, wr_timeout_flag,
+                    col_rd_i.vic};
 
 `ifndef SYNTHESIS
   a_retire_valid :
