@@ -379,8 +379,10 @@ These checks are not the unit's verification, which is the test plan's.
   off: 49 pass, 3 fail as listed in ``dv/tests/known_fail.txt``. ``row_hammer``,
   ``row_hammer_many`` and ``row_hammer_race`` (seed 1) still fail: the activations without a
   column command beyond the victim pairs fell from 61 to 51 (``row_hammer``, phase 1), 66 to 52
-  (phase 2) and 85 to 66 (``row_hammer_many``); the rest are about as many as the REFs of the
-  phase, whose PREA closes a freshly opened row before its column command (not confirmed by a
-  probe). ``row_hammer_race`` now sees a victim request rise while a refresh is due.
+  (phase 2) and 85 to 66 (``row_hammer_many``). A probe of closes of a row owed its column
+  command (a scratch copy of ``elb_bank_fsm``, not in the project), ``row_hammer`` seed 1: 155
+  closes, 134 the bank's own PRE outside victim mode for a candidate that changed to a row miss
+  between the ACT and the column command, 11 maintenance closes (refresh PREA), 10 victim-mode
+  PREs while the candidate was hidden or a miss. ``row_hammer_race`` now sees a victim request rise while a refresh is due.
   ``vision_main`` was not simulated (its simulator build did not finish), so ``cam_mix`` seed 3
   with the tracker on at the reset threshold has not been run.
