@@ -55,6 +55,7 @@ module tb_safety_alert;
   elb_pkg::elb_cmd_e foreign_cmd;
   logic dfi_idle;
   logic init_start;
+  logic train;
   logic [CNT_W-1:0] rb_count;
   entry_t rb_entry;
   logic [PTR_W-1:0] rb_idx;
@@ -100,6 +101,8 @@ module tb_safety_alert;
       .foreign_cmd_i  (foreign_cmd),
       .dfi_idle_i     (dfi_idle),
       .init_start_i   (init_start),
+      // No training in this bench: every sequence sends its PREA (step 3).
+      .train_i        (train),
       .rb_count_i     (rb_count),
       .rb_rd_pending_i('0),
       .rb_entry_i     (rb_entry),
@@ -288,6 +291,7 @@ module tb_safety_alert;
     foreign_cmd = elb_pkg::ELB_CMD_REF;
     dfi_idle = 1'b1;
     init_start = 1'b0;
+    train = 1'b0;
     maint_ready = 1'b0;
 
     // Reset, released just after a rising edge: the first sample follows the release before
