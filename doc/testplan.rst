@@ -936,8 +936,14 @@ A row whose test is ``eqy:<harness>`` is shown equivalent by eqy instead: the ha
 ``dv/mutants/eqy/<harness>.sv`` puts the line's module, in ``dashcam_lite``, with every port at its
 boundary (its ``eqy-files`` comment lists the RTL it reads); eqy reads it once with the tree's
 file and once with a copy holding the fault, and the row passes only when eqy proves the two
-designs equivalent (strategy ``sat``, partitions at the matched registers). A fault eqy finds a
-difference for fails the target like a survivor.
+designs equivalent. Each side is flattened, its asynchronous resets made synchronous
+(``async2sync``), its memories mapped to registers (``memory_map``) and checked (``check -assert``:
+no undriven or multiply driven net), and its private net names made distinct per side. Only the
+harness ports and the registers (named ``*_q``, memory words included) are matched: the proof is a
+register correspondence, each partition the logic cone of one output or one register's next state
+between matched registers and inputs, proved by k-induction (strategy ``sby``, engine ``smtbmc``
+with yices, depth 5). A fault eqy finds a difference for, or a partition left unproved, fails the
+target like a survivor.
 
 The target prints mutant, result, wall and CPU time and test per row, the builds and baseline
 runs with their times, and a summary, and fails on an error row, on a survivor that is not waived,
@@ -987,12 +993,20 @@ A pass from an empty build folder in one invocation was not timed on this revisi
 parts above it is 1,378 s CPU of runs and proofs, 345 s CPU of unit builds, and the builds of
 ``dashcam_lite``, ``bank`` and ``txn_sched`` (not measured in CPU). ``make mutants`` runs in CI (``.ci/run``, the part after formal).
 
-Known weakness of the eqy rows: eqy compares the cones of logic of matched signals; a check by
-hand on ``elb_dfi_wr`` found a fault that drives an output to another constant
-(``crc_inj_made_o`` inverted, constant in ``dashcam_lite``) and a fault on the held word
-(``hold_q`` inverted) both reported equivalent, while a fault on ``busy_o`` was found
-(NOT-EQUIVALENT, about 5 minutes). The first is outside what eqy compares; the second was not
-analysed further. m21 and m30 rest on these proofs.
+Checks of the eqy rows by hand, on the ``elb_dfi_wr`` harness: before this scheme the harness
+was one partition over the whole design with every name matched and strategy ``sat``, and both
+``crc_inj_made_o`` inverted and ``hold_q`` inverted were reported equivalent. The proofs were
+vacuous: that strategy of the installed eqy runs ``sat`` with undefined initial values
+(``-set-init-undef``) and defined values of formal cells (``-set-def-formal``) on a gate whose
+registers it has made any-init cells, and the two together have no model (a ``sat`` run of such a
+partition over two steps without the assertions finds none; either option alone finds one), so
+every partition holding a register was "proved". With the scheme above, ``crc_inj_made_o``
+inverted is NOT-EQUIVALENT (partitions ``crc_inj_made_o`` and ``u_dut.inj_made_q`` not equivalent;
+99 s wall through the runner's ``prove``), ``hold_q`` inverted is NOT-EQUIVALENT (partitions of
+``dfi_wrdata``, ``dfi_wrdata_mask`` and ``u_dut.hold_q`` not equivalent, 101 s wall), and m21
+(195 partitions, 169 s wall) and m30 (93 partitions, 107 s wall) are proved again (the runner of
+``make mutants`` with its row selection, ``run_mutants.py --only m21 m30``). A fault whose difference needs state that no register
+name matches, beyond the induction depth, is reported not equivalent, never equivalent.
 
 Known failures
 --------------

@@ -33,8 +33,9 @@ time.
 A row whose test is "eqy:<harness>" is a fault shown equivalent by eqy instead of a test: the
 harness dv/mutants/eqy/<harness>.sv (the line's module in dashcam_lite, every port at its
 boundary) is read once with the tree's file (gold) and once with a copy holding the fault
-(gate); EQUIVALENT when eqy proves the designs equivalent, NOT-EQUIVALENT (a failure) when it
-finds a difference, an error row otherwise.
+(gate); EQUIVALENT when eqy proves the designs equivalent (register correspondence: ports and
+*_q registers matched, every partition proved by k-induction), NOT-EQUIVALENT (a failure) when
+it finds a difference or a partition stays unproved, an error row otherwise.
 
 Killed: the test ran and failed (exit status, an assertion, a checker or scoreboard error, the
 testbench's cycle watchdog, no passing summary line). A build error or a wall-clock time-out is
@@ -536,16 +537,28 @@ def prove(work, r):
     (dest / "gate" / r[2]).write_text("\n".join(lines))
     common = [ROOT / "rtl/pkg/elb_pkg.sv", ROOT / "dv/mutants/eqy/fv_eqy_pkg.sv", harness]
 
+    # Each side flattened, its asynchronous resets made synchronous, its memories mapped to
+    # registers (their words then match like other registers) and checked (no undriven or
+    # multiply driven net); private names made distinct per side, so that no generated name
+    # pairs unrelated nets.
     def design(side):
         srcs = common + [(dest / "gate" / f) if (side == "gate" and f == r[2]) else ROOT / f
                          for f in files]
         return (f"[{side}]\nread_slang -D SYNTHESIS -I {ROOT / 'rtl/pkg'} --top {name} " +
-                " ".join(str(x) for x in srcs) + f"\nprep -flatten -top {name}\nasync2sync\n\n")
+                " ".join(str(x) for x in srcs) + f"\nprep -flatten -top {name}\nasync2sync\n" +
+                f"memory_map\nopt_clean\ncheck -assert\nrename -enumerate -pattern ${side}_%\n\n")
 
-    # One partition over the whole flattened harness: the matched registers are its cut points.
+    # Sequential equivalence by register correspondence: only the harness ports (names without a
+    # hierarchy dot) and the registers (named *_q, the house style; memory words *_q[n]) are
+    # matched, so each partition is the cone of one output or one register's next state between
+    # matched registers and inputs. Strategy sby (smtbmc, k-induction, depth 5): the sat strategy
+    # of this eqy assumes defined values of the gate's any-init registers together with undefined
+    # initial values, which has no model, so it "proved" every partition that holds a register.
     cfg = dest / "equiv.eqy"
-    cfg.write_text(design("gold") + design("gate") + "[collect *]\ngroup *\n\n" +
-                   "[strategy sat]\nuse sat\ndepth 5\n")
+    cfg.write_text(design("gold") + design("gate") +
+                   "[match *]\nnodefault\ngold-match /[^.]*/\ngold-match /.*_q/\n" +
+                   "gold-match /.*_q\\[[0-9]+\\]/\n\n" +
+                   "[strategy sby]\nuse sby\ndepth 5\nengine smtbmc yices\n")
     rc, cpu = sh(["eqy", "-f", "-d", str(dest / "run"), str(cfg)], dest, dest / "eqy.log",
                  EQY_TMO)
     text = (dest / "eqy.log").read_text(errors="replace")
