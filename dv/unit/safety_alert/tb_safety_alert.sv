@@ -16,7 +16,7 @@
 // - with REPLAY_CTRL.EN = 0 a second alert ends in CA_PAR_UE, the release with the reads lost,
 //   issue stopped until the init start;
 // - with RETRY_MAX = 1 an alert in the first replay restarts it from the PREA and the buffer's
-//   head, an alert in the second ends in CA_PAR_UE, the reads lost, issue stopped.
+//   head, one in the second ends in CA_PAR_UE, reads lost; in training no PREA, MR5 first.
 // Reads +SEED=<n>; a cycle watchdog fails a hang; ends with one PASS or FAIL line.
 `include "elb_typedefs.svh"
 
@@ -518,6 +518,38 @@ module tb_safety_alert;
     init_start = 1'b0;
     repeat (4) next_cycle();
     check(!stopped && !stop, "still stopped after the init start");
+
+    // An alert during training (train_i high): no PREA, the MR5 write first, then the replay
+    // and the resume with CA_PAR_CE ("Replay sequence", step 3; "Alert during training").
+    csr.safety.retry_max = 4'd3;
+    rb_count = CNT_W'(n_ent);
+    train = 1'b1;
+    next_cycle();
+    alert = 1'b1;
+    repeat (4) next_cycle();
+    alert  = 1'b0;
+    c_last = cyc;
+    while (!maint_valid && cyc < c_last + 400) next_cycle();
+    check(maint_valid && maint.cmd == elb_pkg::ELB_CMD_MRS, $sformatf(
+          "training: first request %s, not the MR5 write", maint.cmd.name()));
+    n_ce   = 0;
+    c_last = cyc;
+    for (int unsigned i = 0; i < 4000 && n_ce == 0; i++) begin
+      if (maint_valid) begin
+        check(maint.cmd != elb_pkg::ELB_CMD_PREA, "training: PREA requested");
+        grant_maint(c_req, c_gnt, req);
+      end else begin
+        n_ce += flt_ce;
+        check(!flt_ue, "training: CA_PAR_UE after a replay");
+        if (rb_flush && rb_count != '0) rb_count = rb_count - 1'b1;
+        next_cycle();
+      end
+    end
+    check(n_ce == 1, "training: no CA_PAR_CE after the replay");
+    check(rb_count == '0, "training: buffer not released after the replay");
+    repeat (8) next_cycle();
+    check(!stop && !active, "training: stop or activity after the resume");
+    train = 1'b0;
 
     if (n_fail != 0 || n_check == 0) begin
       $display("safety_alert: FAIL %0d failures, %0d checks", n_fail, n_check);
