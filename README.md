@@ -44,7 +44,7 @@ Clocks: core 400 MHz, aclk 500 MHz, pclk 100 MHz.
 
 The test command:
 
-    make lint regress elab formal
+    make lint regress coverage elab formal mutants
 
 `.ci/run` installs what it uses and runs it in timed parts: `make -j lint elab regress-build` (every
 simulator and unit testbench built beside lint and elab under one jobserver), then `make regress`
