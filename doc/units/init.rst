@@ -194,12 +194,17 @@ Sequence
        in the cycle after its grant, or at once when no request is raised
      - the grant (no timeout)
    * - ``DONE``
-     - ``done_o`` = 1, ``maint_stop_o`` = 0
+     - ``done_o`` = 1, ``maint_stop_o`` = 0; ``start_i``: ``STOP``
      -  
    * - ``ERROR``
      - after ``ABORT`` or a failed self-test: ``busy_o`` = 0, ``done_o`` = 0, ``maint_stop_o``
-       kept, no request raised
+       kept, no request raised; ``start_i``: ``STOP``
      -  
+   * - ``STOP``
+     - a start in ``DONE`` or ``ERROR`` (section "Second start"): ``busy_o`` = 1, ``done_o`` =
+       0, ``ref_en_o`` = 0, ``maint_stop_o`` all ones, RESET_n and CKE unchanged, no request
+       raised; then ``DFI_INIT``
+     - ``STOP_CYCLES`` - 1 (8 cycles)
 
 Waits count core cycles: ``csr.init.reset_cycles`` (tINIT1, RESET_n low), ``csr.init.cke_cycles``
 (tINIT3, RESET_n high to CKE high) and ``csr.tm.xpr`` (tXPR in core cycles, converted at the
@@ -216,8 +221,8 @@ after reset, a PHY whose ``dfi_init_complete`` is already high passes at once. A
 (below) the level still high is the previous run's: the PHY answers the new ``dfi_init_start`` by
 lowering ``dfi_init_complete`` (within the DFI specification's tINIT_START) and raises it again
 when it is initialized, so the handshake ends only on a ``dfi_init_complete`` sampled high after
-it was sampled low in ``DFI_INIT`` (one flag, set on entering ``DFI_INIT`` from ``DONE`` or
-``ERROR``, cleared by a low sample). Passing on the stale level would run RESET_n, CKE, tXPR and
+it was sampled low in ``DFI_INIT`` (one flag, set on entering ``DFI_INIT`` from ``STOP``, cleared
+by a low sample). Passing on the stale level would run RESET_n, CKE, tXPR and
 the MRS commands while the PHY still initializes, with commands on DFI before
 ``dfi_init_complete``. This unit has no timer on the handshake: the one detector of a late
 ``dfi_init_complete`` is the safety monitor's ``INIT`` watchdog, which counts the cycles of
@@ -736,9 +741,16 @@ no sample taken in ``ALERT``.
 Second start
 ------------
 
-A start in ``DONE`` or ``ERROR`` re-runs the complete sequence: ``done_o`` and ``train_done_o`` fall,
-``maint_stop_o`` rises, RESET_n and CKE go low at once (the DRAM contents are lost) and the DFI
-handshake repeats, waiting for ``dfi_init_complete`` to fall and rise again (above). It requires
+A start in ``DONE`` or ``ERROR`` re-runs the complete sequence: ``done_o``, ``train_done_o`` and
+``ref_en_o`` fall and ``maint_stop_o`` rises in the cycle after the start, and the sequencer waits
+in ``STOP`` for ``STOP_CYCLES`` (8) core cycles with RESET_n and CKE unchanged. A refresh or
+power-state command granted in the start cycle or the next (the last grants those units can get:
+their requests fall with ``ref_en_o`` and ``done_o``) reaches the DFI pins two cycles after its
+grant (command scheduler specification, "Timing model"), so it is on the pins before RESET_n
+falls. Then RESET_n and CKE go low (the DRAM contents are lost) and the DFI handshake repeats,
+waiting for ``dfi_init_complete`` to fall and rise again (above). Without ``STOP`` a REF granted
+in the start cycle reached the pins with RESET_n low (found by ``bist_fail`` and ``init_paths``
+in ``vision_main``, two ranks). It requires
 that software has stopped traffic (ports disabled, the closed page policy selected so that idle
 banks close, ``STATUS.QUIESCED`` = 1; ``doc/registers.rst``), so that no command is in flight when
 RESET_n falls and no bank is open. The other units at a second start:

@@ -8,18 +8,16 @@
 //   command scheduler enforces tMRD, tMOD and tZQinit after these maintenance commands.
 //   maint_stop_o holds every rank stopped until done. ref_en_o: refresh owed, from the last ZQCL
 //   grant; ref_hold_o: no refresh between ZQCL and done outside the training refresh windows.
-// Latency: start_i -> dfi_init_start_o 1 cycle; each wait of N cycles lasts N + 1 cycles; each
-//   MRS or ZQCL takes the cycle of its grant; done_o rises the cycle after the last ZQCL grant,
-//   the self-test's done or the training sequencer's pass.
+//   A start in DONE or ERROR (traffic stopped by software) first waits STOP_CYCLES in STOP, so
+//   that granted refresh and power commands reach the pins before RESET_n falls; its DFI
+//   handshake waits for dfi_init_complete to fall and rise again.
+// Latency: start_i -> dfi_init_start_o 1 cycle (from DONE or ERROR STOP_CYCLES + 1); a wait of N
+//   cycles lasts N + 1; an MRS or ZQCL takes its grant cycle; done_o rises the cycle after the
+//   last ZQCL grant, the self-test's done or the training sequencer's pass.
 // Handshakes: maint_valid_o / maint_ready_i valid/ready, payload stable until the grant; a
-//   request is never withdrawn, a timeout included.
-// Errors: a grant missing for csr.init.timeout_cycles core cycles (0: no timeout), or a training
-//   fault or timeout: flt_init_o pulse, ABORT (the raised request held until its grant), then
-//   ERROR. A failed self-test: ERROR (its fault is the self-test's own, BIST).
-//   dfi_init_complete has no timer here: its one detector is the safety
-//   monitor's INIT watchdog, and the sequence waits on. A start in DONE or ERROR re-runs
-//   everything (traffic must be stopped: RESET_n goes low); its DFI handshake waits for
-//   dfi_init_complete to fall and rise again.
+//   request is never withdrawn, a timeout included. Errors: a grant missing for
+//   csr.init.timeout_cycles (0: none) or a training fault: flt_init_o pulse, ABORT (request held
+//   until its grant), ERROR; a failed self-test: ERROR. dfi_init_complete: the INIT watchdog.
 module elb_init
   import elb_pkg::*;
 #(
@@ -82,6 +80,12 @@ module elb_init
 );
 
   localparam int unsigned WAIT_W = 24;
+  // STOP at a second start: ref_en_o and done_o fall in the cycle after the start, so the last
+  // maintenance grant of the refresh or power unit is in the start cycle or the one after
+  // (registered valids) and on the DFI pins two cycles after its grant (command scheduler,
+  // "Timing model"). RESET_n and CKE hold their levels through STOP; 8 cycles leave margin for
+  // the DFI output register.
+  localparam int unsigned STOP_CYCLES = 8;
   localparam int unsigned TO_W = $bits(csr_i.init.timeout_cycles);
   localparam int unsigned RANK_W = idx_w(NR);
   localparam int unsigned MR_IDX_W = 3;
@@ -120,7 +124,8 @@ module elb_init
     ST_TRAIN,
     ST_ABORT,  // a timeout or training fail: the raised request held until its grant
     ST_DONE,
-    ST_ERROR
+    ST_ERROR,
+    ST_STOP  // second start: wait until no granted command is still on its way to the pins
   } state_e;
 
   state_e state_q;
@@ -183,8 +188,18 @@ module elb_init
   always_comb begin
     state_d = state_q;
     case (state_q)
-      ST_IDLE, ST_DONE, ST_ERROR: begin
+      ST_IDLE: begin
         if (start_i) begin
+          state_d = ST_DFI_INIT;
+        end
+      end
+      ST_DONE, ST_ERROR: begin
+        if (start_i) begin
+          state_d = ST_STOP;
+        end
+      end
+      ST_STOP: begin
+        if (wait_zero) begin
           state_d = ST_DFI_INIT;
         end
       end
@@ -282,6 +297,7 @@ module elb_init
         ST_RESET_LOW: wait_q <= csr_i.init.reset_cycles;
         ST_CKE_WAIT: wait_q <= csr_i.init.cke_cycles;
         ST_XPR: wait_q <= WAIT_W'(csr_i.tm.xpr);
+        ST_STOP: wait_q <= WAIT_W'(STOP_CYCLES - 1);
         default: wait_q <= '0;
       endcase
     end else if (!wait_zero) begin
@@ -525,6 +541,18 @@ module elb_init
     (entering && (state_d == ST_ERROR)) |-> ((state_q == ST_ABORT)
                                              || (state_q == ST_BIST && bist_fail_i)))
   else $error("elb_init: ERROR entered without ABORT or a failed self-test");
+  // STOP holds RESET_n and CKE and lasts STOP_CYCLES cycles, entered only from DONE or ERROR.
+  a_stop_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) (state_d == ST_STOP) |=> ($stable(
+      ctl_reset_n_o
+  ) && $stable(
+      ctl_cke_o
+  )))
+  else $error("elb_init: RESET_n or CKE changed in STOP");
+  a_stop_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (entering && (state_d == ST_STOP)) |-> (state_q inside {ST_DONE, ST_ERROR}))
+  else $error("elb_init: STOP entered other than from DONE or ERROR");
   // ABORT leaves only once its held request is granted (or none is raised).
   a_abort_exit :
   assert property (@(posedge clk) disable iff (!rst_n)
