@@ -9,6 +9,6 @@ setattr -set fsm_encoding {"none"} w:*
 # slang names an elaborated module <module>$<instance path>.
 foreach unit {elb_port elb_port_arb elb_intf_mon elb_txn_sched elb_bank_ctrl elb_cmd_sched
   elb_dfi_if elb_dbuf elb_ecc elb_ecc_scrub elb_ecc_log elb_refresh elb_power elb_init elb_safety
-  elb_regs} {
+  elb_regs elb_rhm} {
   setattr -mod -set keep_hierarchy 1 "$unit\$*"
 }
