@@ -4,7 +4,8 @@ module fv_eqy_cmd_gnt
   import fv_eqy_pkg::*;
 #(
     localparam int unsigned NB = elb_pkg::num_banks(CFG),
-    localparam int unsigned ENTRY_W = elb_pkg::entry_w(CFG)
+    localparam int unsigned ENTRY_W = elb_pkg::entry_w(CFG),
+    localparam int unsigned ROW_W = CFG.row_w
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -13,6 +14,8 @@ module fv_eqy_cmd_gnt
     input  elb_pkg::elb_cmd_e [NB-1:0]              s1_cmd_i,
     input  logic              [NB-1:0]              s1_write_i,
     input  logic              [NB-1:0][ENTRY_W-1:0] s1_entry_i,
+    input  logic              [NB-1:0]              s1_vic_i,
+    input  logic              [NB-1:0][  ROW_W-1:0] vic_row_i,
     input  logic                                    maint_gnt_any_i,
     input  elb_row_issue_t                          row_maint_i,
     input  logic                                    maint_init_gnt_i,
