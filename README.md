@@ -15,6 +15,7 @@ scheduler over 96 queued requests, a DFI 1:4 PHY interface, 25.6 GB/s peak at a 
                           <--- elb_dbuf (write data SRAM, return buffers) <--- elb_ecc (SECDED, address folding, RMW merge, write-back, scrubber, error log, boot self-test)
  pclk: APB4 --> elb_regs (register file, shadowed timing, nCK conversion, statistics counters)
  maintenance into elb_cmd_sched: elb_init (power-up, MRS, ZQCL, training), elb_refresh (REF, ZQCS, DFI updates), elb_power (PD, SR, Q-channel)
+ elb_rhm (activation counting against row hammer): victim refreshes through elb_bank_ctrl, extra REFs through elb_refresh
 ```
 
 ## Contents
