@@ -219,9 +219,9 @@ vision_main (`syn/unit_synth.sh`, ASAP7 slow corner, no wires, then OpenSTA at 2
 revision: transaction scheduler 252,814 cells, +171.1 ps; command scheduler 56,577 cells, worst
 path 1,581 ps; bank machines 27,575 cells, 1,116 ps; ECC 49,668 cells, decode stages 759 and 794
 ps. Layout unit by unit (`make pnr CFG=dashcam_lite PNR_UNITS=<unit>`), stock OpenROAD flow, 400 /
-500 / 100 MHz, slow corner for setup, fast corner for hold; init and refresh from the
-`dashcam_lite` netlist above (their RTL has changed since: init's `STOP` state, refresh's extra
-REF), the other rows from the previous revision's netlist (their unit files are unchanged since; the
+500 / 100 MHz, slow corner for setup, fast corner for hold; init, refresh and the safety monitor
+from the `dashcam_lite` netlist above (their RTL has changed since: init's `STOP` state,
+refresh's extra REF, the safety monitor's write-CRC retry), the other rows from the previous revision's netlist (their unit files are unchanged since; the
 package gained fields):
 
 | unit | cells | area um^2 | utilization | worst setup slack (WC) | total negative slack | worst hold slack (BC) | DRC | unrouted nets | make target |
@@ -233,6 +233,7 @@ package gained fields):
 | patrol scrubber | 2,808 | 240.6 | 3.9 % | +528.0 ps | 0 | +42.5 ps | 0 | 0 | `make pnr CFG=dashcam_lite PNR_UNITS=ecc_scrub` |
 | init | 6,729 | 620.4 | 5.8 % | +646.9 ps | 0 | +39.6 ps | 0 | 0 | `make pnr CFG=dashcam_lite PNR_UNITS=init` |
 | refresh | 3,808 | 341.1 | 4.3 % | +346.1 ps | 0 | +36.6 ps | 0 | 0 | `make pnr CFG=dashcam_lite PNR_UNITS=refresh` |
+| safety monitor | 18,536 | 2,137.2 | 17.7 % | +244.2 ps | 0 | +31.4 ps | 0 | 0 | `make pnr CFG=dashcam_lite PNR_UNITS=safety` |
 
 The dies are sized by the units' port bits, so utilization is low. The other units are not laid
 out yet (known issues).
@@ -263,10 +264,10 @@ Core clock, area and layout
   252,814): pick entries 42.0k, candidate extraction 34.9k, age matrices 25.0k, pick banks 16.4k,
   pool read ports 15.6k, ordering 15.1k (unit synthesis).
 - `make pnr CFG=dashcam_lite` has not passed: laid out so far are port arbiter, interference
-  monitor, power, ECC error log, patrol scrubber, init and refresh, each routed with 0 DRC and 0
-  unrouted nets and met at both corners (table above; init and refresh need it again for this
-  revision's changes). Not laid out: safety monitor (running when this revision was committed),
-  DFI interface, bank machines, command scheduler, ECC, port, transaction scheduler, data
+  monitor, power, ECC error log, patrol scrubber, init, refresh and safety monitor, each routed
+  with 0 DRC and 0 unrouted nets and met at both corners (table above; init, refresh and the
+  safety monitor need it again for this revision's changes). Not laid out: DFI interface (running
+  when this revision was committed), bank machines, command scheduler, ECC, port, transaction scheduler, data
   buffers, registers (the largest about 58,000 cells, about two hours each) and the new
   activation-counting unit; so the release check `make pnr` has not passed and the block is not
   released.
