@@ -197,9 +197,11 @@ the init unit's `STOP` state, after which `bist_fail` and `refresh_corner` pass 
 data of that run and the corrected known-miss list (98.50 % lines, 96.00 % branches; 691 of 797
 bins hit, 106 listed). `make formal` proves all nine harnesses by k-induction (arbiters, age
 matrix, synchronous and asynchronous FIFO, return-buffer and write-slot credits, tFAW window,
-minimum-bandwidth regulator). `make mutants`: 29 of 35 rows killed, m30 proved equivalent, m25 and
-m28 waived, three error rows, handled after the run (m21 proved equivalent in 119 s, m35 killed by
-`row_hammer_many`, m34 held out: known issues, Verification). `make test CFG=vision_main
+minimum-bandwidth regulator). `make mutants` in that run: 29 of 35 rows killed, m30 proved equivalent,
+m25 and m28 waived, three error rows, handled after the run (known issues, Verification); `make
+mutants` on the final tree of this revision: 34 rows, 30 killed, m21 and m30 proved equivalent,
+m25 and m28 waived, 0 survivors, 0 errors (454 s on 8 jobs, 767 s of CPU in builds and 2,184 s in
+runs and proofs). `make test CFG=vision_main
 TEST=bist_fail SEED=1` and `TEST=refresh_corner` pass with the `STOP` state.
 
 Synthesis and layout. `make synth CFG=vision_main` of the restructured scheduler path (this
