@@ -176,7 +176,7 @@ it:
 | LOW port with a read reservation of 1.05 GB/s, other ports saturating (regulator on / off) | >= reservation | 1.572 / 1.433 GB/s | | `make test CFG=vision_main TEST=min_bw SEED=1` |
 | read-modify-write, insertion to the merged write's grant / rate to open rows | about 28 cycles / one per 7 cycles (specification's estimate) | 32 / one per 8.44 cycles (MISS) | | `make test CFG=vision_main TEST=rmw_mix SEED=1` |
 | patrol scrub pass of 64 granules under a steady port read load (`SCRUB_AGE_LIMIT` 256) | within the bound of doc/units/ecc.rst | 20,504 against 20,584 core cycles | | `make test CFG=vision_main TEST=scrub SEED=1` |
-| training of both ranks (write leveling, read gate, read eye; 128 taps each, all lanes in parallel) | every lane of every rank within one tap of the true delay | met on all 18 lanes (9 per rank, every lane with different delays on the two ranks); a lane of rank 0 set out of range ends in the INIT fault, its interrupt 8,174 core cycles after the start | | `make test CFG=vision_main TEST=training SEED=1` |
+| training of both ranks (write leveling, read gate, read eye; 128 taps each, all lanes in parallel) | every lane of every rank within one tap of the true delay | met on all 18 lanes (9 per rank, every lane with different delays on the two ranks); a lane of rank 0 set out of range ends in the INIT fault, its interrupt 8,182 core cycles after the start (a second start: it includes the 8 cycles of `STOP`) | | `make test CFG=vision_main TEST=training SEED=1` |
 
 "One refresh excepted" is the requirement's: the bound applies to the display reads that overlap
 no refresh (no REF between AR and the first R beat, and the AR not within tRFC after a REF); the
@@ -187,22 +187,17 @@ scheduler's. The camera tests program the address map the way firmware would for
 placement (frames spread over both ranks and the bank bits by the XOR hash, 12 write slots for each
 ISP port, write drain between 16 and 4 entries).
 
-Verification status (this revision): `.ci/run` on this machine's 8 cores, on the revision before
-its last fixes: `make regress` 118 top-level runs: 98 pass, 7 more pass that were listed as known
-failures (their lines removed since), 10 known failures, 3 failures: `bist_fail` and `init_paths`
-in vision_main (a REF granted at a second init start reached the pins with RESET_n low; fixed by
-the init unit's `STOP` state, after which `bist_fail` and `refresh_corner` pass there and
-`init_paths` fails later in its three-start case, now listed) and `row_hammer` in dashcam_lite
-(now listed); 28 unit runs, 27 pass and `rhm` is a known failure. `make coverage` passes with the
-data of that run and the corrected known-miss list (98.50 % lines, 96.00 % branches; 691 of 797
-bins hit, 106 listed). `make formal` proves all nine harnesses by k-induction (arbiters, age
-matrix, synchronous and asynchronous FIFO, return-buffer and write-slot credits, tFAW window,
-minimum-bandwidth regulator). `make mutants` in that run: 29 of 35 rows killed, m30 proved equivalent,
-m25 and m28 waived, three error rows, handled after the run (known issues, Verification); `make
-mutants` on the final tree of this revision: 34 rows, 30 killed, m21 and m30 proved equivalent,
-m25 and m28 waived, 0 survivors, 0 errors (454 s on 8 jobs, 767 s of CPU in builds and 2,184 s in
-runs and proofs). `make test CFG=vision_main
-TEST=bist_fail SEED=1` and `TEST=refresh_corner` pass with the `STOP` state.
+Verification status (this revision): `.ci/run` on this revision passes on this machine's 8 cores:
+`make regress` 118 top-level runs, 106 pass and 12 are listed known failures; 28 unit runs, 27
+pass and `rhm` is a listed known failure; `make coverage` passes (98.49 % lines, 95.97 % branches;
+691 of 797 bins hit, 106 listed; the `rhm` run, without a data file, not counted); `make formal`
+proves all nine harnesses by k-induction (arbiters, age matrix, synchronous and asynchronous FIFO,
+return-buffer and write-slot credits, tFAW window, minimum-bandwidth regulator); `make mutants`:
+34 rows, 30 killed, m21 and m30 proved equivalent, m25 and m28 waived, 0 survivors, 0 errors. The
+figures in the table above are from the CI run before the last fixes (init `STOP`, the lists of
+known failures and misses, the planted-fault table); this run gave the same figures for every
+test of the table (same seeds) except the training row's fault interrupt, which follows a second
+init start and is given from this run.
 
 Synthesis and layout. `make synth CFG=vision_main` of the restructured scheduler path (this
 revision's RTL before the training-of-every-rank, write-CRC retry, activation-counting and init
@@ -240,10 +235,10 @@ package gained fields):
 The dies are sized by the units' port bits, so utilization is low. The other units are not laid
 out yet (known issues).
 
-CI time: `.ci/run` took 2,998 s on this machine's 8 cores beside a layout and a synthesis run
-(lint, elab and builds 1,262 s; tests 1,310 s; coverage 8 s; formal 7 s; mutants 411 s). Its CPU
-time (`build/ci/cpu_times.txt`, user + sys) without the planted faults was 9,796 s, of which the
-vision_main tests about 6,000 s; with the planted faults' 2,620 s about 12,400 s: about 104 minutes
+CI time: `.ci/run` took 2,413 s on this machine's 8 cores beside a layout run (lint, elab and
+builds 661 s; tests 1,245 s; coverage 11 s; formal 7 s; mutants 489 s). Its CPU time
+(`build/ci/cpu_times.txt`, user + sys) without the planted faults was 9,484 s, of which the
+vision_main tests about 6,000 s; with the planted faults' 2,981 s about 12,500 s: about 104 minutes
 on two cores, against the target of 60 (known issues).
 
 ## Known issues
