@@ -174,10 +174,12 @@ module elb_refresh
     );
 
     // REFs granted to the rank since its last interval expiry (every kind, extra ones too),
-    // saturating: an extra REF is taken only while it is at most XREF_IVL_MAX - 1, so with it at
-    // most XREF_IVL_MAX REFs fall in one interval, and a window of 2 x tREFI (at most three
-    // intervals) holds at most 15 (DDR4: at most 16 REFs within 2 x tREFI). Not cleared at a
-    // self-refresh exit: the interval that holds the exit only counts longer.
+    // saturating: an extra REF is taken only while it is at most XREF_IVL_MAX - 1. This bounds
+    // the extra REFs only: a window of 2 x tREFI (at most three intervals) holds at most 15 REFs
+    // (DDR4: at most 16) only while the periodic schedule issues at most five per interval;
+    // pulled-in periodic REFs are not held by this count, so after extra REFs a burst of
+    // pull-ins can pass 16 (the row_hammer tests show it). Not cleared at a self-refresh exit:
+    // the interval that holds the exit only counts longer.
     logic ref_any_gnt;
 
     assign ref_any_gnt = ref_gnt[r] || xref_done_o[r];
