@@ -199,9 +199,10 @@ utest-build: $(BUILD_ROOT)/unit/$(UTEST)/Vtb
 # build/<user>/cov/merged.dat; dv/cov/cov_report.py prints line and branch coverage of rtl/ per
 # unit and for the whole (at least 90 % of each, exclusions in dv/cov/exclusions.txt, uncovered
 # lines and branches in build/<user>/cov/uncovered.txt) and every cover point's bins (a bin never
-# hit must be in dv/cov/known_miss.txt). A run without its data file fails the target, unless it
-# is a listed known failure (a unit bench that stops on an error writes no data): that run is
-# printed as not counted.
+# hit must be in dv/cov/known_miss.txt). A run without its data file fails the target, unless the
+# regression classed it as a known failure that failed as its list entry expects (XFAIL in
+# regress/results.txt or unit/results.txt; a unit bench that stops on an error writes no data):
+# that run is printed as not counted.
 COV_DIR = $(BUILD_ROOT)/cov
 COV_LIST ?= dv/tests/ci_tests.txt
 COV_UNIT_LIST ?= dv/unit/unit_tests.txt
@@ -211,14 +212,14 @@ coverage:
 	@mkdir -p $(COV_DIR); rc=0; dats=(); \
 	  while read -r c t s; do f=$(BUILD_ROOT)/regress/run_$${c}_$${t}_$${s}/coverage.dat; \
 	    if [ -s "$$f" ]; then dats+=("$$f"); \
-	    elif awk -v c="$$c" -v t="$$t" '$$1==c && $$2==t {k=1} END {exit !k}' dv/tests/known_fail.txt; then \
-	      echo "coverage: not counted: $$c $$t seed $$s, a known failure (dv/tests/known_fail.txt) without a data file"; \
+	    elif grep -qx "$$c $$t $$s XFAIL" $(BUILD_ROOT)/regress/results.txt 2>/dev/null; then \
+	      echo "coverage: not counted: $$c $$t seed $$s, a known failure (its expected failure, dv/tests/known_fail.txt) without a data file"; \
 	    else echo "coverage: no data file of $$c $$t seed $$s ($$f; make regress first)"; rc=1; fi; \
 	  done < <($(call list_rows,$(COV_LIST))); \
 	  while read -r n s; do f=$(BUILD_ROOT)/unit/$$n/coverage_$$s.dat; \
 	    if [ -s "$$f" ]; then dats+=("$$f"); \
-	    elif awk -v n="$$n" '$$1==n {k=1} END {exit !k}' dv/unit/known_fail.txt; then \
-	      echo "coverage: not counted: unit $$n seed $$s, a known failure (dv/unit/known_fail.txt) without a data file"; \
+	    elif grep -qx "$$n $$s XFAIL" $(BUILD_ROOT)/unit/results.txt 2>/dev/null; then \
+	      echo "coverage: not counted: unit $$n seed $$s, a known failure (its expected failure, dv/unit/known_fail.txt) without a data file"; \
 	    else echo "coverage: no data file of unit $$n seed $$s ($$f; make regress first)"; rc=1; fi; \
 	  done < <($(call list_rows,$(COV_UNIT_LIST))); \
 	  [ $${#dats[@]} -gt 0 ] || { echo "coverage: no data files"; exit 1; }; \

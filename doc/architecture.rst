@@ -373,7 +373,8 @@ DFI command output register) follows: 3 cycles from the candidate to the ACT on 
 ``max(rcd, HIT_LAG + 1)`` core cycles, part of tRCD.
 
 Display port at top QoS with five ports saturating: worst read latency within 250 core cycles,
-one refresh excepted. The reserved high-priority read entries, high-priority-first selection in
+one refresh excepted, measured from the AR handshake to the first R beat, whatever the traffic of
+the other five ports (partial and narrow writes included). The reserved high-priority read entries, high-priority-first selection in
 both scheduler levels, the bounded write drain and the promotion timer serve this target.
 
 Ordering and consistency

@@ -480,9 +480,10 @@ register                 offset       acc.  fields
 ``QOS_INTF_GAP[p]``      0x740 + 4p   RO    ``GAP`` 15:0 (last window)
 =======================  ===========  ====  ===============================================
 
-``p`` runs over ``ELB_MAX_PORTS`` (8); registers of ports at or above ``NP`` read 0 and have no
-effect. The field ``PORT_CFG[p].MIN_BW_TOKENS`` of earlier revisions is removed (its bits read
-0); the regulator is programmed through ``QOS_REG_*``.
+``p`` runs over ``ELB_MAX_PORTS`` (8); registers of ports at or above ``NP`` have no effect;
+``QOS_REG_RD`` and ``QOS_REG_WR`` of those ports are read/write with the table's reset values, the
+others read 0. The regulator is programmed through ``QOS_REG_*`` only (``PORT_CFG[p]`` has no
+regulator field).
 
 What was run
 ------------

@@ -631,7 +631,8 @@ before the switch (at most one per bank) and then the write-to-read turnaround (
 With ``MAX_WRITES = M != 0`` a run ends with its ``M``-th write column grant, so the run adds at
 most the time of ``M`` write grants plus the same 4 cycles. A top-level test bounds the worst
 latency of a normal read, with writes offered continuously above the low watermark, by its
-latency without writes plus ``T + 4 + NB * tm.ccd_s + tm.wtr_l``.
+latency without writes plus ``T + 4 + NB * tm.ccd_s + tm.wtr_l``. The bound is for whole-granule
+writes; the read of a read-modify-write is a prio read and is not covered.
 
 Drain request: ``drain_req_i`` = 1 (refresh, self-refresh, quiesce) puts the scheduler in a run
 while it is high; with no eligible write left, reads continue (rule 4).

@@ -12,7 +12,8 @@ and fails below --min percent of lines or branches of the whole, naming every un
 Exclusions (--exclusions), one per line with its reason: "<file>:<first>[-<last>] <reason>" (the
 lines and branches in the range do not count) or "construct ifndef-SYNTHESIS <reason>" (every
 `ifndef SYNTHESIS ... `endif region of the rtl/ files in the data); an exclusion that covers no
-coverage point, or has no reason, is an error.
+coverage point, or has no reason, is an error, and so is an exclusion whose reason is an
+"unreachable default" but whose first line holds no case default item.
 
 User coverage (Verilator --coverage-user): every bin of every cover point and cross; a bin never
 hit must be listed in --known-miss ("<cover point or cross> <bin> <reason>", the names as
@@ -86,8 +87,23 @@ def read_exclusions(path):
                 sys.exit(f"cov_report: {path}:{n}: not '<file>:<first>[-<last>] <reason>': {s}")
             a = int(m.group(2))
             b = int(m.group(3) or a)
+            if m.group(4).startswith("unreachable default"):
+                check_default(path, n, m.group(1), a, b)
             excl.append([m.group(1), a, b, m.group(4), 0, n])
     return excl
+
+
+def check_default(path, n, f, a, b):
+    """An "unreachable default" exclusion must point at the default item of a case: every line
+    of its range is the default item or its body, and the first line holds "default:"."""
+    try:
+        text = open(f, encoding="utf-8").read().split("\n")
+    except OSError as e:
+        sys.exit(f"cov_report: {path}:{n}: {e}")
+    first = text[a - 1].split("//", 1)[0] if 0 < a <= len(text) else ""
+    if not re.search(r"\bdefault\s*:", first) or b > len(text):
+        sys.exit(f"cov_report: {path}:{n}: an 'unreachable default' exclusion, but {f}:{a} "
+                 f"holds no default item: {first.strip()!r}")
 
 
 def syn_regions(f):

@@ -61,6 +61,9 @@ import time
 import traceback
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests"))
+import known_fail  # noqa: E402  (dv/tests/known_fail.py)
+
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.txt"
 SEL_PKG = "dv/mutants/elb_mut_pkg.sv"
@@ -122,11 +125,8 @@ def locate(lines, row):
 
 def known_failures():
     out = set()
-    for f, width in (("dv/tests/known_fail.txt", 2), ("dv/unit/known_fail.txt", 1)):
-        for line in (ROOT / f).read_text().splitlines():
-            w = line.split("#", 1)[0].split()
-            if len(w) >= width:
-                out.add(":".join(w[:width]))
+    for f in ("dv/tests/known_fail.txt", "dv/unit/known_fail.txt"):
+        out.update(k.replace(" ", ":") for k in known_fail.parse(ROOT / f))
     return out
 
 
@@ -375,15 +375,18 @@ def build(src, binary, log, nproc):
 
 
 def passed(test, log, rc):
-    text = Path(log).read_text(errors="replace")
+    """PASS or FAIL of a run. A test listed as a known failure passes when it fails just as its
+    list entry expects (dv/tests/known_fail.py: every failure line matches the expected failure),
+    so a fault is a kill there only when the run fails in another way."""
     kind, name = test.split(":")[0], test.split(":")[1]
-    if rc != 0 or "%Error" in text or "Assertion failed" in text or "ELB_TB_ERROR" in text:
-        return False
     if kind == "utest":
+        lst, key = ROOT / "dv/unit/known_fail.txt", name
         pat = rf"^{name}: (PASS [1-9]|[1-9][0-9]* passed, 0 failed)"
     else:
+        lst, key = ROOT / "dv/tests/known_fail.txt", f"{kind} {name}"
         pat = rf"^{name}: [1-9][0-9]* passed, 0 failed"
-    return re.search(pat, text, re.M) is not None
+    verdict, _ = known_fail.check(lst, key, log, rc, pat)
+    return verdict in ("PASS", "XPASS", "XFAIL")
 
 
 def run_dir(wdir, test, k):

@@ -6,8 +6,10 @@
 # test. Prints one line per test with its wall time
 # and one closing line "N passed, N failed". A test passes when it exits 0, prints its summary
 # line "<test>: <n> passed, 0 failed" with n above 0, and prints no error. A test listed in
-# dv/tests/known_fail.txt ("<cfg> <test> <reason>") is run and reported, but its failure does not
-# fail the list; an unlisted failure, a crash or a time-out does.
+# dv/tests/known_fail.txt ("<cfg> <test> | <expected failure> | <reason>") is run and reported;
+# its failure does not fail the list when every failure line of its log matches the expected
+# failure (dv/tests/known_fail.py); any other failure, a crash or a time-out does. The verdicts
+# go to regress/results.txt, which `make coverage` reads.
 set -u
 list=$1
 broot=$2
@@ -20,6 +22,11 @@ logdir=$broot/regress
 mkdir -p "$logdir"
 t_list=$SECONDS
 
+if ! python3 dv/tests/known_fail.py lint "$known"; then
+  echo "regress: the known-failure list $known does not parse"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 mapfile -t rows < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "$list")
 if [ ${#rows[@]} -eq 0 ]; then
   echo "regress: the test list $list is empty"
@@ -69,32 +76,23 @@ t_run=$SECONDS
 results=$(printf '%s\n' "${rows[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _)
 
 pass=0; fail=0; xfail=0
+: > "$logdir/results.txt"
 while read -r rc c t s secs; do
-  reason=$(awk -v c="$c" -v t="$t" '$1==c && $2==t {$1=""; $2=""; sub(/^  */, ""); print; exit}' "$known" 2>/dev/null)
   log=$logdir/${c}_${t}_${s}.log
-  ok=0
-  if [ "$rc" -eq 0 ] && ! grep -q 'ELB_TB_ERROR\|%Error\|Assertion failed' "$log" \
-      && grep -Eq "^$t: [1-9][0-9]* passed, 0 failed" "$log"; then
-    ok=1
-  fi
-  if [ $ok -eq 1 ]; then
-    if [ -n "$reason" ]; then
-      echo "XPASS $c $t seed=$s ${secs}s (listed as known failure: $reason)"
-    else
-      echo "PASS  $c $t seed=$s ${secs}s"
-    fi
-    pass=$((pass + 1))
-  else
-    why="exit $rc"; [ "$rc" -eq 124 ] && why="time-out after ${tmo}s"
-    if [ -n "$reason" ]; then
-      echo "XFAIL $c $t seed=$s ${secs}s ($why; known issue: $reason)"
-      xfail=$((xfail + 1))
-    else
-      echo "FAIL  $c $t seed=$s ${secs}s ($why; log $log)"
+  verdict=$(python3 dv/tests/known_fail.py check "$known" "$c $t" "$log" "$rc" \
+    "^$t: [1-9][0-9]* passed, 0 failed")
+  kind=${verdict%% *}; why=${verdict#"$kind"}; why=${why# }
+  echo "$c $t $s $kind" >> "$logdir/results.txt"
+  case "$kind" in
+    PASS) echo "PASS  $c $t seed=$s ${secs}s"; pass=$((pass + 1)) ;;
+    XPASS) echo "XPASS $c $t seed=$s ${secs}s ($why)"; pass=$((pass + 1)) ;;
+    XFAIL) echo "XFAIL $c $t seed=$s ${secs}s (known issue: $why)"; xfail=$((xfail + 1)) ;;
+    *)
+      echo "FAIL  $c $t seed=$s ${secs}s (exit $rc: $why; log $log)"
       tail -15 "$log" | sed 's/^/      /'
       fail=$((fail + 1))
-    fi
-  fi
+      ;;
+  esac
 done <<< "$results"
 
 echo "regress: $xfail known failures (dv/tests/known_fail.txt)"

@@ -4,8 +4,10 @@
 # `make regress` has built them), runs the seeds ELB_JOBS at a time, and prints one line per run
 # and a closing line "N passed, N failed". A run passes when it exits 0 and prints its summary
 # line "<name>: PASS <n> ..." or "<name>: <n> passed, 0 failed" with n above 0. A testbench listed
-# in dv/unit/known_fail.txt ("<name> <reason>") is run and reported, but its failure does not fail
-# the list; a missing binary (failed build), a crash or a time-out fails it.
+# in dv/unit/known_fail.txt ("<name> | <expected failure> | <reason>") is run and reported; its
+# failure does not fail the list when every failure line of its log matches the expected failure
+# (dv/tests/known_fail.py); any other failure, a missing binary (failed build), a crash or a
+# time-out fails it. The verdicts go to unit/results.txt, which `make coverage` reads.
 set -u
 list=$1
 broot=$2
@@ -13,6 +15,11 @@ known=dv/unit/known_fail.txt
 jobs=${ELB_JOBS:-$(nproc 2>/dev/null || echo 2)}
 tmo=${ELB_TEST_TIMEOUT:-600}
 t_list=$SECONDS
+if ! python3 dv/tests/known_fail.py lint "$known"; then
+  echo "regress-unit: the known-failure list $known does not parse"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 mapfile -t rows < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "$list")
 if [ ${#rows[@]} -eq 0 ]; then
   echo "regress-unit: the list $list is empty"
@@ -47,23 +54,23 @@ export bin_root tmo
 results=$(printf '%s\n' "${rows[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_unit "$@"' _)
 
 pass=0; fail=0; xfail=0
+: > "$broot/unit/results.txt"
 while read -r rc n s secs; do
-  reason=$(awk -v n="$n" '$1==n {$1=""; sub(/^ */, ""); print; exit}' "$known" 2>/dev/null)
   log=$broot/unit/$n/run_$s.log
-  ok=0; why="exit $rc"
-  [ "$rc" -eq 127 ] && why="build failed"
-  [ "$rc" -eq 124 ] && why="time-out after ${tmo}s"
-  if [ "$rc" -eq 0 ] && ! grep -q '%Error\|Assertion failed' "$log" \
-      && grep -Eq "^$n: (PASS [1-9]|[1-9][0-9]* passed, 0 failed)" "$log"; then
-    ok=1
-  fi
-  if [ $ok -eq 1 ]; then
-    echo "PASS  unit $n seed=$s ${secs}s"; pass=$((pass + 1))
-  elif [ -n "$reason" ]; then
-    echo "XFAIL unit $n seed=$s ($why; known issue: $reason)"; xfail=$((xfail + 1))
+  if [ "$rc" -eq 127 ]; then
+    verdict="FAIL build failed"
   else
-    echo "FAIL  unit $n seed=$s ($why; log $log)"; fail=$((fail + 1))
+    verdict=$(python3 dv/tests/known_fail.py check "$known" "$n" "$log" "$rc" \
+      "^$n: (PASS [1-9]|[1-9][0-9]* passed, 0 failed)")
   fi
+  kind=${verdict%% *}; why=${verdict#"$kind"}; why=${why# }
+  echo "$n $s $kind" >> "$broot/unit/results.txt"
+  case "$kind" in
+    PASS) echo "PASS  unit $n seed=$s ${secs}s"; pass=$((pass + 1)) ;;
+    XPASS) echo "XPASS unit $n seed=$s ${secs}s ($why)"; pass=$((pass + 1)) ;;
+    XFAIL) echo "XFAIL unit $n seed=$s (known issue: $why)"; xfail=$((xfail + 1)) ;;
+    *) echo "FAIL  unit $n seed=$s (exit $rc: $why; log $log)"; fail=$((fail + 1)) ;;
+  esac
 done <<< "$results"
 echo "regress-unit: $xfail known failures (dv/unit/known_fail.txt)"
 echo "regress-unit: $((SECONDS - t_list)) s on $jobs jobs"
