@@ -318,8 +318,9 @@ ACTs of its bank in that window, is always mitigated.
 Counters
 --------
 
-``PORT_RD_CNT[p]`` (read granules delivered with data into port ``p``'s return buffer; a timed-out granule is not counted), ``PORT_WR_CNT[p]``
-(write granules of port ``p`` issued to DRAM), ``ROW_HIT_CNT`` and ``ROW_MISS_CNT`` count the event
+``PORT_RD_CNT[p]`` (read granules delivered with data into port ``p``'s return buffer; a
+timed-out granule is not counted), ``PORT_WR_CNT[p]`` (write granules of port ``p`` issued to
+DRAM), ``ROW_HIT_CNT`` and ``ROW_MISS_CNT`` count the event
 pulses of ``elb_pkg::elb_event_t``; they wrap at 2^32. Ports at or above ``HW_CFG.NUM_PORTS`` read 0.
 ``CNT_CTRL.CLEAR`` clears all counters, fault counters included (an event in the clearing cycle is
 lost). A row hit is a column command to a bank that has served a column command since its last
