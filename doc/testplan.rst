@@ -167,15 +167,21 @@ test                       what it does and checks
                            latency beyond tRCD + CL against 16 cycles for the reads that
                            overlap no refresh window (a bank being refreshed is not idle), and
                            the worst over all reads
-``cam_mix``                ``vision_main``: two ISP raster write streams, display raster reads
-                           at top QoS, encoder 2D block reads, CPU 64-byte random reads, DSP
-                           raster reads, each paced (21.6 GB/s offered, 84 % of peak); prints
-                           DQ utilization against 70 %, per-port bandwidth, row-hit rate,
-                           latency percentiles per port. The 64 KB frame regions sit at p MB
-                           with BA1 hashed by the row bit of address bit 20 and regions 2 and
-                           3 on rank 1, so the streams use four different groups of eight
-                           banks; the ISP ports hold 12 write-data slots each and the write
-                           drain runs from 16 down to 4 queued writes
+``cam_mix``                ``vision_main``, each source paced to its offered rate: ports 0 and
+                           1 ISP raster writes, 256-byte INCR bursts, 4.0 GB/s each; port 2
+                           display raster reads, 256-byte bursts at AxQOS 15, 3.2 GB/s; port 3
+                           encoder 2D block reads, 64 bytes x 16 lines at the 4 KB line
+                           stride, 4.0 GB/s; port 4 CPU 64-byte random reads in 64 KB, 2.4
+                           GB/s; port 5 DSP raster reads, 256-byte bursts, 4.0 GB/s (21.6 GB/s
+                           offered, 84 % of peak); IDs 0 to 3, 16 reads and 8 writes
+                           outstanding per port, R and B always ready. Address map: the reset
+                           bit selection with BA1 XORed with the row bit of address bit 20;
+                           the 64 KB frame regions sit at p MB, regions 2 and 3 on rank 1, so
+                           the streams use four different groups of eight banks. The ISP ports
+                           hold 12 write-data slots each, the write drain runs from 16 down to
+                           4 queued writes, reads are promoted after 1024 core cycles. Prints
+                           DQ utilization against 70 % (fails below it), per-port bandwidth,
+                           row-hit rate, latency percentiles per port
 ``raw_cross_port``         write on one port, read of the same granule on another port right
                            after the B (must return the new data), plus reads racing the write
 ``ecc_error``              one and two flipped bits in the DRAM copy of a granule: corrected
