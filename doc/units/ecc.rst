@@ -503,9 +503,11 @@ Capture and drops
   address with every write column command. A *held* entry it names is *dropped*; a *slotted* or
   *written* entry it names is marked stale (also in the cycle of the offer's transfer), and the
   transaction scheduler retires a stale write-back in its insertion stage and frees its slot. A
-  write to the granule that is queued in the write pool (not yet issued) when the write-back is
-  inserted drops it there (WAW compare of the insertion stage). Writes inserted after the
-  write-back wait for it (WAW), so a write-back never overwrites a newer write.
+  write to the granule whose column command is granted in the cycle of the transfer (it issues
+  one cycle later) makes it stale too; one that is in the write pool in the write-back's
+  insertion stage, queued or granted in that cycle, drops it there (compare of the insertion
+  stage). Writes inserted after the write-back wait for it (WAW), so a write-back never
+  overwrites a newer write.
 
 ``WB_DROP_CNT`` counts every write-back not written for these reasons: a CE fill refused for a
 full queue or by the in-flight check, an entry *dropped* while held, and the write-backs the

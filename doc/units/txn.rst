@@ -697,8 +697,8 @@ Hazards
   falls back to DRAM when its write retires.
 * **Entry reuse.** An entry retired in ``t`` can be allocated in ``t + 1``; all dependency pointers
   to it are cleared at the end of ``t`` (RAW, WAW) or disappear with the read's valid bit (WAR),
-  and every insertion-stage compare excludes entries retired in its cycle, so no pointer ever
-  names a reused entry. ``col_issue_i`` of ``t + 1`` carries the retired request's own fields (the
+  and every insertion-stage compare that sets a pointer excludes entries retired in its cycle, so
+  no pointer ever names a reused entry (the write-back drop sets none and includes them). ``col_issue_i`` of ``t + 1`` carries the retired request's own fields (the
   command scheduler registered them from ``col_rd_o`` in ``t``), so a reuse in ``t + 1`` does not
   disturb its events.
 * **Row-hit lookup against a same-cycle command.** The insertion stage applies the ACT, PRE, PREA,
@@ -856,7 +856,9 @@ for a scrub read), ``id`` = 0, ``buf_idx`` = the slot. It is
 inserted into the write pool in a cycle without a port write offered (``ins_wr_valid_i`` = 0),
 with the insertion-ready of the pool: ``wb_ready_o = wr_ready & !ins_wr_valid_i`` (the write-back
 has the lowest priority at the write insertion). Its insertion stage runs the WAW compare: if a
-valid older write with the same address is queued, the write-back is **dropped**: the entry is
+valid older write with the same address is in the pool (queued, or retiring by its column grant
+in that cycle: it issues first), or a write of the address was granted in the cycle of the
+transfer, or ``wb_stale_i`` was set at the transfer, the write-back is **dropped**: the entry is
 retired in its insertion stage (never eligible), ``wb_drop_o`` pulses with its slot, which the
 data buffers free, and ``WB_DROP_CNT`` counts it. Otherwise it is a normal full write
 (``WB_CNT`` counts it). A write inserted after it waits for it (WAW), so it never overwrites a

@@ -10,7 +10,9 @@
 //   registered at its end; a retirement in t clears the pointers to it at the end of t.
 // Ordering: a read and a write inserted in the same cycle count as read first: the write's
 //   insertion stage includes the read, the read's excludes the write. Entries retired in the
-//   cycle of a compare are excluded (their column command has issued).
+//   cycle of a compare are excluded from the dependencies (their column command has issued);
+//   wr_new_waw_o (the write-back drop) includes them: a write granted in the insertion cycle
+//   of a write-back issues before it.
 // Internal reads (read-modify-write, scrub) make no RAW dependency and never forward; a
 //   write-back makes no WAR hold (its data equals the DRAM's, corrected).
 // Timing: one address compare per entry of the other pool per insertion; youngest select is an
@@ -129,6 +131,7 @@ module elb_txn_order #(
   rvec_t war_set;
   wvec_t waw_match;
   wvec_t waw_young;
+  wvec_t same_match;
   logic  wr_new_any;
 
   assign wr_new_any = |wr_new_i;
@@ -138,9 +141,11 @@ module elb_txn_order #(
       war_set[r] = wr_new_any && !wr_new_wb_i && rd_valid_i[r] && !rd_retire_i[r] && !rd_war_q[r]
                 && (rd_addr_i[r] == wr_new_addr_i);
     end
+    // same_match: every other valid write of the address, also one granted in this cycle.
     for (int unsigned w = 0; w < WN; w++) begin
-      waw_match[w] = wr_new_any && wr_valid_i[w] && !wr_new_i[w] && !wr_retire_i[w]
-                  && (wr_addr_i[w] == wr_new_addr_i);
+      same_match[w] = wr_new_any && wr_valid_i[w] && !wr_new_i[w]
+                   && (wr_addr_i[w] == wr_new_addr_i);
+      waw_match[w] = same_match[w] && !wr_retire_i[w];
     end
     waw_young = youngest(waw_match, wr_older_i);
   end
@@ -256,7 +261,7 @@ module elb_txn_order #(
   assign rd_dep_idx_o = rd_dep_idx_q;
   assign rd_war_o = rd_war_q & rd_valid_i;
   assign wr_waw_o = wr_waw_q & wr_valid_i;
-  assign wr_new_waw_o = |waw_match;
+  assign wr_new_waw_o = |same_match;
   assign wr_hold_o = wr_hold;
   assign wr_urgent_o = wr_urg_q & wr_valid_i;
 

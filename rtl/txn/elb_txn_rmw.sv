@@ -7,8 +7,8 @@
 //   compete for the read insertion slot reserved one cycle ahead (intl_slot_q), a scrub read
 //   waiting csr.scrub.age_limit cycles first (escalated, never into the reserve); the merge-done
 //   event of a slot sets its write's full flag. A write-back is offered to the write pool in a
-//   cycle without a port write; one that finds a queued write of its granule in its insertion
-//   stage is retired there (dropped).
+//   cycle without a port write; one that finds another write of its granule in the pool in its
+//   insertion stage (queued, or granted in that cycle) is retired there (dropped).
 // Latency: need -> request register 1 cycle -> slot register 1 cycle -> insertion. Merge done in
 //   t -> full flag and eligibility from t + 1. scrub_done_* combinational from the fill register.
 // Handshakes: scrub_rd valid/ready, wb valid/ready, both readies from registers and the arbiter's
@@ -304,7 +304,10 @@ module elb_txn_rmw #(
     wb_req_o.full = 1'b1;
   end
 
-  // A queued write of the granule (older, WAW match) makes the write-back stale: retire it.
+  // Another write of the granule in the pool in the insertion stage (queued, or granted in this
+  // cycle: it issues before the write-back) makes the write-back stale: retire it. With the
+  // grant of the transfer cycle (wb_late_q) and the queue's marks up to the transfer, every
+  // write of the granule issued after the read's column command is covered.
   assign wb_new = wr_new_i & wr_wb_i;
   assign wb_drop_o = (wr_new_waw_i || wb_late_q) ? wb_new : '0;
   assign wb_drop_valid_o = |wb_drop_o;
@@ -403,6 +406,29 @@ module elb_txn_rmw #(
   a_wb_late_new :
   assert property (@(posedge clk) disable iff (!rst_n) wb_late_q |-> (|wb_new))
   else $error("elb_txn_rmw: stale write-back without its insertion stage");
+
+  // No write-back enters the pool after a write of its granule granted in its insertion cycle
+  // or in the cycle of its transfer (that write would be overwritten).
+  dram_addr_t wb_new_addr;
+
+  always_comb begin
+    wb_new_addr = '0;
+    for (int unsigned w = 0; w < WN; w++) begin
+      if (wb_new[w]) begin
+        wb_new_addr = wb_new_addr | wr_addr_i[w];
+      end
+    end
+  end
+
+  a_wb_no_newer_gnt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((|wb_new) && col_wr_i && (col_wr_addr_i == wb_new_addr)) |-> wb_drop_valid_o)
+  else $error("elb_txn_rmw: write-back kept after a write of its granule granted with it");
+
+  a_wb_no_late_gnt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (wb_fire && col_wr_i && (col_wr_addr_i == wb_addr_i)) |=> wb_drop_valid_o)
+  else $error("elb_txn_rmw: write-back kept after a write of its granule granted at its transfer");
 
   a_scrub_no_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
