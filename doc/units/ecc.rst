@@ -277,13 +277,14 @@ Read path (decode)
 ``dec_valid_i`` / ``dec_i`` (``elb_rd_raw_t``: ``src``, ``port``, ``buf_idx``, ``addr``, 8 coded
 beats) from the DFI read path, one burst per cycle at most, no backpressure. ``dec_valid_o`` /
 ``dec_o`` (``elb_rd_fill_t``: ``src``, ``port``, ``buf_idx``, ``ce``, ``ue``, ``data``) follow
-exactly ``ELB_DEC_LAT`` = 2 cycles later (two register stages, below), together with
-``flt_ce_o``, ``flt_ue_o`` and ``ecc_log_o``. ``src`` (``elb_pkg::elb_src_e``) is the read's source: ``ELB_SRC_PORT`` (a port
+exactly ``ELB_DEC_LAT`` = 2 cycles later (two register stages, below); the granule's fault
+pulse and log record (``flt_ce_o``, ``flt_ue_o``, ``ecc_log_o``) come when its read's delivery is
+final (section "Reporting once"). ``src`` (``elb_pkg::elb_src_e``) is the read's source: ``ELB_SRC_PORT`` (a port
 read: the return buffer takes the granule), ``ELB_SRC_RMW`` (a read-modify-write read:
 ``buf_idx`` is its write's slot; the merge pipeline takes it), ``ELB_SRC_SCRUB`` (a patrol scrub
 read: only the scrub result and the write-back capture take it). Internal reads never enter a
-port's return buffer. Every decoded granule, whatever its source, raises the fault pulses and the
-log record by the rules below.
+port's return buffer. Every decoded granule whose delivery is final, whatever its source, raises
+the fault pulses and the log record by the rules below.
 
 * ``csr.init.ecc_en`` = 1: decoding as above.
 * ``csr.init.ecc_en`` = 0: the data bits pass uncorrected, ``ce`` = ``ue`` = 0, no fault pulse and
@@ -301,8 +302,9 @@ stage       register contents (all with enables, only the valid bits reset)
 1           per beat the syndrome ``s[b] = H_d * d'[b] XOR c'[b] XOR fold(addr, b)`` (8 x 8 bits)
             and the received data bits; ``src``, ``port``, ``buf_idx``, ``addr``; the sampled
             ``ecc_en``; valid (reset), self-test valid (reset)
-2           the corrected granule with ``ce``, ``ue`` (``dec_o``), ``dec_valid_o``, the fault
-            pulses and ``ecc_log_o`` (reset); the self-test's class and corrected data
+2           the corrected granule with ``ce``, ``ue`` (``dec_o``), ``dec_valid_o``, the
+            granule's fault bits and log record (reset); the self-test's class and corrected
+            data
 ==========  ==================================================================================
 
 Stage 2 decides from the registered syndromes alone: the compare with the 64 data columns and the
@@ -314,8 +316,9 @@ address that stage 2 passes on with the fill (section "Write-back of corrected d
 Fault pulses and log record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In the cycle ``dec_valid_o`` shows a granule with ``ce`` (``ue``), ``flt_ce_o`` (``flt_ue_o``)
-pulses for one cycle, and ``ecc_log_o`` (``elb_pkg::elb_ecc_log_t``) is valid for that cycle only:
+For a granule with ``ce`` (``ue``), ``flt_ce_o`` (``flt_ue_o``) pulses for one cycle, and
+``ecc_log_o`` (``elb_pkg::elb_ecc_log_t``) is valid for that cycle only, in the cycle in which the
+granule's result is reported (section "Reporting once"):
 
 ===============  =========================================================================
 field            value
@@ -356,8 +359,36 @@ A poisoned granule read at a wrong address has ``P`` XOR a fold contribution in 
 lies in ``S``: it is classed ``ADDR``, not ``POISON``.
 
 Outside the pulse cycle all fields of ``ecc_log_o`` are 0. The error log (``elb_ecc_log``, below)
-keeps the records and counts. From the raw burst to the fault pulse the latency is two cycles
-(``ELB_DEC_LAT``).
+keeps the records and counts.
+
+Reporting once (``elb_ecc_rel``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read still in the safety monitor's replay buffer at a CA parity alert is issued again by the
+replay, and its granule is decoded twice; the return buffer keeps the second delivery
+(``doc/units/safety.rst``, "Read data inside the window"). A read's result (fault pulse, log
+record, scrub result, write-back) is therefore reported once, for its final delivery: the result of
+every decoded DFI read waits in a FIFO of ``CFG.replay_depth + 4`` entries, in fill order, and is
+reported when its read leaves the replay buffer by age (``ecc_rd_leave_o`` of ``elb_safety``,
+registered there, one per read, in issue order, which is fill order), one result per cycle, in the
+cycle after the leave at the earliest; the fault pulses, ``ecc_log_o`` and the scrub result
+(``rep_valid_o`` / ``rep_o`` to the transaction scheduler's scrub port) are registered. The
+sequence's events:
+
+* the start of each replay (``rp_drive`` rises: the DFI interface is idle, every read of the buffer
+  is issued again) drops every result not yet released, also those of the granules still in the
+  two decode stages;
+* the resume (the sequence ends without a stop) releases every result waiting, also those of the
+  granules decoded in the next two cycles;
+* an uncorrectable stop (``safety_stop``) or an init start drops every result not yet released:
+  the reads are answered as lost or forgotten.
+
+A write-back entry records the FIFO entry of its fill and is offered only once that result is
+released (or once it is stale); a second delivery of the same read meets the entry still live and
+is not captured. With CA parity off a read leaves the buffer in the cycle of its fill, so its result
+is reported one cycle after the fill. A full FIFO reports its oldest result at once: only a replay
+list longer than the replay buffer (reads held in the write-CRC retention FIFO as well) can fill
+it.
 
 Read-modify-write merge (``elb_ecc_rmw``)
 -----------------------------------------
@@ -469,7 +500,8 @@ state       meaning and transition
 *slotted*   the entry holds its slot; the oldest slotted entry writes its line into the slot
             with all strobes set (valid/ready to the data buffers); the transfer moves it to
             *written*.
-*written*   the oldest entry of the queue, once written, is offered to the write pool
+*written*   the oldest entry of the queue, once written and its read's result released
+            (section "Reporting once"), is offered to the write pool
             (``doc/units/txn.rst``, "Write-back requester"); the transfer frees the entry.
 *dropped*   a write column command named its address while it was *held*: it leaves in order,
             one entry per cycle at each stage, without a slot, a data write or an offer.
@@ -576,7 +608,7 @@ Reset
 -----
 
 ``rst_n`` clears ``enc_valid_o``, the stage 1 valid bits, ``dec_valid_o``, the fault pulses and
-``ecc_log_o`` (all fields),
+``ecc_log_o`` (all fields), the result FIFO's pointers, counts and event registers,
 the merge pipeline's arming bits, FIFO, stage valids and done pulse, and the write-back queue's
 entry states, stale marks, pointers, entry count and pending lost count, and the in-flight
 mirror (valid and dirty bits, pointers). The data registers
@@ -596,7 +628,10 @@ cycles after ``dec_valid_i``; never a read and a self-test burst together. At th
 takes has all strobes set unless its slot read had a parity error (``a_enc_full``); no traffic
 during the self-test. ``elb_ecc_rmw``: no FIFO overflow, merge-read data exactly one cycle after
 each read, a merge only with a FIFO head, the read request held until ready, no slot armed twice.
-``elb_ecc_wb``: a completed burst always has a mirror entry, the mirror never overflows, every
+``elb_ecc_rel``: released results never exceed the results waiting, the FIFO count within its
+depth and equal to its pointers' distance, a read leaving the replay buffer outside a sequence
+always finds its result waiting, a log record only with its fault pulse. ``elb_ecc_wb``: a
+completed burst always has a mirror entry, the mirror never overflows, every
 fill follows its decoder input by two cycles, the slot write held until ready, a slot grant only
 with a request.
 

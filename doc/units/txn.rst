@@ -842,8 +842,10 @@ stable address until ready; one granule read of source ``ELB_SRC_SCRUB`` at the 
 until it escalates (insertion slot rule above; class ``LOW``, ``NORMAL`` when escalated; never
 ``prio``). ``scrub_done_valid_o`` pulses for one
 cycle with ``scrub_done_ce_o`` / ``scrub_done_ue_o`` (the decoder's granule class; both 0 for a
-clean granule, never both 1) in the cycle the decoder's output shows a scrub fill, that is in the
-issue order of the scrub reads (the DFI returns reads in issue order). A scrub read that is CE is
+clean granule, never both 1) in the cycle ``fill_valid_i`` shows a scrub result, that is in the
+issue order of the scrub reads. At the top level ``fill_valid_i`` / ``fill_i`` carry the ECC
+unit's reported results (``rep_valid_o`` / ``rep_o``: one per scrub read, once its delivery is
+final, ``doc/units/ecc.rst``, "Reporting once"), not the decoder's fills. A scrub read that is CE is
 written back (below). The patrol scrubber (``elb_ecc_scrub``) connects here (top level, section
 "ECC patrol scrubber").
 

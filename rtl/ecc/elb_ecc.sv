@@ -1,6 +1,4 @@
-// elb_ecc: ECC datapath of Elbe-DDRC: SECDED per beat with the DRAM address and beat index
-// folded into the check bits (doc/units/ecc.rst).
-//
+// elb_ecc: ECC datapath, SECDED per beat with address and beat folded in (doc/units/ecc.rst).
 // Function: encode path: a write granule from the write data SRAM becomes 8 coded beats with
 //   byte masks (strobe 0 masks a data byte; the check lane only when its whole beat is masked);
 //   a poisoned slot or one read with a parity error gets the poison pattern in every beat.
@@ -13,11 +11,11 @@
 //   csr.safety.inj_data_mask / inj_check_mask inverted in beat csr.safety.inj_beat (inj_done_o
 //   with it). Boot self-test: elb_ecc_bist drives both inputs while it runs (the normal inputs
 //   are idle during initialization) and its bursts leave no output valid, fault or log record.
-//   Read-modify-write merge (elb_ecc_rmw): the decoded line of an RMW read is merged with its
-//   write's slot through the data buffers' merge port.
-// Latency: enc_valid_i -> enc_valid_o ELB_ENC_LAT = 1 cycle; dec_valid_i -> dec_valid_o,
-//   flt_ce_o, flt_ue_o, ecc_log_o ELB_DEC_LAT = 2 cycles (elb_ecc_dpipe: syndrome; correct,
-//   classify and log). One burst per cycle on each path.
+//   RMW merge (elb_ecc_rmw) through the data buffers' merge port. A read's result (fault,
+//   log record, scrub result on rep_*) is reported when its read leaves the replay buffer.
+// Latency: enc_valid_i -> enc_valid_o ELB_ENC_LAT = 1 cycle; dec_valid_i -> dec_valid_o
+//   ELB_DEC_LAT = 2 cycles (elb_ecc_dpipe); the report one cycle after the read leaves the
+//   replay buffer (elb_ecc_rel), at the earliest one cycle after the fill.
 // Handshakes: none; both paths are fixed-latency pipelines without backpressure.
 module elb_ecc #(
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,
@@ -48,10 +46,18 @@ module elb_ecc #(
     input  rd_raw_t                                dec_i,
     output logic                                   dec_valid_o,
     output rd_fill_t                               dec_o,
-    // Faults
+    // Reported results: faults, log record, scrub result (rep_o: src, ce, ue; data 0)
     output elb_pkg::elb_ecc_log_t                  ecc_log_o,
     output logic                                   flt_ce_o,
     output logic                                   flt_ue_o,
+    output logic                                   rep_valid_o,
+    output rd_fill_t                               rep_o,
+    // Safety monitor: a read left the replay buffer, replay runs, sequence runs, stop; init start
+    input  logic                                   rd_leave_i,
+    input  logic                                   rp_drive_i,
+    input  logic                                   rp_active_i,
+    input  logic                                   safety_stop_i,
+    input  logic                                   init_start_i,
     // Write-data error injection (safety monitor)
     input  logic                                   inj_arm_i,
     output logic                                   inj_done_o,
@@ -301,6 +307,9 @@ module elb_ecc #(
   logic dec_s1_valid;
   dram_addr_t dec_s1_addr;
   dram_addr_t dec_addr;
+  logic dec_ce;
+  logic dec_ue;
+  elb_pkg::elb_ecc_log_t dec_log;
 
   elb_ecc_dpipe #(
       .CFG        (CFG),
@@ -319,13 +328,65 @@ module elb_ecc #(
       .valid_o     (dec_valid_o),
       .fill_o      (dec_o),
       .addr_o      (dec_addr),
-      .flt_ce_o    (flt_ce_o),
-      .flt_ue_o    (flt_ue_o),
-      .log_o       (ecc_log_o),
+      .flt_ce_o    (dec_ce),
+      .flt_ue_o    (dec_ue),
+      .log_o       (dec_log),
       .bist_ce_o   (bist_ce_q),
       .bist_ue_o   (bist_ue_q),
       .bist_data_o (bist_data_q)
   );
+
+  // ------------------------------------------------------------------------------------------
+  // Results reported once, for the delivery the return buffer keeps
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned REL_DEPTH = CFG.replay_depth + 4;
+  localparam int unsigned REL_IW = $clog2(REL_DEPTH);
+
+  logic [REL_IW-1:0] rel_push_idx;
+  logic rel_valid;
+  logic [REL_IW-1:0] rel_idx;
+  logic rel_drop_all;
+  logic rep_scrub;
+  logic rep_ce;
+  logic rep_ue;
+
+  elb_ecc_rel #(
+      .DEPTH (REL_DEPTH),
+      .ADDR_W(ADDR_W)
+  ) u_rel (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fill_valid_i (dec_valid_o),
+      .fill_scrub_i (dec_o.src == elb_pkg::ELB_SRC_SCRUB),
+      .fill_ce_i    (dec_ce),
+      .fill_ue_i    (dec_ue),
+      .fill_log_i   (dec_log),
+      .dec_valid_i  (dec_valid_i),
+      .s1_valid_i   (dec_s1_valid),
+      .rd_leave_i   (rd_leave_i),
+      .rp_drive_i   (rp_drive_i),
+      .rp_active_i  (rp_active_i),
+      .stop_i       (safety_stop_i),
+      .init_start_i (init_start_i),
+      .flt_ce_o     (flt_ce_o),
+      .flt_ue_o     (flt_ue_o),
+      .log_o        (ecc_log_o),
+      .scrub_valid_o(rep_scrub),
+      .scrub_ce_o   (rep_ce),
+      .scrub_ue_o   (rep_ue),
+      .push_idx_o   (rel_push_idx),
+      .rel_valid_o  (rel_valid),
+      .rel_idx_o    (rel_idx),
+      .drop_all_o   (rel_drop_all)
+  );
+
+  always_comb begin
+    rep_o = '0;
+    rep_o.src = elb_pkg::ELB_SRC_SCRUB;
+    rep_o.ce = rep_ce;
+    rep_o.ue = rep_ue;
+  end
+  assign rep_valid_o = rep_scrub;
 
   // ------------------------------------------------------------------------------------------
   // Read-modify-write merge of decoded RMW reads into their write's slot
@@ -366,7 +427,8 @@ module elb_ecc #(
       .rd_fill_t  (rd_fill_t),
       .dram_addr_t(dram_addr_t),
       .col_issue_t(col_issue_t),
-      .wd_t       (wd_t)
+      .wd_t       (wd_t),
+      .REL_DEPTH  (REL_DEPTH)
   ) u_wb (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -381,6 +443,10 @@ module elb_ecc #(
       .fill_valid_i(dec_valid_o),
       .fill_i      (dec_o),
       .fill_addr_i (dec_addr),
+      .rel_idx_i   (rel_push_idx),
+      .rel_valid_i (rel_valid),
+      .rel_done_i  (rel_idx),
+      .rel_drop_i  (rel_drop_all),
       .slot_req_o  (wb_slot_req_o),
       .slot_gnt_i  (wb_slot_gnt_i),
       .slot_idx_i  (wb_slot_idx_i),

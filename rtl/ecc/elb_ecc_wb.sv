@@ -7,7 +7,8 @@
 //   flush events) and no live entry holds the granule. Three in-order stages work on the queue:
 //   the oldest held entry requests a write slot from the data buffers' internal requester, the
 //   oldest slotted entry writes its line into its slot with every strobe set, and the oldest
-//   entry, once written, is offered to the transaction scheduler. A write column command to an
+//   entry, once written and its read's result released (elb_ecc_rel: the read's delivery is the
+//   one kept), is offered to the transaction scheduler. A write column command to an
 //   entry's address drops a held entry and marks a slotted or written one stale; the
 //   transaction scheduler retires a stale write-back in its insertion stage (its slot is then
 //   freed by the drop). A CE line not written back here (queue full, a newer write) is reported
@@ -23,6 +24,8 @@ module elb_ecc_wb #(
     parameter type dram_addr_t = logic,
     parameter type col_issue_t = logic,
     parameter type wd_t = logic,
+    parameter int unsigned REL_DEPTH = 20,
+    localparam int unsigned REL_IW = $clog2(REL_DEPTH),
     localparam int unsigned SLOT_W = elb_pkg::wslot_w(CFG),
     localparam int unsigned PORT_W = elb_pkg::port_w(CFG)
 ) (
@@ -43,6 +46,11 @@ module elb_ecc_wb #(
     input  logic                           fill_valid_i,
     input  rd_fill_t                       fill_i,
     input  dram_addr_t                     fill_addr_i,
+    // Result release: entry of this cycle's fill, entry released, drop of the unreleased
+    input  logic              [REL_IW-1:0] rel_idx_i,
+    input  logic                           rel_valid_i,
+    input  logic              [REL_IW-1:0] rel_done_i,
+    input  logic                           rel_drop_i,
     // Write slot of the internal requester and the data write into it
     output logic                           slot_req_o,
     input  logic                           slot_gnt_i,
@@ -178,6 +186,8 @@ module elb_ecc_wb #(
   // ------------------------------------------------------------------------------------------
   ent_e [DEPTH-1:0] st_q;
   logic [DEPTH-1:0] stale_q;
+  logic [DEPTH-1:0] rel_q;  // the read's result is released: its delivery is final
+  logic [DEPTH-1:0][REL_IW-1:0] ridx_q;
   dram_addr_t [DEPTH-1:0] addr_q;
   logic [DEPTH-1:0][PORT_W-1:0] port_q;
   logic [DEPTH-1:0][SLOT_W-1:0] slot_q;
@@ -193,6 +203,7 @@ module elb_ecc_wb #(
   qvec_t live;
   qvec_t hit;
   qvec_t dup;
+  qvec_t unrel_drop;
 
   always_comb begin
     for (int unsigned e = 0; e < DEPTH; e++) begin
@@ -200,6 +211,8 @@ module elb_ecc_wb #(
       held[e] = (st_q[e] == E_HELD);
       live[e] = ((st_q[e] == E_HELD) || (st_q[e] == E_SLOT) || (st_q[e] == E_WRIT)) && !stale_q[e];
       hit[e] = wr_issue && in_use[e] && (addr_q[e] == col_issue_i.req.addr);
+      // An uncorrectable stop or an init start: a read not released is not delivered.
+      unrel_drop[e] = rel_drop_i && in_use[e] && !rel_q[e];
       dup[e] = live[e] && (addr_q[e] == fill_addr_i);
     end
   end
@@ -238,23 +251,31 @@ module elb_ecc_wb #(
   assign data_take  = wd_valid_o && wd_ready_i;
   assign data_skip  = (st_q[dp_q] == E_DROP);
 
-  // Offer stage: the oldest entry, once written; a dropped oldest entry leaves.
-  assign wb_valid_o = (st_q[op_q] == E_WRIT);
+  // Offer stage: the oldest entry, once written and released (or stale: it is only dropped);
+  // a dropped oldest entry leaves. A replayed read delivers again while its first delivery's
+  // entry waits here: the second fill finds it live and is not captured.
+  assign wb_valid_o = (st_q[op_q] == E_WRIT) && (rel_q[op_q] || stale_q[op_q]);
   assign offer_take = wb_valid_o && wb_ready_i;
   assign offer_skip = (st_q[op_q] == E_DROP);
 
   ent_e [DEPTH-1:0] st_d;
   logic [DEPTH-1:0] stale_d;
+  logic [DEPTH-1:0] rel_d;
 
   always_comb begin
     st_d = st_q;
     stale_d = stale_q;
-    // A newer write: a held entry is dropped, a slotted or written one becomes stale.
+    rel_d = rel_q;
+    // A newer write (or a read not to be delivered): a held entry is dropped, a slotted or
+    // written one becomes stale.
     for (int unsigned e = 0; e < DEPTH; e++) begin
-      if (hit[e] && held[e]) begin
+      if ((hit[e] || unrel_drop[e]) && held[e]) begin
         st_d[e] = E_DROP;
-      end else if (hit[e]) begin
+      end else if (hit[e] || unrel_drop[e]) begin
         stale_d[e] = 1'b1;
+      end
+      if (rel_valid_i && in_use[e] && (ridx_q[e] == rel_done_i)) begin
+        rel_d[e] = 1'b1;
       end
     end
     if (slot_take) begin
@@ -269,6 +290,7 @@ module elb_ecc_wb #(
     if (capture) begin
       st_d[wp_q] = E_HELD;
       stale_d[wp_q] = 1'b0;
+      rel_d[wp_q] = 1'b0;
     end
   end
 
@@ -276,6 +298,7 @@ module elb_ecc_wb #(
     if (!rst_n) begin
       st_q <= {DEPTH{E_FREE}};
       stale_q <= '0;
+      rel_q <= '0;
       wp_q <= '0;
       sp_q <= '0;
       dp_q <= '0;
@@ -284,6 +307,7 @@ module elb_ecc_wb #(
     end else begin
       st_q <= st_d;
       stale_q <= stale_d;
+      rel_q <= rel_d;
       wp_q <= wp_q + qptr_t'(capture);
       sp_q <= sp_q + qptr_t'(slot_take || slot_skip);
       dp_q <= dp_q + qptr_t'(data_take || data_skip);
@@ -297,6 +321,7 @@ module elb_ecc_wb #(
       addr_q[wp_q] <= fill_addr_i;
       port_q[wp_q] <= (fill_i.src == elb_pkg::ELB_SRC_PORT) ? fill_i.port : '0;
       data_q[wp_q] <= fill_i.data;
+      ridx_q[wp_q] <= rel_idx_i;
     end
     if (slot_take) begin
       slot_q[sp_q] <= slot_idx_i;
@@ -331,7 +356,7 @@ module elb_ecc_wb #(
   always_comb begin
     lost_ev = LOST_W'(refuse);
     for (int unsigned e = 0; e < DEPTH; e++) begin
-      lost_ev = lost_ev + LOST_W'(hit[e] && held[e]);
+      lost_ev = lost_ev + LOST_W'((hit[e] || unrel_drop[e]) && held[e]);
     end
   end
 

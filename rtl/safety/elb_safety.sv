@@ -80,6 +80,9 @@ module elb_safety #(
     output logic                     [   elb_pkg::port_w(CFG)-1:0]         rd_rel_port_o,
     output logic                     [elb_pkg::rob_idx_w(CFG)-1:0]         rd_rel_idx_o,
     output logic                                                           rd_rel_err_o,
+    // ECC result release (registered): a read left the replay buffer; the replay runs
+    output logic                                                           ecc_rd_leave_o,
+    output logic                                                           ecc_rp_drive_o,
     // DFI pins watched (inputs only)
     input  logic                     [                    NPH-1:0]         dfi_alert_n_i,
     input  logic                                                           dfi_init_start_i,
@@ -352,6 +355,22 @@ module elb_safety #(
   assign rd_rel_idx_o = (wr_rel_valid && wr_rel_rd) ? ELB_ROB_W'(wr_rel_e.buf_idx) :
       ELB_ROB_W'(rel_e.buf_idx);
   assign rd_rel_err_o = (wr_rel_valid && wr_rel_rd) ? wr_rel_err : rel_err;
+
+  // A read of any source leaving the replay buffer by age (not in a flush): its last delivery
+  // is final. Registered: the release path into the data buffers is not loaded further.
+  logic ecc_rd_leave_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_rd_leave_q <= 1'b0;
+    end else begin
+      ecc_rd_leave_q <= rel_valid && rb_count_en_q &&
+          (rel_e.cmd inside {elb_pkg::ELB_CMD_RD, elb_pkg::ELB_CMD_RDA});
+    end
+  end
+
+  assign ecc_rd_leave_o = ecc_rd_leave_q;
+  assign ecc_rp_drive_o = rp_drive;
 
   // Replay list: entry idx of the retention FIFO (older), then of the replay buffer.
   logic [LPTR_W-1:0] rp_idx;

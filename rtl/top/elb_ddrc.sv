@@ -306,6 +306,10 @@ module elb_ddrc #(
   elb_rd_raw_t dec_in;
   logic fill_valid;
   elb_rd_fill_t fill;
+  logic ecc_rep_valid;  // a read's ECC result reported once its delivery is final
+  elb_rd_fill_t ecc_rep;
+  logic ecc_rd_leave;
+  logic ecc_rp_drive;
   logic dfi_idle;
 
   // Init sequencer and its training steps
@@ -850,8 +854,8 @@ module elb_ddrc #(
       .scrub_done_valid_o(scrub_done_valid),
       .scrub_done_ce_o   (scrub_done_ce),
       .scrub_done_ue_o   (scrub_done_ue),
-      .fill_valid_i      (fill_valid),
-      .fill_i            (fill),
+      .fill_valid_i      (ecc_rep_valid),
+      .fill_i            (ecc_rep),
       .rmw_arm_valid_o   (rmw_arm_valid),
       .rmw_arm_slot_o    (rmw_arm_slot),
       .rmw_done_valid_i  (rmw_done_valid),
@@ -1126,6 +1130,13 @@ module elb_ddrc #(
       .ecc_log_o       (ecc_log),
       .flt_ce_o        (flt_ecc_ce),
       .flt_ue_o        (flt_ecc_ue),
+      .rep_valid_o     (ecc_rep_valid),
+      .rep_o           (ecc_rep),
+      .rd_leave_i      (ecc_rd_leave),
+      .rp_drive_i      (ecc_rp_drive),
+      .rp_active_i     (alert_active),
+      .safety_stop_i   (safety_stop),
+      .init_start_i    (init_start),
       .inj_arm_i       (ecc_inj_arm),
       .inj_done_o      (ecc_inj_done),
       .bist_start_i    (bist_start),
@@ -1298,6 +1309,8 @@ module elb_ddrc #(
       .rd_rel_port_o      (rd_rel_port),
       .rd_rel_idx_o       (rd_rel_idx),
       .rd_rel_err_o       (rd_rel_err),
+      .ecc_rd_leave_o     (ecc_rd_leave),
+      .ecc_rp_drive_o     (ecc_rp_drive),
       .dfi_alert_n_i      (dfi_alert_n),
       .dfi_init_start_i   (dfi_init_start),
       .dfi_init_complete_i(dfi_init_complete),

@@ -353,8 +353,9 @@ Function
 - Read-modify-write: an uncorrectable read inside a read-modify-write poisons the granule and
   raises ECC_UE, but the write's B response was already OKAY (writes are posted). A
   read-modify-write whose read is declared lost by the DFI read watchdog leaves its write pending
-  until software re-initializes; a scrub read inside a CA parity alert window can report its
-  result twice (not run). RMW reads and write-backs are counted in the statistics and the
+  until software re-initializes. With the write-CRC retry on, a port read held in the retention
+  FIFO that a later replay issues again reports its ECC result again (the result is released
+  when the read leaves the replay buffer; not run). RMW reads and write-backs are counted in the statistics and the
   interference monitor of the port they serve; scrub reads in those of port 0.
 - Write-back of corrected data queues four granules: a corrected read arriving while all four are
   in use is not written back (counted in WB_DROP_CNT, which may lag a drop by a few cycles).
