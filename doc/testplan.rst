@@ -307,6 +307,15 @@ test                       what it does and checks
                            with more than ``RD_HP_RESERVE`` entries free, some read escalated,
                            and the pass within the ECC specification's bound with its ``T`` and
                            ``Phi`` measured in the run (printed against it)
+``wb_newer_write``         a write-back of corrected data never overwrites a newer write: for
+                           every spacing of 0 to 40 core cycles from a read of a granule with
+                           one flipped data bit to a whole-granule write of new data to it (on
+                           another port, the same port, a random pair), a third port's read
+                           after the write's B returns the new data and the stored word is
+                           clean with it; the patrol scrubber (one read every 64 cycles over a
+                           row of 64 such granules) against host writes pushed 0 to 63 cycles
+                           after each scrub read's offer, in order and permuted: every granule
+                           holds its host data, stored clean and read back
 ``min_bw``                 port 0 streams reads at LOW QoS with a read regulator (window 1024,
                            rate ``1024 / (4 * NP)``, depth 4, read reserve an eighth of the
                            pool) while every other port floods random reads at NORMAL; from

@@ -134,6 +134,7 @@ package elb_dv_pkg;
   `include "elb_test_rmw_ue.svh"
   `include "elb_test_rmw_mix.svh"
   `include "elb_test_scrub.svh"
+  `include "elb_test_wb_newer_write.svh"
   // Training
   `include "elb_test_training.svh"
   // Fault detectors
@@ -208,6 +209,7 @@ package elb_dv_pkg;
     elb_test_rmw_ue t_rue;
     elb_test_rmw_mix t_rmx;
     elb_test_scrub t_scr;
+    elb_test_wb_newer_write t_wbn;
     // Training
     elb_test_training t_trn;
     // Fault detectors
@@ -400,6 +402,10 @@ package elb_dv_pkg;
       "scrub": begin
         t_scr = new(env);
         return t_scr;
+      end
+      "wb_newer_write": begin
+        t_wbn = new(env);
+        return t_wbn;
       end
       // Training
       "training": begin
