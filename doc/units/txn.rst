@@ -698,8 +698,8 @@ Hazards
   falls back to DRAM when its write retires.
 * **Entry reuse.** An entry retired in ``t`` can be allocated in ``t + 1``; all dependency pointers
   to it are cleared at the end of ``t`` (RAW, WAW) or disappear with the read's valid bit (WAR),
-  and every insertion-stage compare excludes entries retired in its cycle, so no pointer ever
-  names a reused entry. ``col_issue_i`` of ``t + 1`` carries the retired request's own fields (the
+  and every insertion-stage compare that sets a pointer excludes entries retired in its cycle, so
+  no pointer ever names a reused entry (the write-back drop sets none and includes them). ``col_issue_i`` of ``t + 1`` carries the retired request's own fields (the
   command scheduler registered them from ``col_rd_o`` in ``t``), so a reuse in ``t + 1`` does not
   disturb its events.
 * **Row-hit lookup against a same-cycle command.** The insertion stage applies the ACT, PRE, PREA,
@@ -843,8 +843,10 @@ stable address until ready; one granule read of source ``ELB_SRC_SCRUB`` at the 
 until it escalates (insertion slot rule above; class ``LOW``, ``NORMAL`` when escalated; never
 ``prio``). ``scrub_done_valid_o`` pulses for one
 cycle with ``scrub_done_ce_o`` / ``scrub_done_ue_o`` (the decoder's granule class; both 0 for a
-clean granule, never both 1) in the cycle the decoder's output shows a scrub fill, that is in the
-issue order of the scrub reads (the DFI returns reads in issue order). A scrub read that is CE is
+clean granule, never both 1) in the cycle ``fill_valid_i`` shows a scrub result, that is in the
+issue order of the scrub reads. At the top level ``fill_valid_i`` / ``fill_i`` carry the ECC
+unit's reported results (``rep_valid_o`` / ``rep_o``: one per scrub read, once its delivery is
+final, ``doc/units/ecc.rst``, "Reporting once"), not the decoder's fills. A scrub read that is CE is
 written back (below). The patrol scrubber (``elb_ecc_scrub``) connects here (top level, section
 "ECC patrol scrubber").
 
@@ -857,7 +859,9 @@ for a scrub read), ``id`` = 0, ``buf_idx`` = the slot. It is
 inserted into the write pool in a cycle without a port write offered (``ins_wr_valid_i`` = 0),
 with the insertion-ready of the pool: ``wb_ready_o = wr_ready & !ins_wr_valid_i`` (the write-back
 has the lowest priority at the write insertion). Its insertion stage runs the WAW compare: if a
-valid older write with the same address is queued, the write-back is **dropped**: the entry is
+valid older write with the same address is in the pool (queued, or retiring by its column grant
+in that cycle: it issues first), or a write of the address was granted in the cycle of the
+transfer, or ``wb_stale_i`` was set at the transfer, the write-back is **dropped**: the entry is
 retired in its insertion stage (never eligible), ``wb_drop_o`` pulses with its slot, which the
 data buffers free, and ``WB_DROP_CNT`` counts it. Otherwise it is a normal full write
 (``WB_CNT`` counts it). A write inserted after it waits for it (WAW), so it never overwrites a
