@@ -252,7 +252,9 @@ State conditions:
 
 * A bank is *idle* when it is closed (no ACT since its last PRE, PREA, RDA or WRA, or since reset)
   and the precharge has completed: PRE or PREA -> ``rp``, RDA -> ``rda_act``, WRA -> ``wra_act``
-  have elapsed (a PREA restarts ``rp`` for every bank of its ranks, open or not). After an RDA or
+  have elapsed (a PREA restarts ``rp`` for every bank of its ranks, open or not), and ``rc`` has
+  elapsed since its last ACT (DDR4 tRC is also ACT to REF; with a slower timing set tRC exceeds
+  tRAS + tRP, so a REF or SRE after PREA and tRP could otherwise come too early). After an RDA or
   WRA the precharge has also completed only ``rp`` after its internal precharge ``P``: the DDR4
   device starts the auto-precharge no earlier than tRAS after the ACT (tRAS lockout) and than the
   distances of the column commands since that ACT, so ``P = max(g, ACT + ras, RD' + rtp,

@@ -191,13 +191,17 @@ module elb_cmd_maint_timing #(
       if (col_hit) begin
         pre_cnt_d[b] = max8(pre_cnt_d[b], load8(col_is_wr ? csr_i.tm.wtp : csr_i.tm.rtp));
       end
-      // Precharge-complete counter: tRP after PRE/PREA; after RDA/WRA the later of RDA/WRA to
-      // ACT and the internal precharge plus tRP. The internal precharge P is the cycle at which
-      // the precharge-allowed counter above reaches zero (tRAS lockout, earlier column commands),
-      // so its load of this cycle, P - (g + 2), plus tRP is the bound. When that load is clamped
-      // at zero, P is g + 2 (the old count was running or the command's own distance is at
-      // least 2) or g + 1, one cycle less.
+      // Precharge-complete counter: tRC after ACT (REF and SRE need it: tRAS + tRP may be
+      // shorter); tRP after PRE/PREA; after RDA/WRA the later of RDA/WRA to ACT and the internal
+      // precharge plus tRP. The internal precharge P is the cycle at which the precharge-allowed
+      // counter above reaches zero (tRAS lockout, earlier column commands), so its load of this
+      // cycle, P - (g + 2), plus tRP is the bound. When that load is clamped at zero, P is g + 2
+      // (the old count was running or the command's own distance is at least 2) or g + 1, one
+      // cycle less.
       idle_cnt_d[b] = down9(idle_cnt_q[b]);
+      if (act) begin
+        idle_cnt_d[b] = max9(idle_cnt_d[b], d9_t'(load8(csr_i.tm.rc)));
+      end
       if (pre) begin
         idle_cnt_d[b] = max9(idle_cnt_d[b], d9_t'(load8(csr_i.tm.rp)));
       end
@@ -433,6 +437,31 @@ module elb_cmd_maint_timing #(
   a_col_open_bank :
   assert property (@(posedge clk) disable iff (!rst_n) col_valid |-> open_q[col_bank])
   else $error("elb_cmd_maint_timing: column command to a closed bank");
+  // REF and SRE at least tRC after the last ACT of their rank (both on the grant inputs, so
+  // the distance between the two grants is the distance on the pins).
+  int unsigned chk_act_age[NR];  // cycles since the rank's last ACT grant (saturating)
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned r = 0; r < NR; r++) chk_act_age[r] <= 32'hffff;
+    end else begin
+      for (int unsigned r = 0; r < NR; r++) begin
+        if (row_valid && (row_cmd == elb_pkg::ELB_CMD_ACT) && row_cs[r]) begin
+          chk_act_age[r] <= 1;
+        end else if (chk_act_age[r] < 32'hffff) begin
+          chk_act_age[r] <= chk_act_age[r] + 1;
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NR; r++) begin : g_chk_ref_rc
+    a_ref_rc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (row_valid && row_cs[r] && (row_cmd inside {elb_pkg::ELB_CMD_REF, elb_pkg::ELB_CMD_SRE}))
+        |-> (chk_act_age[r] >= 32'(csr_i.tm.rc)))
+    else $error("elb_cmd_maint_timing: REF or SRE less than tRC after an ACT of rank %0d", r);
+  end
 `endif
 
 endmodule : elb_cmd_maint_timing
