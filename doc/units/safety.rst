@@ -263,8 +263,8 @@ once), seen by the sequencer in cycle ``a`` (the cycle after the first low phase
 pins, or later by the qualification time):
 
 1. **Stop.** ``maint_stop[ELB_MAINT_SAFETY]`` is high on every rank from cycle ``a + 1`` (a
-   registered output); the command scheduler grants no ACT or column command from ``a + 1``, so
-   the last command of a bank machine issues at ``a + 1``. The buffer stops releasing; it keeps
+   registered output); the command scheduler grants no ACT or column command from ``a + 1``
+   (a bank-machine PRE stays allowed until the PREA of step 3). The buffer stops releasing; it keeps
    recording what still issues. From ``a`` on, read bursts whose command is in the buffer are
    discarded by the DFI read path (below). ``REPLAY_STATUS.ACTIVE`` is high.
 2. **Wait** until ``dfi_alert_n`` is high on every phase and the DFI interface is idle (no read in
@@ -274,7 +274,12 @@ pins, or later by the qualification time):
    (the command scheduler enforces tRAS, tRTP and write recovery of the banks it knows open, and
    the bank machines and the transaction scheduler see the PREA: all banks closed). Then wait
    ``tm.rp + 3`` cycles from the grant (the issue cycle and the scheduler's two-cycle gap after a
-   maintenance command included). While ``train_i`` is high (the init unit trains; sampled when
+   maintenance command included). The sequence *drives* from the cycle its PREA is on
+   ``row_issue`` (during training: its first MR5 write) to the resume: a bank-machine PRE picked
+   before the PREA's grant is on the pins before the PREA, and none follows (the bank machines
+   see every bank closed, and the command scheduler grants no bank command to the PREA's ranks in
+   the two cycles after its grant), so no bank-machine command issues while it drives. While
+   ``train_i`` is high (the init unit trains; sampled when
    the sequence enters this step) no PREA is sent and the sequence goes on with step 4: no bank
    is open during training, the device closes its pages itself at a parity error, and a device in
    write-leveling mode accepts only MRS (section "Alert during training").

@@ -174,14 +174,17 @@ module elb_safety #(
   // ------------------------------------------------------------------------------------------
   logic push_row;
   logic push_col;
-  logic rp_drive;  // the sequencer runs the replay (from its PREA to the drain)
+  logic rp_drive;  // the sequence drives: from its first PREA or MRS on the pins to the drain
+  logic rp_in_replay;  // the sequencer is in its steps after the hold (PREA to the drain)
+  logic own_issue;  // this unit's maintenance command is on row_issue_i in this cycle
   entry_t row_e;
   entry_t col_e;
   logic [7:0] win;
 
-  // Recording stops while the sequencer runs the replay: its own PREA and MRS are not part of
-  // the window (the commands issued during the stop are, until the replay starts).
-  assign push_row = row_issue_i.valid && !rp_drive &&
+  // Recording stops while the sequence drives, and its own PREA and MRS are never recorded (one
+  // granted just before a restart issues in the hold): they are not part of the window. The
+  // commands issued during the stop are, until the drive starts.
+  assign push_row = row_issue_i.valid && !rp_drive && !own_issue &&
       (row_issue_i.cmd inside {elb_pkg::ELB_CMD_REF, elb_pkg::ELB_CMD_MRS});
   assign push_col = col_issue_i.valid && !rp_drive;
 
@@ -424,7 +427,7 @@ module elb_safety #(
       .maint_ready_i  (maint_ready_i),
       .row_o          (rp_row),
       .col_o          (rp_col),
-      .drive_o        (rp_drive),
+      .drive_o        (rp_in_replay),
       .rd_discard_o   (rd_discard_o),
       .rd_flush_o     (rd_flush_o),
       .flt_ce_o       (flt_ca_ce),
@@ -466,7 +469,6 @@ module elb_safety #(
   logic [NM-1:0] shown_q;  // shown to the scheduler in the last cycle and not granted
   logic [GNT_ISSUE-1:0] own_gnt_q;  // bit i: this unit's maintenance grant i + 1 cycles ago
   logic [GNT_ISSUE-1:0] fg_gnt_q;  // bit i: another source's maintenance grant i + 1 cycles ago
-  logic own_issue;  // this unit's maintenance command is on row_issue_i in this cycle
 
   assign maint_sched_valid_o = (maint_src_valid_i & ~OWN & ({NM{!rp_stop}} | shown_q)) |
       (maint_src_valid_i & OWN);
@@ -489,6 +491,27 @@ module elb_safety #(
   assign foreign_pend = |(shown_q & ~OWN) || |fg_gnt_q;
   assign own_issue = own_gnt_q[GNT_ISSUE-1];
   assign foreign_issue = row_issue_i.valid && row_issue_i.maint && !own_issue;
+
+  // The drive starts in the cycle the sequence's first PREA (MRS during training) is on
+  // row_issue_i. The stop holds ACT and column commands from the cycle after the alert, but a
+  // bank-machine PRE may still be picked up to the cycle before that PREA's grant (its issue is
+  // two cycles after its pick, so before the PREA's); from the PREA on the bank machines have
+  // every bank closed and request no PRE, and the command scheduler grants no bank command to
+  // the PREA's ranks in the two cycles after its grant. So no bank-machine command issues from
+  // the start of the drive to the resume, and the sequence's own PREA and MRS are not recorded.
+  logic drive_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drive_on_q <= 1'b0;
+    end else if (!rp_in_replay) begin
+      drive_on_q <= 1'b0;
+    end else if (own_issue) begin
+      drive_on_q <= 1'b1;
+    end
+  end
+
+  assign rp_drive = rp_in_replay && (drive_on_q || own_issue);
 
   // Command mux: the replayed command in the cycles the sequencer drives one, else the command
   // scheduler's issue registers (which issue nothing to a stopped rank).
@@ -791,6 +814,10 @@ module elb_safety #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(rp_row.valid && row_issue_i.valid) && !(rp_col.valid && col_issue_i.valid))
   else $error("elb_safety: a replayed command and a scheduler command in one slot");
+  // No replayed command comes before the sequence's first PREA or MRS is on the pins.
+  a_replay_in_drive :
+  assert property (@(posedge clk) disable iff (!rst_n) (rp_row.valid || rp_col.valid) |-> rp_drive)
+  else $error("elb_safety: replayed command before the sequence drives");
   a_own_issue_lat :
   assert property (@(posedge clk) disable iff (!rst_n)
       own_issue |-> row_issue_i.valid && row_issue_i.maint)
