@@ -102,6 +102,10 @@ As connected in ``rtl/top/elb_ddrc.sv`` (all in ``core_clk``):
    * - ``maint_stop_o[NR]``
      - out
      - stop ACT and column commands of the bank machines, per rank
+   * - ``rank_closed_i[NR]``
+     - in
+     - ``rank_closed_o`` of the bank machines: every bank of the rank closed, precharge complete
+       (the PREA of a second start)
    * - ``bist_start_o``
      - out
      - one-cycle start of the ECC boot self-test (``elb_ecc``)
@@ -187,9 +191,10 @@ Sequence
        ``DONE`` when it passes, ``ABORT`` (``flt_init_o``) on a training fault or timeout
      - per wait (section "Training sequencer")
    * - ``ABORT``
-     - entered from ``MRS`` or ``ZQCL`` at a grant timeout and from ``TRAIN`` at the training
-       sequencer's fail; ``flt_init_o`` pulse in the cycle after the entry; ``busy_o`` = 1. The
-       request raised when the timeout expired (an MRS, a ZQCL, or the training sequencer's
+     - entered from ``MRS``, ``ZQCL`` or ``PREA`` at a grant timeout and from ``TRAIN`` at the
+       training sequencer's fail; ``flt_init_o`` pulse in the cycle after the entry; ``busy_o`` =
+       1. The request raised when the timeout expired (an MRS, a ZQCL, a PREA, or the training
+       sequencer's
        held request) stays raised with its payload; no other command is requested. ``ERROR``
        in the cycle after its grant, or at once when no request is raised
      - the grant (no timeout)
@@ -203,8 +208,14 @@ Sequence
    * - ``STOP``
      - a start in ``DONE`` or ``ERROR`` (section "Second start"): ``busy_o`` = 1, ``done_o`` =
        0, ``ref_en_o`` = 0, ``maint_stop_o`` all ones, RESET_n and CKE unchanged, no request
-       raised; then ``DFI_INIT``
+       raised; then ``PREA`` if a populated rank has a bank not closed (``rank_closed_i`` low)
+       and no PREA was sent since the start, else, once every populated rank is closed,
+       ``DFI_INIT``
      - ``STOP_CYCLES`` - 1 (8 cycles)
+   * - ``PREA``
+     - second start: PREA (``a[10]`` = 1) to the populated ranks not closed on entry, held until
+       its grant; then ``STOP``
+     - timeout per command
 
 Waits count core cycles: ``csr.init.reset_cycles`` (tINIT1, RESET_n low), ``csr.init.cke_cycles``
 (tINIT3, RESET_n high to CKE high) and ``csr.tm.xpr`` (tXPR in core cycles, converted at the
@@ -747,13 +758,18 @@ in ``STOP`` for ``STOP_CYCLES`` (8) core cycles with RESET_n and CKE unchanged. 
 power-state command granted in the start cycle or the next (the last grants those units can get:
 their requests fall with ``ref_en_o`` and ``done_o``) reaches the DFI pins two cycles after its
 grant (command scheduler specification, "Timing model"), so it is on the pins before RESET_n
-falls. Then RESET_n and CKE go low (the DRAM contents are lost) and the DFI handshake repeats,
-waiting for ``dfi_init_complete`` to fall and rise again (above). Without ``STOP`` a REF granted
-in the start cycle reached the pins with RESET_n low (found by ``bist_fail`` and ``init_paths``
-in ``vision_main``, two ranks). It requires
-that software has stopped traffic (ports disabled, the closed page policy selected so that idle
-banks close, ``STATUS.QUIESCED`` = 1; ``doc/registers.rst``), so that no command is in flight when
-RESET_n falls and no bank is open. The other units at a second start:
+falls. If a populated rank then has a bank that the bank machines do not know closed
+(``rank_closed_i`` low), the sequencer requests PREA to those ranks (``PREA`` state, held until
+its grant; the command scheduler enforces tRAS, tRTP and write recovery; a grant timeout ends in
+``ABORT``) and waits in ``STOP`` again, also until every populated rank is closed: the bank
+machines and the transaction scheduler have seen the PREA (all banks closed, row-hit bits
+cleared) before RESET_n falls. Then RESET_n and CKE go low (the DRAM contents are lost) and the
+DFI handshake repeats, waiting for ``dfi_init_complete`` to fall and rise again (above). Without
+``STOP`` a REF granted in the start cycle reached the pins with RESET_n low. A start requires
+that no ACT or column command is in flight when RESET_n falls: software stops the traffic first,
+normally to the quiesced state (ports disabled, ``STATUS.QUIESCED`` = 1; ``doc/registers.rst``).
+After an uncorrectable stop, software disables the ports and starts; requests queued at the stop
+issue after the new init. The other units at a second start:
 
 * refresh unit: counts only while ``ref_en_o`` is high; a request not yet granted is withdrawn in
   the cycle ``ref_en_o`` falls (``doc/units/refresh.rst``);
@@ -762,14 +778,14 @@ RESET_n falls and no bank is open. The other units at a second start:
   with CS_n low, and CKE stays low anyway through ``ctl_cke`` until ``XPR``). A PREA, PDE or SRE
   that its maintenance port has already taken stays requested until granted and is not held off
   by ``maint_stop_o``; ``STATUS.QUIESCED`` = 1 excludes such a request (``doc/units/power.rst``);
-* safety monitor: a stop after an uncorrectable fault ends with the start pulse; its replay
-  sequence requests nothing outside an alert; its ``INIT`` watchdog times the DFI handshake of
-  the new start;
+* safety monitor: a stop after an uncorrectable fault ends with the start pulse (its sequencer
+  returns to idle, issue is no longer stopped, the refresh unit's and the power unit's requests
+  are shown to the command scheduler again); its replay sequence requests nothing outside an
+  alert; its ``INIT`` watchdog times the DFI handshake of the new start;
 * command scheduler and bank machines: ``maint_stop_o`` stops ACT and column commands; a
-  bank-machine PRE stays allowed, and the bank machines keep the bank states they had at the
-  start. A bank left open at the start could be precharged during ``DFI_INIT`` and would be
-  believed open after the re-run; the closed page policy and ``STATUS.QUIESCED`` = 1 exclude
-  that.
+  bank-machine PRE stays allowed until the PREA above. The bank machines keep their bank
+  states, which the PREA leaves all closed; the requests still queued in the pools then open
+  their rows again after ``done_o``.
 
 The register block applies the shadowed timing set before the start pulse.
 

@@ -320,7 +320,11 @@ pins, or later by the qualification time):
    ``CA_PAR_UE`` pulses, every read of the buffer is released with ``err`` (SLVERR), every write slot is released
    (the writes' B was posted; their data is lost, which the fault reports), and issue stays stopped
    on every rank (``safety_stop`` high) until software starts the init sequence again
-   (``INIT_CTRL.START``). ``safety_stop`` also makes the power-state manager deny a quiesce request.
+   (``INIT_CTRL.START``), which ends the stop; the start closes the banks left open by a PREA
+   before RESET_n falls, and the requests queued at the stop issue after the new init
+   (``doc/units/init.rst``, "Second start"). While stopped, no refresh, ZQ or power command is
+   issued; the DRAM contents are lost at the recovery start. ``safety_stop`` also makes the
+   power-state manager deny a quiesce request.
 
 ``REPLAY_CTRL.EN`` = 0 (reset 1) turns the replay off: an alert then goes straight to the
 uncorrectable handling of step 7.
@@ -393,7 +397,8 @@ Contracts with other units
 * The controller's own CA parity injection makes the model flag the inverted commands
   (rule ``ca_parity``): a test of it expects those flags.
 * After the uncorrectable stop, requests still queued in the pools (not yet issued) wait until
-  software re-initializes; only the commands of the replay buffer are answered (reads SLVERR).
+  software re-initializes and issue after the new init; only the commands of the replay buffer
+  are answered at the stop (reads SLVERR).
 * Refresh unit: ``flt_ref_deadline_o`` one-cycle pulse when a rank passes its deadline (source
   bit 0 of ``REF_DEADLINE``, set in the top level).
 * Power unit: ``safety_stop`` is a level; a quiesce request is denied while it is high.

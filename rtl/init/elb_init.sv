@@ -9,8 +9,10 @@
 //   maint_stop_o holds every rank stopped until done. ref_en_o: refresh owed, from the last ZQCL
 //   grant; ref_hold_o: no refresh between ZQCL and done outside the training refresh windows.
 //   A start in DONE or ERROR (traffic stopped by software) first waits STOP_CYCLES in STOP, so
-//   that granted refresh and power commands reach the pins before RESET_n falls; its DFI
-//   handshake waits for dfi_init_complete to fall and rise again.
+//   that granted refresh and power commands reach the pins before RESET_n falls, then sends PREA
+//   to the populated ranks with a bank not closed (rank_closed_i) and waits STOP again, so that
+//   the bank machines and the transaction scheduler know every bank closed when RESET_n falls;
+//   its DFI handshake waits for dfi_init_complete to fall and rise again.
 // Latency: start_i -> dfi_init_start_o 1 cycle (from DONE or ERROR STOP_CYCLES + 1); a wait of N
 //   cycles lasts N + 1; an MRS or ZQCL takes its grant cycle; done_o rises the cycle after the
 //   last ZQCL grant, the self-test's done or the training sequencer's pass.
@@ -53,6 +55,8 @@ module elb_init
     output maint_req_t                                      maint_o,
     input  logic                                            maint_ready_i,
     output logic           [     NR-1:0]                    maint_stop_o,
+    // Every bank of the rank closed, precharge complete (elb_bank_ctrl rank_closed_o)
+    input  logic           [     NR-1:0]                    rank_closed_i,
     // ECC boot self-test (elb_ecc)
     output logic                                            bist_start_o,
     input  logic                                            bist_done_i,
@@ -91,6 +95,7 @@ module elb_init
   localparam int unsigned MR_IDX_W = 3;
   localparam int unsigned BG_W = bg_w(CFG);
   localparam int unsigned ZQCL_A10 = 10;
+  localparam int unsigned PREA_A10 = 10;
 
   if (!elb_cfg_ok(CFG)) begin : g_chk_cfg
     $error("elb_init: configuration outside the supported bounds");
@@ -125,7 +130,8 @@ module elb_init
     ST_ABORT,  // a timeout or training fail: the raised request held until its grant
     ST_DONE,
     ST_ERROR,
-    ST_STOP  // second start: wait until no granted command is still on its way to the pins
+    ST_STOP,  // second start: wait until no granted command is still on its way to the pins
+    ST_PREA  // second start: PREA to the ranks with a bank not closed (after STOP, then STOP)
   } state_e;
 
   state_e state_q;
@@ -150,9 +156,13 @@ module elb_init
   logic train_fail;
   state_e after_zq;  // the state after the last ZQCL and the self-test
   state_e req_state;  // the state whose request the port shows (ABORT: the held one's)
-  state_e held_q;  // ABORT: the state it was entered from (MRS, ZQCL or TRAIN)
+  state_e held_q;  // ABORT: the state it was entered from (MRS, ZQCL, TRAIN or PREA)
+  logic [NR-1:0] prea_cs_q;  // second start: the ranks of the PREA
+  logic prea_done_q;  // second start: the PREA step is behind (granted or not needed)
+  logic [NR-1:0] open_ranks;  // populated ranks with a bank not closed
 
   assign rank_en = csr_i.init.rank_en[NR-1:0];
+  assign open_ranks = rank_en & ~rank_closed_i;
   assign wait_zero = (wait_q == '0);
   assign granted = maint_valid_o && maint_ready_i;
   assign train_run = !csr_i.init.skip_training
@@ -198,9 +208,25 @@ module elb_init
           state_d = ST_STOP;
         end
       end
+      // A start after an uncorrectable stop (or any start with a bank left open): the bank
+      // machines still have the banks open at the stop, and with ACT and column commands
+      // stopped no PRE comes for a bank whose queued requests hit its row, so the MRS step would
+      // wait for an idle rank forever. The PREA is granted under the command scheduler's rules
+      // (tRAS, tRTP, write recovery) and seen by every unit that tracks open rows; the second
+      // STOP puts it on the pins before the DFI handshake and RESET_n, which waits until the
+      // bank machines have seen it and its tRP has elapsed.
       ST_STOP: begin
-        if (wait_zero) begin
+        if (wait_zero && (open_ranks == '0)) begin
           state_d = ST_DFI_INIT;
+        end else if (wait_zero && !prea_done_q) begin
+          state_d = ST_PREA;
+        end
+      end
+      ST_PREA: begin
+        if (granted) begin
+          state_d = ST_STOP;
+        end else if (timeout) begin
+          state_d = ST_ABORT;
         end
       end
       ST_DFI_INIT: begin
@@ -285,6 +311,23 @@ module elb_init
   end
 
   assign req_state = (state_q == ST_ABORT) ? held_q : state_q;
+
+  // Second start: the PREA's ranks (held with the request) and the step done.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prea_cs_q   <= '0;
+      prea_done_q <= 1'b0;
+    end else begin
+      if (entering && (state_d == ST_STOP) && (state_q != ST_PREA)) begin
+        prea_done_q <= 1'b0;
+      end else if (granted && (state_q == ST_PREA)) begin
+        prea_done_q <= 1'b1;
+      end
+      if (entering && (state_d == ST_PREA)) begin
+        prea_cs_q <= open_ranks;
+      end
+    end
+  end
 
   // ------------------------------------------------------------------------------------------
   // Wait counter: loaded when a waiting state is entered, counts down to zero.
@@ -474,13 +517,17 @@ module elb_init
 
   assign mr_num = mr_order(pos_q);
   assign maint_valid_o = (req_state == ST_MRS) || (req_state == ST_ZQCL)
-                      || ((req_state == ST_TRAIN) && train_valid);
+                      || (req_state == ST_PREA) || ((req_state == ST_TRAIN) && train_valid);
 
   always_comb begin
     maint_o = '0;
     maint_o.cs = NR'(1) << rank_q;
     if (req_state == ST_TRAIN) begin
       maint_o = train_req;
+    end else if (req_state == ST_PREA) begin
+      maint_o.cmd = ELB_CMD_PREA;
+      maint_o.cs = prea_cs_q;
+      maint_o.a[PREA_A10] = 1'b1;
     end else if (req_state == ST_ZQCL) begin
       maint_o.cmd = ELB_CMD_ZQCL;
       maint_o.a[ZQCL_A10] = 1'b1;
@@ -510,8 +557,19 @@ module elb_init
   assert property (@(posedge clk) disable iff (!rst_n) maint_wait |=> $stable(maint_o))
   else $error("elb_init: maintenance request changed before its grant");
   a_cs_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) maint_valid_o |-> $onehot(maint_o.cs))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (maint_valid_o && (req_state != ST_PREA)) |-> $onehot(maint_o.cs))
   else $error("elb_init: maintenance request to more than one rank");
+  a_prea_cs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (maint_valid_o && (req_state == ST_PREA)) |-> (maint_o.cs != '0))
+  else $error("elb_init: PREA to no rank");
+  // RESET_n falls only with no bank of a populated rank believed open (the PREA of a second
+  // start has been seen by the bank machines).
+  a_reset_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (entering && (state_d == ST_DFI_INIT) && (state_q == ST_STOP)) |-> (open_ranks == '0))
+  else $error("elb_init: RESET_n falls with a bank believed open");
   a_cs_enabled :
   assert property (@(posedge clk) disable iff (!rst_n)
     maint_valid_o |-> ((maint_o.cs & ~rank_en) == '0))
@@ -533,7 +591,8 @@ module elb_init
   // ABORT and a failed self-test; never the DFI initialization handshake.
   a_abort_on_timeout :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (entering && (state_d == ST_ABORT)) |-> (((state_q inside {ST_MRS, ST_ZQCL}) && timeout)
+    (entering && (state_d == ST_ABORT)) |-> (((state_q inside {ST_MRS, ST_ZQCL, ST_PREA})
+                                              && timeout)
                                              || (state_q == ST_TRAIN && train_fail)))
   else $error("elb_init: ABORT entered without a timeout or a training fail");
   a_error_entry :
@@ -541,7 +600,8 @@ module elb_init
     (entering && (state_d == ST_ERROR)) |-> ((state_q == ST_ABORT)
                                              || (state_q == ST_BIST && bist_fail_i)))
   else $error("elb_init: ERROR entered without ABORT or a failed self-test");
-  // STOP holds RESET_n and CKE and lasts STOP_CYCLES cycles, entered only from DONE or ERROR.
+  // STOP holds RESET_n and CKE and lasts STOP_CYCLES cycles, entered only from DONE or ERROR
+  // and after the PREA of a second start.
   a_stop_hold :
   assert property (@(posedge clk) disable iff (!rst_n) (state_d == ST_STOP) |=> ($stable(
       ctl_reset_n_o
@@ -551,7 +611,7 @@ module elb_init
   else $error("elb_init: RESET_n or CKE changed in STOP");
   a_stop_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (entering && (state_d == ST_STOP)) |-> (state_q inside {ST_DONE, ST_ERROR}))
+    (entering && (state_d == ST_STOP)) |-> (state_q inside {ST_DONE, ST_ERROR, ST_PREA}))
   else $error("elb_init: STOP entered other than from DONE or ERROR");
   // ABORT leaves only once its held request is granted (or none is raised).
   a_abort_exit :

@@ -508,6 +508,7 @@ module elb_ddrc #(
       .maint_o            (maint_req[elb_pkg::ELB_MAINT_INIT]),
       .maint_ready_i      (maint_ready[elb_pkg::ELB_MAINT_INIT]),
       .maint_stop_o       (maint_stop[elb_pkg::ELB_MAINT_INIT]),
+      .rank_closed_i      (rank_closed),
       .bist_start_o       (bist_start),
       .bist_done_i        (bist_done),
       .bist_fail_i        (bist_fail),

@@ -147,6 +147,7 @@ module tb_init_train_env #(
       .maint_o            (maint),
       .maint_ready_i      (maint_ready),
       .maint_stop_o       (maint_stop),
+      .rank_closed_i      ('1),
       .bist_start_o       (bist_start),
       .bist_done_i        (1'b0),
       .bist_fail_i        (1'b0),
