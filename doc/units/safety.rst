@@ -218,7 +218,8 @@ Replay buffer
 
 ``elb_safety_rbuf`` records, in issue order, every issued column command (RD, RDA, WR, WRA with its
 request: bank address, row, column, port, buffer index) and every issued REF and MRS (``cs``,
-``bg``, ``ba``, ``a``). ACT, PRE, PREA, ZQ and power commands are not recorded: the replay
+``bg``, ``ba``, ``a``) other than the sequence's own MR5 writes. ACT, PRE, PREA, ZQ and power
+commands are not recorded: the replay
 rebuilds the ACTs from the column commands' rows, and the device precharges all banks itself. Up to
 two commands enter per cycle (the row-slot command first: its phase is earlier).
 
@@ -329,6 +330,29 @@ pins, or later by the qualification time):
 ``REPLAY_CTRL.EN`` = 0 (reset 1) turns the replay off: an alert then goes straight to the
 uncorrectable handling of step 7.
 
+Refresh window
+~~~~~~~~~~~~~~
+
+A sequence with restarts can last longer than the margin of an urgent refresh (half a refresh
+interval, ``doc/units/refresh.rst``, "Refresh per rank"). So before each MR5 write of step 4 and
+each replay step of step 5 (the PREA's tRP, or the previous step's gap, has elapsed: every bank
+is closed and no replayed command's time is still running), while a populated rank not in
+self-refresh has its refresh at the postponement limit (``REF_STATUS`` deadline flag, after
+init), the sequencer waits in ``ST_RFW`` and the unit shows the command scheduler the refresh
+unit's requests (its PREA, REF or ZQCS), one at a time; every other source stays held. The wait
+that follows covers each one's time as for any foreign command (section "Contracts with other
+units"). A REF issued there is recorded in the replay buffer, so a restart replays it (a parity
+error on it, or before it, makes the device ignore it); the window opens only while the buffer
+has room for one more entry, and not while the PHY requests an update (which the refresh unit
+serves first). An urgent refresh therefore waits for the sequence at most the longest of: the
+hold and the PREA (``tPAR_ALERT_PW`` + 2 + ``D`` + ``2 + tm.rp + 3``), one MR5 write
+(``2 + tm.mod + 3``), one replay step (``tm.rcd + 1 + gap_col + 2``; ``tm.rfc + 2`` for a REF,
+``tm.mod + tm.mrd + 2`` for an MRS) and the resume (``W + 3 + D + n``); then its own PREA's
+``tm.rp`` if the refresh unit sends one. Software keeps that bound, plus the refresh unit's own
+bound from its ``STOP`` (``doc/units/refresh.rst``, "Operation sequencer"), below half a refresh
+interval. Restarts do not add to it: each restart opens the window again after its PREA. During
+an uncorrectable stop no window opens (step 7).
+
 Replay duration
 ~~~~~~~~~~~~~~~
 
@@ -350,7 +374,8 @@ ratio, a maintenance grant counted with 2 cycles):
   It lengthens the sequence by at most ``3 + tf + tm.rp + tm.mod + 6``, ``tf`` its own time:
   ``tm.rfc`` for REF, ``tm.zqcs`` for ZQCS, ``tm.rp`` for PRE or PREA, ``tm.mod`` for MRS (the 3
   are its grant-to-issue distance of 2 and the cycle it is seen in). A bound that holds whatever
-  the refresh unit does takes ``tf = max(tm.rfc, tm.zqcs)``.
+  the refresh unit does takes ``tf = max(tm.rfc, tm.zqcs)``;
+* each refresh window (section "Refresh window") the same for each command granted in it.
 
 ``fault_ce`` follows the source bit 3 cycles later.
 
@@ -376,8 +401,9 @@ Contracts with other units
   scheduler, so no command of another source may come between them. ``elb_safety`` sits on the
   maintenance request lines (``maint_src_valid_i`` in, ``maint_sched_valid_o`` to the scheduler):
   while its sequence runs (from the cycle after the alert to the resume) it shows the scheduler no
-  new request of another source (the source waits, as for any request not yet granted); a request
-  already shown before stays shown until its grant (valid/ready). Such a request is pending from
+  new request of another source (the source waits, as for any request not yet granted), except
+  the refresh unit's in a refresh window (section "Refresh window"); a request already shown
+  before stays shown until its grant (valid/ready). Such a request is pending from
   its showing until its command is on ``row_issue_i``, two cycles after its grant (command
   scheduler specification, "Timing model"); the replay (step 5) starts only when none is pending.
   A foreign REF, ZQCS, ZQCL, MRS or PRE issued meanwhile extends the wait by its time (tRFC,

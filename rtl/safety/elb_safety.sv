@@ -73,6 +73,9 @@ module elb_safety #(
     input  logic                     [                     NM-1:0]         maint_src_valid_i,
     input  logic                     [                     NM-1:0]         maint_src_ready_i,
     output logic                     [                     NM-1:0]         maint_sched_valid_o,
+    // Ranks whose refresh is at the postponement limit (refresh unit status, ranks in
+    // self-refresh masked, outside init): the sequence opens a refresh window
+    input  logic                     [                     NR-1:0]         ref_urgent_i,
     // Releases into the data buffers: write-data slot, return-buffer entry
     output logic                                                           wslot_rel_valid_o,
     output logic                     [  elb_pkg::wslot_w(CFG)-1:0]         wslot_rel_idx_o,
@@ -177,14 +180,16 @@ module elb_safety #(
   logic rp_drive;  // the sequence drives: from its first PREA or MRS on the pins to the drain
   logic rp_in_replay;  // the sequencer is in its steps after the hold (PREA to the drain)
   logic own_issue;  // this unit's maintenance command is on row_issue_i in this cycle
+  logic foreign_issue;  // a maintenance command of another source is on row_issue_i
   entry_t row_e;
   entry_t col_e;
   logic [7:0] win;
 
   // Recording stops while the sequence drives, and its own PREA and MRS are never recorded (one
   // granted just before a restart issues in the hold): they are not part of the window. The
-  // commands issued during the stop are, until the drive starts.
-  assign push_row = row_issue_i.valid && !rp_drive && !own_issue &&
+  // commands issued during the stop are, until the drive starts; a REF or MRS of another source
+  // issued while it drives (a refresh window) is recorded too, so a restart replays it.
+  assign push_row = row_issue_i.valid && (!rp_drive || foreign_issue) && !own_issue &&
       (row_issue_i.cmd inside {elb_pkg::ELB_CMD_REF, elb_pkg::ELB_CMD_MRS});
   assign push_col = col_issue_i.valid && !rp_drive;
 
@@ -375,8 +380,10 @@ module elb_safety #(
   // Alert sequencer and command mux
   // ------------------------------------------------------------------------------------------
   logic rp_stop;
+  logic rp_rfw;  // the sequencer's refresh window
+  logic rfw_want;  // an urgent refresh owed, and room in the replay buffer for its REF
+  logic rfw_show_q;  // the refresh unit's request may be shown to the command scheduler
   logic foreign_pend;  // a request of another maintenance source shown and not yet granted
-  logic foreign_issue;  // a maintenance command of another source is on row_issue_i
   row_issue_t rp_row;
   col_issue_t rp_col;
   logic flt_ca_ce;
@@ -409,6 +416,7 @@ module elb_safety #(
       .rd_lost_i      (flt_wdog[elb_pkg::ELB_WDOG_RDDATA]),
       .foreign_pend_i (foreign_pend),
       .foreign_issue_i(foreign_issue),
+      .rfw_want_i     (rfw_want),
       .foreign_cmd_i  (row_issue_i.cmd),
       .dfi_idle_i     (dfi_idle_i),
       .init_start_i   (init_start_i),
@@ -428,6 +436,7 @@ module elb_safety #(
       .row_o          (rp_row),
       .col_o          (rp_col),
       .drive_o        (rp_in_replay),
+      .rfw_o          (rp_rfw),
       .rd_discard_o   (rd_discard_o),
       .rd_flush_o     (rd_flush_o),
       .flt_ce_o       (flt_ca_ce),
@@ -470,15 +479,30 @@ module elb_safety #(
   logic [GNT_ISSUE-1:0] own_gnt_q;  // bit i: this unit's maintenance grant i + 1 cycles ago
   logic [GNT_ISSUE-1:0] fg_gnt_q;  // bit i: another source's maintenance grant i + 1 cycles ago
 
-  assign maint_sched_valid_o = (maint_src_valid_i & ~OWN & ({NM{!rp_stop}} | shown_q)) |
-      (maint_src_valid_i & OWN);
+  // Refresh window: an urgent refresh owed keeps the sequencer in ST_RFW before its next MR5
+  // write or replay step, where every bank is closed and the replayed commands' times have
+  // elapsed; only the refresh unit's requests are shown then, one at a time (a new one once the
+  // last one is on row_issue_i). Each REF issued there is recorded (replayed after a restart),
+  // so the window needs room for it; a PHY update request, which the refresh unit serves before
+  // an urgent refresh, closes it. The show is registered (it adds one flop term to the request
+  // lines, like shown_q): from the window, the wish and no foreign request pending or granted in
+  // the cycle before, so a show never outlasts the window and one request is in flight at most.
+  localparam logic [NM-1:0] REF_SRC = NM'(1) << elb_pkg::ELB_MAINT_REFRESH;
+
+  assign rfw_want = (ref_urgent_i != '0) && (32'(rb_count) + 1 < DEPTH) && !dfi_phyupd_req_i;
+
+  assign maint_sched_valid_o = (maint_src_valid_i & ~OWN & ({NM{!rp_stop}} | shown_q |
+      (REF_SRC & {NM{rfw_show_q}}))) | (maint_src_valid_i & OWN);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shown_q   <= '0;
       own_gnt_q <= '0;
       fg_gnt_q  <= '0;
+      rfw_show_q <= 1'b0;
     end else begin
+      rfw_show_q <= rp_rfw && rfw_want && !foreign_pend &&
+          !(|(maint_sched_valid_o & maint_src_ready_i & ~OWN));
       shown_q   <= maint_sched_valid_o & ~maint_src_ready_i;
       own_gnt_q <= {own_gnt_q[GNT_ISSUE-2:0], maint_valid_o && maint_ready_i};
       fg_gnt_q  <= {fg_gnt_q[GNT_ISSUE-2:0], |(maint_sched_valid_o & maint_src_ready_i & ~OWN)};
@@ -814,9 +838,11 @@ module elb_safety #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(rp_row.valid && row_issue_i.valid) && !(rp_col.valid && col_issue_i.valid))
   else $error("elb_safety: a replayed command and a scheduler command in one slot");
-  // No replayed command comes before the sequence's first PREA or MRS is on the pins.
+  // No replayed command comes before the sequence's first PREA or MRS is on the pins (the
+  // registered command of a step a restart interrupts comes in the first cycle of the hold).
   a_replay_in_drive :
-  assert property (@(posedge clk) disable iff (!rst_n) (rp_row.valid || rp_col.valid) |-> rp_drive)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rp_row.valid || rp_col.valid) |-> (rp_drive || $past(rp_drive)))
   else $error("elb_safety: replayed command before the sequence drives");
   a_own_issue_lat :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -15,6 +15,10 @@
 //   (foreign_pend_i), the wait after a foreign REF, ZQ, MRS or MPR read covers its time
 //   (foreign_issue_i), and a foreign power-down, self-refresh or ACT ends in the uncorrectable
 //   path; so does a read declared lost (rd_lost_i: the DFI read watchdog), the read path flushed.
+//   Refresh window: before each MR5 write and each replay step (every bank closed, the replayed
+//   commands' times elapsed), while rfw_want_i (an urgent refresh owed) it waits in ST_RFW, where
+//   the unit top shows the refresh unit's requests; it goes on once rfw_want_i is low and no
+//   request is pending, the wait covering the commands' time (foreign_issue_i).
 //   Write-CRC retry (ret_on_i): the list replayed is the retention FIFO, then the replay buffer
 //   (the owner's combined index); the hold waits for the classification of the sequence's
 //   pulses, which are counted per class against their own limits; after the replay MR5 is
@@ -52,6 +56,7 @@ module elb_safety_replay #(
     input  logic                           rd_lost_i,
     input  logic                           foreign_pend_i,
     input  logic                           foreign_issue_i,
+    input  logic                           rfw_want_i,
     input  elb_pkg::elb_cmd_e              foreign_cmd_i,
     input  logic                           dfi_idle_i,
     input  logic                           init_start_i,
@@ -74,6 +79,8 @@ module elb_safety_replay #(
     output row_issue_t                     row_o,
     output col_issue_t                     col_o,
     output logic                           drive_o,
+    // Refresh window: the refresh unit's requests may be shown to the command scheduler
+    output logic                           rfw_o,
     // Reads in flight to discard (DFI read path): the youngest rd_discard_o
     output logic              [       5:0] rd_discard_o,
     output logic                           rd_flush_o,
@@ -112,7 +119,8 @@ module elb_safety_replay #(
     ST_GAP,    // replay step: spacing to the next step
     ST_END,    // window and DFI drain after the last step
     ST_FLUSH,  // release the buffer, then resume
-    ST_FAIL    // uncorrectable: release with reads lost, issue stopped until init start
+    ST_FAIL,   // uncorrectable: release with reads lost, issue stopped until init start
+    ST_RFW     // refresh window before an MR5 write or a replay step
   } state_e;
 
   if (CFG.replay_depth > 255) begin : g_chk_depth
@@ -244,12 +252,21 @@ module elb_safety_replay #(
       ST_MRS:   if (granted) state_d = (alert_pend_q || alert_i) ? ST_HOLD : ST_WAIT;
       ST_WAIT:
       if (tmr_done && (!(after_wait_q inside {ST_ROW, ST_END}) || !foreign_pend_i)) begin
-        state_d = fg_fail_q ? ST_HOLD : after_wait_q;
+        if (fg_fail_q) state_d = ST_HOLD;
+        else if (rfw_want_i && (after_wait_q inside {ST_MRS, ST_ROW})) state_d = ST_RFW;
+        else state_d = after_wait_q;
       end
+      // The wait that follows covers the time of the commands granted here (the refresh unit's
+      // PREA and REF) and makes sure none is still pending before the next step.
+      ST_RFW:   if (!rfw_want_i && !foreign_pend_i) state_d = ST_WAIT;
       ST_ROW:   state_d = is_col(rb_entry_i.cmd) ? ST_COL : ST_GAP;
       ST_COL:   if (tmr_done) state_d = ST_GAP;
       // With the write-CRC retry the MR5 writes follow the last step.
-      ST_GAP:   if (tmr_done) state_d = last_step ? (ret_on_i ? ST_MRS : ST_END) : ST_ROW;
+      ST_GAP: begin
+        if (tmr_done) begin
+          state_d = last_step ? (ret_on_i ? ST_MRS : ST_END) : (rfw_want_i ? ST_RFW : ST_ROW);
+        end
+      end
       ST_END:   if (tmr_done && dfi_idle_i) state_d = ST_FLUSH;
       ST_FLUSH: if (rb_count_i == '0) state_d = ST_IDLE;
       ST_FAIL:  if (init_start_i) state_d = ST_IDLE;
@@ -299,7 +316,8 @@ module elb_safety_replay #(
       if (state_q == ST_HOLD && (state_d inside {ST_PREA, ST_MRS})) begin
         attempts_q <= attempts_q + 1'b1;
       end
-      in_replay_q <= (state_d inside {ST_PREA, ST_MRS, ST_WAIT, ST_ROW, ST_COL, ST_GAP, ST_END});
+      in_replay_q <= (state_d inside {ST_PREA, ST_MRS, ST_WAIT, ST_RFW, ST_ROW, ST_COL, ST_GAP,
+                                      ST_END});
       if (state_q inside {ST_PREA, ST_MRS}) begin
         alert_pend_q <= (alert_pend_q || alert_i) && !granted;
       end else begin
@@ -405,6 +423,7 @@ module elb_safety_replay #(
               tmr_q <= tmr_t'(csr_i.safety.alert_window) + tmr_t'(HOLD_MIN);
             end else begin
               idx_q <= idx_q + 1'b1;
+              after_wait_q <= ST_ROW;
             end
           end
         end
@@ -416,7 +435,8 @@ module elb_safety_replay #(
       end
       // A foreign command granted while waiting: the wait covers its time too, on top of any
       // wait this unit's own PREA or MRS may load in the same cycle.
-      if (foreign_issue_i && (state_q inside {ST_PREA, ST_MRS, ST_WAIT}) && (tmr_q < fg_wait)) begin
+      if (foreign_issue_i && (state_q inside {ST_PREA, ST_MRS, ST_WAIT, ST_RFW})
+          && (tmr_q < fg_wait)) begin
         tmr_q <= fg_wait;
       end
     end
@@ -536,6 +556,7 @@ module elb_safety_replay #(
   assign col_o   = col_q;
   // The mux takes the replayed commands from the first replay step to the end of the drain.
   assign drive_o = in_replay_q;
+  assign rfw_o   = (state_q == ST_RFW);
 
   // ------------------------------------------------------------------------------------------
   // Buffer control, stop, discard, faults, status

@@ -1252,6 +1252,12 @@ module elb_ddrc #(
     flt_src[elb_pkg::ELB_FLT_BIST][0] = flt_bist;
   end
 
+  // Refresh at the postponement limit: the alert sequence lets the REF through at its next
+  // safe point. Ranks in self-refresh owe none; during init the refresh unit is held.
+  logic [NR-1:0] ref_urgent;
+
+  assign ref_urgent = sts.refresh.deadline[NR-1:0] & ~rank_sr & {NR{init_done}};
+
   elb_safety #(
       .CFG        (CFG),
       .row_issue_t(elb_row_issue_t),
@@ -1293,6 +1299,7 @@ module elb_ddrc #(
       .maint_src_valid_i  (maint_valid),
       .maint_src_ready_i  (maint_ready),
       .maint_sched_valid_o(maint_valid_sched),
+      .ref_urgent_i       (ref_urgent),
       .wslot_rel_valid_o  (wslot_rel_valid),
       .wslot_rel_idx_o    (wslot_rel_idx),
       .rd_rel_valid_o     (rd_rel_valid),
