@@ -184,6 +184,14 @@ class elb_ddr4_timing;
     end
   endfunction
 
+  // REF, and self-refresh entry (a REF with CKE falling), at least tRC after the last ACT of
+  // every bank of the rank (DDR4 standard, tRC: ACT to ACT or REF command period).
+  function void check_ref_trc(elb_ddr4_cmd_t c);
+    for (int unsigned b = 0; b < nbg * nba; b++) begin
+      need("tRC", c.t, t_act[b], tm.rc, $sformatf("ACT to bank %0d (ACT to REF)", b));
+    end
+  endfunction
+
   function void check_pre_bank(elb_ddr4_cmd_t c, int unsigned b);
     need("tRAS", c.t, t_act[b], tm.ras, $sformatf("ACT to bank %0d", b));
     if (t_rd[b] > t_act[b]) need("tRTP", c.t, t_rd[b], rk.al() + tm.rtp, "RD (AL + tRTP)");
@@ -235,7 +243,11 @@ class elb_ddr4_timing;
       ELB_DDR4_PREA: begin
         for (int unsigned i = 0; i < nbg * nba; i++) if (rk.open[i]) check_pre_bank(c, i);
       end
-      ELB_DDR4_REF, ELB_DDR4_MRS, ELB_DDR4_ZQCL, ELB_DDR4_ZQCS: check_all_idle_trp(c);
+      ELB_DDR4_REF: begin
+        check_all_idle_trp(c);
+        check_ref_trc(c);
+      end
+      ELB_DDR4_MRS, ELB_DDR4_ZQCL, ELB_DDR4_ZQCS: check_all_idle_trp(c);
       default: ;
     endcase
   endfunction

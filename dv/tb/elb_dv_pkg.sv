@@ -124,6 +124,7 @@ package elb_dv_pkg;
   `include "elb_test_ca_parity_replay.svh"
   `include "elb_test_alert_b2b.svh"
   `include "elb_test_safety_corner.svh"
+  `include "elb_test_ref_trc.svh"
   `include "elb_test_fault_inject.svh"
   `include "elb_test_fault_inject_data.svh"
   `include "elb_test_counters.svh"
@@ -196,6 +197,7 @@ package elb_dv_pkg;
     elb_test_ca_parity_replay t_cpr;
     elb_test_alert_b2b t_ab2b;
     elb_test_safety_corner t_sco;
+    elb_test_ref_trc t_rtrc;
     elb_test_fault_inject t_fi;
     elb_test_fault_inject_data t_fid;
     elb_test_counters t_cnt;
@@ -358,6 +360,10 @@ package elb_dv_pkg;
       "safety_corner": begin
         t_sco = new(env);
         return t_sco;
+      end
+      "ref_trc": begin
+        t_rtrc = new(env);
+        return t_rtrc;
       end
       "fault_inject": begin
         t_fi = new(env);

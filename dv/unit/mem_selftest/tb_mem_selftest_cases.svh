@@ -87,6 +87,25 @@ task automatic sc_trc(bit v);
   s.c_act(b + s.cur.rc - v, 0, 0, 0, 18'h0013);
 endtask
 
+// tRC from an ACT to a REF (sre = 0) or a self-refresh entry (sre = 1, a REF with CKE falling):
+// tRC widened to tRAS + tRP + 3 so that the REF one nCK early still meets tRP after the PRE.
+task automatic sc_trc_ref(bit v, bit sre);
+  longint b;
+  longint r;
+  tm_t t;
+  t = base_tm();
+  t.rc = t.ras + t.rp + 3;
+  powerup(t, b);
+  s.c_act(b, 0, 0, 0, 18'h0012);
+  s.c_pre(b + s.cur.ras, 0, 0, 0);
+  r = b + s.cur.rc - v;
+  s.c_ref(r, s.rk_mask(0));
+  if (sre) begin
+    s.cke_at(r, s.rk_mask(0), 1'b0);
+    s.cke_at(r + s.cur.cke + 2, s.rk_mask(0), 1'b1);
+  end
+endtask
+
 task automatic sc_twr(bit v);
   longint b;
   longint w;

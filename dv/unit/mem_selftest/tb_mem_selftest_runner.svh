@@ -16,6 +16,8 @@ task automatic play(string name, bit v);
     "tRP after WRA": sc_trp_wra(v);
     "tRAS": sc_tras(v);
     "tRC": sc_trc(v);
+    "tRC (ACT to REF)": sc_trc_ref(v, 1'b0);
+    "tRC (ACT to SRE)": sc_trc_ref(v, 1'b1);
     "tWR": sc_twr(v);
     "tRTP": sc_trtp(v);
     "tCCD_S": sc_tccd_s(v);
@@ -117,7 +119,7 @@ typedef struct {
   bit    two_ranks;
 } rule_case_t;
 
-localparam int unsigned N_RULE_CASES = 67;
+localparam int unsigned N_RULE_CASES = 69;
 
 function automatic rule_case_t rule_cases(int i);
   rule_case_t t[N_RULE_CASES] = '{
@@ -127,6 +129,8 @@ function automatic rule_case_t rule_cases(int i);
       '{"tRP after WRA", "tRP", 1, 1'b0},
       '{"tRAS", "tRAS", 1, 1'b0},
       '{"tRC", "tRC", 1, 1'b0},
+      '{"tRC (ACT to REF)", "tRC", 1, 1'b0},
+      '{"tRC (ACT to SRE)", "tRC", 1, 1'b0},
       '{"tWR", "tWR", 1, 1'b0},
       '{"tRTP", "tRTP", 1, 1'b0},
       '{"tCCD_S", "tCCD_S", 1, 1'b0},
