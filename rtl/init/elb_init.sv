@@ -558,7 +558,9 @@ module elb_init
   else $error("elb_init: maintenance request changed before its grant");
   a_cs_onehot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (maint_valid_o && (req_state != ST_PREA)) |-> $onehot(maint_o.cs))
+    (maint_valid_o && (req_state != ST_PREA)) |-> $onehot(
+      maint_o.cs
+  ))
   else $error("elb_init: maintenance request to more than one rank");
   a_prea_cs :
   assert property (@(posedge clk) disable iff (!rst_n)

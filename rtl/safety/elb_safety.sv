@@ -496,16 +496,16 @@ module elb_safety #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shown_q   <= '0;
+      shown_q <= '0;
       own_gnt_q <= '0;
-      fg_gnt_q  <= '0;
+      fg_gnt_q <= '0;
       rfw_show_q <= 1'b0;
     end else begin
       rfw_show_q <= rp_rfw && rfw_want && !foreign_pend &&
           !(|(maint_sched_valid_o & maint_src_ready_i & ~OWN));
-      shown_q   <= maint_sched_valid_o & ~maint_src_ready_i;
+      shown_q <= maint_sched_valid_o & ~maint_src_ready_i;
       own_gnt_q <= {own_gnt_q[GNT_ISSUE-2:0], maint_valid_o && maint_ready_i};
-      fg_gnt_q  <= {fg_gnt_q[GNT_ISSUE-2:0], |(maint_sched_valid_o & maint_src_ready_i & ~OWN)};
+      fg_gnt_q <= {fg_gnt_q[GNT_ISSUE-2:0], |(maint_sched_valid_o & maint_src_ready_i & ~OWN)};
     end
   end
 
@@ -842,7 +842,9 @@ module elb_safety #(
   // registered command of a step a restart interrupts comes in the first cycle of the hold).
   a_replay_in_drive :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rp_row.valid || rp_col.valid) |-> (rp_drive || $past(rp_drive)))
+      (rp_row.valid || rp_col.valid) |-> (rp_drive || $past(
+      rp_drive
+  )))
   else $error("elb_safety: replayed command before the sequence drives");
   a_own_issue_lat :
   assert property (@(posedge clk) disable iff (!rst_n)
