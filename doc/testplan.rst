@@ -400,6 +400,27 @@ test                       what it does and checks
                            ``ALERT_TIMEOUT`` 8 (below the ALERT_n pulse) one parity error gives
                            ``CA_PAR_UE`` by the time-out; an init start recovers each time and
                            data written afterwards reads back
+``recovery_start``         CA parity on, random reads and writes on every port; an
+                           uncorrectable stop (``REPLAY_CTRL.EN`` 0, then the ALERT_n time-out)
+                           with requests queued; ports off (and the closed page policy) and
+                           ``INIT_CTRL.START``: the init completes within a watchdog far below
+                           ``INIT_TIMEOUT``, the stop ends, every queued request completes, and
+                           data written afterwards reads back
+``replay_no_bank_issue``   CA parity on, row-missing traffic on every rank, open and adaptive
+                           page policy, parity errors on ACT, PRE, PREA, REF, ZQCS, RD and WR
+                           in turn: from the DFI log, no PRE, RD, WR or unpaired ACT of a bank
+                           machine between the sequence's PREA and the resume
+                           (``a_no_issue_in_replay`` too)
+``crc_no_bank_issue``      write CRC on, 80 % writes, row-missing traffic, eight CRC pulses with
+                           ``CRC_CTRL.RETRY_EN`` 0 and eight with 1: the DFI check of
+                           ``replay_no_bank_issue`` over each sequence
+``ref_deadline_alerts``    CA parity on, open page, tREFI / 8, ZQCS every 900 cycles, a parity
+                           error every 150 to 400 cycles (rotating command kinds, restarts
+                           within ``RETRY_MAX``): no refresh rule of the device model flagged,
+                           no ``REF_DEADLINE``, no uncorrectable fault
+``ref_trc``                tRC longer than tRAS + tRP, ``REF_CTRL.POSTPONE`` 1, random traffic
+                           on every rank, then self-refresh: every REF and SRE at least tRC
+                           after the rank's last ACT (device model rule tRC)
 ``firewall``               address firewall (section "Address firewall" below): reset state;
                            directed denials and allowed neighbours one burst at a time (log
                            records, ``FW_CNT``, ``FAULT_CNT``, class output within the

@@ -124,6 +124,10 @@ package elb_dv_pkg;
   `include "elb_test_ca_parity_replay.svh"
   `include "elb_test_alert_b2b.svh"
   `include "elb_test_safety_corner.svh"
+  `include "elb_test_recovery_start.svh"
+  `include "elb_test_replay_no_bank_issue.svh"
+  `include "elb_test_crc_no_bank_issue.svh"
+  `include "elb_test_ref_deadline_alerts.svh"
   `include "elb_test_ref_trc.svh"
   `include "elb_test_fault_inject.svh"
   `include "elb_test_fault_inject_data.svh"
@@ -197,6 +201,10 @@ package elb_dv_pkg;
     elb_test_ca_parity_replay t_cpr;
     elb_test_alert_b2b t_ab2b;
     elb_test_safety_corner t_sco;
+    elb_test_recovery_start t_rcs;
+    elb_test_replay_no_bank_issue t_rnbi;
+    elb_test_crc_no_bank_issue t_cnbi;
+    elb_test_ref_deadline_alerts t_rda;
     elb_test_ref_trc t_rtrc;
     elb_test_fault_inject t_fi;
     elb_test_fault_inject_data t_fid;
@@ -360,6 +368,22 @@ package elb_dv_pkg;
       "safety_corner": begin
         t_sco = new(env);
         return t_sco;
+      end
+      "recovery_start": begin
+        t_rcs = new(env);
+        return t_rcs;
+      end
+      "replay_no_bank_issue": begin
+        t_rnbi = new(env);
+        return t_rnbi;
+      end
+      "crc_no_bank_issue": begin
+        t_cnbi = new(env);
+        return t_cnbi;
+      end
+      "ref_deadline_alerts": begin
+        t_rda = new(env);
+        return t_rda;
       end
       "ref_trc": begin
         t_rtrc = new(env);

@@ -63,9 +63,10 @@ class elb_tb_env;
   bit cke[2];  // CKE of each rank (last phase of the core cycle)
   int unsigned n_pde[2];  // power-down and self-refresh entries seen by the device model
   int unsigned n_sre[2];
-  // Safety tests: core cycles of DFI ALERT_n falling and of fault_ce / fault_ue rising,
-  // recorded by the testbench top.
+  // Safety tests: core cycles of DFI ALERT_n falling and rising and of fault_ce / fault_ue
+  // rising, recorded by the testbench top.
   longint unsigned alert_fall_q[$];
+  longint unsigned alert_rise_q[$];
   longint unsigned fault_ce_rise_q[$];
   longint unsigned fault_ue_rise_q[$];
   longint unsigned init_start_rise_q[$];

@@ -841,8 +841,8 @@ module elb_tb_top #(
   end
 
   // Safety tests: core cycles in which DFI ALERT_n falls (low on any phase after a cycle high
-  // on every phase), in which fault_ce / fault_ue rise and dfi_init_start rises, for the tests'
-  // latency checks.
+  // on every phase) and rises (high on every phase after a cycle low on any phase), in which
+  // fault_ce / fault_ue rise and dfi_init_start rises, for the tests' latency checks.
   logic alert_seen_q;
   logic fault_ce_q;
   logic fault_ue_q;
@@ -850,6 +850,7 @@ module elb_tb_top #(
   always @(posedge cif.core_clk) begin
     if (env != null) begin
       if (!(&dfi_alert_n) && !alert_seen_q) env.alert_fall_q.push_back(cif.core_cycle);
+      if ((&dfi_alert_n) && alert_seen_q) env.alert_rise_q.push_back(cif.core_cycle);
       if (fault_ce && !fault_ce_q) env.fault_ce_rise_q.push_back(cif.core_cycle);
       if (fault_ue && !fault_ue_q) env.fault_ue_rise_q.push_back(cif.core_cycle);
       if (dfi_init_start && !init_start_q) env.init_start_rise_q.push_back(cif.core_cycle);
