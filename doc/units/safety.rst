@@ -218,7 +218,8 @@ Replay buffer
 
 ``elb_safety_rbuf`` records, in issue order, every issued column command (RD, RDA, WR, WRA with its
 request: bank address, row, column, port, buffer index) and every issued REF and MRS (``cs``,
-``bg``, ``ba``, ``a``). ACT, PRE, PREA, ZQ and power commands are not recorded: the replay
+``bg``, ``ba``, ``a``) other than the sequence's own MR5 writes. ACT, PRE, PREA, ZQ and power
+commands are not recorded: the replay
 rebuilds the ACTs from the column commands' rows, and the device precharges all banks itself. Up to
 two commands enter per cycle (the row-slot command first: its phase is earlier).
 
@@ -263,8 +264,8 @@ once), seen by the sequencer in cycle ``a`` (the cycle after the first low phase
 pins, or later by the qualification time):
 
 1. **Stop.** ``maint_stop[ELB_MAINT_SAFETY]`` is high on every rank from cycle ``a + 1`` (a
-   registered output); the command scheduler grants no ACT or column command from ``a + 1``, so
-   the last command of a bank machine issues at ``a + 1``. The buffer stops releasing; it keeps
+   registered output); the command scheduler grants no ACT or column command from ``a + 1``
+   (a bank-machine PRE stays allowed until the PREA of step 3). The buffer stops releasing; it keeps
    recording what still issues. From ``a`` on, read bursts whose command is in the buffer are
    discarded by the DFI read path (below). ``REPLAY_STATUS.ACTIVE`` is high.
 2. **Wait** until ``dfi_alert_n`` is high on every phase and the DFI interface is idle (no read in
@@ -274,7 +275,12 @@ pins, or later by the qualification time):
    (the command scheduler enforces tRAS, tRTP and write recovery of the banks it knows open, and
    the bank machines and the transaction scheduler see the PREA: all banks closed). Then wait
    ``tm.rp + 3`` cycles from the grant (the issue cycle and the scheduler's two-cycle gap after a
-   maintenance command included). While ``train_i`` is high (the init unit trains; sampled when
+   maintenance command included). The sequence *drives* from the cycle its PREA is on
+   ``row_issue`` (during training: its first MR5 write) to the resume: a bank-machine PRE picked
+   before the PREA's grant is on the pins before the PREA, and none follows (the bank machines
+   see every bank closed, and the command scheduler grants no bank command to the PREA's ranks in
+   the two cycles after its grant), so no bank-machine command issues while it drives. While
+   ``train_i`` is high (the init unit trains; sampled when
    the sequence enters this step) no PREA is sent and the sequence goes on with step 4: no bank
    is open during training, the device closes its pages itself at a parity error, and a device in
    write-leveling mode accepts only MRS (section "Alert during training").
@@ -315,10 +321,37 @@ pins, or later by the qualification time):
    ``CA_PAR_UE`` pulses, every read of the buffer is released with ``err`` (SLVERR), every write slot is released
    (the writes' B was posted; their data is lost, which the fault reports), and issue stays stopped
    on every rank (``safety_stop`` high) until software starts the init sequence again
-   (``INIT_CTRL.START``). ``safety_stop`` also makes the power-state manager deny a quiesce request.
+   (``INIT_CTRL.START``), which ends the stop; the start closes the banks left open by a PREA
+   before RESET_n falls, and the requests queued at the stop issue after the new init
+   (``doc/units/init.rst``, "Second start"). While stopped, no refresh, ZQ or power command is
+   issued; the DRAM contents are lost at the recovery start. ``safety_stop`` also makes the
+   power-state manager deny a quiesce request.
 
 ``REPLAY_CTRL.EN`` = 0 (reset 1) turns the replay off: an alert then goes straight to the
 uncorrectable handling of step 7.
+
+Refresh window
+~~~~~~~~~~~~~~
+
+A sequence with restarts can last longer than the margin of an urgent refresh (half a refresh
+interval, ``doc/units/refresh.rst``, "Refresh per rank"). So before each MR5 write of step 4 and
+each replay step of step 5 (the PREA's tRP, or the previous step's gap, has elapsed: every bank
+is closed and no replayed command's time is still running), while a populated rank not in
+self-refresh has its refresh at the postponement limit (``REF_STATUS`` deadline flag, after
+init), the sequencer waits in ``ST_RFW`` and the unit shows the command scheduler the refresh
+unit's requests (its PREA, REF or ZQCS), one at a time; every other source stays held. The wait
+that follows covers each one's time as for any foreign command (section "Contracts with other
+units"). A REF issued there is recorded in the replay buffer, so a restart replays it (a parity
+error on it, or before it, makes the device ignore it); the window opens only while the buffer
+has room for one more entry, and not while the PHY requests an update (which the refresh unit
+serves first). An urgent refresh therefore waits for the sequence at most the longest of: the
+hold and the PREA (``tPAR_ALERT_PW`` + 2 + ``D`` + ``2 + tm.rp + 3``), one MR5 write
+(``2 + tm.mod + 3``), one replay step (``tm.rcd + 1 + gap_col + 2``; ``tm.rfc + 2`` for a REF,
+``tm.mod + tm.mrd + 2`` for an MRS) and the resume (``W + 3 + D + n``); then its own PREA's
+``tm.rp`` if the refresh unit sends one. Software keeps that bound, plus the refresh unit's own
+bound from its ``STOP`` (``doc/units/refresh.rst``, "Operation sequencer"), below half a refresh
+interval. Restarts do not add to it: each restart opens the window again after its PREA. During
+an uncorrectable stop no window opens (step 7).
 
 Replay duration
 ~~~~~~~~~~~~~~~
@@ -341,7 +374,8 @@ ratio, a maintenance grant counted with 2 cycles):
   It lengthens the sequence by at most ``3 + tf + tm.rp + tm.mod + 6``, ``tf`` its own time:
   ``tm.rfc`` for REF, ``tm.zqcs`` for ZQCS, ``tm.rp`` for PRE or PREA, ``tm.mod`` for MRS (the 3
   are its grant-to-issue distance of 2 and the cycle it is seen in). A bound that holds whatever
-  the refresh unit does takes ``tf = max(tm.rfc, tm.zqcs)``.
+  the refresh unit does takes ``tf = max(tm.rfc, tm.zqcs)``;
+* each refresh window (section "Refresh window") the same for each command granted in it.
 
 ``fault_ce`` follows the source bit 3 cycles later.
 
@@ -367,8 +401,9 @@ Contracts with other units
   scheduler, so no command of another source may come between them. ``elb_safety`` sits on the
   maintenance request lines (``maint_src_valid_i`` in, ``maint_sched_valid_o`` to the scheduler):
   while its sequence runs (from the cycle after the alert to the resume) it shows the scheduler no
-  new request of another source (the source waits, as for any request not yet granted); a request
-  already shown before stays shown until its grant (valid/ready). Such a request is pending from
+  new request of another source (the source waits, as for any request not yet granted), except
+  the refresh unit's in a refresh window (section "Refresh window"); a request already shown
+  before stays shown until its grant (valid/ready). Such a request is pending from
   its showing until its command is on ``row_issue_i``, two cycles after its grant (command
   scheduler specification, "Timing model"); the replay (step 5) starts only when none is pending.
   A foreign REF, ZQCS, ZQCL, MRS or PRE issued meanwhile extends the wait by its time (tRFC,
@@ -388,7 +423,8 @@ Contracts with other units
 * The controller's own CA parity injection makes the model flag the inverted commands
   (rule ``ca_parity``): a test of it expects those flags.
 * After the uncorrectable stop, requests still queued in the pools (not yet issued) wait until
-  software re-initializes; only the commands of the replay buffer are answered (reads SLVERR).
+  software re-initializes and issue after the new init; only the commands of the replay buffer
+  are answered at the stop (reads SLVERR).
 * Refresh unit: ``flt_ref_deadline_o`` one-cycle pulse when a rank passes its deadline (source
   bit 0 of ``REF_DEADLINE``, set in the top level).
 * Power unit: ``safety_stop`` is a level; a quiesce request is denied while it is high.

@@ -512,6 +512,7 @@ module elb_ddrc #(
       .maint_o            (maint_req[elb_pkg::ELB_MAINT_INIT]),
       .maint_ready_i      (maint_ready[elb_pkg::ELB_MAINT_INIT]),
       .maint_stop_o       (maint_stop[elb_pkg::ELB_MAINT_INIT]),
+      .rank_closed_i      (rank_closed),
       .bist_start_o       (bist_start),
       .bist_done_i        (bist_done),
       .bist_fail_i        (bist_fail),
@@ -1262,6 +1263,12 @@ module elb_ddrc #(
     flt_src[elb_pkg::ELB_FLT_BIST][0] = flt_bist;
   end
 
+  // Refresh at the postponement limit: the alert sequence lets the REF through at its next
+  // safe point. Ranks in self-refresh owe none; during init the refresh unit is held.
+  logic [NR-1:0] ref_urgent;
+
+  assign ref_urgent = sts.refresh.deadline[NR-1:0] & ~rank_sr & {NR{init_done}};
+
   elb_safety #(
       .CFG        (CFG),
       .row_issue_t(elb_row_issue_t),
@@ -1303,6 +1310,7 @@ module elb_ddrc #(
       .maint_src_valid_i  (maint_valid),
       .maint_src_ready_i  (maint_ready),
       .maint_sched_valid_o(maint_valid_sched),
+      .ref_urgent_i       (ref_urgent),
       .wslot_rel_valid_o  (wslot_rel_valid),
       .wslot_rel_idx_o    (wslot_rel_idx),
       .rd_rel_valid_o     (rd_rel_valid),
