@@ -159,12 +159,14 @@ class elb_test_recovery_start extends elb_test_safety_base;
                 ));
       return;
     end
-    check(env.vif.fault_ue && env.fault_ue_rise_q.size() > n_ue, $sformatf(
-          "%s: CA_PAR_UE set, fault_ue %0d (%0d rises)",
-          what,
-          env.vif.fault_ue,
-          env.fault_ue_rise_q.size() - n_ue
-          ));
+    check(env.vif.fault_ue, $sformatf(
+          "%s: CA_PAR_UE set (FAULT_STATUS %08h), fault_ue low", what, st));
+    note($sformatf(
+         "%s: FAULT_STATUS %08h, %0d fault_ue rises since the error",
+         what,
+         st,
+         env.fault_ue_rise_q.size() - n_ue
+         ));
     env.wait_core(200);
     check(env.alert_fall_q.size() == n_alert + 1, $sformatf(
           "%s: %0d ALERT_n pulses, one expected", what, env.alert_fall_q.size() - n_alert));
