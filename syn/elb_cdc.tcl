@@ -82,8 +82,8 @@ proc elb_cdc_level {inst from_clock to_clock to_period} {
 }
 
 # Reset synchronizers (elb_rst_sync) under prefix: the asynchronous assertion may come from any
-# domain (a reset input, or the port's hold flop in core_clk); their release is timed in their
-# own clock. The paths into them from other clocks are not timed.
+# domain (a reset input, or the core reset into an aclk synchronizer); their release is timed
+# in their own clock. The paths into them from other clocks are not timed.
 proc elb_cdc_rst_sync {prefix clocks} {
   set cells [elb_cdc_cells $prefix*rst_sync*]
   if {[llength $cells] > 0} {
@@ -103,10 +103,10 @@ proc elb_cdc_port {prefix aclk_name aclk_period core_name core_period} {
     elb_cdc_fifo $prefix*u_cdc?$f? $core_name $core_period $aclk_name $aclk_period
   }
   elb_cdc_pulse $prefix*u_cdc?u_perr_sync? $aclk_name $core_name $core_period
-  foreach s {u_port_en_sync u_hold_sync} {
+  foreach s {u_port_en_sync u_hold_sync u_hold_ack_sync} {
     elb_cdc_level $prefix*u_cdc?$s? $core_name $aclk_name $aclk_period
   }
-  foreach s {u_idle_sync u_busy_sync} {
+  foreach s {u_idle_sync u_busy_sync u_stop_req_sync} {
     elb_cdc_level $prefix*u_cdc?$s? $aclk_name $core_name $core_period
   }
 }

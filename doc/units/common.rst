@@ -24,7 +24,9 @@ Clock and reset crossing rules
    * - Reset of a clock domain
      - ``elb_rst_sync``
      - One per domain: asynchronous assertion, release on the clock. ``test_mode_i`` bypasses
-       it for scan.
+       it for scan. A reset that one domain has alone never clears a flop of another domain:
+       it crosses as a level (``elb_sync_bit``) that the other domain acts on at its own
+       edges, and stops its side of an ``elb_fifo_async`` (``wr_stop_i`` / ``rd_stop_i``).
    * - A single level (enable, status flag, quasi-static bit)
      - ``elb_sync_bit``
      - The source is a flop; no logic between that flop and ``d_i``. Never synchronize two bits
@@ -96,10 +98,16 @@ Toggle synchronizer for single-cycle events.
    is two destination periods: one pulse per 10 source cycles at 500 MHz into 100 MHz, while at
    100 MHz into 400 MHz pulses may come in consecutive source cycles. Pulses closer than that are
    lost in pairs.
-:Reset: both sides are reset together. A source-only reset while the toggle is 1, or a
-   destination-only reset while the synchronized toggle is 1, gives one spurious ``dst_pulse_o``.
+:Reset: ``src_rst_n`` and ``dst_rst_n`` must be one reset (asserted together, each released in
+   its own domain); the owner resets the toggle with the destination and does not reset it with
+   a reset of the source domain alone. A source-only reset while the toggle is 1, or a
+   destination-only reset while the synchronized toggle is 1, would give one ``dst_pulse_o``
+   without an event. ``src_pulse_i`` may fall at any time (a source-domain reset of its driver)
+   but rises only at a source edge.
 :Assertions: in the destination domain, a simulation counter of source events checks that no two
-   events fall between two destination edges and that an event is followed by a quiet interval.
+   events fall between two destination edges and that an event is followed by a quiet interval,
+   and that every ``dst_pulse_o`` answers a source event counted since the destination's reset
+   (no pulse from a one-sided reset).
 
 elb_sync_reqack
 ---------------
@@ -158,9 +166,11 @@ Asynchronous FIFO with Gray-coded pointers, flop storage and first-word fall-thr
 carries the five AXI channels of each port between ``aclk`` and ``core_clk``.
 
 :Parameters: ``T``; ``DEPTH`` (default 8, a power of 2, at least 4); ``SYNC_STAGES`` (default 2,
-   at least 2); ``PARITY_W`` (default 0: no parity).
-:Ports: ``wr_clk``, ``wr_rst_n``, ``wr_valid_i``, ``wr_ready_o``, ``wr_data_i``; ``rd_clk``,
-   ``rd_rst_n``, ``rd_valid_o``, ``rd_ready_i``, ``rd_data_o``, ``rd_perr_o``, ``wr_par_inv_i``,
+   at least 2); ``PARITY_W`` (default 0: no parity); ``WR_STOP_ASYNC`` (default 0: ``wr_stop_i``
+   changes only at ``wr_clk`` edges; 1: it may rise at any time, see Stops).
+:Ports: ``rst_n``, ``test_mode_i``; ``wr_clk``, ``wr_stop_i``, ``wr_valid_i``, ``wr_ready_o``,
+   ``wr_data_i``, ``wr_empty_o``; ``rd_clk``, ``rd_stop_i``, ``rd_valid_o``, ``rd_ready_i``,
+   ``rd_data_o``, ``rd_empty_o``, ``rd_arrived_o``, ``rd_perr_o``, ``wr_par_inv_i``,
    ``rd_par_inv_i``. With ``PARITY_W``
    above 0 each entry stores even parity over interleaved bit groups, computed in ``wr_clk``;
    ``rd_perr_o`` is high while ``rd_valid_o`` shows an entry whose parity is wrong (the owner
@@ -170,33 +180,44 @@ carries the five AXI channels of each port between ``aclk`` and ``core_clk``.
    while it is shown (the owner holds ``rd_par_inv_i`` until the entry's transfer). Both are
    ignored with ``PARITY_W`` = 0. Both sides are valid/ready;
    ``rd_data_o`` shows the oldest entry while ``rd_valid_o`` is high (no read request needed).
-   ``wr_ready_o`` and ``rd_valid_o`` come from flops and a pointer compare only.
-   ``test_mode_i`` (scan, static in functional operation): 1 passes ``wr_rst_n & rd_rst_n``
-   straight through both reset synchronizers.
+   ``wr_ready_o`` and ``rd_valid_o`` come from flops, a pointer compare and the side's stop.
+   ``wr_empty_o`` (``wr_clk``): every written entry has been read, as the write side sees it;
+   ``rd_empty_o`` (``rd_clk``): no entry visible to the read side. ``test_mode_i`` (scan,
+   static in functional operation): 1 passes ``rst_n`` straight through both reset
+   synchronizers.
 :Latency: an entry written at a ``wr_clk`` edge shows on ``rd_valid_o`` after ``SYNC_STAGES``
    ``rd_clk`` edges (one more when the pointer change lands in a flop's setup/hold window), and
    can be taken at the next edge: at most three read-side cycles from the write to the read
-   handshake with ``SYNC_STAGES`` = 2, the budget of the AR path. A read frees its entry for the
-   writer after ``SYNC_STAGES`` to ``SYNC_STAGES+1`` write-side edges.
+   handshake with ``SYNC_STAGES`` = 2. With ``WR_STOP_ASYNC`` = 1 the write pointer crosses one
+   ``wr_clk`` edge after the write, so the count starts one write edge later. A read frees its
+   entry for the writer after ``SYNC_STAGES`` to ``SYNC_STAGES+1`` write-side edges.
 :Throughput: one entry per cycle of the slower clock, provided ``DEPTH`` covers the pointer round
    trip (about ``2 * SYNC_STAGES + 3`` cycles; ``DEPTH`` = 8 at ``SYNC_STAGES`` = 2).
-:Reset: a reset of either side resets both sides. Each side's pointers are reset by
-   ``wr_rst_n & rd_rst_n`` through an ``elb_rst_sync`` in its own domain, so the assertion is
-   asynchronous in both domains at once and each release is synchronous to its own clock.
-   Guarantees:
-
-   * entries in the FIFO when either reset asserts are discarded;
-   * while either side is in reset, ``wr_ready_o`` is low and ``rd_valid_o`` is low, so no
-     handshake completes whose entry the reset then discards; the side that was not reset sees
-     ``rd_valid_o`` fall without a transfer (the flush), or ``wr_ready_o`` low until both sides
-     are out of reset;
-   * every transfer accepted after both sides are out of reset is delivered once, complete and in
-     order, whatever the order and overlap of the two resets.
-
-   The internal reset synchronizers have no scan bypass (the port list has no test-mode input).
+:Reset: ``rst_n`` resets both sides together: it asserts asynchronously in both domains at once
+   (entries in the FIFO are discarded) and is released through an ``elb_rst_sync`` in each
+   domain. While a side is in reset, ``wr_ready_o`` (until one edge after the write side's
+   release) and ``rd_valid_o`` are low; every transfer accepted after both releases is delivered
+   once, complete and in order, whatever the order of the two releases. The cell has no
+   one-sided reset: a reset of one domain alone is a stop of that side.
+:Stops: a stop never clears a pointer and never reaches the other domain, so one side stops
+   while the other runs on its own clock. ``wr_stop_i`` (``wr_clk``) holds ``wr_ready_o`` low.
+   ``rd_stop_i`` (``rd_clk``) holds ``rd_valid_o`` low and takes every entry the read side sees,
+   one per edge (discarded). A stop falls only at an edge of its own clock, at least two edges
+   after it rose. ``rd_stop_i`` may rise at any time (a reset of the read domain, with
+   ``rd_ready_i`` falling in the same instant): the Gray read pointer changes in at most one bit
+   at that edge and stays whole, and while stopped the binary read pointer is recomputed from
+   it. With ``WR_STOP_ASYNC`` = 1 ``wr_stop_i`` may also rise at any time (a reset of the write
+   domain, whose valid and data may change in the same instant, so the write at that edge may
+   leave a torn entry): the crossing write pointer follows the write one edge later and holds
+   while stopped, its input and value differing in at most one bit, so that edge leaves it at
+   its old or new value and the entry written at that edge is never shown; while stopped the
+   write side returns to the shown pointer (unshown entries are withdrawn). The owner empties a
+   stopped FIFO by holding the stops until ``wr_empty_o`` / ``rd_empty_o`` say so.
 :Assertions: occupancy seen by each side at most ``DEPTH``; each Gray pointer changes in at most
-   one bit per edge; write valid held and data stable until ready; read valid held and data
-   stable until ready.
+   one bit per edge; the shown write pointer is the next entry to write or one behind it (none
+   behind after a stopped write edge); no write accepted and no entry shown while stopped; no
+   read of an entry not shown; write valid held and data stable until ready and read valid held
+   and data stable until ready, outside a stop.
 
 elb_fifo_sync
 -------------

@@ -58,8 +58,8 @@ asynchronous ``aresetn``.
 * ``s_axi_awready`` / ``s_axi_arready`` are low while ``csr.port.port_en[PORT_IDX]`` is 0 or
   ``accept_hold_i`` is 1 (both synchronized into ``aclk``; requests already accepted complete,
   with their W beats; the AW and AR handshakes are the burst boundaries), while the channel FIFO is
-  full, and while the port is in reset (see Reset). ``s_axi_wready`` is low while the W FIFO is
-  full or in reset. Ready never depends on the master's valid.
+  full, and while the port is in reset or its flush (see Reset). ``s_axi_wready`` is low while
+  the W FIFO is full or stopped. Ready never depends on the master's valid.
 * Master rules the port relies on (AXI): a burst does not cross a 4 KB boundary (an INCR burst
   that does wraps inside its 4 KB page); WRAP bursts start aligned to their size; WSTRB is set only
   on byte lanes that carry data for the beat's address and size (strobes are used as given,
@@ -76,8 +76,8 @@ Core side (``core_clk`` domain)
 signal                   dir    type                meaning
 =======================  =====  ==================  ================================================
 ``clk``, ``rst_n``       in     logic               core clock, core reset (already synchronized)
-``test_mode_i``          in     logic               scan: reset synchronizers and the port's
-                                                    derived FIFO reset pass the reset inputs
+``test_mode_i``          in     logic               scan: the reset synchronizers pass their
+                                                    reset inputs
 ``csr_i``                in     ``elb_csr_t``       ``map``, ``port.port_en``, ``port.excl_en``
 ``fw_i``                 in     ``elb_fw_cfg_t``    firewall region table (register block's
                                                     ``fw_o``)
@@ -120,8 +120,12 @@ signal                   dir    type                meaning
 ``st_alloc_first_o``     out    logic               a burst's first read granule reserves its entry
 ``st_derr_first_o``      out    logic               a burst's first read granule is a decode error
 ``st_rd_o``, ``st_wr_o``  out    logic               a read / write granule is handed to the arbiter
-``st_rd_bytes_o``,       out    ``[7:0]``           its AXI bytes: beats in the granule times
-``st_wr_bytes_o``                                    ``2^AxSIZE``
+``st_rd_bytes_o``,       out    ``[sbw-1:0]``       its AXI bytes: beats in the granule times
+``st_wr_bytes_o``                                    ``2^AxSIZE``; ``sbw`` = ``stat_bytes_w(CFG)``,
+                                                    the width of the largest granule's count
+                                                    (``min(256, GB)`` FIXED beats of the bus
+                                                    width), checked at elaboration against the
+                                                    events' ``ELB_STAT_BYTES_W``
 ``accept_hold_i``        in     logic               quiesce: hold AWREADY and ARREADY low
 ``port_idle_o``          out    logic               the hold is in effect on the AXI side and
                                                     every accepted burst is answered (B taken,
@@ -184,8 +188,8 @@ module                     function
 ``elb_port_fw``            firewall compare of one direction (one lane): region hits, deciding
                            region, verdict; two instances, beside the two address maps
 ``elb_port_cdc``           the five ``elb_fifo_async`` instances, W beat packing and R beat
-                           unpacking in ``aclk``, the ``aclk`` reset synchronizer, the ``port_en``
-                           synchronizer, the port reset and flush control
+                           unpacking in ``aclk``, the ``aclk`` reset synchronizers, the ``port_en``
+                           synchronizer, the port reset handshake and flush control
 ``elb_port_w_pack``        ``aclk``: packs W beats into pairs for the W FIFO
 ``elb_port_r_unpack``      ``aclk``: shows the beats of an R FIFO entry one per cycle
 ``elb_port_split``         burst walk: one granule per cycle with its beat map (one instance per
@@ -824,19 +828,31 @@ the return buffer (they arrive as ``err``).
 Reset
 -----
 
-Resets: ``rst_n`` (core, from the top), ``aresetn`` (the port's ``aclk`` domain, raw). Inside the
-port:
+Resets: ``rst_n`` (core, from the top), ``aresetn`` (the port's ``aclk`` domain, raw). No
+``aclk``-side reset reaches a ``core_clk`` flop: the core side of the port, the core sides of the
+five FIFOs and everything behind them are reset by ``rst_n`` only, and see a port reset only
+through a synchronizer, as a level that changes at ``core_clk`` edges. Inside the port:
 
-* ``hold`` is a core-clock flop, set asynchronously by ``rst_n`` or by ``aresetn`` (through an
-  ``elb_rst_sync`` into ``core_clk``, so that any ``aresetn`` pulse is caught), and cleared
-  synchronously when the core side of the port is drained. ``!hold`` is the core-side reset of the
-  five FIFOs; the ``aclk``-side logic and FIFO sides are reset by an ``elb_rst_sync`` in ``aclk`` of
-  ``aresetn & !hold``. The FIFOs reset both their sides when either side is reset, so while
-  ``hold`` is set the port accepts nothing (``awready``, ``wready``, ``arready`` low) and answers
-  nothing (``bvalid``, ``rvalid`` low). ``test_mode_i`` = 1 replaces ``!hold`` by ``rst_n``.
-* ``flush`` is ``hold`` synchronized into ``core_clk`` (2 flops): the core-side logic sees the
-  ``aclk`` reset through it. While ``flush`` is high the core side drains the bursts accepted
-  before the reset:
+* In ``aclk``: an ``elb_rst_sync`` of ``aresetn & rst_n`` resets the ``aclk``-side logic (W
+  packing, R unpacking, outstanding-burst counts, the ``port_en`` and hold synchronizers); one of
+  ``rst_n`` alone resets the flops that outlive a port reset (the acknowledge synchronizer, the
+  parity-error toggle and its spacing counter). The FIFOs are reset by ``rst_n`` only (both
+  sides together).
+* A port reset is a four-phase handshake. ``stop_req`` (an ``aclk`` flop) is set at once by the
+  ``aclk``-side reset and crosses into ``core_clk`` through an ``elb_sync_bit``; there it sets
+  ``hold`` (a ``core_clk`` flop, set synchronously). ``hold`` crosses back into ``aclk`` as the
+  acknowledge, which clears ``stop_req`` once the ``aclk`` side is out of reset. ``hold`` falls
+  when ``stop_req`` is no longer seen, the core side is drained (below) and every FIFO is empty
+  as the core side sees it; the ``aclk`` side runs again when the acknowledge falls.
+* While ``stop_req`` or the acknowledge is high, the ``aclk`` sides of the FIFOs are stopped: the
+  port accepts nothing (``awready``, ``wready``, ``arready`` low) and answers nothing
+  (``bvalid``, ``rvalid`` low), and B and R entries are taken and discarded. The AW, AR and W
+  FIFOs show an entry to ``core_clk`` one ``aclk`` edge after its write, so an entry whose write
+  the reset cuts (AXI lets the master's valid fall with the reset at any time) is withdrawn and
+  never seen.
+* ``flush`` is ``hold``. While ``flush`` is high the core sides of the AW, AR and W FIFOs show
+  nothing and discard their entries (the master's bursts not yet taken by the core side are
+  abandoned), and the core side drains the bursts it took before the reset:
 
   - the splits finish the granule they offer and take no more; the W split's records are taken
     and discarded (no slot);
@@ -850,11 +866,13 @@ port:
     flush is marked stale, so that its granule is discarded also after the flush;
   - exclusive reservations are cleared.
 
-  ``hold`` is cleared when ``flush`` is high and nothing accepted before the reset is left in
-  the core side (splits idle, descriptor and done FIFOs empty, no current granule, ``wd``
-  register empty, both address maps empty, no pending decode-error granule, no R rebuild in
-  progress). The FIFOs then leave reset and traffic runs; ``flush`` falls two cycles later,
-  before a new AXI request can reach the core side.
+  Drained: splits idle, descriptor and done FIFOs empty, no current granule, ``wd`` register
+  empty, both address maps empty, no pending decode-error granule, no R rebuild in progress; and
+  every FIFO empty (AW, AR, W discarded by the core side, B and R taken by the stopped ``aclk``
+  side), so no entry written before the reset is left when traffic runs. A new AXI request
+  reaches the core side only after the acknowledge has fallen in ``aclk``, several cycles after
+  ``flush`` falls.
+* ``test_mode_i`` = 1 makes the reset synchronizers pass their inputs (scan).
 
 Behaviour:
 
@@ -867,18 +885,24 @@ Behaviour:
   given. Slots and return-buffer entries are all returned. The port accepts new requests only
   after the drain.
 * **``rst_n`` alone**: the whole core (pools, buffers, scheduler) is reset together with the
-  port's core side and ``hold``; the FIFOs and the ``aclk`` side are reset with it. The master's
+  port's core side and ``hold``; the FIFOs and the ``aclk`` side are reset with it, and the port
+  runs after the handshake of the release. The master's
   bursts in flight get no response and must be abandoned by the master (the SoC resets the AXI
   masters of a port with the core). New bursts run after the release.
-* A reset pulse on ``aresetn`` of any length is caught. ``csr.port.port_en`` changes take effect
-  two ``aclk`` edges later.
+* A reset pulse on ``aresetn`` of any length is caught (``stop_req`` holds it until
+  acknowledged); a new ``aresetn`` during a flush is served by the same flush or by a new
+  handshake. ``csr.port.port_en`` changes take effect two ``aclk`` edges later.
 
 Hazards
 -------
 
-* **Head vanishing under ``aclk`` reset**: the FIFO reset empties the AR head at any time; the split
-  pops the head in the first cycle it is shown and offers the record from its own registers after
-  that cycle, so an offered record never disappears.
+* **Head vanishing at a flush start**: the FIFO stop hides the AR head at the ``core_clk`` edge at
+  which ``flush`` rises; the split pops the head in the first cycle it is shown and offers the
+  record from its own registers after that cycle, so an offered record never disappears.
+* **Port reset and the core side**: the core side never sees an ``aclk``-side reset as a reset;
+  the FIFO outputs it takes (valid, ready, the flush) change only at ``core_clk`` edges, so a write
+  slot, a return-buffer entry or a table line is granted, held and returned only by whole
+  ``core_clk`` cycles whatever the time of ``aresetn``.
 * **B after the last W beat**: B is posted from the last granule of the burst, which is offered only
   after its data, including the burst's last beat, is in the SRAM.
 * **Slot reuse**: a slot is freed by the port only for granules it does not insert; the slots of

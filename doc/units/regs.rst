@@ -256,8 +256,10 @@ Definitions, each with the point where it is observed (all in ``core_clk``):
      - counts
    * - ``STAT_RD_GRAN[p]``, ``STAT_RD_BYTES[p]``
      - read granules of port ``p`` handed to the port arbiter (the ``rd_req`` handshake), and the
-       AXI bytes they carry: beats of the burst in the granule times ``2^ARSIZE``. Decode-error
-       granules are not counted (they reach no arbiter).
+       AXI bytes they carry: beats of the burst in the granule times ``2^ARSIZE``, counted in
+       full for every granule (a FIXED granule carries up to ``min(256, GB)`` beats of the bus
+       width: 2048 bytes in ``vision_main``). Decode-error granules are not counted (they reach
+       no arbiter).
    * - ``STAT_WR_GRAN[p]``, ``STAT_WR_BYTES[p]``
      - likewise for write granules (the ``wr_req`` handshake; beats times ``2^AWSIZE``, strobes not
        looked at). Dropped granules (decode error, failed or unsupported exclusive write) are not

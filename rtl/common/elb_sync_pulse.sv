@@ -10,9 +10,9 @@
 //   checked by an assertion in the destination domain.
 // Latency: dst_pulse_o rises STAGES to STAGES+1 dst_clk edges after the src_clk edge that
 //   sampled src_pulse_i.
-// Reset: both sides are reset together. A source-only reset while the toggle is 1 gives one
-//   spurious dst_pulse_o; a destination-only reset while the toggle is 1 gives one spurious
-//   dst_pulse_o after release.
+// Reset: src_rst_n and dst_rst_n are one reset (asserted together); a reset of the source
+//   domain alone must not reach src_rst_n (while the toggle is 1 it would give a dst_pulse_o
+//   without an event; so would a destination-only reset). src_pulse_i may fall at any time.
 // Handshakes: none (fire and forget).
 module elb_sync_pulse #(
     parameter int unsigned STAGES = 2
@@ -70,7 +70,8 @@ module elb_sync_pulse #(
 `ifndef SYNTHESIS
   // Simulation-only count of source events, sampled at every dst_clk edge to check the
   // spacing rule: between two dst_clk edges at most one event, and after an event the next
-  // dst_clk interval has none.
+  // dst_clk interval has none. A second count, cleared only with the destination, checks that
+  // every destination pulse answers a source event (none from a one-sided reset).
   int unsigned src_event_count;
   int unsigned dst_seen_count;
   logic        new_event;
@@ -88,6 +89,25 @@ module elb_sync_pulse #(
     dst_seen_count <= src_event_count;
   end
 
+  int unsigned src_sent_count;  // source events since the destination's reset
+  int unsigned dst_pulse_count;  // destination pulses since its reset
+
+  always_ff @(posedge src_clk or negedge dst_rst_n) begin
+    if (!dst_rst_n) begin
+      src_sent_count <= 0;
+    end else if (src_pulse_i && src_rst_n) begin
+      src_sent_count <= src_sent_count + 1;
+    end
+  end
+
+  always_ff @(posedge dst_clk or negedge dst_rst_n) begin
+    if (!dst_rst_n) begin
+      dst_pulse_count <= 0;
+    end else if (dst_pulse_o) begin
+      dst_pulse_count <= dst_pulse_count + 1;
+    end
+  end
+
   assign new_event  = (src_event_count != dst_seen_count);
   assign both_rst_n = src_rst_n && dst_rst_n;
 
@@ -95,6 +115,11 @@ module elb_sync_pulse #(
   assert property (@(posedge dst_clk) disable iff (!both_rst_n)
     src_event_count <= dst_seen_count + 1)
   else $error("elb_sync_pulse: two source pulses within one dst_clk period");
+
+  a_no_spurious :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n)
+    !dst_pulse_o || (dst_pulse_count < src_sent_count))
+  else $error("elb_sync_pulse: destination pulse without a source event");
 
   a_spacing_two :
   assert property (@(posedge dst_clk) disable iff (!both_rst_n) new_event |=> !new_event)

@@ -218,6 +218,15 @@ package elb_pkg;
   function automatic int unsigned axi_beats_per_gran(input elb_cfg_t c);
     return gran_bits(c) / c.axi_data_w;
   endfunction
+  // Largest AXI byte count of one granule access: a FIXED burst puts up to min(256, GB) beats
+  // of up to axi_strb_w bytes each into one granule (an INCR or WRAP granule carries at most GB).
+  function automatic int unsigned stat_bytes_max(input elb_cfg_t c);
+    return ((gran_bytes(c) < 256) ? gran_bytes(c) : 256) * axi_strb_w(c);
+  endfunction
+  // Width of that byte count (the statistics events of one granule).
+  function automatic int unsigned stat_bytes_w(input elb_cfg_t c);
+    return $clog2(stat_bytes_max(c) + 1);
+  endfunction
   // Pools and buffers
   function automatic int unsigned rd_entry_w(input elb_cfg_t c);
     return idx_w(c.rd_pool);
@@ -627,7 +636,9 @@ package elb_pkg;
   localparam int unsigned ELB_LAT_BINS = 8;  // read-latency buckets per port
   localparam int unsigned ELB_LAT_W = 16;  // read latency and bucket edges, core cycles
   localparam int unsigned ELB_STAT_IDX_W = 8;  // return-buffer index in the statistics events
-  localparam int unsigned ELB_STAT_BYTES_W = 8;  // AXI bytes of one granule in the events
+  // AXI bytes of one granule in the events: stat_bytes_w of the largest legal configuration
+  // (64 beats of 64 bytes in one FIXED granule); elb_port checks its configuration against it.
+  localparam int unsigned ELB_STAT_BYTES_W = 13;
   localparam int unsigned ELB_STAT_AR_W = 2;  // AR arrivals per core cycle in the events
   localparam int unsigned ELB_MAX_BANKS = ELB_MAX_RANKS << (ELB_MAX_BG_W + ELB_MAX_BA_W);
 

@@ -29,7 +29,8 @@ module elb_port #(
     localparam int unsigned SW = CFG.axi_data_w / 8,
     localparam int unsigned WS_W = elb_pkg::wslot_w(CFG),
     localparam int unsigned ROB_W = elb_pkg::rob_idx_w(CFG),
-    localparam int unsigned ARC_W = $clog2(CFG.axi_fifo_depth) + 1
+    localparam int unsigned ARC_W = $clog2(CFG.axi_fifo_depth) + 1,
+    localparam int unsigned SBW = elb_pkg::stat_bytes_w(CFG)
 ) (
     // AXI4 slave, aclk domain
     input  logic                             aclk,
@@ -131,8 +132,8 @@ module elb_port #(
     output logic                             st_derr_first_o,
     output logic                             st_rd_o,
     output logic                             st_wr_o,
-    output logic                 [      7:0] st_rd_bytes_o,
-    output logic                 [      7:0] st_wr_bytes_o
+    output logic                 [  SBW-1:0] st_rd_bytes_o,
+    output logic                 [  SBW-1:0] st_wr_bytes_o
 );
 
   // ------------------------------------------------------------------------------------------
@@ -277,6 +278,10 @@ module elb_port #(
   end
   if (elb_pkg::axi_beats_per_gran(CFG) < 2) begin : g_chk_bpg
     $error("elb_port: the AXI bus must be narrower than a granule");
+  end
+  localparam int unsigned SB_MAX = elb_pkg::stat_bytes_max(CFG);
+  if ((SBW > elb_pkg::ELB_STAT_BYTES_W) || ((1 << SBW) <= SB_MAX)) begin : g_chk_stat_bytes
+    $error("elb_port: granule byte count does not fit the statistics events");
   end
   if (PORT_IDX >= CFG.num_ports) begin : g_chk_idx
     $error("elb_port: PORT_IDX %0d outside the configured ports", PORT_IDX);
@@ -598,7 +603,7 @@ module elb_port #(
   assign st_alloc_first_o = tbl_we && rmap_pl.first;
   assign st_derr_first_o = rmap_valid && rmap_ready && rd_noaccess && rmap_pl.first;
   assign st_rd_o = rd_req_valid_o && rd_req_ready_i;
-  assign st_rd_bytes_o = 8'(rmap_pl.bmap.nbeats) << rmap_pl.bmap.size;
+  assign st_rd_bytes_o = SBW'(rmap_pl.bmap.nbeats) << rmap_pl.bmap.size;
 
   // ------------------------------------------------------------------------------------------
   // Write path: split -> slots, W placement -> address map -> write issue, B
@@ -897,7 +902,7 @@ module elb_port #(
   assign flt_total = 3'(flt_pend_q) + 3'(rd_decerr && rmap_decerr && !rmap_pl.perr) +
       3'(wr_decerr && wmap_decerr && !wmap_pl.g.perr);
   assign st_wr_o = wr_req_valid_o && wr_req_ready_i;
-  assign st_wr_bytes_o = 8'(wmap_pl.g.bmap.nbeats) << wmap_pl.g.bmap.size;
+  assign st_wr_bytes_o = SBW'(wmap_pl.g.bmap.nbeats) << wmap_pl.g.bmap.size;
 
   assign flt_decerr_o = (flt_total != '0);
 

@@ -4,19 +4,20 @@
 //   into core_clk, B and R (two beats per entry) into aclk, each through an elb_fifo_async of
 //   axi_fifo_depth entries. awready/arready also need port_en and no accept_hold_i.
 //   Idle and busy flops (aclk, from the outstanding-burst counts) cross as port_idle_o/busy_o.
-// Reset and flush: hold_q (core_clk) is set asynchronously by rst_n or by any aresetn pulse and
-//   cleared when the core side is drained (drained_i) during flush_o. !hold_q is the core-side
-//   reset of the FIFOs; the aclk side is reset by aresetn & !hold_q, so while hold_q is set the
-//   port takes no request and gives no response. flush_o = hold_q synchronized (2 flops): the
-//   core-side logic drains the bursts accepted before the reset while it is high.
-//   test_mode_i = 1 bypasses the derived resets (scan).
+// Reset and flush: the FIFOs are reset by rst_n only. aresetn resets the aclk-side logic and
+//   stops the FIFOs' aclk sides (stop_a: nothing accepted, nothing shown, B and R discarded);
+//   the stop request crosses into core_clk, where hold_q (a core_clk flop, set synchronously) is
+//   flush_o and stops the core sides of AW, AR and W (their entries discarded). hold_q falls when
+//   the core side is drained (drained_i), the aclk side is out of reset and every FIFO is empty;
+//   stop_a falls when that is seen in aclk. No aclk-side reset reaches a core_clk flop.
 // Parity: every FIFO entry carries FIFO_PAR_W parity bits (elb_fifo_async); a wrong entry at its
 //   transfer raises perr_o (core_clk, one pulse): directly for AW, AR and W, through a pulse
 //   synchronizer for B and R (errors within PERR_HOLD aclk cycles count once). AW, AR and W
 //   errors go with the shown entry to the core side (*_perr_o), B and R ones answer SLVERR.
 //   Injection (inv_arm_i, core_clk): the next core-side transfer of the chosen FIFO.
-// Latency: AW/AR/W in core_clk 2 to 3 core edges after the aclk handshake, B and R on the AXI
-//   side 2 to 3 aclk edges after the core-side write. Handshakes: valid/ready (fall-through).
+// Latency: AW/AR/W in core_clk one aclk edge and 2 to 3 core edges after the aclk handshake,
+//   B and R on the AXI side 2 to 3 aclk edges after the core-side write. Handshakes:
+//   valid/ready (fall-through).
 module elb_port_cdc #(
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,
     parameter type ax_t = logic,
@@ -126,6 +127,20 @@ module elb_port_cdc #(
   logic b_perr;
   logic r_perr;
 
+  // Empty as each side sees it: the core side's view goes into the release of the flush.
+  logic aw_wr_empty;
+  logic aw_rd_empty;
+  logic ar_wr_empty;
+  logic ar_rd_empty;
+  logic w_wr_empty;
+  logic w_rd_empty;
+  logic b_wr_empty;
+  logic b_rd_empty;
+  logic r_wr_empty;
+  logic r_rd_empty;
+  logic unused_empty;
+  assign unused_empty = ^{aw_wr_empty, ar_wr_empty, w_wr_empty, b_rd_empty, r_rd_empty};
+
   // Arrival counts of the other channels are not used.
   logic [AC-1:0] aw_arrived;
   logic [AC-1:0] w_arrived;
@@ -135,56 +150,90 @@ module elb_port_cdc #(
   assign unused_arrived = ^{aw_arrived, w_arrived, b_arrived, r_arrived};
 
   // ------------------------------------------------------------------------------------------
-  // Resets and flush
+  // Resets, stop and flush
   // ------------------------------------------------------------------------------------------
-  logic arst_core_n;  // aresetn as seen in core_clk: asserted with it, released synchronously
-  logic hold_rst_n;
-  logic hold_q;  // the port's FIFOs and aclk side are held in reset
-  logic flush_q;  // hold_q synchronized for the core-side logic
-  logic fifo_core_rst_n;  // core-side reset of the FIFOs (from a flop, or rst_n in scan)
-  logic aclk_arst_n;
-  logic aclk_rst_n;  // synchronized reset of the aclk-side logic
+  // Core-clock flops are reset by rst_n only. In aclk: aclk_rst_n (aresetn or rst_n) resets the
+  // aclk-side logic; aclk_core_rst_n (rst_n alone) resets the flops that outlive a port reset.
+  // A port reset is a four-phase handshake: stop_req_q (aclk, set at once by the reset) is seen
+  // in core_clk as stop_req_c and sets hold_q; hold_q seen in aclk (hold_a_ack) clears
+  // stop_req_q; hold_q falls once the core side is drained and stop_req_c has fallen, and the
+  // aclk side runs again when hold_a_ack falls. While stopped, the aclk sides of the FIFOs accept
+  // and show nothing and discard B and R entries; the core sides of AW, AR and W discard theirs
+  // while hold_q is set. So every entry written before the reset is gone before the port runs.
+  logic aclk_rst_n;  // reset of the aclk-side logic (aresetn or rst_n)
+  logic aclk_core_rst_n;  // rst_n in aclk: flops that outlive a port reset
+  logic stop_req_q;  // aclk: port reset seen, not yet acknowledged by core_clk
+  logic stop_req_c;  // stop_req_q in core_clk
+  logic hold_a_ack;  // hold_q in aclk
+  logic stop_a;  // aclk sides of the FIFOs stopped
+  logic hold_q;  // core_clk: flush; core sides of AW, AR and W stopped
+  logic fifos_empty;  // core_clk: every FIFO empty as the core side sees it
+  logic hold_clr;
 
-  elb_rst_sync u_arst_core_sync (
-      .clk        (clk),
-      .arst_n_i   (aresetn),
+  elb_rst_sync u_aclk_rst_sync (
+      .clk        (aclk),
+      .arst_n_i   (aresetn && rst_n),
       .test_mode_i(test_mode_i),
-      .rst_n_o    (arst_core_n)
+      .rst_n_o    (aclk_rst_n)
   );
 
-  assign hold_rst_n = rst_n && arst_core_n;
+  elb_rst_sync u_aclk_core_rst_sync (
+      .clk        (aclk),
+      .arst_n_i   (rst_n),
+      .test_mode_i(test_mode_i),
+      .rst_n_o    (aclk_core_rst_n)
+  );
 
-  // Set by either reset at once, cleared only once the core side has seen the flush and has
-  // nothing accepted before the reset left; a new aresetn pulse sets it again at any time.
-  always_ff @(posedge clk or negedge hold_rst_n) begin
-    if (!hold_rst_n) begin
+  // Set by the aclk-side reset at once (an asynchronous set of a flop of this domain: one clean
+  // transition); cleared at an aclk edge once core_clk has acknowledged with hold_q.
+  always_ff @(posedge aclk or negedge aclk_rst_n) begin
+    if (!aclk_rst_n) begin
+      stop_req_q <= 1'b1;
+    end else if (hold_a_ack) begin
+      stop_req_q <= 1'b0;
+    end
+  end
+
+  elb_sync_bit #(
+      .STAGES   (2),
+      .RESET_VAL(1'b1)
+  ) u_stop_req_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (stop_req_q),
+      .q_o  (stop_req_c)
+  );
+
+  // Reset by rst_n alone: a port reset must not make the acknowledge look given.
+  elb_sync_bit #(
+      .STAGES   (2),
+      .RESET_VAL(1'b1)
+  ) u_hold_ack_sync (
+      .clk  (aclk),
+      .rst_n(aclk_core_rst_n),
+      .d_i  (hold_q),
+      .q_o  (hold_a_ack)
+  );
+
+  assign stop_a   = stop_req_q || hold_a_ack;
+
+  // Set synchronously while the stop request is seen; cleared when the core side has nothing
+  // accepted before the reset, every FIFO is empty (AW, AR and W discarded here, B and R taken
+  // by the stopped aclk side) and the aclk side is out of reset.
+  assign hold_clr = !stop_req_c && drained_i && fifos_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       hold_q <= 1'b1;
-    end else if (flush_q && drained_i) begin
+    end else if (stop_req_c) begin
+      hold_q <= 1'b1;
+    end else if (hold_clr) begin
       hold_q <= 1'b0;
     end
   end
 
-  // hold_q is set asynchronously; the core-side logic samples it only through this synchronizer.
-  elb_sync_bit #(
-      .STAGES   (2),
-      .RESET_VAL(1'b1)
-  ) u_flush_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d_i  (hold_q),
-      .q_o  (flush_q)
-  );
-
-  assign flush_o = flush_q;
-  assign fifo_core_rst_n = test_mode_i ? rst_n : !hold_q;
-  assign aclk_arst_n = aresetn && fifo_core_rst_n;
-
-  elb_rst_sync u_aclk_rst_sync (
-      .clk        (aclk),
-      .arst_n_i   (aclk_arst_n),
-      .test_mode_i(test_mode_i),
-      .rst_n_o    (aclk_rst_n)
-  );
+  assign flush_o = hold_q;
+  assign fifos_empty = aw_rd_empty && ar_rd_empty && w_rd_empty && b_wr_empty && r_wr_empty;
 
   // Port enable: a quasi-static register bit, synchronized into aclk.
   logic port_en_a;
@@ -246,46 +295,54 @@ module elb_port_cdc #(
   assign s_axi_arready = ar_fifo_ready && port_en_a && !hold_a;
 
   elb_fifo_async #(
-      .T          (ax_t),
-      .DEPTH      (DEPTH),
-      .SYNC_STAGES(2),
-      .PARITY_W   (FIFO_PAR_W)
+      .T            (ax_t),
+      .DEPTH        (DEPTH),
+      .SYNC_STAGES  (2),
+      .PARITY_W     (FIFO_PAR_W),
+      .WR_STOP_ASYNC(1'b1)
   ) u_aw_fifo (
+      .rst_n       (rst_n),
+      .test_mode_i (test_mode_i),
       .wr_clk      (aclk),
-      .wr_rst_n    (aclk_rst_n),
+      .wr_stop_i   (stop_a),
       .wr_valid_i  (s_axi_awvalid && s_axi_awready),
       .wr_ready_o  (aw_fifo_ready),
       .wr_data_i   (aw_in),
+      .wr_empty_o  (aw_wr_empty),
       .rd_clk      (clk),
-      .rd_rst_n    (fifo_core_rst_n),
+      .rd_stop_i   (hold_q),
       .rd_valid_o  (aw_valid_o),
       .rd_ready_i  (aw_ready_i),
       .rd_data_o   (aw_o),
+      .rd_empty_o  (aw_rd_empty),
       .rd_arrived_o(aw_arrived),
-      .test_mode_i (test_mode_i),
       .rd_perr_o   (aw_perr),
       .wr_par_inv_i(1'b0),
       .rd_par_inv_i(inv_arm_i[elb_pkg::ELB_AFIFO_AW])
   );
 
   elb_fifo_async #(
-      .T          (ax_t),
-      .DEPTH      (DEPTH),
-      .SYNC_STAGES(2),
-      .PARITY_W   (FIFO_PAR_W)
+      .T            (ax_t),
+      .DEPTH        (DEPTH),
+      .SYNC_STAGES  (2),
+      .PARITY_W     (FIFO_PAR_W),
+      .WR_STOP_ASYNC(1'b1)
   ) u_ar_fifo (
+      .rst_n       (rst_n),
+      .test_mode_i (test_mode_i),
       .wr_clk      (aclk),
-      .wr_rst_n    (aclk_rst_n),
+      .wr_stop_i   (stop_a),
       .wr_valid_i  (s_axi_arvalid && s_axi_arready),
       .wr_ready_o  (ar_fifo_ready),
       .wr_data_i   (ar_in),
+      .wr_empty_o  (ar_wr_empty),
       .rd_clk      (clk),
-      .rd_rst_n    (fifo_core_rst_n),
+      .rd_stop_i   (hold_q),
       .rd_valid_o  (ar_valid_o),
       .rd_ready_i  (ar_ready_i),
       .rd_data_o   (ar_o),
+      .rd_empty_o  (ar_rd_empty),
       .rd_arrived_o(ar_arrived_o),
-      .test_mode_i (test_mode_i),
       .rd_perr_o   (ar_perr),
       .wr_par_inv_i(1'b0),
       .rd_par_inv_i(inv_arm_i[elb_pkg::ELB_AFIFO_AR])
@@ -315,23 +372,27 @@ module elb_port_cdc #(
   );
 
   elb_fifo_async #(
-      .T          (wpair_t),
-      .DEPTH      (DEPTH),
-      .SYNC_STAGES(2),
-      .PARITY_W   (FIFO_PAR_W)
+      .T            (wpair_t),
+      .DEPTH        (DEPTH),
+      .SYNC_STAGES  (2),
+      .PARITY_W     (FIFO_PAR_W),
+      .WR_STOP_ASYNC(1'b1)
   ) u_w_fifo (
+      .rst_n       (rst_n),
+      .test_mode_i (test_mode_i),
       .wr_clk      (aclk),
-      .wr_rst_n    (aclk_rst_n),
+      .wr_stop_i   (stop_a),
       .wr_valid_i  (w_push_valid),
       .wr_ready_o  (w_push_ready),
       .wr_data_i   (w_push),
+      .wr_empty_o  (w_wr_empty),
       .rd_clk      (clk),
-      .rd_rst_n    (fifo_core_rst_n),
+      .rd_stop_i   (hold_q),
       .rd_valid_o  (w_valid_o),
       .rd_ready_i  (w_ready_i),
       .rd_data_o   (w_o),
+      .rd_empty_o  (w_rd_empty),
       .rd_arrived_o(w_arrived),
-      .test_mode_i (test_mode_i),
       .rd_perr_o   (w_perr),
       .wr_par_inv_i(1'b0),
       .rd_par_inv_i(inv_arm_i[elb_pkg::ELB_AFIFO_W])
@@ -343,23 +404,27 @@ module elb_port_cdc #(
   b_t b_head;
 
   elb_fifo_async #(
-      .T          (b_t),
-      .DEPTH      (DEPTH),
-      .SYNC_STAGES(2),
-      .PARITY_W   (FIFO_PAR_W)
+      .T            (b_t),
+      .DEPTH        (DEPTH),
+      .SYNC_STAGES  (2),
+      .PARITY_W     (FIFO_PAR_W),
+      .WR_STOP_ASYNC(1'b0)
   ) u_b_fifo (
+      .rst_n       (rst_n),
+      .test_mode_i (test_mode_i),
       .wr_clk      (clk),
-      .wr_rst_n    (fifo_core_rst_n),
+      .wr_stop_i   (1'b0),
       .wr_valid_i  (b_valid_i),
       .wr_ready_o  (b_ready_o),
       .wr_data_i   (b_i),
+      .wr_empty_o  (b_wr_empty),
       .rd_clk      (aclk),
-      .rd_rst_n    (aclk_rst_n),
+      .rd_stop_i   (stop_a),
       .rd_valid_o  (s_axi_bvalid),
       .rd_ready_i  (s_axi_bready),
       .rd_data_o   (b_head),
+      .rd_empty_o  (b_rd_empty),
       .rd_arrived_o(b_arrived),
-      .test_mode_i (test_mode_i),
       .rd_perr_o   (b_perr),
       .wr_par_inv_i(inv_arm_i[elb_pkg::ELB_AFIFO_B]),
       .rd_par_inv_i(1'b0)
@@ -378,23 +443,27 @@ module elb_port_cdc #(
   rpair_t r_head_mark;
 
   elb_fifo_async #(
-      .T          (rpair_t),
-      .DEPTH      (DEPTH),
-      .SYNC_STAGES(2),
-      .PARITY_W   (FIFO_PAR_W)
+      .T            (rpair_t),
+      .DEPTH        (DEPTH),
+      .SYNC_STAGES  (2),
+      .PARITY_W     (FIFO_PAR_W),
+      .WR_STOP_ASYNC(1'b0)
   ) u_r_fifo (
+      .rst_n       (rst_n),
+      .test_mode_i (test_mode_i),
       .wr_clk      (clk),
-      .wr_rst_n    (fifo_core_rst_n),
+      .wr_stop_i   (1'b0),
       .wr_valid_i  (r_valid_i),
       .wr_ready_o  (r_ready_o),
       .wr_data_i   (r_i),
+      .wr_empty_o  (r_wr_empty),
       .rd_clk      (aclk),
-      .rd_rst_n    (aclk_rst_n),
+      .rd_stop_i   (stop_a),
       .rd_valid_o  (r_pop_valid),
       .rd_ready_i  (r_pop_ready),
       .rd_data_o   (r_head),
+      .rd_empty_o  (r_rd_empty),
       .rd_arrived_o(r_arrived),
-      .test_mode_i (test_mode_i),
       .rd_perr_o   (r_perr),
       .wr_par_inv_i(inv_arm_i[elb_pkg::ELB_AFIFO_R]),
       .rd_par_inv_i(1'b0)
@@ -489,6 +558,7 @@ module elb_port_cdc #(
   // ------------------------------------------------------------------------------------------
   logic perr_core_q;
   logic perr_a;
+  logic perr_a_q;
   logic perr_a_sent;
   logic [$clog2(PERR_HOLD+1)-1:0] perr_hold_q;
   logic perr_from_a;
@@ -503,13 +573,24 @@ module elb_port_cdc #(
   end
 
   // aclk side: B and R errors, at most one pulse every PERR_HOLD aclk cycles (the spacing the
-  // pulse synchronizer needs at aclk 500 MHz and core_clk 400 MHz).
+  // pulse synchronizer needs at aclk 500 MHz and core_clk 400 MHz). The toggle of the pulse
+  // synchronizer and the spacing counter are reset with the destination (rst_n) only, so a port
+  // reset gives no toggle change. The error is registered in perr_a_q, which the port reset
+  // clears at once: that is the only input of the toggle the reset moves, and it only falls.
   assign perr_a = (s_axi_bvalid && s_axi_bready && b_perr)
       || (r_pop_valid && r_pop_ready && r_perr);
-  assign perr_a_sent = perr_a && (perr_hold_q == '0);
+  assign perr_a_sent = perr_a_q && (perr_hold_q == '0);
 
   always_ff @(posedge aclk or negedge aclk_rst_n) begin
     if (!aclk_rst_n) begin
+      perr_a_q <= 1'b0;
+    end else begin
+      perr_a_q <= perr_a;
+    end
+  end
+
+  always_ff @(posedge aclk or negedge aclk_core_rst_n) begin
+    if (!aclk_core_rst_n) begin
       perr_hold_q <= '0;
     end else if (perr_a_sent) begin
       perr_hold_q <= ($clog2(PERR_HOLD + 1))'(PERR_HOLD);
@@ -522,7 +603,7 @@ module elb_port_cdc #(
       .STAGES(2)
   ) u_perr_sync (
       .src_clk    (aclk),
-      .src_rst_n  (aclk_rst_n),
+      .src_rst_n  (aclk_core_rst_n),
       .src_pulse_i(perr_a_sent),
       .dst_clk    (clk),
       .dst_rst_n  (rst_n),
@@ -596,10 +677,49 @@ module elb_port_cdc #(
   a_ar_port_en :
   assert property (@(posedge aclk) disable iff (!aclk_rst_n) s_axi_arready |-> port_en_a)
   else $error("elb_port_cdc: ARREADY while the port is disabled");
-  // hold is released only out of a flush.
+  // Port reset handshake: the flush ends only with the core side drained, every FIFO empty and
+  // the stop request gone; the request falls only once acknowledged.
   a_hold_release :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(hold_q) |-> $past(flush_q))
-  else $error("elb_port_cdc: hold released without a flush");
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(hold_q) |-> $past(hold_clr))
+  else $error("elb_port_cdc: flush ended with the port not drained or still in reset");
+  logic stop_req_d;
+  logic hold_a_ack_d;
+
+  always_ff @(posedge aclk) begin
+    stop_req_d   <= stop_req_q;
+    hold_a_ack_d <= hold_a_ack;
+  end
+
+  a_stop_req_ack :
+  assert property (@(posedge aclk) disable iff (!aclk_rst_n)
+    !(stop_req_d && !stop_req_q) || hold_a_ack_d)
+  else $error("elb_port_cdc: port stop request withdrawn before core_clk acknowledged it");
+  // While flushing, the core sides of AW, AR and W show nothing.
+  a_flush_core_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hold_q |-> !aw_valid_o && !ar_valid_o && !w_valid_o)
+  else $error("elb_port_cdc: AW, AR or W entry shown to the core side during a flush");
+  // While stopped, the AXI side accepts nothing and answers nothing.
+  a_aclk_stop :
+  assert property (@(posedge aclk) disable iff (!aclk_core_rst_n)
+    stop_a |-> !aw_fifo_ready && !ar_fifo_ready && !w_push_ready && !s_axi_bvalid && !r_pop_valid)
+  else $error("elb_port_cdc: AXI side of the port active while stopped");
+
+  // The core side of the port moves only on core_clk edges, whatever aresetn does (checked at
+  // any change of the core-side handshake and event outputs, outside a core reset and scan).
+  realtime core_edge_t;
+
+  always @(posedge clk) begin
+    core_edge_t <= $realtime;
+  end
+
+  always @(aw_valid_o or ar_valid_o or w_valid_o or b_ready_o or r_ready_o or flush_o
+      or perr_o or aw_perr_o or ar_perr_o or w_perr_o or ar_arrived_o or port_idle_o
+      or port_busy_o) begin
+    if (rst_n && !test_mode_i && ($realtime != core_edge_t)) begin
+      $error("elb_port_cdc: core-side output changed between core_clk edges");
+    end
+  end
 `endif
 
 endmodule : elb_port_cdc

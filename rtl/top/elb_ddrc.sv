@@ -395,8 +395,8 @@ module elb_ddrc #(
   logic [NP-1:0] st_derr_first;
   logic [NP-1:0] st_rd;
   logic [NP-1:0] st_wr;
-  logic [NP-1:0][7:0] st_rd_bytes;
-  logic [NP-1:0][7:0] st_wr_bytes;
+  logic [NP-1:0][elb_pkg::stat_bytes_w(CFG)-1:0] st_rd_bytes;
+  logic [NP-1:0][elb_pkg::stat_bytes_w(CFG)-1:0] st_wr_bytes;
 
   // ------------------------------------------------------------------------------------------
   // Register block (APB4 in pclk, register file in core_clk)
@@ -468,9 +468,9 @@ module elb_ddrc #(
       evt.st_rout_fire[p] = rob_out_valid[p] && rob_out_ready[p];
       evt.st_rout_idx[p] = elb_pkg::ELB_STAT_IDX_W'(rob_out[p].idx);
       evt.st_rd[p] = st_rd[p];
-      evt.st_rd_bytes[p] = st_rd_bytes[p];
+      evt.st_rd_bytes[p] = elb_pkg::ELB_STAT_BYTES_W'(st_rd_bytes[p]);
       evt.st_wr[p] = st_wr[p];
-      evt.st_wr_bytes[p] = st_wr_bytes[p];
+      evt.st_wr_bytes[p] = elb_pkg::ELB_STAT_BYTES_W'(st_wr_bytes[p]);
     end
     evt.st_col = col_issue.valid;
     evt.st_col_port = $bits(evt.st_col_port)'(col_issue.req.port);
