@@ -279,7 +279,8 @@ class elb_perf_mon;
     return c[i] - (used ? cnt_start[i] : 0);
   endfunction
 
-  // Prints a figure against its target; a miss is printed as MISS and never fails the test.
+  // Prints a figure against its target, MET or MISS. The figure alone fails no test:
+  // elb_test_base::require_target fails the test on a miss of a requirement's target.
   function void target(string what, real fig, real tgt, bit higher_better, string unit_s,
                        string note = "");
     bit met;

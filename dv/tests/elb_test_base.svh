@@ -40,6 +40,28 @@ class elb_test_base;
     end
   endfunction
 
+  // A performance target of the requirements: printed as MET or MISS (elb_perf_mon::target), and
+  // a miss fails the test with the error "performance target missed: <what>".
+  function void require_target(string what, real fig, real tgt, bit higher_better, string unit_s,
+                               string note = "");
+    bit met;
+    met = higher_better ? (fig >= tgt) : (fig <= tgt);
+    env.perf.target(what, fig, tgt, higher_better, unit_s, note);
+    if (!met)
+      env.error($sformatf(
+                "performance target missed: %s: %0.2f %s, target %s %0.2f %s",
+                what,
+                fig,
+                unit_s,
+                str_if(
+                    higher_better, ">=", "<="
+                ),
+                tgt,
+                unit_s
+                ));
+    else env.sb.n_pass++;
+  endfunction
+
   // Waits until the refresh of every rank is in steady state under the load the test has
   // started (elb_perf_mon: pulled-in credit spent or kept full, and under a saturating load the
   // REF forced by the postponement limit issued), at most max_refi tREFI; then opens the window.

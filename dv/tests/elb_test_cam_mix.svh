@@ -6,10 +6,10 @@
 // first; firmware settings from camera_setup of the base test: frame regions spread over rank
 // and BA1, the ISP ports hold 12 write-data slots each with the drain watermarks at 16 and 4,
 // reads waiting 1024 core cycles are promoted.
-// Prints DQ utilization against 70 %, per-port bandwidth, row-hit rate and latency percentiles
-// over the measurement window of at least eight tREFI (refresh on, opened once the refresh of
-// every rank is in steady state under the mix), with its REF and ACT counts; every beat is
-// checked.
+// Fails when DQ utilization is below 70 % (six ports); prints it, per-port bandwidth, row-hit
+// rate and latency percentiles over the measurement window of at least eight tREFI (refresh on,
+// opened once the refresh of every rank is in steady state under the mix), with its REF and ACT
+// counts; every beat is checked.
 // With fewer ports (dashcam_lite) the first profiles in the order ISP write, display read run,
 // at rates scaled to its peak. +DV_WR_CRC=1 runs the mix with write CRC on (figure of the data
 // UIs, against the same target).
@@ -160,11 +160,11 @@ class elb_test_cam_mix extends elb_test_base;
     // With write CRC on (+DV_WR_CRC=1) the figure counts the data UIs only (the memory model's
     // DQ busy bit marks the 8 data UIs of a burst, not UI 8 and 9).
     if (np >= 6)
-      env.perf.target(str_if(
-                      env.cfg.wr_crc,
-                      "DQ utilization (data UIs), camera mix, write CRC on",
-                      "DQ utilization, camera mix"
-                      ), env.perf.dq_util(), 70.0, 1, "%");
+      require_target(str_if(
+                     env.cfg.wr_crc,
+                     "DQ utilization (data UIs), camera mix, write CRC on",
+                     "DQ utilization, camera mix"
+                     ), env.perf.dq_util(), 70.0, 1, "%");
     else
       note($sformatf(
            "DQ utilization %0.2f %% (reduced two-port mix; the 70 %% target is vision_main's)",

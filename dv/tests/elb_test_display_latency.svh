@@ -1,8 +1,8 @@
 // elb_test_display_latency: the display port at top QoS (AxQOS 15, class HIGH) reads a raster
 // frame at its display rate while every other port saturates the channel without pacing: ISP
 // raster writes, DSP raster reads, encoder 2D block reads and CPU 64-byte random reads, each with
-// a deep queue and many bursts outstanding. Prints the display port's worst read latency (AR
-// handshake to the first R handshake, core cycles) against the 250-cycle target of vision_main,
+// a deep queue and many bursts outstanding. Fails when the display port's worst read latency (AR
+// handshake to the first R handshake, core cycles) is above the 250-cycle target of vision_main,
 // with its percentiles and the channel's DQ utilization (which shows the load was there). The
 // display port never backpressures R. Firmware settings as in cam_mix (camera_setup).
 // Every beat of every port is checked. The window covers at least eight tREFI with refresh on and
@@ -108,13 +108,13 @@ class elb_test_display_latency extends elb_test_base;
     if (env.perf.lat_port[dp].size() == 0) env.error("the display port completed no read");
     if (env.perf.lat_clean[dp].size() == 0) env.error("every display read overlapped a refresh");
     if (np >= 6)
-      env.perf.target("display worst read latency, five ports saturating, one refresh excepted",
-                      real'(lclean), 250.0, 0, "core cycles", $sformatf(
-                      "DQ utilization %0.1f %%; worst over all reads %0d (%0d reads excepted)",
-                      env.perf.dq_util(),
-                      lmax,
-                      n_exc
-                      ));
+      require_target("display worst read latency, five ports saturating, one refresh excepted",
+                     real'(lclean), 250.0, 0, "core cycles", $sformatf(
+                     "DQ utilization %0.1f %%; worst over all reads %0d (%0d reads excepted)",
+                     env.perf.dq_util(),
+                     lmax,
+                     n_exc
+                     ));
     else
       note($sformatf(
            "display worst read latency %0d core cycles, %0d over all reads (%s)",

@@ -1,7 +1,7 @@
 // elb_test_idle_read_latency: isolated one-granule reads to idle banks (closed page policy, so
-// every bank is precharged when its read arrives; the channel is otherwise idle). Prints the
-// first-beat latency (AR handshake to first R handshake, core cycles) beyond tRCD + CL against
-// the 16-cycle target, as the median and the worst of the reads. The reads repeat, one every
+// every bank is precharged when its read arrives; the channel is otherwise idle). Fails when the
+// first-beat latency (AR handshake to first R handshake, core cycles) beyond tRCD + CL is above
+// the 16-cycle target, as the median or the worst of the reads. The reads repeat, one every
 // ~130 core cycles, over a window of at least eight tREFI with refresh on, opened once the
 // refresh of every rank is in steady state under these reads; a bank being refreshed
 // is not idle, so the target applies to the reads that overlap no refresh window (a REF between
@@ -76,17 +76,17 @@ class elb_test_idle_read_latency extends elb_test_base;
     note($sformatf(
          "tRCD + CL = %0d + %0d nCK = %0.1f core cycles", env.cfg.tm.rcd, env.cfg.tm.cl, rcd_cl));
     env.perf.report();
-    env.perf.target("isolated read to an idle bank, first-beat latency beyond tRCD + CL (median)",
-                    real'(elb_perf_mon::pct(beyond, 50)), 16.0, 0, "core cycles");
-    env.perf.target("isolated read to an idle bank, first-beat latency beyond tRCD + CL (worst)",
-                    real'(elb_perf_mon::pct(beyond, 100)), 16.0, 0, "core cycles", $sformatf(
-                    "%0d reads, %0d overlapping a refresh left out; worst over all reads %0d",
-                    beyond_all.size(),
-                    beyond_all.size() - beyond.size(),
-                    elb_perf_mon::pct(
-                        beyond_all, 100
-                    )
-                    ));
+    require_target("isolated read to an idle bank, first-beat latency beyond tRCD + CL (median)",
+                   real'(elb_perf_mon::pct(beyond, 50)), 16.0, 0, "core cycles");
+    require_target("isolated read to an idle bank, first-beat latency beyond tRCD + CL (worst)",
+                   real'(elb_perf_mon::pct(beyond, 100)), 16.0, 0, "core cycles", $sformatf(
+                   "%0d reads, %0d overlapping a refresh left out; worst over all reads %0d",
+                   beyond_all.size(),
+                   beyond_all.size() - beyond.size(),
+                   elb_perf_mon::pct(
+                       beyond_all, 100
+                   )
+                   ));
     finish();
   endtask
 endclass

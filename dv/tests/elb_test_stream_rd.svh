@@ -1,5 +1,5 @@
 // elb_test_stream_rd: sequential 256-byte reads. Phase 1: one port streams; phase 2: two ports
-// stream disjoint halves. Prints the DFI read-slot use of each phase against the 90 % target.
+// stream disjoint halves. Fails when the DFI read-slot use of a phase is below the 90 % target.
 // One AXI port cannot reach it: it carries at most bus bytes x 500 MHz, 62.5 % of the DQ peak
 // (the port bound of the specification); the two-port figure shows what the scheduler sustains.
 // Each phase measures over a window of at least eight tREFI with refresh on, opened once the
@@ -65,14 +65,14 @@ class elb_test_stream_rd extends elb_test_base;
       env.fill(0, base, span, 4096);
     end
     stream(1, base, span, use1);
-    env.perf.target(
+    require_target(
         "DFI read-slot use, one port streaming 256 B reads", use1, 90.0, 1, "%", $sformatf(
         "port bound %0.1f %% (one %0d-bit AXI port at 500 MHz)", port_bound(), env.cfg.hw.axi_data_w
         ));
     if (env.cfg.num_ports > 1) begin
       stream(2, base, span, use2);
-      env.perf.target("DFI read-slot use, two ports streaming 256 B reads", use2, 90.0, 1, "%",
-                      "scheduler figure: two ports are not limited by the port bound");
+      require_target("DFI read-slot use, two ports streaming 256 B reads", use2, 90.0, 1, "%",
+                     "scheduler figure: two ports are not limited by the port bound");
     end
   endtask
 endclass
