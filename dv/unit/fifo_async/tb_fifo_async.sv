@@ -1,13 +1,16 @@
 // tb_fifo_async: unit test of elb_fifo_async (doc/units/common.rst, "elb_fifo_async").
 // Function: random bursty valid/ready traffic in four clock phases (write/read 500/400, 100/400,
 //   400/100 and 400/401 MHz), each with rounds of asynchronous resets in traffic (both sides
-//   overlapping, write only, read only, both; three times), a drain after every round, a latency probe and a
-//   throughput probe. A queue model, emptied when either reset asserts, checks rd_data_o against
+//   overlapping, write only, read only, both; three times), a drain after every round, a latency
+//   probe, a throughput probe, and one-sided resets with entries stored (the other side's flags
+//   watched). A queue model, emptied when either reset asserts, checks rd_data_o against
 //   its head in every read cycle with rd_valid_o high (order, loss, duplication, stale data), and
 //   checks that the flags never lie: no rd_valid_o without an entry, rd_valid_o high once the head
 //   was written SYNC_STAGES + 1 read edges ago, no wr_ready_o with DEPTH entries stored,
 //   wr_ready_o high once the frees of SYNC_STAGES + 1 write edges ago leave room; the arrivals
-//   counted by rd_arrived_o, less the reads, are nonzero exactly while rd_valid_o is high.
+//   counted by rd_arrived_o, less the reads, are nonzero exactly while rd_valid_o is high. Each
+//   side's flags (rd_valid_o and rd_arrived_o; wr_ready_o) change only at a rising edge of its own
+//   clock or when its own reset asserts, never at the other side's reset edge between two edges.
 // Timing: clock edges fall on even picoseconds, reset edges on odd ones, so a reset never
 //   coincides with a sampling edge. Reads +SEED=<n>; prints one PASS or FAIL line.
 module tb_fifo_async;
@@ -97,10 +100,17 @@ module tb_fifo_async;
   endtask
 
   // Even half periods keep every clock edge on an even picosecond.
+  // Each generator records the time of its rising edge before making it, so that the edge-time
+  // monitors below see it whatever the order of the processes in that time step.
+  longint wr_rise_t = -1;
+  longint rd_rise_t = -1;
+  longint n_side_chk = 0;
+
   initial begin
     wr_clk = 1'b0;
     forever begin
       #(wr_half_ps);
+      if (!wr_clk) wr_rise_t = $time;
       wr_clk = ~wr_clk;
     end
   end
@@ -110,8 +120,30 @@ module tb_fifo_async;
     #(2 * (($urandom() % 500) + 1));
     forever begin
       #(rd_half_ps);
+      if (!rd_clk) rd_rise_t = $time;
       rd_clk = ~rd_clk;
     end
+  end
+
+  // Each side's flags come from its own clock's flops: they change only at a rising edge of
+  // that clock, or when that side's own reset asserts. A reset of the other side, which falls
+  // between two of this side's edges, reaches this side only through a synchronizer in its clock
+  // (doc/units/common.rst, "elb_fifo_async": the port's core side must not be cleared at an
+  // arbitrary point of its cycle by the aclk reset).
+  always @(rd_valid or rd_arrived) begin
+    if (started && rd_rst_n === 1'b1 && $time != rd_rise_t)
+      fail($sformatf(
+           "read side changed between rd_clk edges (rd_valid_o %b, rd_arrived_o %0d)",
+           rd_valid,
+           rd_arrived
+           ));
+    n_side_chk++;
+  end
+
+  always @(wr_ready) begin
+    if (started && wr_rst_n === 1'b1 && $time != wr_rise_t)
+      fail($sformatf("write side changed between wr_clk edges (wr_ready_o %b)", wr_ready));
+    n_side_chk++;
   end
 
   // Reset edges land on odd picoseconds only.
@@ -324,6 +356,41 @@ module tb_fifo_async;
     drain($sformatf("after reset round %0d", kind));
   endtask
 
+  // One side's reset alone with entries stored: the reader stalled, so rd_valid_o is high and
+  // wr_ready_o high (room left) when the reset of the other side falls between two edges of the
+  // side under test (kind 1: write-side reset, read side watched; kind 2: the reverse).
+  task automatic one_sided_reset(input int kind);
+    int unsigned other_ps;
+    drain("before one-sided reset");
+    rd_pct  = 0;
+    wr_stop = 1'b0;
+    wr_pct  = 100;
+    wait_wr(3);
+    wr_stop = 1'b1;
+    wait_rd(4 * SS + 8);
+    if (!rd_valid || !wr_ready)
+      fail($sformatf(
+           "one-sided reset: rd_valid_o %b, wr_ready_o %b with %0d entries stored",
+           rd_valid,
+           wr_ready,
+           q.size()
+           ));
+    n_checks++;
+    // An odd picosecond inside the watched side's cycle, after its next rising edge.
+    other_ps = 2 * ((kind == 1) ? rd_half_ps : wr_half_ps);
+    if (kind == 1) @(posedge rd_clk);
+    else @(posedge wr_clk);
+    #(1 + 2 * ($urandom() % (other_ps / 2 - 1)));
+    if (kind == 1) wr_rst_n = 1'b0;
+    else rd_rst_n = 1'b0;
+    #(1 + 2 * ($urandom() % (4 * other_ps)));
+    to_odd();
+    wr_rst_n = 1'b1;
+    rd_rst_n = 1'b1;
+    traffic(200);
+    drain($sformatf("after one-sided reset %0d", kind));
+  endtask
+
   // Single entries into an empty FIFO with the reader always ready.
   task automatic latency_probe();
     drain("before latency probe");
@@ -417,6 +484,10 @@ module tb_fifo_async;
       drain("after random traffic");
       latency_probe();
       throughput_probe();
+      for (int r = 0; r < 4; r++) begin
+        one_sided_reset(1);
+        one_sided_reset(2);
+      end
       for (int r = 0; r < 3; r++) begin
         reset_round(0);
         reset_round(1);
@@ -428,6 +499,7 @@ module tb_fifo_async;
     end
     if (n_xfer == 0 || n_checks == 0) fail("no transfers checked");
     if (n_flush == 0) fail("no reset ever hit a non-empty FIFO");
+    if (n_side_chk == 0) fail("no flag change of either side was checked against its clock");
     $display("fifo_async: %0d checks, %0d flushes with data, latency at most %0d read edges",
              n_checks, n_flush, max_lat);
     $display("fifo_async: PASS %0d transfers", n_xfer);
