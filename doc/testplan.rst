@@ -141,8 +141,8 @@ test                       what it does and checks
                            output; every writable register reads its reset value; bring-up and
                            random traffic on every port
 ``stream_rd``              sequential 256-byte reads by one port, then by two ports, each over
-                           eight tREFI and a half; prints the DFI read-slot use of each against
-                           90 %, with the port bound
+                           eight tREFI and a half; fails when the DFI read-slot use of either
+                           is below 90 % (printed with the port bound)
 ``col_rate``               column-command rate on the DFI, rank 0 with one open row per bank
                            (written first, open page policy): (a) two ports read one bank, a
                            column command every tCCD_L; (b) several ports read 256-byte bursts
@@ -163,15 +163,15 @@ test                       what it does and checks
                            port-limited. Prints each rate against its target and the window's
                            REF count
 ``idle_read_latency``      isolated one-granule reads to idle banks (closed page policy), one
-                           every ~130 cycles over eight tREFI and a half; prints the first-beat
-                           latency beyond tRCD + CL against 16 cycles for the reads that
-                           overlap no refresh window (a bank being refreshed is not idle), and
-                           the worst over all reads
+                           every ~130 cycles over eight tREFI and a half; fails when the
+                           first-beat latency beyond tRCD + CL (median or worst) is above 16
+                           cycles for the reads that overlap no refresh window (a bank being
+                           refreshed is not idle); prints the worst over all reads
 ``cam_mix``                ``vision_main``: two ISP raster write streams, display raster reads
                            at top QoS, encoder 2D block reads, CPU 64-byte random reads, DSP
-                           raster reads, each paced (21.6 GB/s offered, 84 % of peak); prints
-                           DQ utilization against 70 %, per-port bandwidth, row-hit rate,
-                           latency percentiles per port. The 64 KB frame regions sit at p MB
+                           raster reads, each paced (21.6 GB/s offered, 84 % of peak); fails
+                           when DQ utilization is below 70 %; prints it, per-port bandwidth,
+                           row-hit rate, latency percentiles per port. The 64 KB frame regions sit at p MB
                            with BA1 hashed by the row bit of address bit 20 and regions 2 and
                            3 on rank 1, so the streams use four different groups of eight
                            banks; the ISP ports hold 12 write-data slots each and the write
@@ -185,13 +185,39 @@ test                       what it does and checks
                            window, interleaved with reads (read-modify-write)
 ``display_latency``        display raster reads at AxQOS 15 (class HIGH) paced at 3.2 GB/s
                            while the other five ports saturate without pacing (ISP writes,
-                           DSP raster reads, encoder blocks, CPU reads); prints the display
-                           port's worst read latency against 250 core cycles
+                           DSP raster reads, encoder blocks, CPU reads); fails when the display
+                           port's worst read latency is above 250 core cycles
                            (``vision_main``; ``dashcam_lite`` prints it as information) for
                            the reads that overlap no refresh window (one refresh excepted: a
                            REF between the AR handshake and the first R beat, or the AR within
                            tRFC after a REF), and the worst over all reads; firmware settings
                            as in ``cam_mix``
+``display_latency_pw``     the display latency bound with partial writes in the background:
+                           port 0 reads 256-byte INCR bursts at AxQOS 15, four outstanding;
+                           ports 1 to 5 saturate with random reads and writes in one 4 MiB
+                           window at AxQOS 0, 10 % of the writes partial and 20 % narrow;
+                           RD_HP_RESERVE 16, SCHED_DRAIN 16 writes and 64 cycles,
+                           SCHED_PROMOTE 512; fails when the worst display read latency of the
+                           reads that overlap no refresh window is above 250 core cycles
+                           (``vision_main``; ``dashcam_lite`` prints it)
+``port_reset_async``       ``aresetn`` of each port in turn under traffic on every port, both
+                           edges swept over eight offsets of the core cycle, held 1 to 40
+                           cycles: no core-side handshake signal of a port (async FIFO core
+                           sides, split outputs, requests and readies into the arbiter, the
+                           write-slot pool and the return buffer) changes between two
+                           ``core_clk`` edges; the other ports complete and check; with every
+                           port idle every write-data slot and return-buffer entry is free
+                           (test probes); the port works again
+``port_reset_parity``      B and R async FIFO parity injected on each port (SLVERR,
+                           PARITY_STATUS, FAULT_STATUS, FAULT_CNT as specified), cleared; then
+                           ``aresetn`` of the idle port low for 1 to 40 cycles: no fault
+                           output, status or count follows
+``stat_bytes``             single FIXED bursts of 9 and 16 beats at the full bus width and
+                           half of it, 16 four-byte beats and a 256-byte INCR, reads and
+                           writes on the first and last port: STAT_RD/WR_GRAN and
+                           STAT_RD/WR_BYTES of every port equal the granules of the port's
+                           walk and beats x 2^AxSIZE (granules of 256 bytes and more in
+                           ``vision_main``)
 ``refresh``                postponement 4, pull-in 4, pull-in idle time, ZQCS interval; every
                            port saturates both ranks for six tREFI, then six idle tREFI; own
                            model of the debt rule from the DFI log, from the last ZQCL of
@@ -490,10 +516,12 @@ Firmware bring-up order, MR values       init_mr, every test          memory mod
 Register reset values, access types,     apb_regs, random_init
 PSLVERR, shadowed timing apply
 Random initial state                     every test, random_init
-Port, APB and controller reset           reset_traffic
-Single-port and two-port streaming       stream_rd                    figure printed
-Isolated read latency                    idle_read_latency            figure printed
-Camera mix                               cam_mix                      figures printed
+Port, APB and controller reset           reset_traffic,               core-side signals only
+                                         port_reset_async,            at core_clk edges; slots
+                                         port_reset_parity            and entries returned
+Single-port and two-port streaming       stream_rd                    fails below 90 %
+Isolated read latency                    idle_read_latency            fails above 16 cycles
+Camera mix                               cam_mix                      fails below 70 % DQ
 Refresh, postponement, pull-in,          refresh, dfi_update,         refresh_interval rule,
 ZQCS, controller and PHY update          refresh_rmw,                 update monitor
                                          refresh_corner, every test
@@ -511,8 +539,8 @@ Scrubber, error log, write-back          scrub, ecc_writeback,        scrubber a
                                          ecc_error, unit              registers, ``cg_wb``,
                                          ``ecc_scrub``                ``cg_scrub``, stored
                                                                       words by own SECDED
-QoS classes, display worst latency       display_latency, cam_mix     figure printed against
-with five ports saturating               (display at top QoS)         250 core cycles
+QoS classes, display worst latency       display_latency, cam_mix,    fails above 250 core
+with five ports saturating               display_latency_pw           cycles
 Fault detectors: DFI handshake           fault_detect, fault_inject,  ``cg_fault.x_cls_out``,
 watchdogs, refresh deadline, RAM and     fault_inject_data,           ``x_cls_irq``,
 async FIFO parity, init timeout, lost    dfi_tmo_once,                ``cg_det.x_det_out``
@@ -914,7 +942,9 @@ Performance figures
 -------------------
 
 Each figure is printed by the test with the make target that measured it; a missed target is
-printed as ``MISS`` with the figure and the target and does not fail the test.
+printed as ``MISS`` with the figure and the target, and the test fails with the error
+``performance target missed: <figure>`` (the one-port streaming figure, which the port bound
+keeps below 90 %, is a listed known failure naming that error).
 
 ====================================================  =======================  ==============
 figure                                                target                   test
@@ -926,6 +956,7 @@ DFI read-slot use, two ports streaming                90 % (scheduler figure)  `
 First-beat latency beyond tRCD + CL, idle bank        at most 16 core cycles   ``idle_read_latency``
 DQ utilization, camera mix (``vision_main``)          at least 70 %            ``cam_mix``
 Display worst read latency, five ports saturating     at most 250 core cycles  ``display_latency``
+Display worst latency, partial writes in background   at most 250 core cycles  ``display_latency_pw``
 ====================================================  =======================  ==============
 
 Unit testbenches

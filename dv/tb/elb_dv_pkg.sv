@@ -73,6 +73,7 @@ package elb_dv_pkg;
   `include "elb_traffic_raster.svh"
   `include "elb_traffic_block.svh"
   `include "elb_traffic_cpu.svh"
+  `include "elb_traffic_mixw.svh"
 
   // Registry of the agents for the pin-level modules
   elb_axi_agent g_axi_agent[DV_MAX_PORTS];
@@ -99,6 +100,10 @@ package elb_dv_pkg;
   `include "elb_test_excl_access.svh"
   `include "elb_test_decode_error.svh"
   `include "elb_test_read_timeout.svh"
+  `include "elb_test_port_reset_async.svh"
+  `include "elb_test_port_reset_parity.svh"
+  `include "elb_test_stat_bytes.svh"
+  `include "elb_test_display_latency_pw.svh"
   `include "elb_test_apb_regs.svh"
   `include "elb_test_init_mr.svh"
   `include "elb_test_init_paths.svh"
@@ -179,6 +184,10 @@ package elb_dv_pkg;
     elb_test_excl_access t_exa;
     elb_test_decode_error t_dec;
     elb_test_read_timeout t_rto;
+    elb_test_port_reset_async t_pra;
+    elb_test_port_reset_parity t_prp;
+    elb_test_stat_bytes t_sbytes;
+    elb_test_display_latency_pw t_dlpw;
     elb_test_apb_regs t_apb;
     elb_test_init_mr t_imr;
     elb_test_init_paths t_ipa;
@@ -308,6 +317,22 @@ package elb_dv_pkg;
       "read_timeout": begin
         t_rto = new(env);
         return t_rto;
+      end
+      "port_reset_async": begin
+        t_pra = new(env);
+        return t_pra;
+      end
+      "port_reset_parity": begin
+        t_prp = new(env);
+        return t_prp;
+      end
+      "stat_bytes": begin
+        t_sbytes = new(env);
+        return t_sbytes;
+      end
+      "display_latency_pw": begin
+        t_dlpw = new(env);
+        return t_dlpw;
       end
       "apb_regs": begin
         t_apb = new(env);

@@ -79,6 +79,16 @@ class elb_tb_env;
   longint unsigned rd_drop_q[$];  // first rddata_en phase of a read burst the PHY model dropped
   longint unsigned wren_pos_q[$];  // DFI position of the first phase of a dfi_wrdata_en run
   longint unsigned rdv_last_q[$];  // last cycle of a run of cycles with dfi_rddata_valid
+  // ---- port reset tests: the testbench top checks that no core-side handshake signal of a
+  // port changes between two core_clk edges (port_edge_chk_on), and counts the changes it
+  // saw at a core_clk edge while the port's aresetn was low (port_edge_seen) ----
+  bit port_edge_chk_on;
+  int unsigned port_edge_bad;
+  int unsigned port_edge_seen;
+  // Busy write-data slots of the pool and reserved return-buffer entries per port (test probes,
+  // sampled every core cycle while port_edge_chk_on)
+  int unsigned slot_busy_n;
+  int unsigned rob_resv_n[DV_MAX_PORTS];
 
   function new(string cfg_name, string tname, int unsigned s, virtual elb_tb_clk_if v);
     cfg = new(cfg_name);
@@ -96,6 +106,9 @@ class elb_tb_env;
     rh_race_log = 0;
     rh_vic_busy = 0;
     rh_vic_ref_due = 0;
+    port_edge_chk_on = 0;
+    port_edge_bad = 0;
+    port_edge_seen = 0;
     mlog = new();
     q_req_n = 1;
     q_accept_n = 1;

@@ -1106,6 +1106,78 @@ module elb_tb_top #(
     $finish;
   end
 
+`ifndef ELB_GL  // probes of RTL-internal signals: not in the gate-level build
+  // ------------------------------------------------------------------------------------------
+  // Port reset (env.port_edge_chk_on; test probes): the core-side handshake signals of every
+  // port, that is the core sides of its five async FIFOs, its split outputs and the requests and
+  // readies it gives the shared units, are core_clk logic and change only at a core_clk edge
+  // (or under the core reset), wherever in the core cycle an aresetn edge falls
+  // (doc/units/port.rst, "Reset": the core side sees the aclk reset through a core-clock flop).
+  // A change at any other time is an error; changes at an edge while aresetn is low are counted.
+  // Bits from the left: AW, AR, W FIFO valid; B, R FIFO ready; flush; parity error; AR and AW
+  // split valid; rd_req and wr_req valid; write-slot request; slot free; wd valid; return-buffer
+  // reservation valid; return-buffer output ready; parity injection done.
+  // ------------------------------------------------------------------------------------------
+  // Times of the last two core_clk rising edges: a change at the time of an edge is taken as at
+  // the edge whichever of the two processes runs first in that time step.
+  longint unsigned edge_chk_t;
+  longint unsigned edge_chk_t0;
+  always @(posedge cif.core_clk) begin
+    edge_chk_t0 = edge_chk_t;
+    edge_chk_t  = $time;
+  end
+
+  always @(posedge cif.core_clk) begin
+    if (env != null && env.port_edge_chk_on) env.slot_busy_n = $countones(u_dut.u_dbuf.slot_busy);
+  end
+
+  for (genvar p = 0; p < NP; p++) begin : g_port_edge_chk
+    localparam int unsigned PW = 17;
+    logic [PW-1:0] probe;
+    logic [PW-1:0] probe_q;
+    assign probe = {
+      u_dut.g_port[p].u_port.u_cdc.aw_valid_o,
+      u_dut.g_port[p].u_port.u_cdc.ar_valid_o,
+      u_dut.g_port[p].u_port.u_cdc.w_valid_o,
+      u_dut.g_port[p].u_port.u_cdc.b_ready_o,
+      u_dut.g_port[p].u_port.u_cdc.r_ready_o,
+      u_dut.g_port[p].u_port.u_cdc.flush_o,
+      u_dut.g_port[p].u_port.u_cdc.perr_o,
+      u_dut.g_port[p].u_port.u_ar_split.out_valid_o,
+      u_dut.g_port[p].u_port.u_aw_split.out_valid_o,
+      u_dut.port_rd_valid[p],
+      u_dut.port_wr_valid[p],
+      u_dut.wslot_req[p],
+      u_dut.wslot_free_valid[p],
+      u_dut.wd_valid[p],
+      u_dut.rob_alloc_valid[p],
+      u_dut.rob_out_ready[p],
+      u_dut.afifo_inv_done[p]
+    };
+    always @(probe) begin
+      if (env != null && env.port_edge_chk_on && cif.core_rst_n === 1'b1) begin
+        if ($time != edge_chk_t && $time != 2 * edge_chk_t - edge_chk_t0) begin
+          env.port_edge_bad++;
+          if (env.port_edge_bad <= 20)
+            env.error($sformatf(
+                      "port %0d core-side signals changed between core_clk edges: %b -> %b",
+                      p,
+                      probe_q,
+                      probe
+                      ));
+        end else if (cif.aresetn[p] !== 1'b1) begin
+          env.port_edge_seen++;
+        end
+      end
+      probe_q = probe;
+    end
+    always @(posedge cif.core_clk) begin
+      if (env != null && env.port_edge_chk_on)
+        env.rob_resv_n[p] = $countones(u_dut.u_dbuf.g_rob[p].u_rob.valid_q);
+    end
+  end
+`endif
+
 `ifndef ELB_GL
   // ------------------------------------------------------------------------------------------
   // Activation counting (doc/units/rhm.rst): the unit's window ends start the device model's

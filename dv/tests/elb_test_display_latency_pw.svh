@@ -1,0 +1,121 @@
+// elb_test_display_latency_pw: the display latency requirement ("Display port at top QoS, with
+// the other five ports saturating: worst read latency within 250 core cycles, one refresh
+// excepted") under a background with partial and narrow writes. Port 0 is the display: 256-byte
+// INCR raster reads at AxQOS 15 (class HIGH at the reset QOS_CLASS), four outstanding, R never
+// backpressured. Ports 1 to 5 saturate without pacing: random reads and writes (half each) in
+// one shared 4 MiB window at AxQOS 0, of the writes 10 % partial and 20 % narrow
+// (elb_traffic_mixw), the window written before. Firmware: RD_HP_RESERVE 16, SCHED_DRAIN 16
+// writes per run and a read wait of 64 cycles, SCHED_PROMOTE 512. The latency is the display
+// read's from the AR handshake to the first R handshake (core cycles) over a window of at least
+// eight tREFI opened once the refresh of every rank is in steady state, the reads that overlap
+// a refresh window excepted as in display_latency; the test fails when the worst of the others
+// is above 250 (six ports).
+// With two ports (dashcam_lite) port 1 saturates with the same mix and the figure is printed.
+// Every beat of every port is checked.
+class elb_test_display_latency_pw extends elb_test_base;
+  function new(elb_tb_env e);
+    super.new(e, "display_latency_pw");
+  endfunction
+
+  virtual task run();
+    elb_traffic_raster disp;
+    elb_traffic_mixw mix[DV_MAX_PORTS];
+    bit [63:0] disp_base;
+    bit [63:0] mix_base;
+    longint unsigned mix_span;
+    int unsigned np, frame, dp;
+    int unsigned l50, l99, lmax, lclean, n_exc;
+    np = env.cfg.num_ports;
+    dp = 0;
+    frame = 64 * 1024;
+    disp_base = 64'h0010_0000;
+    mix_base = 64'h0040_0000;
+    mix_span = 4 * 1024 * 1024;
+    env.cfg.rd_hp_reserve = 16;
+    env.cfg.promote_cycles = 512;
+    bring_up();
+    env.fw.wr(elb_reg_pkg::ELB_REG_SCHED_DRAIN_OFFSET,
+              (32'(16) << elb_reg_pkg::ELB_REG_SCHED_DRAIN_MAX_WRITES_LSB) |
+              (32'(64) << elb_reg_pkg::ELB_REG_SCHED_DRAIN_RD_WAIT_LSB));
+    env.fill(dp, disp_base, frame, 4096);
+    // The shared window is written first, split over the saturating ports, so that every read
+    // beat is checked and every partial write merges into known data.
+    begin
+      longint unsigned part;
+      part = ((mix_span / (np - 1)) / 4096) * 4096;
+      for (int unsigned p = 1; p < np; p++) begin
+        automatic int unsigned pp = p;
+        automatic bit [63:0] a = mix_base + 64'((p - 1) * part);
+        automatic longint unsigned n = (p == np - 1) ? mix_span - (np - 2) * part : part;
+        fork
+          env.fill(pp, a, n, 4096);
+        join_none
+      end
+      wait fork;
+    end
+    disp = new(env.cfg, dp, "display", 0, disp_base, 4096, frame / 4096, 4096);
+    disp.burst_bytes = 256;
+    disp.qos = 4'd15;
+    disp.id_lo = 0;
+    disp.id_hi = 3;
+    env.axi[dp].max_rd_out = 4;
+    env.axi[dp].set_backpressure(100, 100, 100);
+    note($sformatf(
+         "display on port %0d at AxQOS 15, four reads outstanding; %0d ports %s",
+         dp,
+         np - 1,
+         "saturating with 10 % partial and 20 % narrow writes"
+         ));
+    fork
+      env.feed(dp, disp, 4);
+    join_none
+    for (int unsigned p = 1; p < np; p++) begin
+      automatic int unsigned pp = p;
+      mix[pp] = new(env.cfg, pp, "saturate", mix_base, mix_span);
+      mix[pp].rd_pct = 50;
+      mix[pp].qos = 4'd0;
+      mix[pp].id_lo = 0;
+      mix[pp].id_hi = 3;
+      env.axi[pp].max_rd_out = 16;
+      env.axi[pp].max_wr_out = 8;
+      env.axi[pp].set_backpressure(100, 100, 100);
+      fork
+        env.feed(pp, mix[pp], 8);
+      join_none
+    end
+    start_steady_window(np >= 6);
+    env.wait_core(env.perf.min_window());
+    env.perf.stop();
+    for (int unsigned p = 0; p < np; p++) env.feed_stop[p] = 1;
+    wait fork;
+    finish(100000);
+    env.perf.report();
+    check_window();
+    l50 = elb_perf_mon::pct(env.perf.lat_port[dp], 50);
+    l99 = elb_perf_mon::pct(env.perf.lat_port[dp], 99);
+    lmax = elb_perf_mon::pct(env.perf.lat_port[dp], 100);
+    lclean = elb_perf_mon::pct(env.perf.lat_clean[dp], 100);
+    n_exc = env.perf.lat_port[dp].size() - env.perf.lat_clean[dp].size();
+    $display("[perf]   display port %0d: %0d reads, latency p50 %0d, p99 %0d, max %0d %s", dp,
+             env.perf.lat_port[dp].size(), l50, l99, lmax, "core cycles");
+    $display("[perf]   display port %0d: %0d reads overlap a refresh window (excepted); %s %0d",
+             dp, n_exc, "worst of the others", lclean);
+    if (env.perf.lat_port[dp].size() == 0) env.error("the display port completed no read");
+    if (env.perf.lat_clean[dp].size() == 0) env.error("every display read overlapped a refresh");
+    if (np >= 6)
+      require_target("display worst read latency, five ports saturating with partial writes",
+                     real'(lclean), 250.0, 0, "core cycles", $sformatf(
+                     "DQ utilization %0.1f %%; worst over all reads %0d (%0d reads excepted)",
+                     env.perf.dq_util(),
+                     lmax,
+                     n_exc
+                     ));
+    else
+      note($sformatf(
+           "display worst read latency %0d core cycles, %0d over all reads (%s)",
+           lclean,
+           lmax,
+           "the 250-cycle target is vision_main's"
+           ));
+  endtask
+endclass

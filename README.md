@@ -180,7 +180,8 @@ it:
 
 "One refresh excepted" is the requirement's: the bound applies to the display reads that overlap
 no refresh (no REF between AR and the first R beat, and the AR not within tRFC after a REF); the
-test prints the worst over all reads beside it. The one-port streaming target stays a known miss:
+test prints the worst over all reads beside it. Each of these four tests fails on a miss of its
+target. The one-port streaming target stays a known miss:
 one 256-bit AXI port at 500 MHz carries at most 16 GB/s, 62.5 % of the 25.6 GB/s DQ peak, so one
 port cannot reach 90 % of the read slots whatever the scheduler does; the two-port figure is the
 scheduler's. The camera tests program the address map the way firmware would for their frame
@@ -291,7 +292,10 @@ Core clock, area and layout
   (1,324) and the package are declarations and connections.
 
 Performance
-- One-port streaming reaches 59.69 % of the DFI read slots against 90 %: the port bound (above).
+- One-port streaming reaches 59.69 % of the DFI read slots against 90 % (dashcam_lite 59.40 %):
+  the port bound (above). `stream_rd` fails on it in both configurations, listed in
+  `dv/tests/known_fail.txt` by that error ("performance target missed: DFI read-slot use, one
+  port"); its two-port figure is checked and met.
 - Write CRC on: distances from a write are one core cycle longer even for a write placed without
   slip (up to R - 1 nCK more than needed), write to write in one bank group takes one cycle more
   than tCCD_L, and a write slipped onto the next cycle's row phase costs that cycle's row slot (one
@@ -341,6 +345,19 @@ Performance
   data buffers forward at most once every two core cycles.
 
 Function
+- Port reset alone: `aresetn` clears the core side of the port's async FIFOs asynchronously, at
+  any point of the core cycle, into core-clock logic it does not reset (the FIFO's reset is the
+  AND of both sides, and the port's hold flop is set asynchronously); `port_reset_async` (both
+  configurations) and the `fifo_async` unit testbench fail on it: core-side valids and readies
+  change between core_clk edges. Zero-delay simulation shows the cause only; in silicon the
+  receivers can see the valid fall through paths of different delay (a lost or doubly granted
+  write-data slot).
+- A port reset after a B or R async FIFO parity error gives a false RAM parity fault 5 to 6 core
+  cycles after `aresetn` falls (the parity pulse synchronizer's source side is reset by `aresetn`
+  alone); `port_reset_parity` fails on it in both configurations.
+- `STAT_RD_BYTES` / `STAT_WR_BYTES` count a FIXED granule of 256 bytes or more modulo 256 (an
+  8-bit per-granule byte count); `stat_bytes` fails on it at vision_main (16 beats of 32 or 16
+  bytes; dashcam_lite's 64-bit ports cannot make such a granule within AXI4).
 - Address firewall: a denied write granule takes a write-data slot and the SRAM write port before
   it is dropped; denied reads are answered one granule at a time through the decode-error path; a
   region change while a burst is split can divide the burst between the old and the new table
