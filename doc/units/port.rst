@@ -779,8 +779,9 @@ Throughput
 Latency (isolated read, empty port)
 -----------------------------------
 
-The port's share of the isolated-read budget of the architecture: the AR FIFO (3 core cycles at
-most), split and address map (1 cycle: the split is combinational from the FIFO head into the
+The port's share of the isolated-read budget of the architecture: the AR FIFO (one ``aclk`` edge,
+after which the written entry's pointer crosses, so that an entry a port reset cuts is never
+shown, then 3 core cycles at most), split and address map (1 cycle: the split is combinational from the FIFO head into the
 map register; ``rd_req_valid_o`` is high in the cycle after the AR FIFO shows the burst, as the
 return buffer has a free entry), and on the return the R path after ``rob_out``: the first R FIFO
 entry is written at the end of the cycle ``rob_out_valid_i`` rises and is shown on

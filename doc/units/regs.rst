@@ -285,11 +285,12 @@ Definitions, each with the point where it is observed (all in ``core_clk``):
        FIFO, which counts the arrivals) to the cycle in which the return buffer first offers the
        burst's first granule to the port (the cycle of its first R FIFO write, unless the R FIFO
        is full); waits in the AR FIFO, the splitter and for return-buffer space are counted.
-       Not counted: the AR crossing (2 to 3 core edges after the AR handshake), a wait for room
-       in the R FIFO, the R beats ahead of the burst in the R FIFO (at most 16 beats, one per
-       aclk with RREADY high) and the R crossing (2 to 3 aclk edges before RVALID). So with
+       Not counted: the AR crossing (one aclk edge and 2 to 3 core edges after the AR
+       handshake), a wait for room in the R FIFO, the R beats ahead of the burst in the R FIFO
+       (at most 16 beats, one per aclk with RREADY high) and the R crossing (2 to 3 aclk edges
+       before RVALID). So with
        RREADY always high the AXI latency ``A`` (AR handshake to first R handshake) obeys
-       ``L < A <= L + 21`` core cycles (3 core cycles and 19 aclk cycles at 500 MHz, rounded
+       ``L < A <= L + 21`` core cycles (3 core cycles and 20 aclk cycles at 500 MHz, rounded
        up).
        ``L`` is taken modulo ``2^16``: a read outstanding for 65,536 core cycles or more (only
        possible with ``RD_TIMEOUT`` off) lands in the bucket of the remainder. A burst whose first

@@ -155,7 +155,7 @@ it:
 | DFI read-slot use, two ports streaming 256 B reads | >= 90 % | 95.18 % | 8, 15 | `make test CFG=vision_main TEST=stream_rd SEED=1` |
 | same, dashcam_lite (one port / two ports) | >= 90 % | 59.40 % (MISS, port bound) / 94.32 % | 8 / 8 | `make test CFG=dashcam_lite TEST=stream_rd SEED=1` |
 | isolated read to an idle bank, first beat beyond tRCD + CL (median / worst) | <= 16 core cycles | 15 / 15 | 9, 8 | `make test CFG=vision_main TEST=idle_read_latency SEED=1` |
-| same, dashcam_lite | <= 16 core cycles | 15 / 15 | 8 | `make test CFG=dashcam_lite TEST=idle_read_latency SEED=1` |
+| same, dashcam_lite | <= 16 core cycles | 16 / 16 | 8 | `make test CFG=dashcam_lite TEST=idle_read_latency SEED=1` |
 | DQ utilization, camera mix (firmware address map) | >= 70 % | 79.02 % | 8, 8 | `make test CFG=vision_main TEST=cam_mix SEED=3` |
 | row-hit rate, camera mix | | 78.76 % | 8, 8 | `make test CFG=vision_main TEST=cam_mix SEED=3` |
 | DQ utilization, camera mix with the reset address map (no map programming) | >= 70 % | 69.81 % (MISS; two revisions ago, window without the steady-state rule, not re-measured) | | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_MAP_RESET +DV_CAM_LAYOUT=0"` |
@@ -296,6 +296,10 @@ Performance
   the port bound (above). `stream_rd` fails on it in both configurations, listed in
   `dv/tests/known_fail.txt` by that error ("performance target missed: DFI read-slot use, one
   port"); its two-port figure is checked and met.
+- The AW, AR and W FIFOs show an entry one aclk edge after its write, so that an entry whose
+  write a port reset cuts is never shown: the AR crossing is one aclk edge and up to 3 core
+  cycles, above the architecture's 3-core-cycle row, and the isolated read in dashcam_lite
+  measures 16 / 16 core cycles beyond tRCD + CL, at the 16-cycle target with no margin.
 - Write CRC on: distances from a write are one core cycle longer even for a write placed without
   slip (up to R - 1 nCK more than needed), write to write in one bank group takes one cycle more
   than tCCD_L, and a write slipped onto the next cycle's row phase costs that cycle's row slot (one
@@ -345,19 +349,13 @@ Performance
   data buffers forward at most once every two core cycles.
 
 Function
-- Port reset alone: `aresetn` clears the core side of the port's async FIFOs asynchronously, at
-  any point of the core cycle, into core-clock logic it does not reset (the FIFO's reset is the
-  AND of both sides, and the port's hold flop is set asynchronously); `port_reset_async` (both
-  configurations) and the `fifo_async` unit testbench fail on it: core-side valids and readies
-  change between core_clk edges. Zero-delay simulation shows the cause only; in silicon the
-  receivers can see the valid fall through paths of different delay (a lost or doubly granted
-  write-data slot).
-- A port reset after a B or R async FIFO parity error gives a false RAM parity fault 5 to 6 core
-  cycles after `aresetn` falls (the parity pulse synchronizer's source side is reset by `aresetn`
-  alone); `port_reset_parity` fails on it in both configurations.
-- `STAT_RD_BYTES` / `STAT_WR_BYTES` count a FIXED granule of 256 bytes or more modulo 256 (an
-  8-bit per-granule byte count); `stat_bytes` fails on it at vision_main (16 beats of 32 or 16
-  bytes; dashcam_lite's 64-bit ports cannot make such a granule within AXI4).
+- The `fifo_async` unit testbench's one-sided reset phase fails: the cell has one reset for both
+  sides (a reset of one domain alone is a stop of that side), the testbench drives it from the AND
+  of its two resets, and the phase's checks (read valid low at every read edge while the write
+  reset is low, with the FIFO emptied at that reset; no change of the read valid between read
+  edges) cannot all hold for any cell whose sides change only at their own clock edges; the stops
+  are proved formally (`fifo_async`, `fifo_async_direct`) and run at the top level
+  (`port_reset_async`). To be rewritten for the stops.
 - Address firewall: a denied write granule takes a write-data slot and the SRAM write port before
   it is dropped; denied reads are answered one granule at a time through the decode-error path; a
   region change while a burst is split can divide the burst between the old and the new table
