@@ -781,9 +781,10 @@ Latency (isolated read, empty port)
 
 The port's share of the isolated-read budget of the architecture: the AR FIFO (one ``aclk`` edge,
 after which the written entry's pointer crosses, so that an entry a port reset cuts is never
-shown, then 3 core cycles at most), split and address map (1 cycle: the split is combinational from the FIFO head into the
-map register; ``rd_req_valid_o`` is high in the cycle after the AR FIFO shows the burst, as the
-return buffer has a free entry), and on the return the R path after ``rob_out``: the first R FIFO
+shown, then 3 core cycles at most: one ``aclk`` edge above the architecture's row of 3), split
+and address map (1 cycle: the split is combinational from the FIFO head into the map register;
+``rd_req_valid_o`` is high in the cycle after the AR FIFO shows the burst, as the return buffer
+has a free entry), and on the return the R path after ``rob_out``: the first R FIFO
 entry is written at the end of the cycle ``rob_out_valid_i`` rises and is shown on
 ``s_axi_rvalid`` 2 to 3 ``aclk`` edges later (R FIFO). The return buffer's bypass shows a fill on
 ``rob_out`` in its own cycle, so this R path is the whole "return buffer and R async FIFO to aclk"
