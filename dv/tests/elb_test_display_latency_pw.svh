@@ -10,7 +10,8 @@
 // eight tREFI opened once the refresh of every rank is in steady state, the reads that overlap
 // a refresh window excepted as in display_latency; the test fails when the worst of the others
 // is above 250 (six ports).
-// With two ports (dashcam_lite) port 1 saturates with the same mix and the figure is printed.
+// With two ports (dashcam_lite) port 1 saturates with the same mix in 1 MiB and the figure is
+// printed.
 // Every beat of every port is checked.
 class elb_test_display_latency_pw extends elb_test_base;
   function new(elb_tb_env e);
@@ -30,7 +31,8 @@ class elb_test_display_latency_pw extends elb_test_base;
     frame = 64 * 1024;
     disp_base = 64'h0010_0000;
     mix_base = 64'h0040_0000;
-    mix_span = 4 * 1024 * 1024;
+    // dashcam_lite's one saturating port would take most of the watchdog to write 4 MiB.
+    mix_span = (np >= 6) ? 4 * 1024 * 1024 : 1024 * 1024;
     env.cfg.rd_hp_reserve = 16;
     env.cfg.promote_cycles = 512;
     bring_up();

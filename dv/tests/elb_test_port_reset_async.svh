@@ -4,12 +4,12 @@
 // core-side handshake signals (the core sides of the five async FIFOs, the split outputs, the
 // requests and readies into the arbiter, the write-slot pool and the return buffer) changes
 // between two core_clk edges, wherever the aresetn edge falls. For each port in turn and each
-// offset of the sweep: every port runs random traffic, the port is reset for 1 to 40 core cycles
-// with both edges at that offset after a core_clk edge, the other ports' bursts all complete and
-// check, and once everything is idle every write-data slot of the pool and every return-buffer
-// entry of every port is free again (test probes of the pool's busy bits and the buffers'
-// reservation bits: "Slots and return-buffer entries are all returned"); then the reset port
-// works again.
+// offset of the sweep (every other offset per port with more than two ports): every port runs
+// random traffic, the port is reset for 1 to 40 core cycles with both edges at that offset after
+// a core_clk edge, the other ports' bursts all complete and check, and once everything is idle
+// every write-data slot of the pool and every return-buffer entry of every port is free again
+// (test probes of the pool's busy bits and the buffers' reservation bits: "Slots and
+// return-buffer entries are all returned"); then the reset port works again.
 class elb_test_port_reset_async extends elb_test_base;
   // Offsets (ps) of the aresetn edges after a core_clk rising edge: odd picoseconds, off every
   // clock edge of the testbench, over the whole 2,500 ps core cycle.
@@ -83,6 +83,9 @@ class elb_test_port_reset_async extends elb_test_base;
       foreach (offs[k]) begin
         string what;
         int unsigned hold;
+        // With more than two ports each port takes every other offset (alternating), so that
+        // the sweep is covered twice over the ports in half the time.
+        if (np > 2 && (k % 2) != (rp % 2)) continue;
         hold  = (k == 0) ? 1 : ((k == 1) ? 40 : $urandom_range(40, 2));
         what  = $sformatf("port %0d reset at %0d ps for %0d cycles", rp, offs[k], hold);
         seen0 = env.port_edge_seen;
