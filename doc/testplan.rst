@@ -971,7 +971,9 @@ seeds (``make regress-long``).
 testbench         what it checks
 ================  ==========================================================================
 ``fifo_async``    Gray-pointer async FIFO: random push and pop at both clock ratios, reset in
-                  traffic, order, no loss or duplication, full and empty flags
+                  traffic, order, no loss or duplication, full and empty flags; each side's
+                  flags change only at its own clock edges or its own reset, also when the
+                  other side alone is reset between two of its edges with entries stored
 ``age_matrix``    allocation, frees (several per cycle), oldest pick against a list model
 ``txn_sched``     transaction scheduler: pool capacity and high-priority read reserve, per-bank
                   pick order, promotion, drain watermarks and opportunistic drain, RAW
