@@ -85,7 +85,11 @@ class elb_test_display_latency_pw extends elb_test_base;
         env.feed(pp, mix[pp], 8);
       join_none
     end
-    start_steady_window(np >= 6);
+    // Random row-miss traffic with read-modify-writes leaves the channel at about 70 % DQ: a
+    // rank's refresh need not reach the postponement limit under it (seen at vision_main: one
+    // rank without a forced REF in 32 tREFI), so the steady-state rule of a non-saturating load
+    // opens the window.
+    start_steady_window(0);
     env.wait_core(env.perf.min_window());
     env.perf.stop();
     for (int unsigned p = 0; p < np; p++) env.feed_stop[p] = 1;
