@@ -10,7 +10,8 @@
 // eight tREFI opened once the refresh of every rank is in steady state, the reads that overlap
 // a refresh window excepted as in display_latency; the test fails when the worst of the others
 // is above 250 (six ports).
-// With two ports (dashcam_lite) port 1 saturates with the same mix and the figure is printed.
+// With two ports (dashcam_lite) port 1 saturates with the same mix in 1 MiB and the figure is
+// printed.
 // Every beat of every port is checked.
 class elb_test_display_latency_pw extends elb_test_base;
   function new(elb_tb_env e);
@@ -30,7 +31,8 @@ class elb_test_display_latency_pw extends elb_test_base;
     frame = 64 * 1024;
     disp_base = 64'h0010_0000;
     mix_base = 64'h0040_0000;
-    mix_span = 4 * 1024 * 1024;
+    // dashcam_lite's one saturating port would take most of the watchdog to write 4 MiB.
+    mix_span = (np >= 6) ? 4 * 1024 * 1024 : 1024 * 1024;
     env.cfg.rd_hp_reserve = 16;
     env.cfg.promote_cycles = 512;
     bring_up();
@@ -83,7 +85,11 @@ class elb_test_display_latency_pw extends elb_test_base;
         env.feed(pp, mix[pp], 8);
       join_none
     end
-    start_steady_window(np >= 6);
+    // Random row-miss traffic with read-modify-writes leaves the channel at about 70 % DQ: a
+    // rank's refresh need not reach the postponement limit under it (seen at vision_main: one
+    // rank without a forced REF in 32 tREFI), so the steady-state rule of a non-saturating load
+    // opens the window.
+    start_steady_window(0);
     env.wait_core(env.perf.min_window());
     env.perf.stop();
     for (int unsigned p = 0; p < np; p++) env.feed_stop[p] = 1;
