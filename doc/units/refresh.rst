@@ -225,6 +225,8 @@ One operation at a time (rank ``r``, command REF or ZQCS). Choice in state ``IDL
 5. a normal refresh;
 6. a pull-in refresh.
 
+A REF of each kind is chosen only within its rank's REF window limit (section "REF window").
+
 States of one operation:
 
 =============  ==================================================================================
@@ -256,8 +258,9 @@ return to idle.
 Bounds: ``RUN_WAIT`` and ``FLUSH`` last until the refresh becomes urgent at most. From ``STOP`` the
 operation waits only for commands granted before the stop (tRAS, tRTP, write recovery before the
 PREA, ``csr.tm.ras`` / ``wtp`` at most), tRP, tRFC or tZQCS of an earlier operation of the same rank,
-and a higher-priority maintenance source. The distance between two REFs to a rank is so at most
-``P`` intervals plus that bound, plus an update window that opened before (at most
+and a higher-priority maintenance source (the REF window limit holds no owed refresh, section
+"REF window"). The distance between two REFs to a rank is so at most ``P`` intervals plus that
+bound, plus an update window that opened before (at most
 ``CTRLUPD_TIME.MAX`` or the PHY's update time).
 
 Extra REF
@@ -271,24 +274,50 @@ cycle of the REF's grant. It does not change the owed count ``o`` and is not cou
 ``RHM_XREF_CNT``), so the periodic refresh the rank is owed is never reduced. It comes after an
 urgent refresh and before ZQCS and normal refreshes; nothing is issued to a rank in self-refresh,
 so an extra REF requested then waits for the exit. With ``xref_req_i`` low (the reset state of the
-activation-counting unit) the sequencer behaves exactly as before.
+activation-counting unit) no extra REF is issued.
 
-Per rank a count of the REFs granted to the rank since its last interval expiry (periodic,
-urgent, pulled-in and extra REFs; 3 bits, saturating at 7; an expiry sets it to 0, or to 1 when
-a REF of the rank is granted in the expiry's cycle; it is not cleared at a self-refresh exit, so
-the interval that holds the exit only counts longer) holds the extra REF: ``xref_req_i[r]`` is
-taken only while the count is at most 4. The rank then gets at most five REFs in one interval
-with an extra REF among them, and a window of 2 x tREFI, which covers at most three intervals
-(every interval is at least ``refi`` cycles long), at most 15 REFs while the periodic schedule
-issues at most five per interval (the DDR4 rule of at most 16 REFs within 2 x tREFI). An extra
-REF takes no credit against the periodic schedule (``doc/units/rhm.rst``, "Extra REF", gives the
-DDR4 rules on REFs in advance). A held extra REF still raises ``ref_due_o[r]``.
+An extra REF takes no credit against the periodic schedule (``doc/units/rhm.rst``, "Extra REF",
+gives the DDR4 rules on REFs in advance); it is held by the REF window limit (next section) like
+a pull-in. A held extra REF still raises ``ref_due_o[r]``.
 
 ``refi_tick_o[r]`` is the interval expiry of rank *r* (``o`` + 1), one pulse per interval.
 
 ``ref_due_o[r]`` = ``o`` >= 1 or ZQCS owed or ``xref_req_i[r]`` (rank not in self-refresh), or an operation for rank
 ``r`` in progress, or the updater between its start and its end. A rank in power-down takes no
 command: the power manager must bring it out (PDX) for the operation to be granted.
+
+REF window
+~~~~~~~~~~
+
+DDR4 allows at most 16 REF commands to a rank within 2 x tREFI. Per rank the unit counts ``w``,
+the REFs of every kind (normal, urgent, pulled-in, after self-refresh exit, extra) granted in the
+rank's current interval (from the cycle of its expiry on) and in the two intervals before it
+(three counts of up to 16, shifted at each expiry; a hold, self-refresh or a new initialization
+clears nothing: the interval that holds it only counts longer). With ``n`` = ``o`` if positive,
+plus 1 while the refresh after a self-refresh exit is owed (the refreshes the rank must still
+be given), the sequencer chooses, in ``IDLE``:
+
+* any REF for rank ``r`` only while ``w`` < 16;
+* a pull-in or an extra REF only while ``w + n`` <= 11.
+
+Bound. Every interval is at least ``refi`` cycles (``csr.tm.refi``, tREFI rounded down to core
+cycles) long, so 17 REFs less than 2 x tREFI apart on the pins (the REFs are issued on one DFI
+phase, a fixed time after their grant) are granted within ``2 * refi + 1`` cycles, which lie
+between an expiry and the third expiry after it, both cycles included. No other REF of the
+rank is granted between a choice and its grant (one operation at a time), so the REFs before the
+grant in such a span are at most the ``w`` of the choice: the first rule alone keeps every span,
+and so every 2 x tREFI, at 16 REFs. The second keeps room for the refreshes that must follow: in
+a span that holds a pull-in or extra REF, at most ``n + 3`` owed refreshes are granted after it
+(``n``, plus one per expiry up to the span's end), one more for a self-refresh exit, so 11 + 1 +
+4 <= 16. The owed, urgent and post-exit refreshes therefore never meet the first rule (the
+periodic schedule and its bounds, section "Operation sequencer", are unchanged), except after a
+deadline fault (``o`` > ``P``) or with three or more self-refresh exits of the rank within three
+intervals; there the first rule holds the REF until an expiry lowers ``w``. Pull-ins and extra
+REFs held by the second rule are allowed again at the latest from the cycle after the third
+expiry of the rank (with no self-refresh exit in between): ``w`` then counts only owed
+refreshes granted since the hold began, and ``w + n`` <= ``P + 3`` <= 11. An extra REF therefore
+waits at most about three intervals for the limit, and pull-ins stop before ``I`` when extra
+REFs took the room.
 
 DFI controller-update windows
 -----------------------------
@@ -353,7 +382,10 @@ self-refresh; REF and ZQCS only from ``CMD``; ``o`` within -8..+15; ``maint_stop
 a request for rank ``r`` is raised; ``dfi_ctrlupd_req`` held while ``dfi_ctrlupd_ack`` is high
 (until the maximum); ``dfi_phyupd_ack`` only while ``dfi_phyupd_req`` was high in the cycle before;
 every rank stopped while ``dfi_ctrlupd_req`` or ``dfi_phyupd_ack`` is high; the deadline fault
-output one cycle.
+output one cycle; the REF window count equal to the sum of its three interval counts and at most
+16; every REF chosen within the window limits; and, apart from the counts (a record of the last
+16 REF grants of each rank, restarted when ``csr.tm.refi`` changes), every REF at least ``2 *
+refi + 2`` cycles after the 16th REF of its rank before it (``a_ref_window``).
 
 What was run
 ------------

@@ -251,16 +251,17 @@ REF"):
 * never takes credit for an extra REF: the periodic schedule, its owed count and its bound of
   9 x tREFI between REFs are those of the refresh unit alone (the credit it takes, pull-ins, is
   at most eight, ``REF_CTRL.PULLIN``);
-* holds an extra REF of a rank while the REFs granted to the rank since its last interval
-  expiry are five or more, so that with the extra REF at most five REFs fall in one interval of
-  the refresh unit; a window of 2 x tREFI covers at most three intervals, so the extra REFs keep
-  the rank within 16 REFs per 2 x tREFI whenever the periodic schedule issues at most five REFs
-  in each of those intervals (a catch-up of postponed refreshes may issue more on its own; the
-  extra REFs then wait).
+* holds an extra REF of a rank, like a pull-in, while the REFs of every kind granted to the rank
+  in its current and two previous refresh intervals, plus the refreshes it still owes, exceed 11,
+  and holds every REF while those REFs are 16 (``doc/units/refresh.rst``, "REF window"): any
+  2 x tREFI lies between an interval expiry and the third after it, so no mix of periodic,
+  postponed, pulled-in and extra REFs puts more than 16 REFs of a rank in 2 x tREFI, and the
+  room kept for owed refreshes keeps the periodic schedule clear of the limit (the refresh
+  unit's specification states the exceptions: a deadline fault, repeated self-refresh exits).
 
-The held request stays at the head of its bank's queue (``xref_req_o`` high); it is granted
-after the next interval expiry of the rank at the latest. A device checker that counts every
-REF beyond the schedule as credit (REFs issued minus intervals elapsed, without the limit of
+The held request stays at the head of its bank's queue (``xref_req_o`` high); the limit lets it
+through at the latest after the third interval expiry of the rank. A device checker that counts
+every REF beyond the schedule as credit (REFs issued minus intervals elapsed, without the limit of
 eight on the credit) flags every extra REF once the rank is eight REFs ahead; the standard's
 rule that more than eight pulled-in REFs reduce no later REF makes that behaviour legal.
 

@@ -6,8 +6,9 @@
 //   writes (drain_req_o) until the rank is idle or quiet, then stops the rank (maint_stop_o),
 //   requests PREA if a bank is open, then REF; urgent refreshes, ZQCS and pull-ins start at the
 //   stop. An extra REF (xref_req_i, activation counting) runs like an urgent one after the urgent
-//   refreshes, leaves the owed count alone, waits while the rank had 5 REFs in its interval, and
-//   is reported by xref_done_o at its grant.
+//   refreshes, leaves the owed count alone and is reported by xref_done_o at its grant. Every
+//   REF of a rank passes its window limit (at most 16 in three intervals, pull-ins and extra
+//   REFs with room kept for the owed ones; elb_refresh_rank).
 //   elb_refresh_upd runs the update windows: every rank stopped and closed, DFI idle, then the
 //   handshake. Nothing is requested for a rank in self-refresh. Refresh and ZQCS count from
 //   ref_en_i (the init unit's ZQCL), the update windows from init_done_i; while ref_hold_i no
@@ -129,11 +130,9 @@ module elb_refresh
   logic [NR-1:0][31:0] postpone_cnt;
   logic [NR-1:0][31:0] pullin_cnt;
 
-  // Extra REFs of a rank are held while this many REFs were granted to it in its current
-  // interval (doc/units/refresh.rst, "Extra REF").
-  localparam int unsigned XREF_IVL_MAX = 5;
-  logic [NR-1:0] xref_ok;
-  logic [NR-1:0][2:0] ivl_refs_q;
+  // REF window limit of each rank (elb_refresh_rank): any REF, and pull-ins and extra REFs.
+  logic [NR-1:0] ref_ok;
+  logic [NR-1:0] opt_ok;
 
   for (genvar r = 0; r < NR; r++) begin : g_rank
     logic [15:0] first_extra;
@@ -159,6 +158,7 @@ module elb_refresh
         .rank_idle_i    (rank_idle_i[r]),
         .txn_empty_i    (txn_empty_i),
         .ref_gnt_i      (ref_gnt[r]),
+        .xref_gnt_i     (xref_done_o[r]),
         .zq_gnt_i       (zq_gnt[r]),
         .owed_o         (owed[r]),
         .normal_o       (normal[r]),
@@ -168,33 +168,12 @@ module elb_refresh
         .zq_owed_o      (zq_owed[r]),
         .flt_deadline_o (flt_deadline[r]),
         .expire_o       (refi_tick_o[r]),
+        .ref_ok_o       (ref_ok[r]),
+        .opt_ok_o       (opt_ok[r]),
         .ref_cnt_o      (ref_cnt[r]),
         .postpone_cnt_o (postpone_cnt[r]),
         .pullin_cnt_o   (pullin_cnt[r])
     );
-
-    // REFs granted to the rank since its last interval expiry (every kind, extra ones too),
-    // saturating: an extra REF is taken only while it is at most XREF_IVL_MAX - 1. This bounds
-    // the extra REFs only: a window of 2 x tREFI (at most three intervals) holds at most 15 REFs
-    // (DDR4: at most 16) only while the periodic schedule issues at most five per interval;
-    // pulled-in periodic REFs are not held by this count, so after extra REFs a burst of
-    // pull-ins can pass 16 (the row_hammer tests show it). Not cleared at a self-refresh exit:
-    // the interval that holds the exit only counts longer.
-    logic ref_any_gnt;
-
-    assign ref_any_gnt = ref_gnt[r] || xref_done_o[r];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ivl_refs_q[r] <= '0;
-      end else if (refi_tick_o[r]) begin
-        ivl_refs_q[r] <= 3'(ref_any_gnt);
-      end else if (ref_any_gnt && (ivl_refs_q[r] != '1)) begin
-        ivl_refs_q[r] <= ivl_refs_q[r] + 1'b1;
-      end
-    end
-
-    assign xref_ok[r] = (ivl_refs_q[r] < 3'(XREF_IVL_MAX));
   end
 
   // ------------------------------------------------------------------------------------------
@@ -289,11 +268,13 @@ module elb_refresh
   logic [RANK_W-1:0] pick_normal;
   logic [RANK_W-1:0] pick_pullin;
 
-  assign act_urgent = urgent & ~rank_sr_i;
-  assign act_xref = xref_req_i & xref_ok & rank_en & ~rank_sr_i & {NR{run}};
+  // The window limit is applied at the choice: the operation then runs to its grant (no other
+  // REF of the rank in between, so the count it was chosen on still bounds it).
+  assign act_urgent = urgent & ref_ok & ~rank_sr_i;
+  assign act_xref = xref_req_i & opt_ok & rank_en & ~rank_sr_i & {NR{run}};
   assign act_zq = zq_owed & ~rank_sr_i;
-  assign act_normal = normal & ~rank_sr_i;
-  assign act_pullin = pullin & ~rank_sr_i;
+  assign act_normal = normal & ref_ok & ~rank_sr_i;
+  assign act_pullin = pullin & opt_ok & ~rank_sr_i;
 
   always_comb begin
     pick_urgent = '0;
@@ -559,13 +540,18 @@ module elb_refresh
     (maint_valid_o && (state_q == S_CMD) && xref_q) |-> ((maint_o.cmd == ELB_CMD_REF)
       && xref_req_i[rank_q]))
   else $error("elb_refresh: extra REF without its request");
-  for (genvar r = 0; r < NR; r++) begin : g_chk_xref
-    a_xref_ivl_limit :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      xref_done_o[r] |-> (ivl_refs_q[r] < 3'(XREF_IVL_MAX)))
-    else
-      $error("elb_refresh: extra REF to rank %0d with %0d REFs in its interval", r, ivl_refs_q[r]);
-  end
+  // A REF is chosen only within its rank's window limit; an extra REF or a pull-in (a REF that
+  // starts at the stop without being urgent) only within the limit kept for them.
+  logic ref_chosen;
+  assign ref_chosen = (state_q == S_IDLE) && (state_d != S_IDLE) && (state_d != S_UPD) && !zq_d;
+
+  a_ref_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_chosen |-> ref_ok[rank_d])
+  else $error("elb_refresh: REF to rank %0d chosen beyond its window limit", rank_d);
+  a_opt_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ref_chosen && (state_d == S_STOP) && (xref_d || !urgent[rank_d])) |-> opt_ok[rank_d])
+  else $error("elb_refresh: pull-in or extra REF to rank %0d beyond its window limit", rank_d);
   a_flt_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) flt_ref_deadline_o |=> !flt_ref_deadline_o)
   else $error("elb_refresh: deadline pulse longer than one cycle");

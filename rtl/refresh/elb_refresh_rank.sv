@@ -1,5 +1,5 @@
 // elb_refresh_rank: refresh bookkeeping of one rank: tREFI interval timer, owed count, ZQCS
-//   timer, urgency, pull-in and deadline flags, and the rank's three event counters.
+//   timer, urgency, pull-in and deadline flags, the REF window limit and the three counters.
 // Function: while run_i and not sr_i the interval counter expires every refi_i cycles (the first
 //   interval is refi_i + first_extra_i: the stagger between ranks); an expiry adds 1 to the owed
 //   count, a granted REF subtracts 1. normal_o: owed >= 1; urgent_o: owed >= max(1, postpone_i),
@@ -8,6 +8,9 @@
 //   flt_deadline_o. While sr_i (or !run_i) both timers restart and the owed count is 0; the fall
 //   of sr_i (with run_i) makes the next refresh urgent. The ZQCS counter (zqcs_interval_i, 0 =
 //   off) sets zq_owed_o at expiry; a granted ZQCS clears it.
+// REF window: the REFs of every kind (ref_gnt_i, xref_gnt_i) granted in the current and the two
+//   previous intervals; ref_ok_o: fewer than 16; opt_ok_o (pull-in, extra REF): that count plus
+//   the refreshes still to be issued (owed, the one after self-refresh exit) at most 11.
 // Latency: every output is a register or a compare of registers; a grant counts in its cycle and
 //   shows the cycle after.
 // Counters: issued, postponed (expiry while owed >= 1), pulled in (REF granted with owed <= 0,
@@ -34,7 +37,8 @@ module elb_refresh_rank
     input  logic          rank_idle_i,
     input  logic          txn_empty_i,
     // Grants of this unit's commands to the rank
-    input  logic          ref_gnt_i,
+    input  logic          ref_gnt_i,        // periodic REF (normal, urgent, pulled in)
+    input  logic          xref_gnt_i,       // extra REF (activation counting)
     input  logic          zq_gnt_i,
     // Flags
     output logic [OW-1:0] owed_o,
@@ -45,6 +49,8 @@ module elb_refresh_rank
     output logic          zq_owed_o,
     output logic          flt_deadline_o,
     output logic          expire_o,         // interval expiry (one cycle)
+    output logic          ref_ok_o,         // a REF of any kind may be chosen
+    output logic          opt_ok_o,         // a pull-in or an extra REF may be chosen
     // Counters
     output logic [  31:0] ref_cnt_o,
     output logic [  31:0] postpone_cnt_o,
@@ -201,6 +207,58 @@ module elb_refresh_rank
   end
 
   // ------------------------------------------------------------------------------------------
+  // REF window (DDR4: at most 16 REFs within 2 x tREFI; doc/units/refresh.rst, "REF window").
+  // win_q counts the REFs granted in the current interval (cnt_q[0], from its expiry cycle on)
+  // and the two before (cnt_q[1], cnt_q[2]). Every interval is at least refi_i cycles long, so
+  // 17 REFs less than 2 x tREFI apart would fall between an expiry and the third one after it
+  // (both cycles included); the limit keeps every such span at 16:
+  // * any REF is chosen only while win_q < 16: with the sequencer's one operation at a time no
+  //   REF of the rank is granted between the choice and the grant, so the REFs before the grant
+  //   in every span that holds it are at most the chosen win_q;
+  // * a pull-in or an extra REF is chosen only while win_q + need <= 11, need = the owed count
+  //   (if positive) plus the refresh after self-refresh exit: the refreshes that still must
+  //   issue grow by one per expiry (at most three in a span after the choice), so at most need
+  //   + 3, plus one for a self-refresh exit, follow it in any span that holds it.
+  // Owed, urgent and post-exit refreshes then never meet the first limit (with at most two
+  // self-refresh exits in three intervals and no deadline fault): the periodic schedule keeps
+  // its bounds. The counts are not cleared by a hold (self-refresh, refresh off, a new
+  // initialization): the interval that holds it only counts longer.
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned WIN_MAX = 16;
+  localparam int unsigned WIN_RESERVE = 4;
+  localparam int unsigned OPT_MAX = WIN_MAX - 1 - WIN_RESERVE;
+  localparam int unsigned WIN_W = $clog2(WIN_MAX + 1);
+  localparam int unsigned NEED_W = OW + 1;
+
+  logic ref_any;
+  logic [2:0][WIN_W-1:0] cnt_q;
+  logic [WIN_W-1:0] win_q;
+  logic [NEED_W-1:0] need;
+  logic [NEED_W:0] opt_sum;
+
+  assign ref_any = ref_gnt_i || xref_gnt_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_q <= '0;
+      win_q <= '0;
+    end else if (expire) begin
+      cnt_q[2] <= cnt_q[1];
+      cnt_q[1] <= cnt_q[0];
+      cnt_q[0] <= WIN_W'(ref_any);
+      win_q <= win_q - cnt_q[2] + WIN_W'(ref_any);
+    end else if (ref_any) begin
+      cnt_q[0] <= cnt_q[0] + 1'b1;
+      win_q <= win_q + 1'b1;
+    end
+  end
+
+  assign need = ((owed_q > OWED_ZERO) ? NEED_W'(owed_q) : '0) + NEED_W'(post_sr_q);
+  assign opt_sum = (NEED_W + 1)'(win_q) + (NEED_W + 1)'(need);
+  assign ref_ok_o = (win_q < WIN_W'(WIN_MAX));
+  assign opt_ok_o = (opt_sum <= (NEED_W + 1)'(OPT_MAX));
+
+  // ------------------------------------------------------------------------------------------
   // Event counters (saturating)
   // ------------------------------------------------------------------------------------------
   logic ev_postpone;
@@ -236,8 +294,56 @@ module elb_refresh_rank
   assert property (@(posedge clk) disable iff (!rst_n) flt_deadline_o |=> !flt_deadline_o)
   else $error("elb_refresh_rank: deadline pulse longer than one cycle");
   a_grants_excl :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ref_gnt_i && zq_gnt_i))
-  else $error("elb_refresh_rank: REF and ZQCS granted together");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({ref_gnt_i, xref_gnt_i, zq_gnt_i}))
+  else $error("elb_refresh_rank: two grants of the rank in one cycle");
+  a_win_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (WIN_W + 2)'(win_q) == (WIN_W + 2)'(cnt_q[0]) + (WIN_W + 2)'(cnt_q[1])
+      + (WIN_W + 2)'(cnt_q[2]))
+  else $error("elb_refresh_rank: REF window count is not the sum of its intervals");
+  a_win_max :
+  assert property (@(posedge clk) disable iff (!rst_n) win_q <= WIN_W'(WIN_MAX))
+  else $error("elb_refresh_rank: more than 16 REFs in three intervals");
+
+  // The limit in time, from this unit's own view: a REF and the 16 REFs of the rank granted
+  // before it span at least 2 * refi_i + 2 cycles (so at least 2 x tREFI on the pins, the
+  // REFs all on the same phase). The record restarts when refi_i changes (an interval of the
+  // old value may be shorter than the new one).
+  localparam int unsigned HIST_N = WIN_MAX;
+  longint unsigned cyc_q;
+  longint unsigned hist_q[HIST_N];
+  int unsigned hist_n_q;
+  logic [15:0] hist_refi_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cyc_q <= '0;
+      hist_n_q <= '0;
+      hist_refi_q <= '0;
+      for (int unsigned i = 0; i < HIST_N; i++) hist_q[i] <= '0;
+    end else begin
+      cyc_q <= cyc_q + 1;
+      hist_refi_q <= refi_i;
+      if (refi_i != hist_refi_q) begin
+        hist_n_q <= '0;
+      end else if (ref_any) begin
+        for (int unsigned i = 0; i + 1 < HIST_N; i++) hist_q[i] <= hist_q[i+1];
+        hist_q[HIST_N-1] <= cyc_q;
+        if (hist_n_q < HIST_N) hist_n_q <= hist_n_q + 1;
+      end
+    end
+  end
+
+  a_ref_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ref_any && (refi_i == hist_refi_q) && (hist_n_q == HIST_N))
+      |-> (cyc_q - hist_q[0] >= 2 * longint'(refi_i) + 2))
+  else
+    $error(
+        "elb_refresh_rank: 17 REFs within %0d cycles (2 x refi + 1: %0d)",
+        cyc_q - hist_q[0],
+        2 * refi_i + 1
+    );
 `endif
 
 endmodule : elb_refresh_rank
