@@ -633,6 +633,20 @@ most the time of ``M`` write grants plus the same 4 cycles. A top-level test bou
 latency of a normal read, with writes offered continuously above the low watermark, by its
 latency without writes plus ``T + 4 + NB * tm.ccd_s + tm.wtr_l``.
 
+**Wait of a high-priority read.** A read of class HIGH or REG is ``prio`` from its insertion and
+so at level 0 of its bank, where the pick is oldest first, and the bank shows reads only when it
+has no urgent write (both phases). In its bank it therefore waits for every urgent write (a read
+waits for it, or aged) and for every older level-0 read: promoted reads (all older than
+``promote_cycles``, so older than any high-priority read younger than that), reads holding a
+write, and read-modify-write reads (at most ``ELB_RMW_MAX`` = 4 in the pool). Level 0 does not
+prefer row hits, so each of them may cost a row change (up to ``tm.rc`` plus the row-slot wait).
+A drain run adds no wait beyond the urgent writes, a write the bank machine had already
+requested and a write-to-read turnaround: during it a high-priority read comes before every
+write that is not urgent. Nothing bounds the urgent writes and older level-0 reads of a bank
+below the pool sizes (``WN + RN - 1`` column commands: 95 in ``vision_main``), so the pick gives
+a high-priority read no worst-case bound; the display target of 250 core cycles holds only while
+its banks hold few of them (the README lists the measured miss).
+
 Drain request: ``drain_req_i`` = 1 (refresh, self-refresh, quiesce) puts the scheduler in a run
 while it is high; with no eligible write left, reads continue (rule 4).
 
