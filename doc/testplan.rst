@@ -316,6 +316,19 @@ test                       what it does and checks
                            row of 64 such granules) against host writes pushed 0 to 63 cycles
                            after each scrub read's offer, in order and permuted: every granule
                            holds its host data, stored clean and read back
+``replay_ecc_once``        ECC results of reads replayed by a CA parity alert are reported
+                           once: CA parity on, ``ALERT_WINDOW`` 12 to 24, device parity errors
+                           on the first command 16 to 48 nCK after a read's RD, one every 150
+                           to 400 cycles outside a sequence; the scrubber (interval 8 to 12)
+                           over 64 granules of one row with one flipped data bit each, at
+                           least two passes and twelve alerts: ``SCRUB_GRANULES`` equals the
+                           scrub reads taken, ``SCRUB_CE``, ``FAULT_CNT[ECC_CE]`` and
+                           ``ECC_CNT[CE]`` the corrected ones (each read's granule classified
+                           from the stored word when the read starts; a replayed read whose
+                           own write-back reached DRAM before the alert may count as clean), no
+                           assertion; before that, 48 such granules read once each from random
+                           ports 4 to 40 cycles apart: data checked, ``FAULT_CNT[ECC_CE]`` and
+                           ``ECC_CNT[CE]`` + 48
 ``min_bw``                 port 0 streams reads at LOW QoS with a read regulator (window 1024,
                            rate ``1024 / (4 * NP)``, depth 4, read reserve an eighth of the
                            pool) while every other port floods random reads at NORMAL; from

@@ -135,6 +135,7 @@ package elb_dv_pkg;
   `include "elb_test_rmw_mix.svh"
   `include "elb_test_scrub.svh"
   `include "elb_test_wb_newer_write.svh"
+  `include "elb_test_replay_ecc_once.svh"
   // Training
   `include "elb_test_training.svh"
   // Fault detectors
@@ -210,6 +211,7 @@ package elb_dv_pkg;
     elb_test_rmw_mix t_rmx;
     elb_test_scrub t_scr;
     elb_test_wb_newer_write t_wbn;
+    elb_test_replay_ecc_once t_reo;
     // Training
     elb_test_training t_trn;
     // Fault detectors
@@ -406,6 +408,10 @@ package elb_dv_pkg;
       "wb_newer_write": begin
         t_wbn = new(env);
         return t_wbn;
+      end
+      "replay_ecc_once": begin
+        t_reo = new(env);
+        return t_reo;
       end
       // Training
       "training": begin
