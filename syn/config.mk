@@ -43,9 +43,9 @@ export ADDITIONAL_LIBS = $(foreach m,$(ELB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export GDS_ALLOW_EMPTY = fakeram.* fakeregfile.*
 # The flow refuses inferred memories above this size. Every RAM above 4,096 bits goes through the
 # RAM wrapper to a macro; what Yosys still infers are the register map's constant tables, which
-# elb_regs_file reads by index (ROMs of one 32-bit word per register, mapped to logic: 512 rows
-# of 32 bits while the map has 257 to 512 registers).
-export SYNTH_MEMORY_MAX_BITS = 16384
+# elb_regs_file reads by index (ROMs of one 32-bit word per register, mapped to logic: 1,024 rows
+# of 32 bits while the map has 513 to 1,024 registers).
+export SYNTH_MEMORY_MAX_BITS = 32768
 
 # Corners: slow (WC) for setup and the synthesis mapping, fast (BC) for hold.
 export CORNER = WC
