@@ -13,6 +13,7 @@
 #   make formal                                SymbiYosys proofs of dv/formal (k-induction)
 #   make mutants                               the planted-fault table of dv/mutants
 #   make synth CFG=<cfg> / make pnr CFG=<cfg>  ASAP7 synthesis / place and route unit by unit
+#   make sta CFG=<cfg>                         timing of the units' layouts assembled (after pnr)
 #   make gl                                    gate-level checks of the dashcam_lite netlist of
 #                                              make synth (gl-models, gl-xcheck, gl-test; not CI)
 # Build output goes to build/<user>/<cfg>/, so several users can build side by side.
@@ -78,7 +79,7 @@ VL_UNIT_FLAGS := --cc --exe --main --timing --assert --verilate-jobs $(VL_JOBS) 
 OPT_SIM ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 SUBMAKE_J = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(NPROC))
 .PHONY: all lint lint-verilator lint-slang lint-format test regress regress-build regress-long \
-  regress-unit utest utest-build elab coverage formal mutants synth pnr clean
+  regress-unit utest utest-build elab coverage formal mutants synth pnr sta clean
 
 all: lint regress elab
 
@@ -267,6 +268,11 @@ synth:
 # Layout unit by unit (syn/pnr_units.txt; PNR_UNITS names a subset), from the synthesized netlist.
 pnr:
 	@bash syn/pnr_units.sh $(CFG) $(BUILD_ROOT)/$(CFG) $(PNR_UNITS)
+
+# Timing of the block assembled from the laid-out units of make pnr (syn/sta_assembled.sh), both
+# corners; fails when a unit has no finished layout. STA_SYNTH_UNITS=<names> is a trial only.
+sta:
+	@bash syn/sta_assembled.sh $(CFG) $(BUILD_ROOT)/$(CFG)
 
 # Gate-level checks of the synthesized netlist (doc/integration.rst, gate-level section). They take
 # the netlist of `make synth CFG=$(GL_CFG)` (GL_NETLIST overrides it) and never run synthesis.

@@ -151,7 +151,10 @@ command                                             what it does
                                                     ``dv/mutants/mutants.txt``, each on a copy of
                                                     the tree against its test; fails on an error
                                                     row or an unwaived survivor
-``make synth CFG=<cfg>``, ``make pnr CFG=<cfg>``    ASAP7 synthesis and place and route
+``make synth CFG=<cfg>``, ``make pnr CFG=<cfg>``    ASAP7 synthesis and place and route unit by
+                                                    unit ("Timing constraints and sign-off")
+``make sta CFG=<cfg>``                              timing of the laid-out units assembled, both
+                                                    corners (after ``make pnr``)
 ``make gl``                                         gate-level checks of the synthesized
                                                     ``dashcam_lite`` netlist (``gl-models``,
                                                     ``gl-xcheck``, ``gl-test``; not in CI)
@@ -253,6 +256,53 @@ ccache, a higher C++ optimization of the ``vision_main`` simulator's per-cycle c
 tests' run time, and the ``vision_main`` tests' bring-up. ``.ci/run`` pinned to two cores
 (``taskset``) was not run on this revision: the machine's load (25 to 35) left no two free
 cores.
+
+Timing constraints and sign-off
+-------------------------------
+
+The block's constraints are ``syn/elb_ddrc.sdc``; a unit laid out on its own (``make pnr``) takes
+``syn/elb_unit.sdc``. Both read their periods and port budgets from ``syn/elb_budget.tcl`` and
+their crossing constraints from ``syn/elb_cdc.tcl``. Only functional mode is timed
+(``test_mode`` at 0).
+
+* Block ports: every input and output is delayed against its clock by 30 % of the period
+  (maximum) and 0 ps (minimum): setup and hold are checked at every port. Inputs are driven by a
+  ``BUFx2_ASAP7_75t_R``, outputs load 3.9 fF.
+* Unit ports: a bit wired only to block ports (found in the synthesized netlist by
+  ``syn/unit_block_ports.py``) takes the block's budget. A bit wired to another unit takes 50 %
+  of the period as output delay and 50 % as input delay (maximum), 0 ps (minimum): the two units
+  of a crossing are allowed one period together, 1,250 ps each at ``core_clk``. A path from an
+  input port to an output port of a unit without a flop is left no time in that unit's layout;
+  the assembled run times it whole.
+* Resets: ``core_rst_n``, ``aresetn[p]`` and ``presetn`` reach only the asynchronous clear of
+  their ``elb_rst_sync`` flops; the paths into every reset synchronizer are false (the clear may
+  come at any time from any domain, the release is re-timed by the synchronizer). The release is
+  timed: at a unit, ``rst_n`` (the output of ``u_core_rst_sync``) is a ``core_clk`` input with
+  20 % of the period as maximum delay and 0 ps as minimum, and recovery and removal are checked at
+  every flop it clears.
+* Crossings (every exception with its reason in ``syn/elb_cdc.tcl``): between any two clocks,
+  setup is bounded to 0 ps and hold is not checked, so a crossing outside the common cells fails.
+  The paths that leave or enter a common cell are bounded, clock latency ignored: asynchronous
+  FIFO storage to one read period; each FIFO's Gray pointers (with the binary pointer, which may
+  share the top bit's flop), in both directions, to the smaller of the two periods (2,000 ps
+  between ``aclk`` and ``core_clk``), so that a pointer stays Gray at the capturing flop;
+  request/acknowledge levels and payloads, toggle and level synchronizer inputs to one period of
+  the capturing clock.
+
+Sign-off checks. ``make pnr CFG=<cfg>`` lays out each unit of ``syn/pnr_units.txt`` (one port for
+all ports) and times the routed layout at the slow (WC) and the fast (BC) corner: setup, hold,
+recovery and removal at each, and the delays of every port. ``syn/pnr_report.py`` fails a unit on
+a missing report or section, a failing endpoint in any section, a port without a maximum and a
+minimum delay, a router DRC violation or an unrouted net. ``make sta CFG=<cfg>`` (after
+``make pnr``; ``syn/sta_assembled.sh``) reads the units' routed netlists and extracted parasitics
+into the synthesized top level and times the whole block with ``syn/elb_ddrc.sdc`` at both
+corners, with the same sections; a unit without a finished layout fails it. Limits of that run:
+the top level is not laid out, so the nets between units and the top level's own cells have no
+wire parasitics, and each unit's clock tree is built alone (the skew between units is the
+difference of their tree latencies, reported); the layout of port 0 stands for every port.
+``STA_SYNTH_UNITS=<names>`` takes the named units from the synthesized netlist instead, as a trial
+of the script that always fails. ``make synth`` times setup at the slow corner before placement,
+on data pins only (the reset nets are not yet buffered).
 
 Gate-level checks
 -----------------

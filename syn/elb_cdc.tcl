@@ -2,11 +2,12 @@
 # The domains meet only inside the common crossing cells (elb_fifo_async, elb_sync_bit,
 # elb_sync_pulse, elb_sync_reqack, elb_rst_sync). Every other path between two clocks is bounded
 # to 0 ps, so that a crossing made outside those cells shows as a setup violation. The paths that
-# leave or enter a crossing cell are bounded to one period of the capturing clock, with clock
-# latency ignored: that bounds the skew between the bits of a Gray pointer and the settling of
-# FIFO storage and request payloads, which the cells hold stable for longer than one destination
-# period before the synchronized pointer or request announces them. Hold is not checked between
-# asynchronous clocks (no phase relation); the synchronizer flops tolerate any arrival.
+# leave or enter a crossing cell are bounded with clock latency ignored (the delay of the data
+# path alone): FIFO storage and request payloads, which the cells hold stable for longer than one
+# destination period before the synchronized pointer or request announces them, to one period of
+# the capturing clock; Gray pointers to the smaller of the two periods (elb_cdc_fifo gives the
+# reason). Hold is not checked between asynchronous clocks (no phase relation); the synchronizer
+# flops tolerate any arrival.
 # Instance names follow the flow's netlist: kept modules are separated by '/', flattened ones by
 # '.'; a pattern's '?' stands for one character, so brackets never need escaping.
 
@@ -36,18 +37,29 @@ proc elb_cdc_launch {cells to_clock period} {
 }
 
 # Asynchronous FIFO instance inst (a pattern): storage, parity and write pointer are written in
-# wr_clock and read in rd_clock; the read pointer goes back to wr_clock. The top bit of a Gray
-# pointer equals the top bit of its binary pointer, and synthesis may keep one flop for both, so
-# the binary pointers count as launch cells too (their other paths stay in their own clock).
+# wr_clock and read in rd_clock; the read pointer goes back to wr_clock.
+# Storage and parity: an entry is written one write edge before the write pointer that announces
+# it, and read only after that pointer has passed the read side's synchronizer, so it has to
+# settle within one read period.
+# Pointers, in both directions: a Gray pointer changes one bit per edge of its launching clock.
+# Each bit's path is bounded to the smaller of the two periods: the bits of two successive
+# values then arrive within one launching period of each other, and each arrival lands within one
+# capturing period, so the first synchronizer stage samples the old or the new value of at most
+# one changing bit, never a mix of two changes (a pointer that is not Gray at the capture would
+# show the FIFO fuller or emptier than it is). The top bit of a Gray pointer equals the top bit of
+# its binary pointer and synthesis may keep one flop for both, so the binary pointers count as
+# launch cells too (their other paths stay in their own clock).
 proc elb_cdc_fifo {inst wr_clock wr_period rd_clock rd_period} {
-  set wr_side [concat [elb_cdc_cells $inst*mem_q*] [elb_cdc_cells $inst*par_q*] \
-    [elb_cdc_cells $inst*wr_gray_q*] [elb_cdc_cells $inst*wr_bin_q*]]
-  if {[llength $wr_side] == 0} {
-    error "elb_cdc: no asynchronous FIFO cells match $inst"
+  set data [concat [elb_cdc_cells $inst*mem_q*] [elb_cdc_cells $inst*par_q*]]
+  set wr_ptr [concat [elb_cdc_cells $inst*wr_gray_q*] [elb_cdc_cells $inst*wr_bin_q*]]
+  set rd_ptr [concat [elb_cdc_cells $inst*rd_gray_q*] [elb_cdc_cells $inst*rd_bin_q*]]
+  if {[llength $data] == 0 || [llength $wr_ptr] == 0 || [llength $rd_ptr] == 0} {
+    error "elb_cdc: no asynchronous FIFO storage or pointer cells match $inst"
   }
-  elb_cdc_launch $wr_side $rd_clock $rd_period
-  elb_cdc_launch [concat [elb_cdc_cells $inst*rd_gray_q*] [elb_cdc_cells $inst*rd_bin_q*]] \
-    $wr_clock $wr_period
+  set ptr_period [expr {min($wr_period, $rd_period)}]
+  elb_cdc_launch $data $rd_clock $rd_period
+  elb_cdc_launch $wr_ptr $rd_clock $ptr_period
+  elb_cdc_launch $rd_ptr $wr_clock $ptr_period
 }
 
 # Request/acknowledge handshake instance inst: request level and payload from src_clock, the
@@ -81,16 +93,20 @@ proc elb_cdc_level {inst from_clock to_clock to_period} {
   set_max_delay $to_period -ignore_clock_latency -from [get_clocks $from_clock] -to $cells
 }
 
-# Reset synchronizers (elb_rst_sync) under prefix: the asynchronous assertion may come from any
-# domain (a reset input, or the port's hold flop in core_clk); their release is timed in their
-# own clock. The paths into them from other clocks are not timed.
+# Reset synchronizers (elb_rst_sync: the instances named *rst_sync and the port's
+# u_arst_core_sync) under prefix. Their asynchronous clear may come from any domain (a raw reset
+# input, or the port's hold flop in core_clk) at any time, and their output is released by their
+# own last flop in their own clock, where the release is timed (recovery and removal at the flops
+# it clears): the paths into them, from every clock and from the reset inputs delayed against a
+# clock, are false.
 proc elb_cdc_rst_sync {prefix clocks} {
-  set cells [elb_cdc_cells $prefix*rst_sync*]
+  set cells [concat [elb_cdc_cells $prefix*rst_sync?*] [elb_cdc_cells $prefix*u_arst_core_sync?*]]
   if {[llength $cells] > 0} {
     foreach clk $clocks {
       set_false_path -from [get_clocks $clk] -to $cells
     }
   }
+  return [llength $cells]
 }
 
 # The crossings of one port front end (elb_port_cdc) under prefix, between its aclk and

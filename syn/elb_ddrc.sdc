@@ -1,16 +1,11 @@
 # Timing constraints of elb_ddrc at the clocks of the requirements: core_clk 400 MHz (also the
 # DFI clock), aclk[p] 500 MHz per AXI port, pclk 100 MHz. ASAP7 units: ps and fF.
 # The same file serves both configurations: the number of AXI ports and the per-port widths of
-# the flattened AXI buses are read from the netlist.
+# the flattened AXI buses are read from the netlist. Periods and port budgets are in
+# syn/elb_budget.tcl: every input and output is delayed by 30 % of its clock's period (maximum)
+# and 0 ps (minimum), so setup and hold are checked at every port.
 
-set core_period 2500
-set axi_period 2000
-set apb_period 10000
-# Share of the period taken outside the block by every input and output, against its clock.
-set io_share 0.3
-# Drive of every input and load on every output: a small buffer, four buffer inputs.
-set io_drive_cell BUFx2_ASAP7_75t_R
-set io_load 3.9
+source $::env(ELB_SYN_DIR)/elb_budget.tcl
 
 # ------------------------------------------------------------------------------------------------
 # Clocks
@@ -41,7 +36,9 @@ for {set p 0} {$p < $np} {incr p} {
   elb_cdc_port "g_port?$p?.u_port" aclk_$p $axi_period core_clk $core_period
 }
 elb_cdc_reqack u_regs*u_sync? pclk $apb_period core_clk $core_period
-elb_cdc_rst_sync "" [dict keys $elb_periods]
+if {[elb_cdc_rst_sync "" [dict keys $elb_periods]] == 0} {
+  error "elb_ddrc.sdc: no reset synchronizer cells found"
+}
 
 # ------------------------------------------------------------------------------------------------
 # Inputs and outputs
@@ -61,10 +58,12 @@ proc elb_io_delay {clk period ports} {
   }
   set delay [expr {$::io_share * $period}]
   if {[llength $in_ports] > 0} {
-    set_input_delay $delay -clock $clk $in_ports
+    set_input_delay -max $delay -clock $clk $in_ports
+    set_input_delay -min $::io_min_delay -clock $clk $in_ports
   }
   if {[llength $out_ports] > 0} {
-    set_output_delay $delay -clock $clk $out_ports
+    set_output_delay -max $delay -clock $clk $out_ports
+    set_output_delay -min $::io_min_delay -clock $clk $out_ports
   }
 }
 
@@ -120,18 +119,19 @@ foreach port [concat [all_inputs] [all_outputs]] {
 elb_io_delay core_clk $core_period $core_ports
 
 # Resets: each is asserted asynchronously and released through elb_rst_sync in its domain (the
-# AXI reset inside the port front end, the APB reset inside the register block); the raw reset
-# only reaches the asynchronous clear of the synchronizer flops and the scan bypass. The release
-# is timed from the synchronizer output, so the paths from the reset inputs are false.
-set_input_delay [expr {$io_share * $core_period}] -clock core_clk [get_ports core_rst_n]
-set_input_delay [expr {$io_share * $apb_period}] -clock pclk [get_ports presetn]
+# core reset in u_core_rst_sync, the AXI reset inside the port front end, the APB reset inside
+# the register block). The raw reset inputs reach only the asynchronous clear of those
+# synchronizers (whose paths are false, syn/elb_cdc.tcl) and their scan bypass (case analysis
+# below); any other path from them is timed against their clock. The release is timed from the
+# synchronizer's last flop to every flop it clears (recovery and removal).
+elb_io_delay core_clk $core_period [get_ports core_rst_n]
+elb_io_delay pclk $apb_period [get_ports presetn]
 foreach port [get_ports {aresetn*}] {
   if {![regexp {\[([0-9]+)\]$} [get_full_name $port] -> p]} {
     set p 0
   }
-  set_input_delay [expr {$io_share * $axi_period}] -clock aclk_$p $port
+  elb_io_delay aclk_$p $axi_period $port
 }
-set_false_path -from $reset_ports
 
 # Scan is not timed by this flow: test_mode is held low in functional operation, which opens the
 # reset synchronizers and leaves the clock gates to their functional enables.

@@ -2,16 +2,24 @@
 # clocks of the requirements: core_clk 400 MHz on the unit's clk port, aclk 500 MHz on aclk,
 # pclk 100 MHz on pclk. ASAP7 units: ps and fF. One file serves every unit: the clocks and the
 # interfaces are found by the port names the units share.
-# Every input and output is delayed against its clock by the same share of the period as at the
-# top (syn/elb_ddrc.sdc): a path between two units, cut at the unit's port, keeps that share of
-# the period on each side. The unit's crossings are bounded as at the top (syn/elb_cdc.tcl).
+# Port budgets (syn/elb_budget.tcl): a port bit wired only to ports of the block gets the block's
+# budget (30 % of its clock's period, as in syn/elb_ddrc.sdc); a port bit wired to another unit
+# gets the unit-crossing budget (output delay 50 %, input delay 50 % of the period, so the two
+# units of a crossing are allowed one period together); rst_n, the synchronized core reset, is a
+# core_clk input delayed by 20 %. Every minimum delay is 0 ps (hold and removal checked at every
+# port). The bits wired only to block ports are listed by syn/pnr_unit.sh in the Tcl file
+# ELB_UNIT_BLOCK_PORTS (elb_block_ports). The unit's crossings are bounded as at the top
+# (syn/elb_cdc.tcl).
 
-set core_period 2500
-set axi_period 2000
-set apb_period 10000
-set io_share 0.3
-set io_drive_cell BUFx2_ASAP7_75t_R
-set io_load 3.9
+source $::env(ELB_SYN_DIR)/elb_budget.tcl
+if {![info exists ::env(ELB_UNIT_BLOCK_PORTS)] || ![file readable $::env(ELB_UNIT_BLOCK_PORTS)]} {
+  error "elb_unit.sdc: ELB_UNIT_BLOCK_PORTS names no readable file of the unit's block ports"
+}
+source $::env(ELB_UNIT_BLOCK_PORTS)
+set elb_block_bits [dict create]
+foreach name $elb_block_ports {
+  dict set elb_block_bits $name 1
+}
 
 # ------------------------------------------------------------------------------------------------
 # Clocks
@@ -46,55 +54,98 @@ elb_cdc_rst_sync "" [dict keys $elb_periods]
 # Inputs and outputs
 # ------------------------------------------------------------------------------------------------
 set clock_ports [get_ports -quiet {clk aclk pclk}]
-set reset_ports [get_ports -quiet {rst_n aresetn presetn}]
 set apb_names {paddr* psel penable pwrite pwdata* pstrb* pprot* prdata* pready pslverr}
 set scan_ports [get_ports -quiet {test_mode test_mode_i}]
 
-proc elb_unit_io {clk period ports} {
-  set delay [expr {$::io_share * $period}]
+# Delay ports against clk: max_share of the period as maximum delay, min_delay as minimum.
+proc elb_unit_io {clk period max_share min_delay ports} {
+  set in_ports {}
+  set out_ports {}
   foreach port $ports {
     if {[get_property $port direction] eq "input"} {
-      set_input_delay $delay -clock $clk $port
+      lappend in_ports $port
     } else {
-      set_output_delay $delay -clock $clk $port
+      lappend out_ports $port
+    }
+  }
+  set delay [expr {$max_share * $period}]
+  if {[llength $in_ports] > 0} {
+    set_input_delay -max $delay -clock $clk $in_ports
+    set_input_delay -min $min_delay -clock $clk $in_ports
+  }
+  if {[llength $out_ports] > 0} {
+    set_output_delay -max $delay -clock $clk $out_ports
+    set_output_delay -min $min_delay -clock $clk $out_ports
+  }
+}
+
+# Clock of a port bit by its interface: AXI in aclk, APB in pclk, the raw AXI and APB resets in
+# their clocks, everything else (rst_n included) in core_clk.
+proc elb_unit_port_clock {name} {
+  if {[string match {s_axi_*} $name] || $name eq "aresetn"} {
+    return aclk_0
+  }
+  foreach pattern [concat $::apb_names presetn] {
+    if {[string match $pattern $name]} {
+      return pclk
+    }
+  }
+  return core_clk
+}
+
+set groups [dict create]
+foreach port [concat [all_inputs] [all_outputs]] {
+  if {[lsearch -exact $clock_ports $port] >= 0 || [lsearch -exact $scan_ports $port] >= 0} {
+    continue
+  }
+  set name [get_full_name $port]
+  set clk [elb_unit_port_clock $name]
+  if {![dict exists $elb_periods $clk]} {
+    error "elb_unit.sdc: port $name has no clock port to time it against ($clk)"
+  }
+  if {$name eq "rst_n"} {
+    set kind reset
+  } elseif {[dict exists $elb_block_bits $name]} {
+    set kind block
+  } else {
+    set kind unit
+  }
+  dict lappend groups [list $clk $kind] $port
+}
+dict for {key ports} $groups {
+  lassign $key clk kind
+  set period [dict get $elb_periods $clk]
+  set in_ports {}
+  set out_ports {}
+  switch $kind {
+    reset {
+      elb_unit_io $clk $period $rst_share $unit_min_delay $ports
+    }
+    block {
+      elb_unit_io $clk $period $io_share $io_min_delay $ports
+    }
+    unit {
+      foreach port $ports {
+        if {[get_property $port direction] eq "input"} {
+          lappend in_ports $port
+        } else {
+          lappend out_ports $port
+        }
+      }
+      if {[llength $in_ports] > 0} {
+        elb_unit_io $clk $period $unit_in_share $unit_min_delay $in_ports
+      }
+      if {[llength $out_ports] > 0} {
+        elb_unit_io $clk $period $unit_out_share $unit_min_delay $out_ports
+      }
     }
   }
 }
 
-set axi_ports [get_ports -quiet {s_axi_*}]
-set apb_ports [get_ports -quiet $apb_names]
-if {[llength $axi_ports] > 0} {
-  elb_unit_io aclk_0 $axi_period $axi_ports
-}
-if {[llength $apb_ports] > 0} {
-  elb_unit_io pclk $apb_period $apb_ports
-}
-set skip [concat $clock_ports $reset_ports $axi_ports $apb_ports $scan_ports]
-set core_ports {}
-foreach port [concat [all_inputs] [all_outputs]] {
-  if {[lsearch -exact $skip $port] < 0} {
-    lappend core_ports $port
-  }
-}
-if {[llength $core_ports] > 0} {
-  if {![dict exists $elb_periods core_clk]} {
-    error "elb_unit.sdc: ports without a clock port to time them against"
-  }
-  elb_unit_io core_clk $core_period $core_ports
-}
-
-# Resets: released through elb_rst_sync in their domain, as at the top; the paths from the raw
-# reset inputs are false.
-foreach port $reset_ports {
-  set name [get_full_name $port]
-  set clk [dict get {rst_n core_clk aresetn aclk_0 presetn pclk} $name]
-  if {[dict exists $elb_periods $clk]} {
-    set_input_delay [expr {$io_share * [dict get $elb_periods $clk]}] -clock $clk $port
-  }
-}
-if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports
-}
+# Resets: rst_n is the synchronized core reset, timed as a core_clk input above (recovery and
+# removal at every flop it clears). The raw resets aresetn (port front end) and presetn (register
+# block) reach only the asynchronous clear of the unit's reset synchronizers, whose paths are
+# false (elb_cdc_rst_sync); any other path from them is timed against their clock.
 
 # Scan is not timed by this flow: test mode is held low in functional operation.
 foreach port $scan_ports {

@@ -7,9 +7,12 @@
 # netlist is taken from the synthesized netlist of the whole design (`make synth CFG=<cfg>`,
 # hierarchical, in <synth dir>), so every unit is laid out from the same synthesis and the same
 # configuration; the module is renamed elb_unit_<name> and laid out with syn/elb_unit.sdc (its
-# ports delayed against their clocks, its crossings bounded as at the top). Writes the flow's
-# results under <work dir>, then the timing summary of the finished layout at the slow (setup)
-# and fast (hold) corner; syn/pnr_report.py reads them. Fails when a step of the flow fails.
+# ports delayed against their clocks: the bits wired only to block ports, found by
+# syn/unit_block_ports.py, by the block's budget, the others by the budget of a crossing between
+# units; its crossings bounded as at the top). Writes the flow's results under <work dir>, then
+# the timing summary of the finished layout (final_timing.rpt: setup, hold, recovery and removal
+# at the slow and the fast corner, and the port budgets); syn/pnr_report.py reads it. Fails when
+# a step of the flow fails.
 set -euo pipefail
 if [ $# -ne 5 ]; then
   echo "usage: pnr_unit.sh <cfg> <instance> <name> <synth dir> <work dir>" >&2
@@ -58,6 +61,8 @@ libs=$(
   echo "tee -q -o $work/stat.txt stat $(sed -n 's/^read_liberty -lib /-liberty /p' <<<"$libs" | tr '\n' ' ')"
 } >"$work/extract.ys"
 yosys -q -l "$work/extract.log" -s "$work/extract.ys"
+python3 "$root/syn/unit_block_ports.py" "$synth" "$inst" "$work/$top.v" "$top" \
+  "$work/block_ports.tcl"
 
 # Floorplan: a square die of 45 % utilization, enlarged where the unit's port bits need a longer
 # perimeter (the units take wide configuration and status buses). The pin placer puts one pin
@@ -89,7 +94,7 @@ PY
 export ELB_DIE_AREA="0 0 $side $side" ELB_CORE_AREA="1 1 $((side - 1)) $((side - 1))"
 
 export ELB_CFG=$cfg ELB_UNIT=$name ELB_UNIT_TOP=$top ELB_UNIT_NETLIST=$work/$top.v
-export ELB_SDC=$root/syn/elb_unit.sdc
+export ELB_SDC=$root/syn/elb_unit.sdc ELB_UNIT_BLOCK_PORTS=$work/block_ports.tcl
 export NUM_CORES=${NUM_CORES:-$(nproc)}
 flow() {
   make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
@@ -99,13 +104,9 @@ flow() {
 rm -rf "$work/results" "$work/logs" "$work/objects" "$work/reports"
 flow finish
 nick=elb_${cfg}_$name
-for corner in WC BC; do
-  checks=max
-  [ "$corner" = BC ] && checks=min
-  ELB_ODB=6_final.odb ELB_ODB_SDC=6_final.sdc ELB_DATA_PINS_ONLY=0 ELB_CHECKS=$checks \
-    ELB_SIGNOFF=0 ELB_SPEF="$work/results/asap7/$nick/base/6_final.spef" \
-    ELB_REPORT="$work/final_timing_$corner.rpt" \
-    flow run RUN_SCRIPT="$root/syn/timing_report.tcl" RUN_LOG_NAME_STEM="elb_final_timing_$corner" \
-    CORNERS= CORNER="$corner"
-done
+# Both corners of the flow (config.mk: CORNERS), setup and hold at each.
+ELB_ODB=6_final.odb ELB_ODB_SDC=6_final.sdc ELB_DATA_PINS_ONLY=0 ELB_CHECKS="max min" \
+  ELB_SIGNOFF=0 ELB_SPEF="$work/results/asap7/$nick/base/6_final.spef" \
+  ELB_REPORT="$work/final_timing.rpt" \
+  flow run RUN_SCRIPT="$root/syn/timing_report.tcl" RUN_LOG_NAME_STEM=elb_final_timing
 echo "pnr_unit: $inst ($top) finished in $work"

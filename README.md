@@ -71,7 +71,8 @@ are its black boxes) and fails with a message when it is not set; `.ci/run` chec
 | `make coverage` | after `make regress`: line and branch coverage of `rtl/` per unit and whole (at least 90 %, exclusions in `dv/cov/exclusions.txt`) and every cover point's bins (misses listed in `dv/cov/known_miss.txt`), from the data files of the CI runs |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.txt` (deliberate test bugs, each on a copy of the tree, located by its old text near the recorded line) against their tests, or proved equivalent by eqy (`dv/mutants/eqy/`); fails on an error row or an unwaived survivor |
 | `make synth CFG=<cfg>` | ASAP7 synthesis in the stock OpenROAD flow and a setup report at the slow corner before placement |
-| `make pnr CFG=<cfg> [PNR_UNITS=<names>]` | layout unit by unit (`syn/pnr_units.txt`) from the synthesized netlist, to a routed layout with timing at the slow (setup) and fast (hold) corner; `syn/pnr_report.py` prints cells, area, utilization, slacks, DRC and unrouted nets per unit |
+| `make pnr CFG=<cfg> [PNR_UNITS=<names>]` | layout unit by unit (`syn/pnr_units.txt`) from the synthesized netlist, to a routed layout timed at the slow and the fast corner (setup, hold, recovery, removal at each; port budgets, doc/integration.rst); `syn/pnr_report.py` prints cells, area, utilization, slacks, ports without delays, DRC and unrouted nets per unit and fails on any missing section |
+| `make sta CFG=<cfg>` | after `make pnr`: the block assembled from the units' routed netlists and parasitics, timed at both corners with the block's constraints; fails when a unit is not laid out |
 | `make gl` (`gl-models`, `gl-xcheck`, `gl-test`) | gate-level checks of the `dashcam_lite` netlist of `make synth` (`GL_NETLIST` overrides it): cell models from Liberty with a self-check of the flops, the netlist flattened onto them, X check from reset in Icarus, `smoke` on the netlist in Verilator (random start: Verilator has no X); not in CI (doc/integration.rst, gate-level checks) |
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, SymbiYosys, Icarus Verilog,
@@ -216,7 +217,9 @@ vision_main (`syn/unit_synth.sh`, ASAP7 slow corner, no wires, then OpenSTA at 2
 revision: transaction scheduler 252,814 cells, +171.1 ps; command scheduler 56,577 cells, worst
 path 1,581 ps; bank machines 27,575 cells, 1,116 ps; ECC 49,668 cells, decode stages 759 and 794
 ps. Layout unit by unit (`make pnr CFG=dashcam_lite PNR_UNITS=<unit>`), stock OpenROAD flow, 400 /
-500 / 100 MHz, slow corner for setup, fast corner for hold; init, refresh and the safety monitor
+500 / 100 MHz, slow corner for setup, fast corner for hold, with the earlier unit constraints (30 %
+of the period on every unit port with no minimum delay, the core reset not timed; not re-run
+with the present ones, doc/integration.rst); init, refresh and the safety monitor
 from the `dashcam_lite` netlist above (their RTL has changed since: init's `STOP` state,
 refresh's extra REF, the safety monitor's write-CRC retry), the other rows from the previous revision's netlist (their unit files are unchanged since; the
 package gained fields):
