@@ -11,9 +11,24 @@
 # Instance names follow the flow's netlist: kept modules are separated by '/', flattened ones by
 # '.'; a pattern's '?' stands for one character, so brackets never need escaping.
 
-# Cells matching a pattern anywhere in the hierarchy (empty list when none).
+# Cells whose full instance path matches a pattern (empty list when none). The path is matched
+# whole, not level by level as get_cells -hierarchical does, so that one pattern serves the
+# flow's netlist (one level, hierarchical names) and the assembled units (kept hierarchy). The
+# names are read once per sourcing of this file.
+unset -nocomplain ::elb_cdc_objs ::elb_cdc_names
 proc elb_cdc_cells {pattern} {
-  return [get_cells -quiet -hierarchical $pattern]
+  if {![info exists ::elb_cdc_names]} {
+    set ::elb_cdc_objs [get_cells -hierarchical *]
+    set ::elb_cdc_names {}
+    foreach cell $::elb_cdc_objs {
+      lappend ::elb_cdc_names [get_full_name $cell]
+    }
+  }
+  set cells {}
+  foreach i [lsearch -all -glob $::elb_cdc_names $pattern] {
+    lappend cells [lindex $::elb_cdc_objs $i]
+  }
+  return $cells
 }
 
 # Every pair of distinct clocks: setup bounded to 0 ps (a crossing outside the common cells

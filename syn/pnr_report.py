@@ -52,8 +52,8 @@ def section(text, path, kind, check, corner):
         raise ReportError(f"no endpoint count in the {kind} section at {corner} in {path}")
     if int(n.group(1)) == 0:
         raise ReportError(f"no {kind} endpoint timed at {corner} in {path}")
-    worst = re.search(rf"^worst {kind} slack per capturing clock \(ps\):\n((?:  \S+ +-?[0-9.]+\n)+)",
-                      body, re.M)
+    worst = re.search(rf"^worst {kind} slack per capturing clock \(ps\):\n"
+                      r"((?:  \S+ +-?[0-9.]+\n)+)", body, re.M)
     if not worst:
         raise ReportError(f"no worst {kind} slack per clock at {corner} in {path}")
     slacks = [float(line.split()[1]) for line in worst.group(1).splitlines()]

@@ -13,7 +13,10 @@ foreach corner {WC BC} {
 set spefs {}
 set netlists [dict create]
 set f [open $::env(ELB_UNITS)]
-foreach line [split [string trim [read $f]] "\n"] {
+foreach line [split [read $f] "\n"] {
+  if {[llength $line] != 4} {
+    continue
+  }
   lassign $line inst name netlist spef
   dict set netlists $netlist 1
   lappend spefs [list $inst $spef]
