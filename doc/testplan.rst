@@ -1021,8 +1021,9 @@ testbench         what it checks
 ================  ==========================================================================
 ``fifo_async``    Gray-pointer async FIFO: random push and pop at both clock ratios, reset in
                   traffic, order, no loss or duplication, full and empty flags; each side's
-                  flags change only at its own clock edges or its own reset, also when the
-                  other side alone is reset between two of its edges with entries stored
+                  flags change only at its own clock edges or at the reset, also when the
+                  write side is stopped (``wr_stop_i``) inside a read cycle with entries
+                  stored, which then drain in order
 ``age_matrix``    allocation, frees (several per cycle), oldest pick against a list model
 ``txn_sched``     transaction scheduler: pool capacity and high-priority read reserve, per-bank
                   pick order, promotion, drain watermarks and opportunistic drain, RAW

@@ -2,15 +2,16 @@
 // Function: random bursty valid/ready traffic in four clock phases (write/read 500/400, 100/400,
 //   400/100 and 400/401 MHz), each with rounds of asynchronous resets in traffic (both sides
 //   overlapping, write only, read only, both; three times), a drain after every round, a latency
-//   probe, a throughput probe, and one-sided resets with entries stored (the other side's flags
-//   watched). A queue model, emptied when either reset asserts, checks rd_data_o against
+//   probe, a throughput probe, and write-side stops with entries stored (the read side's flags
+//   watched). The cell has one reset for both sides (rst_n, here the AND of the bench's two
+//   reset drivers). A queue model, emptied when that reset asserts, checks rd_data_o against
 //   its head in every read cycle with rd_valid_o high (order, loss, duplication, stale data), and
 //   checks that the flags never lie: no rd_valid_o without an entry, rd_valid_o high once the head
 //   was written SYNC_STAGES + 1 read edges ago, no wr_ready_o with DEPTH entries stored,
 //   wr_ready_o high once the frees of SYNC_STAGES + 1 write edges ago leave room; the arrivals
 //   counted by rd_arrived_o, less the reads, are nonzero exactly while rd_valid_o is high. Each
 //   side's flags (rd_valid_o and rd_arrived_o; wr_ready_o) change only at a rising edge of its own
-//   clock or when its own reset asserts, never at the other side's reset edge between two edges.
+//   clock or when the reset asserts, never at a write-side stop raised between two read edges.
 // Timing: clock edges fall on even picoseconds, reset edges on odd ones, so a reset never
 //   coincides with a sampling edge. Reads +SEED=<n>; prints one PASS or FAIL line.
 module tb_fifo_async;
@@ -66,6 +67,7 @@ module tb_fifo_async;
   bit          wr_bursty;
   bit          rd_bursty;
   bit          wr_stop;
+  logic        dut_wr_stop = 1'b0;  // the cell's write-side stop (wr_stop_i)
   bit          probe_lat;
   longint      rd_xfer_win;
   longint      max_lat;
@@ -80,7 +82,7 @@ module tb_fifo_async;
       .rst_n       (wr_rst_n && rd_rst_n),
       .test_mode_i (1'b0),
       .wr_clk      (wr_clk),
-      .wr_stop_i   (1'b0),
+      .wr_stop_i   (dut_wr_stop),
       .wr_valid_i  (wr_valid),
       .wr_ready_o  (wr_ready),
       .wr_data_i   (wr_data),
@@ -129,12 +131,12 @@ module tb_fifo_async;
   end
 
   // Each side's flags come from its own clock's flops: they change only at a rising edge of
-  // that clock, or when that side's own reset asserts. A reset of the other side, which falls
-  // between two of this side's edges, reaches this side only through a synchronizer in its clock
-  // (doc/units/common.rst, "elb_fifo_async": the port's core side must not be cleared at an
-  // arbitrary point of its cycle by the aclk reset).
+  // that clock, or when the reset (both sides) asserts. A write-side stop, raised between two
+  // read edges, reaches the read side only through the pointer synchronizer in its clock
+  // (doc/units/common.rst, "elb_fifo_async": a port reset stops the aclk side and must not
+  // change the core side at an arbitrary point of its cycle).
   always @(rd_valid or rd_arrived) begin
-    if (started && rd_rst_n === 1'b1 && $time != rd_rise_t)
+    if (started && (wr_rst_n && rd_rst_n) === 1'b1 && $time != rd_rise_t)
       fail($sformatf(
            "read side changed between rd_clk edges (rd_valid_o %b, rd_arrived_o %0d)",
            rd_valid,
@@ -144,7 +146,7 @@ module tb_fifo_async;
   end
 
   always @(wr_ready) begin
-    if (started && wr_rst_n === 1'b1 && $time != wr_rise_t)
+    if (started && (wr_rst_n && rd_rst_n) === 1'b1 && $time != wr_rise_t)
       fail($sformatf("write side changed between wr_clk edges (wr_ready_o %b)", wr_ready));
     n_side_chk++;
   end
@@ -359,12 +361,14 @@ module tb_fifo_async;
     drain($sformatf("after reset round %0d", kind));
   endtask
 
-  // One side's reset alone with entries stored: the reader stalled, so rd_valid_o is high and
-  // wr_ready_o high (room left) when the reset of the other side falls between two edges of the
-  // side under test (kind 1: write-side reset, read side watched; kind 2: the reverse).
-  task automatic one_sided_reset(input int kind);
-    int unsigned other_ps;
-    drain("before one-sided reset");
+  // A write-side stop with entries stored: the reader stalled, so rd_valid_o is high, when the
+  // cell's wr_stop_i rises just after a write edge (a synchronous input of the write side) at a
+  // point inside a read cycle; it holds wr_ready_o low and touches no pointer, so the read side
+  // neither changes between its edges nor loses an entry, and the stored entries drain in order
+  // after the stop falls at a write edge.
+  task automatic write_stop_round();
+    int unsigned rd_ps;
+    drain("before write-side stop");
     rd_pct  = 0;
     wr_stop = 1'b0;
     wr_pct  = 100;
@@ -373,25 +377,26 @@ module tb_fifo_async;
     wait_rd(4 * SS + 8);
     if (!rd_valid || !wr_ready)
       fail($sformatf(
-           "one-sided reset: rd_valid_o %b, wr_ready_o %b with %0d entries stored",
+           "write-side stop: rd_valid_o %b, wr_ready_o %b with %0d entries stored",
            rd_valid,
            wr_ready,
            q.size()
            ));
     n_checks++;
-    // An odd picosecond inside the watched side's cycle, after its next rising edge.
-    other_ps = 2 * ((kind == 1) ? rd_half_ps : wr_half_ps);
-    if (kind == 1) @(posedge rd_clk);
-    else @(posedge wr_clk);
-    #(1 + 2 * ($urandom() % (other_ps / 2 - 1)));
-    if (kind == 1) wr_rst_n = 1'b0;
-    else rd_rst_n = 1'b0;
-    #(1 + 2 * ($urandom() % (4 * other_ps)));
-    to_odd();
-    wr_rst_n = 1'b1;
-    rd_rst_n = 1'b1;
+    // A write edge at a random point of the read cycle, then the stop 1 ps after it.
+    rd_ps = 2 * rd_half_ps;
+    @(posedge rd_clk);
+    #(1 + 2 * ($urandom() % (rd_ps / 2 - 1)));
+    @(posedge wr_clk);
+    #1;
+    dut_wr_stop = 1'b1;
+    wait_wr(2 + ($urandom() % 8));
+    #1;
+    if (wr_ready) fail("write-side stop: wr_ready_o high while wr_stop_i is high");
+    n_checks++;
+    dut_wr_stop = 1'b0;
     traffic(200);
-    drain($sformatf("after one-sided reset %0d", kind));
+    drain("after write-side stop");
   endtask
 
   // Single entries into an empty FIFO with the reader always ready.
@@ -487,10 +492,7 @@ module tb_fifo_async;
       drain("after random traffic");
       latency_probe();
       throughput_probe();
-      for (int r = 0; r < 4; r++) begin
-        one_sided_reset(1);
-        one_sided_reset(2);
-      end
+      for (int r = 0; r < 4; r++) write_stop_round();
       for (int r = 0; r < 3; r++) begin
         reset_round(0);
         reset_round(1);
