@@ -54,8 +54,8 @@ module tb_fifo_async;
   int unsigned rd_half_ps = 1250;
 
   // Model and statistics
-  ent_t        q                                                                 [$];
-  pop_t        pops                                                              [$];
+  ent_t        q                                                                         [$];
+  pop_t        pops                                                                      [$];
   data_t       seq;
   longint      n_xfer;
   longint      n_checks;
@@ -68,6 +68,7 @@ module tb_fifo_async;
   bit          rd_bursty;
   bit          wr_stop;
   logic        dut_wr_stop = 1'b0;  // the cell's write-side stop (wr_stop_i)
+  longint      wr_stop_t = -1;  // time of its last change: wr_ready_o follows it at once
   bit          probe_lat;
   longint      rd_xfer_win;
   longint      max_lat;
@@ -131,7 +132,8 @@ module tb_fifo_async;
   end
 
   // Each side's flags come from its own clock's flops: they change only at a rising edge of
-  // that clock, or when the reset (both sides) asserts. A write-side stop, raised between two
+  // that clock, or when the reset (both sides) asserts, and wr_ready_o also when the write
+  // side's own stop changes. A write-side stop, raised between two
   // read edges, reaches the read side only through the pointer synchronizer in its clock
   // (doc/units/common.rst, "elb_fifo_async": a port reset stops the aclk side and must not
   // change the core side at an arbitrary point of its cycle).
@@ -146,7 +148,7 @@ module tb_fifo_async;
   end
 
   always @(wr_ready) begin
-    if (started && (wr_rst_n && rd_rst_n) === 1'b1 && $time != wr_rise_t)
+    if (started && (wr_rst_n && rd_rst_n) === 1'b1 && $time != wr_rise_t && $time != wr_stop_t)
       fail($sformatf("write side changed between wr_clk edges (wr_ready_o %b)", wr_ready));
     n_side_chk++;
   end
@@ -206,7 +208,7 @@ module tb_fifo_async;
       fail("wr_ready_o high while a side is in reset");
     if (wr_ready && (q.size() >= DEPTH))
       fail($sformatf("wr_ready_o high with %0d entries", q.size()));
-    if (!wr_ready && settled() && ((q.size() + vis_pending) < DEPTH)) begin
+    if (!wr_ready && !dut_wr_stop && settled() && ((q.size() + vis_pending) < DEPTH)) begin
       fail($sformatf("wr_ready_o low with %0d entries and %0d recent reads", q.size(), vis_pending
            ));
     end
@@ -389,11 +391,13 @@ module tb_fifo_async;
     #(1 + 2 * ($urandom() % (rd_ps / 2 - 1)));
     @(posedge wr_clk);
     #1;
+    wr_stop_t   = $time;
     dut_wr_stop = 1'b1;
     wait_wr(2 + ($urandom() % 8));
     #1;
     if (wr_ready) fail("write-side stop: wr_ready_o high while wr_stop_i is high");
     n_checks++;
+    wr_stop_t   = $time;
     dut_wr_stop = 1'b0;
     traffic(200);
     drain("after write-side stop");

@@ -352,13 +352,6 @@ Performance
   data buffers forward at most once every two core cycles.
 
 Function
-- The `fifo_async` unit testbench's one-sided reset phase fails: the cell has one reset for both
-  sides (a reset of one domain alone is a stop of that side), the testbench drives it from the AND
-  of its two resets, and the phase's checks (read valid low at every read edge while the write
-  reset is low, with the FIFO emptied at that reset; no change of the read valid between read
-  edges) cannot all hold for any cell whose sides change only at their own clock edges; the stops
-  are proved formally (`fifo_async`, `fifo_async_direct`) and run at the top level
-  (`port_reset_async`). To be rewritten for the stops.
 - Address firewall: a denied write granule takes a write-data slot and the SRAM write port before
   it is dropped; denied reads are answered one granule at a time through the decode-error path; a
   region change while a burst is split can divide the burst between the old and the new table
