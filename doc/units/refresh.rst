@@ -232,10 +232,12 @@ States of one operation:
 =============  ==================================================================================
 state          action, exit
 =============  ==================================================================================
-``RUN_WAIT``   normal refresh only: waits while ``drain_run_i`` is high and the pools are not
-               empty (a write drain in progress ends first, bounded by the low watermark; a
-               drain forced by the power manager's quiesce stays on with empty pools); no
-               block yet, since the run may need ACTs to rank ``r``
+``RUN_WAIT``   normal refresh only: waits while ``drain_run_i`` is high, the pools are not
+               empty and ``init_done_i`` is high (a write drain in progress ends first, bounded
+               by the low watermark; a drain forced by the power manager's quiesce stays on with
+               empty pools; before init done, as in training after a recovery start with
+               requests queued, no queued write issues and the run cannot end); no block yet,
+               since the run may need ACTs to rank ``r``
 ``FLUSH``      normal refresh only: ``act_block_o[r]`` and ``drain_req_o``: queued writes issue
                their row hits now instead of waiting for tRFC; ends when the rank is idle or
                *quiet* (no column command to it for ``QUIET_CYCLES`` = 8 cycles)

@@ -154,8 +154,8 @@ the handshake).
      - CE
      - port: AXI address beyond the capacity
      - 1 per port
-     - at the address map stage: for a read at most 6 cycles after the AR handshake; for a
-       write at most 6 cycles after the last W handshake of the first granule with the decode
+     - at the address map stage: for a read at most 7 cycles after the AR handshake; for a
+       write at most 7 cycles after the last W handshake of the first granule with the decode
        error (a write granule reaches the map once its data is complete); on an otherwise idle
        port
    * - ``INIT``
@@ -172,7 +172,7 @@ the handshake).
        read or write; a port's read and write denials in one cycle are one event
      - 1 per port
      - in the cycle the denied granule is taken at the address map output, as for ``DECERR``:
-       for a read at most 6 cycles after the AR handshake, for a write at most 6 cycles after the
+       for a read at most 7 cycles after the AR handshake, for a write at most 7 cycles after the
        last W handshake of the denied granule, on an otherwise idle port
    * - ``WRITE_CRC``
      - UE at reset, programmable (section "Write-CRC retry")

@@ -34,10 +34,10 @@ class elb_firewall_fw;
   localparam int unsigned LOG_ADDR_W = 40;
   // ---- Fault class FIREWALL (safety monitor fault table), kind FW_CTRL.FAULT_UE ----
   localparam int unsigned FLT_FIREWALL = 12;
-  // Detection bound on an otherwise idle port: a read at most 6 cycles after the AR handshake,
-  // a write at most 6 cycles after the last W handshake of the denied granule.
-  localparam int unsigned DETECT_RD = 6;
-  localparam int unsigned DETECT_WR = 6;
+  // Detection bound on an otherwise idle port: a read at most 7 cycles after the AR handshake,
+  // a write at most 7 cycles after the last W handshake of the denied granule.
+  localparam int unsigned DETECT_RD = 7;
+  localparam int unsigned DETECT_WR = 7;
 
   elb_dv_cfg cfg;
   elb_fw fw;

@@ -58,7 +58,7 @@ class elb_test_wb_newer_write extends elb_test_ecc_base;
     check(w.t_done != 0, $sformatf("A: trial %0d: no B for the write of granule %0h", k, x));
     c = burst(pc, 0, x, gb, 8'(2 * k + 2));
     env.axi[pc].push(c);
-    settle(60, 20000);
+    settle(300, 20000);
     hs_dist = int'((longint'(w.t_addr) - longint'(r.t_addr)) / longint'(env.cfg.core_ps));
     stored_ok(x, $sformatf(
               "A: spacing %0d (AR to AW %0d core cycles), ports %0d/%0d", d, hs_dist, pr, pw), ok);

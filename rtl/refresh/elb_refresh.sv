@@ -375,8 +375,10 @@ module elb_refresh
           state_d = S_IDLE;
         end else if (op_urgent) begin
           state_d = S_STOP;
-        end else if (!drain_run_i || txn_empty_i) begin
+        end else if (!drain_run_i || txn_empty_i || !init_done_i) begin
           // A drain forced by another unit (quiesce) may stay on with nothing left to drain.
+          // Before init done (training after a recovery start) no queued write can issue, so a
+          // drain run cannot end: the refresh does not wait for it.
           state_d = S_FLUSH;
         end
       end

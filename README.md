@@ -109,7 +109,9 @@ read gate, read data eye) against delay taps per rank and lane, selected by the 
 select, a CA parity alert during training repeating the step in flight up to the retry count
 (refresh windows during training); a maintenance request that times out is held until its grant
 (`ABORT`, then `ERROR`), and a second start waits in `STOP` until granted refresh and power
-commands are on the pins before RESET_n falls. Every test trains at bring-up against seeded delays
+commands are on the pins, then precharges every rank with a bank not closed, before RESET_n
+falls (so a start after an uncorrectable stop completes with requests queued, and they issue
+after the new init). Every test trains at bring-up against seeded delays
 in the PHY model, one set per rank.
 
 DDR4 write CRC (`DFI_CTRL.WR_CRC_EN`, off at reset; software sets MR2 A12): CRC-8 per byte lane,
@@ -136,7 +138,9 @@ updated on every issued ACT except the victim refreshes' own, reset every tracki
 its bank machine (ACT and PRE to rows r +/- 1, and r +/- 2 with blast radius 2, clipped at the
 array's ends, all ACT timing met; a row opened for a queued request gets its column command
 before the victim refresh closes it) or one extra REF to the rank (no credit against the periodic
-schedule, held while the rank had five REFs in its current interval); alarm, merge and victim
+schedule, held while the rank's REFs of its current and two previous intervals and the refreshes
+it owes leave no room; no REF of any kind while those intervals hold 16, so no 2 x tREFI holds
+more than 16); alarm, merge and victim
 counters, the last aggressor, an interrupt.
 
 Measured results, with refresh on (tREFI of the timing set, up to 8 refreshes postponed and 8
@@ -201,29 +205,37 @@ known failures and misses, the planted-fault table); this run gave the same figu
 test of the table (same seeds) except the training row's fault interrupt, which follows a second
 init start and is given from this run.
 
-Synthesis and layout. `make synth CFG=vision_main` of the restructured scheduler path (this
-revision's RTL before the training-of-every-rank, write-CRC retry, activation-counting and init
-`STOP` changes; 2 h 52 min): 1,272,257 cells, 174,455 um^2; worst setup slack before placement at
-the slow corner core_clk -342.5 ps with 188 failing endpoints (MISS, known issues), aclk +372.8 to
-+442.4 ps, pclk +6,736.6 ps. Every failing endpoint starts at the safety monitor's replay-buffer
-head and runs through its read release, the data buffers and a port's R path into a return-buffer
-RAM read enable (three end in the safety monitor); no path of the transaction scheduler, bank
-machines, command scheduler or ECC fails (the revision before the restructuring: -910.1 ps, 6,048
-failing endpoints). The transaction scheduler maps to 262,368 cells there. `make synth
-CFG=dashcam_lite` of this revision's RTL with training of every rank but before the write-CRC
-retry, activation counting and init `STOP`: 295,828 cells, 40,355 um^2; core_clk +361.0 ps, aclk
-+511.5 / +555.8 ps, pclk +6,738.5 ps, 0 failing endpoints, with the crossings bounded in the SDC
-(`syn/elb_cdc.tcl`); its worst path is the same replay-buffer release path. Unit synthesis at
-vision_main (`syn/unit_synth.sh`, ASAP7 slow corner, no wires, then OpenSTA at 2,500 ps), previous
+Synthesis and layout. None of the figures below is of this revision's RTL: its mends (write-back
+ordering, ECC reporting, port reset, recovery start, replay and refresh rules, statistics widths)
+and its timing constraints have not been synthesized for vision_main or laid out (known issues).
+`make synth` stopped on every revision since the register map passed 512 registers (its
+constant tables became 1,024-row ROMs above the flow's memory limit); `syn/config.mk` now allows
+them. `make synth CFG=dashcam_lite` of the previous revision's RTL with this revision's flow
+settings and constraints: 325,422 cells (48,424 flops), 44,250.9 um^2; worst setup slack before
+placement at the slow corner core_clk +168.8 ps, aclk +542.7 / +531.6 ps, pclk +6,736.6 ps, 0
+failing endpoints, every one of the 1,201 ports with a maximum and a minimum delay. `make synth
+CFG=vision_main` of an earlier revision (before training of every rank, write-CRC retry,
+activation counting and init `STOP`; 2 h 52 min): 1,272,257 cells, 174,455 um^2; core_clk
+-342.5 ps with 188 failing endpoints (MISS, known issues), aclk +372.8 to +442.4 ps, pclk
++6,736.6 ps; every failing endpoint starts at the safety monitor's replay-buffer head and runs
+through its read release, the data buffers and a port's R path into a return-buffer RAM read
+enable; the transaction scheduler maps to 262,368 cells there. Unit synthesis at vision_main
+(`syn/unit_synth.sh`, ASAP7 slow corner, no wires, then OpenSTA at 2,500 ps), same earlier
 revision: transaction scheduler 252,814 cells, +171.1 ps; command scheduler 56,577 cells, worst
 path 1,581 ps; bank machines 27,575 cells, 1,116 ps; ECC 49,668 cells, decode stages 759 and 794
-ps. Layout unit by unit (`make pnr CFG=dashcam_lite PNR_UNITS=<unit>`), stock OpenROAD flow, 400 /
-500 / 100 MHz, slow corner for setup, fast corner for hold, with the earlier unit constraints (30 %
-of the period on every unit port with no minimum delay, the core reset not timed; not re-run
-with the present ones, doc/integration.rst); init, refresh and the safety monitor
-from the `dashcam_lite` netlist above (their RTL has changed since: init's `STOP` state,
-refresh's extra REF, the safety monitor's write-CRC retry), the other rows from the previous revision's netlist (their unit files are unchanged since; the
-package gained fields):
+ps.
+
+Layout unit by unit (`make pnr CFG=dashcam_lite PNR_UNITS=<unit>`), stock OpenROAD flow, 400 /
+500 / 100 MHz. With this revision's constraints (doc/integration.rst, "Timing constraints and
+sign-off": half a period on each side of a unit crossing, 0 ps minimum delays, the core reset
+timed as a core_clk input, setup, hold, recovery and removal at both corners) one unit is laid
+out, from the `dashcam_lite` netlist above (the power unit's files are unchanged by this
+revision): power, 3,301 cells, 270.3 um^2, 3.4 % utilization; slow corner setup +682.3 ps, hold
++91.7 ps, recovery +1,518.5 ps, removal +137.8 ps; fast corner setup +1,003.6 ps, hold +29.1 ps,
+recovery +1,781.4 ps, removal +53.2 ps; total negative slack 0, 0 DRC, 0 unrouted nets (`make pnr
+CFG=dashcam_lite PNR_UNITS=power`). The rows below are of earlier revisions' netlists with the
+earlier unit constraints (30 % of the period on every unit port, no minimum delay, the core reset
+not timed; setup at the slow corner and hold at the fast one only), so they are no sign-off:
 
 | unit | cells | area um^2 | utilization | worst setup slack (WC) | total negative slack | worst hold slack (BC) | DRC | unrouted nets | make target |
 |---|---|---|---|---|---|---|---|---|---|
@@ -257,21 +269,29 @@ Core clock, area and layout
   replay-buffer head and runs through its read release, the data buffers and a port's R path into
   a return-buffer RAM read enable (depth 53 to 56); registering the release at the
   safety-monitor / data-buffer boundary, or computing the replay buffer's age compare a cycle
-  ahead, removes it. The write-CRC retry of this revision put its retention FIFO behind that
-  replay buffer, so the fix and a new synthesis come after it; the synthesized RTL is the
-  revision before the retry.
+  ahead, removes it. The write-CRC retry put its retention FIFO behind that replay buffer, so
+  the fix and a new synthesis come after it; the synthesized RTL is the revision before the
+  retry. `make synth CFG=vision_main` of this revision was not run (a synthesis of the previous
+  revision was started and stopped unfinished under the machine's load); this revision's mends
+  add flops (the ECC result queue, about 2,000 at vision_main, released by a registered output of
+  the safety monitor; the port reset handshakes), so the figure is open.
 - Transaction scheduler area at vision_main: 262,368 cells in that synthesis (252,814 at unit
   synthesis) against the architecture's 200,000 (MISS after two reductions: 416,028 -> 309,432 ->
   252,814): pick entries 42.0k, candidate extraction 34.9k, age matrices 25.0k, pick banks 16.4k,
   pool read ports 15.6k, ordering 15.1k (unit synthesis).
-- `make pnr CFG=dashcam_lite` has not passed: laid out so far are port arbiter, interference
-  monitor, power, ECC error log, patrol scrubber, init, refresh and safety monitor, each routed
-  with 0 DRC and 0 unrouted nets and met at both corners (table above; init, refresh and the
-  safety monitor need it again for this revision's changes). Not laid out: DFI interface (running
-  when this revision was committed), bank machines, command scheduler, ECC, port, transaction scheduler, data
-  buffers, registers (the largest about 58,000 cells, about two hours each) and the new
-  activation-counting unit; so the release check `make pnr` has not passed and the block is not
-  released.
+- `make pnr CFG=dashcam_lite` has not passed: with this revision's constraints only the power
+  unit is laid out (met at both corners, from the previous revision's netlist, whose power files
+  are those of this revision); every other unit needs its layout under them, on this revision's
+  netlist (`make synth CFG=dashcam_lite` first), and `make sta CFG=dashcam_lite` (the assembled
+  units at both corners) has not run on laid-out units. Its trial with the other sixteen units
+  taken from the synthesized netlist (no wires, no clock trees; not a sign-off) met setup and
+  found 10 hold violations per corner (worst -14.7 ps): DFI inputs with a 0 ps minimum delay
+  straight into safety-monitor flops. The top level is not laid out: the nets between units have
+  no parasitics, and the one-period budget per crossing leaves them no time. Each unit's clock
+  tree is built alone (inter-unit skew shows only in `make sta`); port 0's layout stands for every
+  port; a path from an input port to an output port of a unit with no flop gets no time in that
+  unit's layout. The largest units take about two hours each. So the release check `make pnr`
+  has not passed and the block is not released.
 - Gate-level: `make gl-test` now runs `smoke` on this revision's `dashcam_lite` netlist (before
   the write-CRC retry, activation counting and init `STOP`) and passes its scoreboard (9 checks,
   training included): the netlist flattened onto the Liberty cell models (694,169 cells, 353 s),
@@ -287,18 +307,30 @@ Core clock, area and layout
   `bist_fail`) are left out of the gate-level build (`ELB_GL`). `s_axi_wready` is 1 on both ports
   after reset with no write address accepted (the W buffer accepts ahead of AW; not checked
   against the port specification).
-- The clock-domain crossing constraints (`syn/elb_cdc.tcl`) apply in both syntheses above, which
-  meet aclk and pclk with margin.
-- Files above the coding standard's 600 lines: `elb_port` (945), `elb_regs_file` (954),
-  `elb_txn_sched` (850, about 140 of them assertions), `elb_safety` (822), `elb_init_train` (761),
-  `elb_safety_replay` (663), `elb_dbuf_rob` (624), `elb_port_cdc` (605); the top `elb_ddrc`
-  (1,324) and the package are declarations and connections.
+- The clock-domain crossing constraints (`syn/elb_cdc.tcl`: Gray pointers bounded to the smaller
+  of the two periods) apply in the `dashcam_lite` synthesis above, which meets aclk and pclk with
+  margin.
+- Files above the coding standard's 600 lines: `elb_port` (950), `elb_regs_file` (954),
+  `elb_safety` (896), `elb_txn_sched` (850, about 140 of them assertions), `elb_init_train` (761),
+  `elb_port_cdc` (725), `elb_safety_replay` (684), `elb_init` (634), `elb_dbuf_rob` (624); the
+  top `elb_ddrc` (1,345) and the package are declarations and connections.
 
 Performance
 - One-port streaming reaches 59.69 % of the DFI read slots against 90 % (dashcam_lite 59.40 %):
   the port bound (above). `stream_rd` fails on it in both configurations, listed in
   `dv/tests/known_fail.txt` by that error ("performance target missed: DFI read-slot use, one
   port"); its two-port figure is checked and met.
+- Display latency with partial writes in the background is not bounded by 250 core cycles (not
+  mended): with port 0 reading 256-byte INCR bursts at AxQOS 15, four outstanding, and ports 1
+  to 5 saturating with random reads and writes in 4 MiB at AxQOS 0, 10 % partial and 20 % narrow
+  writes (`RD_HP_RESERVE` 16, `SCHED_DRAIN` 16 writes / 64 cycles, `SCHED_PROMOTE` 512), a
+  display read overlapping no refresh can wait beyond 250 cycles. A HIGH read shares level 0 of its
+  bank's pick with promoted reads, reads holding a write and read-modify-write reads, oldest
+  first and without row-hit preference, and a bank shows reads only while it has no urgent write,
+  so nothing bounds its wait below the pool sizes (doc/units/txn.rst, "Wait of a high-priority
+  read"); a separate level for HIGH reads would need a sixth pick level in a scheduler already
+  over its area target, and a starvation bound for what it passes. `display_latency_pw` runs a
+  load of this kind ({dlpw}) and so does not show the miss.
 - The AW, AR and W FIFOs show an entry one aclk edge after its write, so that an entry whose
   write a port reset cuts is never shown: the AR crossing is one aclk edge and up to 3 core
   cycles, above the architecture's 3-core-cycle row, and the isolated read in dashcam_lite
@@ -360,16 +392,21 @@ Function
   and cycle while `FW_CNT` counts every denied granule; the firewall interrupt is the fault-class
   interrupt. No legal AXI burst crosses a 4 KB boundary, so the coverage bins of a burst over
   several regions stay empty; the order of violations within one core cycle is not observed by
-  `firewall`. A denied exclusive write reached the fault output at exactly the bound (9 cycles).
+  `firewall`. Denied writes reach the fault output at up to 10 core cycles, exactly the bound
+  (7 + 3; the AW, AR and W FIFOs show an entry one aclk edge after its write).
 - Read-modify-write: an uncorrectable read inside a read-modify-write poisons the granule and
   raises ECC_UE, but the write's B response was already OKAY (writes are posted). A
   read-modify-write whose read is declared lost by the DFI read watchdog leaves its write pending
   until software re-initializes. With the write-CRC retry on, a port read held in the retention
   FIFO that a later replay issues again reports its ECC result again (the result is released
-  when the read leaves the replay buffer; not run). RMW reads and write-backs are counted in the statistics and the
+  when the read leaves the replay buffer; not run). ECC results wait for that release: with CA
+  parity on they are reported about `ALERT_WINDOW` cycles after the data, which slows the patrol
+  scrubber (two reads in flight). RMW reads and write-backs are counted in the statistics and the
   interference monitor of the port they serve; scrub reads in those of port 0.
 - Write-back of corrected data queues four granules: a corrected read arriving while all four are
-  in use is not written back (counted in WB_DROP_CNT, which may lag a drop by a few cycles).
+  in use is not written back (counted in WB_DROP_CNT, which may lag a drop by a few cycles). When
+  a replayed write of the granule marks the first delivery's write-back stale, the replayed read's
+  delivery is captured instead: one write-back goes out, and WB_DROP_CNT rises by one.
 - Patrol scrubber: with `SCRUB_AGE_LIMIT` = 0 (reset) a scrub read may wait indefinitely under a
   steady port read load; with a limit the pass bound holds only while high-priority reads do not
   keep the read pool's reserve full, and it takes the pool's worst service time as measured by the
@@ -383,32 +420,40 @@ Function
   vision_main in its three-start case (the training sequencer's assertion `a_rd_expected`: MPR
   read data with no read outstanding; not analysed). A never-granted init request keeps the
   sequencer in `ABORT` until reset (the fault is reported at the time-out).
-- Safety monitor: with CA parity enabled a read's data is held until its command leaves the alert
-  window; after an uncorrectable stop, requests not yet issued wait until software starts init
-  again. An AW or AR async-FIFO parity error is
+- Safety monitor: with CA parity enabled a read's data and its ECC result are held until its
+  command leaves the alert window; after an uncorrectable stop, requests not yet issued wait
+  until software disables the ports and starts init again, and no refresh, ZQ or power command
+  issues while stopped (the DRAM contents are lost at that start). An urgent refresh waits for a
+  running replay sequence only up to the sequence's next refresh window (doc/units/safety.rst,
+  "Refresh window"); that bound assumes the replay buffer has room for the REF (a very long
+  sequence filling it keeps the window closed), and a controller update already past its start
+  when the alert came can take its PREA in the window and overlap the replay (the safety unit
+  cannot tell the update's PREA from the refresh's). An AW or AR async-FIFO parity error is
   answered as a decode error with the ID and length as read. Async-FIFO parity errors of several
   ports in one cycle count once. `fault_detect` checks B and R async FIFO parity only without
   backpressure.
 - Write-CRC retry: `wr_crc_race` fails in dashcam_lite: with CRC alerts racing DFI updates the
   alert sequence issues commands while `dfi_ctrlupd_ack` is high and during PHY updates (device
-  rules ctrlupd_idle and phyupd_idle), and a power-down entry racing a retry trips the safety
-  monitor's assertion `a_no_issue_in_replay` (a bank command during a replay); the same pattern
-  was seen with the CA-parity sequence before the retry existed. In vision_main it fails on the
-  PHY-update rule. Internal reads (read-modify-write, patrol scrub) are not held behind a retained
+  rules ctrlupd_idle and phyupd_idle), and in seed 1 its ZQ-calibration and refresh phases raced
+  no CRC pulse with their event (the test's own check that a race happened). In vision_main it
+  fails on the PHY-update rule. Internal reads (read-modify-write, patrol scrub) are not held behind a retained
   write, so a partial write right behind a write whose burst had a CRC error can merge the
   corrupted data. Under back-to-back retries refresh is postponed (one REF in 2.5 tREFI with 70 CRC
   pulses in `wr_crc_race`). The cover bin "retry of the window's maximum" is not reached. With DM
   and CRC both on, DDR4 needs tWR_CRC_DM and tWTR_CRC_DM (6 nCK longer at DDR4-3200) while the
   controller adds one core cycle (4 nCK), so software programs the longer values or turns DM off
   (the firmware model turns DM off).
-- Activation counting: after extra REFs, REFs pulled in later in the same interval can pass the
-  DDR4 limit of 16 REFs within 2 x tREFI (the extra-REF hold counts the current interval only):
-  `row_hammer` fails in both configurations on the device model's rule refresh_burst in its
-  extra-REF phase (every victim-mode check and every beat passes). In vision_main
-  `row_hammer_many` does not finish within its cycle watchdog (not analysed). `row_hammer_race`
-  fails in both configurations (a row goes one ACT above the guarantee in its ALERT_n or a later
-  phase; in vision_main no victim request rose while a refresh was due; in dashcam_lite the
-  ALERT_n phase counts 321 victim pairs for 80 requests of blast radius 2; not analysed).
+- Activation counting: `row_hammer` fails in vision_main: the run does not reach its extra-REF
+  phase; in the victim-refresh phase of blast radius 2 it stops at the 400,000-cycle watchdog
+  with two reads of port 0 without response (the signature of `row_hammer_many` there, which
+  fails the same way); not analysed, a hang until shown otherwise (dashcam_lite passes both).
+  `row_hammer_race` fails in both configurations (vision_main: a row goes one ACT above the
+  guarantee and no victim request rose while a refresh was due; dashcam_lite: in the ALERT_n
+  phase row 0x80 of bank 7 reaches 11 ACTs since its victims' activation against the guarantee
+  of 10, and the phase counts 321 victim pairs for 80 requests of blast radius 2; not analysed).
+  A held extra REF waits up to three interval expiries (the REF window limit, doc/units/rhm.rst),
+  and right after a catch-up of postponed refreshes fewer pull-ins are allowed than
+  `REF_CTRL.PULLIN`.
   Rows opened for a request and closed without a column command are counted, not checked (the
   device cannot see the bank's candidate); most are the bank's own precharge after its candidate
   became a row miss. `cam_mix` with the tracker on at the default threshold (its target 70 %) has
