@@ -69,7 +69,7 @@ are its black boxes) and fails with a message when it is not set; `.ci/run` chec
 | `make elab` | Yosys `read_slang` of the whole design per configuration: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs by k-induction of `dv/formal/` (arbiters, age matrix, FIFOs, credit counters, tFAW window, minimum-bandwidth regulator); one line per proof, fails on any proof not PASS |
 | `make coverage` | after `make regress`: line and branch coverage of `rtl/` per unit and whole (at least 90 %, exclusions in `dv/cov/exclusions.txt`) and every cover point's bins (misses listed in `dv/cov/known_miss.txt`), from the data files of the CI runs |
-| `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.txt` (deliberate test bugs, each on a copy of the tree, located by its old text near the recorded line) against their tests, or proved equivalent by eqy (`dv/mutants/eqy/`); fails on an error row or an unwaived survivor |
+| `make mutants` | the planted one-line faults of `dv/mutants/mutants.txt` (30 drawn, 5 planted by hand) (deliberate test bugs, each on a copy of the tree, located by its old text near the recorded line) against their tests, or proved equivalent by eqy (`dv/mutants/eqy/`); fails on an error row or an unwaived survivor |
 | `make synth CFG=<cfg>` | ASAP7 synthesis in the stock OpenROAD flow and a setup report at the slow corner before placement |
 | `make pnr CFG=<cfg> [PNR_UNITS=<names>]` | layout unit by unit (`syn/pnr_units.txt`) from the synthesized netlist, to a routed layout timed at the slow and the fast corner (setup, hold, recovery, removal at each; port budgets, doc/integration.rst); `syn/pnr_report.py` prints cells, area, utilization, slacks, ports without delays, DRC and unrouted nets per unit and fails on any missing section |
 | `make sta CFG=<cfg>` | after `make pnr`: the block assembled from the units' routed netlists and parasitics, timed at both corners with the block's constraints; fails when a unit is not laid out |
@@ -170,15 +170,15 @@ it:
 | column commands to one bank with queued row hits (reads), refresh spans excluded | one per tCCD_L (2 core cycles) | one per 2 core cycles (4,809 intervals), no lost slot | | `make test CFG=vision_main TEST=col_rate SEED=1` |
 | column commands over alternate bank groups, reads / writes, refresh spans excluded | one per core cycle (tCCD_S) | 1.00 / 1.00 (7,815 / 7,761 intervals, no lost slot) | | `make test CFG=vision_main TEST=col_rate SEED=1` |
 | same, dashcam_lite: one bank / alternate bank groups, reads | one per 3 / one per 2 core cycles | met / MISS (no lost slot with a queued read; two slots without one) | | `make test CFG=dashcam_lite TEST=col_rate SEED=1` |
-| write column commands with write CRC on, alternate bank groups (10-UI bursts, 5 nCK apart on the DFI phases), refresh spans excluded | one per 5 nCK (4 of 5 core cycles) | 0.80 per core cycle, mean distance 5.000 nCK over 7,165 distances; 10,100 bursts CRC-checked by the device model, 0 mismatches | | `make test CFG=vision_main TEST=wr_crc_rate SEED=1` |
-| same, dashcam_lite | one per 5 nCK (2 of 5 core cycles) | 0.40 per core cycle, 5.000 nCK over 4,566 distances; 6,176 bursts, 0 mismatches | | `make test CFG=dashcam_lite TEST=wr_crc_rate SEED=1` |
+| write column commands with write CRC on, alternate bank groups (10-UI bursts, 5 nCK apart on the DFI phases), refresh spans excluded | one per 5 nCK (4 of 5 core cycles) | 0.80 per core cycle, mean distance 5.000 nCK over 7,168 distances; bursts CRC-checked by the device model, 0 mismatches | | `make test CFG=vision_main TEST=wr_crc_rate SEED=1` |
+| same, dashcam_lite | one per 5 nCK (2 of 5 core cycles) | 0.40 per core cycle, 5.000 nCK over 4,569 distances; bursts, 0 mismatches | | `make test CFG=dashcam_lite TEST=wr_crc_rate SEED=1` |
 | write-CRC retry, random traffic of all ports with bit errors in 1 % of the write bursts | every beat right | 39 of 5,747 bursts corrupted, 39 CRC alerts, 38 retries in 32 sequences, every failed burst re-sent with its data, 0 beat mismatches | | `make test CFG=vision_main TEST=wr_crc SEED=1` |
-| same, dashcam_lite | every beat right | 9 of 2,441 bursts corrupted, 9 retries, all re-sent, 0 mismatches | | `make test CFG=dashcam_lite TEST=wr_crc SEED=1` |
+| same, dashcam_lite | every beat right | 9 of 2,443 bursts corrupted, 9 retries, all re-sent, 0 mismatches | | `make test CFG=dashcam_lite TEST=wr_crc SEED=1` |
 | write-CRC retry limit, errors on every write to one address | `WRITE_CRC` uncorrectable after `RETRY_MAX` retries, issue stopped | 3 retries at `RETRY_MAX` 2 (4 sends), then uncorrectable within its bound, issue stopped | | `make test CFG=vision_main TEST=wr_crc_persist SEED=1` |
 | reads right behind suspect writes to the same granule | the new data after the retry | 16 failed bursts re-sent, 16 held reads re-issued, 0 mismatches | | `make test CFG=vision_main TEST=wr_crc_rd_hold SEED=1` |
-| activation counting, victim mode, more aggressors than K (7 rows, K = 4), threshold 24 | every row within threshold + window ACTs / (K + 1) | 217 triggers, 434 victim pairs, 3,234 device checks, 0 above the bound | | `make test CFG=dashcam_lite TEST=row_hammer_many SEED=1` |
+| activation counting, victim mode, more aggressors than K (7 rows, K = 4), threshold 24 | every row within threshold + window ACTs / (K + 1) | 208 triggers, 416 victim pairs, 3,162 device checks, 0 above the bound | | `make test CFG=dashcam_lite TEST=row_hammer_many SEED=1` |
 | source grouping: row-hit rate FR-FCFS / grouping, mean same-source run | | 96.97 % / 96.97 %, run 1.00 -> 2.21 (cap 4; 79 runs reached the cap, none beyond it) | | `make test CFG=vision_main TEST=grouping SEED=1` |
-| worst normal read under continuous writes (drain limits 16 writes, 64 cycles), reads overlapping a refresh excepted | within the bound of doc/units/txn.rst | 96 against 139 core cycles (32 without writes) | | `make test CFG=vision_main TEST=drain_read_wait SEED=1` |
+| worst normal read under continuous writes (drain limits 16 writes, 64 cycles), reads overlapping a refresh excepted | within the bound of doc/units/txn.rst | 100 against 140 core cycles (33 without writes) | | `make test CFG=vision_main TEST=drain_read_wait SEED=1` |
 | LOW port with a read reservation of 1.05 GB/s, other ports saturating (regulator on / off) | >= reservation while the read pool accepts (the load condition of the port arbiter's specification) | 1.578 / 1.281 GB/s (the load condition held in 25,958 / 25,072 of 26,520 cycles) | | `make test CFG=vision_main TEST=min_bw SEED=1` |
 | read-modify-write, insertion to the merged write's grant / rate to open rows | about 28 cycles / one per 7 cycles (specification's estimate) | 32 / one per 8.53 cycles (MISS) | | `make test CFG=vision_main TEST=rmw_mix SEED=1` |
 | patrol scrub pass of 64 granules under a steady port read load (`SCRUB_AGE_LIMIT` 256) | within the bound of doc/units/ecc.rst | the test fails on its granule count (131 results for 2 passes, known issues); the pass time is not given | | `make test CFG=vision_main TEST=scrub SEED=1` |
@@ -194,17 +194,20 @@ scheduler's. The camera tests program the address map the way firmware would for
 placement (frames spread over both ranks and the bank bits by the XOR hash, 12 write slots for each
 ISP port, write drain between 16 and 4 entries).
 
-Verification status (this revision): `.ci/run` on this revision passes on this machine's 8 cores:
-`make regress` 118 top-level runs, 106 pass and 12 are listed known failures; 28 unit runs, 27
-pass and `rhm` is a listed known failure; `make coverage` passes (98.49 % lines, 95.97 % branches;
-691 of 797 bins hit, 106 listed; the `rhm` run, without a data file, not counted); `make formal`
-proves all nine harnesses by k-induction (arbiters, age matrix, synchronous and asynchronous FIFO,
-return-buffer and write-slot credits, tFAW window, minimum-bandwidth regulator); `make mutants`:
-34 rows, 30 killed, m21 and m30 proved equivalent, m25 and m28 waived, 0 survivors, 0 errors. The
-figures in the table above are from the CI run before the last fixes (init `STOP`, the lists of
-known failures and misses, the planted-fault table); this run gave the same figures for every
-test of the table (same seeds) except the training row's fault interrupt, which follows a second
-init start and is given from this run.
+Verification status: `.ci/run` ran on this revision before its last mends (the refresh unit's
+drain wait before init done, the `wb_newer_write` settle time, the FIREWALL and DECERR detection
+bounds, the lists of known failures and misses; each verified afterwards by the runs of the tests
+it touches, named in `doc/testplan.rst`), on this machine's 8 cores: lint, elab and builds pass;
+`make regress` ran 127 top-level runs, 114 passed, and the 13 that failed are now either mended
+(`firewall`, `wb_newer_write` and `recovery_start` in both configurations) or listed known
+failures with the failure they expect; 28 unit runs, 27 pass and `rhm` is a listed known failure;
+`make coverage` over those runs: 98.53 % lines, 96.15 % branches, 705 of 797 bins hit, 92 listed
+(the register block 82.02 % of its branches, below 90 %); `make formal` proves all ten harnesses
+by k-induction (arbiters, age matrix, synchronous FIFO, asynchronous FIFO with and without its
+asynchronous write stop, return-buffer and write-slot credits, tFAW window, minimum-bandwidth
+regulator); `make mutants`: 35 rows, 31 killed (m36 among them: a listed known failure made to fail in another
+way), m21 and m30 proved equivalent, m25 and m28 waived, 0 survivors, 0 errors. The figures of the table above are from that run's tests (same
+seeds).
 
 Synthesis and layout. None of the figures below is of this revision's RTL: its mends (write-back
 ordering, ECC reporting, port reset, recovery start, replay and refresh rules, statistics widths)
@@ -252,11 +255,11 @@ not timed; setup at the slow corner and hold at the fast one only), so they are 
 The dies are sized by the units' port bits, so utilization is low. The other units are not laid
 out yet (known issues).
 
-CI time: `.ci/run` took 2,413 s on this machine's 8 cores beside a layout run (lint, elab and
-builds 661 s; tests 1,245 s; coverage 11 s; formal 7 s; mutants 489 s). Its CPU time
-(`build/ci/cpu_times.txt`, user + sys) without the planted faults was 9,484 s, of which the
-vision_main tests about 6,000 s; with the planted faults' 2,981 s about 12,500 s: about 104 minutes
-on two cores, against the target of 60 (known issues).
+CI time: `.ci/run` took 3,098 s on this machine's 8 cores, beside other test runs (lint, elab and
+builds 676 s; tests 1,802 s; coverage 17 s; formal 10 s; mutants 593 s). Its CPU time (user +
+sys of the whole run) was about 17,500 s, of which the vision_main tests about 8,100 s
+(`build/ci/cpu_times.txt`) and the planted faults about 3,800 s: about 146 minutes on two cores,
+against the target of 60 (known issues).
 
 ## Known issues
 
@@ -509,7 +512,11 @@ Verification
   of if/else arms, case items and conditional-operator arms.
 - Planted faults (`make mutants`, a CI part; deliberate test bugs, each applied to a copy of the
   tree): 30 rows drawn with `shuf` (seed 20261219) and five planted by hand for the new features
-  (m31 to m33 write-CRC retry, m35 activation counting). Each binary is built once as a
+  (m31 to m33 write-CRC retry, m35 activation counting, m36 against a listed known failure: the
+  run counts as a kill only when it fails otherwise than its list entry expects); m06's drawn line
+  left the design with the port-reset handshake and its fault was moved by hand to the line that
+  now clears the port's hold (same fault kind). Each binary is
+  built once as a
   faulted copy holding every row's fault behind its own run-time select (`+ELB_MUT`), and each
   test must first pass on its copy with the select at 0; a faulted top-level run gets a cycle
   watchdog of four times the fault-free run. Rows of type `eqy:` are proved by register
@@ -542,8 +549,10 @@ Verification
   units, from their specifications; the other tests of those units by others.
 - Statistics counters: saturation is not exercised in simulation (32-bit counters); the read
   latency histogram counts core-side latency, the AXI latency is up to 21 core cycles longer.
-- CI on two cores misses its 60 minutes: about 104 minutes of CPU time divided over two cores
-  (above; the second attempt at the figure: ccache for Verilator's runtime files, grouped C++ output
-  for the dashcam_lite simulator, one build per faulted binary). The vision_main tests are about
-  half of it (about 570 simulated core cycles per second of CPU); a pinned two-core run was not
-  made.
+- CI on two cores misses its 60 minutes, and by the CPU time also the 120-minute limit: about
+  146 minutes of CPU time divided over two cores (above; after two attempts at the figure: ccache
+  for Verilator's runtime files, grouped C++ output, one build per faulted binary). The
+  vision_main tests are about half of it (about 570 simulated core cycles per second of CPU);
+  this revision's twenty new runs and three known failures that run to their 400,000-cycle
+  watchdog (`row_hammer`, `row_hammer_many`, `wr_crc_race` in vision_main) added about 2,000 s. A
+  pinned two-core run was not made; on 8 cores the run takes about 52 minutes.
