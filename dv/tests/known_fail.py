@@ -63,16 +63,15 @@ def parse(path):
 
 def failure_lines(text, rc, summary_re, unit):
     cause = UNIT_CAUSE_RE if unit else CAUSE_RE
-    lines = [ln.strip() for ln in text.splitlines()
-             if cause.search(ln) and not CONSEQUENCE_RE.search(ln)]
-    evidence = any(cause.search(ln) for ln in text.splitlines())
+    hits = [ln for ln in text.splitlines() if cause.search(ln)]
+    lines = [ln.strip() for ln in hits if not CONSEQUENCE_RE.search(ln)]
     if rc == 124:
         lines.append("runner: time-out")
-    elif rc != 0 and not evidence:
+    elif rc != 0 and not hits:
         lines.append(f"runner: exit {rc} without a failure message")
-    if not lines and not evidence and not re.search(summary_re, text, re.M):
+    if not lines and not hits and not re.search(summary_re, text, re.M):
         lines.append("runner: no passing summary line")
-    if not lines and (evidence or rc != 0):
+    if not lines and hits:
         # Only consequence lines: the cause was not printed.
         lines.append("runner: failed without a failure message of its own")
     return lines
