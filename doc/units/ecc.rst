@@ -415,6 +415,10 @@ port                        dir  meaning
 ==========================  ===  ==================================================================
 ``arm_valid_i``             in   one-cycle pulse: an RMW read for slot ``arm_slot_i`` entered the
 ``arm_slot_i``                   read pool (transaction scheduler)
+``lost_valid_i``            in   one-cycle pulse: the RMW read of slot ``lost_slot_i`` left the
+``lost_slot_i``                  replay buffer with its data lost (safety monitor, registered)
+``retry_valid_o``           out  one-cycle pulse (registered): that read's slot was still armed; its
+``retry_slot_o``                 write requests the read again (transaction scheduler)
 ``fill_valid_i``            in   decoded granule of the ECC decoder (``dec_valid_o`` / ``dec_o``)
 ``fill_i``                       with ``src``, ``buf_idx``, ``ue``, ``data``
 ``mrd_valid_o``             out  slot read request to the data buffers' merge port (valid/ready)
@@ -437,6 +441,16 @@ Only a fill with ``src`` = ``ELB_SRC_RMW`` and ``armed[buf_idx]`` set is taken i
 other RMW fill is dropped (a second delivery of the same read after a CA parity replay, or a fill
 for a slot that has since been freed and given to another write). So the merge of a slot happens
 once per RMW read, and never into a slot that no longer belongs to its write.
+
+A lost read (``lost_valid_i`` in cycle ``t``, slot ``S``: released with ``err`` on the
+uncorrectable path, ``doc/units/safety.rst``, "Replay buffer") whose slot is still armed, and
+whose fill is not taken in ``t``, will never deliver: ``armed[S]`` is cleared and
+``retry_valid_o`` names ``S`` in ``t + 1``, so that its write requests the read again
+(``doc/units/txn.rst``, "Read-modify-write"). A slot no longer armed has its fill taken (the
+merge is in the FIFO or done) and is left alone. No fill of the lost read can come afterwards and
+merge into the slot armed for the next read: the safety monitor releases reads as lost only with
+the DFI interface idle, and its loss pulse is registered, so it comes no earlier than the
+decoder's last fill of that read.
 
 Pipeline
 ~~~~~~~~
@@ -637,7 +651,9 @@ cycles after ``dec_valid_i``; never a read and a self-test burst together. At th
 ``elb_ecc``: ``enc_valid_o`` exactly one cycle after ``enc_valid_i``; every granule the encoder
 takes has all strobes set unless its slot read had a parity error (``a_enc_full``); no traffic
 during the self-test. ``elb_ecc_rmw``: no FIFO overflow, merge-read data exactly one cycle after
-each read, a merge only with a FIFO head, the read request held until ready, no slot armed twice.
+each read, a merge only with a FIFO head, the read request held until ready, no slot armed twice,
+no loss of a read in its slot's arming cycle, no RMW fill for a slot retried after a loss before
+the slot is armed again.
 ``elb_ecc_rel``: released results never exceed the results waiting, the FIFO count within its
 depth and equal to its pointers' distance, a read leaving the replay buffer outside a sequence
 always finds its result waiting, a log record only with its fault pulse. ``elb_ecc_wb``: a capture only of a

@@ -812,7 +812,9 @@ A start requires that no ACT or column command is in flight when RESET_n falls: 
 the traffic first, normally to the quiesced state (ports disabled, ``STATUS.QUIESCED`` = 1;
 ``doc/registers.rst``). After an uncorrectable stop the channel cannot quiesce (issue is
 stopped with requests queued): software disables the ports and starts at once, without a timing
-apply, and the requests queued at the stop issue after the new init.
+apply, and the requests queued at the stop issue after the new init (a partial write among them
+whose read-modify-write read the stop answered as lost reads its granule again:
+``doc/units/txn.rst``, "Read-modify-write").
 
 The other units at a second start:
 

@@ -237,6 +237,10 @@ leaves per cycle, from the head. Leaving produces a release:
   the release replaces the first; ``err`` = 1 marks the data lost (the granule answers SLVERR).
   Forwarded data (from the write data SRAM, no DFI command) counts as released with its fill. A
   timed-out entry answers SLVERR at once and is freed once it is released;
+* read-modify-write read (source ``ELB_SRC_RMW``): no ``rd_rel``; released with ``err``,
+  ``rmw_lost`` (its write's slot, registered: one cycle later) to the ECC merge, which has the
+  write request the read again unless a fill of it was already taken (``doc/units/ecc.rst``,
+  "Arming");
 * REF, MRS: nothing.
 
 Depth and bound: ``CFG.replay_depth`` entries (32 in ``vision_main``, 16 in ``dashcam_lite``; a
@@ -328,7 +332,9 @@ pins, or later by the qualification time):
    harmless as the steps repeat in order); a PREA or MRS request already raised is held until its
    grant first (valid/ready). When an alert comes after ``REPLAY_CTRL.RETRY_MAX`` restarts (reset
    3: at most four replays), or on the ALERT_n timeout, then, once the DFI interface is idle,
-   ``CA_PAR_UE`` pulses, every read of the buffer is released with ``err`` (SLVERR), every write slot is released
+   ``CA_PAR_UE`` pulses, every read of the buffer is released with ``err`` (SLVERR; a
+   read-modify-write read not yet merged is requested again by its write, section "Replay
+   buffer"), every write slot is released
    (the writes' B was posted; their data is lost, which the fault reports), and issue stays stopped
    on every rank (``safety_stop`` high) until software starts the init sequence again
    (``INIT_CTRL.START``), which ends the stop; the start closes the banks left open by a PREA
@@ -966,7 +972,8 @@ alert sequence runs: wake every rank, to ``elb_power``) and ``pwr_awake_i`` (eve
 no power command requested); the maintenance port
 ``maint_valid_o`` / ``maint_o`` / ``maint_ready_i`` / ``maint_stop_o[NR]``; ``rd_discard_o`` to the
 DFI read path; ``wslot_rel_valid_o`` / ``wslot_rel_idx_o`` and ``rd_rel_valid_o`` / ``rd_rel_o``
-to ``elb_dbuf``; ``par_inv_o`` to the DFI command phases; the DFI handshake pins (inputs only,
+to ``elb_dbuf``; ``rmw_lost_valid_o`` / ``rmw_lost_slot_o`` to ``elb_ecc``; ``par_inv_o`` to the
+DFI command phases; the DFI handshake pins (inputs only,
 ``dfi_phyupd_type`` among them); ``afifo_inv_arm_o[NP][5]`` (AXI async FIFO parity injection
 armed, per port and channel) and ``afifo_inv_done_i`` (made); ``init_start_i``; ``safety_stop_o``; ``fault_ce_o``, ``fault_ue_o``;
 ``sts_o`` (``elb_safety_sts_t``: fault status and counters for the register block, the fault
@@ -988,7 +995,9 @@ retention FIFO releases nothing while the sequence runs, except when it is empti
 only on a port read; stop held from the
 alert to the end of the replay; no command of the command scheduler issues while the replay drives
 the mux; no command of the sequence while a DFI update handshake runs; this unit's own
-maintenance command is on ``row_issue_i`` two cycles after its grant; a read release names a reserved return-buffer entry (in ``elb_dbuf``). Classification: a
+maintenance command is on ``row_issue_i`` two cycles after its grant; a read is released as lost
+only while the DFI interface is idle; a read release names a reserved return-buffer entry (in
+``elb_dbuf``). Classification: a
 pulse gets exactly one class; no ``WRITE_CRC`` source without a pulse end; the qualified alert
 never rises for a pulse shorter than ``GLITCH_MIN``.
 

@@ -148,6 +148,9 @@ port                     dir  type                        meaning
 ``rmw_done_valid_i``     in   logic                       merge of slot ``rmw_done_slot_i`` is in
 ``rmw_done_slot_i``      in   ``[WSLOT_W]``               the SRAM (``elb_ecc_rmw``); ``ue``: the
 ``rmw_done_ue_i``        in   logic                       slot is poisoned
+``rmw_retry_valid_i``    in   logic                       pulse: the RMW read of slot
+``rmw_retry_slot_i``     in   ``[WSLOT_W]``               ``rmw_retry_slot_i`` was lost before a
+                                                          fill was merged (``elb_ecc_rmw``)
 ``wb_valid_i``           in   logic                       write-back write offered (``elb_ecc_wb``)
 ``wb_addr_i``            in   ``dram_addr_t``             its granule
 ``wb_port_i``            in   ``[PORT_W]``                the port of the corrected read
@@ -812,7 +815,9 @@ state       meaning and transition
             their data).
 *wait*      its RMW read (source ``ELB_SRC_RMW``, address = the write's, ``buf_idx`` = the
             write's slot) is in the read pool or in flight; not eligible. Entered in the cycle of
-            the RMW read's insertion (``rmw_arm_valid_o`` pulses with the slot).
+            the RMW read's insertion (``rmw_arm_valid_o`` pulses with the slot). Back to *need*
+            from the cycle after ``rmw_retry_valid_i`` names the entry's slot: the read was lost
+            (below).
 *merged*    ``rmw_done_valid_i`` named the entry's slot: ``full`` is set, the entry is an ordinary
             full write from the next cycle (eligible by the normal rules; RAW forwarding from its
             slot is allowed for reads inserted after this point).
@@ -844,6 +849,18 @@ tphy_rdlat`` (about 8 in ``vision_main``, model default), read-data align 1 and 
 (``ELB_DEC_LAT``), merge 4, candidate of the merged write 4 (stage 1, stage 2, load, shown), pick
 2: about 28 core cycles, so with 4 in flight at most about one RMW per 7 core cycles to open rows.
 These figures are the design's estimate; ``rmw_mix`` measures them.
+
+Lost RMW read. An RMW read that leaves the safety monitor's replay buffer with its data lost
+(every read of the buffer at an uncorrectable stop, a read the DFI read watchdog declared lost
+included; ``doc/units/safety.rst``, "Replay sequence", step 7) while no fill of it was taken for
+the merge is reported by the merge pipeline (``rmw_retry_valid_i``, ``doc/units/ecc.rst``,
+"Arming"), and its write returns to *need*: it requests its RMW read again by the rule above, the
+read waits in the read pool while issue is stopped and issues after the new init, and the write
+then merges and issues like the other requests queued at the stop. Only that event re-arms an
+entry: an RMW read still in the read pool at the stop was never issued, is not in the replay
+buffer, and keeps its write in *wait* until it issues after the init. A read whose fill was
+taken before the stop keeps its merge; its write is not retried. Port reads of the granule
+inserted behind the write keep waiting for it (RAW) and issue after its merged column command.
 
 Uncorrectable RMW read. The merge poisons the slot (``doc/units/ecc.rst``, "Poison");
 ``rmw_done_ue_i`` counts it (``RMW_UE_CNT``); the write then issues normally and writes the poison
@@ -1038,8 +1055,9 @@ At the end of each module (not in synthesis):
 * ``elb_txn_drain``: each bank shows at most one pool; never a run and the hold at once; the run
   counters are 0 outside a run.
 * ``elb_txn_rmw``: at most ``ELB_RMW_MAX`` writes in *wait*, and the wait count equals the
-  waiting entries; a merge-done event matches at most one write; the RMW request names a valid,
-  partial, not yet read write; scrub and write-back requests held with a stable payload until
+  waiting entries; a merge-done event matches at most one write; a retry event matches exactly
+  one waiting write, never the one whose merge is done in that cycle; the RMW request names a
+  valid, partial, not yet read write; scrub and write-back requests held with a stable payload until
   ready; one internal read per insertion; a stale write-back mark only with its insertion stage.
   ``elb_txn_sched`` also asserts that no write in *need* or *wait* is shown as a candidate or
   granted.

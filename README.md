@@ -397,11 +397,10 @@ Function
   `firewall`. Denied writes reach the fault output at up to 10 core cycles, exactly the bound
   (7 + 3; the AW, AR and W FIFOs show an entry one aclk edge after its write).
 - Read-modify-write: an uncorrectable read inside a read-modify-write poisons the granule and
-  raises ECC_UE, but the write's B response was already OKAY (writes are posted). A
-  read-modify-write whose read is declared lost by the DFI read watchdog leaves its write pending
-  until software re-initializes. With the write-CRC retry on, a port read held in the retention
-  FIFO that a later replay issues again reports its ECC result again (the result is released
-  when the read leaves the replay buffer; not run). ECC results wait for that release: with CA
+  raises ECC_UE, but the write's B response was already OKAY (writes are posted). With the
+  write-CRC retry on, a port read held in the retention FIFO that a later replay issues again
+  reports its ECC result again (the result is released when the read leaves the replay buffer;
+  not run). ECC results wait for that release: with CA
   parity on they are reported about `ALERT_WINDOW` cycles after the data, which slows the patrol
   scrubber (two reads in flight). RMW reads and write-backs are counted in the statistics and the
   interference monitor of the port they serve; scrub reads in those of port 0.
