@@ -67,9 +67,14 @@ module elb_ecc #(
     output logic                                   bist_fail_o,
     output logic                  [           7:0] bist_step_o,
     output logic                                   flt_bist_o,
-    // Read-modify-write merge: arming, slot read and write through the data buffers, done
+    // Read-modify-write merge: arming, lost read and its retry, slot read and write through the
+    // data buffers, done
     input  logic                                   rmw_arm_valid_i,
     input  logic                  [    SLOT_W-1:0] rmw_arm_slot_i,
+    input  logic                                   rmw_lost_valid_i,
+    input  logic                  [    SLOT_W-1:0] rmw_lost_slot_i,
+    output logic                                   rmw_retry_valid_o,
+    output logic                  [    SLOT_W-1:0] rmw_retry_slot_o,
     output logic                                   mrd_valid_o,
     output logic                  [    SLOT_W-1:0] mrd_slot_o,
     input  logic                                   mrd_ready_i,
@@ -401,6 +406,10 @@ module elb_ecc #(
       .rst_n           (rst_n),
       .arm_valid_i     (rmw_arm_valid_i),
       .arm_slot_i      (rmw_arm_slot_i),
+      .lost_valid_i    (rmw_lost_valid_i),
+      .lost_slot_i     (rmw_lost_slot_i),
+      .retry_valid_o   (rmw_retry_valid_o),
+      .retry_slot_o    (rmw_retry_slot_o),
       .fill_valid_i    (dec_valid_o),
       .fill_i          (dec_o),
       .mrd_valid_o     (mrd_valid_o),

@@ -5,9 +5,12 @@
 //   decoded line; every strobe is set; poison = slot poison | parity error | ue. The merged word
 //   is written back into the slot and done_valid_o reports it to the transaction scheduler.
 //   A slot is armed by its RMW read's insertion and disarmed by the first fill taken for it, so a
-//   second delivery of the read (CA parity replay) or a fill for a freed slot is dropped.
+//   second delivery of the read (CA parity replay) or a fill for a freed slot is dropped. A read
+//   lost with its slot still armed (lost_valid_i: it left the replay buffer with its data lost)
+//   disarms the slot and retry_valid_o tells the scheduler to request the read again.
 // Latency: fill in t -> FIFO t + 1 -> slot read r >= t + 1 -> merged word mwr_valid_o r + 2 ->
 //   done_valid_o r + 3 (the cycle the data buffers write the RAM). One merge per 2 cycles.
+//   lost_valid_i in t -> slot disarmed and retry_valid_o in t + 1.
 // Handshakes: mrd valid/ready (ready from the data buffers: no write-path read this cycle);
 //   mrd_data_valid_i fixed one cycle after the read; mwr and done are never refused. The FIFO
 //   cannot overflow: at most ELB_RMW_MAX RMW reads wait for their merge (transaction scheduler).
@@ -24,6 +27,11 @@ module elb_ecc_rmw #(
     // Arming: an RMW read for the slot entered the read pool
     input  logic                      arm_valid_i,
     input  logic     [    SLOT_W-1:0] arm_slot_i,
+    // Loss of the RMW read of a slot (safety monitor) and the retry of that read (scheduler)
+    input  logic                      lost_valid_i,
+    input  logic     [    SLOT_W-1:0] lost_slot_i,
+    output logic                      retry_valid_o,
+    output logic     [    SLOT_W-1:0] retry_slot_o,
     // Decoded granules of the ECC decoder
     input  logic                      fill_valid_i,
     input  rd_fill_t                  fill_i,
@@ -73,8 +81,19 @@ module elb_ecc_rmw #(
   line_t head;
   logic [$clog2(elb_pkg::ELB_RMW_MAX+1)-1:0] fifo_count;
 
+  logic retry;
+  logic retry_q;
+  logic [SLOT_W-1:0] retry_slot_q;
+
   assign fill_slot = SLOT_W'(fill_i.buf_idx);
   assign take = fill_valid_i && (fill_i.src == elb_pkg::ELB_SRC_RMW) && armed_q[fill_slot];
+
+  // A lost read whose slot is still armed never delivers: its fill was neither taken nor is
+  // one still to come (the safety monitor releases a read as lost only once the DFI interface
+  // is idle, and its loss reaches this unit no earlier than the decoder's last fill of that
+  // read; a fill taken in the same cycle wins). A slot already disarmed has its merge taken or
+  // done: the write stays as it is.
+  assign retry = lost_valid_i && armed_q[lost_slot_i] && !(take && (fill_slot == lost_slot_i));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -83,12 +102,30 @@ module elb_ecc_rmw #(
       for (int unsigned s = 0; s < NS; s++) begin
         if (arm_valid_i && (arm_slot_i == SLOT_W'(s))) begin
           armed_q[s] <= 1'b1;
-        end else if (take && (fill_slot == SLOT_W'(s))) begin
+        end else if ((take && (fill_slot == SLOT_W'(s))) || (retry && (lost_slot_i == SLOT_W'(s))))
+        begin
           armed_q[s] <= 1'b0;
         end
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_q <= 1'b0;
+    end else begin
+      retry_q <= retry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retry) begin
+      retry_slot_q <= lost_slot_i;
+    end
+  end
+
+  assign retry_valid_o = retry_q;
+  assign retry_slot_o  = retry_slot_q;
 
   always_comb begin
     fifo_in.slot = fill_slot;
@@ -207,6 +244,35 @@ module elb_ecc_rmw #(
   a_arm_free :
   assert property (@(posedge clk) disable iff (!rst_n) arm_valid_i |-> !armed_q[arm_slot_i])
   else $error("elb_ecc_rmw: slot armed twice");
+
+  // A lost read is never armed again in its loss cycle: its write was still waiting for it.
+  a_lost_no_arm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lost_valid_i |-> !(arm_valid_i && (arm_slot_i == lost_slot_i)))
+  else $error("elb_ecc_rmw: RMW read lost in the cycle its slot is armed");
+
+  // A slot retried after a lost read takes no RMW fill until its next arming: no fill of the
+  // lost read comes after its loss (it would otherwise merge into the retried read's slot).
+  logic [NS-1:0] retried_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retried_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NS; s++) begin
+        if (arm_valid_i && (arm_slot_i == SLOT_W'(s))) begin
+          retried_q[s] <= 1'b0;
+        end else if (retry && (lost_slot_i == SLOT_W'(s))) begin
+          retried_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_no_fill_after_loss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fill_valid_i && (fill_i.src == elb_pkg::ELB_SRC_RMW)) |-> !retried_q[fill_slot])
+  else $error("elb_ecc_rmw: fill of an RMW read after its loss");
 `endif
 
 endmodule : elb_ecc_rmw

@@ -9,7 +9,7 @@
 // Latency: fault source bits in t -> fault_ce_o / fault_ue_o / sts_o.fault_irq at t + 3.
 //   dfi_alert_n low in t -> input register t + 1 -> maint_stop_o from t + 2. Command mux:
 //   combinational (the replayed commands come from registers). Releases: combinational from
-//   registered state.
+//   registered state; the loss of an RMW read (rmw_lost_valid_o) one cycle after its release.
 // Handshakes: maintenance port valid/ready; everything else fixed-latency pulses and levels.
 `include "elb_typedefs.svh"
 
@@ -90,6 +90,9 @@ module elb_safety #(
     output logic                     [   elb_pkg::port_w(CFG)-1:0]         rd_rel_port_o,
     output logic                     [elb_pkg::rob_idx_w(CFG)-1:0]         rd_rel_idx_o,
     output logic                                                           rd_rel_err_o,
+    // ECC merge (registered): an RMW read left the replay buffer with its data lost
+    output logic                                                           rmw_lost_valid_o,
+    output logic                     [  elb_pkg::wslot_w(CFG)-1:0]         rmw_lost_slot_o,
     // ECC result release (registered): a read left the replay buffer; the replay runs
     output logic                                                           ecc_rd_leave_o,
     output logic                                                           ecc_rp_drive_o,
@@ -370,6 +373,34 @@ module elb_safety #(
   assign rd_rel_idx_o = (wr_rel_valid && wr_rel_rd) ? ELB_ROB_W'(wr_rel_e.buf_idx) :
       ELB_ROB_W'(rel_e.buf_idx);
   assign rd_rel_err_o = (wr_rel_valid && wr_rel_rd) ? wr_rel_err : rel_err;
+
+  // An RMW read released with its data lost (the uncorrectable path: every read of the buffer
+  // leaves with err once the DFI interface is idle, so no burst of it is in flight): the ECC
+  // merge retries it unless its fill was taken. RMW reads never enter the retention FIFO.
+  // Registered, so the loss reaches the merge after the decoder's last fill of the read.
+  logic rmw_lost_q;
+  logic [ELB_WSLOT_W-1:0] rmw_lost_slot_q;
+  logic rel_rmw_lost;
+
+  assign rel_rmw_lost = rel_valid && rel_err && (rel_e.src == elb_pkg::ELB_SRC_RMW) &&
+      (rel_e.cmd inside {elb_pkg::ELB_CMD_RD, elb_pkg::ELB_CMD_RDA});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_lost_q <= 1'b0;
+    end else begin
+      rmw_lost_q <= rel_rmw_lost;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rel_rmw_lost) begin
+      rmw_lost_slot_q <= ELB_WSLOT_W'(rel_e.buf_idx);
+    end
+  end
+
+  assign rmw_lost_valid_o = rmw_lost_q;
+  assign rmw_lost_slot_o  = rmw_lost_slot_q;
 
   // A read of any source leaving the replay buffer by age (not in a flush): its last delivery
   // is final. Registered: the release path into the data buffers is not loaded further.
@@ -924,6 +955,10 @@ module elb_safety #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(wr_rel_valid && wr_rel_rd && rel_valid && rel_is_rd && !rel_hold))
   else $error("elb_safety: two read releases in one cycle");
+  // A read released as lost has no burst in flight (its data can no longer reach a fill).
+  a_lost_rd_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (rel_valid && rel_err) |-> dfi_idle_i)
+  else $error("elb_safety: read released as lost while the DFI interface has a read in flight");
   a_hold_port_rd :
   assert property (@(posedge clk) disable iff (!rst_n) (push_col && hold_col) |-> col_port_rd)
   else $error("elb_safety: held flag on a command that is not a port read");

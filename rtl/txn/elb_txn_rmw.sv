@@ -6,11 +6,13 @@
 //   (lowest entry first, at most ELB_RMW_MAX in wait); the request register and a scrub read
 //   compete for the read insertion slot reserved one cycle ahead (intl_slot_q), a scrub read
 //   waiting csr.scrub.age_limit cycles first (escalated, never into the reserve); the merge-done
-//   event of a slot sets its write's full flag. A write-back is offered to the write pool in a
-//   cycle without a port write; one that finds another write of its granule in the pool in its
-//   insertion stage (queued, or granted in that cycle) is retired there (dropped).
+//   event of a slot sets its write's full flag; the retry event of a slot (its RMW read lost
+//   before a fill was taken) returns its write to need. A write-back is offered to the write
+//   pool in a cycle without a port write; one that finds another write of its granule in the
+//   pool in its insertion stage (queued, or granted in that cycle) is retired there (dropped).
 // Latency: need -> request register 1 cycle -> slot register 1 cycle -> insertion. Merge done in
-//   t -> full flag and eligibility from t + 1. scrub_done_* combinational from the fill register.
+//   t -> full flag and eligibility from t + 1; retry in t -> need from t + 1.
+//   scrub_done_* combinational from the fill register.
 // Handshakes: scrub_rd valid/ready, wb valid/ready, both readies from registers and the arbiter's
 //   write valid only; port_rd_ready_o is the read pool's ready masked by the slot register.
 module elb_txn_rmw #(
@@ -53,7 +55,7 @@ module elb_txn_rmw #(
     input  logic                  [    WN-1:0][PORT_W-1:0] wr_port_i,
     input  logic                  [    WN-1:0][  ID_W-1:0] wr_id_i,
     input  logic                                           wr_new_waw_i,
-    // Read-modify-write: block, merged flag, arm and merge-done events
+    // Read-modify-write: block, merged flag, arm, merge-done and lost-read retry events
     output logic                  [    WN-1:0]             wr_block_o,
     output logic                  [    WN-1:0]             wr_full_set_o,
     output logic                                           arm_valid_o,
@@ -61,6 +63,8 @@ module elb_txn_rmw #(
     input  logic                                           done_valid_i,
     input  logic                  [SLOT_W-1:0]             done_slot_i,
     input  logic                                           done_ue_i,
+    input  logic                                           retry_valid_i,
+    input  logic                  [SLOT_W-1:0]             retry_slot_i,
     // Scrub port
     input  logic                                           scrub_rd_valid_i,
     input  dram_addr_t                                     scrub_rd_addr_i,
@@ -115,6 +119,7 @@ module elb_txn_rmw #(
   wvec_t need;
   wvec_t pick;
   wvec_t done_vec;
+  wvec_t retry_vec;
   logic req_valid_q;
   logic [WR_IW-1:0] req_idx_q;
   dram_addr_t req_addr_q;
@@ -151,6 +156,17 @@ module elb_txn_rmw #(
     end
   end
 
+  // The RMW read of the waiting write that holds slot S was lost (released with its data lost
+  // at an uncorrectable stop or after a lost read) before a fill was taken for its merge: the
+  // write returns to need and requests its read again. Its slot cannot have changed owner: the
+  // write is neither merged nor issued.
+  always_comb begin
+    for (int unsigned w = 0; w < WN; w++) begin
+      retry_vec[w] = retry_valid_i && wr_valid_i[w] && sent_q[w] && !wr_full_i[w]
+          && (SLOT_W'(wr_buf_i[w]) == retry_slot_i);
+    end
+  end
+
   // A request in the register counts against the bound also in its insertion cycle, when the
   // wait counter has not yet counted it.
   assign req_load = (!req_valid_q || rmw_fire) && (|need)
@@ -162,13 +178,13 @@ module elb_txn_rmw #(
       req_valid_q <= 1'b0;
       wait_q <= '0;
     end else begin
-      sent_q <= (sent_q & ~done_vec & ~wr_alloc_i) | (rmw_fire ? req_vec : '0);
+      sent_q <= (sent_q & ~done_vec & ~retry_vec & ~wr_alloc_i) | (rmw_fire ? req_vec : '0);
       if (req_load) begin
         req_valid_q <= 1'b1;
       end else if (rmw_fire) begin
         req_valid_q <= 1'b0;
       end
-      wait_q <= wait_q + WAIT_W'(rmw_fire) - WAIT_W'(|done_vec);
+      wait_q <= wait_q + WAIT_W'(rmw_fire) - WAIT_W'(|done_vec) - WAIT_W'(|retry_vec);
     end
   end
 
@@ -381,6 +397,14 @@ module elb_txn_rmw #(
   a_done_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(done_vec))
   else $error("elb_txn_rmw: merge done matches more than one write");
+
+  a_retry_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_valid_i |-> $onehot(retry_vec))
+  else $error("elb_txn_rmw: retry of a lost RMW read matches no waiting write, or several");
+
+  a_retry_not_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(retry_vec & done_vec)))
+  else $error("elb_txn_rmw: lost RMW read and its merge done in one cycle");
 
   a_req_partial :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -76,7 +76,8 @@ module elb_txn_sched #(
     output logic                                cap_hit_o,
     output elb_pkg::elb_sched_sts_t             sts_o,
     output logic                                flt_wr_timeout_o,
-    // Internal requests: counter clear, scrub port, decoded granules, RMW merge, write-back
+    // Internal requests: counter clear, scrub port, decoded granules, RMW merge (arming, done,
+    // retry of a lost read), write-back
     input  logic                                cnt_clr_i,
     input  logic                                scrub_rd_valid_i,
     input  dram_addr_t                          scrub_rd_addr_i,
@@ -91,6 +92,8 @@ module elb_txn_sched #(
     input  logic                                rmw_done_valid_i,
     input  logic                    [ WS_W-1:0] rmw_done_slot_i,
     input  logic                                rmw_done_ue_i,
+    input  logic                                rmw_retry_valid_i,
+    input  logic                    [ WS_W-1:0] rmw_retry_slot_i,
     input  logic                                wb_valid_i,
     input  dram_addr_t                          wb_addr_i,
     input  logic                    [ WP_W-1:0] wb_port_i,
@@ -654,6 +657,8 @@ module elb_txn_sched #(
       .done_valid_i      (rmw_done_valid_i),
       .done_slot_i       (rmw_done_slot_i),
       .done_ue_i         (rmw_done_ue_i),
+      .retry_valid_i     (rmw_retry_valid_i),
+      .retry_slot_i      (rmw_retry_slot_i),
       .scrub_rd_valid_i  (scrub_rd_valid_i),
       .scrub_rd_addr_i   (scrub_rd_addr_i),
       .scrub_rd_ready_o  (scrub_rd_ready_o),

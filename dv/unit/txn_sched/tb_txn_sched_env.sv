@@ -157,6 +157,8 @@ module tb_txn_sched_env #(
       .rmw_done_valid_i  (1'b0),
       .rmw_done_slot_i   ('0),
       .rmw_done_ue_i     (1'b0),
+      .rmw_retry_valid_i (1'b0),
+      .rmw_retry_slot_i  ('0),
       .wb_valid_i        (1'b0),
       .wb_addr_i         ('0),
       .wb_port_i         ('0),
