@@ -160,15 +160,16 @@ scheduler that replaces the payload-carrying candidates of the two subsections a
 between them scales as entries x banks x payload width: a candidate is an entry index and a few
 bits, and the full entry is read from its pool by index only for the granted commands.
 
-* ``cand_valid_o[b]`` / ``cand_o[b]`` (``elb_cand_t``: ``write``, ``hp``, ``row_hit``, ``more_hits``,
-  ``grp``, ``ts``, ``entry``), registered in the transaction scheduler. ``row_hit`` is the entry's
-  event-maintained row-hit bit; ``hp`` covers high-priority, promoted and regulated
-  (``ELB_CLS_REG``) reads and urgent writes. ``bank_hit_o[b]`` as before.
+* ``cand_valid_o[b]`` / ``cand_o[b]`` (``elb_cand_t``: ``write``, ``hp``, ``top``, ``row_hit``,
+  ``more_hits``, ``grp``, ``ts``, ``entry``), registered in the transaction scheduler. ``row_hit``
+  is the entry's event-maintained row-hit bit; ``hp`` covers high-priority, promoted and regulated
+  (``ELB_CLS_REG``) reads and urgent writes; ``top`` only the reads of class HIGH or REG at
+  insertion. ``bank_hit_o[b]`` as before.
 * ``bank_req_valid_o[b]`` / ``bank_req_o[b]`` (``elb_bank_req_t``: ``cmd`` in ACT, PRE, RD, RDA,
   WR, WRA, ``write``, ``hp``, ``ts``, ``entry``): the bank machines' request registers, stage 1 of
   the command scheduler, each legal by the bank's own timers for a grant in the cycle it shows.
   Beside them the command scheduler registers the pairwise order of the requests' keys (candidate
-  or policy precharge, ``hp``, ``ts``), which the bank machines select from the candidate registers
+  or policy precharge, victim refresh, ``top``, ``hp``, ``ts``), which the bank machines select from the candidate registers
   (``key_*_o``); stage 2 applies the command type to equal keys, masks with the global constraints
   and takes one row and one column command, one-hot. Stage 2 sees only registers, the timing
   counters and the maintenance requests. In the cycle a bank sees its own column grant its
@@ -374,8 +375,18 @@ DFI command output register) follows: 3 cycles from the candidate to the ACT on 
 
 Display port at top QoS with five ports saturating: worst read latency within 250 core cycles,
 one refresh excepted, measured from the AR handshake to the first R beat, whatever the traffic of
-the other five ports (partial and narrow writes included). The reserved high-priority read entries, high-priority-first selection in
-both scheduler levels, the bounded write drain and the promotion timer serve this target.
+the other five ports (partial and narrow writes included). The reserved high-priority read
+entries, high-priority-first selection in both scheduler levels, the bounded write drain and the
+promotion timer serve this target. A read of class HIGH or REG at insertion has a pick level of
+its own above promoted reads, reads holding a write, read-modify-write reads and urgent writes,
+and its bank shows reads while it is eligible, in every drain phase; the command pick puts such
+requests ahead of all others but victim refreshes and maintenance; at both levels a run guard
+serves one other request after a fixed run of such grants, so no port starves. Its wait is then
+bounded by the configuration and the timing (``doc/units/txn.rst``, "Wait of a high-priority
+read"): ``L_idle + (2 + floor(H / 8)) * (t_row + 6) + H * tCCD_L + tFAW + tWTR path + H_o * 17 /
+16`` core cycles, for ``H`` older high-priority reads of its bank (in its row) and ``H_o`` of other
+banks, about 122 core cycles for a display with four 256-byte bursts outstanding in
+``vision_main``, 154 with a ZQCS.
 
 Ordering and consistency
 ------------------------

@@ -66,6 +66,7 @@ port                     dir    type                       meaning
 ``key_real_o``           out    ``[NB]``                   order key of the request computed in
                                                            this cycle: it serves a candidate
 ``key_hp_o``             out    ``[NB]``                   order key: ``hp`` of that candidate
+``key_top_o``            out    ``[NB]``                   order key: ``top`` of that candidate
 ``key_ts_o``             out    ``[NB][AGE_W]``            order key: ``ts`` of that candidate
 ``row_gnt_i``            in     ``gnt_t``                  granted row command (registered in the
                                                            command scheduler)
@@ -95,7 +96,7 @@ register. With its timing:
   a command X is the cycle of its stage-2 pick. A request computed in ``q`` therefore means: the
   bank's own timers allow X if it is granted in ``q + 1``. "The request of cycle ``q``" below is
   the one computed in ``q`` (shown by the register in ``q + 1``).
-* ``key_real_o``, ``key_hp_o``, ``key_ts_o`` in ``q`` are the order keys of the request computed in
+* ``key_real_o``, ``key_hp_o``, ``key_top_o``, ``key_ts_o`` in ``q`` are the order keys of the request computed in
   ``q``; the command scheduler registers their pairwise order at the end of ``q``, beside the
   request register, and applies the command type in stage 2. The keys are selects of candidate
   register fields by registered conditions (own column grant seen, candidate valid), never a
@@ -293,7 +294,7 @@ loaded when a request is made) shows in ``q + 1`` the request of steps 2 or 3 ma
 ACT while ``OPEN``, a column command or PRE while ``CLOSED``.
 
 Order keys of the request computed in ``q``: ``key_real_o[b] = cv``, ``key_hp_o[b] = c.hp``,
-``key_ts_o[b] = c.ts``. They describe the request only when one is made; with ``cv = 0`` the
+``key_top_o[b] = c.top``, ``key_ts_o[b] = c.ts``. They describe the request only when one is made; with ``cv = 0`` the
 request, if any, is a policy precharge, which the command scheduler ranks below every request
 with ``key_real = 1`` (next sections).
 
@@ -339,7 +340,7 @@ bank state                         request                     when
 
 Every such request has ``vic`` = 1 in ``bank_req_o[b]`` (``write`` = 0, ``hp`` = 0, ``ts`` = 0,
 ``entry`` = 0) and order keys ``key_real_o`` = 1, ``key_vic_o`` = 1, ``key_hp_o`` = 0,
-``key_ts_o`` = 0; the command scheduler ranks victim requests ahead of every other bank request
+``key_top_o`` = 0, ``key_ts_o`` = 0; the command scheduler ranks victim requests ahead of every other bank request
 and takes the ACT's row from ``vic_row`` (``doc/units/cmd.rst``). The victim ACT's grant (seen in
 ``g + 1``) opens the bank with the state table's ACT bounds and marks the open row as a victim
 row. ``vic_done_o[b]`` pulses for one cycle when the victim row is closed: in the cycle its own

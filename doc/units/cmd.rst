@@ -62,6 +62,7 @@ port                         dir  meaning
 ``key_real_i[NB]``           in   order key of the request that bank ``b`` registers at the end
                                   of this cycle: it serves a candidate (0: policy precharge)
 ``key_hp_i[NB]``             in   order key: high priority
+``key_top_i[NB]``            in   order key: a read of class HIGH or REG at insertion (top)
 ``key_ts_i[NB][AGE_W]``      in   order key: age (``ts``), compared wrap-safe
 ``key_vic_i[NB]``            in   order key: a victim-refresh request (``doc/units/bank.rst``,
                                   "Victim refresh")
@@ -330,14 +331,19 @@ Priority
 --------
 
 Both picks use one pairwise order over the bank requests. For banks ``b`` and ``c`` with keys
-(``real``, ``hp``, ``ts``) from ``key_*_i`` of the cycle in which their requests were registered,
+(``real``, ``vic``, ``top``, ``hp``, ``ts``) from ``key_*_i`` of the cycle in which their requests
+were registered,
 and the type of their registered commands, ``b`` is ahead of ``c`` when, in this order:
 
 1. ``real`` differs: the one with ``real`` = 1 (a policy precharge, ``real`` = 0, loses the row
    slot to every request that serves a candidate).
 1a. ``vic`` differs (both ``real``): the one with ``vic`` = 1 (a victim-refresh ACT or PRE goes
-   ahead of every request of the queues; victim requests have ``hp`` = 0 and ``ts`` = 0, so among
-   themselves rules 4 and 5 decide).
+   ahead of every request of the queues; victim requests have ``top`` = 0, ``hp`` = 0 and ``ts`` =
+   0, so among themselves rules 4 and 5 decide).
+1b. ``top`` differs (both ``real``), unless the top run guard is off (below): the one with
+   ``top`` = 1 (a read of class HIGH or REG at insertion, as the transaction scheduler sets it;
+   also for its PRE and ACT), so a high-priority read goes ahead of promoted reads and urgent
+   writes of other banks, as in its own bank.
 2. ``hp`` differs (both ``real``): the one with ``hp`` = 1 (``hp`` as the transaction scheduler
    sets it: a high-priority, promoted or regulated read, or an urgent write; also for its PRE and
    ACT).
@@ -347,7 +353,7 @@ and the type of their registered commands, ``b`` is ahead of ``c`` when, in this
 4. type differs: PRE > ACT > RD > WR (RDA ranks as RD, WRA as WR).
 5. the lower bank index.
 
-Rules 1 to 3 (with 1a) are computed in stage 1 from the keys and registered (one "ahead" and one "equal" bit
+Rules 1 to 3 (with 1a and 1b) are computed in stage 1 from the keys and registered (one "ahead" and one "equal" bit
 per pair); rules 4 and 5 are applied in stage 2 from the registered commands. The row pick grants
 the legal row request that is ahead of every other legal row request; the column pick does the
 same among the legal column requests. When the live time stamps span half the range or more the
@@ -365,7 +371,17 @@ incremented in every cycle in which a column command is granted to another reque
 oldest eligible request exists, and cleared when the oldest eligible request is granted or none
 exists. When the count reaches 16, only the bank that was the oldest eligible request in the
 previous cycle may receive a column grant; no other column command issues, the distances run
-down, and it is granted within the longest column distance. The row pick needs no guard: PRE does
+down, and it is granted within the longest column distance. With rule 1b the oldest eligible request is a top one whenever
+a top column request is eligible.
+
+Top run guard. A count (reset 0) is incremented at each column grant of a top request while a
+column request that is not top is eligible (``key_top`` registered with the request), and cleared
+at a column grant of a request that is not top. At ``ELB_TOP_RUN_CMD`` = 16 (``elb_pkg``) rule 1b
+is off (every ``key_top_i`` taken as 0 for the order of the next cycle) until such a grant, so a
+request that is not top waits for at most one run of 16 top column grants (plus the one order
+already registered) each time it is passed.
+
+The row pick needs no guard: PRE does
 not delay ACT, and ACTs of one rank share tFAW, while a younger ACT to another bank group delays an
 older one by at most ``rrd_s``, after which both are legal together and age decides.
 
@@ -385,7 +401,9 @@ Stage 1, loaded at the end of the request cycle ``q``:
   ``hp``, ``ts``, ``entry`` (``doc/units/bank.rst``);
 * per pair ``b < c``, in ``elb_cmd_order``: "``b`` ahead of ``c`` by the keys" and "keys equal"
   (``NB * (NB - 1)`` flops: 992 in ``vision_main``, 56 in ``dashcam_lite``), from ``key_real``,
-  ``key_hp`` and an ``AGE_W``-bit wrap-safe age compare of ``key_ts``. No path runs from the
+  ``key_vic``, ``key_top`` (gated by the top run guard's registered count), ``key_hp`` and an
+  ``AGE_W``-bit wrap-safe age compare of ``key_ts``; the top run guard's count and the ``key_top``
+  of the registered requests (``NB`` flops). No path runs from the
   candidate through the bank machine's request logic into this compare: the keys are candidate
   fields selected by registered conditions.
 

@@ -47,6 +47,8 @@ module                      function
                             level, the ``W1`` and ``W2`` tests of stage 2
 ``elb_txn_pick_bank``       one bank of the pick: levels present, eligible entries, entries of
                             another source
+``elb_txn_top_guard``       the run counter per bank that turns the read pick's top level off
+                            (section "Pick")
 ``elb_txn_drain``           write-drain runs (watermarks, run limits, read hold, drain request)
                             and the per-bank read/write choice (registered with stage 1)
 ``elb_txn_cand``            load stage: bank occupancy, empty-bank fast path with its row-hit
@@ -203,6 +205,7 @@ field            value when loaded at the end of cycle ``t``
 ``write``        1: entry of the write pool, 0: of the read pool
 ``hp``           read: high priority (``cls`` HIGH or REG at insertion, or promoted); write:
                  urgent (a read waits for it, or aged); state at the start of ``t``
+``top``          read: ``cls`` HIGH or REG at insertion (the pick's top level); write: 0
 ``row_hit``      the entry's row-hit bit after the events of ``t`` (its value at ``t + 1``); for
                  a fast-path load, the open-row table's answer for its address after the events
                  of ``t``
@@ -221,12 +224,13 @@ together with ``C[b]`` (its ``write`` is ``C[b]``'s). It is what ``C[b]`` shows 
 grant of ``C[b]``'s entry. ``N[b]`` is valid only with ``C[b]``, never names ``C[b]``'s entry, is
 invalid after a fast-path load and during the fast-path hold, and is hidden by the grouping-cap
 rule as it applies after a grant of ``C[b]`` (timing rule 6). Its ``more_hits`` counts the hits
-beyond both entries (``C[b]`` is granted first); its ``grp`` assumes that grant. Its ``ts`` and
-``hp`` are not its own: they are ``C[b]``'s age key and ``hp``, loaded with them. The entry of ``N[b]`` is never older than
+beyond both entries (``C[b]`` is granted first); its ``grp`` assumes that grant. Its ``ts``,
+``hp`` and ``top`` are not its own: they are ``C[b]``'s age key, ``hp`` and ``top``, loaded with
+them. The entry of ``N[b]`` is never older than
 ``C[b]``'s except where the pick order is not the age order (levels), and ``N[b]`` serves only
 the one request a bank machine forms in the cycle of ``C[b]``'s grant; from the next cycle
 ``C[b]`` shows the entry with its own key. So the command scheduler sees that request with the
-previous candidate's age and priority for one cycle, and neither is extracted for ``N``.
+previous candidate's age and priority for one cycle, and none of them is extracted for ``N``.
 
 **Interface rule.** In a cycle in which the bank machine of bank ``b`` sees its own column grant
 (``col_gnt`` for bank ``b``, the value the scheduler sees on ``col_rd_i``), ``C[b]`` may still
@@ -256,9 +260,9 @@ Where the candidate comes from. ``C[b]`` is loaded, first rule that applies:
 
 Fields of each loaded entry are taken once, by a one-hot AND-OR over the entries of the bank, from
 per-entry bits kept in the form the register needs (age key, row hit after the events of the
-cycle, same source, ``hp``, ``prio``); the index is encoded from the same one-hot. Each bank
-extracts two entries per cycle (``C`` and ``N``) from each pool, ``N`` without the age key and
-``hp``; a write's ``hp`` is its ``prio`` and is not extracted apart.
+cycle, same source, ``hp``, ``top``, ``prio``); the index is encoded from the same one-hot. Each
+bank extracts two entries per cycle (``C`` and ``N``) from each pool, ``N`` without the age key,
+``hp`` and ``top``; a write's ``hp`` is its ``prio`` and is not extracted apart, its ``top`` is 0.
 
 Events that change a shown candidate and how the register follows them (``e`` = the event cycle;
 "reload" = rule 3 at the end of a cycle, with the state of that cycle):
@@ -278,6 +282,8 @@ the bank (open-row table events)         the end of ``e`` (shown from ``e + 1``)
                                          the pick loads it (timing rule 3)
 promotion, write aging, urgency          ``hp`` reloaded from ``e + 2`` (flag set at the end of
                                          ``e``); the pick order follows from ``e + 4``
+top level of the bank off or on again    the pick order follows from ``e + 4`` (the guard's
+(grant in ``e``, section "Pick")         register is set at the end of ``e``)
 grant of a source (same-source bits)     ``grp`` and the cap hide follow from the state of
                                          ``e + 1`` (reload at the end of ``e + 1``); in ``e``
                                          itself the cap hide uses the grant (rule 6)
@@ -317,8 +323,8 @@ Timing rules (``g`` = a cycle in which ``col_rd_i`` shows a column command for e
    read/write rule admits it: a read when the scheduler is not draining, or no write is eligible,
    or the read is high priority; a write when draining or when no read is eligible (both as seen
    at ``k``), and no read is inserted into the same bank in ``k``. Its ``row_hit`` is the open-row
-   table's answer for its address after the events of ``k``; ``hp`` is the read's class (HIGH or
-   REG), 0 for a write; ``more_hits`` and ``grp`` are 0. From ``k + 4`` the pick shows it.
+   table's answer for its address after the events of ``k``; ``hp`` and ``top`` are the read's
+   class (HIGH or REG), 0 for a write; ``more_hits`` and ``grp`` are 0. From ``k + 4`` the pick shows it.
 4. Otherwise a newly inserted entry can be the candidate from ``k + 5`` (insertion stage in
    ``k + 1``, stage 1 in ``k + 2``, stage 2 in ``k + 3``, load in ``k + 4``), or from ``k + 4``
    when it was inserted into an empty bank but the read/write rule did not admit the fast path.
@@ -450,7 +456,7 @@ insert (``k``)      free-entry index (register) selects the entry; fields, stamp
 insertion stage     row-hit lookup in the open-row table and same-source lookup in the
 (``k + 1``)         last-served table, each with event correction; address compares (RAW, WAR,
                     WAW); same-bank matrix row written at allocation
-pick stage 1        eligibility -> pick level per entry -> per-bank ORs of the five level masks
+pick stage 1        eligibility -> pick level per entry -> per-bank ORs of the six level masks
                     -> best and second-best non-empty level per bank -> ``sel1_q``, ``sel2_q``
                     (per entry); per-bank read/write choice -> ``choose_q`` (per bank)
 pick stage 2        per entry, in parallel: the entries of its bank ahead of it in the pick
@@ -459,7 +465,7 @@ pick stage 2        per entry, in parallel: the entries of its bank ahead of it 
 load stage          per entry: ``W2`` and ``W3`` where its bank had a column grant in this or
                     the previous cycle, else ``W1`` and ``W2``, without the entries retired in
                     this or the previous cycle -> per bank and register one one-hot AND-OR per
-                    field (index, age key, row hit, same source, ``hp``, ``prio``) ->
+                    field (index, age key, row hit, same source, ``hp``, ``top``, ``prio``) ->
                     read/write select -> grouping-cap hide -> ``C``, ``N``
 ==================  ===========================================================================
 
@@ -469,8 +475,10 @@ Logic depth (estimates for review; the measured paths are in the README) in ``vi
 * Stage 2: ``sel1_q`` AND the registered same-bank pair bit AND (for an entry of ``sel1_q``) the
   age-matrix pair bit -> a 64-input count tree saturated at 3 -> AND with the entry's own bits
   -> register: about 18 levels.
-* Stage 1: retirement decode -> eligibility -> level masks -> per-bank 64-input ORs -> best and
-  second-best encode -> per-entry 32-input AND-OR of its bank's level selects: about 16 levels.
+* Stage 1: retirement decode -> eligibility -> level masks (the top level after the entry's
+  32-input AND-OR of its bank's top-level guard, in parallel with the mode bits) -> per-bank
+  64-input ORs -> best and second-best encode over six levels -> per-entry 32-input AND-OR of its
+  bank's level selects: about 17 levels.
 * Load: ``col_rd_i`` (register) -> bank compare per entry -> ``W1``/``W2`` select and retirement
   mask of the cycle (the previous cycle's retirements are masked at the stage-2 register) ->
   AND with the bank's membership and read/write choice -> 96-input AND-OR per field over both
@@ -496,10 +504,11 @@ only per-cycle compares are against the issued or granted command (hit and sourc
 retirement) and for the one entry in its insertion stage.
 
 Area drivers (no structure is entries x banks x payload width): the bank one-hot per entry
-(``N * NB`` flops), the per-bank level ORs and per-entry level selects (``NB * N * 7``), the
+(``N * NB`` flops), the per-bank level ORs and per-entry level selects (``NB * N * 9``), the
 stage-2 trees (``N * N`` per pool), the two field extractions per bank over both pools at the
 load (``NB * (RN + WN) * (2 * idx_w + ts_w - AGE_LSB + 8)`` AND-OR inputs, the index at half
-weight; no age key and ``hp`` for the next candidate), the five row-hit count trees (``5 * (RN + WN)``), the age
+weight; no age key and ``hp`` for the next candidate; ``top`` adds ``NB * RN``), the top-level
+run counters (``NB * 4`` flops), the five row-hit count trees (``5 * (RN + WN)``), the age
 matrix and the same-bank matrix (``N * (N - 1) / 2`` flops each), the two pool read ports, and
 the WAR hold (``RN * WN`` decode terms).
 
@@ -525,35 +534,53 @@ Eligibility (pick stage 1, per entry, at cycle ``t``):
 
 Priority bit (``prio``): read: high priority (``cls`` HIGH or REG, or promoted), the read holds a
 later write (WAR), or it is an RMW read; write: urgent (a read waits for it, or aged, see below).
+Top bit (``top``): a read whose ``cls`` at insertion is HIGH or REG (such a read is also
+``prio``); never a write.
 
 Per entry the pick level is the first that applies (``same`` = the entry's source is its bank's
-last-served source, ``hit`` = its row-hit bit, the mode is its bank's):
+last-served source, ``hit`` = its row-hit bit, the mode is its bank's, ``off`` = the bank's top
+level is off, below):
 
 =====  ===================  =====================  ======================
 level  mode *run*           mode *capped*          mode *off* (FR-FCFS)
 =====  ===================  =====================  ======================
-0      ``prio``             ``prio``               ``prio``
-1      ``hit & same``       ``hit & !same``        (none)
-2      (none)               ``!same``              (none)
-3      ``hit``              ``hit``                ``hit``
-4      any                  any                    any
+0      ``top & !off``       ``top & !off``         ``top & !off``
+1      ``prio``             ``prio``               ``prio``
+2      ``hit & same``       ``hit & !same``        (none)
+3      (none)               ``!same``              (none)
+4      ``hit``              ``hit``                ``hit``
+5      any                  any                    any
 =====  ===================  =====================  ======================
+
+**Top-level guard** (``elb_txn_top_guard``). Per bank a run counter (reset 0) counts the column
+grants of top reads of the bank made while another ``prio`` entry of the bank is eligible (a read
+at level 1, or an urgent write; stage-1 state of the grant cycle); a column grant of any other
+entry of the bank sets it to 0; other grants leave it. When it reaches ``ELB_TOP_RUN_BANK`` = 8
+(``elb_pkg``) the bank's top level is *off* from the next cycle until such a grant: its top reads
+rank at level 1 with the other ``prio`` entries, oldest first, and the read/write choice no longer
+puts them ahead of an urgent write. Since the pick follows the guard within 4 cycles (timing rule
+5) and column grants of a bank are at least 2 cycles apart, at most ``ELB_TOP_RUN_BANK + 2``
+consecutive column grants of top reads pass an eligible level-1 read or urgent write of the bank.
 
 Per bank and pool the pick takes the eligible entries of the lowest level present in the bank,
 and among them the oldest (insertion order, from the pool's ``elb_age_matrix``, masked by the
 registered same-bank matrix).
 In words:
 
-1. high-priority reads, promoted reads, reads holding a write, urgent writes: the oldest first
-   (not the row hit), so that a promoted read cannot be passed indefinitely by high-priority hits;
-   they stand outside the grouping cap;
-2. *grouping run* (``pick_mode`` = GROUPING, run below the cap): the oldest row hit of the bank's
+1. reads of class HIGH or REG at insertion, the oldest first: their own order, which for a
+   port's sequential reads of one row is also the row order; a row-hit preference among them
+   would let a stream of high-priority hits pass an older high-priority miss without bound;
+2. promoted reads, reads holding a write, read-modify-write reads, urgent writes (and the top
+   reads of a bank whose top level is off): the oldest first (not the row hit), so that a
+   promoted read cannot be passed indefinitely by hits; levels 0 and 1 stand outside the grouping
+   cap;
+3. *grouping run* (``pick_mode`` = GROUPING, run below the cap): the oldest row hit of the bank's
    last-served source;
-3. *grouping capped* (run at or above the cap): the other sources first, their row hits ahead,
+4. *grouping capped* (run at or above the cap): the other sources first, their row hits ahead,
    so that no source gets more than ``group_cap`` consecutive column grants in a bank while an
-   eligible entry of another source waits there (class 1 excepted); when only the run's source is
-   eligible, it continues;
-4. then the oldest row hit, then the oldest entry (FR-FCFS).
+   eligible entry of another source waits there (items 1 and 2 excepted); when only the run's
+   source is eligible, it continues;
+5. then the oldest row hit, then the oldest entry (FR-FCFS).
 
 Next entries ``W2`` and ``W3``: the second and third entry of the bank in the pick order, where
 the order takes the entries of the best level oldest first, then those of the second-best
@@ -608,10 +635,12 @@ pool, ``WE`` = some eligible write in the write pool:
 ====================  ==========================================================================
 phase                 the bank shows, first rule that applies
 ====================  ==========================================================================
-read, hold            1. an urgent write of the bank; 2. a read of the bank; 3. a write of the
+read, hold            1. a read of the bank, when a top read of the bank is eligible at level 0;
+                      2. an urgent write of the bank; 3. a read of the bank; 4. a write of the
                       bank, when ``RE`` = 0 (opportunistic write: no read eligible anywhere)
-drain                 1. an urgent write of the bank; 2. a read with ``prio`` (high priority,
-                      promoted, or holding a write); 3. a write of the bank; 4. a read of the
+drain                 1. a read of the bank, when a top read of the bank is eligible at level 0;
+                      2. an urgent write of the bank; 3. a read with ``prio`` (high priority,
+                      promoted, or holding a write); 4. a write of the bank; 5. a read of the
                       bank, when ``WE`` = 0
 ====================  ==========================================================================
 
@@ -634,28 +663,54 @@ latency of a normal read, with writes offered continuously above the low waterma
 latency without writes plus ``T + 4 + NB * tm.ccd_s + tm.wtr_l``. The bound is for whole-granule
 writes; the read of a read-modify-write is a prio read and is not covered.
 
-**Wait of a high-priority read.** A read of class HIGH or REG is ``prio`` from its insertion and
-so at level 0 of its bank, where the pick is oldest first, and the bank shows reads only when it
-has no urgent write (both phases). In its bank it therefore waits for every urgent write (a read
-waits for it, or aged) and for every older level-0 read: promoted reads (all older than
-``promote_cycles``, so older than any high-priority read younger than that), reads holding a
-write, and read-modify-write reads (at most ``ELB_RMW_MAX`` = 4 in the pool). Level 0 does not
-prefer row hits, so each of them may cost a row change (up to ``tm.rc`` plus the row-slot wait).
-A drain run adds no wait beyond the urgent writes, a write the bank machine had already
-requested and a write-to-read turnaround: during it a high-priority read comes before every
-write that is not urgent. Nothing bounds the urgent writes and older level-0 reads of a bank
-below the pool sizes (``WN + RN - 1`` column commands: 95 in ``vision_main``), so the pick gives
-a high-priority read no worst-case bound; the display target of 250 core cycles holds only while
-its banks hold few of them (the README lists the measured miss).
+**Wait of a high-priority read.** Let ``R`` be a top read of bank ``b`` (``cls`` HIGH or REG at
+insertion), eligible from cycle ``e`` (a write it waits for by RAW makes it not eligible: that
+write goes first, and the wait counts from its grant), and ``H`` the top reads of bank ``b``
+inserted before ``R`` and not yet granted. In its bank ``R`` waits only for:
+
+* the ``H`` older top reads (level 0, oldest first);
+* at most ``1 + floor(H / K)`` other entries, ``K`` = ``ELB_TOP_RUN_BANK``: the guard lets one
+  level-1 read or urgent write go after each run of ``K`` top grants, the first one when the run
+  had reached ``K`` before ``e``;
+* the command the bank machine had requested for the candidate shown before ``R`` (a column
+  command, or an ACT of another row and its owed column command).
+
+Drain runs, urgent writes, promoted reads and read-modify-write reads add nothing else: the bank
+shows reads while ``R`` is eligible at level 0, in every phase, and ``R`` is ahead of them in the
+pick. Each entry ``R`` waits for costs at most one row cycle of the bank, ``t_row = max(tm.rc,
+tm.rcd + tm.cwl + 4 nCK + tm.wr + tm.rp)`` plus the bank machine's request loop of about 2 core
+cycles per command (it sees its grant one cycle after it and requests the next command then),
+and an older top read of the same row ``tm.ccd_l``. In the command pick (``doc/units/cmd.rst``,
+"Priority") a top request is ahead of every request but a victim refresh and maintenance, so
+``R``'s PRE, ACT and RD wait there only for the four-activate window (``tm.faw``), one
+write-to-read turnaround of a write already granted (``tm.cwl + 4 nCK + tm.wtr_l``), one column
+slot per older top column request of other banks (``H_o``) and one request of another bank after
+each ``ELB_TOP_RUN_CMD`` top column grants. For a port whose reads of a bank follow one row (a
+raster read: every older top read of the bank is a row hit after the first), in core cycles:
+
+``W(R) <= L_idle + (2 + floor(H / K)) * (t_row + 6) + H * tm.ccd_l + tm.faw + tm.cwl + 4 nCK +
+tm.wtr_l + H_o (1 + 1 / ELB_TOP_RUN_CMD)``
+
+with ``L_idle`` the isolated read latency to an idle bank (16 core cycles beyond ``tm.rcd`` +
+``tm.cl``, architecture "Latency budget"), plus the duration of a maintenance operation
+(a refresh is excepted by the requirement; a ZQCS or a controller update is not) or a victim
+refresh of the bank that overlaps the wait. In ``vision_main`` (DDR4-3200, 4 nCK per core cycle:
+``t_row`` 22, ``tm.ccd_l`` 2, ``tm.faw`` 8.5, write-to-read 8, ``tm.rcd + tm.cl`` 11 core
+cycles) a display port with four 256-byte bursts outstanding under the reset address map has
+``H <= 3`` per bank (a burst puts one granule into each bank group) and ``H_o <= 15``: ``W <= 27
++ 56 + 6 + 8.5 + 8 + 16 = 121.5`` core cycles, 154 with a ZQCS (``tm.zqcs``, 32 core cycles), below
+the requirement's 250 whatever the other ports queue. The bound is derived from the rules of this
+section and of the command scheduler, not proved; ``display_latency`` and ``display_latency_pw``
+measure the latency.
 
 Drain request: ``drain_req_i`` = 1 (refresh, self-refresh, quiesce) puts the scheduler in a run
-while it is high; with no eligible write left, reads continue (rule 4).
+while it is high; with no eligible write left, reads continue (rule 5).
 
 Promotion and aging
 ~~~~~~~~~~~~~~~~~~~
 
 * Read promotion: a read whose age reaches ``csr.sched.promote_cycles`` (``!= 0``) becomes
-  high priority for good (``cand.hp`` = 1, level 0 of the pick).
+  high priority for good (``cand.hp`` = 1, level 1 of the pick).
 * Write aging: a write whose age reaches ``csr.sched.promote_cycles`` (``!= 0``) becomes urgent.
   This bounds the wait of a write below the high watermark while reads keep arriving.
 * With ``promote_cycles = 0`` neither happens; a write then waits for a run, for an idle read

@@ -44,6 +44,7 @@ module elb_bank_ctrl #(
     output logic              [NB-1:0]            key_real_o,
     output logic              [NB-1:0]            key_vic_o,
     output logic              [NB-1:0]            key_hp_o,
+    output logic              [NB-1:0]            key_top_o,
     output logic              [NB-1:0][AGE_W-1:0] key_ts_o,
     // Registered grants of the command scheduler (index form)
     input  gnt_t                                  row_gnt_i,
@@ -74,7 +75,7 @@ module elb_bank_ctrl #(
   localparam int unsigned CMD_W = $bits(elb_pkg::elb_cmd_e);
   localparam int unsigned DFI_A_W = elb_pkg::ELB_DFI_ADDR_W;
   // Struct widths of ELB_TYPEDEFS for this configuration.
-  localparam int unsigned CAND_W = 5 + AGE_W + ENTRY_W;
+  localparam int unsigned CAND_W = 6 + AGE_W + ENTRY_W;
   localparam int unsigned BANK_REQ_W = CMD_W + 3 + AGE_W + ENTRY_W;
   localparam int unsigned GNT_W = 1 + CMD_W + 2 + BANK_W + ENTRY_W;
   localparam int unsigned ROW_ISSUE_W = 1 + CMD_W + 2 + NR + BANK_W + BG_W + BA_W + DFI_A_W;
@@ -292,6 +293,7 @@ module elb_bank_ctrl #(
         .key_real_o       (key_real_o[b]),
         .key_vic_o        (key_vic_o[b]),
         .key_hp_o         (key_hp_o[b]),
+        .key_top_o        (key_top_o[b]),
         .key_ts_o         (key_ts_o[b]),
         .state_open_o     (state_open[b]),
         .idle_o           (bank_idle[b])

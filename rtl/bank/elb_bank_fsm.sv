@@ -76,6 +76,7 @@ module elb_bank_fsm #(
     output logic key_real_o,
     output logic key_vic_o,
     output logic key_hp_o,
+    output logic key_top_o,
     output logic [AGE_W-1:0] key_ts_o,
     // State
     output logic state_open_o,  // state register
@@ -153,6 +154,7 @@ module elb_bank_fsm #(
   assign key_real_o = sel_valid || vic_mode;
   assign key_vic_o  = vic_mode;
   assign key_hp_o   = sel.hp && !vic_mode;
+  assign key_top_o  = sel.top && !vic_mode;
   assign key_ts_o   = vic_mode ? '0 : sel.ts;
 
   // ------------------------------------------------------------------------------------------

@@ -1,11 +1,12 @@
 // elb_cmd_sched: command scheduler, the second level of the Elbe-DDRC scheduler, in two stages.
 // Function: stage 1 is the bank machines' request registers (bank_req_*, legal by the banks' own
 //   timers in the cycle shown) and the registered pairwise order of their keys (elb_cmd_order:
-//   candidate before policy precharge, victim refresh, high priority, wrap-safe ts; the type
-//   PRE > ACT > RD > WR and the bank index applied in stage 2). Stage 2 sees only registers: it
-//   masks the requests with the rank and bank-group constraints (elb_cmd_rank_timing), the
-//   maintenance timing (elb_cmd_maint_timing), maint_stop_i, act_block_i and the stale-request
-//   rule, and picks one row-slot and one column command (elb_cmd_pick). Maintenance ports (fixed
+//   candidate before policy precharge, victim refresh, top (class HIGH or REG read, with its run
+//   guard), high priority, wrap-safe ts; the type PRE > ACT > RD > WR and the bank index applied
+//   in stage 2). Stage 2 sees only registers: it masks the requests with the rank and bank-group
+//   constraints (elb_cmd_rank_timing), the maintenance timing (elb_cmd_maint_timing),
+//   maint_stop_i, act_block_i and the stale-request rule, and picks one row-slot and one column
+//   command (elb_cmd_pick). Maintenance ports (fixed
 //   priority, index 0 highest) enter at stage 2 and take the row slot first. A bypass guard
 //   bounds how often the oldest column request can be passed over. A victim-refresh ACT takes its
 //   row from vic_row_i.
@@ -44,6 +45,7 @@ module elb_cmd_sched #(
     input  logic              [NB-1:0]            key_real_i,
     input  logic              [NB-1:0]            key_vic_i,
     input  logic              [NB-1:0]            key_hp_i,
+    input  logic              [NB-1:0]            key_top_i,
     input  logic              [NB-1:0][AGE_W-1:0] key_ts_i,
     input  logic              [NR-1:0]            act_block_i,
     // Registered grants in index form, and the pool reads of their entries (same cycle)
@@ -266,27 +268,29 @@ module elb_cmd_sched #(
     end
   end
 
+  logic [NB-1:0] col_elig;  // stage 2 (below): eligible column requests
+  logic [NB-1:0] col_win;  // column grant: the pick's winner unless a maintenance grant blocks it
+
   elb_cmd_order #(
       .N    (NB),
       .AGE_W(AGE_W)
   ) u_order (
-      .clk    (clk),
-      .real_i (key_real_i),
-      .vic_i  (key_vic_i),
-      .hp_i   (key_hp_i),
-      .ts_i   (key_ts_i),
-      .type_i (s1_type),
-      .ahead_o(s1_ahead)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .real_i    (key_real_i),
+      .vic_i     (key_vic_i),
+      .top_i     (key_top_i),
+      .hp_i      (key_hp_i),
+      .ts_i      (key_ts_i),
+      .type_i    (s1_type),
+      .col_win_i (col_win),
+      .col_elig_i(col_elig),
+      .ahead_o   (s1_ahead)
   );
 
   // The requests' hp and ts reached the order one cycle earlier, through the keys.
   logic unused_req_keys;
-  always_comb begin
-    unused_req_keys = 1'b0;
-    for (int unsigned b = 0; b < NB; b++) begin
-      unused_req_keys ^= bank_req_i[b].hp ^ (^bank_req_i[b].ts);
-    end
-  end
+  assign unused_req_keys = ^bank_req_i;
 
   // ------------------------------------------------------------------------------------------
   // Stage 2: per-bank legality (rank and bank group of b are constants of its index)
@@ -298,7 +302,6 @@ module elb_cmd_sched #(
   logic [NB-1:0] stale_q;  // granted in the cycle before: its stage-1 request is stale
   logic [NB-1:0] row_legal;
   logic [NB-1:0] col_legal;
-  logic [NB-1:0] col_elig;
   logic [NB-1:0] act_free;  // an ACT of bank b is legal now by the rank rules
   logic [NB-1:0] col_oldest;
   logic [NB-1:0] col_oldest_q;
@@ -340,8 +343,6 @@ module elb_cmd_sched #(
   // request; at STARVE_LIMIT only the oldest of the previous cycle may be granted: no other
   // column command issues, its distances run down and it is granted within the longest column
   // distance. The count restarts when the oldest eligible request is granted or none waits.
-  logic [NB-1:0] col_win;  // column grant: the pick's winner unless a maintenance grant blocks it
-
   assign col_hold = (starve_q == STARVE_W'(STARVE_LIMIT));
 
   always_comb begin

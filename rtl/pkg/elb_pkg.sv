@@ -722,6 +722,19 @@ package elb_pkg;
 
   // Read-modify-write reads queued or in flight whose merge has not completed, at most.
   localparam int unsigned ELB_RMW_MAX = 4;
+  // Top-level runs of the two scheduler levels (doc/units/txn.rst, "Wait of a high-priority
+  // read"; doc/units/cmd.rst, "Order"). A read of class HIGH or REG at insertion is picked ahead
+  // of every other request, in its bank and in the command pick. Per bank, after this many
+  // consecutive column grants of such reads while a promoted, WAR-holding or RMW read or an
+  // urgent write of the bank is eligible, the top level is off until a grant of another entry
+  // of the bank: 8 covers the granules a port with eight 256-byte bursts outstanding has in one
+  // bank under the reset address map (one per burst), and 8 row hits take 16 core cycles at
+  // tCCD_L, short against the promotion timer.
+  localparam int unsigned ELB_TOP_RUN_BANK = 8;
+  // Command pick: after this many consecutive column grants of top-level requests while another
+  // column request is eligible, the top key is off until a grant of another column request:
+  // the bypass guard's limit, so a column request waits for at most one such run.
+  localparam int unsigned ELB_TOP_RUN_CMD = 16;
   // Write-backs of corrected reads held by the ECC unit's queue (power of two), at most.
   localparam int unsigned ELB_WB_DEPTH = 4;
 

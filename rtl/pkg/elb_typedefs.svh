@@ -58,6 +58,7 @@
   typedef struct packed { \
     logic write;  /* entry of the write pool, else of the read pool */ \
     logic hp;  /* high-priority, promoted or regulated read; urgent write */ \
+    logic top;  /* read of class HIGH or REG at insertion (the pick's top level) */ \
     logic row_hit;  /* the entry's row-hit bit: it hits the bank's open row */ \
     logic more_hits;  /* another queued entry of the bank hits the open row */ \
     logic grp;  /* the entry is a row hit of the bank's grouping source */ \

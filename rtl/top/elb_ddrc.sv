@@ -273,6 +273,7 @@ module elb_ddrc #(
   logic [NB-1:0] bank_key_real;
   logic [NB-1:0] bank_key_vic;
   logic [NB-1:0] bank_key_hp;
+  logic [NB-1:0] bank_key_top;
   logic [NB-1:0][$bits(bank_req[0].ts)-1:0] bank_key_ts;
   elb_gnt_t row_gnt;
   elb_gnt_t col_gnt;
@@ -912,6 +913,7 @@ module elb_ddrc #(
       .key_real_o       (bank_key_real),
       .key_vic_o        (bank_key_vic),
       .key_hp_o         (bank_key_hp),
+      .key_top_o        (bank_key_top),
       .key_ts_o         (bank_key_ts),
       .row_gnt_i        (row_gnt),
       .col_gnt_i        (col_gnt),
@@ -975,6 +977,7 @@ module elb_ddrc #(
       .key_real_i      (bank_key_real),
       .key_vic_i       (bank_key_vic),
       .key_hp_i        (bank_key_hp),
+      .key_top_i       (bank_key_top),
       .key_ts_i        (bank_key_ts),
       .act_block_i     (ref_act_block),
       .row_gnt_o       (row_gnt),

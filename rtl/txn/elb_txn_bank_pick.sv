@@ -1,8 +1,9 @@
 // elb_txn_bank_pick: per-bank pick of one pool in two registered stages, as per-entry one-hots.
 //
-// Function: stage 1 gives every eligible entry its pick level (0 prio; 1 row hit of the bank's
-//   grouping source, or in a capped bank a row hit of another source; 2 capped bank: another
-//   source; 3 row hit; 4 any), finds per bank the levels present and registers per entry
+// Function: stage 1 gives every eligible entry its pick level (0 top: class HIGH or REG read,
+//   unless the bank's top level is off; 1 other prio; 2 row hit of the bank's grouping source,
+//   or in a capped bank a row hit of another source; 3 capped bank: another source; 4 row hit;
+//   5 any), finds per bank the levels present and registers per entry
 //   sel1_q (at the best level of its bank) and sel2_q (at the second best). Stage 2 registers
 //   per entry w1_q (the oldest of sel1_q in its bank: W1), w2_q and w3_q (the second and third
 //   entry of its bank in the pick order: W2, W3), each one-hot per bank. The caller extracts the
@@ -11,8 +12,8 @@
 //   W3 tests) and one elb_txn_pick_bank per bank (reductions over the bank's entries), so that
 //   every part maps as a small module.
 // Latency: stage 1 from the state of cycle t, registered; stage 2 in t + 1, registered (w1_q,
-//   w2_q, w3_q valid in t + 2). any_*_o, elig_any_o, norm_any_o and other_o are stage-1 values
-//   of t.
+//   w2_q, w3_q valid in t + 2). any_*_o (any_top_o level 0, any_oth_o level 1, any_prio_o
+//   both), elig_any_o, norm_any_o and other_o are stage-1 values of t.
 // Timing: stage 1 a 32-input AND-OR per entry and bit, a 64-input OR per bank and level, a
 //   second 32-input AND-OR per entry; stage 2 a 64-input count tree (saturated at 3) per entry on
 //   the registered pair matrices.
@@ -27,6 +28,7 @@ module elb_txn_bank_pick #(
     // Entry state
     input logic [N-1:0] elig_i,
     input logic [N-1:0] prio_i,
+    input logic [N-1:0] top_i,
     input logic [N-1:0] hit_i,
     input logic [N-1:0] same_i,
     // Bank one-hot of the entries (bank-major), pair matrices: older_i[j][i] = j is older than i;
@@ -37,11 +39,15 @@ module elb_txn_bank_pick #(
     // Grouping mode per bank (registered, elb_txn_bank_state)
     input logic [NB-1:0] mode_run_i,
     input logic [NB-1:0] mode_cap_i,
+    // Banks whose top level is off (registered, elb_txn_top_guard)
+    input logic [NB-1:0] top_off_i,
     // Entries retired by this cycle's column grant: their stage-2 positions register as 0 (the
     // load of the next cycle must not take them)
     input logic [N-1:0] drop_i,
     // Stage 1 summaries per bank and for the pool
     output logic [NB-1:0] any_elig_o,
+    output logic [NB-1:0] any_top_o,
+    output logic [NB-1:0] any_oth_o,
     output logic [NB-1:0] any_prio_o,
     output logic [NB-1:0] other_o,
     output logic elig_any_o,
@@ -56,7 +62,7 @@ module elb_txn_bank_pick #(
     $error("elb_txn_bank_pick: N must be >= 2, got %0d", N);
   end
 
-  localparam int unsigned NL = 5;  // pick levels
+  localparam int unsigned NL = 6;  // pick levels
 
   typedef logic [N-1:0] vec_t;
   typedef logic [NL-1:0] lvl_t;
@@ -100,10 +106,12 @@ module elb_txn_bank_pick #(
         .member_i  (member_by[i]),
         .elig_i    (elig_i[i]),
         .prio_i    (prio_i[i]),
+        .top_i     (top_i[i]),
         .hit_i     (hit_i[i]),
         .same_i    (same_i[i]),
         .mode_run_i(mode_run_i),
         .mode_cap_i(mode_cap_i),
+        .top_off_i (top_off_i),
         .any_lvl_i (any_lvl),
         .lvl_o     (lvl[i]),
         .sel1_o    (sel1[i]),
@@ -154,7 +162,9 @@ module elb_txn_bank_pick #(
 
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
-      any_prio_o[b] = any_lvl[b][0];
+      any_top_o[b]  = any_lvl[b][0];
+      any_oth_o[b]  = any_lvl[b][1];
+      any_prio_o[b] = any_lvl[b][0] | any_lvl[b][1];
     end
   end
 
@@ -176,13 +186,17 @@ module elb_txn_bank_pick #(
     end
   end
 
+  a_top_prio :
+  assert property (@(posedge clk) disable iff (!rst_n) (top_i & ~prio_i) == '0)
+  else $error("elb_txn_bank_pick: a top-level entry that is not prio");
+
   a_sel_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n) (sel1_q & sel2_q) == '0)
   else $error("elb_txn_bank_pick: an entry selected at two levels");
 
   a_level_onehot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (cls[0] | cls[1] | cls[2] | cls[3] | cls[4]) == elig_i)
+    (cls[0] | cls[1] | cls[2] | cls[3] | cls[4] | cls[5]) == elig_i)
   else $error("elb_txn_bank_pick: an eligible entry without a pick level");
   a_win_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -68,6 +68,7 @@ module elb_txn_cand #(
     input  logic  [   RN-1:0]             rd_hitv_next_i,
     input  logic  [   RN-1:0]             rd_same_i,
     input  logic  [   RN-1:0]             rd_hp_i,
+    input  logic  [   RN-1:0]             rd_top_i,
     input  logic  [   RN-1:0]             rd_prio_i,
     // Read pool: the entry in its insertion stage, the read of a forwarding transfer (one-hot)
     input  logic  [   RN-1:0]             rd_new_i,
@@ -340,6 +341,7 @@ module elb_txn_cand #(
         .rd_hit_next_i    (rd_hit_next_i),
         .rd_same_i        (rd_same_i),
         .rd_hp_i          (rd_hp_i),
+        .rd_top_i         (rd_top_i),
         .rd_prio_i        (rd_prio_i),
         .wr_member_i      (wr_member_i[b]),
         .wr_load_i        (wr_load),

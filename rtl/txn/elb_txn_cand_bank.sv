@@ -8,8 +8,8 @@
 //   (one-hot per pool) from the pool of the bank's read/write choice. The next-candidate register
 //   loads the entry that follows it in the pick order (invalid for (1) and (2)). Each field is
 //   taken once per register by a one-hot AND-OR over the bank's entries of both pools
-//   (elb_txn_cand_take): index, age key and hp (candidate only; the next candidate shows the
-//   candidate's), row hit after this cycle's events, same source, prio; more_hits from the
+//   (elb_txn_cand_take): index, age key, hp and top (candidate only; the next candidate shows
+//   the candidate's), row hit after this cycle's events, same source, prio; more_hits from the
 //   registered count of the bank's queued row hits (elb_txn_hit_cnt); the grouping-cap hide clears
 //   the valid bit. The outputs are the registers.
 // Latency: loads at the end of the cycle; cand_* and cand_next_* are flop outputs.
@@ -51,6 +51,7 @@ module elb_txn_cand_bank #(
     input  logic  [     RN-1:0]            rd_hit_next_i,
     input  logic  [     RN-1:0]            rd_same_i,
     input  logic  [     RN-1:0]            rd_hp_i,
+    input  logic  [     RN-1:0]            rd_top_i,
     input  logic  [     RN-1:0]            rd_prio_i,
     // Write pool: the same (a write's hp is its prio)
     input  logic  [     WN-1:0]            wr_member_i,
@@ -102,6 +103,7 @@ module elb_txn_cand_bank #(
     logic [KEY_W-1:0] key;
     logic prio;
     logic hp;
+    logic top;
     logic same;
     logic hit;
   } fld_t;
@@ -135,6 +137,7 @@ module elb_txn_cand_bank #(
       .rd_hit_i (rd_hit_next_i),
       .rd_same_i(rd_same_i),
       .rd_hp_i  (rd_hp_i),
+      .rd_top_i (rd_top_i),
       .rd_prio_i(rd_prio_i),
       .wr_key_i (wr_key_i),
       .wr_hit_i (wr_hit_next_i),
@@ -145,6 +148,7 @@ module elb_txn_cand_bank #(
       .key_o    (pc.key),
       .prio_o   (pc.prio),
       .hp_o     (pc.hp),
+      .top_o    (pc.top),
       .same_o   (pc.same),
       .hit_o    (pc.hit)
   );
@@ -163,6 +167,7 @@ module elb_txn_cand_bank #(
       .rd_hit_i (rd_hit_next_i),
       .rd_same_i(rd_same_i),
       .rd_hp_i  (rd_hp_i),
+      .rd_top_i (rd_top_i),
       .rd_prio_i(rd_prio_i),
       .wr_key_i (wr_key_i),
       .wr_hit_i (wr_hit_next_i),
@@ -173,14 +178,15 @@ module elb_txn_cand_bank #(
       .key_o    (unused_pn_key),
       .prio_o   (pn.prio),
       .hp_o     (pn.hp),
+      .top_o    (pn.top),
       .same_o   (pn.same),
       .hit_o    (pn.hit)
   );
 
-  // The next candidate shows the candidate's key (cand_next_o.ts).
+  // The next candidate shows the candidate's key (cand_next_o.ts), hp and top.
   logic unused_n;
   assign pn.key = unused_pn_key;
-  assign unused_n = ^{pn.key, pn.hp};
+  assign unused_n = ^{pn.key, pn.hp, pn.top};
 
   assign bank_hit_o = (hits_i != '0);
   assign hits_ge1_o = (hits_i != '0);
@@ -245,6 +251,7 @@ module elb_txn_cand_bank #(
   logic [KEY_W-1:0] c_key_q;
   logic c_hit_q;
   logic c_hp_q;
+  logic c_top_q;
   logic c_more_q;
   logic c_grp_q;
   logic [ENTRY_W-1:0] n_idx_q;
@@ -260,6 +267,7 @@ module elb_txn_cand_bank #(
   logic [KEY_W-1:0] c_key_d;
   logic c_hit_d;
   logic c_hp_d;
+  logic c_top_d;
   logic c_more_d;
   logic c_grp_d;
 
@@ -273,6 +281,7 @@ module elb_txn_cand_bank #(
     c_key_d = pc.key;
     c_hit_d = pc.hit;
     c_hp_d = pc.hp;
+    c_top_d = pc.top;
     c_more_d = pc_more;
     c_grp_d = pc.hit && pc.same && mode_run_i;
     if (fp_rd_i || fp_wr_i) begin
@@ -284,6 +293,7 @@ module elb_txn_cand_bank #(
       c_key_d = fp_key_i;
       c_hit_d = fp_hit_i;
       c_hp_d = fp_rd_i && fp_rd_hp_i;
+      c_top_d = fp_rd_i && fp_rd_hp_i;
       c_more_d = 1'b0;
       c_grp_d = 1'b0;
     end else if (hold_q != '0) begin
@@ -318,6 +328,7 @@ module elb_txn_cand_bank #(
       c_key_q  <= c_key_d;
       c_hit_q  <= c_hit_d;
       c_hp_q   <= c_hp_d;
+      c_top_q  <= c_top_d;
       c_more_q <= c_more_d;
       c_grp_q  <= c_grp_d;
     end
@@ -335,6 +346,7 @@ module elb_txn_cand_bank #(
     cand_o = '0;
     cand_o.write = c_write_q;
     cand_o.hp = c_hp_q;
+    cand_o.top = c_top_q;
     cand_o.row_hit = c_hit_q;
     cand_o.more_hits = c_more_q;
     cand_o.grp = c_grp_q;
@@ -343,6 +355,7 @@ module elb_txn_cand_bank #(
     cand_next_o = '0;
     cand_next_o.write = c_write_q;
     cand_next_o.hp = c_hp_q;
+    cand_next_o.top = c_top_q;
     cand_next_o.row_hit = n_hit_q;
     cand_next_o.more_hits = n_more_q;
     cand_next_o.grp = n_grp_q;

@@ -2,10 +2,11 @@
 // transaction scheduler: the entry a one-hot selects in the read pool or in the write pool.
 //
 // Function: one AND-OR over the entries of both pools per field: valid (some entry selected),
-//   index (encoded from the one-hot; read and write indices share the bits), age key and hp
-//   (a write's hp is its prio) for a candidate only (WITH_KEY; the next candidate shows the
-//   candidate's), prio, same source, row hit after this cycle's events. The selects come gated with the bank's membership and read/write choice, so
-//   at most one bit of both vectors together is set and no pool select follows the AND-OR.
+//   index (encoded from the one-hot; read and write indices share the bits), age key, hp (a
+//   write's hp is its prio) and top (reads only) for a candidate only (WITH_KEY; the next
+//   candidate shows the candidate's), prio, same source, row hit after this cycle's events. The
+//   selects come gated with the bank's membership and read/write choice, so at most one bit of
+//   both vectors together is set and no pool select follows the AND-OR.
 // Latency: combinational.
 // Handshakes: none.
 // Timing: select -> AND -> 96-input OR tree (vision_main) per field.
@@ -24,6 +25,7 @@ module elb_txn_cand_take #(
     input  logic [     RN-1:0]            rd_hit_i,
     input  logic [     RN-1:0]            rd_same_i,
     input  logic [     RN-1:0]            rd_hp_i,
+    input  logic [     RN-1:0]            rd_top_i,
     input  logic [     RN-1:0]            rd_prio_i,
     input  logic [     WN-1:0][KEY_W-1:0] wr_key_i,
     input  logic [     WN-1:0]            wr_hit_i,
@@ -35,6 +37,7 @@ module elb_txn_cand_take #(
     output logic [  KEY_W-1:0]            key_o,
     output logic                          prio_o,
     output logic                          hp_o,
+    output logic                          top_o,
     output logic                          same_o,
     output logic                          hit_o
 );
@@ -73,9 +76,11 @@ module elb_txn_cand_take #(
 
   if (WITH_KEY) begin : g_key
     always_comb begin
-      hp_o = 1'b0;
+      hp_o  = 1'b0;
+      top_o = 1'b0;
       for (int unsigned i = 0; i < RN; i++) begin
-        hp_o = hp_o | (rd_hp_i[i] & rd_sel_i[i]);
+        hp_o  = hp_o | (rd_hp_i[i] & rd_sel_i[i]);
+        top_o = top_o | (rd_top_i[i] & rd_sel_i[i]);
       end
       for (int unsigned i = 0; i < WN; i++) begin
         hp_o = hp_o | (wr_prio_i[i] & wr_sel_i[i]);
@@ -94,7 +99,8 @@ module elb_txn_cand_take #(
     logic unused_key;
     assign key_o = '0;
     assign hp_o = 1'b0;
-    assign unused_key = ^{rd_key_i, wr_key_i, rd_hp_i};
+    assign top_o = 1'b0;
+    assign unused_key = ^{rd_key_i, wr_key_i, rd_hp_i, rd_top_i};
   end
 
   // Combinational: the caller (elb_txn_cand_bank) asserts that the selects are one-hot.

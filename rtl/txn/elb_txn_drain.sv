@@ -7,8 +7,10 @@
 //   the reads valid at its end are held in a snapshot and no run starts until all of them have
 //   retired (a drain request ends the hold). Per bank it chooses which pool the bank shows
 //   (rules in doc/units/txn.rst, "Read/write choice and drain runs"):
-//     read / hold: urgent write; else read; else write when no read is eligible anywhere;
-//     drain: urgent write; else prio read; else write; else read when no write is eligible.
+//     read / hold: top read; else urgent write; else read; else write when no read is eligible
+//       anywhere;
+//     drain: top read; else urgent write; else prio read; else write; else read when no write
+//       is eligible.
 // Latency: the choice is registered with stage 1 of the pick (used by stage 2 in the next
 //   cycle). drain_o and the eligible-anywhere flags are registers.
 // Timing: a few gates per bank after the stage-1 ORs; 8- and 16-bit counters with compares.
@@ -35,6 +37,7 @@ module elb_txn_drain #(
     input  logic [    RN-1:0] rd_retire_i,
     // Stage-1 summaries of the two pools
     input  logic [    NB-1:0] rd_any_elig_i,
+    input  logic [    NB-1:0] rd_any_top_i,
     input  logic [    NB-1:0] rd_any_prio_i,
     input  logic              rd_elig_any_i,
     input  logic              rd_norm_any_i,
@@ -144,7 +147,10 @@ module elb_txn_drain #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Per-bank choice from this cycle's summaries and the current run state
+  // Per-bank choice from this cycle's summaries and the current run state. A bank with an
+  // eligible top read (pick level 0: class HIGH or REG, the bank's top level on) shows reads in
+  // every phase, ahead of its urgent writes; a write such a read waits for (RAW) leaves it not
+  // eligible, so that write goes first.
   // ------------------------------------------------------------------------------------------
   logic [NB-1:0] cw;
   logic [NB-1:0] cr;
@@ -152,10 +158,10 @@ module elb_txn_drain #(
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
       if (drain_q) begin
-        cw[b] = wr_any_prio_i[b] || (wr_any_elig_i[b] && !rd_any_prio_i[b]);
+        cw[b] = !rd_any_top_i[b] && (wr_any_prio_i[b] || (wr_any_elig_i[b] && !rd_any_prio_i[b]));
         cr[b] = !cw[b] && (rd_any_prio_i[b] || (rd_any_elig_i[b] && !wr_elig_any_i));
       end else begin
-        cw[b] = wr_any_prio_i[b] || (wr_any_elig_i[b] && !rd_elig_any_i);
+        cw[b] = !rd_any_top_i[b] && (wr_any_prio_i[b] || (wr_any_elig_i[b] && !rd_elig_any_i));
         cr[b] = !cw[b] && rd_any_elig_i[b];
       end
     end

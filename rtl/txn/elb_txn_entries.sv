@@ -6,8 +6,8 @@
 //   same-address ordering (elb_txn_order: RAW forward or wait, WAR, WAW, urgent writes); read
 //   promotion, write aging and write timeout (elb_txn_age_mon); the forwarding request
 //   (elb_txn_fwd); the retirement vectors of the column grant, the forwarding transfer and a
-//   dropped write-back; per entry its eligibility for the pick, hp, prio, same-source bit, stamp
-//   and age key, as doc/units/txn.rst states them.
+//   dropped write-back; per entry its eligibility for the pick, hp, top, prio, same-source bit,
+//   stamp and age key, as doc/units/txn.rst states them.
 // Latency: an insertion in k is valid from k + 1 (insertion stage in k + 1); a retirement in t
 //   frees the entry from t + 1; the outputs are the state of the cycle (valid_next, hit_next and
 //   fwd_next the state of the next).
@@ -149,6 +149,7 @@ module elb_txn_entries #(
     // Eligibility, priority, same source, stamps and age keys per entry
     output logic [RN-1:0] rd_elig_o,
     output logic [RN-1:0] rd_hp_o,
+    output logic [RN-1:0] rd_top_o,
     output logic [RN-1:0] rd_prio_o,
     output logic [RN-1:0] rd_same_o,
     output logic [WN-1:0] wr_elig_o,
@@ -508,6 +509,8 @@ module elb_txn_entries #(
     wr_elig_o = wr_valid_o & ~(wr_new_o & {WN{!wr_new_nodep_o}}) & ~wr_waw_o & ~wr_hold_o
         & ~wr_retire_col_o & ~wr_block_i;
     rd_hp_o = rd_valid_o & (rd_flag | rd_promoted);
+    // Class HIGH or REG at insertion: the pick's top level.
+    rd_top_o = rd_valid_o & rd_flag;
     // A read-modify-write read holds its write: prio, like a read holding a write (WAR).
     rd_prio_o = rd_hp_o | rd_war | (rd_valid_o & rd_rmw);
     wr_prio_o = wr_urgent | wr_aged;

@@ -7,7 +7,7 @@
 // Timing: an N-input AND-OR per level and per summary bit.
 module elb_txn_pick_bank #(
     parameter int unsigned N  = 8,
-    parameter int unsigned NL = 5
+    parameter int unsigned NL = 6
 ) (
     // Entries of this bank
     input  logic [ N-1:0]         member_i,

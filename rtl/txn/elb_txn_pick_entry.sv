@@ -1,10 +1,12 @@
 // elb_txn_pick_entry: the per-entry part of the per-bank pick (elb_txn_bank_pick), one entry.
 //
-// Function: stage 1 reads the grouping mode of the entry's own bank (bank one-hot member_i) and
-//   gives the entry's pick level as a one-hot (0 prio; 1 row hit of the bank's grouping source,
-//   or in a capped bank a row hit of another source; 2 capped bank: another source; 3 row hit;
-//   4 any); from the levels present in its bank (any_lvl_i, reduced by elb_txn_pick_bank) it
-//   decides whether it is at the bank's best level (sel1) or second-best level (sel2). Stage 2,
+// Function: stage 1 reads the grouping mode and the top-level guard of the entry's own bank
+//   (bank one-hot member_i) and gives the entry's pick level as a one-hot (0 top: a read of class
+//   HIGH or REG at insertion, its bank's top level on; 1 other prio; 2 row hit of the bank's
+//   grouping source, or in a capped bank a row hit of another source; 3 capped bank: another
+//   source; 4 row hit; 5 any); from the levels present in its bank (any_lvl_i, reduced by
+//   elb_txn_pick_bank) it decides whether it is at the bank's best level (sel1) or second-best
+//   level (sel2). Stage 2,
 //   on the registered sets, its position in its bank's pick order (sel1_q oldest first, then
 //   sel2_q oldest first): W1 in sel1_q with no older sel1_q entry; W2 in sel1_q with exactly one
 //   older sel1_q entry, or in sel2_q with exactly one sel1_q entry and no older sel2_q entry; W3
@@ -17,18 +19,20 @@
 module elb_txn_pick_entry #(
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,
     parameter int unsigned N = 8,
-    parameter int unsigned NL = 5,
+    parameter int unsigned NL = 6,
     localparam int unsigned NB = elb_pkg::num_banks(CFG)
 ) (
     // Stage 1: the entry's bank one-hot, eligibility and pick bits
     input  logic [NB-1:0]         member_i,
     input  logic                  elig_i,
     input  logic                  prio_i,
+    input  logic                  top_i,
     input  logic                  hit_i,
     input  logic                  same_i,
     // Per-bank grouping mode and levels present (stage 1)
     input  logic [NB-1:0]         mode_run_i,
     input  logic [NB-1:0]         mode_cap_i,
+    input  logic [NB-1:0]         top_off_i,
     input  logic [NB-1:0][NL-1:0] any_lvl_i,
     // Stage 1 results
     output logic [NL-1:0]         lvl_o,
@@ -48,15 +52,15 @@ module elb_txn_pick_entry #(
     output logic                  w3_o
 );
 
-  if (NL != 5) begin : g_chk_nl
-    $error("elb_txn_pick_entry: the pick has 5 levels, got NL = %0d", NL);
+  if (NL != 6) begin : g_chk_nl
+    $error("elb_txn_pick_entry: the pick has 6 levels, got NL = %0d", NL);
   end
 
   typedef logic [NL-1:0] lvl_t;
 
   // Lowest set level, one-hot.
   function automatic lvl_t lowest(input lvl_t v);
-    return v & ~(v << 1) & ~(v << 2) & ~(v << 3) & ~(v << 4);
+    return v & ~(v << 1) & ~(v << 2) & ~(v << 3) & ~(v << 4) & ~(v << 5);
   endfunction
 
   // {at least three, at least two, at least one} bits set, by a balanced tree.
@@ -82,6 +86,8 @@ module elb_txn_pick_entry #(
   // ------------------------------------------------------------------------------------------
   logic own_run;
   logic own_cap;
+  logic own_off;
+  logic top;
   lvl_t own_any;
   lvl_t first;
   lvl_t second;
@@ -93,6 +99,7 @@ module elb_txn_pick_entry #(
   always_comb begin
     own_run = |(member_i & mode_run_i);
     own_cap = |(member_i & mode_cap_i);
+    own_off = |(member_i & top_off_i);
     for (int unsigned k = 0; k < NL; k++) begin
       own_any[k] = 1'b0;
       for (int unsigned b = 0; b < NB; b++) begin
@@ -101,15 +108,20 @@ module elb_txn_pick_entry #(
     end
   end
 
-  assign l1 = hit_i && ((own_run && same_i) || (own_cap && !same_i));
-  assign l2 = !hit_i && own_cap && !same_i;
+  assign l1  = hit_i && ((own_run && same_i) || (own_cap && !same_i));
+  assign l2  = !hit_i && own_cap && !same_i;
+
+  // A top read is prio too: in a bank whose top level is off it ranks with the other prio
+  // entries, oldest first.
+  assign top = top_i && !own_off;
 
   always_comb begin
-    mine[0] = elig_i && prio_i;
-    mine[1] = elig_i && !prio_i && l1;
-    mine[2] = elig_i && !prio_i && l2;
-    mine[3] = elig_i && !prio_i && hit_i && !l1;
-    mine[4] = elig_i && !prio_i && !hit_i && !l2;
+    mine[0] = elig_i && top;
+    mine[1] = elig_i && prio_i && !top;
+    mine[2] = elig_i && !prio_i && l1;
+    mine[3] = elig_i && !prio_i && l2;
+    mine[4] = elig_i && !prio_i && hit_i && !l1;
+    mine[5] = elig_i && !prio_i && !hit_i && !l2;
   end
 
   assign first  = lowest(own_any);

@@ -266,6 +266,7 @@ module elb_txn_sched #(
   logic wr_timeout_fire;
   logic [RN-1:0] rd_elig;
   logic [RN-1:0] rd_hp;
+  logic [RN-1:0] rd_top;
   logic [RN-1:0] rd_prio;
   logic [RN-1:0] rd_same;
   logic [WN-1:0] wr_elig;
@@ -429,6 +430,7 @@ module elb_txn_sched #(
       .wr_timeout_fire_o(wr_timeout_fire),
       .rd_elig_o        (rd_elig),
       .rd_hp_o          (rd_hp),
+      .rd_top_o         (rd_top),
       .rd_prio_o        (rd_prio),
       .rd_same_o        (rd_same),
       .wr_elig_o        (wr_elig),
@@ -474,6 +476,7 @@ module elb_txn_sched #(
       .rd_elig_i        (rd_elig),
       .rd_prio_i        (rd_prio),
       .rd_hp_i          (rd_hp),
+      .rd_top_i         (rd_top),
       .rd_hit_i         (rd_hit),
       .rd_same_i        (rd_same),
       .rd_member_i      (rd_member),

@@ -2,7 +2,8 @@
 // read/write choice and drain runs, and the per-bank candidate registers.
 //
 // Function: elb_txn_bank_pick per pool (pick levels, then the first and next entry per bank as
-//   per-entry one-hots, two registered stages); elb_txn_drain (watermarks, drain runs, read
+//   per-entry one-hots, two registered stages); elb_txn_top_guard (the per-bank run limit of the
+//   read pick's top level); elb_txn_drain (watermarks, drain runs, read
 //   hold, per-bank read/write choice); elb_txn_cand (load stage: the empty-bank fast path, the
 //   choice of W1 or W2 per bank with the retirement mask, the candidate registers with their
 //   fields, bank_hit_o, the queued row-hit counts for the pool read ports).
@@ -50,6 +51,8 @@ module elb_txn_select #(
     input  logic              [    RN-1:0]             rd_elig_i,
     input  logic              [    RN-1:0]             rd_prio_i,
     input  logic              [    RN-1:0]             rd_hp_i,
+    // Reads of class HIGH or REG at insertion (valid entries)
+    input  logic              [    RN-1:0]             rd_top_i,
     input  logic              [    RN-1:0]             rd_hit_i,
     input  logic              [    RN-1:0]             rd_same_i,
     input  logic              [    NB-1:0][    RN-1:0] rd_member_i,
@@ -119,6 +122,8 @@ module elb_txn_select #(
   // Per-bank pick of each pool, read/write choice
   // ------------------------------------------------------------------------------------------
   logic [NB-1:0] rd_any_elig;
+  logic [NB-1:0] rd_any_top;
+  logic [NB-1:0] rd_any_oth;
   logic [NB-1:0] rd_any_prio;
   logic [NB-1:0] rd_other;
   logic rd_elig_any;
@@ -127,6 +132,8 @@ module elb_txn_select #(
   logic [RN-1:0] rd_w2;
   logic [RN-1:0] rd_w3;
   logic [NB-1:0] wr_any_elig;
+  logic [NB-1:0] wr_any_top;
+  logic [NB-1:0] wr_any_oth;
   logic [NB-1:0] wr_any_prio;
   logic [NB-1:0] wr_other;
   logic wr_elig_any;
@@ -134,6 +141,8 @@ module elb_txn_select #(
   logic [WN-1:0] wr_w1;
   logic [WN-1:0] wr_w2;
   logic [WN-1:0] wr_w3;
+
+  logic [NB-1:0] top_off;
 
   elb_txn_bank_pick #(
       .CFG(CFG),
@@ -143,6 +152,7 @@ module elb_txn_select #(
       .rst_n     (rst_n),
       .elig_i    (rd_elig_i),
       .prio_i    (rd_prio_i),
+      .top_i     (rd_top_i),
       .hit_i     (rd_hit_i),
       .same_i    (rd_same_i),
       .member_i  (rd_member_i),
@@ -150,8 +160,11 @@ module elb_txn_select #(
       .sb_i      (rd_sb_i),
       .mode_run_i(mode_run_i),
       .mode_cap_i(mode_cap_i),
+      .top_off_i (top_off),
       .drop_i    (rd_retire_col_i),
       .any_elig_o(rd_any_elig),
+      .any_top_o (rd_any_top),
+      .any_oth_o (rd_any_oth),
       .any_prio_o(rd_any_prio),
       .other_o   (rd_other),
       .elig_any_o(rd_elig_any),
@@ -169,6 +182,7 @@ module elb_txn_select #(
       .rst_n     (rst_n),
       .elig_i    (wr_elig_i),
       .prio_i    (wr_prio_i),
+      .top_i     ('0),
       .hit_i     (wr_hit_i),
       .same_i    (wr_same_i),
       .member_i  (wr_member_i),
@@ -176,8 +190,11 @@ module elb_txn_select #(
       .sb_i      (wr_sb_i),
       .mode_run_i(mode_run_i),
       .mode_cap_i(mode_cap_i),
+      .top_off_i ('0),
       .drop_i    (wr_retire_col_i),
       .any_elig_o(wr_any_elig),
+      .any_top_o (wr_any_top),
+      .any_oth_o (wr_any_oth),
       .any_prio_o(wr_any_prio),
       .other_o   (wr_other),
       .elig_any_o(wr_elig_any),
@@ -185,6 +202,29 @@ module elb_txn_select #(
       .w1_q_o    (wr_w1),
       .w2_q_o    (wr_w2),
       .w3_q_o    (wr_w3)
+  );
+
+  // Top-level guard: the column grant of this cycle and whether it retires a top read (the
+  // retirement vector is one-hot), another prio entry of the bank (a level-1 read, an urgent
+  // write) eligible in this cycle's stage 1.
+  logic gnt_col;
+  logic gnt_top;
+
+  assign gnt_col = col_rd_i.valid && ((col_rd_i.cmd == elb_pkg::ELB_CMD_RD)
+      || (col_rd_i.cmd == elb_pkg::ELB_CMD_RDA) || (col_rd_i.cmd == elb_pkg::ELB_CMD_WR)
+      || (col_rd_i.cmd == elb_pkg::ELB_CMD_WRA));
+  assign gnt_top = |(rd_retire_col_i & rd_top_i);
+
+  elb_txn_top_guard #(
+      .CFG(CFG)
+  ) u_top_guard (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .gnt_valid_i(gnt_col),
+      .gnt_bank_i (col_rd_i.bank),
+      .gnt_top_i  (gnt_top),
+      .oth_i      (rd_any_oth | wr_any_prio),
+      .top_off_o  (top_off)
   );
 
   logic [NB-1:0] choose_rd;
@@ -207,6 +247,7 @@ module elb_txn_select #(
       .rd_snap_i    (rd_valid_i & ~rd_fwd_i),
       .rd_retire_i  (rd_retire_i),
       .rd_any_elig_i(rd_any_elig),
+      .rd_any_top_i (rd_any_top),
       .rd_any_prio_i(rd_any_prio),
       .rd_elig_any_i(rd_elig_any),
       .rd_norm_any_i(rd_norm_any),
@@ -280,6 +321,7 @@ module elb_txn_select #(
       .rd_hitv_next_i   (rd_hitv_next),
       .rd_same_i        (rd_same_i),
       .rd_hp_i          (rd_hp_i),
+      .rd_top_i         (rd_top_i),
       .rd_prio_i        (rd_prio_i),
       .rd_new_i         (rd_new_i),
       .rd_fwd_fire_i    (rd_fwd_fire_i),
@@ -320,6 +362,6 @@ module elb_txn_select #(
 
   // Register fields other than the drain limits and watermarks.
   logic unused;
-  assign unused = ^{csr_i, wr_norm_any};
+  assign unused = ^{csr_i, wr_norm_any, wr_any_top, wr_any_oth};
 
 endmodule : elb_txn_select

@@ -5,6 +5,7 @@ rtl/txn/elb_txn_order.sv
 rtl/txn/elb_txn_pick_entry.sv
 rtl/txn/elb_txn_pick_bank.sv
 rtl/txn/elb_txn_bank_pick.sv
+rtl/txn/elb_txn_top_guard.sv
 rtl/txn/elb_txn_drain.sv
 rtl/txn/elb_txn_cand_take.sv
 rtl/txn/elb_txn_hit_cnt.sv
