@@ -1123,7 +1123,8 @@ testbench         what it checks
                   stored, which then drain in order
 ``age_matrix``    allocation, frees (several per cycle), oldest pick against a list model
 ``txn_sched``     transaction scheduler: pool capacity and high-priority read reserve, per-bank
-                  pick order, promotion, drain watermarks and opportunistic drain, RAW
+                  pick order (the top level of class HIGH and REG reads with its run guard),
+                  promotion, drain watermarks and opportunistic drain, RAW
                   forwarding and waits, WAR and WAW order, snoop; the candidate register (fields
                   as loaded at the end of the cycle before, age key, the granted entry shown in
                   its grant cycle only, fast-path load and hold, the next entry W2 in the two
@@ -1136,7 +1137,8 @@ testbench         what it checks
                   entry), order keys, policy precharges, rank_idle, open-row state, with a
                   separate DDR4 timing checker on the issued commands
 ``cmd_sched``     command scheduler: stage 2 over the bank request registers with the order of
-                  the keys registered a cycle before (policy precharge last), every rank and
+                  the keys registered a cycle before (policy precharge last, top requests
+                  first with the top run guard), every rank and
                   bank-group timing, tFAW, turnarounds, maintenance grants dropping the row
                   winner and a column winner of their ranks, issue stop, no idle-bank ACT
                   bypass, with an independent DDR4 timing checker; back-to-back columns at

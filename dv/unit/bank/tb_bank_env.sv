@@ -79,6 +79,7 @@ module tb_bank_env #(
   elb_bank_req_t [NB-1:0] bank_req;
   logic [NB-1:0] key_real;
   logic [NB-1:0] key_hp;
+  logic [NB-1:0] key_top;
   logic [NB-1:0][ELB_TS_W-1:0] key_ts;
   logic [NR-1:0] rank_idle;
   logic row_hit;
@@ -148,6 +149,7 @@ module tb_bank_env #(
       .key_real_o       (key_real),
       .key_vic_o        (),
       .key_hp_o         (key_hp),
+      .key_top_o        (key_top),
       .key_ts_o         (key_ts),
       .row_gnt_i        (row_gnt),
       .col_gnt_i        (col_gnt),
@@ -346,16 +348,21 @@ module tb_bank_env #(
       // Order keys of the request computed now (doc/units/bank.rst, "Request rule"): they
       // describe the request only when one is made; a policy precharge has key_real 0.
       if (exp_v_q[b] && ((key_real[b] !== !pol) || (!pol && ((key_hp[b] !== c.hp) ||
-                                                             (key_ts[b] !== c.ts))))) begin
+          (key_top[b] !== c.top) || (key_ts[b] !== c.ts))))) begin
         automatic string cs = ctx_str(b);
         fail($sformatf(
-             "bank %0d keys real %b hp %b ts %0h, expected real %0d hp %0d ts %0h; %s",
+             {
+               "bank %0d keys real %b hp %b top %b ts %0h, ",
+               "expected real %0d hp %0d top %0d ts %0h; %s"
+             },
              b,
              key_real[b],
              key_hp[b],
+             key_top[b],
              key_ts[b],
              !pol,
              c.hp,
+             c.top,
              c.ts,
              cs
              ));

@@ -1,22 +1,23 @@
-// tb_cmd_sched_bank_model: models of the bank machines and of the two pool read ports that feed
-// the command scheduler (doc/units/bank.rst, "Cycle conventions", "Candidate rule", "Request
-// rule"). Each bank keeps a small queue of requests, each the content of one pool entry (indices
-// drawn from a free list per pool). Per cycle it has a selected candidate, chosen at the end of
-// the cycle before (the queue head, or at random another queued request), and a next candidate
-// (another queued row hit); in a cycle in which it sees its own RD or WR grant on col_gnt_i it
-// selects the next candidate instead, unless that names the granted entry. The order keys
-// key_*_o of the cycle are the selected candidate's (real = a candidate is selected, hp, ts);
-// a policy or drain precharge has real = 0. At the end of the cycle the bank computes its request
-// from the selected candidate and its own timers (tRCD, tRP, tRAS, tRC, tRTP, write recovery,
-// the auto-precharge bound with the tRAS lockout) and loads it into its request register, which
-// bank_req_valid_o / bank_req_o show in the next cycle, legal for a grant in that cycle: ACT
-// when closed, the column command when the candidate hits the open row, PRE on a miss. A bank
-// learns of its grant on row_gnt_i / col_gnt_i one cycle after the pick and of a maintenance
-// command on row_issue_i two cycles after its grant; in the cycle it sees a row grant, an
-// auto-precharge grant or a maintenance command of the bank it requests nothing, and after an
-// RD or WR only a column command. At random a bank withholds its request. drain_i (test bench
-// only) makes the banks of a rank precharge and present nothing else. The pool reads row_rd_o /
-// col_rd_o return the entry a grant names, combinationally.
+// tb_cmd_sched_bank_model: models of the bank machines and of the two pool read ports that feed the
+// command scheduler (doc/units/bank.rst, "Cycle conventions", "Candidate rule", "Request rule").
+// Each bank keeps a small queue of requests, each the content of one pool entry (indices drawn from
+// a free list per pool). Per cycle it has a selected candidate, chosen at the end of the cycle
+// before (the queue head, or at random another queued request), and a next candidate (another
+// queued row hit); in a cycle in which it sees its own RD or WR grant on col_gnt_i it selects the
+// next candidate instead, unless that names the granted entry. The order keys key_*_o of the cycle
+// are the selected candidate's (real = a candidate is selected, hp, top, ts; top, a read of class
+// HIGH or REG, is drawn as an hp read with buf_idx bit 0 set, so it stays with the request); a
+// policy or drain precharge has real = 0. At the end of the cycle the bank computes its request
+// from the selected candidate and its own timers (tRCD, tRP, tRAS, tRC, tRTP, write recovery, the
+// auto-precharge bound with the tRAS lockout) and loads it into its request register, which
+// bank_req_valid_o / bank_req_o show in the next cycle, legal for a grant in that cycle: ACT when
+// closed, the column command when the candidate hits the open row, PRE on a miss. A bank learns of
+// its grant on row_gnt_i / col_gnt_i one cycle after the pick and of a maintenance command on
+// row_issue_i two cycles after its grant; in the cycle it sees a row grant, an auto-precharge grant
+// or a maintenance command of the bank it requests nothing, and after an RD or WR only a column
+// command. At random a bank withholds its request. drain_i (test bench only) makes the banks of a
+// rank precharge and present nothing else. The pool reads row_rd_o / col_rd_o return the entry a
+// grant names, combinationally.
 module tb_cmd_sched_bank_model #(
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,
     parameter type bank_req_t = logic,
@@ -37,6 +38,7 @@ module tb_cmd_sched_bank_model #(
     output bank_req_t                [NB-1:0]               bank_req_o,
     output logic                     [NB-1:0]               key_real_o,
     output logic                     [NB-1:0]               key_hp_o,
+    output logic                     [NB-1:0]               key_top_o,
     output logic                     [NB-1:0][CFG.ts_w-1:0] key_ts_o,
     input  gnt_t                                            row_gnt_i,
     input  gnt_t                                            col_gnt_i,
@@ -191,6 +193,7 @@ module tb_cmd_sched_bank_model #(
       bank_req_o[b] = r_q[b];
       key_real_o[b] = sel_valid(b);
       key_hp_o[b] = sel_valid(b) ? sel_req(b).hp : 1'b0;
+      key_top_o[b] = sel_valid(b) && sel_req(b).hp && !sel_req(b).write && sel_req(b).buf_idx[0];
       key_ts_o[b] = sel_valid(b) ? CFG.ts_w'(sel_req(b).ts) : '0;
     end
   end

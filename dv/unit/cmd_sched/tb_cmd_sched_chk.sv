@@ -1,8 +1,9 @@
 // tb_cmd_sched_chk: independent checker of the command scheduler, written from doc/units/cmd.rst.
 // Stage 1 is the bank machines' request registers (legal by their own timers for a grant in the
 // cycle they show) and the pairwise order of the keys key_*_i registered at the end of the cycle
-// before ("Priority": candidate before policy precharge, hp, wrap-safe ts; type and bank index
-// applied in stage 2). Every cycle g the checker computes the reference pick: which maintenance,
+// before ("Priority": candidate before policy precharge, top unless the top run guard is off, hp,
+// wrap-safe ts; type and bank index applied in stage 2; the top run guard's count follows the
+// column grants given). Every cycle g the checker computes the reference pick: which maintenance,
 // row and column commands are legal in g (tb_cmd_sched_ref over the history of granted commands,
 // the stale-request rule, the maintenance distances to bank commands, act_block_i and
 // maint_stop_i), the expected maintenance grant (maint_ready_o, in g), the expected row grant
@@ -37,6 +38,7 @@ module tb_cmd_sched_chk #(
     input  bank_req_t         [NB-1:0]               bank_req_i,
     input  logic              [NB-1:0]               key_real_i,
     input  logic              [NB-1:0]               key_hp_i,
+    input  logic              [NB-1:0]               key_top_i,
     input  logic              [NB-1:0][CFG.ts_w-1:0] key_ts_i,
     input  logic              [NR-1:0]               act_block_i,
     input  gnt_t                                     row_gnt_i,
@@ -60,6 +62,7 @@ module tb_cmd_sched_chk #(
   import tb_cmd_sched_pkg::*;
 
   localparam int unsigned GUARD_LIMIT = 16;
+  localparam int unsigned TOP_RUN = 16;  // top run guard (doc/units/cmd.rst, "Priority")
   localparam int unsigned MAX_PRINT = 40;
 
   tb_cmd_sched_ref m;
@@ -67,6 +70,11 @@ module tb_cmd_sched_chk #(
   // Order keys registered at the end of the cycle before (doc/units/cmd.rst, "Priority").
   logic [NB-1:0] k_real_q;
   logic [NB-1:0] k_hp_q;
+  logic [NB-1:0] k_top_q;  // as the order takes it (0 while the top run guard is off)
+  logic [NB-1:0] k_topraw_q;  // key_top of the registered requests
+  int unsigned top_run;
+  bit [63:0] exp_top;  // key_top of the requests of the expected pick
+  bit exp_oth;  // a column request that is not top was eligible there
   logic [NB-1:0][CFG.ts_w-1:0] k_ts_q;
 
   // Expected grants of the cycle before (compared with the grant registers now).
@@ -129,6 +137,11 @@ module tb_cmd_sched_chk #(
   function automatic void reset_state();
     m.reset();
     k_real_q = '0;
+    k_top_q = '0;
+    k_topraw_q = '0;
+    top_run = 0;
+    exp_top = '0;
+    exp_oth = 1'b0;
     exp_valid = 1'b0;
     exp_row = -1;
     exp_col = -1;
@@ -317,6 +330,10 @@ module tb_cmd_sched_chk #(
       else if (dut_col == exp_oldest) guard_cnt = 0;
       else if (dut_col >= 0) guard_cnt = (guard_cnt < GUARD_LIMIT) ? guard_cnt + 1 : guard_cnt;
       guard_bank = exp_oldest;
+      // Top run guard: column grants of top requests while another column request was eligible
+      // count; a column grant of another request clears the count.
+      if ((dut_col >= 0) && !exp_top[dut_col]) top_run = 0;
+      else if ((dut_col >= 0) && exp_oth && (top_run < TOP_RUN)) top_run++;
     end
     granted_prev = '0;
     if (dut_row >= 0) granted_prev[dut_row] = 1'b1;
@@ -378,6 +395,7 @@ module tb_cmd_sched_chk #(
       m.c_cmd[b]  = bank_req_i[b].cmd;
       m.c_real[b] = k_real_q[b];
       m.c_hp[b]   = k_hp_q[b];
+      m.c_top[b]  = k_top_q[b];
       m.c_ts[b]   = 32'(k_ts_q[b]);
     end
     for (int b = 0; b < NB; b++) begin
@@ -405,6 +423,8 @@ module tb_cmd_sched_chk #(
     exp_row = m.pick(row_legal, 1'b1);
     exp_col = m.pick(col_legal, 1'b1);
     exp_oldest = m.pick(elig, 1'b0);
+    exp_top = 64'(k_topraw_q);
+    exp_oth = (elig & ~64'(k_topraw_q)) != '0;
     exp_dropped = -1;
     if ((exp_col >= 0) && mcs[m.rank_of(exp_col)]) begin
       exp_why[exp_col] = "column winner to the rank of a maintenance grant (dropped)";
@@ -502,6 +522,8 @@ module tb_cmd_sched_chk #(
       // Order keys of this cycle, registered for the pick of the next one.
       k_real_q = key_real_i;
       k_hp_q = key_hp_i;
+      k_top_q = (top_run >= TOP_RUN) ? '0 : key_top_i;
+      k_topraw_q = key_top_i;
       k_ts_q = key_ts_i;
       prev_row_gnt = row_gnt_i;
       prev_col_gnt = col_gnt_i;

@@ -44,6 +44,7 @@ module tb_cmd_sched_env #(
   elb_bank_req_t [NB-1:0] bank_req;
   logic [NB-1:0] key_real;
   logic [NB-1:0] key_hp;
+  logic [NB-1:0] key_top;
   logic [NB-1:0][CFG.ts_w-1:0] key_ts;
   logic [NR-1:0] act_block;
   elb_gnt_t row_gnt;
@@ -104,6 +105,7 @@ module tb_cmd_sched_env #(
       .key_real_i      (key_real),
       .key_vic_i       ('0),
       .key_hp_i        (key_hp),
+      .key_top_i       (key_top),
       .key_ts_i        (key_ts),
       .act_block_i     (act_block),
       .row_gnt_o       (row_gnt),
@@ -136,6 +138,7 @@ module tb_cmd_sched_env #(
       .bank_req_o      (bank_req),
       .key_real_o      (key_real),
       .key_hp_o        (key_hp),
+      .key_top_o       (key_top),
       .key_ts_o        (key_ts),
       .row_gnt_i       (row_gnt),
       .col_gnt_i       (col_gnt),
@@ -180,6 +183,7 @@ module tb_cmd_sched_env #(
       .bank_req_i      (bank_req),
       .key_real_i      (key_real),
       .key_hp_i        (key_hp),
+      .key_top_i       (key_top),
       .key_ts_i        (key_ts),
       .act_block_i     (act_block),
       .row_gnt_i       (row_gnt),

@@ -1,8 +1,8 @@
 // tb_cmd_sched_ref: reference model of the command scheduler's rules (doc/units/cmd.rst), kept
 // by the checker. It holds the command history in grant cycles per rank, bank group and bank,
 // answers "may command X be granted in cycle g" with the first rule that forbids it (or ""), and
-// gives the pairwise pick order (hp, age by wrap-safe stamp compare, type PRE > ACT > RD > WR,
-// lower index).
+// gives the pairwise pick order (top, hp, age by wrap-safe stamp compare, type PRE > ACT > RD >
+// WR, lower index).
 // Configuration sizes are constructor arguments, so the class serves both configurations.
 class tb_cmd_sched_ref;
   localparam int NEVER = -1000000;
@@ -46,6 +46,7 @@ class tb_cmd_sched_ref;
   elb_pkg::elb_cmd_e c_cmd[];
   bit c_real[];
   bit c_hp[];
+  bit c_top[];
   int unsigned c_ts[];
 
   function new(input int nr_i, input int nbg_i, input int bpg_i, input int ts_w_i);
@@ -82,6 +83,7 @@ class tb_cmd_sched_ref;
     c_cmd = new[nb];
     c_real = new[nb];
     c_hp = new[nb];
+    c_top = new[nb];
     c_ts = new[nb];
     reset();
   endfunction
@@ -595,7 +597,7 @@ zq %0d zqcs %0d xp %0d xs %0d xsdll %0d mrd %0d mod %0d cke %0d act4 %0d %0d %0d
   endfunction
 
   // ------------------------------------------------------------------------------------------
-  // Pick order over the requests: keys c_real / c_hp / c_ts, types c_cmd
+  // Pick order over the requests: keys c_real / c_top / c_hp / c_ts, types c_cmd
   // ------------------------------------------------------------------------------------------
   static function int type_rank(input elb_pkg::elb_cmd_e c);
     case (c)
@@ -607,10 +609,12 @@ zq %0d zqcs %0d xp %0d xs %0d xsdll %0d mrd %0d mod %0d cke %0d act4 %0d %0d %0d
   endfunction
 
   // b is ahead of c (doc/units/cmd.rst, "Priority"): a request that serves a candidate before a
-  // policy precharge; among those, high priority, then the older by the wrap-safe stamp compare
-  // (computed for the pair with the lower index first); then the type, then the lower index.
+  // policy precharge; among those, top (read of class HIGH or REG), high priority, then the
+  // older by the wrap-safe stamp compare (computed for the pair with the lower index first);
+  // then the type, then the lower index.
   function bit ahead(input int b, input int c);
     if (c_real[b] != c_real[c]) return c_real[b];
+    if (c_real[b] && (c_top[b] != c_top[c])) return c_top[b];
     if (c_real[b] && (c_hp[b] != c_hp[c])) return c_hp[b];
     if (c_real[b] && (c_ts[b] != c_ts[c])) begin
       int unsigned lo_ts;

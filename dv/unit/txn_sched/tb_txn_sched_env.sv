@@ -3,11 +3,11 @@
 // data-buffer models and the scoreboard, and runs the phases: mixed random traffic, pool capacity
 // with the read reserve, same-address ordering with and without forwarding, watermark drain, the
 // two watermark boundaries, drain runs limited by MAX_WRITES and by RD_WAIT, promotion / write
-// aging / write timeout with a reset in traffic, source grouping with small caps, drain requests
-// in grouping mode, light load (fast path), and the column supply rate of two banks with queued
-// row hits (doc/units/txn.rst, timing rule 2: with the bank machines' registered requests and
-// the next candidate taken in the grant cycle, one column command per bank every 2 core cycles,
-// one per core cycle over two banks).
+// aging / write timeout with a reset in traffic, source grouping with small caps, the top level
+// of high-priority reads with its guard, drain requests in grouping mode, light load (fast
+// path), and the column supply rate of two banks with queued row hits (doc/units/txn.rst, timing
+// rule 2: with the bank machines' registered requests and the next candidate taken in the grant
+// cycle, one column command per bank every 2 core cycles, one per core cycle over two banks).
 // Each phase starts from a reset and ends by serving every queued request. A watchdog fails a
 // phase whose queued requests stop retiring.
 `include "elb_typedefs.svh"
@@ -643,6 +643,19 @@ in %0d and %0d, %0d gaps other than %0d cycles",
     csr.port.wr_timeout = 16'(urange(60, 200));
     run_phase("promotion and timeout", PHASE_CYCLES, 1'b1);
 
+    // Top level and its guard: many high-priority reads in two banks beside promoted reads and
+    // aged writes (short promotion threshold), so that runs of top grants pass eligible level-1
+    // entries and reach the guard's limit.
+    knobs = base_knobs();
+    knobs.rd_pct = 90;
+    knobs.wr_pct = 30;
+    knobs.hp_pct = 60;
+    knobs.cmd_pct = 40;
+    knobs.bank_mask = few_banks(2);
+    csr = base_csr();
+    csr.sched.promote_cycles = 12'(urange(20, 60));
+    run_phase("top level and its guard", PHASE_CYCLES, 1'b0);
+
     // Drain requests, grouping mode.
     knobs = base_knobs();
     knobs.drain_pct = 15;
@@ -665,7 +678,7 @@ in %0d and %0d, %0d gaps other than %0d cycles",
 
     $display("[%s] %0d passed, %0d failed", NAME, n_pass_o, n_fail_o);
     u_sb.report();
-    for (int k = 0; k <= 27; k++) begin
+    for (int k = 0; k <= 29; k++) begin
       if (u_sb.n_kind(k) == 0) begin
         own_fail++;
         $display("[%s] ERROR: no checked events of kind %0d", NAME, k);

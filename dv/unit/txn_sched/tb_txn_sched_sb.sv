@@ -1,6 +1,7 @@
 // tb_txn_sched_sb: reference model and checkers of the transaction scheduler unit test, written
 // from the unit specification (pools, insertion, index-form candidates with the next candidate,
-// pick levels with source grouping, read/write choice and drain runs, ordering, forwarding,
+// pick levels with the top level of class HIGH or REG reads and its per-bank run guard, source
+// grouping, read/write choice and drain runs, ordering, forwarding,
 // row-hit and same-source bits, the open-row table, pool read ports, age monitors, reset). The
 // model keeps both pools entry by entry (lowest free index, insertion stamps, row-hit and
 // same-source bits by event, RAW / WAR / WAW state, flags), per bank the open-row table, the
@@ -200,8 +201,13 @@ module tb_txn_sched_sb #(
   int prev_idx[NB];
   int nxt_idx[NB];  // next candidate: the best other entry of the chosen pool
   int prev_nxt[NB];
-  int best_r[NB][5];  // per level 0..4, the oldest eligible entry of the bank
-  int best_w[NB][5];
+  int best_r[NB][6];  // per level 0..5, the oldest eligible entry of the bank
+  int best_w[NB][6];
+  // Top-level guard per bank (doc/units/txn.rst, "Pick"): the run count's lowest and highest
+  // value the model allows (a promotion flag undecided in a grant cycle leaves it open); the
+  // bank's top level is off when the lowest has reached the limit.
+  int t_lo[NB];
+  int t_hi[NB];
   bit prev_w_ins;
   elb_dram_addr_t prev_w_addr;
   bit fwd_prev_v;
@@ -238,6 +244,8 @@ module tb_txn_sched_sb #(
   int unsigned c_mh2;
   int unsigned c_grp;
   int unsigned c_capev;
+  int unsigned c_tguard;
+  int unsigned c_toffp;
   int unsigned c_runs;
   int unsigned c_mwr;
   int unsigned c_rdw;
@@ -400,18 +408,27 @@ module tb_txn_sched_sb #(
     return (pool == 0) ? r_prio(idx) : w_urgent(idx);
   endfunction
 
+  // The top level of bank b is off (its guard's run reached ELB_TOP_RUN_BANK), or open.
+  function automatic bit top_off(input int b);
+    return t_lo[b] >= int'(ELB_TOP_RUN_BANK);
+  endfunction
+  function automatic bit top_open(input int b);
+    return (t_lo[b] < int'(ELB_TOP_RUN_BANK)) && (t_hi[b] >= int'(ELB_TOP_RUN_BANK));
+  endfunction
+
   // Pick level of an eligible entry of bank b (doc/units/txn.rst, "Pick").
   function automatic int level_of(input int pool, input int idx, input int b);
     bit h;
     bit sm;
-    if (prio_of(pool, idx)) return 0;
+    if (pool == 0 && r_hpc[idx] && !top_off(b)) return 0;
+    if (prio_of(pool, idx)) return 1;
     h  = hit_of(pool, idx);
     sm = same_of(pool, idx);
-    if (grp_on() && !capped(b) && h && sm) return 1;
-    if (capped(b) && h && !sm) return 1;
-    if (capped(b) && !sm) return 2;
-    if (h) return 3;
-    return 4;
+    if (grp_on() && !capped(b) && h && sm) return 2;
+    if (capped(b) && h && !sm) return 2;
+    if (capped(b) && !sm) return 3;
+    if (h) return 4;
+    return 5;
   endfunction
 
   // The read shown on fwd_o, or -1.
@@ -460,13 +477,14 @@ module tb_txn_sched_sb #(
     re_now = 1'b0;
     we_now = 1'b0;
     for (int b = 0; b < NB; b++) begin
-      for (int c = 0; c < 5; c++) begin
+      for (int c = 0; c < 6; c++) begin
         best_r[b][c] = -1;
         best_w[b][c] = -1;
       end
       h[b] = 64'd1469598103934665603;
       h[b] = (h[b] ^ longint'({run_b[b], ls_v[b], ls_pool[b][0], 8'(ls_port[b]), 16'(ls_id[b])})) *
           64'd1099511628211;
+      h[b] = (h[b] ^ longint'({8'(t_lo[b]), 8'(t_hi[b])})) * 64'd1099511628211;
     end
     for (int r = 0; r < RN; r++) begin
       int b;
@@ -503,20 +521,26 @@ module tb_txn_sched_sb #(
       int pr;
       int pw;
       bit prio_r;
+      bit top_r;
       pr = -1;
       pw = -1;
-      for (int c = 4; c >= 0; c--) begin
+      for (int c = 5; c >= 0; c--) begin
         if (best_r[b][c] >= 0) pr = best_r[b][c];
         if (best_w[b][c] >= 0) pw = best_w[b][c];
       end
-      prio_r = (best_r[b][0] >= 0);
+      // Level 0 holds reads only; an urgent write is at level 1 of its pool.
+      top_r = (best_r[b][0] >= 0);
+      prio_r = (best_r[b][0] >= 0) || (best_r[b][1] >= 0);
       prev_pool[b] = exp_pool[b];
       prev_idx[b] = exp_idx[b];
       prev_nxt[b] = nxt_idx[b];
       exp_pool[b] = -1;
       exp_idx[b] = -1;
       if (!drain_now) begin
-        if (best_w[b][0] >= 0) begin
+        if (top_r) begin
+          exp_pool[b] = 0;
+          exp_idx[b]  = pr;
+        end else if (best_w[b][1] >= 0) begin
           exp_pool[b] = 1;
           exp_idx[b]  = pw;
         end else if (pr >= 0) begin
@@ -527,7 +551,10 @@ module tb_txn_sched_sb #(
           exp_idx[b]  = pw;
         end
       end else begin
-        if (best_w[b][0] >= 0) begin
+        if (top_r) begin
+          exp_pool[b] = 0;
+          exp_idx[b]  = pr;
+        end else if (best_w[b][1] >= 0) begin
           exp_pool[b] = 1;
           exp_idx[b]  = pw;
         end else if (prio_r) begin
@@ -566,7 +593,7 @@ module tb_txn_sched_sb #(
     int best;
     int best_lv;
     best = -1;
-    best_lv = 5;
+    best_lv = 6;
     for (int i = 0; i < ((pool == 0) ? RN : WN); i++) begin
       int lv;
       bit el;
@@ -693,6 +720,8 @@ hit %0d", NAME,
       ls_port[b]   = 0;
       ls_id[b]     = 0;
       run_b[b]     = 0;
+      t_lo[b]      = 0;
+      t_hi[b]      = 0;
       orev_c[b]    = -100;
       lastcol_c[b] = -100;
       rt_v[b]      = 1'b0;
@@ -720,6 +749,7 @@ hit %0d", NAME,
     {c_rfull, c_wfull, c_res} = '0;
     {c_wmd, c_drq, c_opp, c_hpr, c_hitr, c_mh2} = '0;
     {c_grp, c_capev, c_runs, c_mwr, c_rdw, c_hold, c_prd, c_hide} = '0;
+    {c_tguard, c_toffp} = '0;
     c_gshow = 0;
     c_next = 0;
     c_next_rate = 0;
@@ -926,6 +956,16 @@ hit %0d", NAME,
               ));
         if (c.grp) c_grp++;
       end
+      // top: the read's class at insertion (HIGH or REG), 0 for a write.
+      check(c.top == ((pool == 0) && r_hpc[idx]), $sformatf(
+            "bank %0d %s top %0d, class high %0d",
+            b,
+            ent_str(
+                pool, idx
+            ),
+            c.top,
+            (pool == 0) && r_hpc[idx]
+            ));
       if (pool == 0) begin
         check(r_dep[idx] == DEP_NONE, $sformatf("bank %0d shows read %0d with a RAW dependency \
 (kind %0d on write %0d)", b, idx, r_dep[idx], r_depw[idx]));
@@ -1171,11 +1211,14 @@ hit %0d", NAME,
     if (cyc < int'(GHIST) + 2 || !g_stable(0, 6)) return;
     for (int b = 0; b < NB; b++) begin
       if (!b_stable(b)) continue;
+      // The model leaves the bank's top level open (an undecided age flag in a guarded grant).
+      if (top_open(b)) continue;
       // In the grant cycle and the two after it the register shows the granted entry or W2
       // (timing rules 1 and 2), checked by check_timing.
       if (col_retire() && int'(col_rd_i.bank) == b) continue;
       if (cyc - lastcol_c[b] <= 2) continue;
       c_pick++;
+      if (top_off(b)) c_toffp++;
       if (exp_pool[b] < 0) begin
         check(!cand_valid_i[b], $sformatf(
               "bank %0d shows %s, model expects none",
@@ -1213,7 +1256,7 @@ cap %0d mode %0d)",
       // Which rule decided, for the report: a write shown over an eligible read of the bank in a
       // drain run (by the watermark or a drain request), an opportunistic write, a priority read
       // or a row-hit or grouping read shown over an older eligible read of the bank.
-      if (exp_pool[b] == 1 && best_r[b][4] >= 0 && drain_now && !drain_req_i) c_wmd++;
+      if (exp_pool[b] == 1 && best_r[b][5] >= 0 && drain_now && !drain_req_i) c_wmd++;
       if (exp_pool[b] == 1 && drain_req_i && drain_now) c_drq++;
       if (exp_pool[b] == 1 && !drain_now && !w_urgent(exp_idx[b])) c_opp++;
       if (exp_pool[b] == 0) begin
@@ -1666,6 +1709,23 @@ dependency", idx));
       ls_id[b] = ni;
     end
     if (col_retire() && int'(col_rd_i.bank) < NB) lastcol_c[col_rd_i.bank] = cyc;
+    // Top-level guard: a grant of a top read counts while another prio entry of the bank (a
+    // level-1 read, an urgent write) is eligible in this cycle's state; a grant of any other
+    // entry clears the count. An age flag undecided now may make such an entry prio.
+    if (col_retire() && int'(col_rd_i.bank) < NB) begin
+      automatic int gb = int'(col_rd_i.bank);
+      automatic bit gtop = !col_rd_i.write && r_hpc[int'(col_rd_i.entry)%RN];
+      automatic bit oth = (best_r[gb][1] >= 0) || (best_w[gb][1] >= 0);
+      automatic bit oth_open = age_flag_open(gb, 0);
+      if (!gtop) begin
+        t_lo[gb] = 0;
+        t_hi[gb] = 0;
+      end else begin
+        if (oth && t_lo[gb] < int'(ELB_TOP_RUN_BANK)) t_lo[gb]++;
+        if ((oth || oth_open) && t_hi[gb] < int'(ELB_TOP_RUN_BANK)) t_hi[gb]++;
+        if (oth) c_tguard++;
+      end
+    end
     // Open-row table from the issued commands of this cycle, and the cycle of each bank's last
     // open-row event.
     if (row_issue_i.valid) begin
@@ -2084,10 +2144,12 @@ bank_hit %h",
 %0d next candidates in a grant cycle; grouping: %0d grp candidates, %0d cap events, %0d cap \
 hides; %0d granted entries still shown in their grant cycle; %0d next candidates, %0d named \
 the entry shown after a grant; drain: %0d runs, %0d ended by \
-MAX_WRITES, %0d by RD_WAIT, %0d holds; %0d pool reads",
+MAX_WRITES, %0d by RD_WAIT, %0d holds; %0d pool reads; top level: %0d guarded grants, %0d \
+picks with the top level off",
         NAME, c_cand, c_pick, c_fast, c_rule2, c_data, c_fwd, c_wait, c_war, c_waw, c_tmo, c_promo,
         c_hit, c_mh, c_rfull, c_wfull, c_res, c_wmd, c_drq, c_opp, c_hpr, c_hitr, c_mh2, c_grp,
-        c_capev, c_hide, c_gshow, c_next, c_next_rate, c_runs, c_mwr, c_rdw, c_hold, c_prd);
+        c_capev, c_hide, c_gshow, c_next, c_next_rate, c_runs, c_mwr, c_rdw, c_hold, c_prd,
+        c_tguard, c_toffp);
   endtask
 
   function automatic int unsigned n_kind(input int k);
@@ -2119,6 +2181,8 @@ MAX_WRITES, %0d by RD_WAIT, %0d holds; %0d pool reads",
       25: return c_rdw;
       26: return c_hold;
       27: return c_prd;
+      28: return c_tguard;
+      29: return c_toffp;
       default: return c_cand;
     endcase
   endfunction

@@ -312,9 +312,9 @@ Core clock, area and layout
   of the two periods) apply in the `dashcam_lite` synthesis above, which meets aclk and pclk with
   margin.
 - Files above the coding standard's 600 lines: `elb_regs_file` (955), `elb_port` (950),
-  `elb_safety` (945), `elb_txn_sched` (850, about 140 of them assertions), `elb_init_train` (829),
+  `elb_safety` (945), `elb_txn_sched` (853, about 140 of them assertions), `elb_init_train` (829),
   `elb_port_cdc` (725), `elb_safety_replay` (698), `elb_init` (634), `elb_dbuf_rob` (624); the
-  top `elb_ddrc` (1,359) and the packages are declarations and connections (the register map
+  top `elb_ddrc` (1,362) and the packages are declarations and connections (the register map
   package is generated).
 
 Performance
@@ -322,17 +322,11 @@ Performance
   the port bound (above). `stream_rd` fails on it in both configurations, listed in
   `dv/tests/known_fail.txt` by that error ("performance target missed: DFI read-slot use, one
   port"); its two-port figure is checked and met.
-- Display latency with partial writes in the background is not bounded by 250 core cycles (not
-  mended): with port 0 reading 256-byte INCR bursts at AxQOS 15, four outstanding, and ports 1
-  to 5 saturating with random reads and writes in 4 MiB at AxQOS 0, 10 % partial and 20 % narrow
-  writes (`RD_HP_RESERVE` 16, `SCHED_DRAIN` 16 writes / 64 cycles, `SCHED_PROMOTE` 512), a
-  display read overlapping no refresh can wait beyond 250 cycles. A HIGH read shares level 0 of its
-  bank's pick with promoted reads, reads holding a write and read-modify-write reads, oldest
-  first and without row-hit preference, and a bank shows reads only while it has no urgent write,
-  so nothing bounds its wait below the pool sizes (doc/units/txn.rst, "Wait of a high-priority
-  read"); a separate level for HIGH reads would need a sixth pick level in a scheduler already
-  over its area target, and a starvation bound for what it passes. `display_latency_pw` runs a
-  load of this kind (111 core cycles at seed 1, 223 over all reads) and so does not show the miss.
+- Display latency: the pick now gives a read of class HIGH or REG a level of its own at both
+  scheduler levels, with run guards, and doc/units/txn.rst ("Wait of a high-priority read")
+  states its bound (about 122 core cycles for the display in `vision_main`); `display_latency`,
+  `display_latency_pw` and the other scheduler tests have not been run on this revision, so the
+  figures in the table above are the previous revision's.
 - The AW, AR and W FIFOs show an entry one aclk edge after its write, so that an entry whose
   write a port reset cuts is never shown: the AR crossing is one aclk edge and up to 3 core
   cycles, above the architecture's 3-core-cycle row, and the isolated read in dashcam_lite
