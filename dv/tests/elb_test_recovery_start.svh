@@ -83,6 +83,106 @@ class elb_test_recovery_start extends elb_test_safety_base;
     note($sformatf("%s: %0d data bytes checked", what, env.sb.n_bytes_checked - n0));
   endtask
 
+  // Waits for the uncorrectable stop after an injected fault: CA_PAR_UE once the DFI interface
+  // is idle (FAULT_STATUS polled every 50 cycles, at most 20,000 cycles); ok = 0 on a time-out.
+  task wait_ue_stop(string what, int unsigned n_alert, output bit ok);
+    bit [31:0] st;
+    bit [31:0] rs;
+    ok = 0;
+    for (int unsigned k = 0; k < 400 && !ok; k++) begin
+      env.wait_core(50);
+      fault_status(st);
+      ok = st[elb_pkg::ELB_FLT_CA_PAR_UE];
+    end
+    if (ok) return;
+    rd_reg(REG_REPLAY_STATUS, rs);
+    env.error($sformatf(
+              "%s: no CA_PAR_UE within 20000 cycles of the error: %s %08h, %s %08h, %s %0d",
+              what,
+              "FAULT_STATUS",
+              st,
+              "REPLAY_STATUS",
+              rs,
+              "ALERT_n pulses",
+              env.alert_fall_q.size() - n_alert
+              ));
+  endtask
+
+  // The uncorrectable stop as "Replay sequence", step 7, gives it: fault_ue high with CA_PAR_UE,
+  // n_alert_exp ALERT_n pulses since n_alert (one for a parity error, none for a lost read),
+  // no fault_ce since n_ce, CA_PAR_CE clear and REPLAY_STATUS.STOPPED set (200 cycles after
+  // CA_PAR_UE was seen).
+  task check_ue_stop(string what, int unsigned n_alert, int unsigned n_alert_exp, int unsigned n_ue,
+                     int unsigned n_ce);
+    bit [31:0] st;
+    fault_status(st);
+    check(env.vif.fault_ue, $sformatf(
+          "%s: CA_PAR_UE set (FAULT_STATUS %08h), fault_ue low", what, st));
+    note($sformatf(
+         "%s: FAULT_STATUS %08h, %0d fault_ue rises since the error",
+         what,
+         st,
+         env.fault_ue_rise_q.size() - n_ue
+         ));
+    env.wait_core(200);
+    check(
+        env.alert_fall_q.size() == n_alert + n_alert_exp, $sformatf(
+        "%s: %0d ALERT_n pulses, %0d expected", what, env.alert_fall_q.size() - n_alert, n_alert_exp
+        ));
+    check(env.fault_ce_rise_q.size() == n_ce, $sformatf("%s: fault_ce rose", what));
+    fault_status(st);
+    check(st[elb_pkg::ELB_FLT_CA_PAR_UE] && !st[elb_pkg::ELB_FLT_CA_PAR_CE], $sformatf(
+          "%s: FAULT_STATUS %08h, CA_PAR_UE without CA_PAR_CE expected", what, st));
+    rd_reg(REG_REPLAY_STATUS, st);
+    check(st[elb_reg_pkg::ELB_REG_REPLAY_STATUS_STOPPED_LSB], $sformatf(
+          "%s: REPLAY_STATUS %08h, issue not stopped", what, st));
+  endtask
+
+  // The recovery start after an uncorrectable stop (init unit specification, "Second start"):
+  // faults cleared so that the interrupt is the training-done one, ports off (and the closed
+  // page policy when closed_page), INIT_CTRL.START, the training-done interrupt within the
+  // watchdog wdog, the stop ended (REPLAY_STATUS), then the firmware's scheduler settings and
+  // every port enabled again. t_start: the core cycle of the start; ok = 0 when the init did
+  // not complete.
+  task recovery_init(string what, bit closed_page, output longint unsigned t_start, output bit ok);
+    bit [31:0] st;
+    bit [31:0] sched;
+    clear_faults(32'hFFFF_FFFF);
+    env.fw.enable_ports(8'h0);
+    if (closed_page)
+      env.fw.wr(elb_reg_pkg::ELB_REG_SCHED_CTRL_OFFSET,
+                (32'(1) << elb_reg_pkg::ELB_REG_SCHED_CTRL_PAGE_POLICY_LSB) |
+                (32'(1) << elb_reg_pkg::ELB_REG_SCHED_CTRL_FWD_EN_LSB));
+    env.fw.init_timeout = wdog;
+    t_start = env.vif.core_cycle;
+    env.fw.wr(elb_reg_pkg::ELB_REG_INIT_CTRL_OFFSET,
+              32'(1) << elb_reg_pkg::ELB_REG_INIT_CTRL_START_LSB);
+    env.fw.wait_train_done(ok);
+    if (!ok) begin
+      rd_reg(elb_reg_pkg::ELB_REG_STATUS_OFFSET, st);
+      rd_reg(elb_reg_pkg::ELB_REG_SCHED_STATUS_OFFSET, sched);
+      env.error($sformatf(
+                "%s: init start with requests queued did not complete within %0d %s %08h, %s %08h",
+                what,
+                wdog,
+                "core cycles (watchdog, far below INIT_TIMEOUT): STATUS",
+                st,
+                "SCHED_STATUS",
+                sched
+                ));
+      return;
+    end
+    note($sformatf(
+         "%s: recovery init done after %0d core cycles", what, env.vif.core_cycle - t_start));
+    rd_reg(REG_REPLAY_STATUS, st);
+    check(
+        !st[elb_reg_pkg::ELB_REG_REPLAY_STATUS_STOPPED_LSB] &&
+              !st[elb_reg_pkg::ELB_REG_REPLAY_STATUS_ACTIVE_LSB],
+        $sformatf("%s: REPLAY_STATUS %08h after the init: the stop did not end", what, st));
+    env.fw.program_sched();
+    env.fw.enable_ports(8'((1 << env.cfg.num_ports) - 1));
+  endtask
+
   // One uncorrectable stop under traffic and the recovery start; ok = 0 when the recovery did
   // not complete (the rest of the test is then skipped).
   task stop_case(string what, bit timeout_path, bit closed_page, bit [63:0] rd_base,
@@ -137,46 +237,10 @@ class elb_test_recovery_start extends elb_test_safety_base;
     n_ue = env.fault_ue_rise_q.size();
     n_ce = env.fault_ce_rise_q.size();
     env.inject_parity_cmd("any", 1 + $urandom_range(24));
-    // CA_PAR_UE once the DFI interface is idle: FAULT_STATUS polled, fault_ue then high.
-    ok = 0;
-    for (int unsigned k = 0; k < 400 && !ok; k++) begin
-      env.wait_core(50);
-      fault_status(st);
-      ok = st[elb_pkg::ELB_FLT_CA_PAR_UE];
-    end
+    wait_ue_stop(what, n_alert, ok);
     stop_feed = 1;
-    if (!ok) begin
-      rd_reg(REG_REPLAY_STATUS, sched);
-      env.error($sformatf(
-                "%s: no CA_PAR_UE within 20000 cycles of the error: %s %08h, %s %08h, %s %0d",
-                what,
-                "FAULT_STATUS",
-                st,
-                "REPLAY_STATUS",
-                sched,
-                "ALERT_n pulses",
-                env.alert_fall_q.size() - n_alert
-                ));
-      return;
-    end
-    check(env.vif.fault_ue, $sformatf(
-          "%s: CA_PAR_UE set (FAULT_STATUS %08h), fault_ue low", what, st));
-    note($sformatf(
-         "%s: FAULT_STATUS %08h, %0d fault_ue rises since the error",
-         what,
-         st,
-         env.fault_ue_rise_q.size() - n_ue
-         ));
-    env.wait_core(200);
-    check(env.alert_fall_q.size() == n_alert + 1, $sformatf(
-          "%s: %0d ALERT_n pulses, one expected", what, env.alert_fall_q.size() - n_alert));
-    check(env.fault_ce_rise_q.size() == n_ce, $sformatf("%s: fault_ce rose", what));
-    fault_status(st);
-    check(st[elb_pkg::ELB_FLT_CA_PAR_UE] && !st[elb_pkg::ELB_FLT_CA_PAR_CE], $sformatf(
-          "%s: FAULT_STATUS %08h, CA_PAR_UE without CA_PAR_CE expected", what, st));
-    rd_reg(REG_REPLAY_STATUS, st);
-    check(st[elb_reg_pkg::ELB_REG_REPLAY_STATUS_STOPPED_LSB], $sformatf(
-          "%s: REPLAY_STATUS %08h, issue not stopped", what, st));
+    if (!ok) return;
+    check_ue_stop(what, n_alert, 1, n_ue, n_ce);
     // The case needs requests queued at the stop (in the pools or behind the ports).
     rd_reg(elb_reg_pkg::ELB_REG_SCHED_STATUS_OFFSET, sched);
     queued = 0;
@@ -191,42 +255,8 @@ class elb_test_recovery_start extends elb_test_safety_base;
          sched,
          queued
          ));
-    // Recovery: ports off (closed page policy too in case 2), fault cleared so that the
-    // interrupt is the training-done one, then the init start.
-    clear_faults(32'hFFFF_FFFF);
-    env.fw.enable_ports(8'h0);
-    if (closed_page)
-      env.fw.wr(elb_reg_pkg::ELB_REG_SCHED_CTRL_OFFSET,
-                (32'(1) << elb_reg_pkg::ELB_REG_SCHED_CTRL_PAGE_POLICY_LSB) |
-                (32'(1) << elb_reg_pkg::ELB_REG_SCHED_CTRL_FWD_EN_LSB));
-    env.fw.init_timeout = wdog;
-    t_start = env.vif.core_cycle;
-    env.fw.wr(elb_reg_pkg::ELB_REG_INIT_CTRL_OFFSET,
-              32'(1) << elb_reg_pkg::ELB_REG_INIT_CTRL_START_LSB);
-    env.fw.wait_train_done(ok);
-    if (!ok) begin
-      rd_reg(elb_reg_pkg::ELB_REG_STATUS_OFFSET, st);
-      rd_reg(elb_reg_pkg::ELB_REG_SCHED_STATUS_OFFSET, sched);
-      env.error($sformatf(
-                "%s: init start with requests queued did not complete within %0d %s %08h, %s %08h",
-                what,
-                wdog,
-                "core cycles (watchdog, far below INIT_TIMEOUT): STATUS",
-                st,
-                "SCHED_STATUS",
-                sched
-                ));
-      return;
-    end
-    note($sformatf(
-         "%s: recovery init done after %0d core cycles", what, env.vif.core_cycle - t_start));
-    rd_reg(REG_REPLAY_STATUS, st);
-    check(
-        !st[elb_reg_pkg::ELB_REG_REPLAY_STATUS_STOPPED_LSB] &&
-              !st[elb_reg_pkg::ELB_REG_REPLAY_STATUS_ACTIVE_LSB],
-        $sformatf("%s: REPLAY_STATUS %08h after the init: the stop did not end", what, st));
-    env.fw.program_sched();
-    env.fw.enable_ports(8'((1 << np) - 1));
+    recovery_init(what, closed_page, t_start, ok);
+    if (!ok) return;
     // Every request queued at the stop completes (their data is unknown: DRAM lost).
     finish(40000);
     ok = env.idle();
