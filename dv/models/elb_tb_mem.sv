@@ -21,7 +21,7 @@
 // values are checked against the programmed registers (set_mr_prog) but for the training mode
 // bits.
 // Fault-detector hooks: acknowledges withheld or held, dfi_init_complete delayed, a read burst
-// dropped (drop_rd_burst).
+// dropped (drop_rd_burst, or the next read of a granule: drop_rd_gran).
 // Write CRC (MR2 A12): a write burst is 10 UI, dfi_wrdata_en and data for 5 nCK; the device
 // checks every executed burst's CRC per byte lane, stores its data as received and answers a
 // mismatch with ALERT_n low tCRC_ALERT (3 to 13 ns) after the burst for tCRC_ALERT_PW (6 to 10
@@ -172,6 +172,10 @@ CFG
   bit cke_prev[NR];
   longint cmd_count = 0;  // DFI command phases (any CS_n low) since the start
   longint inj_q[$];  // command numbers to treat as CA parity errors
+  longint inj_cyc_q[$];  // core cycle of each injected parity error that took effect
+  // inject_parity_rd: CA parity error on the next RD or RDA to a rank, bank group, bank and
+  // granule column (A9..A3), key drop_gran_key with row 0
+  bit inj_rd_q[longint];
   int unsigned n_inject = 0;
   int unsigned n_inject_lost = 0;
   int unsigned exp_wren[longint];  // wrdata_en expected at a position (per WR)
@@ -225,6 +229,10 @@ CFG
   bit drop_at[longint];
   int unsigned n_rd_dropped = 0;
   longint drop_cyc_q[$];
+  // drop_rd_gran: granules (rank, bank group, bank, row, column / 8) whose next read burst is
+  // dropped as by drop_rd_burst
+  int unsigned drop_rd_gran_q[longint];  // value: core cycles of further reads dropped
+  longint drop_all_until = -1;  // every read burst taken up to this core cycle is dropped
   // Write CRC: bit errors the PHY injects into write bursts on the wire. A burst is chosen when
   // it is one of the inj_wr_count bursts after the next inj_wr_skip, by rate (inj_wr_rate per
   // 10,000 bursts), or by its address (rank, bank group, bank, row, column in inj_wr_addr[]);
@@ -433,6 +441,14 @@ CFG
     inj_left_q.push_back((nth == 0) ? 1 : nth);
   endfunction
 
+  // CA parity error on the next RD or RDA to the granule at column col (any column of it) of
+  // bank ba, bank group bg of rank rank (any row).
+  function automatic void inject_parity_rd(int unsigned rank, int unsigned bg, int unsigned ba,
+                                           int unsigned col);
+    ensure_init();
+    inj_rd_q[drop_gran_key(rank, bg, ba, 0, col)] = 1'b1;
+  endfunction
+
   function automatic void flip_bit(int rank, int bg, int ba, int row, int col, int beat,
                                    int bit_idx);
     ensure_init();
@@ -598,6 +614,21 @@ CFG
   function automatic void drop_rd_burst(int unsigned nth);
     ensure_init();
     drop_rd[n_rd_bursts+longint'((nth==0)?1 : nth)] = 1'b1;
+  endfunction
+
+  function automatic longint drop_gran_key(int unsigned rank, int unsigned bg, int unsigned ba,
+                                           int unsigned row, int unsigned col);
+    return (longint'(rank) << 48) | (longint'(bg) << 44) | (longint'(ba) << 40) |
+        (longint'(row) << 16) | longint'(col >> 3);
+  endfunction
+
+  // The next read burst (RD or RDA) to the granule at DRAM column col (any column of it) gets no
+  // dfi_rddata_valid, as for drop_rd_burst, and so does every read burst of the hold core
+  // cycles after it (the PHY has stopped returning read data: every read in flight is lost).
+  function automatic void drop_rd_gran(int unsigned rank, int unsigned bg, int unsigned ba,
+                                       int unsigned row, int unsigned col, int unsigned hold = 0);
+    ensure_init();
+    drop_rd_gran_q[drop_gran_key(rank, bg, ba, row, col)] = hold;
   endfunction
 
   // The PHY raises dfi_phyupd_req with the type, holds it for hold_cycles after the acknowledge,
@@ -1168,10 +1199,17 @@ CFG
   function automatic void take_burst(elb_ddr4_burst b);
     if (!b.write) begin
       bit drop;
+      longint gk;
       n_rd_bursts++;
-      drop = drop_rd.exists(n_rd_bursts);
+      gk = drop_gran_key(b.rank, b.bg, b.ba, b.row, b.col);
+      drop = drop_rd.exists(n_rd_bursts) || (!b.mpr && drop_rd_gran_q.exists(gk)) ||
+          cyc <= drop_all_until;
       if (drop) begin
-        drop_rd.delete(n_rd_bursts);
+        if (drop_rd.exists(n_rd_bursts)) drop_rd.delete(n_rd_bursts);
+        else if (!b.mpr && drop_rd_gran_q.exists(gk)) begin
+          drop_all_until = cyc + longint'(drop_rd_gran_q[gk]);
+          drop_rd_gran_q.delete(gk);
+        end
         n_rd_dropped++;
         $display("[mem] read burst %0d dropped (no dfi_rddata_valid for its words, t=%0t)",
                  n_rd_bursts, $time);
@@ -1306,6 +1344,16 @@ CFG
           end
         end
       end
+      if ((dc == ELB_DDR4_RD || dc == ELB_DDR4_RDA) && inj_rd_q.size() != 0) begin
+        for (int unsigned r = 0; r < NR; r++) begin
+          longint k;
+          k = drop_gran_key(r, int'(dfi_bg[p]), int'(dfi_bank[p]), 0, int'(dfi_address[p][9:0]));
+          if (!dfi_cs_n[p][r] && inj_rd_q.exists(k)) begin
+            injected = 1'b1;
+            inj_rd_q.delete(k);
+          end
+        end
+      end
       checking = 1'b0;
       enabled  = 1'b0;
       for (int unsigned r = 0; r < NR; r++) begin
@@ -1332,6 +1380,7 @@ CFG
         par_err = 1'b1;
         if (checking) begin
           n_inject++;
+          inj_cyc_q.push_back(cyc);
           $display("[mem] CA parity error injected on command %0d (%s at nCK %0d, t=%0t)",
                    cmd_count, elb_ddr4_cmd_name(dc), pos, $time);
         end else begin

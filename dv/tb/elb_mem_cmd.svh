@@ -23,6 +23,7 @@ class elb_mem_cmd;
     MEM_GET_MR,
     // Safety tests
     MEM_INJECT_PARITY_CMD,  // name = command kind, args[0] = n-th command of that kind
+    MEM_INJECT_PARITY_RD,  // args[0..4] rank, bg, ba, row (any), column: on its next RD or RDA
     MEM_SET_TIMING,  // reload the model's timing set from the configuration (after a PL change)
     // args[0] = cycles from dfi_init_start to dfi_init_complete; args[1] = 1: past the
     // controller's init timeout on purpose (fault-detector tests)
@@ -40,6 +41,9 @@ class elb_mem_cmd;
     MEM_SET_CTRLUPD,
     MEM_SET_LP,  // args[0] accept, args[1] acknowledge delay, args[2] hold after the requests
     MEM_DROP_RD,  // args[0] = n-th read burst from now returns no dfi_rddata_valid
+    // args[0..4] rank, bg, ba, row, column: its next read burst is dropped, and every read burst
+    // of the args[5] core cycles after it
+    MEM_DROP_RD_GRAN,
     // Write CRC
     // args[0] bursts to pass, args[1] bursts to corrupt, args[2] bits per burst, args[3] UI
     // choice (0 UI 0 to 8, 1 data UIs, 2 the CRC UI), args[4] rate per 10,000 bursts

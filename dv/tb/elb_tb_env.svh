@@ -81,6 +81,7 @@ class elb_tb_env;
   longint unsigned lp_req_rise_q[$];  // dfi_lp_ctrl_req or dfi_lp_data_req rises
   longint unsigned lp_req_fall_q[$];  // both low-power requests have fallen
   longint unsigned rd_drop_q[$];  // first rddata_en phase of a read burst the PHY model dropped
+  longint unsigned par_inj_q[$];  // core cycle of each injected CA parity error that took effect
   longint unsigned wren_pos_q[$];  // DFI position of the first phase of a dfi_wrdata_en run
   longint unsigned rdv_last_q[$];  // last cycle of a run of cycles with dfi_rddata_valid
   // ---- port reset tests: the testbench top checks that no core-side handshake signal of a
@@ -105,6 +106,7 @@ class elb_tb_env;
     dfi_log_on = 0;
     dfi_ev_max = 16384;
     dfi_ev_lost = 0;
+    n_col_issue = 0;
     ins_log_on = 0;
     irq_seen = 0;
     rh_race_log = 0;
@@ -253,6 +255,27 @@ class elb_tb_env;
   task drop_rd(int unsigned n);
     elb_mem_cmd c = new(elb_mem_cmd::MEM_DROP_RD);
     c.args[0] = int'(n);
+    mem(c);
+  endtask
+
+  // The next read burst to the granule of system address a returns no dfi_rddata_valid, and no
+  // read burst of the hold core cycles after it does either (their cycles go to rd_drop_q).
+  task drop_rd_gran(bit [63:0] a, int unsigned hold = 0);
+    elb_mem_cmd c = new(elb_mem_cmd::MEM_DROP_RD_GRAN);
+    gran_cmd_args(c, a);
+    c.args[5] = int'(hold);
+    mem(c);
+  endtask
+
+  // CA parity error on the next RD or RDA to the granule of granule key k (gkey: its rank, bank
+  // and column, any row).
+  task inject_parity_rd(longint k);
+    elb_mem_cmd c = new(elb_mem_cmd::MEM_INJECT_PARITY_RD);
+    c.args[0] = int'((k >> 40) & 'hF);
+    c.args[1] = int'((k >> 36) & 'hF);
+    c.args[2] = int'((k >> 32) & 'hF);
+    c.args[3] = int'((k >> 8) & 'hFF_FFFF);
+    c.args[4] = int'(k & 'hFF) * 8;
     mem(c);
   endtask
 
@@ -659,7 +682,8 @@ class elb_tb_env;
   elb_ref_secded secded_h;
 
   // Write-pool insertions of port writes and issued column commands (core cycle, granule key
-  // gkey, write), logged by the testbench top while rmw_log_on is set.
+  // gkey, write; for a column command also its source elb_pkg::elb_src_e and port), logged by
+  // the testbench top while rmw_log_on is set; n_col_issue counts every issued column command.
   bit rmw_log_on;
   longint unsigned wins_cycle[$];
   longint wins_key[$];
@@ -667,6 +691,9 @@ class elb_tb_env;
   longint unsigned col_cycle[$];
   longint col_key[$];
   bit col_write[$];
+  int unsigned col_src[$];
+  int unsigned col_port[$];
+  longint unsigned n_col_issue;
   elb_cov_ecc cov_ecc = new();
 
   // Patrol scrubber under load (scrub_log_on, set by the testbench top every core cycle): the
@@ -702,10 +729,13 @@ class elb_tb_env;
     wins_full.push_back(full);
   endfunction
 
-  function void log_col(longint unsigned cycle, bit write, longint key);
+  function void log_col(longint unsigned cycle, bit write, longint key, int unsigned src,
+                        int unsigned port);
     col_cycle.push_back(cycle);
     col_key.push_back(key);
     col_write.push_back(write);
+    col_src.push_back(src);
+    col_port.push_back(port);
   endfunction
 
   function void rmw_log_reset();
@@ -715,6 +745,8 @@ class elb_tb_env;
     col_cycle.delete();
     col_key.delete();
     col_write.delete();
+    col_src.delete();
+    col_port.delete();
   endfunction
 
   // Granule key (gkey) of a system address under the programmed map.

@@ -518,6 +518,8 @@ module elb_tb_top #(
           end
           // Safety tests
           elb_mem_cmd::MEM_INJECT_PARITY_CMD: u_mem.inject_ca_parity_cmd(c.name, c.args[0]);
+          elb_mem_cmd::MEM_INJECT_PARITY_RD:
+          u_mem.inject_parity_rd(c.args[0], c.args[1], c.args[2], c.args[4]);
           elb_mem_cmd::MEM_SET_INIT_DELAY: u_mem.set_phy_init_delay(c.args[0], c.args[1] != 0);
           elb_mem_cmd::MEM_GET_ODT: for (int r = 0; r < int'(NR); r++) c.args[r] = u_mem.n_odt[r];
           // ECC read-modify-write and scrubber tests
@@ -556,6 +558,8 @@ module elb_tb_top #(
           u_mem.set_phy_ctrlupd(c.args[0] != 0, c.args[1], c.args[2], c.args[3] != 0);
           elb_mem_cmd::MEM_SET_LP: u_mem.set_phy_lp(c.args[0] != 0, c.args[1], c.args[2]);
           elb_mem_cmd::MEM_DROP_RD: u_mem.drop_rd_burst(c.args[0]);
+          elb_mem_cmd::MEM_DROP_RD_GRAN:
+          u_mem.drop_rd_gran(c.args[0], c.args[1], c.args[2], c.args[3], c.args[4], c.args[5]);
           // Write CRC
           elb_mem_cmd::MEM_WR_ERR: begin
             u_mem.inject_wr_err(c.args[0], c.args[1], c.args[2], c.args[3]);
@@ -883,6 +887,7 @@ module elb_tb_top #(
       if (!(dfi_lp_ctrl_req || dfi_lp_data_req) && fd_lp_q)
         env.lp_req_fall_q.push_back(cif.core_cycle);
       while (u_mem.drop_cyc_q.size() > 0) env.rd_drop_q.push_back(u_mem.drop_cyc_q.pop_front());
+      while (u_mem.inj_cyc_q.size() > 0) env.par_inj_q.push_back(u_mem.inj_cyc_q.pop_front());
       if ((|dfi_wrdata_en) && !fd_wren_q) begin
         int unsigned first;
         first = 0;
@@ -971,7 +976,8 @@ module elb_tb_top #(
 
   // ------------------------------------------------------------------------------------------
   // ECC read-modify-write and scrubber tests: write-pool insertions of port writes (partial or
-  // full) and issued column commands, with their granule keys (env.rmw_log_on); coverage
+  // full) and issued column commands, with their granule keys (column commands also with
+  // their source and port; env.rmw_log_on), the count of issued column commands; coverage
   // of partial and full write granules, read-modify-write merges, write-backs and the
   // scrubber's completed passes
   // ------------------------------------------------------------------------------------------
@@ -997,6 +1003,7 @@ module elb_tb_top #(
       if (u_dut.wb_valid === 1'b1 && u_dut.wb_ready === 1'b1) env.cov_ecc.sample_wb(0);
       if (u_dut.wb_drop_valid === 1'b1) env.cov_ecc.sample_wb(1);
       if (u_dut.wb_lost === 1'b1) env.cov_ecc.sample_wb(2);
+      if (u_dut.col_issue.valid === 1'b1) env.n_col_issue++;
       if (env.rmw_log_on && u_dut.col_issue.valid === 1'b1)
         env.log_col(cif.core_cycle, u_dut.col_issue.req.write, elb_tb_env::gkey(
                     int'(u_dut.col_issue.req.addr.rank),
@@ -1004,7 +1011,7 @@ module elb_tb_top #(
                     int'(u_dut.col_issue.req.addr.ba),
                     int'(u_dut.col_issue.req.addr.row),
                     int'(u_dut.col_issue.req.addr.col)
-                    ));
+                    ), int'(u_dut.col_issue.req.src), int'(u_dut.col_issue.req.port));
     end
   end
 `endif
