@@ -89,6 +89,9 @@ Reference model rules
   poisons a granule whose old content is uncorrectable or unknown.
 * Resets: a port reset drops the port's bursts in flight; their writes may or may not take
   effect (either value is accepted afterwards); a controller reset clears the DRAM image.
+* A window a test declares lost (``lose_window``: its DRAM content is lost at a recovery start
+  that follows, with requests still queued) is unknown until the test ends it: writes to it are
+  not recorded, and its reads are counted as unknown beats, which the test allows.
 * Address firewall: the model keeps a mirror of the region table (``elb_ref_firewall``), which
   the firmware model's firewall helpers (``elb_firewall_fw``) update as the register map says a
   write is taken (at once, or ignored under a lock). Every granule access of every burst (the
@@ -465,6 +468,20 @@ test                       what it does and checks
                            ``INIT_CTRL.START``: the init completes within a watchdog far below
                            ``INIT_TIMEOUT``, the stop ends, every queued request completes, and
                            data written afterwards reads back
+``recovery_rmw``           CA parity on, adaptive page policy, random reads and writes of every port
+                           in one 16 KB window, 10 % of the writes partial (up to 26 bursts
+                           outstanding per port); an uncorrectable stop with read-modify-write reads
+                           in flight: a parity error on the read-modify-write read of a partial
+                           write seen inserted (``REPLAY_CTRL.EN`` 0), then a lost read-modify-write
+                           read (the PHY model returns no read data for 1,000 cycles,
+                           ``DFI_TMO_RD``); the stop as specified (``CA_PAR_UE``, ``fault_ue``,
+                           ``STOPPED``, ALERT_n pulses, ``DFI_TIMEOUT``); 3,000 to 4,500 cycles
+                           later ports off, ``INIT_CTRL.START``, training-done, ports on: every
+                           write queued at the start issues after the init (the lost read's write
+                           included), the pools and ``RMW_STATUS.WAIT`` drain within a bound derived
+                           from the queued requests, every burst is answered, reads issued after the
+                           errant command answer SLVERR, a progress watchdog fails a stopped
+                           channel; then random traffic over the window passes the scoreboard
 ``replay_no_bank_issue``   CA parity on, row-missing traffic on every rank, open and adaptive
                            page policy, parity errors on ACT, PRE, PREA, REF, ZQCS, RD and WR
                            in turn: from the DFI log, no PRE, RD, WR or unpaired ACT of a bank

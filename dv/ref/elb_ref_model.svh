@@ -9,6 +9,9 @@
 //   old content (read-modify-write): on a poisoned or unknown granule the result is poisoned.
 // - Exclusive writes that fail (OKAY) write nothing: their records are removed at the B.
 // - Injected DRAM bit flips: one flipped bit keeps the data (correctable), two poison it.
+// - A window a test declares lost (lose_window: its DRAM content is lost at a coming recovery
+//   start, with writes still queued): writes to it are not recorded and its granules read as
+//   unknown until lose_end().
 class elb_ref_model;
   elb_dv_cfg cfg;
   elb_ref_gran grans[bit [63:0]];
@@ -16,11 +19,15 @@ class elb_ref_model;
   longint unsigned t_min_read;  // AR time of the oldest read still in flight (set by the sb)
   bit trace_on;  // +DV_TRACE=<hex address>: print the history of its granule
   bit [63:0] trace_gran;
+  bit lost_on;  // the lost window [lost_lo, lost_hi) is in force
+  bit [63:0] lost_lo;
+  bit [63:0] lost_hi;
 
   function new(elb_dv_cfg c);
     bit [63:0] a;
     cfg = c;
     t_min_read = 0;
+    lost_on = 0;
     trace_on = $value$plusargs("DV_TRACE=%h", a);
     trace_gran = gran_of(a);
   endfunction
@@ -51,6 +58,20 @@ class elb_ref_model;
 
   function bit [63:0] gran_of(bit [63:0] a);
     return (a / 64'(cfg.gran_bytes)) * 64'(cfg.gran_bytes);
+  endfunction
+
+  function void lose_window(bit [63:0] base, longint unsigned bytes);
+    lost_on = 1;
+    lost_lo = base;
+    lost_hi = base + 64'(bytes);
+  endfunction
+
+  function void lose_end();
+    lost_on = 0;
+  endfunction
+
+  function bit in_lost(bit [63:0] ga);
+    return lost_on && ga >= lost_lo && ga < lost_hi;
   endfunction
 
   function elb_ref_gran get(bit [63:0] ga);
@@ -85,6 +106,7 @@ class elb_ref_model;
         a   = base + 64'(b);
         ga  = gran_of(a);
         off = int'(a - ga);
+        if (in_lost(ga)) continue;
         if (!by_gran.exists(ga)) begin
           by_gran[ga] = new(cfg.gran_bytes);
           by_gran[ga].uid = t.uid;
@@ -174,7 +196,7 @@ class elb_ref_model;
                             ref bit [7:0] vals[$], output bit unknown);
     bit [63:0] ga;
     ga = gran_of(a);
-    if (!grans.exists(ga)) begin
+    if (!grans.exists(ga) || in_lost(ga)) begin
       vals.delete();
       unknown = 1;
       return;
@@ -195,14 +217,14 @@ class elb_ref_model;
   function int unsigned status_set(bit [63:0] a, longint unsigned ar_t, longint unsigned now);
     bit [63:0] ga;
     ga = gran_of(a);
-    if (!grans.exists(ga)) return ST_UNKNOWN;
+    if (!grans.exists(ga) || in_lost(ga)) return ST_UNKNOWN;
     return grans[ga].status_set(ar_t, now);
   endfunction
 
   // The granule's content is fully known and valid for every serialization (for generators
   // that only read initialized memory).
   function bit known_valid(bit [63:0] ga, longint unsigned now);
-    if (!grans.exists(ga)) return 0;
+    if (!grans.exists(ga) || in_lost(ga)) return 0;
     return grans[ga].status_set(now, now) == ST_VALID;
   endfunction
 endclass

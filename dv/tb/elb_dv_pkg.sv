@@ -132,6 +132,7 @@ package elb_dv_pkg;
   `include "elb_test_alert_b2b.svh"
   `include "elb_test_safety_corner.svh"
   `include "elb_test_recovery_start.svh"
+  `include "elb_test_recovery_rmw.svh"
   `include "elb_test_replay_no_bank_issue.svh"
   `include "elb_test_crc_no_bank_issue.svh"
   `include "elb_test_ref_deadline_alerts.svh"
@@ -221,6 +222,7 @@ package elb_dv_pkg;
     elb_test_alert_b2b t_ab2b;
     elb_test_safety_corner t_sco;
     elb_test_recovery_start t_rcs;
+    elb_test_recovery_rmw t_rcr;
     elb_test_replay_no_bank_issue t_rnbi;
     elb_test_crc_no_bank_issue t_cnbi;
     elb_test_ref_deadline_alerts t_rda;
@@ -421,6 +423,10 @@ package elb_dv_pkg;
       "recovery_start": begin
         t_rcs = new(env);
         return t_rcs;
+      end
+      "recovery_rmw": begin
+        t_rcr = new(env);
+        return t_rcr;
       end
       "replay_no_bank_issue": begin
         t_rnbi = new(env);
