@@ -13,9 +13,10 @@
 // idle enough to keep it, kept full at one REF per interval; a pull-in run has REFs closer
 // together); under a saturating load the REF must also be one forced by the postponement limit
 // (debt at least P). The window must then hold floor(window / tREFI) - 1 REFs per rank.
-// Refresh windows: a read overlaps one when a REF was issued between its AR handshake and its
-// first R beat, or its AR handshake fell within tRFC after a REF (any rank); lat_clean holds
-// the latencies of the reads that overlap none.
+// Refresh windows ("one refresh excepted"): a read overlaps one when a REF of its rank (the rank
+// of its first granule) was issued between its AR handshake and its first R beat, or its AR
+// handshake fell within tRFC after a REF of its rank; lat_clean holds the latencies of the reads
+// that overlap none. A REF of the other rank excepts no read.
 class elb_perf_mon;
   elb_dv_cfg cfg;
   string make_target;
@@ -30,6 +31,7 @@ class elb_perf_mon;
   int unsigned cnt_now[5];
   int unsigned cnt_stop[5];
   longint unsigned ref_ps[$];  // times of the REF commands seen
+  longint unsigned ref_rk_ps[elb_pkg::ELB_MAX_RANKS][$];  // the same per rank
   // Per rank: REFs executed, at the window start and stop; time of and debt before the last
   // REF; steady-state detection.
   int unsigned ref_rk_now[elb_pkg::ELB_MAX_RANKS];
@@ -100,6 +102,7 @@ class elb_perf_mon;
       steady_ps[r] = t;
       steady_debt[r] = debt_last;
     end
+    ref_rk_ps[r].push_back(t);
     ref_rk_now[r]  = n_ref;
     ref_rk_t[r]    = t;
     ref_rk_debt[r] = debt_last;
@@ -145,13 +148,14 @@ class elb_perf_mon;
   endfunction
 
   function void read_first(elb_axi_txn t, longint unsigned now);
-    int unsigned l;
+    int unsigned l, rank, bg, ba, row, gcol;
     if (!active && used) return;
     if (used && t.t_addr < t_start) return;
     l = int'((now - t.t_addr + cfg.core_ps - 1) / cfg.core_ps);
     lat.push_back(l);
     lat_port[t.port].push_back(l);
-    if (!in_refresh(t.t_addr, now)) lat_clean[t.port].push_back(l);
+    cfg.dram_addr(t.addr, rank, bg, ba, row, gcol);
+    if (!in_refresh_rank(rank, t.t_addr, now)) lat_clean[t.port].push_back(l);
   endfunction
 
   // Core cycles of tREFI and tRFC of the timing set.
@@ -163,11 +167,20 @@ class elb_perf_mon;
     return longint'((cfg.tm.rfc + cfg.hw.dfi_ratio - 1) / cfg.hw.dfi_ratio) * cfg.core_ps;
   endfunction
 
-  // A REF issued in [t0, t1], or one issued within tRFC before t0.
+  // A REF of any rank issued in [t0, t1], or one issued within tRFC before t0.
   function bit in_refresh(longint unsigned t0, longint unsigned t1);
     for (int i = ref_ps.size() - 1; i >= 0; i--) begin
       if (ref_ps[i] + rfc_ps() < t0) break;
       if (ref_ps[i] <= t1) return 1;
+    end
+    return 0;
+  endfunction
+
+  // The same for the REFs of rank r alone.
+  function bit in_refresh_rank(int unsigned r, longint unsigned t0, longint unsigned t1);
+    for (int i = ref_rk_ps[r].size() - 1; i >= 0; i--) begin
+      if (ref_rk_ps[r][i] + rfc_ps() < t0) break;
+      if (ref_rk_ps[r][i] <= t1) return 1;
     end
     return 0;
   endfunction

@@ -9,9 +9,10 @@
 // opens once the refresh of every rank is in steady state under the saturating load (with six
 // ports: the first REF forced by the postponement limit issued).
 // "One refresh excepted" (the requirement): the bound applies to the display reads that overlap
-// no refresh window, a read overlapping one when a REF was issued between its AR handshake and
-// its first R beat or its AR handshake fell within tRFC after a REF (any rank); the worst
-// latency over all reads and the number of reads excepted are printed beside it.
+// no refresh of their rank, a read overlapping one when a REF of its rank was issued between its
+// AR handshake and its first R beat or its AR handshake fell within tRFC after such a REF
+// (elb_perf_mon); the worst latency over all reads and the number of reads excepted are printed
+// beside it.
 // With two ports (dashcam_lite) port 1 is the display and port 0 saturates with raster writes
 // and reads; the 250-cycle target is vision_main's, the figure is printed as information.
 class elb_test_display_latency extends elb_test_base;

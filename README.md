@@ -186,8 +186,8 @@ full training in `doc/testplan.rst`, "Bring-up paths"), each with the command th
 | training of both ranks (write leveling, read gate, read eye; 128 taps each, all lanes in parallel) | every lane of every rank within one tap of the true delay | met on all 18 lanes (9 per rank, every lane with different delays on the two ranks); a lane of rank 0 set out of range ends in the INIT fault, its interrupt 8,182 core cycles after the start (a second start: it includes the 8 cycles of `STOP`) | | `make test CFG=vision_main TEST=training SEED=1` |
 
 "One refresh excepted" is the requirement's: the bound applies to the display reads that overlap
-no refresh (no REF between AR and the first R beat, and the AR not within tRFC after a REF); the
-test prints the worst over all reads beside it. Each of these four tests fails on a miss of its
+no refresh of their rank (no REF of the read's rank between AR and the first R beat, and the AR
+not within tRFC after such a REF); the test prints the worst over all reads beside it. Each of these four tests fails on a miss of its
 target. The one-port streaming target stays a known miss:
 one 256-bit AXI port at 500 MHz carries at most 16 GB/s, 62.5 % of the 25.6 GB/s DQ peak, so one
 port cannot reach 90 % of the read slots whatever the scheduler does; the two-port figure is the
