@@ -295,6 +295,26 @@ class elb_dv_cfg;
     end
   endfunction
 
+  // System byte address of a granule (rank, bg, ba, row, granule column; offset 0): the inverse
+  // of dram_addr for a map whose selected bits are distinct (address mapper specification,
+  // "Function"): the row bits are placed first, then each hashed bank bit's system bit is the
+  // DRAM bit XOR its enabled row bit, so the address maps back to the same bank.
+  function bit [63:0] sys_addr(int unsigned rank, int unsigned bg, int unsigned ba,
+                               int unsigned row, int unsigned gcol);
+    bit [63:0] a;
+    bit [17:0] r;
+    a = '0;
+    r = 18'(row);
+    if (hw.num_ranks > 1 && map_rank < 63) a[map_rank] = rank[0];
+    for (int i = 0; i < hw.row_w; i++) a[map_row[i]] = r[i];
+    for (int i = 0; i < gcol_w; i++) a[map_col[i]] = gcol[i];
+    for (int i = 0; i < elb_pkg::bg_w(hw); i++)
+    a[map_bg[i]] = bg[i] ^ (xor_bg_en[i] && xor_bg_row[i] < hw.row_w && r[xor_bg_row[i]]);
+    for (int i = 0; i < elb_pkg::ba_w(hw); i++)
+    a[map_ba[i]] = ba[i] ^ (xor_ba_en[i] && xor_ba_row[i] < hw.row_w && r[xor_ba_row[i]]);
+    return a;
+  endfunction
+
   // Flat bank index (rank * num_bg + bg) * banks_per_bg + ba of a system address.
   function int unsigned flat_bank(bit [63:0] a);
     int unsigned rank, bg, ba, row, gcol;

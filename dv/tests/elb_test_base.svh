@@ -220,19 +220,10 @@ class elb_test_base;
   endtask
 
   // ---- Scheduler datapath ----
-  // System address of a granule (rank, bg, ba, row, granule column) under the default map
-  // (no bank hashing): the inverse of elb_dv_cfg::dram_addr for that map.
+  // System address of a granule (rank, bg, ba, row, granule column) under the programmed map:
+  // the inverse of elb_dv_cfg::dram_addr (elb_dv_cfg::sys_addr).
   function bit [63:0] sys_addr(int unsigned rank, int unsigned bg, int unsigned ba,
                                int unsigned row, int unsigned gcol);
-    bit [63:0] a;
-    a = '0;
-    if (env.cfg.map_rank < 63) a[env.cfg.map_rank] = rank[0];
-    for (int i = 0; i < 2; i++) begin
-      if (env.cfg.map_bg[i] < 63) a[env.cfg.map_bg[i]] = bg[i];
-      if (env.cfg.map_ba[i] < 63) a[env.cfg.map_ba[i]] = ba[i];
-    end
-    for (int i = 0; i < env.cfg.hw.row_w; i++) a[env.cfg.map_row[i]] = row[i];
-    for (int i = 0; i < env.cfg.gcol_w; i++) a[env.cfg.map_col[i]] = gcol[i];
-    return a;
+    return env.cfg.sys_addr(rank, bg, ba, row, gcol);
   endfunction
 endclass
