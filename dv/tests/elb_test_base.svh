@@ -86,6 +86,54 @@ class elb_test_base;
     env.perf.start();
   endtask
 
+  // ---- Display latency (requirement: display port at top QoS, the other five ports
+  // saturating, worst read latency within 250 core cycles, one refresh excepted) ----
+  // Bring-up with the firmware settings of the display latency tests: RD_HP_RESERVE 16,
+  // SCHED_PROMOTE 512, then SCHED_DRAIN 16 writes per run and a read wait of 64 cycles.
+  task bring_up_display_qos();
+    env.cfg.rd_hp_reserve  = 16;
+    env.cfg.promote_cycles = 512;
+    bring_up();
+    env.fw.wr(elb_reg_pkg::ELB_REG_SCHED_DRAIN_OFFSET,
+              (32'(16) << elb_reg_pkg::ELB_REG_SCHED_DRAIN_MAX_WRITES_LSB) |
+              (32'(64) << elb_reg_pkg::ELB_REG_SCHED_DRAIN_RD_WAIT_LSB));
+  endtask
+
+  // Display port dp's read latencies of the window (AR handshake to the first R handshake, core
+  // cycles): percentiles, the reads counted and excepted (elb_perf_mon, "one refresh excepted"),
+  // the worst counted read against 250 core cycles with six ports (a miss fails the test), and
+  // printed as information with fewer (the target is vision_main's, with five other ports).
+  // Fails when the display completed no read or every read was excepted.
+  function void check_display_latency(int unsigned dp, string what);
+    int unsigned l50, l99, lmax, lclean, n_exc;
+    l50 = elb_perf_mon::pct(env.perf.lat_port[dp], 50);
+    l99 = elb_perf_mon::pct(env.perf.lat_port[dp], 99);
+    lmax = elb_perf_mon::pct(env.perf.lat_port[dp], 100);
+    lclean = elb_perf_mon::pct(env.perf.lat_clean[dp], 100);
+    n_exc = env.perf.lat_port[dp].size() - env.perf.lat_clean[dp].size();
+    $display("[perf]   display port %0d: %0d reads, latency p50 %0d, p99 %0d, max %0d %s", dp,
+             env.perf.lat_port[dp].size(), l50, l99, lmax, "core cycles");
+    $display("[perf]   display port %0d: %0d reads counted, %0d excepted (%s); %s %0d", dp,
+             env.perf.lat_clean[dp].size(), n_exc, "a REF of their rank overlaps", "worst counted",
+             lclean);
+    if (env.perf.lat_port[dp].size() == 0) env.error("the display port completed no read");
+    if (env.perf.lat_clean[dp].size() == 0) env.error("every display read overlapped a refresh");
+    if (env.cfg.num_ports >= 6)
+      require_target(what, real'(lclean), 250.0, 0, "core cycles", $sformatf(
+                     "DQ utilization %0.1f %%; worst over all reads %0d (%0d reads excepted)",
+                     env.perf.dq_util(),
+                     lmax,
+                     n_exc
+                     ));
+    else
+      note($sformatf(
+           "display worst read latency %0d core cycles, %0d over all reads (%s)",
+           lclean,
+           lmax,
+           "the 250-cycle target is vision_main's"
+           ));
+  endfunction
+
   // Firmware bring-up, then the memory model's checker rules for the test.
   task bring_up(bit [7:0] ports = 8'hFF);
     bit ok;

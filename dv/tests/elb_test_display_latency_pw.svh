@@ -8,7 +8,7 @@
 // writes per run and a read wait of 64 cycles, SCHED_PROMOTE 512. The latency is the display
 // read's from the AR handshake to the first R handshake (core cycles) over a window of at least
 // eight tREFI opened once the refresh of every rank is in steady state, the reads that overlap
-// a refresh window excepted as in display_latency; the test fails when the worst of the others
+// a refresh of their rank excepted (elb_perf_mon); the test fails when the worst of the others
 // is above 250 (six ports).
 // With two ports (dashcam_lite) port 1 saturates with the same mix in 1 MiB and the figure is
 // printed.
@@ -25,7 +25,6 @@ class elb_test_display_latency_pw extends elb_test_base;
     bit [63:0] mix_base;
     longint unsigned mix_span;
     int unsigned np, frame, dp;
-    int unsigned l50, l99, lmax, lclean, n_exc;
     np = env.cfg.num_ports;
     dp = 0;
     frame = 64 * 1024;
@@ -33,12 +32,7 @@ class elb_test_display_latency_pw extends elb_test_base;
     mix_base = 64'h0040_0000;
     // dashcam_lite's one saturating port would take most of the watchdog to write 4 MiB.
     mix_span = (np >= 6) ? 4 * 1024 * 1024 : 1024 * 1024;
-    env.cfg.rd_hp_reserve = 16;
-    env.cfg.promote_cycles = 512;
-    bring_up();
-    env.fw.wr(elb_reg_pkg::ELB_REG_SCHED_DRAIN_OFFSET,
-              (32'(16) << elb_reg_pkg::ELB_REG_SCHED_DRAIN_MAX_WRITES_LSB) |
-              (32'(64) << elb_reg_pkg::ELB_REG_SCHED_DRAIN_RD_WAIT_LSB));
+    bring_up_display_qos();
     env.fill(dp, disp_base, frame, 4096);
     // The shared window is written first, split over the saturating ports, so that every read
     // beat is checked and every partial write merges into known data.
@@ -97,31 +91,7 @@ class elb_test_display_latency_pw extends elb_test_base;
     finish(100000);
     env.perf.report();
     check_window();
-    l50 = elb_perf_mon::pct(env.perf.lat_port[dp], 50);
-    l99 = elb_perf_mon::pct(env.perf.lat_port[dp], 99);
-    lmax = elb_perf_mon::pct(env.perf.lat_port[dp], 100);
-    lclean = elb_perf_mon::pct(env.perf.lat_clean[dp], 100);
-    n_exc = env.perf.lat_port[dp].size() - env.perf.lat_clean[dp].size();
-    $display("[perf]   display port %0d: %0d reads, latency p50 %0d, p99 %0d, max %0d %s", dp,
-             env.perf.lat_port[dp].size(), l50, l99, lmax, "core cycles");
-    $display("[perf]   display port %0d: %0d reads overlap a refresh window (excepted); %s %0d",
-             dp, n_exc, "worst of the others", lclean);
-    if (env.perf.lat_port[dp].size() == 0) env.error("the display port completed no read");
-    if (env.perf.lat_clean[dp].size() == 0) env.error("every display read overlapped a refresh");
-    if (np >= 6)
-      require_target("display worst read latency, five ports saturating with partial writes",
-                     real'(lclean), 250.0, 0, "core cycles", $sformatf(
-                     "DQ utilization %0.1f %%; worst over all reads %0d (%0d reads excepted)",
-                     env.perf.dq_util(),
-                     lmax,
-                     n_exc
-                     ));
-    else
-      note($sformatf(
-           "display worst read latency %0d core cycles, %0d over all reads (%s)",
-           lclean,
-           lmax,
-           "the 250-cycle target is vision_main's"
-           ));
+    check_display_latency(dp,
+                          "display worst read latency, five ports saturating with partial writes");
   endtask
 endclass
