@@ -196,18 +196,49 @@ test                       what it does and checks
                            DSP raster reads, encoder blocks, CPU reads); fails when the display
                            port's worst read latency is above 250 core cycles
                            (``vision_main``; ``dashcam_lite`` prints it as information) for
-                           the reads that overlap no refresh window (one refresh excepted: a
-                           REF between the AR handshake and the first R beat, or the AR within
-                           tRFC after a REF), and the worst over all reads; firmware settings
-                           as in ``cam_mix``
+                           the reads counted (one refresh excepted: a read counts unless a REF
+                           of its rank lies between its AR handshake and its first R beat or
+                           its AR handshake is within tRFC after such a REF; a REF of the
+                           other rank excepts no read), and the worst over all reads; firmware
+                           settings as in ``cam_mix``
 ``display_latency_pw``     the display latency bound with partial writes in the background:
                            port 0 reads 256-byte INCR bursts at AxQOS 15, four outstanding;
                            ports 1 to 5 saturate with random reads and writes in one 4 MiB
                            window at AxQOS 0, 10 % of the writes partial and 20 % narrow;
                            RD_HP_RESERVE 16, SCHED_DRAIN 16 writes and 64 cycles,
                            SCHED_PROMOTE 512; fails when the worst display read latency of the
-                           reads that overlap no refresh window is above 250 core cycles
-                           (``vision_main``; ``dashcam_lite`` prints it)
+                           reads counted (one refresh excepted, as in ``display_latency``) is
+                           above 250 core cycles (``vision_main``; ``dashcam_lite`` prints it)
+``display_latency_bank``   the display latency bound with the background on the display's
+                           banks: port 0 reads INCR bursts of 8 full-bus beats (256 bytes in
+                           ``vision_main``, 64 in ``dashcam_lite``) sequentially from
+                           0x2000000 at AxQOS 15, four outstanding; ports 1 to 5 at AxQOS 0
+                           offer single-granule reads and writes without a break (up to 16 of
+                           each outstanding per port, half of the writes with random byte
+                           strobes, so read-modify-writes), every one to the rank and bank of
+                           the display's next read (its oldest read not yet answered), in a
+                           random bank group, a random one of the 16 rows above the display's
+                           row and a random column, the address formed from the map (checked
+                           back through it); the display row and those rows are written first.
+                           Reset address map (``dashcam_lite``: the bring-up map, the reset
+                           values do not fit it), open page policy, RD_HP_RESERVE 16,
+                           SCHED_DRAIN 16 writes and 64 cycles, SCHED_PROMOTE 512; 16,000 core
+                           cycles of load, the window closing when the display's last read is
+                           answered. Fails when the worst counted display read latency (one
+                           refresh excepted, as in ``display_latency``) is above 250 core
+                           cycles (``vision_main``; ``dashcam_lite`` prints it), and prints the
+                           reads counted and excepted. Progress of the other ports: fails when
+                           a port completes no read (or no write) for longer than
+                           ``SCHED_PROMOTE + 1 + (RN + WN - 1 + NP - 1) * tRC +
+                           (postponement limit + 1) * tRFC + tRCD + CL + 17`` core cycles
+                           between the window's start, its completions and the window's end
+                           (transaction scheduler specification, "Promotion and aging" and
+                           "Wait of a high-priority read": the oldest request is promoted
+                           within SCHED_PROMOTE + 1 cycles and then waits at most for the pool
+                           sizes' column commands of its bank, each a row change, a grant of
+                           each other port, refresh at the postponement limit, and its own
+                           access through the latency budget's 17 cycles of stages; 3,701 core
+                           cycles in ``vision_main``). Every beat of every port is checked
 ``port_reset_async``       ``aresetn`` of each port in turn under traffic on every port, both
                            edges swept over eight offsets of the core cycle, held 1 to 40
                            cycles: no core-side handshake signal of a port (async FIFO core
@@ -693,7 +724,8 @@ Scrubber, error log, write-back          scrub, ecc_writeback,        scrubber a
                                          ``ecc_scrub``                ``cg_scrub``, stored
                                                                       words by own SECDED
 QoS classes, display worst latency       display_latency, cam_mix,    fails above 250 core
-with five ports saturating               display_latency_pw           cycles
+with five ports saturating               display_latency_pw,          cycles
+                                         display_latency_bank
 Fault detectors: DFI handshake           fault_detect, fault_inject,  ``cg_fault.x_cls_out``,
 watchdogs, refresh deadline, RAM and     fault_inject_data,           ``x_cls_irq``,
 async FIFO parity, init timeout, lost    dfi_tmo_once,                ``cg_det.x_det_out``
@@ -1103,6 +1135,7 @@ First-beat latency beyond tRCD + CL, idle bank        at most 16 core cycles   `
 DQ utilization, camera mix (``vision_main``)          at least 70 %            ``cam_mix``
 Display worst read latency, five ports saturating     at most 250 core cycles  ``display_latency``
 Display worst latency, partial writes in background   at most 250 core cycles  ``display_latency_pw``
+Display worst latency, background on its banks        at most 250 core cycles  ``display_latency_bank``
 ====================================================  =======================  ==============
 
 Unit testbenches

@@ -74,6 +74,7 @@ package elb_dv_pkg;
   `include "elb_traffic_block.svh"
   `include "elb_traffic_cpu.svh"
   `include "elb_traffic_mixw.svh"
+  `include "elb_traffic_same_bank.svh"
 
   // Registry of the agents for the pin-level modules
   elb_axi_agent g_axi_agent[DV_MAX_PORTS];
@@ -104,6 +105,7 @@ package elb_dv_pkg;
   `include "elb_test_port_reset_parity.svh"
   `include "elb_test_stat_bytes.svh"
   `include "elb_test_display_latency_pw.svh"
+  `include "elb_test_display_latency_bank.svh"
   `include "elb_test_apb_regs.svh"
   `include "elb_test_apply_restart.svh"
   `include "elb_test_init_mr.svh"
@@ -201,6 +203,7 @@ package elb_dv_pkg;
     elb_test_port_reset_parity t_prp;
     elb_test_stat_bytes t_sbytes;
     elb_test_display_latency_pw t_dlpw;
+    elb_test_display_latency_bank t_dlbk;
     elb_test_apb_regs t_apb;
     elb_test_apply_restart t_aprs;
     elb_test_init_mr t_imr;
@@ -359,6 +362,10 @@ package elb_dv_pkg;
       "display_latency_pw": begin
         t_dlpw = new(env);
         return t_dlpw;
+      end
+      "display_latency_bank": begin
+        t_dlbk = new(env);
+        return t_dlbk;
       end
       "apb_regs": begin
         t_apb = new(env);
