@@ -183,6 +183,8 @@ CFG
   word_t rd_at[longint];  // read words of the devices, by the rddata_en position that fetches them
   string inj_kind_q[$];  // command kinds ("ACT", "RD", ..., "any") to treat as CA parity errors
   int unsigned inj_left_q[$];  // commands of that kind still to pass before the errant one
+  int inj_rank_q[$];  // counted only with this rank's CS_n low (-1: any rank)
+  bit inj_chk_q[$];  // counted only where the device checks parity (checking on, no alert)
   word_t ret[longint];  // words to return on dfi_rddata, by position
   bit dq_map[longint];  // positions with a burst on DQ
   bit init_start_q = 1'b0;
@@ -428,9 +430,29 @@ CFG
   // name as printed by the model (ACT, PRE, PREA, REF, MRS, ZQCL, ZQCS, RD, RDA, WR, WRA) or
   // "COL" (any column command) or "any".
   function automatic void inject_ca_parity_cmd(string kind, int unsigned nth);
+    inject_ca_parity_rank(kind, nth, -1, 1'b0);
+  endfunction
+
+  // The same, counting only the commands to rank `rank` (-1: any rank) and, with `checked`, only
+  // the commands the device checks (parity checking on and no alert window of that rank, or of
+  // any selected rank for -1): an error armed while a device ignores commands or has its error
+  // status set (non-persistent mode) falls on the first command it checks again.
+  function automatic void inject_ca_parity_rank(string kind, int unsigned nth, int rank,
+                                                bit checked);
     ensure_init();
     inj_kind_q.push_back(kind);
     inj_left_q.push_back((nth == 0) ? 1 : nth);
+    inj_rank_q.push_back(rank);
+    inj_chk_q.push_back(checked);
+  endfunction
+
+  // Drops every armed injection by command kind that has not yet fallen on a command.
+  function automatic void inject_ca_parity_clear();
+    ensure_init();
+    inj_kind_q.delete();
+    inj_left_q.delete();
+    inj_rank_q.delete();
+    inj_chk_q.delete();
   endfunction
 
   function automatic void flip_bit(int rank, int bg, int ba, int row, int col, int beat,
@@ -1292,26 +1314,33 @@ CFG
           break;
         end
       end
-      for (int i = inj_kind_q.size() - 1; i >= 0; i--) begin
-        if (inj_kind_q[i] == "any" || inj_kind_q[i] == elb_ddr4_cmd_name(
-                dc
-            ) || (inj_kind_q[i] == "COL" && elb_ddr4_is_col(
-                dc
-            ))) begin
-          inj_left_q[i]--;
-          if (inj_left_q[i] == 0) begin
-            injected = 1'b1;
-            inj_kind_q.delete(i);
-            inj_left_q.delete(i);
-          end
-        end
-      end
       checking = 1'b0;
       enabled  = 1'b0;
       for (int unsigned r = 0; r < NR; r++) begin
         if (!dfi_cs_n[p][r]) begin
           checking |= rk[r].parity_checking() && !rk[r].in_alert(t);
           enabled |= rk[r].parity_enabled();
+        end
+      end
+      for (int i = inj_kind_q.size() - 1; i >= 0; i--) begin
+        bit kind_ok;
+        bit rank_ok;
+        bit chk_ok;
+        kind_ok = inj_kind_q[i] == "any" || inj_kind_q[i] == elb_ddr4_cmd_name(dc) ||
+            (inj_kind_q[i] == "COL" && elb_ddr4_is_col(dc));
+        rank_ok = (inj_rank_q[i] < 0) || (inj_rank_q[i] < int'(NR) && !dfi_cs_n[p][inj_rank_q[i]]);
+        chk_ok = !inj_chk_q[i] || (inj_rank_q[i] < 0 && checking) ||
+            (rank_ok && inj_rank_q[i] >= 0 && rk[inj_rank_q[i]].parity_checking() &&
+             !rk[inj_rank_q[i]].in_alert(t));
+        if (kind_ok && rank_ok && chk_ok) begin
+          inj_left_q[i]--;
+          if (inj_left_q[i] == 0) begin
+            injected = 1'b1;
+            inj_kind_q.delete(i);
+            inj_left_q.delete(i);
+            inj_rank_q.delete(i);
+            inj_chk_q.delete(i);
+          end
         end
       end
       if (enabled && (ca_parity(p) != dfi_parity_in[p])) begin

@@ -22,7 +22,9 @@ class elb_mem_cmd;
     MEM_SET_RDLAT,
     MEM_GET_MR,
     // Safety tests
-    MEM_INJECT_PARITY_CMD,  // name = command kind, args[0] = n-th command of that kind
+    // name = command kind, args[0] = n-th command of that kind; args[1] = 1 + rank whose
+    // commands alone count (0: any rank); args[2] = 1: only commands the device checks count
+    MEM_INJECT_PARITY_CMD,
     MEM_SET_TIMING,  // reload the model's timing set from the configuration (after a PL change)
     // args[0] = cycles from dfi_init_start to dfi_init_complete; args[1] = 1: past the
     // controller's init timeout on purpose (fault-detector tests)
@@ -73,7 +75,8 @@ class elb_mem_cmd;
     // activations closed without a column command by a PRE before another ACT (or undecided),
     // victim activations used by a column command, request activations closed by a PRE before
     // a victim ACT, and by PREA or an alert
-    MEM_HAMMER_GET
+    MEM_HAMMER_GET,
+    MEM_INJECT_PARITY_CLEAR  // drops the armed MEM_INJECT_PARITY_CMD errors not yet applied
   } kind_e;
   kind_e kind;
   string name;

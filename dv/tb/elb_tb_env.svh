@@ -218,6 +218,23 @@ class elb_tb_env;
     mem(c);
   endtask
 
+  // The same, counting only the commands to rank r and, with checked, only the commands the
+  // device checks (not in its alert window, error status clear or persistent mode).
+  task inject_parity_rank(string kind, int unsigned n, int unsigned r, bit checked);
+    elb_mem_cmd c = new(elb_mem_cmd::MEM_INJECT_PARITY_CMD);
+    c.name = kind;
+    c.args[0] = int'(n);
+    c.args[1] = int'(r) + 1;
+    c.args[2] = int'(checked);
+    mem(c);
+  endtask
+
+  // Drops the armed errors of inject_parity_cmd / inject_parity_rank not yet applied.
+  task inject_parity_clear();
+    elb_mem_cmd c = new(elb_mem_cmd::MEM_INJECT_PARITY_CLEAR);
+    mem(c);
+  endtask
+
   // PHY model: cycles from dfi_init_start to dfi_init_complete (overlong: past the controller's
   // init timeout on purpose, the DFI assertion on the fall of dfi_init_start is off).
   task set_init_delay(int unsigned cycles, bit overlong = 0);

@@ -517,7 +517,9 @@ module elb_tb_top #(
               c.args[2] = int'(u_mem.rk[c.args[0]].mr[c.args[1]]);
           end
           // Safety tests
-          elb_mem_cmd::MEM_INJECT_PARITY_CMD: u_mem.inject_ca_parity_cmd(c.name, c.args[0]);
+          elb_mem_cmd::MEM_INJECT_PARITY_CMD:
+          u_mem.inject_ca_parity_rank(c.name, c.args[0], c.args[1] - 1, c.args[2] != 0);
+          elb_mem_cmd::MEM_INJECT_PARITY_CLEAR: u_mem.inject_ca_parity_clear();
           elb_mem_cmd::MEM_SET_INIT_DELAY: u_mem.set_phy_init_delay(c.args[0], c.args[1] != 0);
           elb_mem_cmd::MEM_GET_ODT: for (int r = 0; r < int'(NR); r++) c.args[r] = u_mem.n_odt[r];
           // ECC read-modify-write and scrubber tests
