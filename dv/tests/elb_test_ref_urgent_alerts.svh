@@ -1,0 +1,347 @@
+// elb_test_ref_urgent_alerts: the refresh at the postponement limit under CA parity errors
+// (DDR4 standard: at most 8 REFs postponed; a device ignores a command with a parity error and
+// every command after it until ALERT_n rises; refresh unit specification, "Refresh per rank";
+// safety monitor specification, "Replay sequence" and "Refresh window"). CA parity on, open
+// page, tREFI / 8, REF_CTRL at reset (postpone 8), write-drain watermarks 1 and 0 and every
+// port writing sequential bursts on every rank without a break, so that a drain run is always
+// in progress and the refreshes wait until urgent. A case waits until the device model owes
+// rank r 8 refreshes (the next REF to it is the one at the limit; the first, second or third
+// such REF, by the seed, as are the ports' burst sizes and write depths), puts a parity error
+// on that REF or on the PREA before it (the REF inside the alert window), then one per restart
+// on the first command to rank r the device checks again after the sequence's MR5 write (a
+// replayed command, or one of the refresh window). Cases: every rank, both targets, 1 and 3
+// restarts, 6 with REPLAY_CTRL.RETRY_MAX 6. Checked: the device never owes more than 8
+// refreshes (model rule refresh_interval and the test's watch of its debt, with the nCK), no
+// REF_DEADLINE, per case one sequence (REPLAY_STATUS.ACTIVE during it; after it STOPPED 0,
+// ATTEMPTS at most the alerts, LAST_LEN at least 1, CA_PAR_CE and FAULT_CNT[CA_PAR_CE] + 1, no
+// CA_PAR_UE), every burst against the reference model (regions filled first, read back last).
+class elb_test_ref_urgent_alerts extends elb_test_safety_base;
+  int unsigned n_deep;  // device debt above 8 seen by the watch
+  int unsigned n_aimed_before;  // cases with the REF inside the errant PREA's alert window
+  int unsigned n_before;
+  string case_name;
+
+  function new(elb_tb_env e);
+    super.new(e, "ref_urgent_alerts");
+    n_deep = 0;
+    n_aimed_before = 0;
+    n_before = 0;
+    case_name = "traffic start";
+  endfunction
+
+  function void check(bit ok, string msg);
+    if (ok) env.sb.n_pass++;
+    else env.error(msg);
+  endfunction
+
+  // Region of port p: p MB, odd ports on rank 1.
+  function bit [63:0] region(int unsigned p);
+    bit [63:0] a;
+    a = 64'(p) << 20;
+    if (env.cfg.map_rank < 63 && p[0]) a[env.cfg.map_rank] = 1'b1;
+    return a;
+  endfunction
+
+  // Device debt of every rank, every core cycle: more than 8 refreshes owed breaks the DDR4
+  // rule (reported once per debt level, with the case running then).
+  task watch_debt();
+    int top[2];
+    top[0] = 8;
+    top[1] = 8;
+    forever begin
+      env.wait_core(1);
+      for (int unsigned r = 0; r < env.cfg.hw.num_ranks; r++) begin
+        if (env.ref_debt[r] > top[r]) begin
+          top[r] = env.ref_debt[r];
+          n_deep++;
+          env.error($sformatf(
+                    "%s: rank %0d: the device owes %0d refreshes at core cycle %0d (nCK %0d): %s",
+                    case_name,
+                    r,
+                    env.ref_debt[r],
+                    env.vif.core_cycle,
+                    env.vif.core_cycle * env.cfg.hw.dfi_ratio,
+                    "more than 8 postponed"
+                    ));
+        end else if (env.ref_debt[r] <= 8) top[r] = 8;
+      end
+    end
+  endtask
+
+  // REF_STATUS.OWED<r>: five-bit two's complement.
+  static function int owed_of(bit [31:0] rs, int unsigned r);
+    int v;
+    v = int'((rs >> (8 * r)) & 32'h1F);
+    if (v >= 16) v -= 32;
+    return v;
+  endfunction
+
+  // First ALERT_n rise at or after cycle t (T_INF: none yet).
+  function longint unsigned rise_after(longint unsigned t);
+    foreach (env.alert_rise_q[i]) if (env.alert_rise_q[i] >= t) return env.alert_rise_q[i];
+    return T_INF;
+  endfunction
+
+  // First logged command of kind k to rank r at or after cycle t (index, -1: none).
+  function int find_cmd(int unsigned k, int unsigned r, longint unsigned t);
+    foreach (env.mlog.ev[i])
+    if (env.mlog.ev[i].kind == k && env.mlog.ev[i].rank == r && env.mlog.ev[i].cycle >= t) return i;
+    return -1;
+  endfunction
+
+  // Waits until the device owes rank r its eighth refresh (the debt rises to 8); ok = 0 when it
+  // does not within max_cycles.
+  task wait_limit(int unsigned r, int unsigned max_cycles, output bit ok);
+    int unsigned k;
+    int prev;
+    k = 0;
+    prev = env.ref_debt[r];
+    ok = 0;
+    while (k < max_cycles) begin
+      env.wait_core(1);
+      k++;
+      if (prev < 8 && env.ref_debt[r] >= 8) begin
+        ok = 1;
+        return;
+      end
+      prev = env.ref_debt[r];
+    end
+  endtask
+
+  // One case: rank r, the first error on the REF at the limit (on_prea = 0) or on the PREA
+  // before it (on_prea = 1), then one error per restart.
+  task run_case(int unsigned r, bit on_prea, int unsigned restarts);
+    bit ok;
+    bit [31:0] st;
+    bit [31:0] rs;
+    int unsigned cnt0;
+    int unsigned cnt;
+    int unsigned n_alert0;
+    int unsigned n_ce0;
+    int unsigned n_alerts;
+    int unsigned retry_max;
+    int unsigned skip;
+    longint unsigned t_arm;
+    int ie;
+    int iref;
+    string target;
+    target = on_prea ? "PREA" : "REF";
+    case_name = $sformatf(
+        "case rank %0d, error on the %s%s, %0d restarts",
+        r,
+        target,
+        str_if(
+            on_prea, " before the REF at the limit", " at the limit"
+        ),
+        restarts
+    );
+    retry_max = (restarts > 3) ? restarts : 3;
+    wr_reg(REG_REPLAY_CTRL, (retry_max << 4) | 32'h1);
+    fault_count(elb_pkg::ELB_FLT_CA_PAR_CE, cnt0);
+    // The REF at the limit of the first, second or third interval from here (seeded).
+    skip = $urandom_range(2);
+    for (int unsigned k = 0; k <= skip; k++) begin
+      wait_limit(r, 16 * env.perf.refi_cycles(), ok);
+      if (!ok) break;
+    end
+    if (!ok) begin
+      env.error($sformatf(
+                "%s: the device never came to owe 8 refreshes within 16 tREFI: no REF at the limit",
+                case_name
+                ));
+      return;
+    end
+    n_alert0 = env.alert_fall_q.size();
+    n_ce0 = env.fault_ce_rise_q.size();
+    t_arm = env.vif.core_cycle;
+    env.inject_parity_rank(target, 1, r, 1);
+    rd_reg(elb_reg_pkg::ELB_REG_REF_STATUS_OFFSET, rs);
+    wait_grow(env.alert_fall_q, n_alert0, 2 * env.perf.refi_cycles(), ok);
+    if (!ok) begin
+      env.error($sformatf(
+                "%s: no alert for the error armed on the next %s of the rank", case_name, target));
+      env.inject_parity_clear();
+      return;
+    end
+    ie   = find_cmd(on_prea ? elb_dfi_ev::EV_PREA : elb_dfi_ev::EV_REF, r, t_arm);
+    iref = find_cmd(elb_dfi_ev::EV_REF, r, t_arm);
+    if (ie < 0 || iref < 0) begin
+      env.error($sformatf(
+                "%s: the errant %s or the REF of the rank is not in the log", case_name, target));
+    end else begin
+      note($sformatf(
+           "%s: armed at cycle %0d (REF_STATUS %08h: deadline %0b, owed %0d), %s %s at %0d, %s%0d",
+           case_name,
+           t_arm,
+           rs,
+           rs[elb_reg_pkg::ELB_REG_REF_STATUS_DEADLINE_LSB+r],
+           owed_of(
+               rs, r
+           ),
+           "errant",
+           target,
+           env.mlog.ev[ie].cycle,
+           "REF of the rank at ",
+           env.mlog.ev[iref].cycle
+           ));
+    end
+    // The restarts: each error on the first command to the rank that the device checks again
+    // after the alert (after the sequence's MR5 write to it).
+    for (int unsigned i = 1; i <= restarts; i++) begin
+      env.inject_parity_rank("any", 1, r, 1);
+      if (i == 1) begin
+        rd_reg(REG_REPLAY_STATUS, st);
+        check(st[0], $sformatf("%s: REPLAY_STATUS %08h: ACTIVE low after the alert", case_name, st
+              ));
+      end
+      wait_grow(env.alert_fall_q, n_alert0 + i, 4000, ok);
+      if (!ok) begin
+        env.error($sformatf(
+                  "%s: restart %0d: no alert for the error armed on the rank's next %s",
+                  case_name,
+                  i,
+                  "checked command"
+                  ));
+        env.inject_parity_clear();
+        break;
+      end
+    end
+    wait_grow(env.fault_ce_rise_q, n_ce0, 20000, ok);
+    n_alerts = env.alert_fall_q.size() - n_alert0;
+    // The REF follows the errant PREA inside its alert window (issued before ALERT_n rose).
+    if (on_prea) begin
+      iref = find_cmd(elb_dfi_ev::EV_REF, r, t_arm);
+      n_before++;
+      if (iref >= 0 && env.mlog.ev[iref].cycle < rise_after(env.alert_fall_q[n_alert0]))
+        n_aimed_before++;
+      else note($sformatf("%s: the REF did not follow inside the alert window", case_name));
+    end
+    if (!ok) begin
+      env.error($sformatf(
+                "%s: no CA_PAR_CE after %0d alerts: the sequence did not end", case_name, n_alerts
+                ));
+      return;
+    end
+    check(n_alerts == restarts + 1, $sformatf(
+          "%s: %0d alerts, expected %0d", case_name, n_alerts, restarts + 1));
+    rd_reg(REG_REPLAY_STATUS, st);
+    check(!st[1] && st[7:4] >= 1 && st[7:4] <= n_alerts && st[15:8] >= 1, $sformatf(
+          "%s: REPLAY_STATUS %08h after the sequence: STOPPED %0b, ATTEMPTS %0d (%s %0d), %s %0d",
+          case_name,
+          st,
+          st[1],
+          st[7:4],
+          "alerts",
+          n_alerts,
+          "LAST_LEN",
+          st[15:8]
+          ));
+    note($sformatf(
+         "%s: %0d alerts, CA_PAR_CE %0d cycles after the first, ATTEMPTS %0d, LAST_LEN %0d",
+         case_name,
+         n_alerts,
+         env.fault_ce_rise_q[n_ce0] - env.alert_fall_q[n_alert0],
+         st[7:4],
+         st[15:8]
+         ));
+    fault_status(st);
+    check(
+        st[elb_pkg::ELB_FLT_CA_PAR_CE] && !st[elb_pkg::ELB_FLT_CA_PAR_UE] &&
+              !st[elb_pkg::ELB_FLT_REF_DEADLINE],
+        $sformatf(
+        "%s: FAULT_STATUS %08h: CA_PAR_CE %0b, CA_PAR_UE %0b, REF_DEADLINE %0b",
+        case_name,
+        st,
+        st[elb_pkg::ELB_FLT_CA_PAR_CE],
+        st[elb_pkg::ELB_FLT_CA_PAR_UE],
+        st[elb_pkg::ELB_FLT_REF_DEADLINE]
+        ));
+    fault_count(elb_pkg::ELB_FLT_CA_PAR_CE, cnt);
+    check(cnt == cnt0 + 1, $sformatf(
+          "%s: FAULT_CNT[CA_PAR_CE] %0d, was %0d: one sequence", case_name, cnt, cnt0));
+    clear_faults(32'(1) << elb_pkg::ELB_FLT_CA_PAR_CE);
+    env.wait_core(8);
+    if (retry_max != 3) wr_reg(REG_REPLAY_CTRL, (32'd3 << 4) | 32'h1);
+  endtask
+
+  virtual task run();
+    elb_traffic_raster g[DV_MAX_PORTS];
+    int unsigned np;
+    int unsigned nr;
+    int unsigned span;
+    int unsigned line;
+    int unsigned n;
+    int unsigned gb;
+    bit [31:0] st;
+    np = env.cfg.num_ports;
+    nr = env.cfg.hw.num_ranks;
+    gb = env.cfg.gran_bytes;
+    env.cfg.tm.refi = env.cfg.tm.refi / 8;
+    env.cfg.page_policy = 0;
+    env.cfg.wr_hi_wm = 1;
+    env.cfg.wr_lo_wm = 0;
+    parity_on();
+    note($sformatf(
+         "tREFI %0d nCK (%0d core cycles), REF_CTRL postpone %0d, write drain %0d/%0d",
+         env.cfg.tm.refi,
+         env.perf.refi_cycles(),
+         env.cfg.ref_postpone,
+         env.cfg.wr_hi_wm,
+         env.cfg.wr_lo_wm
+         ));
+    bring_up();
+    enable_fault_irq(
+        16'((1 << elb_pkg::ELB_FLT_CA_PAR_CE) | (1 << elb_pkg::ELB_FLT_CA_PAR_UE) |
+                         (1 << elb_pkg::ELB_FLT_REF_DEADLINE)));
+    env.mlog.on = 1;
+    fork
+      watch_debt();
+    join_none
+    line = 32 * gb;
+    span = 16 * line;
+    for (int unsigned p = 0; p < np; p++) env.fill(p, region(p), span);
+    for (int unsigned p = 0; p < np; p++) begin
+      g[p] = new(env.cfg, p, "wr_stream", 1'b1, region(p), line, 16, line);
+      g[p].burst_bytes = (2 << $urandom_range(2)) * gb;
+      env.axi[p].max_wr_out = 4 + $urandom_range(4);
+    end
+    for (int unsigned p = 0; p < np; p++) begin
+      automatic int unsigned pp = p;
+      fork
+        env.feed(pp, g[pp], 4);
+      join_none
+    end
+    for (int unsigned r = 0; r < nr; r++) begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        run_case(r, b[0], 1);
+        run_case(r, b[0], 3);
+      end
+      run_case(r, 1'b0, 6);
+    end
+    case_name = "read-back";
+    for (int unsigned p = 0; p < np; p++) env.feed_stop[p] = 1;
+    env.wait_core(20);
+    finish();
+    // Every region was filled before the streams; read it back.
+    for (int unsigned p = 0; p < np; p++)
+      for (int unsigned a = 0; a < span; a += 8 * gb)
+        env.axi[p].push(burst(p, 0, region(p) + 64'(a), 8 * gb));
+    finish();
+    note($sformatf(
+         "%0d cases with the error on the PREA, %0d of them with the REF %s",
+         n_before,
+         n_aimed_before,
+         "inside its alert window"
+         ));
+    check(n_before == 0 || n_aimed_before != 0,
+          "no case had the REF inside the alert window of the errant PREA before it");
+    fault_status(st);
+    check(!st[elb_pkg::ELB_FLT_REF_DEADLINE], $sformatf(
+          "FAULT_STATUS %08h: REF_DEADLINE reported under CA parity alerts", st));
+    fault_count(elb_pkg::ELB_FLT_REF_DEADLINE, n);
+    check(n == 0, $sformatf("FAULT_CNT[REF_DEADLINE] = %0d", n));
+    check(env.fault_ue_rise_q.size() == 0, $sformatf(
+          "fault_ue rose %0d times", env.fault_ue_rise_q.size()));
+    check(n_deep == 0, $sformatf("the device owed more than 8 refreshes %0d times", n_deep));
+  endtask
+endclass
