@@ -93,6 +93,11 @@ Ports of ``elb_refresh`` (``core_clk``), with the nets of ``rtl/top/elb_ddrc.sv`
    * - ``rank_sr_i[NR]``
      - in
      - rank in self-refresh (``elb_power``): the unit issues nothing to it
+   * - ``ref_back_i[NR]``
+     - in
+     - ``ref_back_o`` of ``elb_safety``: one pulse per REF granted to rank *r* that its device
+       may have ignored (a CA parity alert; safety monitor specification, "Refresh hand-back"):
+       the refresh is owed again
    * - ``ref_due_o[NR]``
      - out
      - a refresh or ZQCS is owed for the rank, an operation of this unit is in progress for it, or
@@ -148,9 +153,10 @@ field                         use
 ``PHYUPD_MAX[t]``             tphyupd_type\ *t*: bound on a PHY update of type *t* (request
                               held after the acknowledge), 0 = no bound (read by the safety
                               monitor's ``PHYUPD_HOLD`` watchdog only)
-``REF_CNT[r]``,               REFs issued to rank ``r``, refreshes postponed (an interval expired
-``REF_POSTPONE_CNT[r]``,      while a refresh was already owed), refreshes pulled in (issued with
-``REF_PULLIN_CNT[r]``         nothing owed); 32 bits, saturating, cleared by ``CNT_CTRL``
+``REF_CNT[r]``,               REFs issued to rank ``r`` less those handed back (``ref_back_i``),
+``REF_POSTPONE_CNT[r]``,      refreshes postponed (an interval expired
+``REF_PULLIN_CNT[r]``         while a refresh was already owed), refreshes pulled in (issued with
+                              nothing owed); 32 bits, saturating, cleared by ``CNT_CTRL``
 ``REF_STATUS``                owed count per rank (signed), deadline flags, ZQCS owed flags
 ``UPD_CNT``                   controller-update windows and PHY updates completed (16 bits each,
                               saturating, cleared by ``CNT_CTRL``)
@@ -162,7 +168,10 @@ Refresh per rank
 Each populated rank (``csr.init.rank_en``) has an interval counter and a signed owed count ``o``
 (-8 to +15). While ``ref_en_i`` and ``csr.maint.ref_en`` are high and the rank is not in
 self-refresh, the counter runs; every expiry adds 1 to ``o``; every REF granted to the rank
-subtracts 1. With ``P`` = max(1, ``csr.maint.ref_postpone``) and ``I`` = ``csr.maint.ref_pullin``
+subtracts 1; every REF handed back by the safety monitor (``ref_back_i[r]``: the REF met a CA
+parity error or followed the erroneous command within the alert window, so its device may have
+ignored it) adds 1 again, so the rank's flags below, ``REF_STATUS`` and the alert sequence's
+refresh window see the refresh as owed. With ``P`` = max(1, ``csr.maint.ref_postpone``) and ``I`` = ``csr.maint.ref_pullin``
 (the register block limits both to 8):
 
 * **normal** refresh owed: ``o`` >= 1.
@@ -175,7 +184,8 @@ subtracts 1. With ``P`` = max(1, ``csr.maint.ref_postpone``) and ``I`` = ``csr.m
   of at most 8 postponed refreshes is broken) pulses ``flt_ref_deadline_o`` (fault class
   ``ELB_FLT_REF_DEADLINE``) and counts as postponed; ``o`` saturates at +15.
 * Postponed counter: +1 at every expiry while ``o`` >= 1 already. Pull-in counter: +1 at every REF
-  granted with ``o`` <= 0. Issued counter: +1 at every REF granted.
+  granted with ``o`` <= 0. Issued counter: +1 at every REF granted, -1 at every REF handed back
+  (never below 0; not once saturated).
 
 Interval start and stagger. The counters start when ``ref_en_i`` rises, in the cycle after the
 grant of the last ZQCL of init, where the DRAM's refresh obligation starts (or when
@@ -184,7 +194,10 @@ Rank ``r``'s first interval is ``refi + r * (refi >> log2(NR))`` cycles long, ev
 ``refi`` cycles: the ranks come due half an interval apart and never together. A rank's count may
 so lag the device's by at most half an interval, never lead it; an urgent refresh therefore has
 at least half an interval, minus the two cycles from the ZQCL grant to the pins, before the
-device's ninth postponed refresh would be due.
+device's ninth postponed refresh would be due. A REF that its device ignored is owed again from
+its hand-back, within the alert sequence that its alert starts, so the count then matches the
+device's again; what an urgent refresh waits for under alerts, a REF ignored and issued again
+included, is bounded in the safety monitor specification, "Refresh window".
 
 During training. Between ZQCL and init done ``ref_hold_i`` is high except in the training
 sequencer's refresh windows (``doc/units/init.rst``, "Refresh windows"): in ``IDLE`` the sequencer
@@ -199,7 +212,10 @@ at the next expiry.
 Self-refresh. While ``rank_sr_i[r]`` is high the device refreshes itself: the rank's interval
 counter and ZQCS counter are held at their start, ``o`` is held at 0 and nothing is issued to the
 rank. When ``rank_sr_i[r]`` falls, the interval restarts, ``o`` = 0, and one urgent refresh (counted
-as issued, not as pulled in) is issued to the rank before the unit issues anything else.
+as issued, not as pulled in) is issued to the rank before the unit issues anything else. A
+hand-back while the rank is in self-refresh (or while refresh is off or held by a new
+initialization) is dropped: the device refreshes itself, and the count starts anew; a hand-back of
+the refresh after the exit makes it owed as a normal one (``o`` = 1).
 
 ZQ short calibration
 --------------------
@@ -300,7 +316,13 @@ DDR4 allows at most 16 REF commands to a rank within 2 x tREFI. Per rank the uni
 the REFs of every kind (normal, urgent, pulled-in, after self-refresh exit, extra) granted in the
 rank's current interval (from the cycle of its expiry on) and in the two intervals before it
 (three counts of up to 16, shifted at each expiry; a hold, self-refresh or a new initialization
-clears nothing: the interval that holds it only counts longer). With ``n`` = ``o`` if positive,
+clears nothing: the interval that holds it only counts longer), less the REFs handed back: a
+hand-back takes 1 off the youngest of the three counts that holds one (its REF's own count or a
+younger one, so ``w`` falls no earlier than with its own), as its device did not execute it. The
+REF issued again in its place counts instead, so a handed-back REF never holds an owed or
+urgent one at the first rule below. The REFs that count are those the devices executed, except
+for a handed-back REF that its device did execute (safety monitor specification, "Refresh
+hand-back"): with such REFs the device can see more than ``w``. With ``n`` = ``o`` if positive,
 plus 1 while the refresh after a self-refresh exit is owed (the refreshes the rank must still
 be given), the sequencer chooses, in ``IDLE``:
 
@@ -391,8 +413,9 @@ a request for rank ``r`` is raised; ``dfi_ctrlupd_req`` held while ``dfi_ctrlupd
 every rank stopped while ``dfi_ctrlupd_req`` or ``dfi_phyupd_ack`` is high; the deadline fault
 output one cycle; the REF window count equal to the sum of its three interval counts and at most
 16; every REF chosen within the window limits; and, apart from the counts (a record of the last
-16 REF grants of each rank, restarted when ``csr.tm.refi`` changes), every REF at least ``2 *
-refi + 2`` cycles after the 16th REF of its rank before it (``a_ref_window``).
+16 REF grants of each rank, restarted when ``csr.tm.refi`` changes, a hand-back taking its
+youngest off), every REF at least ``2 * refi + 2`` cycles after the 16th REF of its rank before it
+(``a_ref_window``).
 
 What was run
 ------------

@@ -8,16 +8,16 @@
 //   and pull-ins start at the stop. An extra REF (xref_req_i, activation counting) runs like an
 //   urgent one after the urgent refreshes, leaves the owed count alone and is reported by
 //   xref_done_o at its grant. Every REF of a rank passes its window limit (at most 16 in three
-//   intervals, pull-ins and extra REFs with room kept for the owed ones; elb_refresh_rank).
-//   elb_refresh_upd runs the update windows: every rank stopped and closed, DFI idle, then the
-//   handshake. Nothing is requested for a rank in self-refresh. Refresh and ZQCS count from
-//   ref_en_i (the init unit's ZQCL), the update windows from init_done_i; while ref_hold_i no
-//   operation starts (training outside its refresh windows, which ref_owed_o / ref_busy_o pace).
-// Latency: a choice in IDLE starts its operation the next cycle; the stop is a decode of the
-//   state register; each request is held from its state's first cycle to its grant.
+//   intervals, pull-ins and extra REFs with room kept for the owed ones; elb_refresh_rank); a REF
+//   handed back by the safety monitor (ref_back_i) is owed again. elb_refresh_upd runs the update
+//   windows (ranks stopped and closed, DFI idle, then the handshake). Nothing is requested for a
+//   rank in self-refresh. Refresh and ZQCS count from ref_en_i (init's ZQCL), update windows from
+//   init_done_i; while ref_hold_i no operation starts (training outside its refresh windows,
+//   paced by ref_owed_o / ref_busy_o). Bounds: doc/units/refresh.rst, "Operation sequencer".
+// Latency: a choice in IDLE starts its operation the next cycle; the stop decodes the state
+//   register; each request is held from its state's first cycle to its grant.
 // Handshakes: maint_valid_o / maint_ready_i valid/ready, payload stable until the grant; a new
 //   initialization (ref_en_i falling) withdraws the request.
-// Bounds: see doc/units/refresh.rst, "Operation sequencer".
 module elb_refresh
   import elb_pkg::*;
 #(
@@ -53,6 +53,8 @@ module elb_refresh
     output logic                  drain_req_o,
     // Power-state manager
     input  logic         [NR-1:0] rank_sr_i,
+    // Safety monitor: a REF granted to rank r was not done by the device (one pulse per REF)
+    input  logic         [NR-1:0] ref_back_i,
     output logic         [NR-1:0] ref_due_o,
     // Safety monitor: a rank passed its refresh deadline (the DFI update timeouts are the safety
     // monitor's own watchdogs)
@@ -160,6 +162,7 @@ module elb_refresh
         .rank_idle_i    (rank_idle_i[r]),
         .txn_empty_i    (txn_empty_i),
         .ref_gnt_i      (ref_gnt[r]),
+        .ref_back_i     (ref_back_i[r]),
         .xref_gnt_i     (xref_done_o[r]),
         .zq_gnt_i       (zq_gnt[r]),
         .owed_o         (owed[r]),

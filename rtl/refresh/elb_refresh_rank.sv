@@ -2,19 +2,21 @@
 //   timer, urgency, pull-in and deadline flags, the REF window limit and the three counters.
 // Function: while run_i and not sr_i the interval counter expires every refi_i cycles (the first
 //   interval is refi_i + first_extra_i: the stagger between ranks); an expiry adds 1 to the owed
-//   count, a granted REF subtracts 1. normal_o: owed >= 1; urgent_o: owed >= max(1, postpone_i),
-//   or the first refresh after self-refresh exit; pullin_o: owed <= 0, owed > -pullin_i and the
-//   rank idle with empty pools for pullin_idle_i cycles (nonzero). An expiry at the limit pulses
-//   flt_deadline_o. While sr_i (or !run_i) both timers restart and the owed count is 0; the fall
-//   of sr_i (with run_i) makes the next refresh urgent. The ZQCS counter (zqcs_interval_i, 0 =
-//   off) sets zq_owed_o at expiry; a granted ZQCS clears it.
+//   count, a granted REF subtracts 1, a REF handed back (ref_back_i: its device ignored it) adds
+//   1 and leaves the REF window count and the issued counter. normal_o: owed >= 1; urgent_o:
+//   owed >= max(1, postpone_i), or the first refresh after self-refresh exit; pullin_o: owed <=
+//   0, owed > -pullin_i and the rank idle with empty pools for pullin_idle_i cycles (nonzero).
+//   An expiry at the limit pulses flt_deadline_o. While sr_i (or !run_i) both timers restart and
+//   the owed count is 0; the fall of sr_i (with run_i) makes the next refresh urgent. The ZQCS
+//   counter (zqcs_interval_i, 0 = off) sets zq_owed_o at expiry; a granted ZQCS clears it.
 // REF window: the REFs of every kind (ref_gnt_i, xref_gnt_i) granted in the current and the two
 //   previous intervals; ref_ok_o: fewer than 16; opt_ok_o (pull-in, extra REF): that count plus
 //   the refreshes still to be issued (owed, the one after self-refresh exit) at most 11.
 // Latency: every output is a register or a compare of registers; a grant counts in its cycle and
 //   shows the cycle after.
-// Counters: issued, postponed (expiry while owed >= 1), pulled in (REF granted with owed <= 0,
-//   not the one after self-refresh exit); 32 bits, saturating, cleared by cnt_clr_i.
+// Counters: issued (less handed back), postponed (expiry while owed >= 1), pulled in (REF granted
+//   with owed <= 0, not the one after self-refresh exit); 32 bits, saturating, cleared by
+//   cnt_clr_i.
 module elb_refresh_rank
   import elb_pkg::*;
 #(
@@ -38,6 +40,7 @@ module elb_refresh_rank
     input  logic          txn_empty_i,
     // Grants of this unit's commands to the rank
     input  logic          ref_gnt_i,        // periodic REF (normal, urgent, pulled in)
+    input  logic          ref_back_i,       // a REF granted before was not done (safety monitor)
     input  logic          xref_gnt_i,       // extra REF (activation counting)
     input  logic          zq_gnt_i,
     // Flags
@@ -76,6 +79,10 @@ module elb_refresh_rank
   logic at_limit;
 
   assign hold = !run_i || sr_i;
+  // A hand-back while the rank is held is dropped: self-refresh refreshes the device, and a new
+  // initialization or refresh off starts the count anew.
+  logic back;
+  assign back = ref_back_i && !hold;
   assign refi_on = (refi_i != '0);
   assign expire = !hold && refi_on && iv_started_q && (iv_q == '0);
   assign expire_o = expire;
@@ -108,15 +115,20 @@ module elb_refresh_rank
   // ------------------------------------------------------------------------------------------
   // Owed count and the refresh that follows self-refresh exit
   // ------------------------------------------------------------------------------------------
+  // Expiry and hand-back add, a grant subtracts; the count saturates at OWED_MAX.
+  logic signed [OW+1:0] owed_sum;
+
+  assign owed_sum = (OW + 2)'(owed_q) + (OW + 2)'(expire) + (OW + 2)'(back) - (OW + 2)'(ref_gnt_i);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed_q <= '0;
     end else if (hold) begin
       owed_q <= '0;
-    end else if (expire && !ref_gnt_i && (owed_q != OWED_MAX)) begin
-      owed_q <= owed_q + 1'b1;
-    end else if (ref_gnt_i && !expire) begin
-      owed_q <= owed_q - 1'b1;
+    end else if (owed_sum > (OW + 2)'(OWED_MAX)) begin
+      owed_q <= OWED_MAX;
+    end else begin
+      owed_q <= OW'(owed_sum);
     end
   end
 
@@ -222,7 +234,10 @@ module elb_refresh_rank
   // Owed, urgent and post-exit refreshes then never meet the first limit (with at most two
   // self-refresh exits in three intervals and no deadline fault): the periodic schedule keeps
   // its bounds. The counts are not cleared by a hold (self-refresh, refresh off, a new
-  // initialization): the interval that holds it only counts longer.
+  // initialization): the interval that holds it only counts longer. A REF handed back (its
+  // device ignored it) leaves the count: it is taken from the youngest interval that counts
+  // one, so the count falls no earlier than with the REF's own interval, and the REF issued
+  // again in its place counts instead (a handed-back REF never holds an urgent one).
   // ------------------------------------------------------------------------------------------
   localparam int unsigned WIN_MAX = 16;
   localparam int unsigned WIN_RESERVE = 4;
@@ -233,23 +248,45 @@ module elb_refresh_rank
   logic ref_any;
   logic [2:0][WIN_W-1:0] cnt_q;
   logic [WIN_W-1:0] win_q;
+  logic [2:0][WIN_W-1:0] cnt_d;
+  logic [WIN_W-1:0] win_d;
   logic [NEED_W-1:0] need;
   logic [NEED_W:0] opt_sum;
 
   assign ref_any = ref_gnt_i || xref_gnt_i;
 
+  always_comb begin
+    if (expire) begin
+      cnt_d[2] = cnt_q[1];
+      cnt_d[1] = cnt_q[0];
+      cnt_d[0] = WIN_W'(ref_any);
+      win_d = win_q - cnt_q[2] + WIN_W'(ref_any);
+    end else begin
+      cnt_d = cnt_q;
+      cnt_d[0] = cnt_q[0] + WIN_W'(ref_any);
+      win_d = win_q + WIN_W'(ref_any);
+    end
+    if (back) begin
+      if (cnt_d[0] != '0) begin
+        cnt_d[0] = cnt_d[0] - 1'b1;
+        win_d = win_d - 1'b1;
+      end else if (cnt_d[1] != '0) begin
+        cnt_d[1] = cnt_d[1] - 1'b1;
+        win_d = win_d - 1'b1;
+      end else if (cnt_d[2] != '0) begin
+        cnt_d[2] = cnt_d[2] - 1'b1;
+        win_d = win_d - 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_q <= '0;
       win_q <= '0;
-    end else if (expire) begin
-      cnt_q[2] <= cnt_q[1];
-      cnt_q[1] <= cnt_q[0];
-      cnt_q[0] <= WIN_W'(ref_any);
-      win_q <= win_q - cnt_q[2] + WIN_W'(ref_any);
-    end else if (ref_any) begin
-      cnt_q[0] <= cnt_q[0] + 1'b1;
-      win_q <= win_q + 1'b1;
+    end else begin
+      cnt_q <= cnt_d;
+      win_q <= win_d;
     end
   end
 
@@ -259,7 +296,7 @@ module elb_refresh_rank
   assign opt_ok_o = (opt_sum <= (NEED_W + 1)'(OPT_MAX));
 
   // ------------------------------------------------------------------------------------------
-  // Event counters (saturating)
+  // Event counters (saturating; the issued counter less the REFs handed back, never below 0)
   // ------------------------------------------------------------------------------------------
   logic ev_postpone;
   logic ev_pullin;
@@ -277,7 +314,10 @@ module elb_refresh_rank
       postpone_cnt_o <= '0;
       pullin_cnt_o <= '0;
     end else begin
-      if (ref_gnt_i && (ref_cnt_o != '1)) ref_cnt_o <= ref_cnt_o + 1'b1;
+      if (ref_gnt_i && !back && (ref_cnt_o != '1)) ref_cnt_o <= ref_cnt_o + 1'b1;
+      if (back && !ref_gnt_i && (ref_cnt_o != '0) && (ref_cnt_o != '1)) begin
+        ref_cnt_o <= ref_cnt_o - 1'b1;
+      end
       if (ev_postpone && (postpone_cnt_o != '1)) postpone_cnt_o <= postpone_cnt_o + 1'b1;
       if (ev_pullin && (pullin_cnt_o != '1)) pullin_cnt_o <= pullin_cnt_o + 1'b1;
     end
@@ -306,9 +346,9 @@ module elb_refresh_rank
   else $error("elb_refresh_rank: more than 16 REFs in three intervals");
 
   // The limit in time, from this unit's own view: a REF and the 16 REFs of the rank granted
-  // before it span at least 2 * refi_i + 2 cycles (so at least 2 x tREFI on the pins, the
-  // REFs all on the same phase). The record restarts when refi_i changes (an interval of the
-  // old value may be shorter than the new one).
+  // before it (those handed back not counted) span at least 2 * refi_i + 2 cycles (so at least
+  // 2 x tREFI on the pins, the REFs all on the same phase). The record restarts when refi_i
+  // changes (an interval of the old value may be shorter than the new one).
   localparam int unsigned HIST_N = WIN_MAX;
   longint unsigned cyc_q;
   longint unsigned hist_q[HIST_N];
@@ -326,6 +366,12 @@ module elb_refresh_rank
       hist_refi_q <= refi_i;
       if (refi_i != hist_refi_q) begin
         hist_n_q <= '0;
+      end else if (ref_any && back) begin
+        hist_q[HIST_N-1] <= cyc_q;
+      end else if (back) begin
+        // The youngest REF counted leaves the record, like the window count.
+        for (int unsigned i = HIST_N - 1; i > 0; i--) hist_q[i] <= hist_q[i-1];
+        if (hist_n_q != 0) hist_n_q <= hist_n_q - 1;
       end else if (ref_any) begin
         for (int unsigned i = 0; i + 1 < HIST_N; i++) hist_q[i] <= hist_q[i+1];
         hist_q[HIST_N-1] <= cyc_q;
@@ -336,7 +382,7 @@ module elb_refresh_rank
 
   a_ref_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ref_any && (refi_i == hist_refi_q) && (hist_n_q == HIST_N))
+    (ref_any && !back && (refi_i == hist_refi_q) && (hist_n_q == HIST_N))
       |-> (cyc_q - hist_q[0] >= 2 * longint'(refi_i) + 2))
   else
     $error(
