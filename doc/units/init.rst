@@ -671,13 +671,14 @@ MRS, and the write-leveling re-entry waits ``T_WLMRD_CYC`` before the next strob
 steps (write leveling to read gate, read gate to read eye) the DRAM passes through normal mode
 but no window opens: the next tap boundary comes within a tap and the step change.
 
-Windows with CA parity on. The alert sequence replays every REF and MRS issued within the alert
-window ``W`` (``ALERT_WINDOW.VALUE``) before the alert (safety specification, "Replay buffer").
-ALERT_n is shared by the ranks, and a rank whose device saw no parity error has executed such a
-REF already: a REF of a window issued within ``W`` of a training MRS that meets a parity error
-(the exit MRS before it, the entry MRS after it, both to the rank being trained, while the REF
-may go to either rank) would be executed twice by that device, one refresh more than the refresh
-unit counts; with the refresh unit's pull-ins after training, the device would then count a ninth
+Windows with CA parity on. The alert sequence replays every MRS issued within the alert window
+``W`` (``ALERT_WINDOW.VALUE``) before the alert and hands every REF issued within it back to the
+refresh unit, which issues it again (safety specification, "Replay buffer", "Refresh
+hand-back"). ALERT_n is shared by the ranks, and a rank whose device saw no parity error has
+executed such a REF already: a REF of a window issued within ``W`` of a training MRS that meets a
+parity error (the exit MRS before it, the entry MRS after it, both to the rank being trained,
+while the REF may go to either rank) would be executed twice by that device, one refresh more
+than the refresh unit counts; with the refresh unit's pull-ins after training, the device would then count a ninth
 refresh in advance. So with ``DFI_CTRL.PARITY_EN`` = 1 the sequencer waits in ``REF_OPEN``
 (``W`` + 4, so the window opens ``W`` + 6 cycles after the exit MRS's grant): an alert of that
 MRS is on ``alert_i`` at the latest ``W`` + 4 cycles after its grant (2 cycles to the pins, ``W``
@@ -687,8 +688,8 @@ window it waits in ``REF_CLOSE`` (``W``) before requesting the entry MRS (the la
 granted before the close), so that the MRS issues more than ``W`` cycles after the last REF on
 the pins. Each window with CA parity on costs ``2 W + 6`` cycles more; without CA parity no alert
 comes and both waits are skipped. Two REFs of one window to different ranks can still lie within
-``W`` of each other; a parity error on the second makes the alert sequence replay the first (the
-safety specification's replay of REF commands, not a training matter).
+``W`` of each other; a parity error on the second makes the alert sequence hand the first back
+(the safety specification's hand-back of REF commands, not a training matter).
 
 Worst owed count during training. Let ``T_C`` be the longest time between two tap-boundary
 checks, or from ``ref_en_o`` to the first check: the longest of one write-leveling tap (22

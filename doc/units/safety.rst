@@ -30,6 +30,8 @@ module                   function
 ``elb_safety_wdog``      DFI handshake watchdogs at the DFI pins
 ``elb_safety_alert``     ALERT_n pulse measurement in nCK and classification: glitch, write CRC,
                          CA parity; the qualified alert level for the sequencer, the alert counts
+``elb_safety_refback``   REF hand-back: the REFs of a CA parity alert's window, per rank, handed
+                         back to the refresh unit at the sequence's capture
 =======================  ===========================================================================
 
 Fault reporting
@@ -218,7 +220,8 @@ Replay buffer
 
 ``elb_safety_rbuf`` records, in issue order, every issued column command (RD, RDA, WR, WRA with its
 request: bank address, row, column, port, buffer index) and every issued REF and MRS (``cs``,
-``bg``, ``ba``, ``a``) other than the sequence's own MR5 writes. ACT, PRE, PREA, ZQ and power
+``bg``, ``ba``, ``a``) other than the sequence's own MR5 writes; a REF entry is not replayed (the
+refresh unit issues the refresh again, section "Refresh hand-back"). ACT, PRE, PREA, ZQ and power
 commands are not recorded: the replay
 rebuilds the ACTs from the column commands' rows, and the device precharges all banks itself. Up to
 two commands enter per cycle (the row-slot command first: its phase is earlier).
@@ -304,7 +307,9 @@ pins, or later by the qualification time):
    * column command: ACT of its bank and row; ``tm.rcd + 1`` cycles later the column command with
      auto-precharge (RD and RDA become RDA, WR and WRA become WRA); the next step's command comes
      ``gap_col + 2`` cycles after the column command;
-   * REF: as recorded; the next step's command ``tm.rfc + 2`` cycles later;
+   * REF: nothing is sent (the refresh unit issues the refresh again where its device may have
+     ignored it, section "Refresh hand-back"); the next step's command comes 2 cycles later than
+     it would without the entry;
    * MRS: as recorded; the next step's command ``tm.mod + tm.mrd + 2`` cycles later.
 
    ``gap_col = max(rda_act, wra_act, rc, faw, rtw, wtr_l, ccd_l, rd_rd_rank, wr_wr_rank,
@@ -312,8 +317,8 @@ pins, or later by the qualification time):
    constraint: tRCD by the ACT-to-column distance; tRAS, tRTP, write recovery and tRP by the
    auto-precharge and ``rda_act`` / ``wra_act``; tRC, tRRD and tFAW because consecutive ACTs are
    at least ``max(rc, faw)`` apart; tCCD, tWTR, read-to-write and rank turnarounds by ``gap_col``
-   between column commands; tRFC after REF and tMRD / tMOD after MRS by their own gaps. Every bank
-   is closed after each step, so a REF always finds its rank precharged. The DFI interface places
+   between column commands; tMRD / tMOD after MRS by its own gap. Every bank is closed after each
+   step. The DFI interface places
    rddata_en, write data and ODT of the replayed commands as for any other; the write data are
    fetched again from their still-allocated slots.
 6. **Resume.** After the last step's gap, ``W + 3`` more cycles and an idle DFI interface (the
@@ -340,6 +345,46 @@ pins, or later by the qualification time):
 ``REPLAY_CTRL.EN`` = 0 (reset 1) turns the replay off: an alert then goes straight to the
 uncorrectable handling of step 7.
 
+Refresh hand-back
+~~~~~~~~~~~~~~~~~
+
+A device that sees a CA parity error ignores the errant command and every command after it until
+ALERT_n rises; a REF among them is not done, yet the refresh unit counted it at its grant. The
+replay does not send REFs (step 5); ``elb_safety_refback`` hands them back to the refresh unit
+instead, per rank (``ref_back_o[r]``, one pulse per REF; the refresh unit owes the refresh again,
+``doc/units/refresh.rst``, "Refresh per rank"), so the rank's urgency and ``REF_STATUS`` see it and
+the refresh window below issues it when it is at the postponement limit. Per rank, for every REF
+recorded in the replay buffer (its issue cycle ``t``):
+
+* The REF is *done* when the qualified alert (section "ALERT_n classification") is not high from
+  ``t`` to ``t + W + 2``: ALERT_n of an errant command is in the input register at the latest
+  ``W`` cycles after that command's issue (section "Alert window"), and the qualified alert
+  follows at most one cycle later (one more cycle is margin), so the errant command, if any,
+  came after the REF. Every
+  qualified alert runs a sequence, so a kept REF always meets a capture or a release.
+* Otherwise the REF is *kept*: it met the error, or came after the errant command within the
+  window, or issued while ALERT_n was low (those cases are not told apart, and a kept REF may
+  have been executed: below).
+* *Capture*: in the cycle the hold (step 2) ends and the replay starts (the list's length is
+  taken), the kept REFs of each rank are handed back, from the next cycle, if a pulse classified
+  as CA parity came since the last capture (section "ALERT_n classification"; a write-CRC pulse
+  makes no device ignore a command, so its kept REFs are dropped). Each restart captures again:
+  it hands back the REFs kept since the last capture, those of its own alert (a REF issued in a
+  refresh window and hit by the restart's alert among them). A REF kept in the capture cycle
+  itself goes to the next capture.
+* The release at the resume or in the uncorrectable path (step 7) drops what is kept; the
+  uncorrectable stop issues no refresh, and the start of init that ends it starts the refresh
+  count anew. A rank in self-refresh keeps nothing (the device refreshes itself).
+
+So every REF that a device may have ignored is owed again, on first sequences and on restarts,
+and the refresh unit's count never lags the device's for it past the sequence's capture. Two REFs
+to one rank lie tRFC apart, as a rule more than ``W + 2`` cycles; should a second come while the
+first is within its ``W + 2`` cycles, the first is kept (handed back once too often, never
+missed). A handed-back REF that its device did execute (on a rank whose device saw no parity
+error, ALERT_n being shared by the ranks, or issued before the errant command within ``W``) is
+issued once more than needed: that rank is then one refresh further ahead than the refresh unit
+counts.
+
 Refresh window
 ~~~~~~~~~~~~~~
 
@@ -350,25 +395,37 @@ is closed and no replayed command's time is still running), while a populated ra
 self-refresh has its refresh at the postponement limit (``REF_STATUS`` deadline flag, after
 init), or while the PHY requests an update (``dfi_phyupd_req``, after init), the sequencer waits
 in ``ST_RFW`` and the unit shows the command scheduler the refresh unit's requests (its PREA, REF
-or ZQCS), one at a time; every other source stays held. The DFI update handshakes are not held
-off in the window (section "DFI updates"): the refresh unit serves a PHY update there, before an
-urgent refresh, and a controller-update window it had begun. The window closes when neither is
-wanted and no request shown is pending. The wait
-that follows covers each one's time as for any foreign command (section "Contracts with other
-units"). A REF issued there is recorded in the replay buffer, so a restart replays it (a parity
-error on it, or before it, makes the device ignore it); the window opens only while the buffer
-has room for one more entry. An urgent refresh, and a PHY update request, therefore wait for
-the sequence at most the longest of: the
-hold and the PREA (``tPAR_ALERT_PW`` + 2 + ``D`` + ``2 + tm.rp + 3``), one MR5 write
-(``2 + tm.mod + 3``), one replay step (``tm.rcd + 1 + gap_col + 2``; ``tm.rfc + 2`` for a REF,
-``tm.mod + tm.mrd + 2`` for an MRS) and the resume (``W + 3 + D + n``); then its own PREA's
-``tm.rp`` if the refresh unit sends one. Software keeps that bound, plus the refresh unit's own
-bound from its ``STOP`` (``doc/units/refresh.rst``, "Operation sequencer"), below half a refresh
-interval. Restarts do not add to it: each restart opens the window again after its PREA. During
-an uncorrectable stop no window opens (step 7). For a PHY update the refresh unit's settle time
+or ZQCS), one at a time; every other source stays held. The refresh unit chooses an urgent
+refresh before ZQCS and other maintenance, but finishes an operation it had already requested
+(its PREA, REF or ZQCS is held until granted); its urgency includes the refreshes handed back at
+the capture (section "Refresh hand-back"), which comes before the sequence's PREA, so the window
+before the first MR5 write already serves a REF at the limit that the device ignored. The DFI
+update handshakes are not held off in the window (section "DFI updates"): the refresh unit serves
+a PHY update there, before an urgent refresh, and a controller-update window it had begun. The
+window closes when neither is wanted and no request shown is pending. The wait that follows
+covers each one's time as for any foreign command (section "Contracts with other units"). A REF
+issued there is recorded in the replay buffer, so a restart whose alert comes within ``W + 2``
+cycles of it hands it back again; the window opens only while the buffer has room for one more
+entry.
+
+Bound. An urgent refresh, and a PHY update request, wait for the sequence at most the longest
+of: the hold and the PREA (``tPAR_ALERT_PW`` + 2 + ``D`` + ``2 + tm.rp + 3``), one MR5 write
+(``2 + tm.mod + 3``), one replay step (``tm.rcd + 1 + gap_col + 2``; ``tm.mod + tm.mrd + 2`` for an
+MRS, 2 for a REF entry) and the resume (``W + 3 + D + n``); then its own PREA's ``tm.rp`` if the
+refresh unit sends one. Restarts do not add to it: each restart opens the window again after its
+PREA. A REF that its device ignores is issued again at most ``W + 1`` cycles (its alert) plus that
+bound after its issue, as the capture that hands it back ends the hold term; with restarts that
+ignore it again, ``W + 1`` plus the bound once for each alert that hits it, at most
+``RETRY_MAX + 1`` times in a sequence (an alert past the limit is uncorrectable, step 7). So an
+urgent refresh reaches the device at most ``k * (W + 1 + B)`` after its first issue, ``B`` that
+bound and ``k`` the alerts that hit its REF (1 with no restart on it). Software keeps ``B`` plus
+the refresh unit's own bound from its ``STOP`` (``doc/units/refresh.rst``, "Operation
+sequencer") below half a refresh interval, and ``k * (W + 1 + B)`` plus that bound below half an
+interval for the ``k`` it allows (the restarts it expects on a re-issued REF). During an
+uncorrectable stop no window opens (step 7). For a PHY update the refresh unit's settle time
 (``UPD_SETTLE``, ``doc/units/refresh.rst``, "DFI controller-update windows") comes on top;
-``PHYUPD_RESP`` covers that bound. With the buffer full to its last entry the window does not
-open and a PHY update waits for the resume.
+``PHYUPD_RESP`` covers that bound. With the buffer full to its last entry the window does not open
+and a PHY update waits for the resume.
 
 DFI updates
 ~~~~~~~~~~~
@@ -421,9 +478,9 @@ ratio, a maintenance grant counted with 2 cycles):
   2 cycles to the exit request and 2 for its grant, then ``tm.xp`` before the PREA (a rank in
   self-refresh: tCKESR, the DFI low-power exit, ``PWR_TIMING.CKSRX`` and ``tm.xs`` instead);
 * PREA: ``2 + tm.rp + 3``; MR5 writes: ``2 + tm.mod + 3`` per populated rank;
-* per entry: ``tm.rcd + 1 + gap_col + 2`` (a column entry; a REF or MRS entry is shorter:
-  ``tm.rfc + 2``, ``tm.mod + tm.mrd + 2``, which a bound over column entries covers only when
-  ``gap_col`` is not smaller);
+* per entry: ``tm.rcd + 1 + gap_col + 2`` (a column entry; a REF entry takes 2, an MRS entry
+  ``tm.mod + tm.mrd + 2``, which a bound over column entries covers only when ``gap_col`` is not
+  smaller);
 * resume: ``W + 3 + D``, then one release per entry (``n``);
 * one foreign maintenance command (section "Contracts with other units"): a request of another
   source shown to the command scheduler before the alert may still be granted during the
@@ -487,7 +544,9 @@ Contracts with other units
   software re-initializes and issue after the new init; only the commands of the replay buffer
   are answered at the stop (reads SLVERR).
 * Refresh unit: ``flt_ref_deadline_o`` one-cycle pulse when a rank passes its deadline (source
-  bit 0 of ``REF_DEADLINE``, set in the top level).
+  bit 0 of ``REF_DEADLINE``, set in the top level); ``ref_back_o[r]`` to its ``ref_back_i[r]``:
+  one pulse per REF handed back (section "Refresh hand-back"), which the refresh unit owes again
+  and takes off its REF window count and ``REF_CNT``.
 * Power unit: ``safety_stop`` is a level; a quiesce request is denied while it is high.
 
 ALERT_n classification
@@ -732,8 +791,10 @@ windows. The sequence runs as above with two differences: step 3 sends no PREA, 
 maintenance RD (an MPR read of training whose request was shown before the alert) granted during
 the sequence is allowed: it needs no wait of its own (its burst goes to the training sequencer,
 which drops it, and no replayed command during training uses the data bus), so it adds only the
-margin ``tm.rp + tm.mod + 6``. The replay (step 5) re-sends the recorded MRS and REF in order, so
-the device ends in the mode the training sequencer had set. ``active`` (``REPLAY_STATUS.ACTIVE``,
+margin ``tm.rp + tm.mod + 6``. The replay (step 5) re-sends the recorded MRS in order, so the
+device ends in the mode the training sequencer had set; a REF of the window is handed back
+(section "Refresh hand-back") and the refresh unit issues it again in the training sequencer's
+next refresh window (the alert sequence's refresh window opens only after init). ``active`` (``REPLAY_STATUS.ACTIVE``,
 the output ``rp_active_o`` to the init unit's ``alert_i``) tells the training sequencer to hold off
 and then repeat the step in flight (``doc/units/init.rst``, "CA parity alert during training");
 ``safety_stop`` tells it that the sequence ended uncorrectable.
@@ -963,7 +1024,9 @@ sequence); ``init_done_i`` (the init unit's done: a PHY update request opens the
 only after it); ``rp_active_o`` (the alert sequence runs, ``REPLAY_STATUS.ACTIVE``, to the init unit);
 ``upd_hold_o`` (the DFI update handshakes held off, to ``elb_dfi_if``); ``pwr_wake_o`` (the
 alert sequence runs: wake every rank, to ``elb_power``) and ``pwr_awake_i`` (every rank active,
-no power command requested); the maintenance port
+no power command requested); ``ref_urgent_i`` (refresh at the postponement limit, per rank),
+``rank_sr_i`` (ranks in self-refresh) and ``ref_back_o`` (REFs handed back, to the refresh
+unit); the maintenance port
 ``maint_valid_o`` / ``maint_o`` / ``maint_ready_i`` / ``maint_stop_o[NR]``; ``rd_discard_o`` to the
 DFI read path; ``wslot_rel_valid_o`` / ``wslot_rel_idx_o`` and ``rd_rel_valid_o`` / ``rd_rel_o``
 to ``elb_dbuf``; ``par_inv_o`` to the DFI command phases; the DFI handshake pins (inputs only,
@@ -971,6 +1034,12 @@ to ``elb_dbuf``; ``par_inv_o`` to the DFI command phases; the DFI handshake pins
 armed, per port and channel) and ``afifo_inv_done_i`` (made); ``init_start_i``; ``safety_stop_o``; ``fault_ce_o``, ``fault_ue_o``;
 ``sts_o`` (``elb_safety_sts_t``: fault status and counters for the register block, the fault
 interrupt, replay, watchdog, injection, parity, self-test and ALERT_n classification status).
+
+``elb_safety_refback``: ``win_i`` (``W``, 0 without CA parity), ``push_i[NR]`` (a REF to the rank
+recorded in the buffer), ``alert_i`` (the qualified alert),
+``par_i`` (a pulse classified as CA parity), ``capture_i`` (the sequencer's ``capture_o``: the
+hold ends in a replay), ``clear_i`` (the buffer's release at the resume or in step 7),
+``sr_i[NR]``; ``back_o[NR]`` (one pulse per REF handed back).
 
 ``elb_safety_alert``: ``csr_i`` (``safety.glitch_min``, ``safety.crc_max``);
 ``cnt_clr_i``; ``dfi_alert_n_i[R]`` (the DFI pins, registered inside); ``alert_o`` (qualified
@@ -988,7 +1057,9 @@ retention FIFO releases nothing while the sequence runs, except when it is empti
 only on a port read; stop held from the
 alert to the end of the replay; no command of the command scheduler issues while the replay drives
 the mux; no command of the sequence while a DFI update handshake runs; this unit's own
-maintenance command is on ``row_issue_i`` two cycles after its grant; a read release names a reserved return-buffer entry (in ``elb_dbuf``). Classification: a
+maintenance command is on ``row_issue_i`` two cycles after its grant; a read release names a reserved return-buffer entry (in ``elb_dbuf``); no REF
+replayed; the kept and handed-back REF counts of a rank never past their 3-bit range; no capture
+in a release cycle. Classification: a
 pulse gets exactly one class; no ``WRITE_CRC`` source without a pulse end; the qualified alert
 never rises for a pulse shorter than ``GLITCH_MIN``.
 

@@ -5,7 +5,8 @@
 //   parity alert sequencer (elb_safety_replay) with the command mux in front of the DFI
 //   interface; the retention FIFO of the write-CRC retry (elb_safety_wret) with the read hold;
 //   the DFI handshake watchdogs (elb_safety_wdog); the CA parity injection; the status for the
-//   register block. An alert sequence wakes every rank through the power-state manager.
+//   register block. An alert sequence wakes every rank through the power-state manager and
+//   hands the REFs the devices may have ignored back to the refresh unit (elb_safety_refback).
 // Latency: fault source bits in t -> fault_ce_o / fault_ue_o / sts_o.fault_irq at t + 3.
 //   dfi_alert_n low in t -> input register t + 1 -> maint_stop_o from t + 2. Command mux:
 //   combinational (the replayed commands come from registers). Releases: combinational from
@@ -83,6 +84,10 @@ module elb_safety #(
     // Ranks whose refresh is at the postponement limit (refresh unit status, ranks in
     // self-refresh masked, outside init): the sequence opens a refresh window
     input  logic                     [                     NR-1:0]         ref_urgent_i,
+    // Ranks in self-refresh (power-state manager); REFs handed back to the refresh unit (a REF
+    // granted to the rank that the device may have ignored, one pulse per REF)
+    input  logic                     [                     NR-1:0]         rank_sr_i,
+    output logic                     [                     NR-1:0]         ref_back_o,
     // Releases into the data buffers: write-data slot, return-buffer entry
     output logic                                                           wslot_rel_valid_o,
     output logic                     [  elb_pkg::wslot_w(CFG)-1:0]         wslot_rel_idx_o,
@@ -427,6 +432,7 @@ module elb_safety #(
   logic crc_retry;  // a replay of a sequence with a write-CRC pulse starts
   logic [31:0] crc_win_first;
   logic [31:0] crc_win_last;
+  logic rp_capture;  // the hold ends in a replay: the window's REFs are handed back
 
   elb_safety_replay #(
       .CFG        (CFG),
@@ -461,6 +467,7 @@ module elb_safety #(
       .rb_flush_o     (rb_flush),
       .rb_flush_err_o (rb_flush_err),
       .rb_rd_chk_o    (rp_rd_chk),
+      .capture_o      (rp_capture),
       .stop_o         (rp_stop),
       .maint_valid_o  (maint_valid_o),
       .maint_o        (maint_o),
@@ -483,6 +490,31 @@ module elb_safety #(
       .stopped_o      (rp_stopped),
       .attempts_o     (rp_attempts),
       .last_len_o     (rp_last_len)
+  );
+
+  // REF hand-back: a REF recorded in the window of a CA parity alert may have been ignored by
+  // its device; the replay does not send it again, the refresh unit owes it once more.
+  logic [NR-1:0] ref_push;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NR; r++) begin
+      ref_push[r] = push_row && (row_issue_i.cmd == elb_pkg::ELB_CMD_REF) && row_issue_i.cs[r];
+    end
+  end
+
+  elb_safety_refback #(
+      .NR(NR)
+  ) u_refback (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .win_i    (win),
+      .push_i   (ref_push),
+      .alert_i  (alert_q),
+      .par_i    (alert_par),
+      .capture_i(rp_capture),
+      .clear_i  (rb_flush),
+      .sr_i     (rank_sr_i),
+      .back_o   (ref_back_o)
   );
 
   // Issue stop near a full buffer (registered; one more command may still issue).

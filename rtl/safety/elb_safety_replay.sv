@@ -3,18 +3,19 @@
 // Function: on alert_i (registered ALERT_n) stops issue, waits for ALERT_n high, an idle DFI
 //   interface, no DFI update handshake (upd_busy_i) and every rank out of power-down and
 //   self-refresh with the power unit quiet (pwr_quiet_i; its commands are shown in the hold,
-//   lp_open_o, and are no failure there), sends PREA (not while train_i) and MRS
-//   of MR5 per populated rank through the maintenance port, replays the list (retention FIFO,
-//   then replay buffer) through the mux as ACT, tRCD, column command with auto-precharge (REF,
-//   MRS as recorded), MR5 again with the retry on, waits the window, releases and resumes
-//   (flt_ce_o, crc_ce_o). An alert meanwhile restarts it; past the limits (per class with the
-//   retry on), on the ALERT_n timeout, a lost read (rd_lost_i), a foreign ACT or power command,
-//   or with replay_en = 0 it pulses flt_ue_o or crc_ue_o, releases with reads lost and stops
-//   issue (stopped_o) until init_start_i. Foreign requests shown before the alert
-//   (foreign_pend_i) are waited for and their time covered (foreign_issue_i). Before each MR5
-//   write and replay step, while rfw_want_i (urgent refresh or PHY update request), it waits in
-//   ST_RFW, where the refresh unit's requests are shown and the DFI updates may run; elsewhere
-//   from the stop to the resume upd_hold_o holds the updates off.
+//   lp_open_o, and are no failure there), sends PREA (not while train_i) and MRS of MR5 per
+//   populated rank through the maintenance port, replays the list (retention FIFO, then replay
+//   buffer) through the mux as ACT, tRCD, column command with auto-precharge (MRS as recorded, a
+//   REF not: capture_o, in the hold's last cycle, lets the refresh unit issue it again), MR5
+//   again with the retry on, waits the window, releases and resumes (flt_ce_o, crc_ce_o). An
+//   alert meanwhile restarts it; past the limits (per class with the retry on), on the ALERT_n
+//   timeout, a lost read (rd_lost_i), a foreign ACT or power command, or with replay_en = 0 it
+//   pulses flt_ue_o or crc_ue_o, releases with reads lost and stops issue (stopped_o) until
+//   init_start_i. Foreign requests shown before the alert (foreign_pend_i) are waited for and
+//   their time covered (foreign_issue_i). Before each MR5 write and replay step, while
+//   rfw_want_i (urgent refresh or PHY update request), it waits in ST_RFW, where the refresh
+//   unit's requests are shown and the DFI updates may run; elsewhere from the stop to the resume
+//   upd_hold_o holds the updates off.
 // Latency: alert_i in cycle a -> stop_o and upd_hold_o from a + 1 (registered state). Replayed
 //   commands are registered (row_o, col_o valid for one cycle each).
 // Handshakes: maintenance port valid/ready (valid and payload held until ready).
@@ -67,6 +68,8 @@ module elb_safety_replay #(
     output logic                           rb_flush_o,
     output logic                           rb_flush_err_o,
     output logic                           rb_rd_chk_o,
+    // The hold ends and the replay starts (the REFs of the window are handed back then)
+    output logic                           capture_o,
     // Issue stop (every rank) and maintenance port
     output logic                           stop_o,
     output logic                           maint_valid_o,
@@ -412,10 +415,11 @@ module elb_safety_replay #(
           end
         end
         ST_ROW: begin
+          // A REF entry is not sent (the refresh unit issues the REF again): no gap after it.
           if (is_col(rb_entry_i.cmd)) begin
             tmr_q <= tmr_t'(csr_i.tm.rcd);
           end else if (rb_entry_i.cmd == elb_pkg::ELB_CMD_REF) begin
-            tmr_q <= tmr_t'(csr_i.tm.rfc);
+            tmr_q <= '0;
           end else begin
             tmr_q <= tmr_t'(csr_i.tm.mod) + tmr_t'(csr_i.tm.mrd);
           end
@@ -535,7 +539,7 @@ module elb_safety_replay #(
     end else begin
       row_q <= '0;
       col_q <= '0;
-      if (state_q == ST_ROW) begin
+      if ((state_q == ST_ROW) && (rb_entry_i.cmd != elb_pkg::ELB_CMD_REF)) begin
         row_q.valid <= 1'b1;
         row_q.maint <= 1'b1;
         row_q.cs <= rb_entry_i.cs;
@@ -658,6 +662,7 @@ module elb_safety_replay #(
   assign rb_flush_o = (state_q == ST_FLUSH) || (state_q == ST_FAIL);
   assign rb_flush_err_o = (state_q == ST_FAIL);
   assign rb_rd_chk_o = (state_q == ST_ROW);
+  assign capture_o = replay_start;
   assign rd_discard_o = (state_q != ST_HOLD) ? '0 : discard_all_q ? '1 : 6'(rb_rd_pending_i);
   assign rd_flush_o = (state_q == ST_HOLD) && lost_q;
   assign flt_ce_o = ce_q;
@@ -690,6 +695,10 @@ module elb_safety_replay #(
   a_stop_in_replay :
   assert property (@(posedge clk) disable iff (!rst_n) (row_q.valid || col_q.valid) |-> stop_q)
   else $error("elb_safety_replay: replayed command without the issue stop");
+  a_no_ref_replayed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_q.valid |-> (row_q.cmd != elb_pkg::ELB_CMD_REF))
+  else $error("elb_safety_replay: REF replayed (the refresh unit issues it again)");
   a_one_cmd :
   assert property (@(posedge clk) disable iff (!rst_n) !(row_q.valid && col_q.valid))
   else $error("elb_safety_replay: row and column command replayed in one cycle");

@@ -4,4 +4,5 @@ rtl/safety/elb_safety_replay.sv
 rtl/safety/elb_safety_wret.sv
 rtl/safety/elb_safety_wdog.sv
 rtl/safety/elb_safety_alert.sv
+rtl/safety/elb_safety_refback.sv
 rtl/safety/elb_safety.sv

@@ -543,6 +543,7 @@ module elb_ddrc #(
   logic [NR-1:0] ref_stop;
   logic [NR-1:0] ref_act_block;
   logic ref_drain_req;
+  logic [NR-1:0] ref_back;  // REFs handed back by the safety monitor (not done by the device)
 
   elb_refresh #(
       .CFG        (CFG),
@@ -570,6 +571,7 @@ module elb_ddrc #(
       .drain_run_i       (txn_drain),
       .drain_req_o       (ref_drain_req),
       .rank_sr_i         (rank_sr),
+      .ref_back_i        (ref_back),
       .ref_due_o         (ref_due),
       .flt_ref_deadline_o(flt_ref_deadline),
       .dfi_ctrlupd_req   (dfi_ctrlupd_req),
@@ -1325,6 +1327,8 @@ module elb_ddrc #(
       .pwr_wake_o         (pwr_wake),
       .pwr_awake_i        (pwr_awake),
       .ref_urgent_i       (ref_urgent),
+      .rank_sr_i          (rank_sr),
+      .ref_back_o         (ref_back),
       .wslot_rel_valid_o  (wslot_rel_valid),
       .wslot_rel_idx_o    (wslot_rel_idx),
       .rd_rel_valid_o     (rd_rel_valid),

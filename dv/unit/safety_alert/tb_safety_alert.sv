@@ -8,9 +8,11 @@
 // - PREA to the populated ranks; the MR5 write at least tm.rp + 3 cycles after the PREA grant
 //   and at least tRFC + tRP + tMOD + 6 cycles after the foreign REF; the first replayed command
 //   at least tm.mod + 3 cycles after the MRS grant;
-// - every entry replayed in order: ACT of its bank and row, the column command with
-//   auto-precharge tm.rcd + 1 cycles later, the next step gap_col + 2 cycles after it (tm.rfc + 2
-//   after a REF); the mux driven while replayed commands are shown;
+// - every column entry replayed in order: ACT of its bank and row, the column command with
+//   auto-precharge tm.rcd + 1 cycles later, the next step gap_col + 2 cycles after it; a REF
+//   entry sends nothing and puts the next step 2 cycles later (the refresh unit issues the REF
+//   again); no REF replayed; the mux driven while replayed commands are shown; one capture
+//   pulse per replay started, none without;
 // - one CA_PAR_CE pulse, the buffer released one entry per cycle, the stop falling, one attempt
 //   and the replayed length in the status;
 // - with REPLAY_CTRL.EN = 0 a second alert ends in CA_PAR_UE, the release with the reads lost,
@@ -78,6 +80,7 @@ module tb_safety_alert;
   logic stopped;
   logic [3:0] attempts;
   logic [7:0] last_len;
+  logic capture;
 
   always #1250 clk = !clk;
 
@@ -116,6 +119,7 @@ module tb_safety_alert;
       .rb_flush_o     (rb_flush),
       .rb_flush_err_o (rb_flush_err),
       .rb_rd_chk_o    (rb_rd_chk),
+      .capture_o      (capture),
       .stop_o         (stop),
       .maint_valid_o  (maint_valid),
       .maint_o        (maint),
@@ -147,6 +151,7 @@ module tb_safety_alert;
   // Checks
   // ----------------------------------------------------------------------------------------
   int unsigned cyc = 0;
+  int unsigned n_cap = 0;  // capture pulses seen
   int unsigned n_check = 0;
   int unsigned n_fail = 0;
 
@@ -191,7 +196,12 @@ module tb_safety_alert;
     end
     check(!(row.valid || col.valid) || drive, "replayed command without the mux driven");
     check(!(row.valid && col.valid), "row and column command in one cycle");
+    check(!(row.valid && row.cmd == elb_pkg::ELB_CMD_REF), "REF replayed");
   endtask
+
+  // Capture pulses, counted at the clock edge (the bench's inputs change at the falling edge,
+  // so a pulse that an input change raises is not seen at the falling-edge sample).
+  always @(posedge clk) if (rst_n) n_cap <= n_cap + 32'(capture);
 
   // The foreign REF: pending from before the alert, granted (on row_issue) in cycle f_at; c_f
   // records the cycle it issued in (0: not yet).
@@ -245,6 +255,7 @@ module tb_safety_alert;
     int unsigned n_ce;
     int unsigned gap;
     bit is_ref;
+    bit first;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("safety_alert: seed %0d", seed);
@@ -358,25 +369,25 @@ module tb_safety_alert;
     end
     next_min = c_gnt + csr.tm.mod + 3;
 
-    // Step 5: every entry in order.
+    // Step 5: every entry in order; a REF entry sends nothing and takes 2 cycles.
     gap = gap_col();
+    first = 1'b1;
     for (int unsigned i = 0; i < n_ent; i++) begin
+      is_ref = (ents[i].cmd == elb_pkg::ELB_CMD_REF);
+      if (is_ref) begin
+        next_min = next_min + 2;
+        continue;
+      end
       while (!row.valid) begin
         check(!col.valid, $sformatf("column command before the ACT of entry %0d", i));
         next_cycle();
       end
       check(cyc >= next_min, $sformatf("entry %0d replayed %0d cycles early", i, next_min - cyc));
-      if (i > 0)
+      if (!first)
         check(cyc == next_min, $sformatf("entry %0d %0d cycles after its minimum", i, cyc - next_min
               ));
-      is_ref = (ents[i].cmd == elb_pkg::ELB_CMD_REF);
-      if (is_ref) begin
-        check(row.cmd == elb_pkg::ELB_CMD_REF, $sformatf(
-              "entry %0d (REF) replayed as %s", i, row.cmd.name()));
-        check(row.cs == ents[i].cs, "REF to another rank");
-        next_min = cyc + csr.tm.rfc + 2;
-        next_cycle();
-      end else begin
+      first = 1'b0;
+      begin
         check(row.cmd == elb_pkg::ELB_CMD_ACT, $sformatf(
               "entry %0d: %s before its column command", i, row.cmd.name()));
         check(row.bg == ents[i].bg && row.ba == ents[i].ba, $sformatf("entry %0d: ACT bank", i));
@@ -424,6 +435,7 @@ module tb_safety_alert;
     check(!rb_flush_err, "reads released as lost after a successful replay");
     check(attempts == 4'd1, $sformatf("ATTEMPTS %0d after one replay", attempts));
     check(last_len == 8'(n_ent), $sformatf("LAST_LEN %0d, replayed %0d", last_len, n_ent));
+    check(n_cap == 1, $sformatf("%0d capture pulses for one replay", n_cap));
     for (int unsigned i = 0; i < 8; i++) begin
       n_ce += flt_ce;
       check(!flt_ue, "CA_PAR_UE after a successful replay");
@@ -459,6 +471,7 @@ module tb_safety_alert;
     end
     check(n_ce == 1, $sformatf("CA_PAR_UE pulsed %0d cycles", n_ce));
     check(rb_count == '0, "buffer not released after the uncorrectable alert");
+    check(n_cap == 1, $sformatf("%0d capture pulses with the replay off (1 before)", n_cap));
     init_start = 1'b1;
     next_cycle();
     init_start = 1'b0;
@@ -492,11 +505,17 @@ module tb_safety_alert;
       grant_maint(c_req, c_gnt, req);
       c_last = cyc;
       while (!row.valid && cyc < c_last + 400) next_cycle();
-      check(
-          row.valid && (row.cmd == ((ents[0].cmd == elb_pkg::ELB_CMD_REF) ?
-                                      elb_pkg::ELB_CMD_REF : elb_pkg::ELB_CMD_ACT)) &&
-              row.bg == ents[0].bg && row.ba == ents[0].ba,
-          $sformatf("replay %0d does not start at the head of the buffer", k + 1));
+      // The first column entry of the buffer (a REF at the head sends nothing).
+      begin
+        int unsigned h;
+        h = (ents[0].cmd == elb_pkg::ELB_CMD_REF) ? 1 : 0;
+        check(
+            row.valid && row.cmd == elb_pkg::ELB_CMD_ACT && row.bg == ents[h].bg &&
+                row.ba == ents[h].ba,
+            $sformatf("replay %0d does not start at the head of the buffer", k + 1));
+      end
+      check(n_cap == 2 + k, $sformatf(
+            "replay %0d: %0d capture pulses, %0d expected", k + 1, n_cap, 2 + k));
       // The alert of this replay: a restart in the first, past the limit in the second.
       alert = 1'b1;
       repeat (4) next_cycle();
