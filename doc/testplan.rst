@@ -1113,110 +1113,119 @@ UTEST=<name> SEED=<n>``), each with an independent model written from the unit s
 ``dv/unit/unit_tests.txt`` is their CI list and ``dv/unit/unit_tests_long.txt`` holds further
 seeds (``make regress-long``).
 
-================  ==========================================================================
-testbench         what it checks
-================  ==========================================================================
-``fifo_async``    Gray-pointer async FIFO: random push and pop at both clock ratios, reset in
-                  traffic, order, no loss or duplication, full and empty flags; each side's
-                  flags change only at its own clock edges or at the reset, also when the
-                  write side is stopped (``wr_stop_i``) inside a read cycle with entries
-                  stored, which then drain in order
-``age_matrix``    allocation, frees (several per cycle), oldest pick against a list model
-``txn_sched``     transaction scheduler: pool capacity and high-priority read reserve, per-bank
-                  pick order, promotion, drain watermarks and opportunistic drain, RAW
-                  forwarding and waits, WAR and WAW order, snoop; the candidate register (fields
-                  as loaded at the end of the cycle before, age key, the granted entry shown in
-                  its grant cycle only, fast-path load and hold, the next entry W2 in the two
-                  cycles after a grant, the grouping-cap hide at the load); with bank requests
-                  registered as the bank machines register them, one column every 3 cycles per
-                  bank and one per cycle over three banks with queued row hits
-``bank``          bank machines: request register one cycle after the request rule, open /
-                  closed / adaptive page policies against a reference model, the next candidate
-                  in the own column-grant cycle (with the candidate still showing the granted
-                  entry), order keys, policy precharges, rank_idle, open-row state, with a
-                  separate DDR4 timing checker on the issued commands
-``cmd_sched``     command scheduler: stage 2 over the bank request registers with the order of
-                  the keys registered a cycle before (policy precharge last), every rank and
-                  bank-group timing, tFAW, turnarounds, maintenance grants dropping the row
-                  winner and a column winner of their ranks, issue stop, no idle-bank ACT
-                  bypass, with an independent DDR4 timing checker; back-to-back columns at
-                  tCCD_S
-``rob``           return buffers alone and inside the data buffers: per-port, per-ID order,
-                  other IDs passing, reservation, timeouts with late data dropped, parity errors,
-                  forwarding from the write data SRAM
-``port_split``    burst splitter: INCR, WRAP and FIXED of every length and size, unaligned
-                  starts, both granule sizes, the beat map against the AXI4 burst rules, one
-                  granule per cycle
-``port_arb``      port arbiter QoS: token-bucket model per port and direction (regulated
-                  grants, priority over the classes, class of every transfer, read reserve,
-                  counters), the guaranteed bound under saturation, the write lock, and the
-                  interference monitor against a shadow-row model (window counts, gap, boost)
-``mem_selftest``  the DDR4 device model itself: each timing and state rule met exactly (no
-                  flag) and crossed by one clock (exactly that rule flags)
-``safety_flt``    fault reporting of the safety monitor against a cycle model: status W1C with
-                  set priority, counters adding every source bit of a class and saturating,
-                  counter clear, fault_ce / fault_ue / interrupt three cycles after a source bit
-``safety_alert``  CA parity alert sequencer (``dashcam_lite``) against the replay sequence of
-                  its specification, with a replay-buffer model of random column and REF
-                  entries, random timings, grant delays and a foreign REF granted in the wait
-                  after the PREA: nothing driven or requested from reset to the first alert,
-                  stop from the cycle after it, PREA and the MR5 write (at least tm.rp + 3 after
-                  the PREA grant and tRFC + tRP + tMOD + 6 after the foreign REF), every entry
-                  in order (ACT, column command with auto-precharge tm.rcd + 1 later, the next
-                  step gap_col + 2 or tm.rfc + 2 later), release, one CA_PAR_CE, status; with
-                  the replay off, CA_PAR_UE, reads released as lost, stopped until init start
-``init_train``    init sequencer with its training steps, both configurations, against a PHY
-                  lane model written from the training contract (seeded ``W``, ``G``, ``E``,
-                  ``H``, taps used four cycles after a change, response and MPR read timing,
-                  random grant delays): trained taps against taps computed from the contract
-                  and within one tap of ``W``, ``G``, ``E``; the MR value of every training MRS;
-                  strobe and MPR read counts; a lane failing each step, a lost MPR read and a
-                  withheld MRS (``TRAIN_STATUS``, fault pulse, error state); training skipped,
-                  steps disabled (programmed taps kept); a second start; refresh windows
-                  against a refresh stand-in (DRAM out of the training modes in every window
-                  cycle, wait for a window, owed count at most 1); ``TRAIN_CYCLES``; in
-                  vision_main every rank populated with one delay set (each rank's taps and
-                  ``TRAIN_TAP`` as for one rank: no step depends on the rank before it); a data
-                  wait timed out with the read's burst arriving after the fail (not sampled);
-                  an alert while an MPR read request waits, the grant held until the stand-in
-                  alert ends (the read step repeated once, ``REPEATS`` 1, same taps); refresh
-                  windows with CA parity on (a window at least ``W`` + 5 cycles after the exit
-                  MRS's grant, the entry MRS at least ``W`` after the last refresh)
-``ecc_scrub``     patrol scrubber in both configurations against a reference of the walk rule:
-                  every taken read's granule (start, increment, wrap after the end or before a
-                  rank not enabled, end moved while running, start above end), the interval
-                  (exact when nothing else holds a read), two reads in flight at most, hold,
-                  ECC off, flush, and the counts against a read-path model with random
-                  backpressure, latency and result classes; written by the unit's designer
-``ecc_rmw``       read-modify-write merge pipeline with the design's beat decoders before it and
-                  beat encoders after it, both configurations, against the testbench's own
-                  SECDED: random slot words and strobes, old lines clean, with single or double
-                  errors or poisoned, merge-read parity errors, fills to be dropped (not armed,
-                  a second delivery, port and scrub fills), random merge-port ready; merged
-                  bytes, poison, re-encoded check bits, FIFO order, done and done_ue, latency 4
-                  and one merge per two cycles
-``port_fw``       the firewall's compare lane, every port and both directions, both
-                  configurations, against the testbench's own decision function: random
-                  tables (overlapping, adjacent and disabled regions, LIMIT below BASE, BASE or
-                  LIMIT above the address space, the whole space, region 0 disabled, data in
-                  the registers that are not looked at), addresses at the first and last
-                  granule of each region's first and last page, the pages beside them, the
-                  address space's first and last granule; verdict and region every cycle, and
-                  every case class hit
-``rhm``           activation counting, both configurations, against its own model of the
-                  Misra-Gries table (rules 1 to 3 with the queued moves, restart at the
-                  spillover count), the event pipeline, windows, request queues (merge, a run
-                  hit by its own trigger running once more), victim-row sequences (blast radius
-                  1 and 2, clipped at row 0 and the last row), extra-REF completion and the
-                  counters: ACT streams at the highest rate tRC, tRRD and tFAW allow, from hot
-                  sets of more than K rows per bank; phases victim refresh, blast radius 2,
-                  extra REF, modes switched, controls in traffic (EN, ALARM and counter clears,
-                  an init start with requests pending), a window end every expiry, threshold 0
-                  and 1, CA parity with replays; every cycle the S2 trigger, window ends, victim
-                  requests and rows, queue counts, and within two cycles the extra-REF requests,
-                  pending, ALARM and the interrupt; the counters, last aggressor and window ACT
-                  counts at the end of each phase
-================  ==========================================================================
+==================  ==========================================================================
+testbench           what it checks
+==================  ==========================================================================
+``fifo_async``      Gray-pointer async FIFO: random push and pop at both clock ratios, reset in
+                    traffic, order, no loss or duplication, full and empty flags; each side's
+                    flags change only at its own clock edges or at the reset, also when the
+                    write side is stopped (``wr_stop_i``) inside a read cycle with entries
+                    stored, which then drain in order
+``age_matrix``      allocation, frees (several per cycle), oldest pick against a list model
+``txn_sched``       transaction scheduler: pool capacity and high-priority read reserve, per-bank
+                    pick order, promotion, drain watermarks and opportunistic drain, RAW
+                    forwarding and waits, WAR and WAW order, snoop; the candidate register (fields
+                    as loaded at the end of the cycle before, age key, the granted entry shown in
+                    its grant cycle only, fast-path load and hold, the next entry W2 in the two
+                    cycles after a grant, the grouping-cap hide at the load); with bank requests
+                    registered as the bank machines register them, one column every 3 cycles per
+                    bank and one per cycle over three banks with queued row hits
+``bank``            bank machines: request register one cycle after the request rule, open /
+                    closed / adaptive page policies against a reference model, the next candidate
+                    in the own column-grant cycle (with the candidate still showing the granted
+                    entry), order keys, policy precharges, rank_idle, open-row state, with a
+                    separate DDR4 timing checker on the issued commands
+``cmd_sched``       command scheduler: stage 2 over the bank request registers with the order of
+                    the keys registered a cycle before (policy precharge last), every rank and
+                    bank-group timing, tFAW, turnarounds, maintenance grants dropping the row
+                    winner and a column winner of their ranks, issue stop, no idle-bank ACT
+                    bypass, with an independent DDR4 timing checker; back-to-back columns at
+                    tCCD_S
+``rob``             return buffers alone and inside the data buffers: per-port, per-ID order,
+                    other IDs passing, reservation, timeouts with late data dropped, parity errors,
+                    forwarding from the write data SRAM
+``port_split``      burst splitter: INCR, WRAP and FIXED of every length and size, unaligned
+                    starts, both granule sizes, the beat map against the AXI4 burst rules, one
+                    granule per cycle
+``port_arb``        port arbiter QoS: token-bucket model per port and direction (regulated
+                    grants, priority over the classes, class of every transfer, read reserve,
+                    counters), the guaranteed bound under saturation, the write lock, and the
+                    interference monitor against a shadow-row model (window counts, gap, boost)
+``mem_selftest``    the DDR4 device model itself: each timing and state rule met exactly (no
+                    flag) and crossed by one clock (exactly that rule flags)
+``safety_flt``      fault reporting of the safety monitor against a cycle model: status W1C with
+                    set priority, counters adding every source bit of a class and saturating,
+                    counter clear, fault_ce / fault_ue / interrupt three cycles after a source bit
+``safety_alert``    CA parity alert sequencer (``dashcam_lite``) against the replay sequence of
+                    its specification, with a replay-buffer model of random column and REF
+                    entries, random timings, grant delays and a foreign REF granted in the wait
+                    after the PREA: nothing driven or requested from reset to the first alert,
+                    stop from the cycle after it, PREA and the MR5 write (at least tm.rp + 3 after
+                    the PREA grant and tRFC + tRP + tMOD + 6 after the foreign REF), every entry
+                    in order (ACT, column command with auto-precharge tm.rcd + 1 later, the next
+                    step gap_col + 2 later; a REF entry sends nothing and takes 2 cycles), no REF
+                    replayed, one capture pulse per replay started, release, one CA_PAR_CE,
+                    status; with the replay off, CA_PAR_UE, reads released as lost, stopped
+                    until init start
+``safety_refback``  REF hand-back of the safety monitor (two ranks) against a model of its
+                    specification's rules (a REF done when no qualified alert comes within
+                    ``W + 2`` cycles of its issue, else kept; kept REFs handed back at a capture
+                    after a CA parity pulse, dropped without one and at a release; nothing kept
+                    in self-refresh), with random ``W``, REF spacing (some within the window),
+                    alert pulses, restarts, releases and self-refresh spans: the hand-back pulses
+                    cycle by cycle and their count per rank
+``init_train``      init sequencer with its training steps, both configurations, against a PHY
+                    lane model written from the training contract (seeded ``W``, ``G``, ``E``,
+                    ``H``, taps used four cycles after a change, response and MPR read timing,
+                    random grant delays): trained taps against taps computed from the contract
+                    and within one tap of ``W``, ``G``, ``E``; the MR value of every training MRS;
+                    strobe and MPR read counts; a lane failing each step, a lost MPR read and a
+                    withheld MRS (``TRAIN_STATUS``, fault pulse, error state); training skipped,
+                    steps disabled (programmed taps kept); a second start; refresh windows
+                    against a refresh stand-in (DRAM out of the training modes in every window
+                    cycle, wait for a window, owed count at most 1); ``TRAIN_CYCLES``; in
+                    vision_main every rank populated with one delay set (each rank's taps and
+                    ``TRAIN_TAP`` as for one rank: no step depends on the rank before it); a data
+                    wait timed out with the read's burst arriving after the fail (not sampled);
+                    an alert while an MPR read request waits, the grant held until the stand-in
+                    alert ends (the read step repeated once, ``REPEATS`` 1, same taps); refresh
+                    windows with CA parity on (a window at least ``W`` + 5 cycles after the exit
+                    MRS's grant, the entry MRS at least ``W`` after the last refresh)
+``ecc_scrub``       patrol scrubber in both configurations against a reference of the walk rule:
+                    every taken read's granule (start, increment, wrap after the end or before a
+                    rank not enabled, end moved while running, start above end), the interval
+                    (exact when nothing else holds a read), two reads in flight at most, hold,
+                    ECC off, flush, and the counts against a read-path model with random
+                    backpressure, latency and result classes; written by the unit's designer
+``ecc_rmw``         read-modify-write merge pipeline with the design's beat decoders before it and
+                    beat encoders after it, both configurations, against the testbench's own
+                    SECDED: random slot words and strobes, old lines clean, with single or double
+                    errors or poisoned, merge-read parity errors, fills to be dropped (not armed,
+                    a second delivery, port and scrub fills), random merge-port ready; merged
+                    bytes, poison, re-encoded check bits, FIFO order, done and done_ue, latency 4
+                    and one merge per two cycles
+``port_fw``         the firewall's compare lane, every port and both directions, both
+                    configurations, against the testbench's own decision function: random
+                    tables (overlapping, adjacent and disabled regions, LIMIT below BASE, BASE or
+                    LIMIT above the address space, the whole space, region 0 disabled, data in
+                    the registers that are not looked at), addresses at the first and last
+                    granule of each region's first and last page, the pages beside them, the
+                    address space's first and last granule; verdict and region every cycle, and
+                    every case class hit
+``rhm``             activation counting, both configurations, against its own model of the
+                    Misra-Gries table (rules 1 to 3 with the queued moves, restart at the
+                    spillover count), the event pipeline, windows, request queues (merge, a run
+                    hit by its own trigger running once more), victim-row sequences (blast radius
+                    1 and 2, clipped at row 0 and the last row), extra-REF completion and the
+                    counters: ACT streams at the highest rate tRC, tRRD and tFAW allow, from hot
+                    sets of more than K rows per bank; phases victim refresh, blast radius 2,
+                    extra REF, modes switched, controls in traffic (EN, ALARM and counter clears,
+                    an init start with requests pending), a window end every expiry, threshold 0
+                    and 1, CA parity with replays; every cycle the S2 trigger, window ends, victim
+                    requests and rows, queue counts, and within two cycles the extra-REF requests,
+                    pending, ALARM and the interrupt; the counters, last aggressor and window ACT
+                    counts at the end of each phase
+==================  ==========================================================================
 
 Formal proofs
 -------------

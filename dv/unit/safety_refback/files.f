@@ -1,0 +1,2 @@
+rtl/safety/elb_safety_refback.sv
+dv/unit/safety_refback/tb_safety_refback.sv
