@@ -1153,6 +1153,15 @@ issues after it (``dv/tests/known_fail.txt``; not analysed). Also on vision_main
 ``replay_no_bank_issue``, ``crc_no_bank_issue``, ``ref_deadline_alerts``, ``alert_b2b``,
 ``wr_crc``, ``wr_crc_persist``, ``wr_crc_rd_hold`` and ``dfi_update`` pass.
 
+REF hand-back (this revision, section "Refresh hand-back"; the replay sends no REF): run: slang
+lint of both configurations and Verilator lint of vision_main (the latter before the hand-back's
+alert input became the qualified alert alone), the unit benches ``safety_alert`` (seeds 1, 2, 4,
+6 and 8 pass; seeds 3, 5 and 7 stop on the bench's cycle watchdog with the make target's random
+register initialization, as on the revision before) and ``safety_refback`` (seeds 1 to 3 pass;
+planted faults of four of its rules, the done time, the parity condition, the second REF while
+one is young and the self-refresh clear, each made it fail). Not run: the
+top-level tests, ``ref_deadline_alerts`` among them.
+
 Ranks in power-down at an alert (this revision, "Replay sequence", step 2): before it, the PREA
 of a sequence that began with a rank in power-down was never granted (``alert_power_down``,
 dashcam_lite, seed 1: no ``CA_PAR_CE`` within the bound in its first case; ``wr_crc_race``,

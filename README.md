@@ -312,9 +312,9 @@ Core clock, area and layout
   of the two periods) apply in the `dashcam_lite` synthesis above, which meets aclk and pclk with
   margin.
 - Files above the coding standard's 600 lines: `elb_regs_file` (955), `elb_port` (950),
-  `elb_safety` (945), `elb_txn_sched` (850, about 140 of them assertions), `elb_init_train` (829),
-  `elb_port_cdc` (725), `elb_safety_replay` (698), `elb_init` (634), `elb_dbuf_rob` (624); the
-  top `elb_ddrc` (1,359) and the packages are declarations and connections (the register map
+  `elb_safety` (977), `elb_txn_sched` (850, about 140 of them assertions), `elb_init_train` (829),
+  `elb_port_cdc` (725), `elb_safety_replay` (707), `elb_init` (634), `elb_dbuf_rob` (624); the
+  top `elb_ddrc` (1,363) and the packages are declarations and connections (the register map
   package is generated).
 
 Performance
@@ -435,19 +435,27 @@ Function
   command leaves the alert window; after an uncorrectable stop, requests not yet issued wait
   until software disables the ports and starts init again, and no refresh, ZQ or power command
   issues while stopped (the DRAM contents are lost at that start). An urgent refresh waits for a
-  running replay sequence only up to the sequence's next refresh window (doc/units/safety.rst,
-  "Refresh window"); that bound assumes the replay buffer has room for the REF (a very long
-  sequence filling it keeps the window closed), and a controller update already past its start
-  when the alert came can take its PREA in the window and overlap the replay (the safety unit
-  cannot tell the update's PREA from the refresh's). An AW or AR async-FIFO parity error is
-  answered as a decode error with the ID and length as read. Async-FIFO parity errors of several
-  ports in one cycle count once. `fault_detect` checks B and R async FIFO parity only without
-  backpressure. A REF that the alert sequence replays is executed a second time by a rank whose
-  device saw no parity error (ALERT_n is shared by the ranks), while the refresh unit counts it
+  running replay sequence only up to the sequence's next refresh window, and a REF that its
+  device ignored is handed back to the refresh unit at the capture of the sequence or restart
+  that its alert starts and issued again in that window, once per alert that hits it
+  (doc/units/safety.rst, "Refresh hand-back", "Refresh window"); with restarts on every re-issued
+  REF the wait grows by one window bound per restart, which software keeps below half an interval
+  only for the restarts it allows. That bound assumes the replay buffer has room for the REF (a
+  very long sequence filling it keeps the window closed), and a controller update already past
+  its start when the alert came can take its PREA in the window and overlap the replay (the
+  safety unit cannot tell the update's PREA from the refresh's). An AW or AR async-FIFO parity
+  error is answered as a decode error with the ID and length as read. Async-FIFO parity errors of
+  several ports in one cycle count once. `fault_detect` checks B and R async FIFO parity only
+  without backpressure. A REF that the alert sequence hands back is issued again also where its device
+  executed it (a rank whose device saw no parity error, ALERT_n being shared by the ranks, or a
+  REF before the erroneous command within the alert window), while the refresh unit counts it
   once, so that rank is one refresh further ahead than counted, and near the 16-REF window
   limit a rank can see 17 REFs in 2 x tREFI (read from the RTL; training keeps its own windows
-  clear of this). The replay's spacing relies on the auto-precharge and the RDA / WRA-to-ACT
-  bounds for tRAS and tRP, which does not hold for a timing set with tRAS far above its speed
+  clear of this). The device model marks an extra REF of activation counting at its grant, so
+  when the device ignores one, the model takes the REF issued again in its place (a periodic
+  one) for it and counts one periodic REF fewer than the controller (read from the testbench,
+  not run). The replay's spacing relies on the auto-precharge and the RDA / WRA-to-ACT bounds
+  for tRAS and tRP, which does not hold for a timing set with tRAS far above its speed
   bin (about tRAS + tRP > tRCD + tRC + 3 cycles): a replayed ACT to the same bank could then
   come before the internal precharge plus tRP (not tested).
 - Write-CRC retry: `wr_crc_race` passes at seed 1 in both configurations; its races are not
