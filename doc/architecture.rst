@@ -343,7 +343,7 @@ the measured total.
 =============================================================  ======  ========  ==================
 stage                                                          bound   measured  unit
 =============================================================  ======  ========  ==================
-AR async FIFO into core_clk                                    3       3 (a)     port
+AR async FIFO into core_clk                                    4 (e)   3 (a)     port
 split and address map                                          1                 port, arb
 arbitration and pool insert                                    1       1 (b)     arb, txn
 bank select, registered ACT request, pick and DFI output       3       3         txn, bank, cmd, dfi
@@ -351,7 +351,7 @@ register
 PHY model, command path and read path together (default)       2       1.5 (c)   test bench
 read-data align and two-stage ECC decode                       3       5 (d)     dfi, ecc
 return buffer and R async FIFO to aclk                         4                 dbuf, port
-sum of the rows                                                17      13.5
+sum of the rows                                                18      13.5
 =============================================================  ======  ========  ==================
 
 Measured in ``dashcam_lite`` with ``idle_read_latency`` (seed 1, 205 reads, every one the same)
@@ -363,7 +363,10 @@ cycle to the candidate shown (empty-bank fast path); (c) DFI RD to the first
 ``dfi_rddata_valid`` is 7 core cycles, of which CL is 5.5; (d) first ``dfi_rddata_valid`` to the
 first R handshake, rows 6 and 7 together. The sum of the rows, 13.5, rounds with the DFI phases
 to the measured total of 13 core cycles beyond tRCD + CL (median; worst 14); ``vision_main``
-measures 14 (median and worst) by the same test.
+measures 14 (median and worst) by the same test. (e) The AR FIFO shows an entry one ``aclk`` edge
+after its write (2.0 ns, 0.8 core cycle), then within 3 core cycles (Common cells,
+``elb_fifo_async``, "Latency", ``WR_STOP_ASYNC`` = 1): 3.8 core cycles, one above the binding
+architecture's row of 3.
 
 In the third row the candidate is shown in the cycle after the pool insert (empty-bank fast path,
 ``doc/units/txn.rst``), the bank machine computes the ACT request and registers it in that cycle,

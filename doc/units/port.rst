@@ -285,7 +285,8 @@ Read path
 ========================================  ===========================  ==========================
 stage                                     depth                        state
 ========================================  ===========================  ==========================
-AR async FIFO (handshake to head shown)   2 to 3 ``core_clk`` edges    8 entries
+AR async FIFO (handshake to head shown)   1 ``aclk`` edge, then 2 to   8 entries
+                                          3 ``core_clk`` edges
 split (first granule)                     0 (combinational)            IDLE / BUSY
 address map and firewall (in parallel)    1 register                   ``elb_addr_map``
 read issue: reservation and ``rd_req``    0 (combinational)            reservation held flag
@@ -781,7 +782,7 @@ Latency (isolated read, empty port)
 
 The port's share of the isolated-read budget of the architecture: the AR FIFO (one ``aclk`` edge,
 after which the written entry's pointer crosses, so that an entry a port reset cuts is never
-shown, then 3 core cycles at most: one ``aclk`` edge above the architecture's row of 3), split
+shown, then 3 core cycles at most: the row of 4 of the architecture's "Latency budget"), split
 and address map (1 cycle: the split is combinational from the FIFO head into the map register;
 ``rd_req_valid_o`` is high in the cycle after the AR FIFO shows the burst, as the return buffer
 has a free entry), and on the return the R path after ``rob_out``: the first R FIFO
