@@ -371,10 +371,11 @@ record, scrub result) is therefore reported once, for its final delivery, and it
 captured once: the result of
 every decoded DFI read waits in a FIFO of ``CFG.replay_depth + 4`` entries, in fill order, and is
 reported when its read leaves the replay buffer by age (``ecc_rd_leave_o`` of ``elb_safety``,
-registered there, one per read, in issue order, which is fill order), one result per cycle, in the
-cycle after the leave at the earliest; the fault pulses, ``ecc_log_o`` and the scrub result
-(``rep_valid_o`` / ``rep_o`` to the transaction scheduler's scrub port) are registered. The
-sequence's events:
+registered there, one per read, in issue order, which is fill order), one result per cycle: the
+FIFO takes ``ecc_rd_leave_o`` into its release count register and reports from its output
+registers one cycle later, so a result is reported 3 cycles after its read leaves the buffer at
+the earliest; the fault pulses, ``ecc_log_o`` and the scrub result (``rep_valid_o`` / ``rep_o``
+to the transaction scheduler's scrub port) are registered. The sequence's events:
 
 * the start of each replay (``rp_drive`` rises: the DFI interface is idle, every read of the buffer
   is issued again) drops every result not yet released, also those of the granules still in the
@@ -393,9 +394,11 @@ issues the buffer in order), so a second delivery that finds its entry marked is
 first delivery's write-back covers the granule, or a newer write that dropped it does. A
 write-back does not wait for its read's release: the queue turns over in a few cycles whatever the
 alert window. With CA parity off a read leaves the buffer in the cycle of its fill, so its result
-is reported one cycle after the fill. A full FIFO reports its oldest result at once: only a replay
-list longer than the replay buffer (reads held in the write-CRC retention FIFO as well) can fill
-it. A port read held by the write-CRC retry is released when it leaves the replay buffer, not
+is reported 3 cycles after the fill, 6 after the burst's last ``dfi_rddata_valid`` word; with CA
+parity on at ``max(fill, c + W) + 3``, ``c`` the read's issue cycle and ``W`` the alert window
+(safety monitor specification, "Fault reporting", ``ECC_CE``). A full FIFO reports its oldest
+result at once: only a replay list longer than the replay buffer (reads held in the write-CRC
+retention FIFO as well) can fill it. A port read held by the write-CRC retry is released when it leaves the replay buffer, not
 when it leaves the retention FIFO, so a retry that issues it again reports its result a second
 time (fault pulse, log record, ``ECC_CNT``).
 
@@ -918,9 +921,9 @@ port                  dir   function
                             class counts, interrupt status, interrupt level
 ====================  ====  ========================================================================
 
-Timing: a record in cycle ``t`` (``log_i.valid``, one cycle after the decode stage) is in the
-registers and the interrupt status at ``t + 1``, the interrupt level at ``t + 2`` and ``irq`` at
-``t + 3`` (the register block's output register). All state is reset (records, counts, status).
+Timing: a record in cycle ``t`` (``log_i.valid``, a result reported as in "Reporting once") is in
+the registers and the interrupt status at ``t + 1``, the interrupt level at ``t + 2`` and ``irq``
+at ``t + 3`` (the register block's output register). All state is reset (records, counts, status).
 
 Assertions
 ~~~~~~~~~~

@@ -75,8 +75,13 @@ the handshake).
      - CE
      - decoder (ecc): single-bit error corrected
      - 1
-     - ``t + 3``, ``t`` the cycle of the burst's last ``dfi_rddata_valid`` word (DFI read path
-       1, decoder ``ELB_DEC_LAT`` = 2)
+     - CA parity off: ``t + 6``, ``t`` the cycle of the burst's last ``dfi_rddata_valid`` word
+       (DFI read path 1 and decoder ``ELB_DEC_LAT`` = 2 to the fill at ``t + 3``, in which the
+       read leaves the replay buffer; then the leave's register here, the result release and the
+       report register: ECC datapath specification, "Reporting once"); CA parity on:
+       ``max(t + 6, c + W + 3)``, ``c`` the read's issue cycle, ``W`` = ``ALERT_WINDOW.VALUE``, at
+       least ``ceil((PHY command delay + PL + tPAR_ALERT_ON + PHY alert delay) / ratio) + 1``
+       (section "Alert window"): the read leaves the buffer at ``c + W`` at the earliest
    * - ``ECC_UE``
      - UE
      - decoder (ecc): double-bit or address error, poison pattern
