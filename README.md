@@ -318,8 +318,8 @@ Core clock, area and layout
   package is generated).
 
 Performance
-- One-port streaming reaches 59.69 % of the DFI read slots against 90 % (dashcam_lite 59.40 %):
-  the port bound (above). `stream_rd` fails on it in both configurations, listed in
+- One-port streaming misses 90 % of the DFI read slots (figure and conditions in the results
+  table): the port bound (above). `stream_rd` fails on it in both configurations, listed in
   `dv/tests/known_fail.txt` by that error ("performance target missed: DFI read-slot use, one
   port"); its two-port figure is checked and met.
 - Display latency with partial writes in the background is not bounded by 250 core cycles (not
@@ -332,11 +332,11 @@ Performance
   so nothing bounds its wait below the pool sizes (doc/units/txn.rst, "Wait of a high-priority
   read"); a separate level for HIGH reads would need a sixth pick level in a scheduler already
   over its area target, and a starvation bound for what it passes. `display_latency_pw` runs a
-  load of this kind (111 core cycles at seed 1, 223 over all reads) and so does not show the miss.
+  load of this kind (its figure in the results table) and so does not show the miss.
 - The AW, AR and W FIFOs show an entry one aclk edge after its write, so that an entry whose
-  write a port reset cuts is never shown: the AR crossing is one aclk edge and up to 3 core
-  cycles, above the architecture's 3-core-cycle row, and the isolated read in dashcam_lite
-  measures 16 / 16 core cycles beyond tRCD + CL, at the 16-cycle target with no margin.
+  write a port reset cuts is never shown: the AR crossing takes 4 core cycles in the latency
+  budget of doc/architecture.rst, one above the binding architecture's row, and the isolated
+  read in dashcam_lite measures 16 / 16 core cycles beyond tRCD + CL, at the 16-cycle target with no margin.
 - Write CRC on: distances from a write are one core cycle longer even for a write placed without
   slip (up to R - 1 nCK more than needed), write to write in one bank group takes one cycle more
   than tCCD_L, and a write slipped onto the next cycle's row phase costs that cycle's row slot (one
@@ -348,8 +348,8 @@ Performance
   (`wr_crc_rate` with the retry on loses write slots; it runs with the retry off).
 - Camera mix with the register reset map (no map programming) reached 69.81 % against 70 % two
   revisions ago (second attempt at the figure); not re-measured with the steady-state window.
-- Read-modify-write misses the specification's estimate (32 against about 28 core cycles per RMW
-  to an open row, one per 8.53 against one per 7 cycles with four in flight): `rmw_mix` fails in
+- Read-modify-write misses the specification's estimate (about 28 core cycles per RMW to an open
+  row, one per 7 cycles with four in flight; the figures in the results table): `rmw_mix` fails in
   vision_main on those bounds only (every beat passes; the test compares with its earlier figures,
   26 and 6.5); dashcam_lite prints 32 and one per 8.97.
 - `col_rate` (b) fails in `dashcam_lite`: two slots of the window had no read queued (at least 10
