@@ -6,8 +6,9 @@
 # short name (syn/pnr_units.txt). The unit's
 # netlist is taken from the synthesized netlist of the whole design (`make synth CFG=<cfg>`,
 # hierarchical, in <synth dir>), so every unit is laid out from the same synthesis and the same
-# configuration; the module is renamed elb_unit_<name> and laid out with syn/elb_unit.sdc (its
-# ports delayed against their clocks: the bits wired only to block ports, found by
+# configuration; the module is renamed elb_unit_<name>, loses the port bits that need no pin
+# (inputs that drive nothing, outputs tied to a constant) and is laid out with syn/elb_unit.sdc
+# (its ports delayed against their clocks: the bits wired only to block ports, found by
 # syn/unit_block_ports.py, by the block's budget, the others by the budget of a crossing between
 # units; its crossings bounded as at the top). Writes the flow's results under <work dir>, then
 # the timing summary of the finished layout (final_timing.rpt: setup, hold, recovery and removal
@@ -53,15 +54,29 @@ libs=$(
     [ -f "$l" ] && echo "read_liberty -lib $l"
   done
 )
+# The unit as synthesized (every port: $top.full.v), then without the port bits that need no pin
+# (syn/unit_prune.py, from the unit flattened: input bits that drive nothing, output bits tied
+# to a constant; removed.txt lists them). The die, the budgets and the layout take the pruned
+# netlist; syn/sta_assembled.sh drops the top level's connections to the removed bits.
 {
   echo "$libs"
   echo "read_verilog $synth"
   echo "hierarchy -top \\$mod"
   echo "rename \\$mod $top"
-  echo "write_verilog -noattr $work/$top.extracted.v"
+  echo "write_verilog -noattr $work/$top.full.v"
   echo "tee -q -o $work/stat.txt stat $(sed -n 's/^read_liberty -lib /-liberty /p' <<<"$libs" | tr '\n' ' ')"
+  echo "design -save unit"
+  echo "flatten"
+  echo "write_json $work/flat.json"
+  echo "!python3 $root/syn/unit_prune.py $work/flat.json $top $work/prune.ys" \
+    "$work/removed.txt >$work/prune.txt"
+  echo "design -load unit"
+  echo "script $work/prune.ys"
+  echo "write_verilog -noattr $work/$top.extracted.v"
 } >"$work/extract.ys"
 yosys -q -l "$work/extract.log" -s "$work/extract.ys"
+rm -f "$work/flat.json"
+cat "$work/prune.txt"
 # A finished layout of the same unit netlist (identical to the letter) is not laid out again: it
 # is timed anew against this netlist's port budgets (PNR_REUSE=0 lays it out anyway).
 nick=elb_${cfg}_$name
@@ -72,13 +87,15 @@ if [ "${PNR_REUSE:-1}" = 1 ] && [ -f "$final_odb" ] && [ -f "$work/$top.v" ] &&
   reuse=1
 fi
 mv -f "$work/$top.extracted.v" "$work/$top.v"
-python3 "$root/syn/unit_block_ports.py" "$synth" "$inst" "$work/$top.v" "$top" \
+# The block ports are found on every port of the unit (the top level connects them all); the
+# bits removed above have no port in the layout, and the unit SDC delays only the ports there.
+python3 "$root/syn/unit_block_ports.py" "$synth" "$inst" "$work/$top.full.v" "$top" \
   "$work/block_ports.tcl"
 
-# Floorplan: a square die of 45 % utilization, enlarged where the unit's port bits need a longer
-# perimeter (the units take wide configuration and status buses). The pin placer puts one pin
-# on every other track of M4 and M5 (about 0.1 um of perimeter per pin); the core keeps the
-# flow's usual 1 um margin inside the die.
+# Floorplan: a square die of 45 % utilization, enlarged where the unit's remaining port bits
+# need a longer perimeter (the units take wide configuration and status buses). The pin placer
+# puts one pin on every other track of M4 and M5 (about 0.1 um of perimeter per pin); the core
+# keeps the flow's usual 1 um margin inside the die.
 side=$(python3 - "$work/stat.txt" "$work/$top.v" "$top" <<'PY'
 import math, re, sys
 stat, netlist, top = sys.argv[1:]

@@ -63,14 +63,22 @@ if [ ${#missing[@]} -gt 0 ]; then
 fi
 
 # The top level with each laid-out unit's module replaced by elb_unit_<name>; every module of the
-# synthesized netlist that belongs to a laid-out instance is left out.
-python3 - "$synth" "$units" "$work/assembled_top.v" <<'PY'
+# synthesized netlist that belongs to a laid-out instance is left out. A unit's layout lacks the
+# port bits that syn/pnr_unit.sh removed (inputs that drive nothing, outputs tied to a constant):
+# its connections are rewritten bit by bit to the ports of its routed netlist, and the removed
+# bits' connections are dropped, so a net of the top level that fed only removed inputs, or was
+# driven only by a removed output, has no pin of that unit.
+python3 - "$root/syn" "$synth" "$units" "$work/assembled_top.v" <<'PY'
 import re, sys
-synth, units_path, out_path = sys.argv[1:]
-units = {}
+sys.path.insert(0, sys.argv[1])
+from unit_block_ports import CONST, IDENT, SIGNAL, bits_of_range, clean, declarations, \
+    module_text, split_concat
+synth, units_path, out_path = sys.argv[2:]
+units, netlists = {}, {}
 for line in open(units_path):
-    inst, name, _, _ = line.split()
+    inst, name, netlist, _ = line.split()
     units[inst] = name
+    netlists[name] = netlist
 def owner(module):
     m = re.match(r"^\\?\S*?\$elb_ddrc\.(\S+)$", module)
     if not m:
@@ -80,13 +88,100 @@ def owner(module):
         if path == inst or path.startswith(inst + "."):
             return inst
     return None
+def ref(name):
+    return name if re.fullmatch(r"[A-Za-z_][A-Za-z0-9_$]*", name) else "\\" + name + " "
+def bit_texts(expr, decl):
+    """Verilog text of every bit of a connection, most significant first."""
+    out = []
+    for part in split_concat(expr):
+        part = part.strip()
+        c = CONST.match(part)
+        if c:
+            width, digits = int(c.group(1)), part.split("'")[1].lstrip("sS")
+            base, value = {"b": 1, "h": 4, "o": 3, "d": 0}[digits[0].lower()], digits[1:]
+            value = value.replace("_", "")
+            if base == 0:
+                bits = format(int(value), "b")
+            else:
+                bits = "".join(ch * base if ch in "xXzZ?" else format(int(ch, 16), f"0{base}b")
+                               for ch in value)
+            bits = bits.rjust(width, bits[0] if bits[0] in "xXzZ" else "0")[-width:]
+            out.extend(f"1'b{b}" for b in bits)
+            continue
+        m = SIGNAL.match(part)
+        if not m or clean(m.group(1)) not in decl:
+            sys.exit(f"sta_assembled: cannot read connection '{part}'")
+        name, hi, lo = clean(m.group(1)), m.group(2), m.group(3)
+        rng = decl[name][1] if hi is None else (int(hi), int(lo if lo is not None else hi))
+        if rng is None:
+            out.append(ref(name))
+        else:
+            out.extend(f"{ref(name)}[{i}]" for i in bits_of_range(rng))
+    return out
+unit_ports = {}
+for name, netlist in netlists.items():
+    decl = declarations(module_text(netlist, f"elb_unit_{name}"))
+    unit_ports[name] = {n: rng for n, (kind, rng) in decl.items() if kind in ("input", "output")}
+# The top module and the port declarations of the laid-out instances' modules, in one pass.
+top_lines, unit_lines, cur = [], {}, None
+for line in open(synth):
+    m = re.match(r"^module\s+(\S+?)\s*\(", line)
+    if m:
+        path = re.match(r"^\\?\S*?\$elb_ddrc\.(\S+)$", m.group(1))
+        cur = "" if m.group(1) == "elb_ddrc" else path.group(1) if path else None
+        if cur is not None and cur not in units and cur != "":
+            cur = None
+    if cur == "":
+        top_lines.append(line)
+    elif cur is not None and re.match(r"^\s*(input|output|inout)\s", line):
+        unit_lines.setdefault(cur, []).append(line)
+    if line.startswith("endmodule"):
+        cur = None
+top_decl = declarations(top_lines)
+conn_re = re.compile(rf"^\s*\.({IDENT})\((.*)\),?$")
+def rewrite(inst, body):
+    """The connections of one laid-out instance to the ports of its unit's routed netlist."""
+    ports = unit_ports[units[inst]]
+    orig = declarations(unit_lines.get(inst, []))
+    conns, seen = [], set()
+    for line in body:
+        m = conn_re.match(line.rstrip("\n"))
+        if not m:
+            sys.exit(f"sta_assembled: cannot read the connection {line.strip()} of {inst}")
+        pin, expr = clean(m.group(1)), m.group(2)
+        if pin in ports:
+            conns.append(f"    .{ref(pin)}({expr})")
+            seen.add(pin)
+            continue
+        if pin not in orig:
+            sys.exit(f"sta_assembled: {inst} connects {pin}, not a port of its module")
+        idx, texts = bits_of_range(orig[pin][1]), bit_texts(expr, top_decl)
+        if len(idx) != len(texts):
+            sys.exit(f"sta_assembled: {inst}.{pin}: {len(texts)} bits for {len(idx)}")
+        for i, text in zip(idx, texts):
+            bit = pin if i is None else f"{pin}[{i}]"
+            if bit in ports:
+                conns.append(f"    .{ref(bit)}({text})")
+                seen.add(bit)
+    lost = sorted(set(ports) - seen)
+    if lost:
+        sys.exit(f"sta_assembled: ports of elb_unit_{units[inst]} not connected at {inst}: "
+                 + " ".join(lost[:10]))
+    return ",\n".join(conns) + "\n"
 out = open(out_path, "w")
-keep, in_top, replaced = True, False, set()
+keep, in_top, replaced, body, cur = True, False, set(), None, None
 for line in open(synth):
     m = re.match(r"^module\s+(\S+?)\s*\(", line)
     if m:
         keep = owner(m.group(1)) is None
         in_top = m.group(1) == "elb_ddrc"
+    if body is not None:
+        if line.strip() == ");":
+            out.write(rewrite(cur, body) + line)
+            body = None
+        else:
+            body.append(line)
+        continue
     if in_top:
         m = re.match(r"^(\s*)(\\\S+)(\s+)(\\?\S+)(\s*\()$", line.rstrip("\n"))
         if m:
@@ -94,6 +189,7 @@ for line in open(synth):
             if inst in units and owner(m.group(2)) == inst:
                 line = f"{m.group(1)}elb_unit_{units[inst]}{m.group(3)}{m.group(4)}{m.group(5)}\n"
                 replaced.add(inst)
+                body, cur = [], inst
     if keep:
         out.write(line)
     if line.startswith("endmodule"):
