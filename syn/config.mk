@@ -27,6 +27,9 @@ export SYNTH_HIERARCHICAL = 1
 # No FSM re-encoding: syn/synth_canonicalize.tcl gives the reason.
 export ELB_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 export SYNTH_CANONICALIZE_TCL = $(ELB_SYN_DIR)/synth_canonicalize.tcl
+# The flow's synthesis script with its logic mapping run on ELB_ABC_JOBS modules at once
+# (syn/synth.tcl, syn/abc_parallel.tcl).
+export SYNTH_SCRIPT = $(ELB_SYN_DIR)/synth.tcl
 export ADDER_MAP_FILE :=
 # ABC's delay target: the fastest clock (aclk, 2.0 ns). The flow cannot read it from the SDC,
 # whose periods are variables.

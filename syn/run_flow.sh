@@ -4,7 +4,8 @@
 # synthesis, then a setup timing report at the slow corner (WC) of the unplaced netlist. The
 # layout runs unit by unit from this netlist (syn/pnr_units.sh).
 # The file list rtl/elb_ddrc.f is expanded into VERILOG_FILES; every output stays in the work dir.
-# NUM_CORES is taken from the environment, else from nproc, at most 4 while the machine is busy.
+# NUM_CORES is taken from the environment, else from nproc, at most 4 while the machine is busy;
+# ELB_ABC_JOBS (default NUM_CORES) modules are mapped at once.
 set -euo pipefail
 
 if [ $# -ne 3 ]; then
@@ -54,6 +55,8 @@ if [ -z "${NUM_CORES:-}" ]; then
   fi
 fi
 export NUM_CORES
+# The logic mapping runs on this many modules at once (syn/synth.tcl).
+export ELB_ABC_JOBS=${ELB_ABC_JOBS:-$NUM_CORES}
 
 flow() {
   make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \

@@ -5,7 +5,9 @@
 # Yosys reads the whole design through read_slang (top elb_ddrc), keeps the hierarchy below the
 # first instance of <module>, and maps it as the flow does (synth -noabc without FSM extraction,
 # dfflibmap, ABC with the flow's speed script at the core clock, slow-corner RVT Liberty files).
-# Prints the ABC time of every module; the statistics (cells and flops per module), the Yosys
+# ELB_ABC_JOBS (default 1) maps that many modules at once in separate Yosys processes
+# (syn/abc_parallel.tcl), each with the same ABC command. Prints the ABC time of every module and
+# of the whole mapping; the statistics (cells and flops per module), the Yosys
 # log and the mapped netlist (for a timing check of the unit) are in the work dir.
 set -euo pipefail
 if [ $# -ne 3 ]; then
@@ -18,6 +20,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow folder}"
 mkdir -p "$3"
 work=$(cd "$3" && pwd)
+jobs=${ELB_ABC_JOBS:-1}
 export TMPDIR=/tmp
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 libs=""
@@ -47,17 +50,33 @@ yosys synth -top \$top -noabc -nofsm
 yosys dfflibmap -liberty $seq_lib -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7*
 yosys opt
 yosys setundef -zero
-foreach m [yosys tee -q -s result.string select -list *] {
-  if {[string first / \$m] >= 0} {
-    continue
+set abc_args [list -script $FLOW_HOME/scripts/abc_speed.script $libs \
+  -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -constr $work/abc.constr -D 2500]
+set t_abc [clock seconds]
+if {$jobs > 1} {
+  source $root/syn/abc_parallel.tcl
+  elb_abc_parallel $jobs $work/abc $work/abc {*}\$abc_args
+  foreach f [lsort [glob $work/abc_*.out]] {
+    foreach line [split [read [set ch [open \$f]]] "\n"] {
+      if {[regexp {^elb_abc: (\S+) (\S+) s\$} \$line -> m t]} {
+        puts "unit_synth: abc \$m \$t s"
+      }
+    }
+    close \$ch
   }
-  set t0 [clock seconds]
-  yosys cd \$m
-  yosys abc -script $FLOW_HOME/scripts/abc_speed.script $libs \
-    -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -constr $work/abc.constr -D 2500
-  yosys cd
-  puts "unit_synth: abc \$m [expr {[clock seconds] - \$t0}] s"
+} else {
+  foreach m [yosys tee -q -s result.string select -list *] {
+    if {[string first / \$m] >= 0} {
+      continue
+    }
+    set t0 [clock seconds]
+    yosys cd \$m
+    yosys abc {*}\$abc_args
+    yosys cd
+    puts "unit_synth: abc \$m [expr {[clock seconds] - \$t0}] s"
+  }
 }
+puts "unit_synth: abc of all modules $jobs job(s): [expr {[clock seconds] - \$t_abc}] s"
 yosys opt_clean -purge
 yosys tee -o $work/stat.txt stat $libs
 yosys write_verilog -noattr $work/netlist.v
