@@ -320,8 +320,8 @@ Sign-off checks. ``make pnr CFG=<cfg>`` lays out each unit of ``syn/pnr_units.tx
 all ports) and times the routed layout at the slow (WC) and the fast (BC) corner: setup, hold,
 recovery and removal at each, and the delays of every port. ``syn/pnr_report.py`` fails a unit on
 a missing report or section, a failing endpoint in any section, a port without a maximum and a
-minimum delay, a router DRC violation or an unrouted net. A unit whose extracted netlist is
-identical to the one of its finished layout keeps that layout and is timed anew with the budgets
+minimum delay, a router DRC violation or an unrouted net. A unit whose extracted netlist (its
+ports pruned, below) is identical to the one of its finished layout keeps that layout and is timed anew with the budgets
 of the new netlist (the unit SDC read again, clocks propagated); ``PNR_REUSE=0`` lays it out
 again. ``make sta CFG=<cfg>`` (after
 ``make pnr``; ``syn/sta_assembled.sh``) reads the units' routed netlists and extracted parasitics
@@ -333,6 +333,35 @@ difference of their tree latencies, reported); the layout of port 0 stands for e
 ``STA_SYNTH_UNITS=<names>`` takes the named units from the synthesized netlist instead, as a trial
 of the script that always fails. ``make synth`` times setup at the slow corner before placement,
 on data pins only (the reset nets are not yet buffered).
+
+Unit ports. Every unit takes the whole configuration bus and wide status buses, most of whose
+bits it does not use. ``syn/pnr_unit.sh`` cuts the unit's module from the synthesized netlist,
+flattens a copy and, with ``syn/unit_prune.py``, finds the input bits that drive nothing (no cell
+input and no output of the unit on their net) and the output bits tied to a constant (a constant
+or a tie cell drives them); clock ports are kept. It takes those bits out of the unit module's
+port list in the hierarchical netlist (a bus that keeps some of its bits becomes one port per
+kept bit, ``<port>[<index>]``, which OpenSTA reads under the same name as the bus bit) and lists
+them in ``removed.txt`` of the unit's work folder; the netlist as synthesized, with every port,
+stays beside it (``elb_unit_<name>.full.v``). The die is sized by the remaining port bits, and the
+unit SDC delays the remaining ports (the budgets of ``syn/unit_budget.tcl`` and the block ports of
+``syn/unit_block_ports.py``, found on every port, are looked up by name). ``make sta`` connects
+each laid-out unit by the ports of its routed netlist: a bus the layout lacks is connected bit by
+bit, and the connections of the removed bits are dropped, so a top-level net that fed only
+removed inputs has no pin there and a removed constant output drives nothing.
+
+Run times. ``make pnr`` lays out ``PNR_JOBS`` units at a time (default 1), the largest first by
+their cells in the synthesized netlist, each with ``NUM_CORES`` cores (default: the machine's
+cores divided by ``PNR_JOBS``); each unit's log is ``build/<user>/<cfg>/pnr/<name>.log``. Mind the
+memory: detailed routing of the largest units takes several GB each. ``make synth`` runs the
+flow's synthesis script through ``syn/synth.tcl``, which maps the logic (the flow's abc command,
+with its arguments) on ``ELB_ABC_JOBS`` modules at once, in separate Yosys processes
+(``syn/abc_parallel.tcl``; default ``NUM_CORES``, 1 for the flow's single process). Yosys maps
+each module of a hierarchical design on its own, from that module's gates only, so the mapping
+is the same; only the names that Yosys numbers across the design differ. The modules are dealt
+to the processes by their cell count, largest first; each process's log is
+``1_2_yosys_abc_<k>.log`` beside the synthesis log, with the time of each module in
+``1_2_yosys_abc_<k>.out``. The mapping cannot end before its largest module: at ``vision_main``
+the transaction scheduler. ``syn/unit_synth.sh`` takes ``ELB_ABC_JOBS`` too.
 
 Gate-level checks
 -----------------
