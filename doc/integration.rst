@@ -334,7 +334,7 @@ difference of their tree latencies, reported); the layout of port 0 stands for e
 of the script that always fails. ``make synth`` times setup at the slow corner before placement,
 on data pins only (the reset nets are not yet buffered).
 
-Unit ports. Every unit takes the whole configuration bus and wide status buses, most of whose
+Unit ports. Every unit takes the whole configuration bus and wide status buses, many of whose
 bits it does not use. ``syn/pnr_unit.sh`` cuts the unit's module from the synthesized netlist,
 flattens a copy and, with ``syn/unit_prune.py``, finds the input bits that drive nothing (no cell
 input and no output of the unit on their net) and the output bits tied to a constant (a constant
