@@ -75,7 +75,7 @@ if [ -z "${NUM_CORES:-}" ]; then
 fi
 export NUM_CORES
 rc=0
-declare -A job_name job_t0
+declare -A job_name=() job_t0=()
 # Waits for one of the running layouts and reports it.
 finish_one() {
   local pid st name
