@@ -14,6 +14,11 @@
 // every beat equal to the testbench's encoding (poison pattern when poisoned), done one cycle
 // after the merged write with done_ue; the fill-to-done latency of 4 cycles with an idle merge
 // port, and one merge per two cycles back to back; nothing for a dropped fill.
+// Lost reads ("Arming"): a loss pulse for a slot still armed, without its fill in that cycle,
+// gives exactly one retry pulse naming the slot one cycle later, and the slot merges only after
+// it is armed again and filled; a loss of a slot whose fill was taken (in the cycle of the loss,
+// before it, or merged already) or of a slot never armed gives no retry and leaves the merge as
+// it was; no retry pulse without a loss.
 `include "elb_typedefs.svh"
 module tb_ecc_rmw_env
   import tb_ecc_rmw_pkg::*;
@@ -53,6 +58,10 @@ module tb_ecc_rmw_env
   logic                                     arm_valid;
   logic              [       SW-1:0]        arm_slot;
   logic                                     fill_valid;
+  logic                                     lost_valid;
+  logic              [       SW-1:0]        lost_slot;
+  logic                                     retry_valid;
+  logic              [       SW-1:0]        retry_slot;
   elb_pkg::elb_src_e                        fill_src;
   logic              [ELB_BUF_W-1:0]        fill_buf;
   elb_rd_fill_t                             fill;
@@ -106,10 +115,10 @@ module tb_ecc_rmw_env
       .rst_n           (rst_n),
       .arm_valid_i     (arm_valid),
       .arm_slot_i      (arm_slot),
-      .lost_valid_i    (1'b0),
-      .lost_slot_i     ('0),
-      .retry_valid_o   (),
-      .retry_slot_o    (),
+      .lost_valid_i    (lost_valid),
+      .lost_slot_i     (lost_slot),
+      .retry_valid_o   (retry_valid),
+      .retry_slot_o    (retry_slot),
       .fill_valid_i    (fill_valid),
       .fill_i          (fill),
       .mrd_valid_o     (mrd_valid),
@@ -144,20 +153,23 @@ module tb_ecc_rmw_env
   // Reference state
   // ---------------------------------------------------------------------------------------
   elb_ref_secded code;
-  tb_rmw_case    slot_case   [NS];  // case of each busy slot (armed, filled or merging)
-  bit            armed       [NS];  // armed and not yet filled (the testbench's view)
-  tb_rmw_case    merge_q     [ $];  // filled cases in fill order (the FIFO order)
-  int unsigned   n_check;
-  int unsigned   n_fail;
-  int unsigned   n_merge;
-  int unsigned   n_ue;
-  int unsigned   n_drop_sent;
-  int unsigned   ready_pct;
-  bit            perr_inj;
-  int            lat_min;
-  int            lat_max;
-  longint        last_done;
-  int            gap_min;
+  tb_rmw_case slot_case[NS];  // case of each busy slot (armed, filled or merging)
+  bit armed[NS];  // armed and not yet filled (the testbench's view)
+  tb_rmw_case merge_q[$];  // filled cases in fill order (the FIFO order)
+  int unsigned n_check;
+  int unsigned n_fail;
+  int unsigned n_merge;
+  int unsigned n_ue;
+  int unsigned n_drop_sent;
+  int unsigned n_lost;  // loss pulses sent
+  int unsigned n_retry;  // retry pulses seen (each one expected)
+  int exp_retry;  // slot of the retry expected in the next cycle, or -1
+  int unsigned ready_pct;
+  bit perr_inj;
+  int lat_min;
+  int lat_max;
+  longint last_done;
+  int gap_min;
 
   function void fail(string msg);
     n_fail++;
@@ -246,6 +258,8 @@ module tb_ecc_rmw_env
     arm_valid  = 1'b0;
     arm_slot   = '0;
     fill_valid = 1'b0;
+    lost_valid = 1'b0;
+    lost_slot  = '0;
     fill_src   = elb_pkg::ELB_SRC_PORT;
     fill_buf   = '0;
     raw_data   = '0;
@@ -325,6 +339,34 @@ module tb_ecc_rmw_env
       last_done = cyc;
     end
     if (rst_n && mwr_valid) check_merge();
+  end
+
+  // Retry pulses (doc/units/ecc.rst, "Arming"): the loss of a slot still armed (the
+  // testbench's armed[] already holds the fill driven in this cycle) names it in the next cycle.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (exp_retry >= 0) begin
+        chk(retry_valid === 1'b1 && retry_slot == SW'(exp_retry), $sformatf(
+            "loss of armed slot %0d: retry %0b slot %0d in the next cycle",
+            exp_retry,
+            retry_valid,
+            retry_slot
+            ));
+        if (retry_valid === 1'b1) n_retry++;
+      end else begin
+        chk(retry_valid === 1'b0, $sformatf(
+            "retry for slot %0d without the loss of an armed slot in the cycle before", retry_slot
+            ));
+      end
+      exp_retry = -1;
+      if (lost_valid) begin
+        n_lost++;
+        if (armed[lost_slot]) begin
+          exp_retry = int'(lost_slot);
+          armed[lost_slot] = 0;
+        end
+      end
+    end
   end
 
   function void check_merge();
@@ -529,6 +571,83 @@ module tb_ecc_rmw_env
     perr_inj = 0;
   endtask
 
+  // One loss pulse for slot s in the current cycle (with whatever fill is driven in it).
+  task automatic lose(int unsigned s);
+    lost_valid = 1'b1;
+    lost_slot  = SW'(s);
+    tick();
+    lost_valid = 1'b0;
+  endtask
+
+  // Lost reads: per round up to RMW_MAX slots armed; each one lost before its fill (then armed
+  // again and filled, possibly lost a second time while no longer armed), filled in the cycle of
+  // its loss, filled some cycles before its loss, or lost after its merge is done; and a loss
+  // of a slot never armed. Every slot merges exactly once, after its last arming.
+  task automatic lost_phase(int unsigned n);
+    for (int unsigned i = 0; i < n; i++) begin
+      int unsigned s[$];
+      int unsigned fate[$];
+      int unsigned k;
+      ready_pct = 30 + $urandom_range(70);
+      k = 1 + $urandom_range(RMW_MAX - 1);
+      while (s.size() < k) begin
+        int unsigned x;
+        x = $urandom_range(NS - 1);
+        if (slot_case[x] == null) begin
+          slot_case[x] = new_case(x);
+          s.push_back(x);
+          fate.push_back($urandom_range(3));
+        end
+      end
+      foreach (s[j]) arm(s[j]);
+      repeat ($urandom_range(2)) tick();
+      foreach (s[j]) begin
+        case (fate[j])
+          0: begin
+            // Lost before its fill: retry; the write arms a new read, which is filled.
+            lose(s[j]);
+            repeat ($urandom_range(3)) tick();
+            if ($urandom_range(1) == 0) begin
+              lose(s[j]);  // not armed any more: no second retry
+              tick();
+            end
+            arm(s[j]);
+            repeat ($urandom_range(2)) tick();
+            fill_case(s[j]);
+          end
+          1: begin
+            // Filled in the cycle of the loss: the fill is taken, no retry.
+            lost_valid = 1'b1;
+            lost_slot  = SW'(s[j]);
+            fill_case(s[j]);
+            lost_valid = 1'b0;
+          end
+          2: begin
+            // Filled before the loss (the merge in the FIFO or under way): no retry.
+            fill_case(s[j]);
+            repeat ($urandom_range(3)) tick();
+            lose(s[j]);
+          end
+          default: begin
+            // Lost after the merge is done: no retry.
+            fill_case(s[j]);
+            for (int unsigned w = 0; w < 200 && slot_case[s[j]] != null; w++) tick();
+            chk(slot_case[s[j]] == null, $sformatf("slot %0d not merged", s[j]));
+            lose(s[j]);
+          end
+        endcase
+      end
+      // A slot never armed (free now) lost: no retry.
+      begin
+        int unsigned x;
+        do x = $urandom_range(NS - 1); while (slot_case[x] != null);
+        lose(x);
+      end
+      drain_all();
+      repeat (3) tick();
+    end
+  endtask
+
   initial begin
     code = new(W, AW);
     n_check = 0;
@@ -536,6 +655,9 @@ module tb_ecc_rmw_env
     n_merge = 0;
     n_ue = 0;
     n_drop_sent = 0;
+    n_lost = 0;
+    n_retry = 0;
+    exp_retry = -1;
     ready_pct = 100;
     perr_inj = 0;
     lat_min = 1000;
@@ -555,6 +677,7 @@ module tb_ecc_rmw_env
     latency_phase(50);
     rate_phase(20);
     random_phase(CASES);
+    lost_phase(200);
     // A second delivery of an RMW read after its fill was taken: dropped.
     for (int unsigned i = 0; i < 20; i++) begin
       int unsigned s;
@@ -572,8 +695,10 @@ module tb_ecc_rmw_env
       repeat (8) tick();
     end
     chk(n_merge > CASES / 2, $sformatf("only %0d merges", n_merge));
-    $display("%s: %0d merges (%0d poisoned), %0d fills to drop sent, fill to done %0d..%0d cycles",
-             NAME, n_merge, n_ue, n_drop_sent, lat_min, lat_max);
+    chk(n_retry > 20, $sformatf("only %0d retries of lost reads", n_retry));
+    $display("%s: %0d merges (%0d poisoned), %0d fills to drop sent, fill to done %0d..%0d \
+cycles, %0d losses sent, %0d retries", NAME,
+             n_merge, n_ue, n_drop_sent, lat_min, lat_max, n_lost, n_retry);
     n_check_o = n_check;
     n_fail_o  = n_fail;
     done_o    = 1'b1;
