@@ -12,7 +12,9 @@
 //   auto-precharge tm.rcd + 1 cycles later, the next step gap_col + 2 cycles after it; a REF
 //   entry sends nothing and puts the next step 2 cycles later (the refresh unit issues the REF
 //   again); no REF replayed; the mux driven while replayed commands are shown; one capture
-//   pulse per replay started, none without;
+//   pulse per sequence that goes on from its wait (step 2) to a replay, on first sequences,
+//   restarts and in training, none on the uncorrectable path; each capture after the alert has
+//   ended and no later than the sequence's first request (PREA, in training the MR5 write);
 // - one CA_PAR_CE pulse, the buffer released one entry per cycle, the stop falling, one attempt
 //   and the replayed length in the status;
 // - with REPLAY_CTRL.EN = 0 a second alert ends in CA_PAR_UE, the release with the reads lost,
@@ -98,6 +100,11 @@ module tb_safety_alert;
       // Every alert of this bench is a CA parity pulse: the classifier (elb_safety_alert) marks
       // it while ALERT_n is low, so the sequence ends with CA_PAR_CE.
       .par_evt_i      (alert),
+      // No write-CRC pulse and the write-CRC retry off in this bench (the inputs were left
+      // unconnected before, so their random initial values made some seeds end the first alert
+      // as uncorrectable).
+      .crc_evt_i      (2'b00),
+      .ret_on_i       (1'b0),
       .rd_lost_i      (1'b0),
       .foreign_pend_i (foreign_pend),
       .foreign_issue_i(foreign_issue),
@@ -153,6 +160,8 @@ module tb_safety_alert;
   int unsigned cyc = 0;
   int unsigned n_cap = 0;  // capture pulses seen
   int unsigned n_check = 0;
+  int unsigned trace_to;  // +TRACE_TO=<cycle>: a line per cycle up to it
+  initial if (!$value$plusargs("TRACE_TO=%d", trace_to)) trace_to = 0;
   int unsigned n_fail = 0;
 
   task automatic check(input bit ok, input string what);
@@ -197,11 +206,51 @@ module tb_safety_alert;
     check(!(row.valid || col.valid) || drive, "replayed command without the mux driven");
     check(!(row.valid && col.valid), "row and column command in one cycle");
     check(!(row.valid && row.cmd == elb_pkg::ELB_CMD_REF), "REF replayed");
+    if (cyc <= trace_to)
+      $display(
+          "safety_alert: trace %0d: alert %0b idle %0b mreq %0b %s rdy %0b row %0b %s col %0b \
+%s stop %0b act %0b ce %0b ue %0b stopped %0b flush %0b cap %0b",
+          cyc,
+          alert,
+          dfi_idle,
+          maint_valid,
+          maint.cmd.name(),
+          maint_ready,
+          row.valid,
+          row.cmd.name(),
+          col.valid,
+          col.cmd.name(),
+          stop,
+          active,
+          flt_ce,
+          flt_ue,
+          stopped,
+          rb_flush,
+          capture
+      );
   endtask
 
   // Capture pulses, counted at the clock edge (the bench's inputs change at the falling edge,
   // so a pulse that an input change raises is not seen at the falling-edge sample).
-  always @(posedge clk) if (rst_n) n_cap <= n_cap + 32'(capture);
+  // c_cap: the bench cycle of the last capture pulse.
+  int unsigned c_cap = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      n_cap <= n_cap + 32'(capture);
+      if (capture) c_cap <= cyc;
+    end
+  end
+
+  // The capture of the sequence whose alert ended in cycle c_end and whose first request came
+  // in cycle c_first: the n-th pulse, between the two ("Refresh hand-back", "Capture": the hold
+  // ends before the sequence's PREA).
+  task automatic check_capture(input int unsigned n, input int unsigned c_end,
+                               input int unsigned c_first, input string what);
+    check(n_cap == n, $sformatf("%s: %0d capture pulses, %0d expected", what, n_cap, n));
+    check(c_cap >= c_end && c_cap <= c_first, $sformatf(
+          "%s: capture in cycle %0d, expected from the end of the alert (%0d) to the first \
+request (%0d)", what, c_cap, c_end, c_first));
+  endtask
 
   // The foreign REF: pending from before the alert, granted (on row_issue) in cycle f_at; c_f
   // records the cycle it issued in (0: not yet).
@@ -281,7 +330,9 @@ module tb_safety_alert;
     csr.safety.replay_en = 1'b1;
     csr.safety.retry_max = 4'd3;
     csr.safety.alert_window = 8'($urandom_range(8, 20));
-    csr.safety.alert_timeout = 16'd0;
+    // ALERT_n low for more than ALERT_TIMEOUT.VALUE cycles is uncorrectable ("Replay sequence",
+    // step 2): the reset value, far above the bench's alerts of 4 and 6 cycles.
+    csr.safety.alert_timeout = 16'd1024;
     csr.init.rank_en = '0;
     csr.init.rank_en[0] = 1'b1;
     csr.init.mr[0][MR5] = elb_pkg::ELB_MR_W'($urandom() & 32'h3_FFEF);  // A4 = 0
@@ -337,10 +388,12 @@ module tb_safety_alert;
       check(stop, "no stop from the cycle after the alert");
       check(!maint_valid, "maintenance request while ALERT_n is low");
     end
-    alert = 1'b0;
+    alert  = 1'b0;
+    c_last = cyc;
 
     // Step 3: PREA; the foreign REF granted 1 to 4 cycles after the PREA grant.
     grant_maint(c_req, c_gnt, req);
+    check_capture(1, c_last, c_req, "first sequence");
     check(req.cmd == elb_pkg::ELB_CMD_PREA, $sformatf("first request %s, not PREA", req.cmd.name()
           ));
     check(req.cs == NR'(csr.init.rank_en), "PREA not to the populated ranks");
@@ -490,11 +543,13 @@ module tb_safety_alert;
     repeat (4) next_cycle();
     alert = 1'b0;
     for (int unsigned k = 0; k < 2; k++) begin
+      automatic int unsigned c_end = cyc;
       // Steps 3 and 4 of replay k + 1, then its first replayed command.
       c_last = cyc;
       while (!maint_valid && cyc < c_last + 400) next_cycle();
       check(maint_valid && maint.cmd == elb_pkg::ELB_CMD_PREA, $sformatf(
             "replay %0d: no PREA after the alert", k + 1));
+      check_capture(2 + k, c_end, cyc, $sformatf("replay %0d", k + 1));
       if (!maint_valid) break;
       grant_maint(c_req, c_gnt, req);
       c_last = cyc;
@@ -539,6 +594,8 @@ module tb_safety_alert;
     check(stopped && stop, "issue not stopped after an alert past the retry limit");
     check(n_ce == 1, $sformatf("CA_PAR_UE pulsed %0d cycles past the retry limit", n_ce));
     check(rb_count == '0, "buffer not released after an alert past the retry limit");
+    check(n_cap == 3, $sformatf(
+          "%0d capture pulses after an alert past the retry limit (3 before)", n_cap));
     init_start = 1'b1;
     next_cycle();
     init_start = 1'b0;
@@ -558,6 +615,7 @@ module tb_safety_alert;
     while (!maint_valid && cyc < c_last + 400) next_cycle();
     check(maint_valid && maint.cmd == elb_pkg::ELB_CMD_MRS, $sformatf(
           "training: first request %s, not the MR5 write", maint.cmd.name()));
+    check_capture(4, c_last, cyc, "training");
     n_ce   = 0;
     c_last = cyc;
     for (int unsigned i = 0; i < 4000 && n_ce == 0; i++) begin
