@@ -742,7 +742,11 @@ Power-down, self-refresh, quiesce        power_down, quiesce,         device mod
                                          sr_r_backpressure,           power-state rules
                                          power_corner
 CA parity replay (ALERT_n)               ca_parity_replay,            memory model injection
-                                         alert_b2b, safety_corner
+                                         alert_b2b, safety_corner,
+                                         unit ``safety_alert``
+REF hand-back of an alert's window       ref_urgent_alerts, unit      device model refresh
+                                         ``safety_refback``           debt, REF counts per
+                                                                      rank of the bench
 Training (write leveling, gate, eye)     training, train_alert,       PHY model training counts,
 of every rank, alert during training     init_paths, every test
                                                                       rules ``wrlvl_strobe``,
