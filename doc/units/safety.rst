@@ -1166,8 +1166,11 @@ REF hand-back (this revision, section "Refresh hand-back"; the replay sends no R
 lint of both configurations and Verilator lint of vision_main (the latter before the hand-back's
 alert input became the qualified alert alone), the unit benches ``safety_alert`` (seeds 1, 2, 4,
 6 and 8 pass; seeds 3, 5 and 7 stop on the bench's cycle watchdog with the make target's random
-register initialization, as on the revision before). Not run: the top-level tests,
-``ref_deadline_alerts`` among them.
+register initialization, as on the revision before: the bench left the write-CRC inputs
+``crc_evt_i`` and ``ret_on_i`` unconnected; with them tied to 0, seeds 1 to 8 pass, the capture
+checked per sequence). The unit bench ``safety_refback`` checks the hand-back against a model of
+this section (seeds 1 to 4 pass). Not run: the top-level tests, ``ref_deadline_alerts`` among
+them.
 
 Ranks in power-down at an alert (this revision, "Replay sequence", step 2): before it, the PREA
 of a sequence that began with a rank in power-down was never granted (``alert_power_down``,
