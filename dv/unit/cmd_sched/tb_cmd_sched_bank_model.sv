@@ -6,18 +6,18 @@
 // queued row hit); in a cycle in which it sees its own RD or WR grant on col_gnt_i it selects the
 // next candidate instead, unless that names the granted entry. The order keys key_*_o of the cycle
 // are the selected candidate's (real = a candidate is selected, hp, top, ts; top, a read of class
-// HIGH or REG, is drawn as an hp read with buf_idx bit 0 set, so it stays with the request); a
-// policy or drain precharge has real = 0. At the end of the cycle the bank computes its request
-// from the selected candidate and its own timers (tRCD, tRP, tRAS, tRC, tRTP, write recovery, the
-// auto-precharge bound with the tRAS lockout) and loads it into its request register, which
-// bank_req_valid_o / bank_req_o show in the next cycle, legal for a grant in that cycle: ACT when
-// closed, the column command when the candidate hits the open row, PRE on a miss. A bank learns of
-// its grant on row_gnt_i / col_gnt_i one cycle after the pick and of a maintenance command on
-// row_issue_i two cycles after its grant; in the cycle it sees a row grant, an auto-precharge grant
-// or a maintenance command of the bank it requests nothing, and after an RD or WR only a column
-// command. At random a bank withholds its request. drain_i (test bench only) makes the banks of a
-// rank precharge and present nothing else. The pool reads row_rd_o / col_rd_o return the entry a
-// grant names, combinationally.
+// HIGH or REG, is an hp read with buf_idx bit 0 set, drawn with knobs_i.top_pct, so it stays with
+// the request); a policy or drain precharge has real = 0. At the end of the cycle the bank computes
+// its request from the selected candidate and its own timers (tRCD, tRP, tRAS, tRC, tRTP, write
+// recovery, the auto-precharge bound with the tRAS lockout) and loads it into its request register,
+// which bank_req_valid_o / bank_req_o show in the next cycle, legal for a grant in that cycle: ACT
+// when closed, the column command when the candidate hits the open row, PRE on a miss. A bank
+// learns of its grant on row_gnt_i / col_gnt_i one cycle after the pick and of a maintenance
+// command on row_issue_i two cycles after its grant; in the cycle it sees a row grant, an
+// auto-precharge grant or a maintenance command of the bank it requests nothing, and after an RD or
+// WR only a column command. At random a bank withholds its request. drain_i (test bench only) makes
+// the banks of a rank precharge and present nothing else. The pool reads row_rd_o / col_rd_o return
+// the entry a grant names, combinationally.
 module tb_cmd_sched_bank_model #(
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,
     parameter type bank_req_t = logic,
@@ -112,6 +112,7 @@ module tb_cmd_sched_bank_model #(
     r = sched_req_t'({$urandom, $urandom, $urandom, $urandom});
     r.write = (($urandom % 100) < knobs_i.wr_pct);
     r.hp = (($urandom % 100) < knobs_i.hp_pct);
+    r.buf_idx[0] = (($urandom % 100) < knobs_i.top_pct);
     // Insertion stamp: the cycle of the arrival (ts_now of the units), or any value (ages over
     // the whole range).
     if (knobs_i.wild_ts) r.ts = $bits(r.ts)'($urandom);

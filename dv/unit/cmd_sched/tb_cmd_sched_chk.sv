@@ -56,7 +56,9 @@ module tb_cmd_sched_chk #(
     output int unsigned                              n_col_o,
     output int unsigned                              n_row_o,
     output int unsigned                              n_maint_o,
-    output int unsigned                              n_drop_o
+    output int unsigned                              n_drop_o,
+    output int unsigned                              n_topcol_o,
+    output int unsigned                              n_topoff_o
 );
   import elb_pkg::*;
   import tb_cmd_sched_pkg::*;
@@ -113,14 +115,18 @@ module tb_cmd_sched_chk #(
   int unsigned n_row;
   int unsigned n_maint;
   int unsigned n_drop;  // column winners dropped by a maintenance grant of their rank
+  int unsigned n_topcol;  // column grants of top requests
+  int unsigned n_topoff;  // orders registered with the top run guard off and a top key dropped
   bit cyc_ok;
 
-  assign n_pass_o  = n_pass;
-  assign n_fail_o  = n_fail;
-  assign n_col_o   = n_col;
-  assign n_row_o   = n_row;
+  assign n_pass_o = n_pass;
+  assign n_fail_o = n_fail;
+  assign n_col_o = n_col;
+  assign n_row_o = n_row;
   assign n_maint_o = n_maint;
-  assign n_drop_o  = n_drop;
+  assign n_drop_o = n_drop;
+  assign n_topcol_o = n_topcol;
+  assign n_topoff_o = n_topoff;
 
   function automatic void fail(input string msg);
     n_fail++;
@@ -164,6 +170,8 @@ module tb_cmd_sched_chk #(
     n_row = 0;
     n_maint = 0;
     n_drop = 0;
+    n_topcol = 0;
+    n_topoff = 0;
     reset_state();
   end
 
@@ -332,6 +340,7 @@ module tb_cmd_sched_chk #(
       guard_bank = exp_oldest;
       // Top run guard: column grants of top requests while another column request was eligible
       // count; a column grant of another request clears the count.
+      if ((dut_col >= 0) && exp_top[dut_col]) n_topcol++;
       if ((dut_col >= 0) && !exp_top[dut_col]) top_run = 0;
       else if ((dut_col >= 0) && exp_oth && (top_run < TOP_RUN)) top_run++;
     end
@@ -521,8 +530,9 @@ module tb_cmd_sched_chk #(
       if ((trace_cfg == NAME) && (cycle_i >= trace_from) && (cycle_i <= trace_to)) trace();
       // Order keys of this cycle, registered for the pick of the next one.
       k_real_q = key_real_i;
-      k_hp_q = key_hp_i;
-      k_top_q = (top_run >= TOP_RUN) ? '0 : key_top_i;
+      k_hp_q   = key_hp_i;
+      k_top_q  = (top_run >= TOP_RUN) ? '0 : key_top_i;
+      if ((top_run >= TOP_RUN) && (key_top_i != '0)) n_topoff++;
       k_topraw_q = key_top_i;
       k_ts_q = key_ts_i;
       prev_row_gnt = row_gnt_i;

@@ -67,6 +67,8 @@ module tb_cmd_sched_env #(
   int unsigned n_row;
   int unsigned n_maint;
   int unsigned n_drop;
+  int unsigned n_topcol;
+  int unsigned n_topoff;
   int unsigned own_pass;
   int unsigned own_fail;
 
@@ -201,7 +203,9 @@ module tb_cmd_sched_env #(
       .n_col_o         (n_col),
       .n_row_o         (n_row),
       .n_maint_o       (n_maint),
-      .n_drop_o        (n_drop)
+      .n_drop_o        (n_drop),
+      .n_topcol_o      (n_topcol),
+      .n_topoff_o      (n_topoff)
   );
 
   // act_block_i: a pending refresh of a rank, toggled at random when the phase asks for it.
@@ -243,6 +247,7 @@ longest maintenance wait %0d",
     k.arr_pct = 8'd20;
     k.wr_pct = 8'd35;
     k.hp_pct = 8'd10;
+    k.top_pct = 8'd50;
     k.ap_pct = 8'd15;
     k.drop_pct = 8'd10;
     k.swap_pct = 8'd10;
@@ -261,6 +266,7 @@ longest maintenance wait %0d",
     k.arr_pct = 8'(urange(2, 80));
     k.wr_pct = 8'(urange(0, 100));
     k.hp_pct = 8'(urange(0, 40));
+    k.top_pct = 8'(urange(0, 100));
     k.ap_pct = 8'(urange(0, 50));
     k.drop_pct = 8'(urange(0, 30));
     k.swap_pct = 8'(urange(0, 30));
@@ -403,9 +409,31 @@ longest maintenance wait %0d",
     start_phase(rand_timing(), k);
     end_phase("time stamps over the whole range", PHASE_CYCLES / 2, errs());
 
+    // Top run guard (doc/units/cmd.rst, "Priority"): every request high priority and most reads
+    // top, so that runs of top column grants pass eligible requests that are not top and reach
+    // ELB_TOP_RUN_CMD.
+    for (int unsigned p = 0; p < 3; p++) begin
+      k = base_knobs();
+      k.arr_pct = 8'(urange(60, 100));
+      k.wr_pct = 8'(urange(3, 10));
+      k.hp_pct = 8'd100;
+      k.top_pct = 8'(urange(80, 95));
+      k.nrows = 8'd0;
+      k.maint_en = (p == 2);
+      start_phase((p < 2) ? reset_timing(DASHCAM) : rand_timing(), k);
+      end_phase($sformatf("top run guard %0d", p), PHASE_CYCLES / 2, errs());
+    end
+
     rst_n = 1'b0;
     repeat (2) @(posedge clk);
     $display("[%s] %0d column winners dropped by a maintenance grant of their rank", NAME, n_drop);
+    $display("[%s] %0d column grants of top requests, %0d orders with the top run guard off", NAME,
+             n_topcol, n_topoff);
+    if (n_topoff == 0) begin
+      own_fail++;
+      $display("[%s] ERROR: the top run guard never reached its limit (rule 1b off unchecked)",
+               NAME);
+    end
     done_o = 1'b1;
   end
 

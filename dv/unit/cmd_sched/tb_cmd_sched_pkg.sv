@@ -9,6 +9,7 @@ package tb_cmd_sched_pkg;
     logic [7:0]  arr_pct;       // a new request arrives at a bank
     logic [7:0]  wr_pct;        // a new request is a write
     logic [7:0]  hp_pct;        // a new read is high priority
+    logic [7:0]  top_pct;       // a new high-priority read is top (class HIGH or REG)
     logic [7:0]  ap_pct;        // a new request uses auto-precharge (RDA / WRA)
     logic [7:0]  drop_pct;      // a bank withholds its command in a cycle
     logic [7:0]  swap_pct;      // a bank presents another of its queued requests
