@@ -60,6 +60,8 @@ module tb_txn_sched_arb_model #(
 
   int unsigned n_wr;
 
+  int unsigned rr_last;  // bank of the last request with knobs_i.rr_banks
+
   function automatic elb_dram_addr_t rand_addr(input bit write);
     elb_dram_addr_t a;
     int unsigned b;
@@ -69,6 +71,16 @@ module tb_txn_sched_arb_model #(
     while (!knobs_i.bank_mask[b] && tries < 200) begin
       b = $urandom % NB;
       tries++;
+    end
+    if (knobs_i.rr_banks != 0) begin
+      // The next bank of the mask after the last one, so that every bank gets requests.
+      for (int unsigned i = 1; i <= NB; i++) begin
+        if (knobs_i.bank_mask[(rr_last+i)%NB]) begin
+          b = (rr_last + i) % NB;
+          break;
+        end
+      end
+      rr_last = b;
     end
     if (!knobs_i.bank_mask[b]) b = 0;
     a = '0;

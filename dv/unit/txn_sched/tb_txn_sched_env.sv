@@ -485,6 +485,7 @@ cycles",
     knobs.max_ins = n;
     knobs.hold_cycles = 80;
     knobs.greedy = 1;
+    knobs.rr_banks = 1;
     knobs.stall_pct = 0;
     knobs.ap_pct = 0;
     knobs.idle_pre_pct = 0;
@@ -657,6 +658,18 @@ in %0d and %0d, %0d gaps other than %0d cycles",
     csr = base_csr();
     csr.sched.promote_cycles = 12'(urange(20, 60));
     run_phase("top level and its guard", PHASE_CYCLES, 1'b0);
+    // The same in one bank with most reads high priority and a short promotion threshold, so
+    // that the small pools of dashcam_lite also hold runs of more than ELB_TOP_RUN_BANK top
+    // reads beside a promoted read or an aged write.
+    knobs = base_knobs();
+    knobs.rd_pct = 95;
+    knobs.wr_pct = 20;
+    knobs.hp_pct = 80;
+    knobs.cmd_pct = 40;
+    knobs.bank_mask = few_banks(1);
+    csr = base_csr();
+    csr.sched.promote_cycles = 12'(urange(10, 25));
+    run_phase("top level and its guard, one bank", PHASE_CYCLES, 1'b0);
 
     // Drain requests, grouping mode.
     knobs = base_knobs();

@@ -28,6 +28,7 @@ package tb_txn_sched_pkg;
     int split_cols;  // 1: reads use even and writes odd granule columns (no shared address)
     int col_hold;  // 1: no read column commands, write columns only up to wr_col_budget
     int wr_col_budget;  // write column commands allowed while col_hold is set
+    int rr_banks;  // 1: the banks of bank_mask receive the requests in turn
     logic [63:0] bank_mask;  // banks that receive requests
   } knobs_t;
 

@@ -1090,6 +1090,19 @@ hit %0d", NAME,
             n.ts,
             TS_W'(key)
             ));
+      // Its hp and top are the candidate's too (doc/units/txn.rst, "Next candidate": loaded with
+      // the age key, not extracted for N).
+      check(n.hp == c.hp && n.top == c.top, $sformatf(
+            "bank %0d next candidate %s: hp %0d top %0d, candidate's hp %0d top %0d",
+            b,
+            ent_str(
+                pool, idx
+            ),
+            n.hp,
+            n.top,
+            c.hp,
+            c.top
+            ));
       if (pool == 0) begin
         check(r_dep[idx] == DEP_NONE, $sformatf(
               "bank %0d next candidate read %0d with a RAW dependency", b, idx));
