@@ -2137,6 +2137,9 @@ bank_hit %h",
       bank_busy = '0;
       for (int r = 0; r < RN; r++) if (r_v[r]) bank_busy[r_b[r]] = 1'b1;
       for (int w = 0; w < WN; w++) if (w_v[w]) bank_busy[w_b[w]] = 1'b1;
+      // A read forwarded in this cycle still counts for the fast path (timing rule 3), though
+      // retire() has taken it out of the pool.
+      if (fwd_valid_i && fwd_ready_i && fr >= 0) bank_busy[r_b[fr]] = 1'b1;
       insert(r_new, w_new, rd_x, wr_x, bank_busy);
       if (slot_free_valid_i && int'(slot_free_i) < NSLOT) s_busy[slot_free_i] = 1'b0;
       fwd_prev_v = fwd_valid_i;
