@@ -2,8 +2,10 @@
 // stream disjoint halves. Fails when the DFI read-slot use of a phase is below the 90 % target.
 // One AXI port cannot reach it: it carries at most bus bytes x 500 MHz, 62.5 % of the DQ peak
 // (the port bound of the specification); the two-port figure shows what the scheduler sustains.
-// Each phase measures over a window of at least eight tREFI with refresh on, opened once the
-// refresh of every rank is in steady state under the phase's load.
+// Each phase measures over 8.5 tREFI with refresh on. The one-port window opens at the first REF
+// of the streamed rank that comes at least half a tREFI after the rank's previous REF and leaves
+// its owed count (REF_STATUS) at 0 or above: the credit pulled in at bring-up is spent. The
+// two-port window opens once the refresh of every rank is in steady state under the load.
 class elb_test_stream_rd extends elb_test_base;
 
   function new(elb_tb_env e);
@@ -17,6 +19,46 @@ class elb_test_stream_rd extends elb_test_base;
                 (real'(env.cfg.core_ps) * real'(elb_pkg::burst_cycles(env.cfg.hw)));
     return port_gbps / peak_gbps * 100.0;
   endfunction
+
+  // Opens the one-port window at the REF of rank r described above; waits at most 32 tREFI.
+  task start_ref_window(int unsigned r);
+    int unsigned n;
+    int owed;
+    bit [31:0] v;
+    bit [4:0] f;
+    longint unsigned t_prev, lim, k;
+    bit found;
+    n = env.perf.ref_rk_now[r];
+    t_prev = env.perf.ref_rk_t[r];
+    lim = 32 * longint'(env.perf.refi_cycles());
+    k = 0;
+    found = 0;
+    owed = 0;
+    while (!found && k < lim) begin
+      env.wait_core(1);
+      k++;
+      if (env.perf.ref_rk_now[r] != n) begin
+        if (env.perf.ref_rk_t[r] - t_prev >= longint'(env.perf.refi_cycles()) * env.cfg.core_ps / 2)
+        begin
+          env.perf.start();
+          env.fw.rd(elb_reg_pkg::ELB_REG_REF_STATUS_OFFSET, v);
+          f = (r == 0) ? v[elb_reg_pkg::ELB_REG_REF_STATUS_OWED0_LSB+:5] :
+              v[elb_reg_pkg::ELB_REG_REF_STATUS_OWED1_LSB+:5];
+          owed = int'($signed(f));
+          found = (owed >= 0);
+        end
+        n = env.perf.ref_rk_now[r];
+        t_prev = env.perf.ref_rk_t[r];
+      end
+    end
+    if (!found) env.error($sformatf("rank %0d: no REF with its owed count at 0 or above", r));
+    note($sformatf(
+         "window opens at the REF of rank %0d in core cycle %0d (owed count %0d after it)",
+         r,
+         t_prev / env.cfg.core_ps,
+         owed
+         ));
+  endtask
 
   task stream(int unsigned nports, bit [63:0] base, longint unsigned span, output real slot_use);
     elb_traffic_raster g[DV_MAX_PORTS];
@@ -38,8 +80,18 @@ class elb_test_stream_rd extends elb_test_base;
         env.feed(pp, g[pp], 8);
       join_none
     end
-    start_steady_window(0);
-    env.wait_core(env.perf.min_window());
+    if (nports == 1) begin
+      int unsigned rank, bg, ba, row, gcol;
+      env.cfg.dram_addr(base, rank, bg, ba, row, gcol);
+      if (env.cfg.hw.num_ranks > 1 && (((base ^ (base + span - 1)) >> env.cfg.map_rank) & 1) != 0)
+        env.error("the one-port region spans two ranks");
+      start_ref_window(rank);
+    end else begin
+      start_steady_window(0);
+    end
+    // The window counts from its opening (the one-port REF_STATUS read runs inside it).
+    if (env.perf.cycles < longint'(env.perf.min_window()))
+      env.wait_core(int'(longint'(env.perf.min_window()) - env.perf.cycles));
     env.perf.stop();
     slot_use = env.perf.rd_slot_use();
     for (int unsigned p = 0; p < nports; p++) env.feed_stop[p] = 1;
