@@ -8,8 +8,9 @@
 // An injection inverts the stored parity bit 0 whatever its value, so each parity case runs on
 // N_PAR granules of random data (stored bit 0 both 0 and 1 among them, with high probability).
 // The ECC cases also check the cycle of fault_ce / fault_ue against the detection bound of
-// "Fault reporting" from the burst's last dfi_rddata_valid word; +DV_CA_PARITY=1 runs the test
-// with CA parity on (the bound then includes the alert window).
+// "Fault reporting" from the burst's last dfi_rddata_valid word; +DV_CA_PARITY=1 runs the ECC
+// cases alone with CA parity on (the bound then includes the alert window; the RAM parity cases'
+// bounds are those of CA parity off).
 class elb_test_fault_inject_data extends elb_test_safety_base;
   localparam int unsigned N_PAR = 8;  // granules per parity case
   // ECC detection bound ("Fault reporting", ECC_CE): DFI read path 1 and decoder 2 cycles to the
@@ -234,8 +235,10 @@ class elb_test_fault_inject_data extends elb_test_safety_base;
     env.fill(0, base, 64'h2000);
     ecc_case(base + 64'(4 * gb), 1);
     ecc_case(base + 64'(8 * gb), 2);
-    for (int unsigned k = 0; k < N_PAR; k++) wsram_parity_case(base + 64'((12 + 3 * k) * gb));
-    for (int unsigned k = 0; k < N_PAR; k++) rob_parity_case(base + 64'((40 + 3 * k) * gb));
+    if (par == 0) begin
+      for (int unsigned k = 0; k < N_PAR; k++) wsram_parity_case(base + 64'((12 + 3 * k) * gb));
+      for (int unsigned k = 0; k < N_PAR; k++) rob_parity_case(base + 64'((40 + 3 * k) * gb));
+    end
     note($sformatf("%0d fault cases", n_case));
   endtask
 endclass
