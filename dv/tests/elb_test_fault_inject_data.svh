@@ -11,6 +11,8 @@
 // "Fault reporting" from the burst's last dfi_rddata_valid word; +DV_CA_PARITY=1 runs the ECC
 // cases alone with CA parity on (the bound then includes the alert window; the RAM parity cases'
 // bounds are those of CA parity off).
+// The bounds from a read's AR allow one refresh unit operation (REF or ZQCS, "Replay duration"'s
+// foreign_wait) between the AR and the read's data.
 class elb_test_fault_inject_data extends elb_test_safety_base;
   localparam int unsigned N_PAR = 8;  // granules per parity case
   // ECC detection bound ("Fault reporting", ECC_CE): DFI read path 1 and decoder 2 cycles to the
@@ -135,11 +137,11 @@ class elb_test_fault_inject_data extends elb_test_safety_base;
     if (nbits == 1)
       expect_fault(cls, cnt0, cyc_of_ps(r.t_addr), cyc(
                    env.cfg.tm.rp + env.cfg.tm.rcd + env.cfg.tm.al + env.cfg.tm.cl + env.cfg.tm.pl
-                   ) + 16 + FAULT_BOUND, env.fault_ce_rise_q, n0, what);
+                   ) + 16 + FAULT_BOUND + foreign_wait(), env.fault_ce_rise_q, n0, what);
     else
       expect_fault(cls, cnt0, cyc_of_ps(r.t_addr), cyc(
                    env.cfg.tm.rp + env.cfg.tm.rcd + env.cfg.tm.al + env.cfg.tm.cl + env.cfg.tm.pl
-                   ) + 16 + FAULT_BOUND, env.fault_ue_rise_q, n0, what);
+                   ) + 16 + FAULT_BOUND + foreign_wait(), env.fault_ue_rise_q, n0, what);
     // overwrite: good again
     env.axi[0].push(burst(0, 1, a, env.cfg.gran_bytes, 8'h4));
     finish();
@@ -211,7 +213,8 @@ class elb_test_fault_inject_data extends elb_test_safety_base;
     else env.sb.n_pass++;
     expect_fault(elb_pkg::ELB_FLT_RAM_PARITY, cnt0, cyc_of_ps(r.t_addr), cyc(
                  env.cfg.tm.rp + env.cfg.tm.rcd + env.cfg.tm.al + env.cfg.tm.cl + env.cfg.tm.pl
-                 ) + 24 + FAULT_BOUND, env.fault_ue_rise_q, n0, "return buffer parity");
+                 ) + 24 + FAULT_BOUND + foreign_wait(), env.fault_ue_rise_q, n0,
+                 "return buffer parity");
     rd_reg(REG_PARITY_STATUS, st);
     if (!st[1]) env.error($sformatf("PARITY_STATUS %08h: ROB not set", st));
     wr_reg(REG_PARITY_STATUS, 32'h7);
