@@ -1171,7 +1171,11 @@ REF hand-back (this revision, section "Refresh hand-back"; the replay sends no R
 lint of both configurations and Verilator lint of vision_main (the latter before the hand-back's
 alert input became the qualified alert alone), the unit benches ``safety_alert`` (seeds 1, 2, 4,
 6 and 8 pass; seeds 3, 5 and 7 stop on the bench's cycle watchdog with the make target's random
-register initialization, as on the revision before). Not run: the top-level tests,
+register initialization, as on the revision before). On dashcam_lite, seeds 1 and 2,
+``ref_urgent_alerts``: the device never owes more than 8 refreshes, no ``REF_DEADLINE``; every
+sequence ends with ``CA_PAR_CE``; the test fails on its expectation of one sequence per case
+(``dv/tests/known_fail.txt``): a sequence whose buffer holds only the ignored REF sends no
+checked command after its MR5 write. Not run: the other top-level tests,
 ``ref_deadline_alerts`` among them.
 
 Ranks in power-down at an alert (this revision, "Replay sequence", step 2): before it, the PREA
