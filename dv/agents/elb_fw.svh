@@ -129,6 +129,7 @@ class elb_fw;
         // Write CRC: MR2 A12 on, MR5 A10 (DM) off (elb_dv_cfg::set_wr_crc).
         if (cfg.wr_crc && n == 2) v[12] = 1'b1;
         if (cfg.wr_crc && n == 5) v[10] = 1'b0;
+        if (cfg.ca_par_persist && n == 5) v[9] = 1'b1;
         wr(
             12'(elb_reg_pkg::ELB_REG_MR_OFFSET + r * elb_reg_pkg::ELB_REG_MR_STRIDE0 +
                n * elb_reg_pkg::ELB_REG_MR_STRIDE1),

@@ -23,6 +23,9 @@ class elb_dv_cfg;
   // Write CRC (DFI_CTRL.WR_CRC_EN, MR2 A12; set_wr_crc)
   bit wr_crc = 0;
   int unsigned crc_retry_win = 0;  // CRC_WINDOW with CRC_CTRL.RETRY_EN set; 0: retry off
+  // CA parity persistent mode (MR5 A9): the device checks parity again as soon as ALERT_n
+  // rises, not only after an MR5 write clears its error status
+  bit ca_par_persist = 0;
 
   // Clock periods (ps) and per-port aclk phase offsets
   longint unsigned core_ps = 2500;

@@ -1,24 +1,33 @@
 // elb_test_ref_urgent_alerts: the refresh at the postponement limit under CA parity errors
 // (DDR4 standard: at most 8 REFs postponed; a device ignores a command with a parity error and
 // every command after it until ALERT_n rises; refresh unit specification, "Refresh per rank";
-// safety monitor specification, "Replay sequence" and "Refresh window"). CA parity on, open
-// page, tREFI / 8, REF_CTRL at reset (postpone 8), write-drain watermarks 1 and 0 and every
-// port writing sequential bursts on every rank without a break, so that a drain run is always
-// in progress and the refreshes wait until urgent. A case waits until the device model owes
-// rank r 8 refreshes (the next REF to it is the one at the limit; the first, second or third
-// such REF, by the seed, as are the ports' burst sizes and write depths), puts a parity error
-// on that REF or on the PREA before it (the REF inside the alert window), then one per restart
-// on the first command to rank r the device checks again after the sequence's MR5 write (a
-// replayed command, or one of the refresh window). Cases: every rank, both targets, 1 and 3
-// restarts, 6 with REPLAY_CTRL.RETRY_MAX 6. Checked: the device never owes more than 8
-// refreshes (model rule refresh_interval and the test's watch of its debt, with the nCK), no
-// REF_DEADLINE, per case one sequence (REPLAY_STATUS.ACTIVE during it; after it STOPPED 0,
-// ATTEMPTS at most the alerts, LAST_LEN at least 1, CA_PAR_CE and FAULT_CNT[CA_PAR_CE] + 1, no
-// CA_PAR_UE), every burst against the reference model (regions filled first, read back last).
+// safety monitor specification, "Replay sequence", "Refresh hand-back" and "Refresh window").
+// CA parity on in persistent mode (MR5 A9: the device checks again once ALERT_n rises, so errors
+// fall on the sequence's own commands), open page, tREFI / 8, REF_CTRL at reset (postpone 8),
+// write-drain watermarks 1 and 0 and every port writing sequential bursts on every rank without
+// a break, so that a drain run is always in progress and the refreshes wait until urgent. A case
+// waits until the device model owes rank r 8 refreshes (the first, second or third time from the
+// case's start, by the seed, as are the ports' burst sizes and write depths), puts a parity error
+// on the next REF to r (the one at the limit) or on the PREA before it (the REF inside the alert
+// window), then one per restart, each armed once the previous alert has fallen: the first on the
+// next REF to r the device checks (the REF issued again for the one it ignored), every later one
+// on the next MR5 write to r (a command of the sequence only). So at most two alerts hit the
+// refresh at the limit, within the refresh window's bound at tREFI / 8. Cases: every rank, both
+// targets, 1 and 3 restarts, 6 with REPLAY_CTRL.RETRY_MAX 6. Checked: the device never owes more
+// than 8 refreshes (model rule refresh_interval and the test's watch of its debt, with the nCK);
+// no REF_DEADLINE; per case an alert for every error, REPLAY_STATUS.ACTIVE after the first, and
+// once ACTIVE has fallen STOPPED 0, ATTEMPTS 1 to the alerts, LAST_LEN at least 1, CA_PAR_CE
+// without CA_PAR_UE, fault_ce high and low after the clear; the sequences by FAULT_CNT[CA_PAR_CE]:
+// one when the REF ignored at the first alert was issued again before the first MR5 write (the
+// refresh window of that sequence: its restart falls inside it), otherwise one or two (the REF
+// issued after the resume starts a sequence of its own); that re-issue in the refresh window in
+// at least one case; every burst against the reference model (regions filled first, read back
+// last).
 class elb_test_ref_urgent_alerts extends elb_test_safety_base;
   int unsigned n_deep;  // device debt above 8 seen by the watch
   int unsigned n_aimed_before;  // cases with the REF inside the errant PREA's alert window
   int unsigned n_before;
+  int unsigned n_in_window;  // cases with the ignored REF issued again before the first MR5 write
   string case_name;
 
   function new(elb_tb_env e);
@@ -26,6 +35,7 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
     n_deep = 0;
     n_aimed_before = 0;
     n_before = 0;
+    n_in_window = 0;
     case_name = "traffic start";
   endfunction
 
@@ -109,22 +119,29 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
   endtask
 
   // One case: rank r, the first error on the REF at the limit (on_prea = 0) or on the PREA
-  // before it (on_prea = 1), then one error per restart.
+  // before it (on_prea = 1), then one error per restart: the first on the REF issued again, the
+  // others on the sequence's MR5 write to the rank.
   task run_case(int unsigned r, bit on_prea, int unsigned restarts);
     bit ok;
+    bit in_window;
     bit [31:0] st;
     bit [31:0] rs;
+    bit [31:0] fs;
     int unsigned cnt0;
     int unsigned cnt;
     int unsigned n_alert0;
     int unsigned n_ce0;
     int unsigned n_alerts;
+    int unsigned n_seq;
     int unsigned retry_max;
     int unsigned skip;
     longint unsigned t_arm;
+    longint unsigned t_rise;
     int ie;
     int iref;
+    int imrs;
     string target;
+    string kind;
     target = on_prea ? "PREA" : "REF";
     case_name = $sformatf(
         "case rank %0d, error on the %s%s, %0d restarts",
@@ -185,10 +202,11 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
            env.mlog.ev[iref].cycle
            ));
     end
-    // The restarts: each error on the first command to the rank that the device checks again
-    // after the alert (after the sequence's MR5 write to it).
+    // The restarts, each armed once the previous alert has fallen; in persistent mode the device
+    // checks again once ALERT_n rises.
     for (int unsigned i = 1; i <= restarts; i++) begin
-      env.inject_parity_rank("any", 1, r, 1);
+      kind = (i == 1) ? "REF" : "MRS";
+      env.inject_parity_rank(kind, 1, r, 1);
       if (i == 1) begin
         rd_reg(REG_REPLAY_STATUS, st);
         check(st[0], $sformatf("%s: REPLAY_STATUS %08h: ACTIVE low after the alert", case_name, st
@@ -197,18 +215,42 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
       wait_grow(env.alert_fall_q, n_alert0 + i, 4000, ok);
       if (!ok) begin
         env.error($sformatf(
-                  "%s: restart %0d: no alert for the error armed on the rank's next %s",
+                  "%s: restart %0d: no alert for the error armed on the rank's next checked %s",
                   case_name,
                   i,
-                  "checked command"
+                  kind
                   ));
         env.inject_parity_clear();
         break;
       end
     end
-    wait_grow(env.fault_ce_rise_q, n_ce0, 20000, ok);
     n_alerts = env.alert_fall_q.size() - n_alert0;
-    // The REF follows the errant PREA inside its alert window (issued before ALERT_n rose).
+    check(n_alerts == restarts + 1, $sformatf(
+          "%s: %0d alerts, expected %0d", case_name, n_alerts, restarts + 1));
+    // The last alert's sequence is running (ACTIVE from the cycle after the alert): status and
+    // faults are read once ACTIVE has fallen (the resume).
+    env.wait_core(4);
+    wait_replay_done(4000, ok, st);
+    if (!ok) begin
+      env.error($sformatf(
+                "%s: REPLAY_STATUS %08h: ACTIVE still high after %0d alerts: the sequence did %s",
+                case_name,
+                st,
+                n_alerts,
+                "not end"
+                ));
+      return;
+    end
+    env.wait_core(8);
+    // The REF ignored at the first alert, issued again in the refresh window of that sequence
+    // (before its first MR5 write to the rank, which follows the hold and ALERT_n's rise).
+    t_rise = rise_after(env.alert_fall_q[n_alert0]);
+    iref = find_cmd(elb_dfi_ev::EV_REF, r, t_rise);
+    imrs = find_cmd(elb_dfi_ev::EV_MRS, r, t_rise);
+    in_window = t_rise != T_INF && iref >= 0 && imrs >= 0 &&
+        env.mlog.ev[iref].cycle < env.mlog.ev[imrs].cycle;
+    if (in_window) n_in_window++;
+    // The REF ignored at the limit: the device's debt never above 8 (watch_debt, model rule).
     if (on_prea) begin
       iref = find_cmd(elb_dfi_ev::EV_REF, r, t_arm);
       n_before++;
@@ -216,15 +258,6 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
         n_aimed_before++;
       else note($sformatf("%s: the REF did not follow inside the alert window", case_name));
     end
-    if (!ok) begin
-      env.error($sformatf(
-                "%s: no CA_PAR_CE after %0d alerts: the sequence did not end", case_name, n_alerts
-                ));
-      return;
-    end
-    check(n_alerts == restarts + 1, $sformatf(
-          "%s: %0d alerts, expected %0d", case_name, n_alerts, restarts + 1));
-    rd_reg(REG_REPLAY_STATUS, st);
     check(!st[1] && st[7:4] >= 1 && st[7:4] <= n_alerts && st[15:8] >= 1, $sformatf(
           "%s: REPLAY_STATUS %08h after the sequence: STOPPED %0b, ATTEMPTS %0d (%s %0d), %s %0d",
           case_name,
@@ -236,31 +269,55 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
           "LAST_LEN",
           st[15:8]
           ));
-    note($sformatf(
-         "%s: %0d alerts, CA_PAR_CE %0d cycles after the first, ATTEMPTS %0d, LAST_LEN %0d",
-         case_name,
-         n_alerts,
-         env.fault_ce_rise_q[n_ce0] - env.alert_fall_q[n_alert0],
-         st[7:4],
-         st[15:8]
-         ));
-    fault_status(st);
+    check(env.fault_ce_rise_q.size() == n_ce0 + 1 && env.vif.fault_ce, $sformatf(
+          "%s: fault_ce rose %0d times in the case and is %0b after the sequence",
+          case_name,
+          env.fault_ce_rise_q.size() - n_ce0,
+          env.vif.fault_ce
+          ));
+    fault_status(fs);
     check(
-        st[elb_pkg::ELB_FLT_CA_PAR_CE] && !st[elb_pkg::ELB_FLT_CA_PAR_UE] &&
-              !st[elb_pkg::ELB_FLT_REF_DEADLINE],
+        fs[elb_pkg::ELB_FLT_CA_PAR_CE] && !fs[elb_pkg::ELB_FLT_CA_PAR_UE] &&
+              !fs[elb_pkg::ELB_FLT_REF_DEADLINE],
         $sformatf(
         "%s: FAULT_STATUS %08h: CA_PAR_CE %0b, CA_PAR_UE %0b, REF_DEADLINE %0b",
         case_name,
-        st,
-        st[elb_pkg::ELB_FLT_CA_PAR_CE],
-        st[elb_pkg::ELB_FLT_CA_PAR_UE],
-        st[elb_pkg::ELB_FLT_REF_DEADLINE]
+        fs,
+        fs[elb_pkg::ELB_FLT_CA_PAR_CE],
+        fs[elb_pkg::ELB_FLT_CA_PAR_UE],
+        fs[elb_pkg::ELB_FLT_REF_DEADLINE]
         ));
+    // Sequences: the first restart falls inside the first sequence when its REF issued in the
+    // refresh window; otherwise on the REF issued after the resume, a sequence of its own.
     fault_count(elb_pkg::ELB_FLT_CA_PAR_CE, cnt);
-    check(cnt == cnt0 + 1, $sformatf(
-          "%s: FAULT_CNT[CA_PAR_CE] %0d, was %0d: one sequence", case_name, cnt, cnt0));
+    n_seq = cnt - cnt0;
+    check(n_seq >= 1 && n_seq <= ((in_window || restarts == 0) ? 1 : 2), $sformatf(
+          "%s: FAULT_CNT[CA_PAR_CE] %0d, was %0d: %0d sequences for %0d alerts (%s %0s)",
+          case_name,
+          cnt,
+          cnt0,
+          n_seq,
+          n_alerts,
+          "the ignored REF issued again",
+          str_if(
+              in_window, "before the first MR5 write", "after the first sequence's MR5 write"
+          )
+          ));
+    note($sformatf(
+         "%s: %0d alerts, %0d sequences, ATTEMPTS %0d, LAST_LEN %0d, %s %0s",
+         case_name,
+         n_alerts,
+         n_seq,
+         st[7:4],
+         st[15:8],
+         "REF issued again",
+         str_if(
+             in_window, "in the refresh window", "not before the first MR5 write"
+         )
+         ));
     clear_faults(32'(1) << elb_pkg::ELB_FLT_CA_PAR_CE);
     env.wait_core(8);
+    check(!env.vif.fault_ce, $sformatf("%s: fault_ce high after CA_PAR_CE was cleared", case_name));
     if (retry_max != 3) wr_reg(REG_REPLAY_CTRL, (32'd3 << 4) | 32'h1);
   endtask
 
@@ -281,18 +338,22 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
     env.cfg.wr_hi_wm = 1;
     env.cfg.wr_lo_wm = 0;
     parity_on();
+    env.cfg.ca_par_persist = 1;
     note($sformatf(
-         "tREFI %0d nCK (%0d core cycles), REF_CTRL postpone %0d, write drain %0d/%0d",
+         "tREFI %0d nCK (%0d core cycles), REF_CTRL postpone %0d, write drain %0d/%0d, %s",
          env.cfg.tm.refi,
          env.perf.refi_cycles(),
          env.cfg.ref_postpone,
          env.cfg.wr_hi_wm,
-         env.cfg.wr_lo_wm
+         env.cfg.wr_lo_wm,
+         "MR5 A9 (persistent parity mode)"
          ));
     bring_up();
     enable_fault_irq(
         16'((1 << elb_pkg::ELB_FLT_CA_PAR_CE) | (1 << elb_pkg::ELB_FLT_CA_PAR_UE) |
                          (1 << elb_pkg::ELB_FLT_REF_DEADLINE)));
+    // The maintenance log takes the MR5 writes too (the re-issued REF before the first one).
+    env.mlog.kinds |= 32'(1) << elb_dfi_ev::EV_MRS;
     env.mlog.on = 1;
     fork
       watch_debt();
@@ -335,6 +396,15 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
          ));
     check(n_before == 0 || n_aimed_before != 0,
           "no case had the REF inside the alert window of the errant PREA before it");
+    note($sformatf(
+         "%0d cases with the ignored REF issued again in the refresh window before the %s",
+         n_in_window,
+         "first MR5 write"
+         ));
+    check(n_in_window != 0, {
+          "no case had the REF that the device ignored issued again in the refresh window ",
+          "before the sequence's first MR5 write"
+          });
     fault_status(st);
     check(!st[elb_pkg::ELB_FLT_REF_DEADLINE], $sformatf(
           "FAULT_STATUS %08h: REF_DEADLINE reported under CA parity alerts", st));
