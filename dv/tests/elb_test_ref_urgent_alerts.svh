@@ -9,18 +9,19 @@
 // waits until the device model owes rank r 8 refreshes (the first, second or third time from the
 // case's start, by the seed, as are the ports' burst sizes and write depths), puts a parity error
 // on the next REF to r (the one at the limit) or on the PREA before it (the REF inside the alert
-// window), then one per restart, each armed once the previous alert has fallen: the first on the
-// next REF to r the device checks (the REF issued again for the one it ignored), every later one
-// on the next MR5 write to r (a command of the sequence only). So at most two alerts hit the
-// refresh at the limit, within the refresh window's bound at tREFI / 8. Cases: every rank, both
+// window), then one per restart, each armed once the previous alert has fallen: on rank 0 the
+// first on the next REF to r the device checks (the REF issued again for the one it ignored),
+// every other one on the next MR5 write to r (a command of the sequence only). So at most two
+// alerts hit the refresh at the limit of rank 0 (its count does not lag the device's) and one
+// that of a later rank, within the refresh window's bound at tREFI / 8. Cases: every rank, both
 // targets, 1 and 3 restarts, 6 with REPLAY_CTRL.RETRY_MAX 6. Checked: the device never owes more
 // than 8 refreshes (model rule refresh_interval and the test's watch of its debt, with the nCK);
 // no REF_DEADLINE; per case an alert for every error, REPLAY_STATUS.ACTIVE after the first, and
 // once ACTIVE has fallen STOPPED 0, ATTEMPTS 1 to the alerts, LAST_LEN at least 1, CA_PAR_CE
 // without CA_PAR_UE, fault_ce high and low after the clear; the sequences by FAULT_CNT[CA_PAR_CE]:
-// one when the REF ignored at the first alert was issued again before the first MR5 write (the
-// refresh window of that sequence: its restart falls inside it), otherwise one or two (the REF
-// issued after the resume starts a sequence of its own); that re-issue in the refresh window in
+// one, or with an error aimed at the REF that was not issued again before the first MR5 write
+// (the refresh window of that sequence) one or two (the REF issued after the resume starts a
+// sequence of its own); the REF ignored at the first alert issued again in the refresh window in
 // at least one case; every burst against the reference model (regions filled first, read back
 // last).
 class elb_test_ref_urgent_alerts extends elb_test_safety_base;
@@ -124,6 +125,7 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
   task run_case(int unsigned r, bit on_prea, int unsigned restarts);
     bit ok;
     bit in_window;
+    bit ref_hit;
     bit [31:0] st;
     bit [31:0] rs;
     bit [31:0] fs;
@@ -182,12 +184,13 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
     end
     ie   = find_cmd(on_prea ? elb_dfi_ev::EV_PREA : elb_dfi_ev::EV_REF, r, t_arm);
     iref = find_cmd(elb_dfi_ev::EV_REF, r, t_arm);
-    if (ie < 0 || iref < 0) begin
-      env.error($sformatf(
-                "%s: the errant %s or the REF of the rank is not in the log", case_name, target));
+    // The REF after an errant PREA can wait for the sequence (no refresh window while the
+    // rank's count is below the limit): only the errant command must be logged by now.
+    if (ie < 0) begin
+      env.error($sformatf("%s: the errant %s is not in the log", case_name, target));
     end else begin
       note($sformatf(
-           "%s: armed at cycle %0d (REF_STATUS %08h: deadline %0b, owed %0d), %s %s at %0d, %s%0d",
+           "%s: armed at cycle %0d (REF_STATUS %08h: deadline %0b, owed %0d), %s %s at %0d, %s%s",
            case_name,
            t_arm,
            rs,
@@ -198,14 +201,19 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
            "errant",
            target,
            env.mlog.ev[ie].cycle,
-           "REF of the rank at ",
-           env.mlog.ev[iref].cycle
+           "REF of the rank ",
+           (iref < 0) ? "not yet issued" : $sformatf("at %0d", env.mlog.ev[iref].cycle)
            ));
     end
     // The restarts, each armed once the previous alert has fallen; in persistent mode the device
-    // checks again once ALERT_n rises.
+    // checks again once ALERT_n rises. The first goes on the re-issued REF only on rank 0, whose
+    // owed count never lags the device's (refresh unit specification, "Interval start and
+    // stagger": its first interval is tREFI), so its refresh at the limit has a whole interval
+    // for two alerts on it ("Refresh window", bound k * (W + 1 + B)); a later rank's count lags
+    // by up to half an interval, which at tREFI / 8 covers one alert on the REF only.
+    ref_hit = restarts >= 1 && r == 0;
     for (int unsigned i = 1; i <= restarts; i++) begin
-      kind = (i == 1) ? "REF" : "MRS";
+      kind = (i == 1 && ref_hit) ? "REF" : "MRS";
       env.inject_parity_rank(kind, 1, r, 1);
       if (i == 1) begin
         rd_reg(REG_REPLAY_STATUS, st);
@@ -287,11 +295,12 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
         fs[elb_pkg::ELB_FLT_CA_PAR_UE],
         fs[elb_pkg::ELB_FLT_REF_DEADLINE]
         ));
-    // Sequences: the first restart falls inside the first sequence when its REF issued in the
-    // refresh window; otherwise on the REF issued after the resume, a sequence of its own.
+    // Sequences: an error on an MR5 write falls inside a sequence; the one on the REF falls
+    // inside the first sequence when its REF issued in the refresh window, otherwise on the REF
+    // issued after the resume, a sequence of its own.
     fault_count(elb_pkg::ELB_FLT_CA_PAR_CE, cnt);
     n_seq = cnt - cnt0;
-    check(n_seq >= 1 && n_seq <= ((in_window || restarts == 0) ? 1 : 2), $sformatf(
+    check(n_seq >= 1 && n_seq <= ((ref_hit && !in_window) ? 2 : 1), $sformatf(
           "%s: FAULT_CNT[CA_PAR_CE] %0d, was %0d: %0d sequences for %0d alerts (%s %0s)",
           case_name,
           cnt,
