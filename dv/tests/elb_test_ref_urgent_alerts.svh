@@ -202,7 +202,9 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
            target,
            env.mlog.ev[ie].cycle,
            "REF of the rank ",
-           (iref < 0) ? "not yet issued" : $sformatf("at %0d", env.mlog.ev[iref].cycle)
+           (iref < 0) ? "not yet issued" : $sformatf(
+               "at %0d", env.mlog.ev[iref].cycle
+           )
            ));
     end
     // The restarts, each armed once the previous alert has fallen; in persistent mode the device
