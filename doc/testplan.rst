@@ -529,18 +529,26 @@ test                       what it does and checks
                            error every 150 to 400 cycles (rotating command kinds, restarts
                            within ``RETRY_MAX``): no refresh rule of the device model flagged,
                            no ``REF_DEADLINE``, no uncorrectable fault
-``ref_urgent_alerts``      CA parity on, open page, tREFI / 8, write-drain watermarks 1 and 0
-                           and sequential writes of every port on every rank without a break
-                           (the refreshes wait until urgent); per case, once the device model
-                           owes rank r 8 refreshes: a parity error on the rank's next REF (the
-                           one at the limit) or on the PREA before it (the REF inside the
-                           alert window), then one per restart on the first command to rank r
-                           the device checks again after the sequence's MR5 write; every rank,
-                           both targets, 1 and 3 restarts, 6 with ``RETRY_MAX`` 6: the device
-                           never owes more than 8 refreshes (model rule and the test's watch of
-                           its debt), no ``REF_DEADLINE``, one sequence per case with
-                           ``REPLAY_STATUS.ACTIVE`` during it, ``CA_PAR_CE`` and its count + 1
-                           at its end, no ``CA_PAR_UE``; every region read back
+``ref_urgent_alerts``      CA parity on in persistent mode (MR5 A9), open page, tREFI / 8,
+                           write-drain watermarks 1 and 0 and sequential writes of every port on
+                           every rank without a break (the refreshes wait until urgent); per
+                           case, once the device model owes rank r 8 refreshes: a parity error on
+                           the rank's next REF (the one at the limit) or on the PREA before it
+                           (the REF inside the alert window), then one per restart, each once
+                           the previous alert has fallen: on rank 0 (its owed count does not lag
+                           the device's) the first on the rank's next REF the device checks (the
+                           REF issued again for the ignored one), every other one on the
+                           sequence's MR5 write to r; every rank, both targets, 1 and 3
+                           restarts, 6 with ``RETRY_MAX`` 6: the device never owes more than 8
+                           refreshes (model rule and the test's watch of its debt), no
+                           ``REF_DEADLINE``, an alert per error, ``REPLAY_STATUS.ACTIVE`` after
+                           the first; once ``ACTIVE`` has fallen ``STOPPED`` 0, ``ATTEMPTS``
+                           1 to the alerts, ``LAST_LEN`` at least 1, ``CA_PAR_CE`` without
+                           ``CA_PAR_UE``, ``fault_ce`` low again after the clear; the sequences
+                           counted by ``FAULT_CNT[CA_PAR_CE]``: one, or one or two where the
+                           error aimed at the REF finds it not issued again in the refresh window
+                           before the first MR5 write; that re-issue in at least one case; every
+                           region read back
 ``ref_trc``                tRC longer than tRAS + tRP, ``REF_CTRL.POSTPONE`` 1, random traffic
                            on every rank, then self-refresh: every REF and SRE at least tRC
                            after the rank's last ACT (device model rule tRC); under the traffic

@@ -1171,12 +1171,15 @@ REF hand-back (this revision, section "Refresh hand-back"; the replay sends no R
 lint of both configurations and Verilator lint of vision_main (the latter before the hand-back's
 alert input became the qualified alert alone), the unit benches ``safety_alert`` (seeds 1, 2, 4,
 6 and 8 pass; seeds 3, 5 and 7 stop on the bench's cycle watchdog with the make target's random
-register initialization, as on the revision before). On dashcam_lite, seeds 1 and 2,
-``ref_urgent_alerts``: the device never owes more than 8 refreshes, no ``REF_DEADLINE``; every
-sequence ends with ``CA_PAR_CE``; the test fails on its expectation of one sequence per case
-(``dv/tests/known_fail.txt``): a sequence whose buffer holds only the ignored REF sends no
-checked command after its MR5 write. Not run: the other top-level tests,
-``ref_deadline_alerts`` among them.
+register initialization, as on the revision before). ``ref_urgent_alerts`` (persistent parity
+mode, restarts on the re-issued REF and on the sequence's MR5 writes) passes on dashcam_lite and
+vision_main, seeds 1 and 2: the device never owes more than 8 refreshes, no ``REF_DEADLINE``,
+one sequence per case, the ignored REF issued again in the refresh window before the first MR5
+write in every case. On the revision before the hand-back the same test fails on dashcam_lite,
+seeds 1 and 2, in its 6-restart case (the device owes 9 refreshes), and on vision_main, seed 1,
+from its first case on (rank 0, one restart: 9 owed; the debt then stays above 8), and finds no
+such re-issue.
+Not run: the other top-level tests, ``ref_deadline_alerts`` among them.
 
 Ranks in power-down at an alert (this revision, "Replay sequence", step 2): before it, the PREA
 of a sequence that began with a rank in power-down was never granted (``alert_power_down``,

@@ -503,14 +503,6 @@ Verification
   that path are the alert sequence's hold of the DFI updates and the earlier offer of
   write-backs). `row_hammer_race` in vision_main (its ALERT_n phase: one row 1 to 2
   ACTs above the guarantee; the `rhm` unit bench's hazard above is a candidate).
-  `ref_urgent_alerts` in dashcam_lite, on its expectation of one sequence per case: where the
-  replay buffer holds only the REF the device ignored, the sequence sends no command the device
-  checks after its MR5 write (no REF is replayed; the handed-back REF issues in the refresh
-  window before that write, unchecked in non-persistent parity mode), so the error the test arms
-  for a restart starts a second sequence after the resume, during which the test reads
-  `REPLAY_STATUS` and before whose end it clears `CA_PAR_CE`; later cases then wait for a rise
-  of the `fault_ce` level that stays high. The device never owes more than 8 refreshes and no
-  `REF_DEADLINE` is reported (seeds 1 and 2).
 - New tests run in one configuration or with weak spots: `replay_no_bank_issue`,
   `crc_no_bank_issue` and `ref_deadline_alerts` run in vision_main only (two ranks); the last
   passed on the previous revision in dashcam_lite, so it is not shown to fail without this
