@@ -1174,8 +1174,14 @@ alert input became the qualified alert alone), the unit benches ``safety_alert``
 register initialization, as on the revision before: the bench left the write-CRC inputs
 ``crc_evt_i`` and ``ret_on_i`` unconnected; with them tied to 0, seeds 1 to 8 pass, the capture
 checked per sequence). The unit bench ``safety_refback`` checks the hand-back against a model of
-this section (seeds 1 to 4 pass). Not run: the top-level tests, ``ref_deadline_alerts`` among
-them.
+this section (seeds 1 to 4 pass). ``ref_urgent_alerts`` (persistent parity
+mode, restarts on the re-issued REF and on the sequence's MR5 writes) passes on dashcam_lite and
+vision_main, seeds 1 and 2: the device never owes more than 8 refreshes, no ``REF_DEADLINE``,
+one sequence per case, the ignored REF issued again in the refresh window before the first MR5
+write in every case. On the revision before the hand-back the same test fails on dashcam_lite,
+seeds 1 and 2, in its 6-restart case (the device owes 9 refreshes), and on vision_main, seed 1,
+from its first case on (rank 0, one restart: 9 owed; the debt then stays above 8), and finds no
+such re-issue.
 
 Ranks in power-down at an alert (this revision, "Replay sequence", step 2): before it, the PREA
 of a sequence that began with a rank in power-down was never granted (``alert_power_down``,
