@@ -114,10 +114,15 @@ lint-slang-%:
 	  $$(sed -n 's/^slang-waiver: \([^ ]*\).*/\1/p' lint/slang_waivers.txt) && \
 	  echo "lint: slang CFG=$* done in $$((SECONDS - t0)) s"
 
+# Verible exits 0 on a file it cannot parse (it prints a syntax error and leaves the file
+# unchecked), so a syntax error fails the check here.
 lint-format:
 	@echo "lint: verible format check on $(words $(FORMAT_SRCS)) files"
-	@mkdir -p $(BUILD_ROOT); $(call cpu_time,lint format) $(VERIBLE_FORMAT) \
-	  --flagfile=lint/verible.flags --verify --inplace $(FORMAT_SRCS)
+	@mkdir -p $(BUILD_ROOT); set -o pipefail; $(call cpu_time,lint format) $(VERIBLE_FORMAT) \
+	  --flagfile=lint/verible.flags --verify --inplace $(FORMAT_SRCS) 2>&1 | \
+	  tee $(BUILD_ROOT)/lint_format.log; \
+	  if grep -q 'syntax error' $(BUILD_ROOT)/lint_format.log; then \
+	    echo "lint: verible could not parse a file (above)"; exit 1; fi
 
 # ------------------------------------------------------------------------------------------------
 # Simulation

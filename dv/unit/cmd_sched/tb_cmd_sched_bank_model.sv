@@ -190,11 +190,13 @@ module tb_cmd_sched_bank_model #(
   // a selected candidate, hp and ts of that candidate).
   always_comb begin
     for (int b = 0; b < NB; b++) begin
+      sched_req_t sr;
+      sr = sel_req(b);
       bank_req_valid_o[b] = v_q[b];
       bank_req_o[b] = r_q[b];
       key_real_o[b] = sel_valid(b);
       key_hp_o[b] = sel_valid(b) ? sel_req(b).hp : 1'b0;
-      key_top_o[b] = sel_valid(b) && sel_req(b).hp && !sel_req(b).write && sel_req(b).buf_idx[0];
+      key_top_o[b] = sel_valid(b) && sr.hp && !sr.write && sr.buf_idx[0];
       key_ts_o[b] = sel_valid(b) ? CFG.ts_w'(sel_req(b).ts) : '0;
     end
   end

@@ -166,8 +166,9 @@ full training in `doc/testplan.rst`, "Bring-up paths"), each with the command th
 | row-hit rate, camera mix | | 78.11 % | 8, 8 | `make test CFG=vision_main TEST=cam_mix SEED=3` |
 | DQ utilization, camera mix with the reset address map (no map programming) | >= 70 % | 69.81 % (MISS; two revisions ago, window without the steady-state rule, not re-measured) | | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_MAP_RESET +DV_CAM_LAYOUT=0"` |
 | DQ utilization, camera mix with write CRC and its retry on | >= 70 % | not measured (known issues) | | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_WR_CRC=1 +DV_CRC_RETRY=14"` |
-| display worst read latency, display at top QoS, five ports saturating, one refresh excepted; from the AR handshake to the first R beat | <= 250 core cycles | 75 (170 over all reads, 85 reads overlapping a refresh excepted; DQ 82.6 %) | 8, 8 | `make test CFG=vision_main TEST=display_latency SEED=1` |
-| same, the other five ports saturating with random reads and writes, 10 % partial and 20 % narrow writes | <= 250 core cycles | 115 (275 over all reads, 145 excepted; DQ 70.2 %); not bounded by the design (known issues) | 8, 8 | `make test CFG=vision_main TEST=display_latency_pw SEED=1` |
+| display worst read latency, display at top QoS, five ports saturating, one refresh excepted; from the AR handshake to the first R beat | <= 250 core cycles | 55 (172 over all reads, 45 reads overlapping a refresh of their rank excepted; DQ 82.5 %) | 8, 8 | `make test CFG=vision_main TEST=display_latency SEED=1` |
+| same, the other five ports saturating with random reads and writes, 10 % partial and 20 % narrow writes | <= 250 core cycles | 121 (216 over all reads, 33 excepted; DQ 69.6 %) | 8, 8 | `make test CFG=vision_main TEST=display_latency_pw SEED=1` |
+| same, the other five ports offering single-granule reads and writes without a break (half of the writes partial), every one to the rank and bank of the display's next read in another row; 16,000 core cycles of load (5.2 tREFI with refresh on; not the steady-state window of the tests above) | <= 250 core cycles | 62 (220 over all reads, 18 excepted; DQ 51.9 %); seeds 2 to 4: 59, 62, 67 | 5, 5 | `make test CFG=vision_main TEST=display_latency_bank SEED=1` |
 | column commands to one bank with queued row hits (reads), refresh spans excluded | one per tCCD_L (2 core cycles) | one per 2 core cycles (4,809 intervals), no lost slot | | `make test CFG=vision_main TEST=col_rate SEED=1` |
 | column commands over alternate bank groups, reads / writes, refresh spans excluded | one per core cycle (tCCD_S) | 1.00 / 1.00 (7,684 / 7,660 intervals, no lost slot) | | `make test CFG=vision_main TEST=col_rate SEED=1` |
 | same, dashcam_lite: one bank / alternate bank groups, reads | one per 3 / one per 2 core cycles | met / MISS (0.4998 and, writes, 0.4988 per core cycle: no lost slot with a queued read; slots without one) | | `make test CFG=dashcam_lite TEST=col_rate SEED=1` |
@@ -322,11 +323,6 @@ Performance
   table): the port bound (above). `stream_rd` fails on it in both configurations, listed in
   `dv/tests/known_fail.txt` by that error ("performance target missed: DFI read-slot use, one
   port"); its two-port figure is checked and met.
-- Display latency: the pick now gives a read of class HIGH or REG a level of its own at both
-  scheduler levels, with run guards, and doc/units/txn.rst ("Wait of a high-priority read")
-  states its bound (about 122 core cycles for the display in `vision_main`); `display_latency`,
-  `display_latency_pw` and the other scheduler tests have not been run on this revision, so the
-  figures in the table above are the previous revision's.
 - The AW, AR and W FIFOs show an entry one aclk edge after its write, so that an entry whose
   write a port reset cuts is never shown: the AR crossing takes 4 core cycles in the latency
   budget of doc/architecture.rst, one above the binding architecture's row, and the isolated
