@@ -148,7 +148,7 @@ counters, the last aggressor, an interrupt.
 Measured results, with refresh on (tREFI of the timing set, up to 8 refreshes postponed and 8
 pulled in, as firmware programs it). The performance tests (`stream_rd`, `idle_read_latency`,
 `cam_mix`, `display_latency`) measure over a window of 8.5 tREFI that opens only once the refresh
-of every rank is in steady state under the test's load (pulled-in credit spent; with five ports
+of every rank is in steady state under the test's load (the one-port `stream_rd` window: its row) (pulled-in credit spent; with five ports
 saturating, the first REF forced by the postponement limit issued; the rule is in
 `doc/testplan.rst`), and fail unless the window holds at least floor(8.5) - 1 = 7 REFs of every
 rank; the table gives the REFs per rank. Every figure is from the runs of the CI lists
@@ -157,9 +157,9 @@ full training in `doc/testplan.rst`, "Bring-up paths"), each with the command th
 
 | figure | target | measured | REF in window (per rank) | make target |
 |---|---|---|---|---|
-| DFI read-slot use, one port streaming 256 B reads (INCR, 8 beats of 32 B, re-reading a 64 KB region, IDs 0 to 3, 32 bursts outstanding, R always ready, reset address map, REF_CTRL at reset: postpone 8, pull-in 8; the figure depends on the bursts outstanding and the refresh settings) | >= 90 % | 60.39 % (MISS: port bound 62.5 %) | 8, 8 | `make test CFG=vision_main TEST=stream_rd SEED=1` |
-| DFI read-slot use, two ports streaming 256 B reads | >= 90 % | 94.83 % | 8, 9 | `make test CFG=vision_main TEST=stream_rd SEED=1` |
-| same, dashcam_lite (one port / two ports) | >= 90 % | 59.58 % (MISS, port bound) / 94.62 % | 8 / 8 | `make test CFG=dashcam_lite TEST=stream_rd SEED=1` |
+| DFI read-slot use, one port streaming 256 B reads (INCR, 8 beats of 32 B, re-reading a 64 KB region from 0x10_0000, IDs 0 to 3 per burst, 32 bursts outstanding, R always ready, reset address map, REF_CTRL at reset: postpone 8, pull-in 8), over 8.5 tREFI from the first REF of the streamed rank that comes at least half a tREFI after the one before and leaves its `REF_STATUS` owed count at 0 or above; the figure depends on each of these | >= 90 % | 60.13 % (MISS: port bound 62.5 %; the same at seed 2) | 8, 9 | `make test CFG=vision_main TEST=stream_rd SEED=1` |
+| DFI read-slot use, two ports streaming 256 B reads (each port half of the region; window once the refresh of every rank is steady) | >= 90 % | 95.35 % | 8, 8 | `make test CFG=vision_main TEST=stream_rd SEED=1` |
+| same, dashcam_lite (one port / two ports) | >= 90 % | 59.55 % (MISS, port bound) / 94.62 % | 8 / 8 | `make test CFG=dashcam_lite TEST=stream_rd SEED=1` |
 | isolated read to an idle bank, first beat beyond tRCD + CL (median / worst) | <= 16 core cycles | 15 / 16 | 9, 8 | `make test CFG=vision_main TEST=idle_read_latency SEED=1` |
 | same, dashcam_lite | <= 16 core cycles | 16 / 16 | 8 | `make test CFG=dashcam_lite TEST=idle_read_latency SEED=1` |
 | DQ utilization, camera mix (sources, rates, burst sizes and the address map programmed: `doc/testplan.rst`, `cam_mix`) | >= 70 % | 79.13 % | 8, 8 | `make test CFG=vision_main TEST=cam_mix SEED=3` |
@@ -312,10 +312,10 @@ Core clock, area and layout
 - The clock-domain crossing constraints (`syn/elb_cdc.tcl`: Gray pointers bounded to the smaller
   of the two periods) apply in the `dashcam_lite` synthesis above, which meets aclk and pclk with
   margin.
-- Files above the coding standard's 600 lines: `elb_regs_file` (955), `elb_port` (950),
-  `elb_safety` (977), `elb_txn_sched` (850, about 140 of them assertions), `elb_init_train` (829),
+- Files above the coding standard's 600 lines: `elb_safety` (1,012), `elb_regs_file` (955),
+  `elb_port` (950), `elb_txn_sched` (858, about 140 of them assertions), `elb_init_train` (829),
   `elb_port_cdc` (725), `elb_safety_replay` (707), `elb_init` (634), `elb_dbuf_rob` (624); the
-  top `elb_ddrc` (1,363) and the packages are declarations and connections (the register map
+  top `elb_ddrc` (1,378) and the packages are declarations and connections (the register map
   package is generated).
 
 Performance
@@ -487,22 +487,10 @@ Function
 
 Verification
 - Known failures of this revision's runs (`dv/tests/known_fail.txt`, each with the failure it
-  expects): `ref_deadline_alerts` in vision_main, which passed on the previous revision: under CA
-  parity alerts every 150 to 400 cycles, ZQCS every 900 nCK and tREFI 1560 nCK on two ranks, the
-  refresh unit's single sequencer gives rank 1 no REF from core cycle 17,431 to 19,430 (five
-  intervals; the device model counts 34 REFs of 43 due by nCK 84,088) while it serves rank 0 and
-  ZQCS operations that each wait out an alert sequence (about 300 cycles, replaying REFs with
-  tRFC gaps) for their grant; `REF_DEADLINE` follows and issue stops; the same with the full
-  training bring-up. Reverting the alert sequence's power-down wake, the refresh unit's FLUSH
-  limit or the register block's restructuring alone leaves the same failure at the same nCK;
-  what made the sequencer fall behind on this revision is not found (the remaining changes on
-  that path are the alert sequence's hold of the DFI updates and the earlier offer of
-  write-backs). `row_hammer_race` in vision_main (its ALERT_n phase: one row 1 to 2
+  expects): `row_hammer_race` in vision_main (its ALERT_n phase: one row 1 to 2
   ACTs above the guarantee; the `rhm` unit bench's hazard above is a candidate).
 - New tests run in one configuration or with weak spots: `replay_no_bank_issue`,
-  `crc_no_bank_issue` and `ref_deadline_alerts` run in vision_main only (two ranks); the last
-  passed on the previous revision in dashcam_lite, so it is not shown to fail without this
-  revision's refresh window. `wb_newer_write` meets the one-cycle window of a write-back in a few
+  `crc_no_bank_issue` and `ref_deadline_alerts` run in vision_main only (two ranks). `wb_newer_write` meets the one-cycle window of a write-back in a few
   of its 123 trials per run; its reads are one granule (32 bytes in dashcam_lite). The scrub part
   of `replay_ecc_once` accepts a count range where a replayed read's own write-back reached DRAM
   before the alert (the read then decodes clean). `stat_bytes` cannot make a 256-byte granule
