@@ -703,8 +703,9 @@ cycles) a display port with four 256-byte bursts outstanding under the reset add
 ``H <= 3`` per bank (a burst puts one granule into each bank group) and ``H_o <= 15``: ``W <= 27
 + 56 + 6 + 8.5 + 8 + 16 = 121.5`` core cycles, 154 with a ZQCS (``tm.zqcs``, 32 core cycles), below
 the requirement's 250 whatever the other ports queue. The bound is derived from the rules of this
-section and of the command scheduler, not proved; ``display_latency`` and ``display_latency_pw``
-measure the latency.
+section and of the command scheduler, not proved; ``display_latency``, ``display_latency_pw``
+and ``display_latency_bank`` (every other port's traffic in the display's bank) measure the
+latency.
 
 Drain request: ``drain_req_i`` = 1 (refresh, self-refresh, quiesce) puts the scheduler in a run
 while it is high; with no eligible write left, reads continue (rule 5).
