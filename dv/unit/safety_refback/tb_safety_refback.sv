@@ -356,6 +356,17 @@ kept %0d %0d, in window %0d %0d, handed back %0d %0d, pulses %0d %0d",
     return n;
   endfunction
 
+  // The unit's inputs between rounds and before the first: no REF, alert, parity, capture,
+  // release or self-refresh.
+  function automatic void idle_inputs();
+    alert   = 1'b0;
+    par     = 1'b0;
+    capture = 1'b0;
+    clear   = 1'b0;
+    push    = '0;
+    sr      = '0;
+  endfunction
+
   task automatic drive_round(input int unsigned n);
     for (int unsigned i = 0; i < n; i++) begin
       @(negedge clk);
@@ -370,12 +381,7 @@ kept %0d %0d, in window %0d %0d, handed back %0d %0d, pulses %0d %0d",
       end
     end
     @(negedge clk);
-    alert   = 1'b0;
-    par     = 1'b0;
-    capture = 1'b0;
-    clear   = 1'b0;
-    push    = '0;
-    sr      = '0;
+    idle_inputs();
     // Every REF handed back so far has been pulsed, no more.
     repeat (10) @(negedge clk);
     for (int r = 0; r < NR; r++) begin
@@ -398,12 +404,7 @@ kept %0d %0d, in window %0d %0d, handed back %0d %0d, pulses %0d %0d",
     n_pair_edge = 0;
     n_edge_both = 0;
     {n_handed, n_drop_crc, n_drop_clear, n_drop_sr, n_late, n_cap} = '0;
-    alert = 1'b0;
-    par = 1'b0;
-    capture = 1'b0;
-    clear = 1'b0;
-    push = '0;
-    sr = '0;
+    idle_inputs();
     for (int unsigned run = 0; run < 2; run++) begin
       w_cur = (run == 0) ? urange(0, 6) : urange(7, 20);
       win = 8'(w_cur);
