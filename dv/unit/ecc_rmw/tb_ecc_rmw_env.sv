@@ -492,6 +492,13 @@ module tb_ecc_rmw_env
     chk(merge_q.size() == 0, $sformatf("%0d filled slots never merged", merge_q.size()));
   endtask
 
+  // A slot drawn at random among those without a case.
+  function automatic int unsigned free_slot();
+    int unsigned x;
+    do x = $urandom_range(NS - 1); while (slot_case[x] != null);
+    return x;
+  endfunction
+
   // Latency: one case at a time, merge port always ready: done exactly 4 cycles after the fill.
   task automatic latency_phase(int unsigned n);
     ready_pct = 100;
@@ -520,11 +527,9 @@ module tb_ecc_rmw_env
       int unsigned s[$];
       while (s.size() < RMW_MAX) begin
         int unsigned x;
-        x = $urandom_range(NS - 1);
-        if (slot_case[x] == null) begin
-          slot_case[x] = new_case(x);
-          s.push_back(x);
-        end
+        x = free_slot();
+        slot_case[x] = new_case(x);
+        s.push_back(x);
       end
       foreach (s[k]) arm(s[k]);
       last_done = -1;
@@ -546,7 +551,7 @@ module tb_ecc_rmw_env
       r = $urandom_range(9);
       if (r < 4 && made < n && busy_count() < RMW_MAX) begin
         int unsigned s;
-        do s = $urandom_range(NS - 1); while (slot_case[s] != null);
+        s = free_slot();
         slot_case[s] = new_case(s);
         arm(s);
         made++;
@@ -592,12 +597,10 @@ module tb_ecc_rmw_env
       k = 1 + $urandom_range(RMW_MAX - 1);
       while (s.size() < k) begin
         int unsigned x;
-        x = $urandom_range(NS - 1);
-        if (slot_case[x] == null) begin
-          slot_case[x] = new_case(x);
-          s.push_back(x);
-          fate.push_back($urandom_range(3));
-        end
+        x = free_slot();
+        slot_case[x] = new_case(x);
+        s.push_back(x);
+        fate.push_back($urandom_range(3));
       end
       foreach (s[j]) arm(s[j]);
       repeat ($urandom_range(2)) tick();
@@ -638,11 +641,7 @@ module tb_ecc_rmw_env
         endcase
       end
       // A slot never armed (free now) lost: no retry.
-      begin
-        int unsigned x;
-        do x = $urandom_range(NS - 1); while (slot_case[x] != null);
-        lose(x);
-      end
+      lose(free_slot());
       drain_all();
       repeat (3) tick();
     end
