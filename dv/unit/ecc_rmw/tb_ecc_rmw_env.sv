@@ -217,15 +217,20 @@ module tb_ecc_rmw_env
         5
     ))
       1, 2: begin
-        int unsigned b;
+        int unsigned b, x;
+        // The bit index is drawn once: an index with a side effect in a compound assignment is
+        // evaluated twice by the simulator (its SIDEEFFECT warning), a read and a write index.
         b = $urandom_range(7);
-        c.raw[b][$urandom_range(W+7)] ^= 1'b1;
+        x = $urandom_range(W + 7);
+        c.raw[b][x] ^= 1'b1;
         c.n_err[b] = 1;
       end
       3: begin
         for (int unsigned b = 0; b < 8; b++) begin
           if ($urandom_range(1) == 0) begin
-            c.raw[b][$urandom_range(W+7)] ^= 1'b1;
+            int unsigned x;
+            x = $urandom_range(W + 7);
+            c.raw[b][x] ^= 1'b1;
             c.n_err[b] = 1;
           end
         end
