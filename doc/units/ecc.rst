@@ -395,11 +395,12 @@ first delivery's write-back covers the granule, or a newer write that dropped it
 write-back does not wait for its read's release: the queue turns over in a few cycles whatever the
 alert window. With CA parity off a read leaves the buffer in the cycle of its fill, so its result
 is reported 3 cycles after the fill, 6 after the burst's last ``dfi_rddata_valid`` word; with CA
-parity on at ``max(fill, c + W) + 3``, ``c`` the read's issue cycle and ``W`` the alert window
-(safety monitor specification, "Fault reporting", ``ECC_CE``). A full FIFO reports its oldest
-result at once: only a replay list longer than the replay buffer (reads held in the write-CRC
-retention FIFO as well) can fill it. A port read held by the write-CRC retry is released when it leaves the replay buffer, not
-when it leaves the retention FIFO, so a retry that issues it again reports its result a second
+parity on at ``max(fill, c + W) + 3``, ``c`` the read's issue cycle and ``W`` the alert window;
+both when nothing older waits in the replay buffer and no alert is handled (safety monitor
+specification, "Fault reporting", ``ECC_CE``). A full FIFO reports its oldest result at once: only
+a replay list longer than the replay buffer (reads held in the write-CRC retention FIFO as well)
+can fill it. A port read held by the write-CRC retry is released when it leaves the replay buffer,
+not when it leaves the retention FIFO, so a retry that issues it again reports its result a second
 time (fault pulse, log record, ``ECC_CNT``).
 
 Read-modify-write merge (``elb_ecc_rmw``)

@@ -60,10 +60,10 @@ levels: they stay high until software clears the status bits.
 
 Each detector's own *detection bound* is the number of core cycles from a cause that a test can
 see (at the DFI or AXI pins, or a register write) to the detector's source bit; the fault outputs
-follow 3 cycles later and ``irq`` 4 cycles later, so a test checks ``fault_ce`` / ``fault_ue``
-against *bound + 3*. Cycle ``t`` below is the core cycle of the cause (for a DFI signal, the cycle
-it is on the DFI pins; for an AXI handshake, the first core-clock edge after the ``aclk`` edge of
-the handshake).
+follow 3 cycles later (*bound + 3*) and ``irq`` 4 cycles later (the margin a test allows:
+``doc/testplan.rst``, ``fault_detect``). Cycle ``t`` below is the core cycle of the cause (for a
+DFI signal, the cycle it is on the DFI pins; for an AXI handshake, the first core-clock edge after
+the ``aclk`` edge of the handshake).
 
 .. list-table::
    :header-rows: 1
@@ -83,7 +83,10 @@ the handshake).
        report register: ECC datapath specification, "Reporting once"); CA parity on:
        ``max(t + 6, c + W + 3)``, ``c`` the read's issue cycle, ``W`` = ``ALERT_WINDOW.VALUE``, at
        least ``ceil((PHY command delay + PL + tPAR_ALERT_ON + PHY alert delay) / ratio) + 1``
-       (section "Alert window"): the read leaves the buffer at ``c + W`` at the earliest
+       (section "Alert window"): the read leaves the buffer at ``c + W`` at the earliest. Both
+       hold when no older entry waits in the replay buffer (one entry leaves per cycle, from the
+       head), ``ALERT_n`` is high, no alert sequence runs and the write-CRC retention FIFO does
+       not hold the head (section "Replay buffer"); otherwise the report is later by that wait
    * - ``ECC_UE``
      - UE
      - decoder (ecc): double-bit or address error, poison pattern
@@ -234,9 +237,10 @@ two commands enter per cycle (the row-slot command first: its phase is earlier).
 An entry *leaves the window* when its age (core cycles since its issue) is at least ``W``; a write
 also waits until the DFI write path has fetched its data from the write data SRAM (the fetch
 requests ``wrd_req`` come in write issue order, and the buffer counts them), and a read until its
-burst has passed the DFI read path (``dec_valid``, in read issue order, also counted). So a release
-always follows the last use of the slot or the last fill of the return-buffer entry. One entry
-leaves per cycle, from the head. Leaving produces a release:
+burst's fill, 3 cycles after its last ``dfi_rddata_valid`` word (the bursts the DFI read path
+completes, ``rd_pop``, come in read issue order and are counted ``1 + ELB_DEC_LAT`` cycles late).
+So a release always follows the last use of the slot or the last fill of the return-buffer
+entry. One entry leaves per cycle, from the head. Leaving produces a release:
 
 * write: ``wslot_rel`` (slot index) to ``elb_dbuf``, which frees the write data slot then (the DFI
   write path no longer frees it: ``wrd_req.free`` is ignored by ``elb_dbuf``);

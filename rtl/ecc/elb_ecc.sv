@@ -14,8 +14,8 @@
 //   RMW merge (elb_ecc_rmw) through the data buffers' merge port. A read's result (fault,
 //   log record, scrub result on rep_*) is reported when its read leaves the replay buffer.
 // Latency: enc_valid_i -> enc_valid_o ELB_ENC_LAT = 1 cycle; dec_valid_i -> dec_valid_o
-//   ELB_DEC_LAT = 2 cycles (elb_ecc_dpipe); the report one cycle after the read leaves the
-//   replay buffer (elb_ecc_rel), at the earliest one cycle after the fill.
+//   ELB_DEC_LAT = 2 cycles (elb_ecc_dpipe); the report 2 cycles after rd_leave_i (3 after the
+//   read leaves the replay buffer; elb_ecc_rel), at the earliest 3 cycles after the fill.
 // Handshakes: none; both paths are fixed-latency pipelines without backpressure.
 module elb_ecc #(
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,

@@ -6,8 +6,9 @@
 //   replay (rising rp_drive_i) drops every result not yet released, also those still in the two
 //   decode stages; the resume (sequence end without a stop) releases every result, also those of
 //   the next two fills. An uncorrectable stop or an init start drops what is not released.
-// Latency: rd_leave_i in t -> report in t + 1 (registered outputs) when no older result waits;
-//   the release event needs the read's fill in t or earlier.
+// Latency: rd_leave_i in t -> report in t + 2 (release count register, then registered
+//   outputs) when no older result waits; the release event needs the read's fill in t - 1 or
+//   earlier.
 // Handshakes: none. Outputs are one-cycle pulses; push_o: this cycle's fill is kept in the FIFO
 //   entry push_idx_o; rel_valid_o / rel_idx_o: the entry reported with this cycle's outputs.
 module elb_ecc_rel #(
