@@ -158,7 +158,8 @@ Scheduler datapath in index form
 This is the interface between the transaction scheduler, the bank machines and the command
 scheduler that replaces the payload-carrying candidates of the two subsections above. No structure
 between them scales as entries x banks x payload width: a candidate is an entry index and a few
-bits, and the full entry is read from its pool by index only for the granted commands.
+bits, and the full entry is read from its pool by index only for the granted commands. Area
+limit: the transaction scheduler at ``vision_main`` is at most 200,000 cells.
 
 * ``cand_valid_o[b]`` / ``cand_o[b]`` (``elb_cand_t``: ``write``, ``hp``, ``top``, ``row_hit``,
   ``more_hits``, ``grp``, ``ts``, ``entry``), registered in the transaction scheduler. ``row_hit``
@@ -341,33 +342,23 @@ skips its register. Each unit specification states its stage depths; the test
 ``idle_read_latency`` measures the total. The rows are upper bounds per stage; the target binds on
 the measured total.
 
-=============================================================  ======  ========  ==================
-stage                                                          bound   measured  unit
-=============================================================  ======  ========  ==================
-AR async FIFO into core_clk                                    4 (e)   3 (a)     port
-split and address map                                          1                 port, arb
-arbitration and pool insert                                    1       1 (b)     arb, txn
-bank select, registered ACT request, pick and DFI output       3       3         txn, bank, cmd, dfi
+=============================================================  ======  ==================
+stage                                                          bound   unit
+=============================================================  ======  ==================
+AR async FIFO into core_clk                                    4 (a)   port
+split and address map                                          1       port, arb
+arbitration and pool insert                                    1       arb, txn
+bank select, registered ACT request, pick and DFI output       3       txn, bank, cmd, dfi
 register
-PHY model, command path and read path together (default)       2       1.5 (c)   test bench
-read-data align and two-stage ECC decode                       3       5 (d)     dfi, ecc
-return buffer and R async FIFO to aclk                         4                 dbuf, port
-sum of the rows                                                18      13.5
-=============================================================  ======  ========  ==================
+PHY model, command path and read path together (default)       2       test bench
+read-data align and two-stage ECC decode                       3       dfi, ecc
+return buffer and R async FIFO to aclk                         4       dbuf, port
+sum of the rows                                                18
+=============================================================  ======  ==================
 
-Measured in ``dashcam_lite`` with ``idle_read_latency`` (seed 1, 205 reads, every one the same)
-from a cycle trace of the testbench's core-cycle counter at the AR handshake, the pool insert,
-the candidate, the bank request register, the grant register, the DFI ACT and RD commands, the
-first ``dfi_rddata_valid`` and the first R handshake; the decode was the one-stage ECC decode.
-(a) AR handshake to the pool insert, rows 1, 2 and the arbitration together; (b) the insert
-cycle to the candidate shown (empty-bank fast path); (c) DFI RD to the first
-``dfi_rddata_valid`` is 7 core cycles, of which CL is 5.5; (d) first ``dfi_rddata_valid`` to the
-first R handshake, rows 6 and 7 together. The sum of the rows, 13.5, rounds with the DFI phases
-to the measured total of 13 core cycles beyond tRCD + CL (median; worst 14); ``vision_main``
-measures 14 (median and worst) by the same test. (e) The AR FIFO shows an entry one ``aclk`` edge
-after its write (2.0 ns, 0.8 core cycle), then within 3 core cycles (Common cells,
-``elb_fifo_async``, "Latency", ``WR_STOP_ASYNC`` = 1): 3.8 core cycles, one above the binding
-architecture's row of 3.
+Measured totals: README, measured results (``idle_read_latency``). (a) The AR FIFO shows an entry
+one ``aclk`` edge after its write (2.0 ns, 0.8 core cycle), then within 3 core cycles (Common
+cells, ``elb_fifo_async``, "Latency", ``WR_STOP_ASYNC`` = 1): 3.8 core cycles, so a bound of 4.
 
 In the third row the candidate is shown in the cycle after the pool insert (empty-bank fast path,
 ``doc/units/txn.rst``), the bank machine computes the ACT request and registers it in that cycle,

@@ -147,7 +147,7 @@ command                                             what it does
 ``make formal``                                     SymbiYosys proofs of ``dv/formal/`` by
                                                     k-induction, one line per proof; fails on any
                                                     proof that is not PASS
-``make mutants``                                    the 30 planted faults of
+``make mutants``                                    the planted faults of
                                                     ``dv/mutants/mutants.txt``, each on a copy of
                                                     the tree against its test; fails on an error
                                                     row or an unwaived survivor
@@ -173,13 +173,12 @@ RAM macros) and fails with a message when it is not set.
 ``dashcam_lite`` simulator (the regression's binaries are of the unfaulted tree and cannot serve
 it), without line coverage and at the Makefile's C++ optimization of each binary, one build per
 binary with every fault behind a run-time select; a run stops at the first line of its log that
-decides it as failed; the rows shown equivalent run eqy instead (110 and 191 s of CPU
-here).
+decides it as failed; the rows shown equivalent run eqy instead (110 and 191 s of CPU).
 
 CI time on two cores. CI must finish within 60 minutes on two cores; the aim is 30. The figures
-to plan with are CPU times (user + sys): the machines these figures come from ran other builds
-beside them (load average 16 to 28 on 8 cores), so wall times say nothing about two free cores,
-and a CPU time taken under load is somewhat inflated (hyper-threads and caches shared). The
+to plan with are CPU times (user + sys): the 8-core hosts these figures come from ran other builds
+beside them (load average 16 to 28), so wall times say nothing about two free cores, and a CPU
+time taken under load is somewhat inflated (hyper-threads and caches shared). The
 Makefile and the test runners append the CPU time of every step to ``build/<user>/cpu_times.txt``
 (GNU time; ``.ci/run`` installs it): each lint, elab, verilation, C++ compile, test run, unit run
 and ``make formal``; ``make mutants`` prints the CPU time of each of its builds, runs and proofs.
@@ -187,32 +186,8 @@ On two free cores the wall time is at least the sum divided by two, and at least
 chain of steps that must follow each other (the ``vision_main`` verilation, its compile, its
 longest test).
 
-CPU seconds (user + sys) of a CI run from a clean clone, by step: the steps that this
-revision's flags leave as they were from ``build/ci/cpu_times.txt`` of a CI run on the
-machine, the others measured in the ``ci`` build folder on the same verilated output or
-binary:
-
-=========================================  ========  ==============================================
-step                                          CPU s  note
-=========================================  ========  ==============================================
-lint (Verilator, slang, Verible)                333  Verilator ``vision_main`` 253
-``make elab``                                   198  ``vision_main`` 150
-``vision_main`` simulator build               1,353  verilation 292, C++ 1,061
-``dashcam_lite`` simulator build                562  verilation 40, C++ 522
-unit testbench builds (16)                    1,607  ``txn_sched`` 360; ``rhm`` 220 and
-                                                     ``init_train`` 112 at -O0 (at -O1: 543 and
-                                                     194)
-``vision_main`` tests (70)                    8,139  three known failures that run to the watchdog:
-                                                     2,344
-``dashcam_lite`` tests (85)                     778
-unit testbench runs (28)                        267  ``txn_sched`` 87, ``bank`` 69; ``rhm`` 26 at
-                                                     -O0 (7 at -O1)
-``make formal``                                  29  ``make coverage`` not timed (about 17 s wall)
-``make mutants``                              1,615  builds 866 (``dashcam_lite`` 491, ``bank``
-                                                     136, ``cmd_sched`` 120), runs 440, eqy 306,
-                                                     the runner 3
-total                                        14,881  124 minutes on two cores
-=========================================  ========  ==============================================
+The times of this revision's CI run (wall time by part, CPU time in all) and what remains over
+the budget: README, "CI time" and known issues ("CI on two cores").
 
 What each saving does, and what was measured and left as it was:
 
@@ -241,9 +216,9 @@ What each saving does, and what was measured and left as it was:
   its own; a row's test is the cheapest found that kills it, a ``dashcam_lite`` test where that
   spares a unit testbench's copy (m04, m07, m18, m27, m29: no copies of ``txn_sched``,
   ``ecc_scrub``, ``wr_crc`` and ``init_train``, about 730 s). The ``dashcam_lite`` copy builds
-  in 491 to 562 s at ``-O1`` without line coverage; the whole table (31 killed, 2 proved
-  equivalent, 2 waived, no error) takes 1,615 s, of which the runs 440 s (the rows' and 19 at
-  select 0; a killed ``dashcam_lite`` row 0 to 13 s, a ``single_port_random`` hang to its
+  in 491 to 562 s at ``-O1`` without line coverage; the whole table takes 1,615 s, of which the runs
+  440 s (the rows' and 19 at select 0; a killed ``dashcam_lite`` row 0 to 13 s, a
+  ``single_port_random`` hang to its
   watchdog 33 s). The unit copies were built without ccache, so each also compiled Verilator's
   runtime files, which ccache serves in ``.ci/run`` (``fifo_async``: 32 s here against 7 s in a
   CI run).
@@ -266,17 +241,14 @@ What each saving does, and what was measured and left as it was:
   without, so the two share no parse. Coverage instrumentation stays in every regression build:
   the CI runs are the coverage runs.
 
-What remains over the budget of 7,200 CPU seconds (60 minutes on two cores): 14,881 s, about
-124 minutes. The ``vision_main`` tests alone take 8,139 s. Their simulator runs about 520 core
-cycles per second of CPU against about 4,000 for ``dashcam_lite``; the 70 runs simulate 4.2
-million core cycles, of which 1.2 million are the three known failures' runs to the
-400,000-cycle watchdog and 1.43 million the firmware bring-up with the training of both ranks at
-the start of each test (20,337 of the 22,917 core cycles of ``smoke``). The design's evaluation
-dominates the profile, spread over hundreds of functions (the largest, the sampling of the
-values that concurrent assertions read, 11 %). Not measured here: a ``vision_main`` simulator
-built with Verilator's own ``-O3`` or without ``--x-assign unique``, the unit testbenches
-``age_matrix``, ``port_fw``, ``port_split``, ``ecc_scrub``, ``fifo_async``, ``safety_flt`` and
-``safety_alert`` at ``-O0``, and ``.ci/run`` pinned to two free cores (the machine had none).
+What remains over the budget of 7,200 CPU seconds (60 minutes on two cores) is mostly the
+simulation of the ``vision_main`` tests: their simulator runs about 520 core cycles per second of
+CPU against about 4,000 for ``dashcam_lite``, and the design's evaluation dominates the profile,
+spread over hundreds of functions (the largest, the sampling of the values that concurrent
+assertions read, 11 %). Not measured: a ``vision_main`` simulator built with Verilator's own
+``-O3`` or without ``--x-assign unique``, the unit testbenches ``age_matrix``, ``port_fw``,
+``port_split``, ``ecc_scrub``, ``fifo_async``, ``safety_flt`` and ``safety_alert`` at ``-O0``,
+and ``.ci/run`` pinned to two free cores.
 
 Timing constraints and sign-off
 -------------------------------
@@ -433,9 +405,9 @@ are not in CI, which has no synthesis output. Output goes to ``build/<user>/<cfg
     ends with its summary line and no failure.
 
 
-Run on this revision's ``dashcam_lite`` netlist (295,828 cell instances, 44,828 of them flops),
-on a machine shared by several builds (load average about 33 on 8 cores, so wall times are
-two to three times the CPU times):
+Last run, on an earlier revision's ``dashcam_lite`` netlist (295,828 cell instances, 44,828 of
+them flops; not run on this revision's: README, known issues), on an 8-core host running other
+builds (load average about 33, so wall times are two to three times the CPU times):
 
 * ``gl-models``: pass; 192 models, 71 cell types used, 13,736 self-check comparisons of 23
   sequential cells, 0 mismatches; flattened into 694,169 gate and flop cells in 353 s (6 min 8 s
@@ -446,6 +418,7 @@ two to three times the CPU times):
   1,905 s with one compiler job, run 94 s; 48 min 23 s in all (17 min of CPU). Not in CI.
 * ``gl-xcheck``: not completed on this netlist. The Icarus compile (``ivl``) of the flattened
   netlist was stopped unfinished after 76 minutes (49 minutes of CPU, 2.0 GB, its memory
-  unchanged for the last hour), so the X check of this revision is open. Flattening shortens Verilator's build, not Icarus's: on the hierarchical netlist of two
-  revisions earlier (``GL_XCHECK_SRC``) the compile took 1,882 s and the check passed (36
-  control outputs, 169 bits, known from core cycle 64 to 256 after the release of reset).
+  unchanged for the last hour), so the X check of the flattened netlist is open. Flattening shortens
+  Verilator's build, not Icarus's: on the hierarchical netlist of two revisions earlier
+  (``GL_XCHECK_SRC``) the compile took 1,882 s and the check passed (36 control outputs, 169 bits,
+  known from core cycle 64 to 256 after the release of reset).

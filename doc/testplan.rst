@@ -697,9 +697,9 @@ taken from the DFI pins and the self-test's start and done. Measured by ``make t
 CFG=vision_main TEST=smoke SEED=1``, with ``PLUSARGS=+DV_FULL_TRAIN`` and without: the full
 training bring-up takes 20,337 core cycles
 (training 14,984, register programming 3,133, the checks after the interrupt 1,532, power-up 406,
-the waits of tZQinit beside the self-test 184, the self-test 66, MRS 26, ZQCL 6), the fast boot
-5,817 (register programming with the stored taps 3,781, checks 1,532, power-up 406, self-test
-66, MRS 26, ZQCL 6).
+the waits of tZQinit beside the self-test 184, the self-test 66, MRS 26, ZQCL 6); the fast boot
+(register programming with the stored taps, the checks, power-up, self-test, MRS and ZQCL, no
+training): README, known issues ("CI on two cores").
 
 Features, tests and cover points
 --------------------------------
@@ -1204,58 +1204,62 @@ assertion section; the credit and tFAW properties of ``elb_dbuf_wslot``, ``elb_d
 ``elb_cmd_rank_timing`` sit in a section of their own that the harness reads with ``FORMAL``
 and ``SYNTHESIS`` defined.
 
-==============  =================================================================================
-proof           module, parameters, properties
-==============  =================================================================================
-``arb_rr``      ``elb_arb_rr``, N = 5: grant one-hot or zero, only to a requester,
-                work-conserving; no starvation: a requester that keeps requesting is granted
-                within N - 1 grants accepted by others (a wait counter per requester, proved
-                with the bound on the pointer distance)
-``arb_wrr``     ``elb_arb_wrr``, N = 3, 2-bit weights changing at any time: as above, with the
-                bound (N - 1) x (2^WEIGHT_W - 1); turn holder at the pointer, turn length below
-                the largest weight
-``age_matrix``  ``elb_age_matrix``, N = 4, two queries: strict total order of the valid entries
-                (irreflexive, antisymmetric and total, transitive both as triples and as "the
-                older has fewer older entries"), each query's result one-hot, found when its
-                mask has a valid entry, and older than every other valid entry of the mask; the
-                harness checks the order of one arbitrary pair against its allocation order
-``fifo_sync``   ``elb_fifo_sync``, DEPTH = 3, registered and fall-through: count within
-                0..DEPTH, pointers agree with the count, no write when full, no read when
-                empty, output valid held and payload stable until taken, data order of a
-                tracked word (the first stored while none is tracked, followed to the output)
-``fifo_async``  ``elb_fifo_async``, DEPTH = 4, two synchronizer stages, with ``elb_sync_bit``
-                and ``elb_rst_sync``: the two clocks are free inputs of a multiclock proof (any
-                ratio and phase), resets at any time; Gray pointers change one bit per edge,
-                occupancy within DEPTH on each side, no write when full, no read when empty,
-                read valid and data held until taken, synchronizer delay, reset release order
-``dbuf_wslot``  ``elb_dbuf_wslot``, 3 ports, 4 slots, quotas changing at any time: each port's
-                slot count stays within 0..NS, is never decremented below zero and equals the
-                busy slots it owns (a credit is taken by one grant and returned by one free);
-                grants only below the quota and of a free slot
-``dbuf_rob``    ``elb_dbuf_rob``, reduced configuration (4 entries): the reservation count
-                (reservations minus frees) stays within 0..N, equals the reserved entries and
-                agrees with ``alloc_ready_o``; a reservation takes a free entry, a free
-                returns a reserved one (each credit returned exactly once); entries of the
-                output pipeline are reserved, issued, not yet sent and distinct
-``cmd_faw``     ``elb_cmd_rank_timing``, ``vision_main`` (two ranks): a free ACT request is
-                picked only when ``act_ok_o`` allows it and reaches the grant input one cycle
-                later; every ACT comes at least max(tFAW, 1) cycles after the fourth latest ACT
-                of its rank (no tFAW window holds five). tFAW is constant after reset and at
-                most 15 core cycles (the shipped configurations program 9 and 14)
-``arb_min_bw``  ``elb_arb_min_bw``: a regulated transfer only with a token, token count within
-                the bucket depth, an inactive regulator holds nothing, accumulator below the
-                window, tokens move by one per cycle
-==============  =================================================================================
+=====================  =============================================================================
+proof                  module, parameters, properties
+=====================  =============================================================================
+``arb_rr``             ``elb_arb_rr``, N = 5: grant one-hot or zero, only to a requester,
+                       work-conserving; no starvation: a requester that keeps requesting is granted
+                       within N - 1 grants accepted by others (a wait counter per requester, proved
+                       with the bound on the pointer distance)
+``arb_wrr``            ``elb_arb_wrr``, N = 3, 2-bit weights changing at any time: as above, with
+                       the bound (N - 1) x (2^WEIGHT_W - 1); turn holder at the pointer, turn length
+                       below the largest weight
+``age_matrix``         ``elb_age_matrix``, N = 4, two queries: strict total order of the valid
+                       entries (irreflexive, antisymmetric and total, transitive both as triples and
+                       as "the older has fewer older entries"), each query's result one-hot, found
+                       when its mask has a valid entry, and older than every other valid entry of
+                       the mask; the harness checks the order of one arbitrary pair against its
+                       allocation order
+``fifo_sync``          ``elb_fifo_sync``, DEPTH = 3, registered and fall-through: count within
+                       0..DEPTH, pointers agree with the count, no write when full, no read when
+                       empty, output valid held and payload stable until taken, data order of a
+                       tracked word (the first stored while none is tracked, followed to the output)
+``fifo_async``         ``elb_fifo_async``, DEPTH = 4, two synchronizer stages, write stop
+                       asynchronous (``WR_STOP_ASYNC`` = 1), with ``elb_sync_bit`` and
+                       ``elb_rst_sync``: the two clocks are free inputs of a multiclock proof (any
+                       ratio and phase), resets at any time; Gray pointers change one bit per edge,
+                       occupancy within DEPTH on each side, no write when full, no read when empty,
+                       read valid and data held until taken, synchronizer delay, reset release order
+``fifo_async_direct``  the same proof with the write stop synchronous to the write clock
+                       (``WR_STOP_ASYNC`` = 0)
+``dbuf_wslot``         ``elb_dbuf_wslot``, 3 ports, 4 slots, quotas changing at any time: each
+                       port's slot count stays within 0..NS, is never decremented below zero and
+                       equals the busy slots it owns (a credit is taken by one grant and returned by
+                       one free); grants only below the quota and of a free slot
+``dbuf_rob``           ``elb_dbuf_rob``, reduced configuration (4 entries): the reservation count
+                       (reservations minus frees) stays within 0..N, equals the reserved entries and
+                       agrees with ``alloc_ready_o``; a reservation takes a free entry, a free
+                       returns a reserved one (each credit returned exactly once); entries of the
+                       output pipeline are reserved, issued, not yet sent and distinct
+``cmd_faw``            ``elb_cmd_rank_timing``, ``vision_main`` (two ranks): a free ACT request is
+                       picked only when ``act_ok_o`` allows it and reaches the grant input one cycle
+                       later; every ACT comes at least max(tFAW, 1) cycles after the fourth latest
+                       ACT of its rank (no tFAW window holds five). tFAW is constant after reset and
+                       at most 15 core cycles (the shipped configurations program 9 and 14)
+``arb_min_bw``         ``elb_arb_min_bw``: a regulated transfer only with a token, token count
+                       within the bucket depth, an inactive regulator holds nothing, accumulator
+                       below the window, tokens move by one per cycle
+=====================  =============================================================================
 
-Last run: all nine proofs PASS, 20 s on two jobs (40 s with the machine loaded by other builds);
-the longest is ``cmd_faw`` (10 to 22 s).
+Result of the CI run: README, verification status.
 
 Planted faults
 --------------
 
-``make mutants`` checks that the tests find real faults. ``dv/mutants/mutants.txt`` is a table
-of 30 deliberate one-line RTL faults: per row the file, line, old text, new text, the fault
-kind, the test that must catch it and the expected result (killed). The lines are drawn once by
+``make mutants`` checks that the tests find real faults. ``dv/mutants/mutants.txt`` is a table of
+deliberate one-line RTL faults (30 drawn, 5 planted by hand): per row the file, line, old text, new
+text, the fault kind, the test that must catch it and the expected result (killed). The lines are
+drawn once by
 ``dv/mutants/gen_mutants.py`` (the seed and the exact ``shuf`` commands are in the table's
 header): it lists the logic lines of ``rtl/<unit>/*.sv`` (not ``rtl/pkg`` and not the generated
 register package; no comments, declarations, assertion code, reset conditions or elaboration
@@ -1328,49 +1332,27 @@ testbench); a row drawn on a new tree has the test ``auto``, and
 common cell, those whose units instantiate it) and then a short list of ``dashcam_lite`` tests of
 the unit, and records the first that kills.
 
-Table status (seed 20261219): 26 rows killed by their test, two proved equivalent by eqy (m21: the
-default of ``row_pre_d`` in ``elb_cmd_gnt``, which both branches below it overwrite field by field;
-m30: the held-word default of ``elb_dfi_wr`` above the hold positions, never valid there), two
-waived, each with its reason in the table: m25 (the second word of a one-beat R entry, never shown
-at the AXI outputs: equivalent only behind the R async FIFO, out of eqy's reach) and m28 (the
-scrubber's in-flight FIFO made fall-through, different only for a scrub result in its read's own
-transfer cycle, which the scrub port excludes). 15 rows run on unit testbenches (``txn_sched`` m04,
-m07; ``port_arb`` m05, m08, m13; ``safety_alert`` m02, m10, m12, m15; ``ecc_scrub`` m18, m28;
-``fifo_async`` m22; ``cmd_sched`` seed 2 m26; ``wr_crc`` m27; ``init_train`` m29), 13 on
-``dashcam_lite`` top-level tests (``single_port_random`` m01, m06, m20; ``quiesce`` m09, m11;
-``sr_r_backpressure`` m14; ``bist_fail`` m16, m19; ``fault_inject_data`` m17; ``ecc_writeback`` m23;
-``ecc_error`` m24; ``decode_error`` m25; ``wr_recovery`` m03), whose lines no unit testbench
-compiles or, for m17, drives (the unit testbenches tie the parity inversion to 0), and m03 as above.
+Table (seed 20261219; the result of the CI run: README, verification status): two rows proved
+equivalent by eqy (m21: the default of ``row_pre_d`` in ``elb_cmd_gnt``, which both branches
+below it overwrite field by field; m30: the held-word default of ``elb_dfi_wr`` above the hold
+positions, never valid there), two waived, each with its reason in the table: m25 (the second
+word of a one-beat R entry, never shown at the AXI outputs: equivalent only behind the R async
+FIFO, out of eqy's reach) and m28 (the scrubber's in-flight FIFO made fall-through, different only
+for a scrub result in its read's own transfer cycle, which the scrub port excludes). Each row
+names its test: 11 rows run on unit testbenches, 22 on ``dashcam_lite`` top-level tests (where no
+unit testbench compiles the line, where the top-level test spares a unit testbench's copy, and
+m17, whose line the unit testbenches do not drive: they tie the parity inversion to 0).
 m26 (the command scheduler's bound after an RDA or WRA in the tRAS lockout, shortened to one cycle
 of tRP) is killed by the ``cmd_sched`` testbench only: at the top level the bank machines' own
 auto-precharge bound covers it, as every source of REF, ZQCS, MRS and self-refresh entry waits for
 ``rank_closed_o`` (or sends a PREA, which the fault does not touch) and the replayed commands bypass
 the command scheduler; ``ap_lockout_maint``, which makes that bound the binding one, passes with the
-fault. Unit tests strengthened so that the testbench that compiles the line catches it: ``port_arb``
-checks the interference interrupt level with ``IRQ_EN`` off and on (m08), ``init_train`` checks that
-``TRAIN_EYE`` of the lanes at or above the configuration's lane count reads 0 in every cycle (m29),
-``safety_alert`` runs the retry and limit with ``RETRY_MAX`` = 1 (m02, m15); m27 runs on ``wr_crc``,
-whose DFI write path holds the timeline.
+fault. Unit testbench checks made for rows: ``port_arb`` checks the interference interrupt level
+with ``IRQ_EN`` off and on (m08), ``init_train`` checks that ``TRAIN_EYE`` of the lanes at or above
+the configuration's lane count reads 0 in every cycle (the line of m29), ``safety_alert`` runs the
+retry and limit with ``RETRY_MAX`` = 1 (m02, m15).
 
-Whole passes on this revision, ``make mutants BUILD_USER=<user> NPROC=2``, on the machine's 8
-cores at a load average of about 30:
-
-* Last pass, every copy reused from the pass before (same faults, flags and sources): passes,
-  26 killed, 2 proved equivalent, 2 waived, no error; 923 s wall, 1,378 s CPU (``time``), all of
-  it runs and proofs. The longest rows are the four ended by the cycle watchdog (m01, m06, m20,
-  m24: 76 to 130 s wall each) and the baseline runs of ``bank`` and ``txn_sched`` (230 and 267 s
-  wall, the benches' own length at ``-O0``).
-* The pass before it built the unit testbenches it needed (``cmd_sched``, ``ecc_scrub`` twice,
-  ``fifo_async``, ``init_train``, ``port_arb``, ``safety_alert``, ``wr_crc``: 345 s CPU together)
-  and ended with 26 killed, m21 proved, 2 waived and m30 an error: its eqy harness lacked the two
-  write-CRC ports of ``elb_dfi_wr``, added since.
-* From an empty build folder the ``dashcam_lite`` copy took 1,011 s wall with one compiler job
-  (verilated in 47 s), ``bank`` 115 s and ``txn_sched`` 390 s; their CPU time was not recorded
-  (that pass was stopped after its builds, when the watchdog bound was added).
-
-A pass from an empty build folder in one invocation was not timed on this revision; from the
-parts above it is 1,378 s CPU of runs and proofs, 345 s CPU of unit builds, and the builds of
-``dashcam_lite``, ``bank`` and ``txn_sched`` (not measured in CPU). ``make mutants`` runs in CI (``.ci/run``, the part after formal).
+``make mutants`` runs in CI (``.ci/run``, the part after formal); its time: README, "CI time".
 
 Checks of the eqy rows by hand, on the ``elb_dfi_wr`` harness: before this scheme the harness
 was one partition over the whole design with every name matched and strategy ``sat``, and both
@@ -1476,31 +1458,7 @@ covergroup     points and crosses
                width (below 6, 6 to 10, 11 to 47, 48 and more nCK)
 =============  =================================================================================
 
-Last coverage run (partial), on this revision: ``make coverage COV_LIST=<list>`` over the data of
-the whole ``dashcam_lite`` half of the CI list (52 runs), three ``vision_main`` runs (``smoke``,
-``single_port_random``, ``all_ports_random``; the other 49 were not run) and every run of the
-unit list but ``safety_alert`` seed 2, which failed before writing its data (81 data files;
-the runs of ``make regress``'s runners with the simulators and unit testbenches of ``make
-regress-build``): 98.35 % of the lines (6,090 of 6,192) and 95.40 % of the branches (2,261 of
-2,370), assertion code (599 lines and branches) and four unreachable defaults excluded. Unit
-below 90 %: ``rtl/regs``, 82.02 % of the branches: 34 of its 41 uncovered branches are the items
-of the apply engine's job table (a ``case`` in a function read by a continuous assignment, whose
-points Verilator counts for the first item only, although every apply steps through all of them
-and ``apb_regs`` checks the results); they are not excluded (not an exclusion kind of this plan).
-Cover points: 539 of 774 bins hit, 97 misses listed in ``dv/cov/known_miss.txt`` (among them
-now the six bins of firewall ports 6 and 7, which no shipped configuration has), 138 neither
-hit nor listed, so the target fails: the bins of the second rank and bank groups 2 and 3
-(``cg_pair_rbg``, ``cg_pair``), firewall regions 8 to 15 and ports 2 to 5 (``cg_fw_gran``) and
-DFI phases 2 and 3 of ``cg_crc_wr``, which only ``vision_main`` has and whose tests were not run,
-and seven bins of ``cg_fault.x_cls_irq`` (``bist``, ``ca_par_ue``, ``init``, ``ram_parity`` and
-``ref_deadline`` with their interrupt disabled, ``rd_timeout`` and ``wr_timeout`` with it enabled)
-that no test of the list produces in ``dashcam_lite``. Four listed misses were hit
-(``cg_fault.x_cls_out init_x_both``, ``cg_pair.x_pair pre_x_rd_x_same_bank``,
-``cg_pair_rank.x_pair_rank ref__x_pre`` and ``wra_x_ref_``) and are reported as stale; the
-second is listed as illegal (a column command to a bank just precharged) and was not looked into
-(the training's MPR reads after PREA are a candidate), so it stays listed until it is.
-``make coverage`` over the whole CI list of both configurations has not been run on this
-revision.
+Coverage of the CI run: README, verification status.
 
 Runs of the tests of the review fixes and of the coverage tests on the tree with the training of
 every rank, the alert during training and the single detector per DFI handshake, ``dashcam_lite``

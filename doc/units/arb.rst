@@ -332,11 +332,8 @@ channel by that much. A single streaming port therefore uses at most 62.5 % of t
 slots, below the requirement's 90 % for one port streaming sequential 256-byte reads; the
 specification keeps that target and lists it as a known miss with this reason (architecture, "Port
 bound"). In ``dashcam_lite`` the same ratio holds (64 bits at 500 MHz = 4 GB/s against 6.4 GB/s).
-Two ports streaming are not limited by it: ``make test CFG=vision_main TEST=stream_rd SEED=1``
-measured 62.5 % for one port (the bound) and 100 % for two ports streaming disjoint regions (all
-row hits, column commands to alternating bank groups at tCCD_S, no bubble between them), with the
-test's bank-group interleaved address map; ``make test CFG=dashcam_lite TEST=stream_rd SEED=1``
-measured 62.5 % and 99.7 %.
+Two ports streaming are not limited by it (``make test CFG=<cfg> TEST=stream_rd SEED=1``; figures
+in the README's measured results).
 
 Critical path (``vision_main``, six ports): the port's registered ``qos`` -> 16:1 class select (two
 bits) -> boost increment and level decode (with the registered token bits) -> WRR grant (prefix
@@ -513,8 +510,8 @@ common cell ``elb_arb_wrr`` that it instantiates.
 
 Top-level tests with the regulators and the boost enabled (written from this specification,
 ``doc/testplan.rst``): ``make test CFG=vision_main TEST=min_bw SEED=1`` passes (the guarantee
-over every load-condition run, ``QOS_REG_RD_CNT`` equal to the transfer log's count; port 0 at
-LOW got 1.722 GB/s with a 1.050 GB/s reservation, 1.341 GB/s without it);
+over every load-condition run, ``QOS_REG_RD_CNT`` equal to the transfer log's count; the
+bandwidth of port 0 at LOW with and without its reservation: README, measured results);
 ``make test CFG=dashcam_lite TEST=min_bw SEED=1`` fails on the test's own load-condition
 share (59 % of the window, the 8-entry read pool is often full; the guarantee held over every
 run). ``make test TEST=interference SEED=1`` (both configurations) passes: ``ALONE`` and

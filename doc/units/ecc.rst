@@ -960,8 +960,7 @@ queue (all pass but ``rmw_mix``, which misses its latency and rate figures as be
 cycle); the unit testbenches ``ecc_rmw`` (seeds 1 to 3) and ``ecc_scrub`` (seeds 1 and 2). With
 the queue, ``ecc_writeback`` writes back all eight corrected granules of its back-to-back reads
 (three with the one-granule holder) and counts exactly its eight racing write-backs in
-``WB_DROP_CNT``. Isolated-read latency beyond tRCD + CL: 14 / 14 core cycles (median / worst) in
-``vision_main``, 13 / 14 in ``dashcam_lite`` (13 / 13 and 13 / 13 with one decode stage).
+``WB_DROP_CNT``. Isolated-read latency beyond tRCD + CL: README, measured results.
 
 No top-level test programs ``SCRUB_AGE_LIMIT``: escalation and the pass bound are not tested by a
 test of the suite. They were run once outside it, with the register's reset value set to 16 in a

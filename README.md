@@ -148,27 +148,28 @@ counters, the last aggressor, an interrupt.
 Measured results, with refresh on (tREFI of the timing set, up to 8 refreshes postponed and 8
 pulled in, as firmware programs it). The performance tests (`stream_rd`, `idle_read_latency`,
 `cam_mix`, `display_latency`) measure over a window of 8.5 tREFI that opens only once the refresh
-of every rank is in steady state under the test's load (the one-port `stream_rd` window: its row) (pulled-in credit spent; with five ports
-saturating, the first REF forced by the postponement limit issued; the rule is in
-`doc/testplan.rst`), and fail unless the window holds at least floor(8.5) - 1 = 7 REFs of every
-rank; the table gives the REFs per rank. Every figure is from the runs of the CI lists
-(`.ci/run`) on this revision (the vision_main runs with the fast boot except those listed for
-full training in `doc/testplan.rst`, "Bring-up paths"), each with the command that measures it:
+of every rank is in steady state under the test's load (pulled-in credit spent; with five ports
+saturating, the first REF forced by the postponement limit issued; the one-port `stream_rd`
+window: its row; the rule is in `doc/testplan.rst`), and fail unless the window holds at least
+floor(8.5) - 1 = 7 REFs of every rank; the table gives the REFs per rank. Figures are from the CI
+runs (`.ci/run`) of this revision unless the row says otherwise (the vision_main runs with the
+fast boot except those listed for full training in `doc/testplan.rst`, "Bring-up paths"), each
+with the command that measures it:
 
 | figure | target | measured | REF in window (per rank) | make target |
 |---|---|---|---|---|
-| DFI read-slot use, one port streaming 256 B reads (INCR, 8 beats of 32 B, re-reading a 64 KB region from 0x10_0000, IDs 0 to 3 per burst, 32 bursts outstanding, R always ready, reset address map, REF_CTRL at reset: postpone 8, pull-in 8), over 8.5 tREFI from the first REF of the streamed rank that comes at least half a tREFI after the one before and leaves its `REF_STATUS` owed count at 0 or above; the figure depends on each of these | >= 90 % | 60.13 % (MISS: port bound 62.5 %; the same at seed 2) | 8, 9 | `make test CFG=vision_main TEST=stream_rd SEED=1` |
+| DFI read-slot use, one port streaming 256 B reads (INCR, 8 beats of 32 B, re-reading a 64 KB region from 0x10_0000, IDs 0 to 3 per burst, 32 bursts outstanding, R always ready, reset address map, REF_CTRL at reset: postpone 8, pull-in 8), over 8.5 tREFI from the first REF of the streamed rank that comes at least half a tREFI after the one before and leaves its `REF_STATUS` owed count at 0 or above; the figure depends on each of these | >= 90 % | 60.13 % (MISS: port bound 62.5 %; the same at seed 2, run separately) | 8, 9 | `make test CFG=vision_main TEST=stream_rd SEED=<n>` (n = 1, 2) |
 | DFI read-slot use, two ports streaming 256 B reads (each port half of the region; window once the refresh of every rank is steady) | >= 90 % | 95.35 % | 8, 8 | `make test CFG=vision_main TEST=stream_rd SEED=1` |
-| same, dashcam_lite (one port / two ports) | >= 90 % | 59.55 % (MISS, port bound) / 94.62 % | 8 / 8 | `make test CFG=dashcam_lite TEST=stream_rd SEED=1` |
+| same, dashcam_lite (32 beats of 8 B; one port / two ports) | >= 90 % | 59.55 % (MISS, port bound) / 94.62 % | 8 / 8 | `make test CFG=dashcam_lite TEST=stream_rd SEED=1` |
 | isolated read to an idle bank, first beat beyond tRCD + CL (median / worst) | <= 16 core cycles | 15 / 16 | 9, 8 | `make test CFG=vision_main TEST=idle_read_latency SEED=1` |
 | same, dashcam_lite | <= 16 core cycles | 16 / 16 | 8 | `make test CFG=dashcam_lite TEST=idle_read_latency SEED=1` |
 | DQ utilization, camera mix (sources, rates, burst sizes and the address map programmed: `doc/testplan.rst`, `cam_mix`) | >= 70 % | 79.13 % | 8, 8 | `make test CFG=vision_main TEST=cam_mix SEED=3` |
 | row-hit rate, camera mix | | 78.11 % | 8, 8 | `make test CFG=vision_main TEST=cam_mix SEED=3` |
-| DQ utilization, camera mix with the reset address map (no map programming) | >= 70 % | 69.81 % (MISS; two revisions ago, window without the steady-state rule, not re-measured) | | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_MAP_RESET +DV_CAM_LAYOUT=0"` |
+| DQ utilization, camera mix with the reset address map (no map programming) | >= 70 % | 69.81 % (MISS; an earlier revision, window without the steady-state rule; not measured on this revision) | | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_MAP_RESET +DV_CAM_LAYOUT=0"` |
 | DQ utilization, camera mix with write CRC and its retry on | >= 70 % | not measured (known issues) | | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_WR_CRC=1 +DV_CRC_RETRY=14"` |
 | display worst read latency, display at top QoS, five ports saturating, one refresh excepted; from the AR handshake to the first R beat | <= 250 core cycles | 55 (172 over all reads, 45 reads overlapping a refresh of their rank excepted; DQ 82.5 %) | 8, 8 | `make test CFG=vision_main TEST=display_latency SEED=1` |
 | same, the other five ports saturating with random reads and writes, 10 % partial and 20 % narrow writes | <= 250 core cycles | 121 (216 over all reads, 33 excepted; DQ 69.6 %) | 8, 8 | `make test CFG=vision_main TEST=display_latency_pw SEED=1` |
-| same, the other five ports offering single-granule reads and writes without a break (half of the writes partial), every one to the rank and bank of the display's next read in another row; 16,000 core cycles of load (5.2 tREFI with refresh on; not the steady-state window of the tests above) | <= 250 core cycles | 62 (220 over all reads, 18 excepted; DQ 51.9 %); seeds 2 to 4: 59, 62, 67 | 5, 5 | `make test CFG=vision_main TEST=display_latency_bank SEED=1` |
+| same, the other five ports offering single-granule reads and writes without a break (half of the writes partial), every one to the rank and bank of the display's next read in another row; 16,000 core cycles of load (5.2 tREFI with refresh on; not the steady-state window of the tests above) | <= 250 core cycles | 62 (220 over all reads, 18 excepted; DQ 51.9 %); seeds 2 to 4 (run separately): 59, 62, 67 | 5, 5 | `make test CFG=vision_main TEST=display_latency_bank SEED=<n>` (n = 1 to 4) |
 | column commands to one bank with queued row hits (reads), refresh spans excluded | one per tCCD_L (2 core cycles) | one per 2 core cycles (4,809 intervals), no lost slot | | `make test CFG=vision_main TEST=col_rate SEED=1` |
 | column commands over alternate bank groups, reads / writes, refresh spans excluded | one per core cycle (tCCD_S) | 1.00 / 1.00 (7,684 / 7,660 intervals, no lost slot) | | `make test CFG=vision_main TEST=col_rate SEED=1` |
 | same, dashcam_lite: one bank / alternate bank groups, reads | one per 3 / one per 2 core cycles | met / MISS (0.4998 and, writes, 0.4988 per core cycle: no lost slot with a queued read; slots without one) | | `make test CFG=dashcam_lite TEST=col_rate SEED=1` |
@@ -180,7 +181,7 @@ full training in `doc/testplan.rst`, "Bring-up paths"), each with the command th
 | reads right behind suspect writes to the same granule | the new data after the retry | 16 failed bursts re-sent, 16 held reads re-issued, 0 mismatches | | `make test CFG=vision_main TEST=wr_crc_rd_hold SEED=1` |
 | activation counting, victim mode, more aggressors than K (7 rows, K = 4), threshold 24 | every row within threshold + window ACTs / (K + 1) | 210 triggers, 420 victim pairs, 3,162 device checks, 0 above the bound | | `make test CFG=dashcam_lite TEST=row_hammer_many SEED=1` |
 | source grouping: row-hit rate FR-FCFS / grouping, mean same-source run | | 96.97 % / 96.97 %, run 1.00 -> 2.21 (cap 4; 79 runs reached the cap, none beyond it) | | `make test CFG=vision_main TEST=grouping SEED=1` |
-| worst normal read under continuous writes (drain limits 16 writes, 64 cycles), reads overlapping a refresh excepted | within the bound of doc/units/txn.rst | 89 against 140 core cycles (33 without writes) | | `make test CFG=vision_main TEST=drain_read_wait SEED=1` |
+| worst normal read under continuous writes (drain limits 16 writes, 64 cycles), reads overlapping a refresh excepted | within the bound of doc/units/txn.rst | 89 against the test's bound of 140 core cycles (T + 3, one below the specification's T + 4; 33 without writes) | | `make test CFG=vision_main TEST=drain_read_wait SEED=1` |
 | LOW port with a read reservation of 1.05 GB/s, other ports saturating (regulator on / off) | >= reservation while the read pool accepts (the load condition of the port arbiter's specification) | 1.688 / 1.296 GB/s (the load condition held in 26,037 / 24,539 of 26,520 cycles) | | `make test CFG=vision_main TEST=min_bw SEED=1` |
 | read-modify-write, insertion to the merged write's grant / rate to open rows | about 28 cycles / one per 7 cycles (specification's estimate) | 32 / one per 8.38 cycles (MISS) | | `make test CFG=vision_main TEST=rmw_mix SEED=1` |
 | patrol scrub pass of 64 granules under a steady port read load (`SCRUB_AGE_LIMIT` 256) | within the bound of doc/units/ecc.rst | 20,949 against a bound of 32,414 core cycles (scrub reads and results counted from the scrub port: every read taken gives one result) | | `make test CFG=vision_main TEST=scrub SEED=1` |
@@ -278,12 +279,13 @@ Core clock, area and layout
   read release, the data buffers and a port's R path into a return-buffer RAM read enable (depth
   53 to 56); registering the release at the safety-monitor / data-buffer boundary, or computing
   the replay buffer's age compare a cycle ahead, removes it. The write-CRC retry put its
-  retention FIFO behind that replay buffer; in this revision's `dashcam_lite` synthesis the worst
-  path starts at the same replay-buffer head (core_clk +292.7 ps there).
+  retention FIFO behind that replay buffer; the worst path of this revision's `dashcam_lite`
+  synthesis starts at that FIFO's head ("Synthesis and layout" above).
 - Transaction scheduler area at vision_main: 262,368 cells in that synthesis (252,814 at unit
-  synthesis) against the architecture's 200,000 (MISS after two reductions: 416,028 -> 309,432 ->
-  252,814): pick entries 42.0k, candidate extraction 34.9k, age matrices 25.0k, pick banks 16.4k,
-  pool read ports 15.6k, ordering 15.1k (unit synthesis).
+  synthesis, `syn/unit_synth.sh elb_txn_sched vision_main <dir>`) against the limit of 200,000
+  (doc/architecture.rst, "Scheduler datapath in index form"; MISS): pick entries 42.0k, candidate
+  extraction 34.9k, age matrices 25.0k, pick banks 16.4k, pool read ports 15.6k, ordering 15.1k
+  (unit synthesis).
 - `make pnr CFG=dashcam_lite` has not passed, after three attempts at the layout of the result
   (MISS): of the 18 units of `syn/pnr_units.txt` the ten in the layout table above are laid out
   on this revision's netlist, six of them meeting setup, hold, recovery and removal at both
@@ -339,9 +341,9 @@ Performance
   `dv/tests/known_fail.txt` by that error ("performance target missed: DFI read-slot use, one
   port"); its two-port figure is checked and met.
 - The AW, AR and W FIFOs show an entry one aclk edge after its write, so that an entry whose
-  write a port reset cuts is never shown: the AR crossing takes 4 core cycles in the latency
-  budget of doc/architecture.rst, one above the binding architecture's row, and the isolated
-  read in dashcam_lite measures 16 / 16 core cycles beyond tRCD + CL, at the 16-cycle target with no margin.
+  write a port reset cuts is never shown: the AR crossing takes up to 4 core cycles
+  (doc/architecture.rst, "Latency budget"), and the isolated read in dashcam_lite is at the
+  16-cycle target with no margin (results table).
 - Write CRC on: distances from a write are one core cycle longer even for a write placed without
   slip (up to R - 1 nCK more than needed), write to write in one bank group takes one cycle more
   than tCCD_L, and a write slipped onto the next cycle's row phase costs that cycle's row slot (one
@@ -351,12 +353,12 @@ Performance
   not run with CRC on. With the retry on, a write-data slot stays held for the CRC window after its
   write's issue, so `dashcam_lite`'s eight slots carry at most about eight granules per window
   (`wr_crc_rate` with the retry on loses write slots; it runs with the retry off).
-- Camera mix with the register reset map (no map programming) reached 69.81 % against 70 % two
-  revisions ago (second attempt at the figure); not re-measured with the steady-state window.
+- Camera mix with the register reset map (no map programming) misses 70 % (results table;
+  second attempt at the figure); not measured on this revision.
 - Read-modify-write misses the specification's estimate (about 28 core cycles per RMW to an open
   row, one per 7 cycles with four in flight; the figures in the results table): `rmw_mix` fails in
-  vision_main on those bounds only (every beat passes; the test compares with its earlier figures,
-  26 and 6.5); dashcam_lite prints 32 and one per 8.97.
+  vision_main on those bounds only (every beat passes; the test compares with 26 and 6.5);
+  dashcam_lite prints 32 and one per 8.97 (`make test CFG=dashcam_lite TEST=rmw_mix SEED=1`).
 - `col_rate` (b) fails in `dashcam_lite`: two slots of the window had no read queued (at least 10
   cycles, the insertion-to-DFI latency and margin) in an open bank, so the rate misses one per 2
   core cycles; no slot with a queued read was lost. The 8-entry read pool does not keep the banks
@@ -370,25 +372,27 @@ Performance
   later than tCCD_L allows; with grouping and a cap of 1, a column grant that starts a new source
   hides every candidate not of the previous source for one load. Newly inserted requests become
   candidates from insertion + 5 (fast path: + 1); the drain read-wait bound of the specification
-  is T + 4 (`drain_read_wait` still checks T + 3, with margin). Source grouping lost its
-  look-ahead: the mean same-source run is 2.26 against 2.74 before it (cap 4).
+  is T + 4 (`drain_read_wait` checks T + 3: results table). Source grouping has no look-ahead
+  (same-source run in the results table).
 - Command scheduler: conservative around maintenance commands (a maintenance grant waits for the
   whole rank to be idle; bank commands wait three cycles after a maintenance command of their
   rank); the picks run beside the maintenance arbitration, so a maintenance grant leaves the column
   slot empty when the column winner is to its ranks; the RDA/WRA-to-ACT bound may be up to two
   cycles longer than DDR4 needs; the training MPR read loads no column timer. The order module is
-  27,179 cells at vision_main (it compares the full key width, of which 8 bits vary).
+  27,179 cells at vision_main (`syn/unit_synth.sh elb_cmd_order vision_main <dir>`; it compares
+  the full key width, of which 8 bits vary).
 - Performance windows wait for steady-state refresh (`doc/testplan.rst`): about 8 tREFI of load to
   spend the pull-in credit, about 16 with five ports saturating, so those tests run two to three
   times as many cycles; the steady state is judged from the device side, and a load whose debt
   keeps rising after the window opens fails on its REF count.
 - `min_bw` fails in dashcam_lite: the 8-entry read pool is full in about 40 % of the cycles under
   that traffic, so the regulator guarantee's load condition holds in 59 % of the window, below the
-  test's 95 % guard (the guarantee held over every load run).
+  test's 95 % guard (the guarantee held over every load run; `make test CFG=dashcam_lite
+  TEST=min_bw SEED=1`).
 - The minimum-bandwidth guarantee is stated only for every enabled rate at most WINDOW / NP;
   `RD_HP_RESERVE` at or above the read-pool size acts as the pool size minus one (not tested).
-- Single-beat AXI bursts run at 80 % of the aclk rate (one granule per core cycle into the pool);
-  data buffers forward at most once every two core cycles.
+- Single-beat AXI bursts run at 80 % of the aclk rate (one granule per core cycle into the pool;
+  doc/units/port.rst); data buffers forward at most once every two core cycles.
 
 Function
 - Address firewall: a denied write granule takes a write-data slot and the SRAM write port before
@@ -400,15 +404,16 @@ Function
   interrupt. No legal AXI burst crosses a 4 KB boundary, so the coverage bins of a burst over
   several regions stay empty; the order of violations within one core cycle is not observed by
   `firewall`. Denied writes reach the fault output at up to 10 core cycles, exactly the bound
-  (7 + 3; the AW, AR and W FIFOs show an entry one aclk edge after its write).
+  (7 + 3; the AW, AR and W FIFOs show an entry one aclk edge after its write; `make test
+  CFG=<cfg> TEST=firewall SEED=1`).
 - Read-modify-write: an uncorrectable read inside a read-modify-write poisons the granule and
   raises ECC_UE, but the write's B response was already OKAY (writes are posted). With the
   write-CRC retry on, a port read held in the retention FIFO that a later replay issues again
   reports its ECC result again (the result is released when the read leaves the replay buffer;
-  not run). ECC results wait for that release: with CA
-  parity on they are reported about `ALERT_WINDOW` cycles after the data, which slows the patrol
-  scrubber (two reads in flight). RMW reads and write-backs are counted in the statistics and the
-  interference monitor of the port they serve; scrub reads in those of port 0.
+  not run). ECC results wait for that release: with CA parity on they are reported at
+  max(fill, issue + `ALERT_WINDOW`) + 3 (doc/units/safety.rst, "Fault reporting"), which slows the
+  patrol scrubber (two reads in flight). RMW reads and write-backs are counted in the statistics and
+  the interference monitor of the port they serve; scrub reads in those of port 0.
 - Uncorrectable stop and second start: a patrol scrub read still in the read pool at the stop
   issues after the new init, while the init start has emptied the scrubber's in-flight FIFO, so
   its result would find no read in flight (the scrubber's assertion `a_done_in_flight`; read
@@ -477,11 +482,13 @@ Function
   write, so a partial write right behind a write whose burst had a CRC error can merge the
   corrupted data. The refresh phase of `wr_crc_race` (2.5 tREFI of corrupted writes, each after
   the retry of the one before) gets 1 REF with 34 CRC pulses in dashcam_lite and 3 with 36 in
-  vision_main: the REFs pulled in before it leave little owed. The cover bin "retry of the window's maximum" is not reached. With DM
+  vision_main (`make test CFG=<cfg> TEST=wr_crc_race SEED=1`): the REFs pulled in before it leave
+  little owed. The cover bin "retry of the window's maximum" is not reached. With DM
   and CRC both on, DDR4 needs tWR_CRC_DM and tWTR_CRC_DM (6 nCK longer at DDR4-3200) while the
   controller adds one core cycle (4 nCK), so software programs the longer values or turns DM off
   (the firmware model turns DM off).
-- Activation counting: `row_hammer_race` fails in vision_main in its ALERT_n phase (a row of
+- Activation counting: `row_hammer_race` fails in vision_main in its ALERT_n phase (`make test
+  CFG=vision_main TEST=row_hammer_race SEED=1`: a row of
   rank 0 reaches 10 and 11 ACTs since its victims were activated against the guarantee of 9;
   the tracker counts the replayed ACTs, taken behind the safety monitor's command mux; not
   analysed further); it passes in dashcam_lite. A held extra REF waits up to three interval expiries (the REF window limit, doc/units/rhm.rst),
@@ -490,7 +497,8 @@ Function
   Rows opened for a request and closed without a column command are counted, not checked (the
   device cannot see the bank's candidate); most are the bank's own precharge after its candidate
   became a row miss. `cam_mix` with the tracker on at the default threshold (its target 70 %) has
-  not been run. The `rhm` unit testbench fails 19 of 352,101 checks, all in its CA-parity phase
+  not been run. The `rhm` unit testbench fails 19 of 352,101 checks (`make utest UTEST=rhm
+  SEED=1`), all in its CA-parity phase
   ("vic_row changed before its done"): a restart at the end of a replay shows in `vic_row_o` two
   cycles after `replay_active` falls while the safety stop ends in the cycle of the fall, so a
   victim ACT granted in that cycle can take the interrupted sequence's row (a hazard, not
@@ -515,30 +523,27 @@ Verification
   expects): `row_hammer_race` in vision_main (its ALERT_n phase: one row 1 to 2
   ACTs above the guarantee; the `rhm` unit bench's hazard above is a candidate).
 - New tests run in one configuration or with weak spots: `replay_no_bank_issue`,
-  `crc_no_bank_issue` and `ref_deadline_alerts` run in vision_main only (two ranks). `wb_newer_write` meets the one-cycle window of a write-back in a few
-  of its 123 trials per run; its reads are one granule (32 bytes in dashcam_lite). The scrub part
-  of `replay_ecc_once` accepts a count range where a replayed read's own write-back reached DRAM
-  before the alert (the read then decodes clean). `stat_bytes` cannot make a 256-byte granule
+  `crc_no_bank_issue` and `ref_deadline_alerts` run in vision_main only (two ranks).
+  `wb_newer_write` meets the one-cycle window of a write-back in a few of its 123 trials per run
+  (`make test CFG=<cfg> TEST=wb_newer_write SEED=1`); its reads are one granule (32 bytes in
+  dashcam_lite). The scrub part of `replay_ecc_once` accepts a count range where a replayed read's
+  own write-back reached DRAM before the alert (the read then decodes clean). `stat_bytes` cannot
+  make a 256-byte granule
   in dashcam_lite within AXI4 (FIXED bursts are at most 16 beats; doc/units/port.rst allows
   FIXED lengths up to 256, beyond AXI4). The device model's self-test (`make regress-long`)
   fails 2 checks in vision_main on a write-leveling case (two ranks in write-leveling mode at
   once), as on the previous revision; it is not in CI.
-- Coverage (`make coverage` over this revision's CI runs of both configurations and the unit
-  testbenches, with the power-state exclusion line corrected): 99.20 % of lines, 97.60 % of
-  branches, assertion code excluded; every unit at least 90 % (lowest: init 95.36 % of its
-  branches, the DFI interface 96.59 % of its lines; the register block 100 % / 99.11 %, after its
-  timing-apply job table moved from a function into an `always_comb` case, which Verilator
-  counts item by item). In the register block a `TIMING_APPLY.REQ` in the apply's commit cycle
-  and the saturation of a 32-bit counter stay uncovered (no test makes the first; the second
-  needs 2^32 events). Cover points: 711 of 797 bins hit; the others are listed in
-  `dv/cov/known_miss.txt` with their reasons, among them bins the CI tests do not produce
-  (rank-1 command pairs of some bank groups, fault-class and interrupt-enable combinations,
-  ALERT_n pulse kinds crossed with widths they cannot have, a merged write-CRC pulse of 11 to 47
-  nCK and `REF_DEADLINE` with its interrupt off, which earlier revisions produced only in failing
-  runs) and one bin whose sample is not reconciled with its definition (`cg_crc_wr` CRC off on
-  phase 1). The `rhm` unit run, a known failure, writes no data file and is not counted.
-  Branches are Verilator's line-coverage points of if/else arms, case items and
-  conditional-operator arms.
+- Coverage (`make coverage` over the CI runs of both configurations and the unit testbenches,
+  assertion code excluded; figures in the verification status above): in the register block a
+  `TIMING_APPLY.REQ` in the apply's commit cycle and the saturation of a 32-bit counter stay
+  uncovered (no test makes the first; the second needs 2^32 events). Cover points: the bins not
+  hit are listed in `dv/cov/known_miss.txt` with their reasons, among them bins the CI tests do
+  not produce (rank-1 command pairs of some bank groups, fault-class and interrupt-enable
+  combinations, ALERT_n pulse kinds crossed with widths they cannot have, a merged write-CRC
+  pulse of 11 to 47 nCK and `REF_DEADLINE` with its interrupt off) and one bin whose sample is not
+  reconciled with its definition (`cg_crc_wr` CRC off on phase 1). The `rhm` unit run, a known
+  failure, writes no data file and is not counted. Branches are Verilator's line-coverage points of
+  if/else arms, case items and conditional-operator arms.
 - Planted faults (`make mutants`, a CI part; deliberate test bugs, each applied to a copy of the
   tree): 30 rows drawn with `shuf` (seed 20261219) and five planted by hand for the new features
   (m31 to m33 write-CRC retry, m35 activation counting, m36 against a listed known failure: the
@@ -550,16 +555,12 @@ Verification
   test must first pass on its copy with the select at 0; a faulted top-level run gets a cycle
   watchdog of four times the fault-free run. Rows of type `eqy:` are proved by register
   correspondence (ports and `*_q` registers matched, memories as registers, each partition by
-  induction with the sby strategy; an unproved partition counts as not equivalent): the installed
-  eqy's sat strategy had proved every partition holding a register without checking it, found by
-  faults that eqy called equivalent, so the earlier m21 and m30 proofs proved nothing; both are
-  proved again with the new method. m25 and m28 are waived by inspection (eqy cannot reach behind
-  the R async FIFO or use the scrub-port contract). The CI run of this revision: 29 killed, m30
-  equivalent, 2 waived and three error rows (the m21 harness lacked the command grant's new
-  victim-row ports; m34 and m35 named the `rhm` unit bench, which fails its fault-free run), all
-  three handled after that run: m21 proved equivalent again (its harness has the new ports), m35
-  killed by `row_hammer_many` in `dashcam_lite`, and m34 (the trigger compare `>=` made `>`, a
-  trigger one ACT late) held out of the table: it survives `row_hammer_many` (the guarantee's slack
+  induction with the sby strategy; an unproved partition counts as not equivalent; the installed
+  eqy's sat strategy proves every partition holding a register without checking it, so it is not
+  used: doc/testplan.rst, "Planted faults"). m25 and m28 are waived by inspection (eqy cannot
+  reach behind the R async FIFO or use the scrub-port contract). The result of the CI run is in
+  the verification status above. m34 (the trigger compare `>=` made `>`, a trigger one ACT late)
+  is held out of the table: it survives `row_hammer_many` (the guarantee's slack
   covers one ACT) and is killed only by the `rhm` unit bench, whose fault-free run fails in its
   CA-parity phase, so the runner cannot count that kill. It returns to the table with a test that
   passes without it.
@@ -577,12 +578,14 @@ Verification
   `counters` test and the error-log section of `ecc_error` were written by the designers of those
   units, from their specifications; the other tests of those units by others.
 - Statistics counters: saturation is not exercised in simulation (32-bit counters); the read
-  latency histogram counts core-side latency, the AXI latency is up to 21 core cycles longer.
+  latency histogram counts core-side latency, the AXI latency is up to 21 core cycles longer
+  (doc/units/regs.rst, `STAT_LAT_BIN`).
 - CI on two cores misses its 60 minutes and the 120-minute limit: about 15,300 s of CPU time,
-  128 minutes on two cores, by the CPU times of its steps in a run on the loaded machine
-  (doc/integration.rst, CI time; no `.ci/run` pinned to two cores was made). The vision_main
-  tests take 8,182 s of it; the vision_main tests boot with
-  stored training values except those about init and training (bring-up 5,820 instead of
-  20,337 core cycles), and the planted faults run at the Makefile's optimization and stop at
-  their first deciding failure line; what remains is mostly simulation of the vision_main tests
-  (about 520 core cycles per second of CPU), most of the fast boot being APB register traffic.
+  128 minutes on two cores, by the CPU times of its steps in a run on an 8-core host running
+  other builds ("CI time" above; how they are taken: doc/integration.rst, "Build, lint, test and
+  synthesis"; no `.ci/run` pinned to two cores was made). The vision_main tests take 8,182 s of
+  it; they boot with stored training values except those about init and training (bring-up
+  5,820 instead of 20,337 core cycles: `make test CFG=vision_main TEST=smoke SEED=1` without and
+  with `PLUSARGS=+DV_FULL_TRAIN`), and the planted faults run at the Makefile's optimization and
+  stop at their first deciding failure line; what remains is mostly simulation of the vision_main
+  tests (about 520 core cycles per second of CPU), most of the fast boot being APB register traffic.
