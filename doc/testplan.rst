@@ -780,7 +780,7 @@ violation log, fault class, locks
 Multi-granule exclusives, competing      excl_access
 writes, bursts breaking the AXI
 exclusive rules
-Source grouping                          planned (later units)
+Source grouping                          grouping                     ``cg_grp``
 Write CRC: 10-UI bursts, CRC per byte    wr_crc_rate, wr_crc_inject,  ``cg_crc_wr``,
 lane, 5-nCK write spacing on any phase,  ``cam_mix`` with             ``cg_crc_alert``
 INJ_CRC, ALERT_n classification (glitch, ``+DV_WR_CRC=1``, unit
@@ -1101,8 +1101,9 @@ Last run, this revision:
   victim pairs), ``row_hammer_race`` passes (3 stretches of a victim request up while a refresh
   was due, 424 victim ACTs inside read-modify-writes, 3 of 3 alerts during a victim request, no
   guarantee check above the bound); ``smoke`` and ``refresh`` pass.
-* ``mem_selftest``, ``cam_mix +DV_RH`` and ``make coverage`` were not run; ``vision_main`` was not
-  simulated on this revision (``dv/tests/known_fail.txt`` gives the state of its three tests).
+* ``vision_main``: the three tests run in the CI list, ``row_hammer_race`` a listed known failure
+  (``dv/tests/known_fail.txt``; README, known issues). ``cam_mix +DV_RH`` was not run; the device
+  model's self-test ``mem_selftest`` is not in CI (README, known issues).
 
 Races of the requirements
 -------------------------

@@ -495,13 +495,15 @@ On this revision (both configurations unless noted):
   OKAY after a write to one of their granules), ``single_port_random`` and ``all_ports_random``
   (exclusive pairs of two granules among random traffic), ``apb_regs`` (the QoS registers and the
   reset map), ``cam_mix``, ``display_latency``, ``stream_rd`` and ``idle_read_latency`` with the
-  regulators and the boost off (their reset state): all pass, figures unchanged.
+  regulators and the boost off (their reset state): all pass but ``stream_rd``, whose one-port
+  figure is a listed known failure (``dv/tests/known_fail.txt``); figures in the README's
+  measured results.
 * ``make utest UTEST=port_split`` (exclusive bursts over several granules): passes.
 
-* ``sby -f elb_arb_min_bw.sby`` in ``dv/formal/arb_min_bw/``: the regulator's five assertions
+* ``make formal`` (``dv/formal/arb_min_bw/``): the regulator's five assertions
   (token count within the depth, one step per cycle, no take without a token, inactive state
   clear, accumulator below the window) proved by k-induction with every register field free;
-  the proof fails, as it must, with the depth clamp removed.
+  the proof fails, as it must, with the depth clamp removed (a check by hand).
 
 The grant-select assertions of ``elb_port_arb_dir`` are written in the same one-expression form
 (the ports' hold rules are assumptions under ``FORMAL``), but a proof of that module was not
@@ -521,8 +523,8 @@ follow their definition in every window; the raster port's row-hit rate was 92.3
 ``make test TEST=excl_access SEED=1`` (both) passes with exclusives of 2 and 4 granules against
 competing writes to each granule.
 
-Not run: a make target for the proofs (the project's formal flow is not set up); synthesis of
-this revision.
+Synthesis and layout of the port arbiter: README ("Synthesis and layout"; ``port_arb`` in the
+layout table).
 
 Known limitations
 -----------------

@@ -951,22 +951,15 @@ the interrupt level follows status and enable one cycle later.
 What was run (ECC unit)
 -----------------------
 
-On this revision, each with seed 1: the top-level ``smoke``, ``ecc_error``, ``ecc_writeback``,
-``rmw_ue``, ``rmw_mix``, ``partial_write``, ``scrub``, ``bist_fail``, ``fault_inject_data``,
-``fault_inject``, ``fault_detect``, ``refresh_rmw``, ``ca_parity_replay`` and
-``idle_read_latency`` in ``dashcam_lite`` (all pass); in ``vision_main`` the same tests but
-``fault_detect``, with the two-stage decode and before the scrub escalation and the write-back
-queue (all pass but ``rmw_mix``, which misses its latency and rate figures as before, by one more
-cycle); the unit testbenches ``ecc_rmw`` (seeds 1 to 3) and ``ecc_scrub`` (seeds 1 and 2). With
-the queue, ``ecc_writeback`` writes back all eight corrected granules of its back-to-back reads
-(three with the one-granule holder) and counts exactly its eight racing write-backs in
-``WB_DROP_CNT``. Isolated-read latency beyond tRCD + CL: README, measured results.
+The tests of this unit run in the CI lists, in both configurations: the top-level ``smoke``,
+``ecc_error``, ``ecc_writeback``, ``rmw_ue``, ``rmw_mix``, ``partial_write``, ``scrub``,
+``bist_fail``, ``fault_inject_data``, ``fault_inject``, ``fault_detect``, ``refresh_rmw``,
+``ca_parity_replay``, ``replay_ecc_once`` and ``idle_read_latency`` (seed 1), the unit
+testbenches ``ecc_rmw`` and ``ecc_scrub`` (seeds 1 and 2). ``rmw_mix`` fails in ``vision_main`` on
+its latency and rate figures, a listed known failure; figures and results: README, measured
+results and verification status.
 
-No top-level test programs ``SCRUB_AGE_LIMIT``: escalation and the pass bound are not tested by a
-test of the suite. They were run once outside it, with the register's reset value set to 16 in a
-separate build: ``scrub`` in ``dashcam_lite`` (seeds 1 to 3) completed its two passes under its
-port traffic in 78 us of simulated time against 227 us without escalation, with no assertion
-failing; seeds 2 and 3 then fail the test's own check of at most two results after its stop
-(131 for 128: the faster walk takes one more read before the stop write lands). Scrubbing with CA parity alerts is run by
+``scrub`` programs ``SCRUB_AGE_LIMIT`` in its last pass and checks the escalation and the pass bound
+under a steady port read load (``doc/testplan.rst``). Scrubbing with CA parity alerts is run by
 ``replay_ecc_once``. Not run: scrubbing in power-down or self-refresh, the saturation of the 32-bit
 counts.

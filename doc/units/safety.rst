@@ -1092,112 +1092,33 @@ write-data and RAM parity injection (the return-buffer injection without bypass,
 FIFO injection by channel and port), replay-buffer parity, parity on the AXI async FIFOs with the
 marking of the affected data, the ECC boot self-test (``elb_ecc_bist``, run by the init
 sequencer), the lost-read handling, the maintenance gate, the fault class ``FIREWALL`` with its
-programmable kind (its detector is the port front end's address firewall).
+programmable kind (its detector is the port front end's address firewall), the ALERT_n
+classification, the alert sequence without PREA during training, the write-CRC retry (retention
+FIFO, read hold, retry sequence, the ``CRC_*`` registers), the REF hand-back and the wake of ranks
+in power-down by the alert sequence.
 
-Run on this revision: lint (Verilator and slang on both configurations); on dashcam_lite the
-top-level tests of the CI list (``partial_write`` fails as listed); ``fault_detect``, which
-measures the detectors of this page against their detection bounds, on both configurations; on
-vision_main the other safety tests and the random, reset, decode-error, refresh and power tests;
-the elaboration check on both configurations; the unit benches of
-``elb_fifo_async``, ``elb_port_split`` and ``elb_safety_flt``. A designer check outside the
-suite injected into each of the five async FIFOs of a port and saw the marking stated above.
-Not run on this revision: the performance tests of vision_main, synthesis; the lost-read path
-runs only with the PHY model's dropped-burst hook of ``fault_detect``.
+Tests: the top-level tests of this unit in the CI list (``dv/tests/ci_tests.txt``, both
+configurations unless noted): ``ca_parity_replay``, ``alert_b2b``, ``safety_corner``,
+``fault_inject``, ``fault_inject_data``, ``fault_detect``, ``fault_both`` (``dashcam_lite``),
+``dfi_tmo_once``, ``init_grant_timeout``, ``train_alert``, ``wr_crc_rate``, ``wr_crc_inject``,
+``wr_crc``, ``wr_crc_persist``, ``wr_crc_rd_hold``, ``wr_crc_race``, ``recovery_start``,
+``recovery_rmw``, ``replay_ecc_once``, ``ref_urgent_alerts``, ``alert_power_down``,
+``replay_no_bank_issue``, ``crc_no_bank_issue`` and ``ref_deadline_alerts`` (``vision_main``);
+the unit testbenches ``safety_flt``, ``safety_alert`` and ``safety_refback`` (seeds 1 and 2,
+``dv/unit/unit_tests.txt``). None of them is a listed known failure; results: README,
+verification status and known issues. The lost-read path runs only with the PHY model's
+dropped-burst hook of ``fault_detect``.
 
-ALERT_n classification (``elb_safety_alert``): every dashcam_lite test of the CI list passed
-with it at the reset values (``ca_parity_replay`` and ``fault_detect`` among them: parity pulses
-classified as CA parity, ``CA_PAR_CE`` reported), and ``ca_parity_replay`` also with write CRC on
-(testbench plusarg ``+DV_WR_CRC``). A designer check outside the suite drove glitch, write-CRC
-(7, 8 and 24 nCK, one right after a parity pulse) and parity (25 and 60 nCK) pulses at 1:4 into
-the module alone and saw the counts, source bits and last-pulse fields of this page. A
-write-CRC pulse from the device model (one PHY bit error, ``all_ports_random`` with
-``+DV_WR_CRC +PHY_WR_ERR_COUNT=1``) ran the sequence and the test passed; the ``WRITE_CRC``
-status and the fault output were not checked by that test. No test of the suite checks
-``WRITE_CRC``, the glitch filter or the alert counts yet.
-Alert during training and the single DFI handshake detectors (this revision): the alert sequence
-without PREA while the init unit trains, the foreign MPR read, ``rp_active_o`` to the init unit,
-``DFI_TMO_INIT`` reset 2^22 - 1. Run: lint and elaboration of both configurations; on
-dashcam_lite ``smoke``, ``training``, ``init_mr``, ``dfi_update``, ``ca_parity_replay``,
-``apb_regs`` and ``fault_inject`` pass, ``fault_detect`` failed in its case of the removed init
-timeout on ``dfi_init_complete`` (the case has since moved to ``init_grant_timeout``); a designer check outside the
-suite injected one CA parity error into a training MRS (write-leveling entry and exit, MPR entry)
-or MPR read (gate and eye sweeps, the last eye read) at bring-up: each time one ``CA_PAR_CE``,
-the step repeated (``TRAIN_STATUS.REPEATS`` = 1), training passed with every lane within one tap,
-no device-model violation for the MRS cases; for the MPR read cases the device model's rule
-``rdlvl_mpr`` flags the garbage burst of the read the device ignored (a model rule that does not
-yet exempt reads inside an alert window). The retry limit and the uncorrectable stop during
-training were not run. With the tests of the three changes merged (per-rank PHY model, ``train_alert``,
-``dfi_tmo_once``, ``init_grant_timeout``), on dashcam_lite ``fault_detect`` passes;
-``train_alert`` shows each step repeated and the repeat limit (``TRAIN_STATUS`` pass with three
-repeats; fail with ``ALERT``) and fails only on the device model's ``rdlvl_mpr`` rule above;
-``dfi_tmo_once`` passes every time-out case (one ``DFI_TIMEOUT``, counted once, no other class)
-and fails where its firmware model takes the ``DFI_TIMEOUT`` interrupt of a late
-``dfi_init_complete`` for the end of the bring-up (``dv/tests/known_fail.txt``). On vision_main,
-with the testbench before those tests (a PHY model with one delay set, given the taps of the
-last command's rank): ``smoke``, ``training`` (both ranks trained), ``init_mr``, ``dfi_update``
-and ``ca_parity_replay`` pass, ``fault_detect`` fails only in its former case of the init timeout
-on ``dfi_init_complete``; the merged tests were not run on vision_main.
+Checks outside the suite, not repeated on this revision: an injection into each of the five async
+FIFOs of a port showed the marking stated above; glitch, write-CRC (7, 8 and 24 nCK, one right
+after a parity pulse) and parity (25 and 60 nCK) pulses at 1:4 driven into ``elb_safety_alert``
+alone gave the counts, source bits and last-pulse fields of this page; one CA parity error
+injected into a training MRS (write-leveling entry and exit, MPR entry) or MPR read (gate and eye
+sweeps, the last eye read) at bring-up gave one ``CA_PAR_CE`` each time, the step repeated
+(``TRAIN_STATUS.REPEATS`` = 1) and training passed with every lane within one tap; ``wr_crc_rate``
+with the retry on (``Wc`` 24) in ``dashcam_lite`` does not sustain the 5-nCK write stream, as the
+eight write-data slots are held for the window ("Write-data slots").
 
-Write-CRC retry (this revision): built as section "Write-CRC retry" states (``elb_safety_wret``,
-the held flag and granule compare in ``elb_safety_rbuf`` and ``elb_safety_wret``, the sequencer's
-second MR5 round, per-class limits and window capture, the programmable kind of ``WRITE_CRC``,
-the ``CRC_*`` registers). Run on dashcam_lite: lint and elaboration; with the retry off (reset)
-``smoke``, ``all_ports_random``, ``wr_crc_rate``, ``wr_crc_inject``, ``ca_parity_replay``,
-``partial_write``, ``fault_detect``, ``alert_b2b``, ``safety_corner`` and ``fault_inject`` pass;
-with the retry on ``wr_crc`` passes, ``wr_crc_persist`` and ``wr_crc_rd_hold`` fail only in
-device-model tracker checks and ``wr_crc_race`` stopped on ``a_no_issue_in_replay`` when an
-alert sequence met a DFI update (both mended since). A designer check outside the suite ran
-``wr_crc_rate`` with the retry on (``Wc`` 24): the 5-nCK write stream is not sustained, as the
-eight write-data slots of dashcam_lite are held for the window ("Write-data slots"). On
-vision_main, with the retry off, ``smoke`` and ``wr_crc_rate`` pass; with the retry on
-``wr_crc`` passes and ``wr_crc_rd_hold`` fails only in the device-model tracker check, as in
-dashcam_lite. Not run: Verilator lint of the retry's last change on vision_main (its slang lint
-and the Verilator lint of the first version passed), elaboration of the last change,
-``wr_crc_persist`` and ``wr_crc_race`` on vision_main. Internal reads (read-modify-write, scrubber) are not held: a partial write
-or a scrub write-back of a granule right behind a write with a CRC error can merge the
-corrupted data.
-
-DFI updates against the alert sequence (this revision, section "DFI updates"): before it,
-``wr_crc_race`` (dashcam_lite, seed 1) failed on the device model's rules ``ctrlupd_idle`` and
-``phyupd_idle`` (20 violations; 52 with the test's present stimulus). Run on dashcam_lite, seed 1:
-``wr_crc_race`` passes (0 violations; PHY updates raced by 8 CRC pulses, controller updates by
-1, ZQCS by 3, REFs by 7), and ``wr_crc``, ``wr_crc_persist``, ``wr_crc_rd_hold``, ``alert_b2b``,
-``dfi_update``, ``ca_parity_replay``, ``train_alert``, ``refresh_corner``, ``fault_detect``,
-``safety_corner`` and the unit bench ``safety_alert`` (seeds 1 and 2) pass; lint and
-elaboration of both configurations. On vision_main ``wr_crc_race`` has no DFI update violation
-and passes phases (1) and (2) (PHY updates raced by 6 CRC pulses, controller updates by 2, ZQCS
-by 1), then hangs in (2b): the sequence of one CRC pulse never reaches its retry and nothing
-issues after it (``dv/tests/known_fail.txt``; not analysed). Also on vision_main, seed 1:
-``replay_no_bank_issue``, ``crc_no_bank_issue``, ``ref_deadline_alerts``, ``alert_b2b``,
-``wr_crc``, ``wr_crc_persist``, ``wr_crc_rd_hold`` and ``dfi_update`` pass.
-
-REF hand-back (this revision, section "Refresh hand-back"; the replay sends no REF): run: slang
-lint of both configurations and Verilator lint of vision_main (the latter before the hand-back's
-alert input became the qualified alert alone), the unit benches ``safety_alert`` (seeds 1, 2, 4,
-6 and 8 pass; seeds 3, 5 and 7 stop on the bench's cycle watchdog with the make target's random
-register initialization, as on the revision before: the bench left the write-CRC inputs
-``crc_evt_i`` and ``ret_on_i`` unconnected; with them tied to 0, seeds 1 to 8 pass, the capture
-checked per sequence). The unit bench ``safety_refback`` checks the hand-back against a model of
-this section (seeds 1 to 4 pass). ``ref_urgent_alerts`` (persistent parity
-mode, restarts on the re-issued REF and on the sequence's MR5 writes) passes on dashcam_lite and
-vision_main, seeds 1 and 2: the device never owes more than 8 refreshes, no ``REF_DEADLINE``,
-one sequence per case, the ignored REF issued again in the refresh window before the first MR5
-write in every case. On the revision before the hand-back the same test fails on dashcam_lite,
-seeds 1 and 2, in its 6-restart case (the device owes 9 refreshes), and on vision_main, seed 1,
-from its first case on (rank 0, one restart: 9 owed; the debt then stays above 8), and finds no
-such re-issue.
-
-Ranks in power-down at an alert (this revision, "Replay sequence", step 2): before it, the PREA
-of a sequence that began with a rank in power-down was never granted (``alert_power_down``,
-dashcam_lite, seed 1: no ``CA_PAR_CE`` within the bound in its first case; ``wr_crc_race``,
-vision_main, seed 1: rank 1 in power-down at a CRC pulse of phase (3), the sequence held in its
-PREA, no REF afterwards). Run on this revision, seed 1: ``alert_power_down`` passes on
-dashcam_lite (six cases with the rank in power-down at the pulse, one more with the rank woken
-by a refresh first) and on vision_main (six cases, both ranks in power-down; run with the
-test's previous form, which ended at a case not in power-down instead of counting the cases),
-``wr_crc_race`` passes on both; on dashcam_lite
-``ca_parity_replay``, ``alert_b2b``, ``power_down``, ``power_corner``, ``replay_no_bank_issue``,
-``ref_deadline_alerts``, ``quiesce``, ``sr_r_backpressure``, ``train_alert`` and
-``crc_no_bank_issue`` pass, and the unit bench ``safety_alert`` (seed 1); lint and elaboration
-of both configurations. Not run: a rank in self-refresh at an alert, the other vision_main
-tests of the safety unit.
+Not run: a rank in self-refresh at an alert. Internal reads (read-modify-write, scrubber) are not
+held: a partial write or a scrub write-back of a granule right behind a write with a CRC error can
+merge the corrupted data.

@@ -661,10 +661,11 @@ adds to the read's wait in this unit is therefore at most ``T + 4`` core cycles;
 command scheduler may still issue the write column commands already requested by bank machines
 before the switch (at most one per bank) and then the write-to-read turnaround (``tm.wtr_l``).
 With ``MAX_WRITES = M != 0`` a run ends with its ``M``-th write column grant, so the run adds at
-most the time of ``M`` write grants plus the same 4 cycles. A top-level test bounds the worst
-latency of a normal read, with writes offered continuously above the low watermark, by its
-latency without writes plus ``T + 4 + NB * tm.ccd_s + tm.wtr_l``. The bound is for whole-granule
-writes; the read of a read-modify-write is a prio read and is not covered.
+most the time of ``M`` write grants plus the same 4 cycles. The top-level test
+``drain_read_wait`` checks the worst latency of a normal read, with writes offered continuously
+above the low watermark, against its latency without writes plus ``T + 3 + NB * tm.ccd_s +
+tm.wtr_l``, one cycle below this bound. The bound is for whole-granule writes; the read of a
+read-modify-write is a prio read and is not covered.
 
 **Wait of a high-priority read.** Let ``R`` be a top read of bank ``b`` (``cls`` HIGH or REG at
 insertion), eligible from cycle ``e`` (a write it waits for by RAW makes it not eligible: that

@@ -519,9 +519,10 @@ Function
 - The drain limits `SCHED_DRAIN.MAX_WRITES` and `RD_WAIT` reset to 0 (off); firmware programs them.
 
 Verification
-- Known failures of this revision's runs (`dv/tests/known_fail.txt`, each with the failure it
-  expects): `row_hammer_race` in vision_main (its ALERT_n phase: one row 1 to 2
-  ACTs above the guarantee; the `rhm` unit bench's hazard above is a candidate).
+- Known failures (`dv/tests/known_fail.txt` and `dv/unit/known_fail.txt`, each with the failure
+  it expects): `stream_rd` in both configurations, `col_rate` and `min_bw` in dashcam_lite,
+  `rmw_mix` and `row_hammer_race` in vision_main and the `rhm` unit testbench, each under its
+  known issue above (for `row_hammer_race` the `rhm` unit bench's hazard is a candidate).
 - New tests run in one configuration or with weak spots: `replay_no_bank_issue`,
   `crc_no_bank_issue` and `ref_deadline_alerts` run in vision_main only (two ranks).
   `wb_newer_write` meets the one-cycle window of a write-back in a few of its 123 trials per run
