@@ -120,7 +120,7 @@ Build, lint, test and synthesis
 
 The flow uses Verilator 5.052, slang 11, Yosys 0.69 with ``read_slang``, SymbiYosys with the
 Yices SMT solver (``make formal``), Verible, and for implementation the OpenROAD flow scripts
-with the ASAP7 platform (``FLOW_HOME``). These come with the project's machine image;
+with the ASAP7 platform (``FLOW_HOME``). These are installed on the build host beforehand;
 ``.ci/run`` checks for them and fails when one is missing, and installs the Debian packages it
 calls directly.
 

@@ -963,9 +963,8 @@ retention FIFO's leave condition became "age above the window":
 * Cover points hit by these runs: ``cg_crc_retry`` one, several, limit reached; ``cg_crc_hold``
   held, re-issued; not hit: the window's maximum (``dv/cov/known_miss.txt``).
 
-Not run: ``vision_main`` (its simulator with the retry did not finish building under the
-machine's load), so ``cam_mix`` with ``+DV_WR_CRC=1 +DV_CRC_RETRY=14`` and its DQ utilization
-are not measured.
+In ``vision_main`` the retry tests run in the CI list (README, measured results); ``cam_mix``
+with ``+DV_WR_CRC=1 +DV_CRC_RETRY=14`` and its DQ utilization are not measured.
 
 Address firewall
 ----------------
@@ -1355,20 +1354,20 @@ retry and limit with ``RETRY_MAX`` = 1 (m02, m15).
 
 ``make mutants`` runs in CI (``.ci/run``, the part after formal); its time: README, "CI time".
 
-Checks of the eqy rows by hand, on the ``elb_dfi_wr`` harness: before this scheme the harness
-was one partition over the whole design with every name matched and strategy ``sat``, and both
-``crc_inj_made_o`` inverted and ``hold_q`` inverted were reported equivalent. The proofs were
-vacuous: that strategy of the installed eqy runs ``sat`` with undefined initial values
-(``-set-init-undef``) and defined values of formal cells (``-set-def-formal``) on a gate whose
-registers it has made any-init cells, and the two together have no model (a ``sat`` run of such a
-partition over two steps without the assertions finds none; either option alone finds one), so
-every partition holding a register was "proved". With the scheme above, ``crc_inj_made_o``
-inverted is NOT-EQUIVALENT (partitions ``crc_inj_made_o`` and ``u_dut.inj_made_q`` not equivalent;
-99 s wall through the runner's ``prove``), ``hold_q`` inverted is NOT-EQUIVALENT (partitions of
-``dfi_wrdata``, ``dfi_wrdata_mask`` and ``u_dut.hold_q`` not equivalent, 101 s wall), and m21
-(195 partitions, 169 s wall) and m30 (93 partitions, 107 s wall) are proved again (the runner of
-``make mutants`` with its row selection, ``run_mutants.py --only m21 m30``). A fault whose difference needs state that no register
-name matches, beyond the induction depth, is reported not equivalent, never equivalent.
+Checks of the eqy rows by hand, on the ``elb_dfi_wr`` harness: as one partition over the whole
+design with every name matched and strategy ``sat``, the harness reports both ``crc_inj_made_o``
+inverted and ``hold_q`` inverted equivalent. Those proofs are vacuous: that strategy of the
+installed eqy runs ``sat`` with undefined initial values (``-set-init-undef``) and defined values of
+formal cells (``-set-def-formal``) on a gate whose registers it has made any-init cells, and the two
+together have no model (a ``sat`` run of such a partition over two steps without the assertions
+finds none; either option alone finds one), so every partition holding a register is "proved". With
+the scheme above, ``crc_inj_made_o`` inverted is NOT-EQUIVALENT (partitions ``crc_inj_made_o`` and
+``u_dut.inj_made_q`` not equivalent; 99 s wall through the runner's ``prove``), ``hold_q`` inverted
+is NOT-EQUIVALENT (partitions of ``dfi_wrdata``, ``dfi_wrdata_mask`` and ``u_dut.hold_q`` not
+equivalent, 101 s wall), and m21 (195 partitions, 169 s wall) and m30 (93 partitions, 107 s wall)
+are proved (the runner of ``make mutants`` with its row selection, ``run_mutants.py --only m21
+m30``). A fault whose difference needs state that no register name matches, beyond the induction
+depth, is reported not equivalent, never equivalent.
 
 Known failures
 --------------
@@ -1460,22 +1459,3 @@ covergroup     points and crosses
 =============  =================================================================================
 
 Coverage of the CI run: README, verification status.
-
-Runs of the tests of the review fixes and of the coverage tests on the tree with the training of
-every rank, the alert during training and the single detector per DFI handshake, ``dashcam_lite``
-only (``vision_main`` not built; its simulator passes a Verilator lint of the testbench):
-``train_alert`` (145 checks; three alerts, ``REPEATS`` 3, pass; three alerts in one read-eye
-step with ``RETRY_MAX`` 2: fail with ``ALERT``, ``RANK`` 0, ``REPEATS`` 2), ``dfi_tmo_once`` (147
-checks, five handshake time-outs, one ``DFI_TIMEOUT`` each), ``training``, ``init_paths``,
-``power_corner``, ``refresh_corner``, ``safety_corner``, ``smoke``, ``single_port_random``,
-``all_ports_random``, ``random_init``, ``reset_traffic``, ``raw_cross_port``, ``ecc_error``,
-``apb_regs``, ``fault_detect``, ``fault_inject``, ``init_mr``, ``ca_parity_replay``,
-``alert_b2b``, ``refresh``, ``dfi_update``, ``power_down``, ``quiesce``, ``sr_r_backpressure``
-and ``bist_fail`` pass (the other tests of the list were not run on it); ``init_grant_timeout`` stopped at the command scheduler's ``a_maint_hold`` assertion
-there. With the grant timeout holding the request (init specification, "Errors and timeouts")
-``init_grant_timeout`` passes in ``dashcam_lite`` (seed 1, 133 checks; not run in
-``vision_main``), as do ``init_paths``, ``training``, ``train_alert``, ``smoke``,
-``fault_detect``, ``init_mr``, ``dfi_tmo_once``, ``random_init``, ``reset_traffic`` and the
-``init_train`` unit testbench (seeds 1 and 2) there. ``dfi_tmo_once`` on the tree before the fix fails in its init case (the init sequencer's
-own timeout lets ``dfi_init_start`` fall before ``dfi_init_complete``); ``training`` with a delay
-set per rank and ``train_alert`` do not build there (PHY ports per rank, ``TRAIN_STATUS`` fields).

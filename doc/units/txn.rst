@@ -472,7 +472,7 @@ load stage          per entry: ``W2`` and ``W3`` where its bank had a column gra
                     read/write select -> grouping-cap hide -> ``C``, ``N``
 ==================  ===========================================================================
 
-Logic depth (estimates for review; the measured paths are in the README) in ``vision_main``
+Logic depth (estimates; the measured paths are in the README) in ``vision_main``
 (``RN = 64``, ``NB = 32``):
 
 * Stage 2: ``sel1_q`` AND the registered same-bank pair bit AND (for an entry of ``sel1_q``) the

@@ -163,8 +163,8 @@ package elb_dv_pkg;
   // Address firewall
   `include "elb_test_firewall.svh"
   `include "elb_test_firewall_lock.svh"
-  // Review fixes (one detector per DFI handshake, CA parity alert during training) and refresh
-  // paths (helpers of fault_detect)
+  // One detector per DFI handshake, faults of both kinds, refresh paths (helpers of
+  // fault_detect), CA parity alert during training, init grant timeout; write CRC
   `include "elb_test_dfi_tmo_once.svh"
   `include "elb_test_fault_both.svh"
   `include "elb_test_refresh_corner.svh"
@@ -257,7 +257,8 @@ package elb_dv_pkg;
     // Address firewall
     elb_test_firewall t_fwl;
     elb_test_firewall_lock t_fwk;
-    // Review fixes
+    // One detector per DFI handshake, faults of both kinds, refresh paths, alert during training,
+    // init grant timeout; write CRC
     elb_test_dfi_tmo_once t_dto;
     elb_test_fault_both t_fboth;
     elb_test_refresh_corner t_rco;
@@ -539,7 +540,8 @@ package elb_dv_pkg;
         t_fwk = new(env);
         return t_fwk;
       end
-      // Review fixes
+      // One detector per DFI handshake, faults of both kinds, refresh paths, alert during training,
+      // init grant timeout
       "dfi_tmo_once": begin
         t_dto = new(env);
         return t_dto;

@@ -274,8 +274,8 @@ Core clock, area and layout
   ended after 1 h 15 min of mapping), and the transaction scheduler's mapping had run for about
   1 h 30 min, so the figure of this revision is open (third attempt at the figure). The last finished synthesis (an earlier revision, before training of
   every rank, write-CRC retry, activation counting and init `STOP`) missed 400 MHz before
-  placement: -342.5 ps, 188 failing endpoints (the third synthesis at this clock: -773.9 and
-  -910.1 ps before), every failing path from the safety monitor's replay-buffer head through its
+  placement: -342.5 ps, 188 failing endpoints (the third synthesis at this clock), every failing
+  path from the safety monitor's replay-buffer head through its
   read release, the data buffers and a port's R path into a return-buffer RAM read enable (depth
   53 to 56); registering the release at the safety-monitor / data-buffer boundary, or computing
   the replay buffer's age compare a cycle ahead, removes it. The write-CRC retry put its
@@ -307,9 +307,8 @@ Core clock, area and layout
   port 0's layout stands for every port, and the assembly drops the same removed bits of every
   port instance (nothing checks that the other ports leave the same bits unused). ABC over
   three processes (`ELB_ABC_JOBS`) gave the same netlist figures as one process on the previous
-  revision's dashcam_lite synthesis
-  but was not shown faster on this loaded machine (59 minutes here, 36 minutes serial for an
-  earlier revision on a quieter one).
+  revision's dashcam_lite synthesis but was not shown faster on an 8-core host running other
+  builds (59 minutes there, 36 minutes serial for an earlier revision on a less loaded host).
 - Gate-level: `make gl-test` ran `smoke` on an earlier revision's `dashcam_lite` netlist (before
   the write-CRC retry, activation counting and init `STOP`; not run on this revision's), which
   passed its scoreboard (9 checks,
@@ -533,7 +532,7 @@ Verification
   in dashcam_lite within AXI4 (FIXED bursts are at most 16 beats; doc/units/port.rst allows
   FIXED lengths up to 256, beyond AXI4). The device model's self-test (`make regress-long`)
   fails 2 checks in vision_main on a write-leveling case (two ranks in write-leveling mode at
-  once), as on the previous revision; it is not in CI.
+  once); it is not in CI.
 - Coverage (`make coverage` over the CI runs of both configurations and the unit testbenches,
   assertion code excluded; figures in the verification status above): in the register block a
   `TIMING_APPLY.REQ` in the apply's commit cycle and the saturation of a 32-bit counter stay
@@ -546,13 +545,12 @@ Verification
   failure, writes no data file and is not counted. Branches are Verilator's line-coverage points of
   if/else arms, case items and conditional-operator arms.
 - Planted faults (`make mutants`, a CI part; deliberate test bugs, each applied to a copy of the
-  tree): 30 rows drawn with `shuf` (seed 20261219) and five planted by hand for the new features
-  (m31 to m33 write-CRC retry, m35 activation counting, m36 against a listed known failure: the
-  run counts as a kill only when it fails otherwise than its list entry expects); m06's drawn line
-  left the design with the port-reset handshake and its fault was moved by hand to the line that
-  now clears the port's hold (same fault kind). Each binary is
-  built once as a
-  faulted copy holding every row's fault behind its own run-time select (`+ELB_MUT`), and each
+  tree): 30 rows drawn with `shuf` (seed 20261219) and five planted by hand (m31 to m33 write-CRC
+  retry, m35 activation counting, m36 against a listed known failure: the run counts as a kill only
+  when it fails otherwise than its list entry expects); m06's fault is on the line that clears the
+  port's hold, placed by hand (its drawn line is not in the design; same fault kind). Each binary is
+  built once as a faulted copy holding every row's fault behind its own run-time select
+  (`+ELB_MUT`), and each
   test must first pass on its copy with the select at 0; a faulted top-level run gets a cycle
   watchdog of four times the fault-free run. Rows of type `eqy:` are proved by register
   correspondence (ports and `*_q` registers matched, memories as registers, each partition by
@@ -565,19 +563,19 @@ Verification
   covers one ACT) and is killed only by the `rhm` unit bench, whose fault-free run fails in its
   CA-parity phase, so the runner cannot count that kill. It returns to the table with a test that
   passes without it.
-- Unit-testbench builds do not flag an input port of the unit left unconnected (the
-  `safety_alert` bench left `train_i` unconnected, so it came up 1 on some seeds and failed seeds 2
-  and 3; connected since).
+- Unit-testbench builds do not flag an input port of the unit left unconnected (such an input
+  takes a value that depends on the seed, so the bench can fail on some seeds only).
 - Formal: the tFAW proof assumes tFAW constant after reset and at most 15 core cycles (the shipped
   configurations program 9 and 14); the credit and tFAW proofs need harness invariants over the
   modules' internal state, asserted in every cycle.
 - `txn_sched` unit testbench: timing rule 2 (the candidate two cycles after a column grant shows the
   next entry it showed before, unless the pick's order changed) is not checked for a grant whose
   bank holds an entry with an age flag undecided in the three cycles before the grant.
-- The unit testbench `safety_flt` does not connect the new `prog_ue_i` input of `elb_safety_flt`.
-- Unit-testbench authorship: the port arbiter's (`port_arb`), the scrubber's (`ecc_scrub`), the
-  `counters` test and the error-log section of `ecc_error` were written by the designers of those
-  units, from their specifications; the other tests of those units by others.
+- The unit testbench `safety_flt` does not connect the `prog_ue_i` input of `elb_safety_flt`.
+- Independence of tests: the port arbiter's (`port_arb`) and the scrubber's (`ecc_scrub`) unit
+  testbenches, the `counters` test and the error-log section of `ecc_error` were written together
+  with the RTL of those units, from their specifications; the other tests of those units
+  separately from it.
 - Statistics counters: saturation is not exercised in simulation (32-bit counters); the read
   latency histogram counts core-side latency, the AXI latency is up to 21 core cycles longer
   (doc/units/regs.rst, `STAT_LAT_BIN`).
