@@ -852,11 +852,12 @@ escalation on) with more than ``rd_hp_reserve`` free entries; the scrub pass bou
 in ``doc/units/ecc.rst``, "Escalation and the pass bound". With ``L`` = 0 a scrub read may wait
 indefinitely under a steady port read load (best effort).
 
-While some partial write has no RMW read yet (*need*, or waiting behind an older write of its
+While some partial write is not merged (*need*, *wait*, or behind an older write of its
 granule), ``ins_rd_ready_o`` is also low when exactly one read entry is free: the last entry is
 kept for an RMW read. Without it, port reads that wait for an unmerged write (RAW) could fill the
-read pool and block the RMW read that the write needs (a deadlock). The rule depends on registers
-only.
+read pool and block the RMW read that the write needs (a deadlock); a write in *wait* counts
+because its RMW read can be lost and requested again (below, "Lost RMW read"). The rule depends
+on registers only.
 
 Read-modify-write
 ~~~~~~~~~~~~~~~~~

@@ -257,11 +257,14 @@ module elb_txn_rmw #(
     end
   end
 
-  // The last free read entry is kept for an RMW read while a partial write has none yet: port
+  // The last free read entry is kept for an RMW read while a partial write is not merged: port
   // reads that wait for an unmerged write could otherwise fill the pool and block its RMW read.
+  // A write whose RMW read is out counts too: that read can be lost (an uncorrectable stop, a
+  // lost read), and the write then requests it again after the new init, when the port reads
+  // queued behind it may hold every other entry.
   logic keep_last;
 
-  assign keep_last = (|(wr_valid_i & ~wr_full_i & ~sent_q)) && (rd_free_i == RCNT_W'(1));
+  assign keep_last = (|wr_block_o) && (rd_free_i == RCNT_W'(1));
   assign port_rd_ready_o = rd_ready_i && !intl_slot_q && !keep_last && !scrub_keep;
   assign rmw_fire = intl_slot_q && rd_ready_i && req_valid_q && !scrub_first;
   assign scrub_rd_ready_o = intl_slot_q && rd_ready_i && scrub_room && (!req_valid_q || scrub_esc);
