@@ -2,12 +2,14 @@
 //   timer, urgency, pull-in and deadline flags, the REF window limit and the three counters.
 // Function: while run_i and not sr_i the interval counter expires every refi_i cycles (the first
 //   interval is refi_i + first_extra_i: the stagger between ranks); an expiry adds 1 to the owed
-//   count, a granted REF subtracts 1, a REF handed back (ref_back_i: its device ignored it) adds
-//   1 and leaves the REF window count and the issued counter. normal_o: owed >= 1; urgent_o:
-//   owed >= max(1, postpone_i), or the first refresh after self-refresh exit; pullin_o: owed <=
-//   0, owed > -pullin_i and the rank idle with empty pools for pullin_idle_i cycles (nonzero).
-//   An expiry at the limit pulses flt_deadline_o. While sr_i (or !run_i) both timers restart and
-//   the owed count is 0; the fall of sr_i (with run_i) makes the next refresh urgent. The ZQCS
+//   count, a granted REF subtracts 1, a REF handed back (ref_back_i: its device may have ignored
+//   it) adds 1, counts as uncertain and leaves the REF window count and the issued counter. The
+//   device's count adds 1 first_extra_i cycles earlier (dev_owed). normal_o: owed >= 1; urgent_o:
+//   dev_owed >= max(1, postpone_i), or the first refresh after self-refresh exit; pullin_o: owed
+//   <= 0 and the rank idle with empty pools for pullin_idle_i cycles (nonzero); normal and pull-in
+//   only while owed > uncertain - pullin_i. A device expiry at the limit pulses flt_deadline_o.
+//   While sr_i (or !run_i) both timers restart and
+//   the counts are 0; the fall of sr_i (with run_i) makes the next refresh urgent. The ZQCS
 //   counter (zqcs_interval_i, 0 = off) sets zq_owed_o at expiry; a granted ZQCS clears it.
 // REF window: the REFs of every kind (ref_gnt_i, xref_gnt_i) granted in the current and the two
 //   previous intervals; ref_ok_o: fewer than 16; opt_ok_o (pull-in, extra REF): that count plus
@@ -72,6 +74,9 @@ module elb_refresh_rank
   logic iv_started_q;
   logic expire;
   logic signed [OW-1:0] owed_q;
+  logic signed [OW-1:0] dev_owed_q;
+  logic dev_expire;
+  logic [3:0] unsure_q;
   logic signed [OW-1:0] limit;
   logic signed [OW-1:0] pullin_floor;
   logic post_sr_q;
@@ -86,11 +91,17 @@ module elb_refresh_rank
   assign refi_on = (refi_i != '0);
   assign expire = !hold && refi_on && iv_started_q && (iv_q == '0);
   assign expire_o = expire;
+  // The device's interval ends first_extra_i cycles before the rank's own (at iv_q ==
+  // first_extra_i; with no stagger that is the expiry itself): the device counts from the ZQCL
+  // of init, the rank's first interval is longer by the stagger.
+  assign dev_expire = !hold && refi_on && iv_started_q && (iv_q == IV_W'(first_extra_i));
 
   // The limit of owed refreshes: a postponement of 0 acts as 1 (the refresh due now).
   assign limit = (postpone_i == '0) ? OWED_ONE : $signed({1'b0, postpone_i});
-  assign pullin_floor = -$signed({1'b0, pullin_i});
-  assign at_limit = (owed_q >= limit);
+  // Normal refreshes and pull-ins keep the device within pullin_i pulled in also where each
+  // uncertain hand-back was in fact executed (the device then one further ahead per hand-back).
+  assign pullin_floor = $signed({{(OW - 4) {1'b0}}, unsure_q}) - $signed({1'b0, pullin_i});
+  assign at_limit = (dev_owed_q >= limit);
 
   // ------------------------------------------------------------------------------------------
   // Interval timer: loaded at the start with the staggered first interval, reloaded at each
@@ -115,20 +126,39 @@ module elb_refresh_rank
   // ------------------------------------------------------------------------------------------
   // Owed count and the refresh that follows self-refresh exit
   // ------------------------------------------------------------------------------------------
-  // Expiry and hand-back add, a grant subtracts; the count saturates at OWED_MAX.
+  // Expiry and hand-back add, a grant subtracts; the count saturates at OWED_MAX. dev_owed_q is
+  // the same count on the device's intervals: owed_q, plus 1 from the device's expiry to the
+  // rank's own (never more: the stagger is shorter than an interval).
   logic signed [OW+1:0] owed_sum;
+  logic signed [OW+1:0] dev_sum;
 
   assign owed_sum = (OW + 2)'(owed_q) + (OW + 2)'(expire) + (OW + 2)'(back) - (OW + 2)'(ref_gnt_i);
+  assign dev_sum = (OW + 2)'(dev_owed_q) + (OW + 2)'(dev_expire) + (OW + 2)'(back)
+                 - (OW + 2)'(ref_gnt_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed_q <= '0;
+      dev_owed_q <= '0;
     end else if (hold) begin
       owed_q <= '0;
-    end else if (owed_sum > (OW + 2)'(OWED_MAX)) begin
-      owed_q <= OWED_MAX;
+      dev_owed_q <= '0;
     end else begin
-      owed_q <= OW'(owed_sum);
+      owed_q <= (owed_sum > (OW + 2)'(OWED_MAX)) ? OWED_MAX : OW'(owed_sum);
+      dev_owed_q <= (dev_sum > (OW + 2)'(OWED_MAX)) ? OWED_MAX : OW'(dev_sum);
+    end
+  end
+
+  // Uncertain hand-backs since the count started: the safety monitor cannot tell a REF its
+  // device ignored from one executed before the erroneous command or by a rank that saw no
+  // error. Saturates at 15; the bounds hold for up to postpone + pullin - 1 of them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unsure_q <= '0;
+    end else if (hold) begin
+      unsure_q <= '0;
+    end else if (back && (unsure_q != '1)) begin
+      unsure_q <= unsure_q + 1'b1;
     end
   end
 
@@ -204,7 +234,7 @@ module elb_refresh_rank
   // Flags
   // ------------------------------------------------------------------------------------------
   assign owed_o = owed_q;
-  assign normal_o = !hold && (owed_q >= OWED_ONE);
+  assign normal_o = !hold && (owed_q >= OWED_ONE) && (owed_q > pullin_floor);
   assign urgent_o = !hold && (at_limit || post_sr_q);
   assign pullin_o = !hold && (owed_q <= OWED_ZERO) && (owed_q > pullin_floor) && idle_long;
   assign deadline_o = !hold && at_limit;
@@ -214,7 +244,7 @@ module elb_refresh_rank
     if (!rst_n) begin
       flt_deadline_o <= 1'b0;
     end else begin
-      flt_deadline_o <= expire && at_limit;
+      flt_deadline_o <= dev_expire && at_limit;
     end
   end
 
@@ -290,7 +320,7 @@ module elb_refresh_rank
     end
   end
 
-  assign need = ((owed_q > OWED_ZERO) ? NEED_W'(owed_q) : '0) + NEED_W'(post_sr_q);
+  assign need = ((dev_owed_q > OWED_ZERO) ? NEED_W'(dev_owed_q) : '0) + NEED_W'(post_sr_q);
   assign opt_sum = (NEED_W + 1)'(win_q) + (NEED_W + 1)'(need);
   assign ref_ok_o = (win_q < WIN_W'(WIN_MAX));
   assign opt_ok_o = (opt_sum <= (NEED_W + 1)'(OPT_MAX));
@@ -327,6 +357,10 @@ module elb_refresh_rank
   a_owed_range :
   assert property (@(posedge clk) disable iff (!rst_n) owed_q >= OWED_MIN)
   else $error("elb_refresh_rank: more than 8 refreshes pulled in");
+  a_dev_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (owed_q != OWED_MAX) |-> ((dev_owed_q == owed_q) || (dev_owed_q == owed_q + OWED_ONE)))
+  else $error("elb_refresh_rank: device count not the rank's count or one more");
   a_ref_only_run :
   assert property (@(posedge clk) disable iff (!rst_n) ref_gnt_i |-> !hold)
   else $error("elb_refresh_rank: REF granted while the rank is held");
