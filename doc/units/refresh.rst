@@ -171,18 +171,27 @@ self-refresh, the counter runs; every expiry adds 1 to ``o``; every REF granted 
 subtracts 1; every REF handed back by the safety monitor (``ref_back_i[r]``: the REF met a CA
 parity error or followed the erroneous command within the alert window, so its device may have
 ignored it) adds 1 again, so the rank's flags below, ``REF_STATUS`` and the alert sequence's
-refresh window see the refresh as owed. With ``P`` = max(1, ``csr.maint.ref_postpone``) and ``I`` = ``csr.maint.ref_pullin``
+refresh window see the refresh as owed. The device's count ``d`` is the same count on the
+device's intervals, which end ``s`` = ``r * (refi >> log2(NR))`` cycles before the rank's own
+(below): ``d`` = ``o`` + 1 from a device expiry to the rank's expiry, ``d`` = ``o`` otherwise. A
+hand-back is uncertain (the safety monitor cannot tell an ignored REF from one executed before
+the erroneous command or by a rank that saw no error); ``u`` counts them (0 to 15, saturating)
+from the start of the count. With ``P`` = max(1, ``csr.maint.ref_postpone``) and ``I`` = ``csr.maint.ref_pullin``
 (the register block limits both to 8):
 
-* **normal** refresh owed: ``o`` >= 1.
-* **urgent** refresh: ``o`` >= ``P``, or the first refresh after self-refresh exit.
-* **pull-in** allowed: ``o`` <= 0, ``o`` > -``I``, the rank idle (``rank_idle_i``) and the pools empty
-  (``txn_empty_i``) without a break for ``REF_PULLIN_IDLE`` cycles.
-* Deadline flag (``REF_STATUS``) of rank ``r`` = ``o`` >= ``P`` (the refresh at the limit is not
+* **normal** refresh owed: ``o`` >= 1 and ``o`` > ``u`` - ``I``.
+* **urgent** refresh: ``d`` >= ``P``, or the first refresh after self-refresh exit.
+* **pull-in** allowed: ``o`` <= 0, ``o`` > ``u`` - ``I``, the rank idle (``rank_idle_i``) and the
+  pools empty (``txn_empty_i``) without a break for ``REF_PULLIN_IDLE`` cycles.
+* Deadline flag (``REF_STATUS``) of rank ``r`` = ``d`` >= ``P`` (the refresh at the limit is not
   yet issued; legal, no fault).
-* An expiry while ``o`` >= ``P`` (the owed count would pass the limit; with ``P`` = 8 the DDR4 rule
+* A device expiry while ``d`` >= ``P`` (the count would pass the limit; with ``P`` = 8 the DDR4 rule
   of at most 8 postponed refreshes is broken) pulses ``flt_ref_deadline_o`` (fault class
-  ``ELB_FLT_REF_DEADLINE``) and counts as postponed; ``o`` saturates at +15.
+  ``ELB_FLT_REF_DEADLINE``); an expiry of the rank while ``o`` >= 1 counts as postponed; ``o`` and
+  ``d`` saturate at +15.
+* Uncertain hand-backs: the device has executed between none and ``u`` of them, so it is up to
+  ``u`` refreshes further ahead than ``o``; the ``u`` - ``I`` floor keeps it within ``I`` pulled in
+  for every ``u`` up to ``P`` + ``I`` - 1 (an urgent refresh is granted at any ``u``).
 * Postponed counter: +1 at every expiry while ``o`` >= 1 already. Pull-in counter: +1 at every REF
   granted with ``o`` <= 0. Issued counter: +1 at every REF granted, -1 at every REF handed back
   (never below 0; not once saturated).
@@ -190,13 +199,14 @@ refresh window see the refresh as owed. With ``P`` = max(1, ``csr.maint.ref_post
 Interval start and stagger. The counters start when ``ref_en_i`` rises, in the cycle after the
 grant of the last ZQCL of init, where the DRAM's refresh obligation starts (or when
 ``csr.maint.ref_en`` is set); training follows, with refresh windows (below).
-Rank ``r``'s first interval is ``refi + r * (refi >> log2(NR))`` cycles long, every later one
-``refi`` cycles: the ranks come due half an interval apart and never together. A rank's count may
-so lag the device's by at most half an interval, never lead it; an urgent refresh therefore has
-at least half an interval, minus the two cycles from the ZQCL grant to the pins, before the
-device's ninth postponed refresh would be due. A REF that its device ignored is owed again from
-its hand-back, within the alert sequence that its alert starts, so the count then matches the
-device's again; what an urgent refresh waits for under alerts, a REF ignored and issued again
+Rank ``r``'s first interval is ``refi + s`` cycles long, ``s`` = ``r * (refi >> log2(NR))``, every
+later one ``refi`` cycles: the ranks' normal refreshes come due half an interval apart and never
+together. The rank's count ``o`` so lags the device's by ``s``, never leads it (pull-ins and
+normal refreshes are taken on ``o``), while urgency, the deadline flag and the fault are taken on
+``d``, the device's count: an urgent refresh of every rank has one interval, minus the two cycles
+from the ZQCL grant to the pins, before the device's ninth postponed refresh would be due. A REF
+that its device ignored is owed again from its hand-back, within the alert sequence that its
+alert starts; what an urgent refresh waits for under alerts, a REF ignored and issued again
 included, is bounded in the safety monitor specification, "Refresh window".
 
 During training. Between ZQCL and init done ``ref_hold_i`` is high except in the training

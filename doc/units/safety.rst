@@ -143,11 +143,11 @@ the ``aclk`` edge of the handshake).
      - per watchdog, in that section
    * - ``REF_DEADLINE``
      - UE
-     - refresh unit: a rank's refresh interval expired while its owed count was at the
-       postponement limit (``flt_ref_deadline_o``)
+     - refresh unit: a device refresh interval of a rank expired while the rank's device count
+       was at the postponement limit (``flt_ref_deadline_o``)
      - 1
-     - ``t + 1``, ``t`` the interval expiry at which the owed count would pass ``P`` =
-       ``max(1, REF_CTRL.POSTPONE)``: with ``o0`` the owed count left by the last REF to the rank
+     - ``t + 1``, ``t`` the device interval expiry at which the device count would pass ``P`` =
+       ``max(1, REF_CTRL.POSTPONE)``: with ``o0`` the device count left by the last REF to the rank
        (0 unless refreshes were pulled in), the ``(P - o0 + 1)``-th expiry after it, expiries
        ``tREFI`` (``csr.tm.refi``) apart; so at the DFI the source comes more than
        ``(P - o0) * tREFI`` and at most ``(P - o0 + 1) * tREFI + 1`` cycles after the last REF
@@ -403,8 +403,8 @@ counts.
 Refresh window
 ~~~~~~~~~~~~~~
 
-A sequence with restarts can last longer than the margin of an urgent refresh (half a refresh
-interval, ``doc/units/refresh.rst``, "Refresh per rank"). So before each MR5 write of step 4 and
+A sequence with restarts can last longer than the margin of an urgent refresh (one refresh
+interval, ``doc/units/refresh.rst``, "Interval start and stagger"). So before each MR5 write of step 4 and
 each replay step of step 5 (the PREA's tRP, or the previous step's gap, has elapsed: every bank
 is closed and no replayed command's time is still running), while a populated rank not in
 self-refresh has its refresh at the postponement limit (``REF_STATUS`` deadline flag, after
@@ -435,7 +435,7 @@ ignore it again, ``W + 1`` plus the bound once for each alert that hits it, at m
 urgent refresh reaches the device at most ``k * (W + 1 + B)`` after its first issue, ``B`` that
 bound and ``k`` the alerts that hit its REF (1 with no restart on it). Software keeps ``B`` plus
 the refresh unit's own bound from its ``STOP`` (``doc/units/refresh.rst``, "Operation
-sequencer") below half a refresh interval, and ``k * (W + 1 + B)`` plus that bound below half an
+sequencer") below one refresh interval, and ``k * (W + 1 + B)`` plus that bound below one
 interval for the ``k`` it allows (the restarts it expects on a re-issued REF). During an
 uncorrectable stop no window opens (step 7). For a PHY update the refresh unit's settle time
 (``UPD_SETTLE``, ``doc/units/refresh.rst``, "DFI controller-update windows") comes on top;
@@ -895,7 +895,7 @@ expected words cleared), and once the DFI interface is idle takes the uncorrecta
 Age watchdogs: reads, from return-buffer reservation, by ``RD_TIMEOUT`` in the return buffer
 (SLVERR, late data dropped); writes, from pool insertion, by ``WR_TIMEOUT`` in the write pool
 (fault only, B was posted). Refresh deadline: the refresh unit's ``flt_ref_deadline_o`` pulse
-(an interval expired while the rank's owed count was at the postponement limit, so the DDR4 limit
+(a device interval expired while the rank's device count was at the postponement limit, so the DDR4 limit
 of postponed refreshes is broken), not its ``ref_deadline_o`` level, which is high at the limit
 itself and is legal.
 
