@@ -77,7 +77,7 @@ As connected in ``rtl/top/elb_ddrc.sv`` (all in ``core_clk``):
        training sequencer has a refresh window open: the refresh unit starts no operation
    * - ``ref_owed_i``, ``ref_busy_i``
      - in
-     - ``ref_owed_o``, ``ref_busy_o`` of ``elb_refresh``: a refresh is owed (opens a window at the
+     - ``ref_owed_o``, ``ref_busy_o`` of ``elb_refresh``: a normal or urgent refresh is owed (opens a window at the
        next tap boundary); an operation runs or may start (keeps the window open)
    * - ``dfi_init_start_o``
      - out
@@ -659,7 +659,7 @@ Refresh windows
 The refresh unit counts owed refreshes from the ZQCL of init; during training it may start an
 operation only in a window, ``REF_WIN``, which the sequencer opens where the DRAM is in normal
 mode. At every tap boundary of a sweep (after the sample of a tap that is not the last) the
-sequencer looks at ``ref_owed_i`` (some rank owes a refresh, ``o`` >= 1 in the refresh
+sequencer looks at ``ref_owed_i`` (some rank owes a normal or urgent refresh in the refresh
 specification's terms). When it is high the sequencer leaves the mode with the mode's exit MRS
 (MR1 or MR3 with its register value, training enables low), opens the window, and closes it when
 ``ref_busy_i`` is low (nothing owed, no operation running and none about to start: the refresh

@@ -173,10 +173,11 @@ parity error or followed the erroneous command within the alert window, so its d
 ignored it) adds 1 again, so the rank's flags below, ``REF_STATUS`` and the alert sequence's
 refresh window see the refresh as owed. The device's count ``d`` is the same count on the
 device's intervals, which end ``s`` = ``r * (refi >> log2(NR))`` cycles before the rank's own
-(below): ``d`` = ``o`` + 1 from a device expiry to the rank's expiry, ``d`` = ``o`` otherwise. A
-hand-back is uncertain (the safety monitor cannot tell an ignored REF from one executed before
-the erroneous command or by a rank that saw no error); ``u`` counts them (0 to 15, saturating)
-from the start of the count. With ``P`` = max(1, ``csr.maint.ref_postpone``) and ``I`` = ``csr.maint.ref_pullin``
+(below): ``d`` = ``o`` + 1 from the cycle after a device expiry to the rank's expiry, ``d`` = ``o``
+otherwise. A hand-back is uncertain (the safety monitor cannot tell an ignored REF from one
+executed before the erroneous command or by a rank that saw no error); ``u`` counts them (0 to
+15, saturating) from the start of the count, and only a hold (self-refresh, refresh off, a new
+initialization) clears it; no register shows it. With ``P`` = max(1, ``csr.maint.ref_postpone``) and ``I`` = ``csr.maint.ref_pullin``
 (the register block limits both to 8):
 
 * **normal** refresh owed: ``o`` >= 1 and ``o`` > ``u`` - ``I``.
@@ -187,14 +188,17 @@ from the start of the count. With ``P`` = max(1, ``csr.maint.ref_postpone``) and
   yet issued; legal, no fault).
 * A device expiry while ``d`` >= ``P`` (the count would pass the limit; with ``P`` = 8 the DDR4 rule
   of at most 8 postponed refreshes is broken) pulses ``flt_ref_deadline_o`` (fault class
-  ``ELB_FLT_REF_DEADLINE``); an expiry of the rank while ``o`` >= 1 counts as postponed; ``o`` and
-  ``d`` saturate at +15.
+  ``ELB_FLT_REF_DEADLINE``); ``o`` saturates at +15.
 * Uncertain hand-backs: the device has executed between none and ``u`` of them, so it is up to
-  ``u`` refreshes further ahead than ``o``; the ``u`` - ``I`` floor keeps it within ``I`` pulled in
-  for every ``u`` up to ``P`` + ``I`` - 1 (an urgent refresh is granted at any ``u``).
-* Postponed counter: +1 at every expiry while ``o`` >= 1 already. Pull-in counter: +1 at every REF
-  granted with ``o`` <= 0. Issued counter: +1 at every REF granted, -1 at every REF handed back
-  (never below 0; not once saturated).
+  ``u`` refreshes further ahead than ``d``; the ``u`` - ``I`` floor keeps it within ``I`` pulled in
+  for every ``u`` up to ``P`` + ``I`` - 1. An urgent refresh is granted at any ``u``: from ``u`` =
+  ``P`` + ``I`` on the rank gets only urgent refreshes, and the pull-in bound no longer holds,
+  until a hold clears ``u``.
+* Postponed counter: +1 at every device expiry while ``d`` >= 1 already. Pull-in counter: +1 at
+  every REF granted with ``d`` <= 0 (so with ``P`` = 1 a staggered rank's urgent refresh at its
+  device expiry counts as neither). Issued counter: +1 at every REF granted, -1 at every REF
+  handed back (never below 0; not once saturated). ``REF_STATUS`` shows ``o``, so its deadline
+  flag can be set with ``o`` = ``P`` - 1.
 
 Interval start and stagger. The counters start when ``ref_en_i`` rises, in the cycle after the
 grant of the last ZQCL of init, where the DRAM's refresh obligation starts (or when
@@ -202,9 +206,13 @@ grant of the last ZQCL of init, where the DRAM's refresh obligation starts (or w
 Rank ``r``'s first interval is ``refi + s`` cycles long, ``s`` = ``r * (refi >> log2(NR))``, every
 later one ``refi`` cycles: the ranks' normal refreshes come due half an interval apart and never
 together. The rank's count ``o`` so lags the device's by ``s``, never leads it (pull-ins and
-normal refreshes are taken on ``o``), while urgency, the deadline flag and the fault are taken on
-``d``, the device's count: an urgent refresh of every rank has one interval, minus the two cycles
-from the ZQCL grant to the pins, before the device's ninth postponed refresh would be due. A REF
+normal refreshes are taken on ``o``), while urgency, the deadline flag, the fault and the
+counters are taken on ``d``, the device's count; ``s`` is taken at each load of the interval
+timer, so every interval of the rank holds one device expiry, also across a timing apply. The
+ranks' device intervals end together, so their urgent refreshes come due together (lowest rank
+first). An urgent refresh of every rank has one interval, minus one cycle (the flag is registered)
+and the two cycles from the ZQCL grant to the pins, before the device's ninth postponed refresh
+would be due. A REF
 that its device ignored is owed again from its hand-back, within the alert sequence that its
 alert starts; what an urgent refresh waits for under alerts, a REF ignored and issued again
 included, is bounded in the safety monitor specification, "Refresh window".
@@ -315,7 +323,7 @@ a pull-in. A held extra REF still raises ``ref_due_o[r]``.
 
 ``refi_tick_o[r]`` is the interval expiry of rank *r* (``o`` + 1), one pulse per interval.
 
-``ref_due_o[r]`` = ``o`` >= 1 or ZQCS owed or ``xref_req_i[r]`` (rank not in self-refresh), or an operation for rank
+``ref_due_o[r]`` = a normal or urgent refresh owed or ZQCS owed or ``xref_req_i[r]`` (rank not in self-refresh), or an operation for rank
 ``r`` in progress, or the updater between its start and its end. A rank in power-down takes no
 command: the power manager must bring it out (PDX) for the operation to be granted.
 
@@ -332,7 +340,7 @@ younger one, so ``w`` falls no earlier than with its own), as its device did not
 REF issued again in its place counts instead, so a handed-back REF never holds an owed or
 urgent one at the first rule below. The REFs that count are those the devices executed, except
 for a handed-back REF that its device did execute (safety monitor specification, "Refresh
-hand-back"): with such REFs the device can see more than ``w``. With ``n`` = ``o`` if positive,
+hand-back"): with such REFs the device can see more than ``w``. With ``n`` = ``d`` if positive,
 plus 1 while the refresh after a self-refresh exit is owed (the refreshes the rank must still
 be given), the sequencer chooses, in ``IDLE``:
 
@@ -345,12 +353,12 @@ phase, a fixed time after their grant) are granted within ``2 * refi + 1`` cycle
 between an expiry and the third expiry after it, both cycles included. No other REF of the
 rank is granted between a choice and its grant (one operation at a time), so the REFs before the
 grant in such a span are at most the ``w`` of the choice: the first rule alone keeps every span,
-and so every 2 x tREFI, at 16 REFs. The second keeps room for the refreshes that must follow: in
+and so every 2 x tREFI, at 16 REFs granted and not handed back. The second keeps room for the refreshes that must follow: in
 a span that holds a pull-in or extra REF, at most ``n + 3`` owed refreshes are granted after it
 (``n``, plus one per expiry up to the span's end), one more for a self-refresh exit, so 11 + 1 +
 4 <= 16. The owed, urgent and post-exit refreshes therefore never meet the first rule (the
 periodic schedule and its bounds, section "Operation sequencer", are unchanged), except after a
-deadline fault (``o`` > ``P``) or with three or more self-refresh exits of the rank within three
+deadline fault (``d`` > ``P``) or with three or more self-refresh exits of the rank within three
 intervals; there the first rule holds the REF until an expiry lowers ``w``. Pull-ins and extra
 REFs held by the second rule are allowed again at the latest from the cycle after the third
 expiry of the rank (with no self-refresh exit in between): ``w`` then counts only owed

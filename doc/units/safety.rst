@@ -147,8 +147,8 @@ the ``aclk`` edge of the handshake).
        was at the postponement limit (``flt_ref_deadline_o``)
      - 1
      - ``t + 1``, ``t`` the device interval expiry at which the device count would pass ``P`` =
-       ``max(1, REF_CTRL.POSTPONE)``: with ``o0`` the device count left by the last REF to the rank
-       (0 unless refreshes were pulled in), the ``(P - o0 + 1)``-th expiry after it, expiries
+       ``max(1, REF_CTRL.POSTPONE)``: with ``o0`` (at most ``P``) the device count left by the last
+       REF to the rank, the ``(P - o0 + 1)``-th expiry after it, expiries
        ``tREFI`` (``csr.tm.refi``) apart; so at the DFI the source comes more than
        ``(P - o0) * tREFI`` and at most ``(P - o0 + 1) * tREFI + 1`` cycles after the last REF
        to the rank
@@ -435,7 +435,8 @@ ignore it again, ``W + 1`` plus the bound once for each alert that hits it, at m
 urgent refresh reaches the device at most ``k * (W + 1 + B)`` after its first issue, ``B`` that
 bound and ``k`` the alerts that hit its REF (1 with no restart on it). Software keeps ``B`` plus
 the refresh unit's own bound from its ``STOP`` (``doc/units/refresh.rst``, "Operation
-sequencer") below one refresh interval, and ``k * (W + 1 + B)`` plus that bound below one
+sequencer") and the urgent operations of the lower ranks before it (the ranks' device
+intervals end together) below one refresh interval, and ``k * (W + 1 + B)`` plus that bound below one
 interval for the ``k`` it allows (the restarts it expects on a re-issued REF). During an
 uncorrectable stop no window opens (step 7). For a PHY update the refresh unit's settle time
 (``UPD_SETTLE``, ``doc/units/refresh.rst``, "DFI controller-update windows") comes on top;

@@ -141,7 +141,8 @@ module elb_refresh
   for (genvar r = 0; r < NR; r++) begin : g_rank
     logic [15:0] first_extra;
 
-    // Rank r's first interval is longer by r / NR of an interval: the ranks come due apart.
+    // Rank r's first interval is longer by r / NR of an interval: the ranks' normal refreshes
+    // come due apart (urgency is taken on the device's intervals, elb_refresh_rank).
     assign first_extra = 16'(r) * (csr_i.tm.refi >> NR_SHIFT);
     assign ref_gnt[r] = granted && (state_q == S_CMD) && !zq_q && !xref_q && (rank_q == RANK_W'(r));
     assign xref_done_o[r] = granted && (state_q == S_CMD) && xref_q && (rank_q == RANK_W'(r));
@@ -481,9 +482,9 @@ module elb_refresh
   end
 
   assign drain_req_o = (state_q == S_FLUSH);
-  // For the training windows: a refresh is owed (opens a window), or an operation runs or may
-  // start (keeps it open); both from registers.
-  assign ref_owed_o = (act_normal != '0);
+  // For the training windows: a refresh is owed or urgent (opens a window), or an operation runs
+  // or may start (keeps it open); both from registers.
+  assign ref_owed_o = ((act_normal | act_urgent) != '0);
   assign ref_busy_o = (state_q != S_IDLE)
                    || ((act_urgent | act_xref | act_zq | act_normal | act_pullin) != '0);
   assign flt_ref_deadline_o = |flt_deadline;

@@ -4,20 +4,21 @@
 //   interval is refi_i + first_extra_i: the stagger between ranks); an expiry adds 1 to the owed
 //   count, a granted REF subtracts 1, a REF handed back (ref_back_i: its device may have ignored
 //   it) adds 1, counts as uncertain and leaves the REF window count and the issued counter. The
-//   device's count adds 1 first_extra_i cycles earlier (dev_owed). normal_o: owed >= 1; urgent_o:
-//   dev_owed >= max(1, postpone_i), or the first refresh after self-refresh exit; pullin_o: owed
-//   <= 0 and the rank idle with empty pools for pullin_idle_i cycles (nonzero); normal and pull-in
-//   only while owed > uncertain - pullin_i. A device expiry at the limit pulses flt_deadline_o.
-//   While sr_i (or !run_i) both timers restart and
-//   the counts are 0; the fall of sr_i (with run_i) makes the next refresh urgent. The ZQCS
-//   counter (zqcs_interval_i, 0 = off) sets zq_owed_o at expiry; a granted ZQCS clears it.
+//   device's count d is owed + 1 from the device's expiry (first_extra_i cycles before the
+//   rank's) to the rank's. normal_o: owed >= 1; urgent_o: d >= max(1, postpone_i), or the first
+//   refresh after self-refresh exit; pullin_o: owed <= 0 and the rank idle with empty pools for
+//   pullin_idle_i cycles (nonzero); normal and pull-in only while owed - uncertain > -pullin_i.
+//   A device expiry at the limit pulses flt_deadline_o. While sr_i (or !run_i) both timers
+//   restart and the counts are 0; the fall of sr_i (with run_i) makes the next refresh urgent.
+//   The ZQCS counter (zqcs_interval_i, 0 = off) sets zq_owed_o at expiry; a granted ZQCS clears
+//   it.
 // REF window: the REFs of every kind (ref_gnt_i, xref_gnt_i) granted in the current and the two
 //   previous intervals; ref_ok_o: fewer than 16; opt_ok_o (pull-in, extra REF): that count plus
 //   the refreshes still to be issued (owed, the one after self-refresh exit) at most 11.
 // Latency: every output is a register or a compare of registers; a grant counts in its cycle and
 //   shows the cycle after.
-// Counters: issued (less handed back), postponed (expiry while owed >= 1), pulled in (REF granted
-//   with owed <= 0, not the one after self-refresh exit); 32 bits, saturating, cleared by
+// Counters: issued (less handed back), postponed (device expiry while d >= 1), pulled in (REF
+//   granted with d <= 0, not the one after self-refresh exit); 32 bits, saturating, cleared by
 //   cnt_clr_i.
 module elb_refresh_rank
   import elb_pkg::*;
@@ -74,11 +75,14 @@ module elb_refresh_rank
   logic iv_started_q;
   logic expire;
   logic signed [OW-1:0] owed_q;
-  logic signed [OW-1:0] dev_owed_q;
+  logic [IV_W-1:0] ext_q;
   logic dev_expire;
+  logic dev_ahead_q;
+  logic dev_due;
   logic [3:0] unsure_q;
+  logic signed [OW:0] margin_q;
   logic signed [OW-1:0] limit;
-  logic signed [OW-1:0] pullin_floor;
+  logic floor_ok;
   logic post_sr_q;
   logic sr_q;
   logic at_limit;
@@ -91,17 +95,22 @@ module elb_refresh_rank
   assign refi_on = (refi_i != '0);
   assign expire = !hold && refi_on && iv_started_q && (iv_q == '0);
   assign expire_o = expire;
-  // The device's interval ends first_extra_i cycles before the rank's own (at iv_q ==
-  // first_extra_i; with no stagger that is the expiry itself): the device counts from the ZQCL
-  // of init, the rank's first interval is longer by the stagger.
-  assign dev_expire = !hold && refi_on && iv_started_q && (iv_q == IV_W'(first_extra_i));
+  // The device's interval ends ext_q cycles before the rank's own (at iv_q == ext_q; with no
+  // stagger that is the expiry itself): the rank's first interval is longer by the stagger, so
+  // from a start the device's intervals end that much earlier. ext_q is taken with each load of
+  // the timer, so every interval of the rank holds exactly one device expiry, a timing apply
+  // included.
+  assign dev_expire = !hold && refi_on && iv_started_q && (iv_q == ext_q);
+  // d >= 1 (the device's count, owed_q + dev_ahead_q).
+  assign dev_due = (owed_q >= OWED_ONE) || (dev_ahead_q && (owed_q == OWED_ZERO));
 
   // The limit of owed refreshes: a postponement of 0 acts as 1 (the refresh due now).
   assign limit = (postpone_i == '0) ? OWED_ONE : $signed({1'b0, postpone_i});
   // Normal refreshes and pull-ins keep the device within pullin_i pulled in also where each
-  // uncertain hand-back was in fact executed (the device then one further ahead per hand-back).
-  assign pullin_floor = $signed({{(OW - 4) {1'b0}}, unsure_q}) - $signed({1'b0, pullin_i});
-  assign at_limit = (dev_owed_q >= limit);
+  // uncertain hand-back was in fact executed (the device then one further ahead per hand-back):
+  // owed - uncertain > -pullin_i, the difference kept in a register.
+  assign floor_ok = (margin_q > -$signed({2'b00, pullin_i}));
+  assign at_limit = (owed_q >= limit) || (dev_ahead_q && (owed_q == limit - OWED_ONE));
 
   // ------------------------------------------------------------------------------------------
   // Interval timer: loaded at the start with the staggered first interval, reloaded at each
@@ -123,42 +132,41 @@ module elb_refresh_rank
     end
   end
 
+  // The stagger of the interval being timed (first_extra_i < refi_i: a datapath register).
+  always_ff @(posedge clk) begin
+    if (!iv_started_q || expire) ext_q <= IV_W'(first_extra_i);
+  end
+
   // ------------------------------------------------------------------------------------------
   // Owed count and the refresh that follows self-refresh exit
   // ------------------------------------------------------------------------------------------
-  // Expiry and hand-back add, a grant subtracts; the count saturates at OWED_MAX. dev_owed_q is
-  // the same count on the device's intervals: owed_q, plus 1 from the device's expiry to the
-  // rank's own (never more: the stagger is shorter than an interval).
+  // Expiry and hand-back add, a grant subtracts; the count saturates at OWED_MAX. The device's
+  // count is owed_q + dev_ahead_q: dev_ahead_q is set at the device's expiry and cleared at the
+  // rank's own, so the two never part.
   logic signed [OW+1:0] owed_sum;
-  logic signed [OW+1:0] dev_sum;
+  logic signed [OW-1:0] owed_d;
+  logic [3:0] unsure_d;
 
   assign owed_sum = (OW + 2)'(owed_q) + (OW + 2)'(expire) + (OW + 2)'(back) - (OW + 2)'(ref_gnt_i);
-  assign dev_sum = (OW + 2)'(dev_owed_q) + (OW + 2)'(dev_expire) + (OW + 2)'(back)
-                 - (OW + 2)'(ref_gnt_i);
+  assign owed_d   = hold ? OWED_ZERO : (owed_sum > (OW + 2)'(OWED_MAX)) ? OWED_MAX : OW'(owed_sum);
+
+  // Uncertain hand-backs since the count started (a hold: self-refresh, refresh off or a new
+  // initialization): the safety monitor cannot tell a REF its device ignored from one executed
+  // before the erroneous command or by a rank that saw no error. Saturates at 15; the bounds
+  // hold for up to max(1, postpone_i) + pullin_i - 1 of them.
+  assign unsure_d = hold ? 4'd0 : (back && (unsure_q != '1)) ? unsure_q + 1'b1 : unsure_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed_q <= '0;
-      dev_owed_q <= '0;
-    end else if (hold) begin
-      owed_q <= '0;
-      dev_owed_q <= '0;
+      dev_ahead_q <= 1'b0;
+      unsure_q <= '0;
+      margin_q <= '0;
     end else begin
-      owed_q <= (owed_sum > (OW + 2)'(OWED_MAX)) ? OWED_MAX : OW'(owed_sum);
-      dev_owed_q <= (dev_sum > (OW + 2)'(OWED_MAX)) ? OWED_MAX : OW'(dev_sum);
-    end
-  end
-
-  // Uncertain hand-backs since the count started: the safety monitor cannot tell a REF its
-  // device ignored from one executed before the erroneous command or by a rank that saw no
-  // error. Saturates at 15; the bounds hold for up to postpone + pullin - 1 of them.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unsure_q <= '0;
-    end else if (hold) begin
-      unsure_q <= '0;
-    end else if (back && (unsure_q != '1)) begin
-      unsure_q <= unsure_q + 1'b1;
+      owed_q <= owed_d;
+      dev_ahead_q <= !hold && !expire && (dev_ahead_q || (dev_expire && (ext_q != '0)));
+      unsure_q <= unsure_d;
+      margin_q <= $signed({owed_d[OW-1], owed_d}) - $signed({{(OW - 3) {1'b0}}, unsure_d});
     end
   end
 
@@ -234,9 +242,9 @@ module elb_refresh_rank
   // Flags
   // ------------------------------------------------------------------------------------------
   assign owed_o = owed_q;
-  assign normal_o = !hold && (owed_q >= OWED_ONE) && (owed_q > pullin_floor);
+  assign normal_o = !hold && (owed_q >= OWED_ONE) && floor_ok;
   assign urgent_o = !hold && (at_limit || post_sr_q);
-  assign pullin_o = !hold && (owed_q <= OWED_ZERO) && (owed_q > pullin_floor) && idle_long;
+  assign pullin_o = !hold && (owed_q <= OWED_ZERO) && floor_ok && idle_long;
   assign deadline_o = !hold && at_limit;
   assign zq_owed_o = zq_owed_q;
 
@@ -257,9 +265,9 @@ module elb_refresh_rank
   // * any REF is chosen only while win_q < 16: with the sequencer's one operation at a time no
   //   REF of the rank is granted between the choice and the grant, so the REFs before the grant
   //   in every span that holds it are at most the chosen win_q;
-  // * a pull-in or an extra REF is chosen only while win_q + need <= 11, need = the owed count
-  //   (if positive) plus the refresh after self-refresh exit: the refreshes that still must
-  //   issue grow by one per expiry (at most three in a span after the choice), so at most need
+  // * a pull-in or an extra REF is chosen only while win_q + need <= 11, need = the device's
+  //   count (if positive) plus the refresh after self-refresh exit: the refreshes that still must
+  //   issue grow by one per device expiry (at most three in a span after the choice), so at most need
   //   + 3, plus one for a self-refresh exit, follow it in any span that holds it.
   // Owed, urgent and post-exit refreshes then never meet the first limit (with at most two
   // self-refresh exits in three intervals and no deadline fault): the periodic schedule keeps
@@ -320,7 +328,8 @@ module elb_refresh_rank
     end
   end
 
-  assign need = ((dev_owed_q > OWED_ZERO) ? NEED_W'(dev_owed_q) : '0) + NEED_W'(post_sr_q);
+  assign need = ((owed_q > OWED_ZERO) ? NEED_W'(owed_q) : '0)
+              + NEED_W'(dev_ahead_q && (owed_q >= OWED_ZERO)) + NEED_W'(post_sr_q);
   assign opt_sum = (NEED_W + 1)'(win_q) + (NEED_W + 1)'(need);
   assign ref_ok_o = (win_q < WIN_W'(WIN_MAX));
   assign opt_ok_o = (opt_sum <= (NEED_W + 1)'(OPT_MAX));
@@ -331,8 +340,8 @@ module elb_refresh_rank
   logic ev_postpone;
   logic ev_pullin;
 
-  assign ev_postpone = expire && (owed_q >= OWED_ONE);
-  assign ev_pullin   = ref_gnt_i && (owed_q <= OWED_ZERO) && !post_sr_q;
+  assign ev_postpone = dev_expire && (owed_q >= OWED_ONE);
+  assign ev_pullin   = ref_gnt_i && !dev_due && !post_sr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -357,10 +366,12 @@ module elb_refresh_rank
   a_owed_range :
   assert property (@(posedge clk) disable iff (!rst_n) owed_q >= OWED_MIN)
   else $error("elb_refresh_rank: more than 8 refreshes pulled in");
-  a_dev_owed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (owed_q != OWED_MAX) |-> ((dev_owed_q == owed_q) || (dev_owed_q == owed_q + OWED_ONE)))
-  else $error("elb_refresh_rank: device count not the rank's count or one more");
+  a_dev_expire_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (expire && (ext_q != '0)) |-> dev_ahead_q)
+  else $error("elb_refresh_rank: rank interval ended without its device expiry");
+  a_dev_ahead_stagger :
+  assert property (@(posedge clk) disable iff (!rst_n) dev_ahead_q |-> (ext_q != '0))
+  else $error("elb_refresh_rank: device ahead with no stagger");
   a_ref_only_run :
   assert property (@(posedge clk) disable iff (!rst_n) ref_gnt_i |-> !hold)
   else $error("elb_refresh_rank: REF granted while the rank is held");
