@@ -814,8 +814,8 @@ the traffic first, normally to the quiesced state (ports disabled, ``STATUS.QUIE
 ``doc/registers.rst``). After an uncorrectable stop the channel cannot quiesce (issue is
 stopped with requests queued): software disables the ports and starts at once, without a timing
 apply, and the requests queued at the stop issue after the new init (a partial write among them
-whose read-modify-write read the stop answered as lost reads its granule again:
-``doc/units/txn.rst``, "Read-modify-write").
+whose read-modify-write read was lost at the stop with no fill taken requests it again, and that
+read issues with them: ``doc/units/txn.rst``, "Read-modify-write").
 
 The other units at a second start:
 

@@ -346,9 +346,9 @@ pins, or later by the qualification time):
    harmless as the steps repeat in order); a PREA or MRS request already raised is held until its
    grant first (valid/ready). When an alert comes after ``REPLAY_CTRL.RETRY_MAX`` restarts (reset
    3: at most four replays), or on the ALERT_n timeout, then, once the DFI interface is idle,
-   ``CA_PAR_UE`` pulses, every read of the buffer is released with ``err`` (SLVERR; a
-   read-modify-write read not yet merged is requested again by its write, section "Replay
-   buffer"), every write slot is released
+   ``CA_PAR_UE`` pulses, every read of the buffer is released with ``err`` (a port read answers
+   SLVERR; a read-modify-write read with no fill taken is requested again by its write and
+   issues after the new init, section "Replay buffer"), every write slot is released
    (the writes' B was posted; their data is lost, which the fault reports), and issue stays stopped
    on every rank (``safety_stop`` high) until software starts the init sequence again
    (``INIT_CTRL.START``), which ends the stop; the start closes the banks left open by a PREA
@@ -557,7 +557,8 @@ Contracts with other units
   (rule ``ca_parity``): a test of it expects those flags.
 * After the uncorrectable stop, requests still queued in the pools (not yet issued) wait until
   software re-initializes and issue after the new init; only the commands of the replay buffer
-  are answered at the stop (reads SLVERR).
+  are answered at the stop (port reads SLVERR; a read-modify-write read, which has no
+  return-buffer entry, is requested again by its write unless a fill of it was taken).
 * Refresh unit: ``flt_ref_deadline_o`` one-cycle pulse when a rank passes its deadline (source
   bit 0 of ``REF_DEADLINE``, set in the top level); ``ref_back_o[r]`` to its ``ref_back_i[r]``:
   one pulse per REF handed back (section "Refresh hand-back"), which the refresh unit owes again
@@ -889,7 +890,8 @@ So each timeout raises exactly one ``DFI_TIMEOUT`` event, once per occurrence, c
 An ``RDDATA`` timeout declares the reads in flight lost: the alert sequencer stops issue, flushes
 the DFI read path (``rd_flush``: in-flight FIFO and hold registers emptied, the watchdog's count of
 expected words cleared), and once the DFI interface is idle takes the uncorrectable path of step 7
-(``CA_PAR_UE``, reads of the replay buffer answered SLVERR and their return-buffer entries freed,
+(``CA_PAR_UE``, port reads of the replay buffer answered SLVERR and their return-buffer entries
+freed, a read-modify-write read with no fill taken requested again by its write,
 ``safety_stop`` until ``INIT_CTRL.START``).
 
 Age watchdogs: reads, from return-buffer reservation, by ``RD_TIMEOUT`` in the return buffer
@@ -1107,7 +1109,10 @@ configurations unless noted): ``ca_parity_replay``, ``alert_b2b``, ``safety_corn
 the unit testbenches ``safety_flt``, ``safety_alert`` and ``safety_refback`` (seeds 1 and 2,
 ``dv/unit/unit_tests.txt``). None of them is a listed known failure; results: README,
 verification status and known issues. The lost-read path runs only with the PHY model's
-dropped-burst hook of ``fault_detect``.
+dropped-burst hooks: in ``fault_detect`` (one port read dropped: SLVERR and the stop) and in the
+second case of ``recovery_rmw`` (the read-modify-write read of a partial write dropped, with every
+read of the 1,000 cycles after it; after the recovery start that write issues and the pools
+drain).
 
 Checks outside the suite, not repeated on this revision: an injection into each of the five async
 FIFOs of a port showed the marking stated above; glitch, write-CRC (7, 8 and 24 nCK, one right

@@ -152,7 +152,7 @@ port                     dir  type                        meaning
 ``rmw_done_ue_i``        in   logic                       slot is poisoned
 ``rmw_retry_valid_i``    in   logic                       pulse: the RMW read of slot
 ``rmw_retry_slot_i``     in   ``[WSLOT_W]``               ``rmw_retry_slot_i`` was lost before a
-                                                          fill was merged (``elb_ecc_rmw``)
+                                                          fill of it was taken (``elb_ecc_rmw``)
 ``wb_valid_i``           in   logic                       write-back write offered (``elb_ecc_wb``)
 ``wb_addr_i``            in   ``dram_addr_t``             its granule
 ``wb_port_i``            in   ``[PORT_W]``                the port of the corrected read
