@@ -233,14 +233,14 @@ test                       what it does and checks
                            reads counted and excepted. Progress of the other ports: fails when
                            a port completes no read (or no write) for longer than
                            ``SCHED_PROMOTE + 1 + (RN + WN - 1 + NP - 1) * tRC +
-                           (postponement limit + 1) * tRFC + tRCD + CL + 17`` core cycles
+                           (postponement limit + 1) * tRFC + tRCD + CL + 18`` core cycles
                            between the window's start, its completions and the window's end
                            (transaction scheduler specification, "Promotion and aging" and
                            "Wait of a high-priority read": the oldest request is promoted
                            within SCHED_PROMOTE + 1 cycles and then waits at most for the pool
                            sizes' column commands of its bank, each a row change, a grant of
                            each other port, refresh at the postponement limit, and its own
-                           access through the latency budget's 17 cycles of stages; 3,701 core
+                           access through the latency budget's 18 cycles of stages; 3,702 core
                            cycles in ``vision_main``). Every beat of every port is checked
 ``port_reset_async``       ``aresetn`` of each port in turn under traffic on every port, both
                            edges swept over eight offsets of the core cycle, held 1 to 40
