@@ -39,7 +39,7 @@ module elb_txn_bank_pick #(
     // Grouping mode per bank (registered, elb_txn_bank_state)
     input logic [NB-1:0] mode_run_i,
     input logic [NB-1:0] mode_cap_i,
-    // Banks whose top level is off (registered, elb_txn_top_guard)
+    // Banks whose top level is off (decoded from registers, elb_txn_top_guard)
     input logic [NB-1:0] top_off_i,
     // Entries retired by this cycle's column grant: their stage-2 positions register as 0 (the
     // load of the next cycle must not take them)

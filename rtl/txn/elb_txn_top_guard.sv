@@ -7,8 +7,9 @@
 //   elb_pkg::ELB_TOP_RUN_BANK the bank's top level is off (top_off_o): its top reads rank with
 //   the other prio entries, oldest first, and the read/write choice shows an urgent write first,
 //   until a grant of another entry clears the counter.
-// Latency: the counter changes at the end of the grant cycle; top_off_o is a register (stage 1
-//   of the pick sees it in the next cycle).
+// Latency: the counter changes at the end of the grant cycle; top_off_o is decoded from the
+//   counter register alone (a compare with the limit, no input in its path): stage 1 of the pick
+//   sees it in the next cycle.
 // Handshakes: none. Timing: a bank compare of the column grant, a 4-bit increment per bank.
 module elb_txn_top_guard #(
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,
@@ -24,7 +25,7 @@ module elb_txn_top_guard #(
     input  logic              gnt_top_i,
     // Stage-1 summaries of this cycle: another prio entry of the bank is eligible
     input  logic [    NB-1:0] oth_i,
-    // Banks whose top level is off (register)
+    // Banks whose top level is off (decoded from the counter register)
     output logic [    NB-1:0] top_off_o
 );
 
