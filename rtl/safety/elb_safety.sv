@@ -262,7 +262,7 @@ module elb_safety #(
   logic rb_block;
   logic rb_cmp_hit;
   logic hold_col;
-  logic rb_count_en_q;  // releases allowed (sequencer idle, no raw ALERT_n low)
+  logic rb_rel_en;  // releases allowed (sequencer idle, no raw ALERT_n low)
 
   // A burst completes in the DFI read path in t, leaves it in t + 1 and fills its return-buffer
   // entry ELB_DEC_LAT later: the release of its read comes no earlier.
@@ -281,7 +281,7 @@ module elb_safety #(
       .hold_push_i (hold_col),
       .fetch_i     (wrd_req_valid_i),
       .done_i      (rd_pop_i),
-      .count_en_i  (rb_count_en_q),
+      .count_en_i  (rb_rel_en),
       .flush_i     (rb_flush),
       .flush_err_i (rb_flush_err),
       .block_i     (rb_block),
@@ -302,7 +302,7 @@ module elb_safety #(
       .entry_o     (rb_entry)
   );
 
-  assign rb_count_en_q = rb_count_en && !(alert_raw && !alert_q);
+  assign rb_rel_en = rb_count_en && !(alert_raw && !alert_q);
 
   // ------------------------------------------------------------------------------------------
   // Retention FIFO (write-CRC retry) and the releases
@@ -347,7 +347,7 @@ module elb_safety #(
       .push_e_i     (rel_e),
       .push_ts_i    (rel_ts),
       .push_rd_i    (rel_is_rd),
-      .rel_en_i     (rb_count_en_q),
+      .rel_en_i     (rb_rel_en),
       .flush_i      (rb_flush),
       .flush_err_i  (rb_flush_err),
       .rel_valid_o  (wr_rel_valid),
@@ -415,7 +415,7 @@ module elb_safety #(
     if (!rst_n) begin
       ecc_rd_leave_q <= 1'b0;
     end else begin
-      ecc_rd_leave_q <= rel_valid && rb_count_en_q &&
+      ecc_rd_leave_q <= rel_valid && rb_rel_en &&
           (rel_e.cmd inside {elb_pkg::ELB_CMD_RD, elb_pkg::ELB_CMD_RDA});
     end
   end
@@ -996,8 +996,7 @@ module elb_safety #(
   else $error("elb_safety: held flag on a command that is not a port read");
   // Nothing leaves the retention FIFO while the sequencer runs, except when it is emptied.
   a_wret_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (wr_rel_valid && !rb_flush) |-> rb_count_en_q)
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_rel_valid && !rb_flush) |-> rb_rel_en)
   else $error("elb_safety: retention FIFO release during the alert sequence");
   // With retention off no read is held and the retention FIFO stays empty.
   a_wret_off_empty :
