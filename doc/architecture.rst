@@ -375,12 +375,10 @@ promotion timer serve this target. A read of class HIGH or REG at insertion has 
 its own above promoted reads, reads holding a write, read-modify-write reads and urgent writes,
 and its bank shows reads while it is eligible, in every drain phase; the command pick puts such
 requests ahead of all others but victim refreshes and maintenance; at both levels a run guard
-serves one other request after a fixed run of such grants, so no port starves. Its wait is then
-bounded by the configuration and the timing (``doc/units/txn.rst``, "Wait of a high-priority
-read"): ``L_idle + (2 + floor(H / 8)) * (t_row + 6) + H * tCCD_L + tFAW + tWTR path + H_o * 17 /
-16`` core cycles, for ``H`` older high-priority reads of its bank (in its row) and ``H_o`` of other
-banks, about 122 core cycles for a display with four 256-byte bursts outstanding in
-``vision_main``, 154 with a ZQCS.
+lets other requests go after a fixed run of such grants. The wait these rules give, the traffic
+and settings for which they give none, and the settings they assume are in ``doc/units/txn.rst``,
+"Wait of a high-priority read": about 657 core cycles for a display with four 256-byte bursts
+outstanding in ``vision_main``, above the target.
 
 Ordering and consistency
 ------------------------

@@ -371,19 +371,25 @@ incremented in every cycle in which a column command is granted to another reque
 oldest eligible request exists, and cleared when the oldest eligible request is granted or none
 exists. When the count reaches 16, only the bank that was the oldest eligible request in the
 previous cycle may receive a column grant; no other column command issues, the distances run
-down, and it is granted within the longest column distance. With rule 1b the oldest eligible request is a top one whenever
-a top column request is eligible.
+down, and it is granted within the longest column distance. Eligibility has no timing term: a
+read that waits for its write-to-read distance is eligible, and up to 16 column grants of other
+requests, writes that restart the distance among them, pass it before the hold. While the top run
+guard is on, the oldest eligible request is a top one whenever a top column request is eligible;
+while it is off, the oldest by ``hp`` and age.
 
 Top run guard. A count (reset 0) is incremented at each column grant of a top request while a
 column request that is not top is eligible (``key_top`` registered with the request), and cleared
 at a column grant of a request that is not top. At ``ELB_TOP_RUN_CMD`` = 16 (``elb_pkg``) rule 1b
-is off (every ``key_top_i`` taken as 0 for the order of the next cycle) until such a grant, so a
-request that is not top waits for at most one run of 16 top column grants (plus the one order
-already registered) each time it is passed.
+is off (every ``key_top_i`` taken as 0 for the order of the next cycle, in both picks) until such
+a grant. Top requests then rank by ``hp``, which they all have, and age: a request that is not top
+and has ``hp`` waits for at most one run of 16 top column grants (plus the one order already
+registered) and the older top requests each time it is passed; one without ``hp`` stays behind
+every legal top request.
 
-The row pick needs no guard: PRE does
-not delay ACT, and ACTs of one rank share tFAW, while a younger ACT to another bank group delays an
-older one by at most ``rrd_s``, after which both are legal together and age decides.
+The row pick has no guard. A younger ACT to another bank group delays an older one by at most
+``rrd_s``, after which both are legal together and the order decides (victim, ``top``, ``hp``,
+then age), so nothing bounds the wait of a row request against a stream of legal row requests
+ahead of it: victim refreshes, top requests, and ``hp`` ones when it has none.
 
 Maintenance ports: the lowest index ``s`` with ``maint_valid_i[s]`` and a legal command is granted
 (work-conserving fixed priority). A legal maintenance request always takes the row slot ahead of

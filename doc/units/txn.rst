@@ -564,6 +564,12 @@ rank at level 1 with the other ``prio`` entries, oldest first, and the read/writ
 puts them ahead of an urgent write. Since the pick follows the guard within 4 cycles (timing rule
 5) and column grants of a bank are at least 2 cycles apart, at most ``ELB_TOP_RUN_BANK + 2``
 consecutive column grants of top reads pass an eligible level-1 read or urgent write of the bank.
+The lag is the same at the end of an *episode* (the top level off): the candidates shown in the
+three cycles after the grant that clears the counter still follow the order without the top
+level, so up to two more column grants of that order follow, ``tm.ccd_l`` apart in the row of
+the first (or a PRE in their place): up to three other entries per episode. An episode
+shows an urgent write first (read/write choice), so the guard does not bound the wait of a level-1
+read in a bank that keeps urgent writes eligible.
 
 Per bank and pool the pick takes the eligible entries of the lowest level present in the bank,
 and among them the oldest (insertion order, from the pool's ``elb_age_matrix``, masked by the
@@ -668,45 +674,106 @@ tm.wtr_l``, one cycle below this bound. The bound is for whole-granule writes; t
 read-modify-write is a prio read and is not covered.
 
 **Wait of a high-priority read.** Let ``R`` be a top read of bank ``b`` (``cls`` HIGH or REG at
-insertion), eligible from cycle ``e`` (a write it waits for by RAW makes it not eligible: that
-write goes first, and the wait counts from its grant), and ``H`` the top reads of bank ``b``
-inserted before ``R`` and not yet granted. In its bank ``R`` waits only for:
+insertion), eligible from cycle ``e``, ``H`` the top reads of bank ``b`` inserted before ``R`` and
+not yet granted and ``H_o`` those of other banks. A read that waits for a write by RAW is not
+eligible before that write's column grant; a read that forwards does not go to DRAM. In its bank
+``R`` waits only for:
 
 * the ``H`` older top reads (level 0, oldest first);
-* at most ``1 + floor(H / K)`` other entries, ``K`` = ``ELB_TOP_RUN_BANK``: the guard lets one
-  level-1 read or urgent write go after each run of ``K`` top grants, the first one when the run
-  had reached ``K`` before ``e``;
-* the command the bank machine had requested for the candidate shown before ``R`` (a column
-  command, or an ACT of another row and its owed column command).
+* the entries of the guard's episodes ("Top-level guard"): up to three per episode, in at most
+  ``E = 1 + floor(H / K)`` episodes, ``K`` = ``ELB_TOP_RUN_BANK``, the first when the run had
+  reached ``K`` before ``e``;
+* the command the bank machine had requested for the candidate shown before ``R``; from ``e + 4``
+  it requests ``R``'s commands (``doc/units/bank.rst``, "Request rule"), a PRE when the open row
+  is another.
 
-Drain runs, urgent writes, promoted reads and read-modify-write reads add nothing else: the bank
-shows reads while ``R`` is eligible at level 0, in every phase, and ``R`` is ahead of them in the
-pick. Each entry ``R`` waits for costs at most one row cycle of the bank, ``t_row = max(tm.rc,
-tm.rcd + tm.cwl + 4 nCK + tm.wr + tm.rp)`` plus the bank machine's request loop of about 2 core
-cycles per command (it sees its grant one cycle after it and requests the next command then),
-and an older top read of the same row ``tm.ccd_l``. In the command pick (``doc/units/cmd.rst``,
-"Priority") a top request is ahead of every request but a victim refresh and maintenance, so
-``R``'s PRE, ACT and RD wait there only for the four-activate window (``tm.faw``), one
-write-to-read turnaround of a write already granted (``tm.cwl + 4 nCK + tm.wtr_l``), one column
-slot per older top column request of other banks (``H_o``) and one request of another bank after
-each ``ELB_TOP_RUN_CMD`` top column grants. For a port whose reads of a bank follow one row (a
-raster read: every older top read of the bank is a row hit after the first), in core cycles:
+Drain runs, urgent writes, promoted reads and read-modify-write reads add nothing else in the
+bank: while ``R`` is eligible at level 0 its bank shows reads in every phase and ``R`` is ahead of
+them. The commands of an episode's entries are not top: in the command pick
+(``doc/units/cmd.rst``, "Priority") they rank behind every top request and by ``hp`` and age among
+the others, with ``hp`` = 0 for a read holding a write and a read-modify-write read (unless
+promoted). The rules bound their wait only by the requests ahead of them; the chain below counts
+them at the bank's timers. ``R``'s PRE, ACT and RD rank behind victim refreshes, maintenance and
+the older top requests, and while the command scheduler's top run guard is off behind the older
+``hp`` requests; a read that waits for its write-to-read distance is eligible there, and up to 16
+other column grants pass it (bypass guard), writes that restart the distance among them.
 
-``W(R) <= L_idle + (2 + floor(H / K)) * (t_row + 6) + H * tm.ccd_l + tm.faw + tm.cwl + 4 nCK +
-tm.wtr_l + H_o (1 + 1 / ELB_TOP_RUN_CMD)``
+Chain, for a port whose reads of a bank follow one row (a raster read: every older top read of
+the bank is a row hit after the first), with ``C = 1 + floor((H + H_o) / ELB_TOP_RUN_CMD)``
+episodes of the command scheduler's top run guard, ``A = 1 + E`` ACTs of ``R``'s row (an episode
+after a top read of the row closes it), ``t_row = max(tm.rc, tm.rcd + tm.wtp + tm.rp)`` and
+``t_wr = tm.wtr_l`` (the write-to-read distance), in core cycles of ``vision_main`` (DDR4-3200,
+the timing registers' reset values, ``doc/registers.rst``: ``t_row`` 23, ``tm.ccd_l`` 2,
+``tm.ccd_s`` 1, ``tm.faw`` 9, ``t_wr`` 8) for a display port with four 256-byte bursts outstanding
+under the reset address map (``H <= 3`` per bank: a burst puts one granule into each bank group;
+``H_o <= 15``; ``E = 1``, ``C = 2``, ``A = 2``):
 
-with ``L_idle`` the isolated read latency to an idle bank (16 core cycles beyond ``tm.rcd`` +
-``tm.cl``, architecture "Latency budget"), plus the duration of a maintenance operation
-(a refresh is excepted by the requirement; a ZQCS or a controller update is not) or a victim
-refresh of the bank that overlaps the wait. In ``vision_main`` (DDR4-3200, 4 nCK per core cycle:
-``t_row`` 22, ``tm.ccd_l`` 2, ``tm.faw`` 8.5, write-to-read 8, ``tm.rcd + tm.cl`` 11 core
-cycles) a display port with four 256-byte bursts outstanding under the reset address map has
-``H <= 3`` per bank (a burst puts one granule into each bank group) and ``H_o <= 15``: ``W <= 27
-+ 56 + 6 + 8.5 + 8 + 16 = 121.5`` core cycles, 154 with a ZQCS (``tm.zqcs``, 32 core cycles), below
-the requirement's 250 whatever the other ports queue. The bound is derived from the rules of this
-section and of the command scheduler, not proved; ``display_latency``, ``display_latency_pw``
-and ``display_latency_bank`` (every other port's traffic in the display's bank) measure the
-latency.
+===  ================================================  ==============================  =========
+row  term                                              source                          cycles
+===  ================================================  ==============================  =========
+1    isolated read to an idle bank: the sum of the     architecture, "Latency          29
+     rows, 18, and tRCD + CL, 11                       budget"
+2    candidate of a bank with queued entries from      timing rules 3 and 4            4
+     ``k + 5``, not ``k + 1``
+3    row cycles of bank ``b`` before ``R``'s row is    ``doc/units/bank.rst``, state   69
+     opened the last time: the command before ``R``;   table
+     per episode the entry's row and ``R``'s row it
+     closed: ``(1 + 2E) t_row``
+4    the two more grants per episode:                  "Top-level guard"               4
+     ``2E tm.ccd_l``
+5    the older top reads of ``R``'s row:               cmd, column constraints         6
+     ``H tm.ccd_l``
+6    four-activate window per ACT after ``e``:         cmd, row-slot constraints       27
+     ``(1 + 2E) tm.faw``
+7    older top column requests of other banks:         cmd, "Priority" rules 1b, 3     15
+     ``H_o tm.ccd_s``
+8    two other column grants per episode of the        cmd, "Priority", top run guard  4
+     command scheduler's top run guard: ``2C``
+9    column grants passing the first read after each   cmd, "Priority", bypass guard;  480
+     ACT of ``R``'s row and each episode of row 8,     WR -> RD
+     each within ``t_wr - 1`` of the one before:
+     ``(A + C) (16 (t_wr - 1) + t_wr)``
+10   the port's other granules ahead on R: 12 of the   ``doc/units/dbuf.rst``,         19.2
+     three other bursts, 2 ``aclk`` (1.6) each; older  ordering rules 2 and 4
+     ones of one ID are bounded by this chain from
+     their own, earlier AR handshakes
+sum                                                                                    657
+===  ================================================  ==============================  =========
+
+With the passing writes granted ``tm.ccd_s`` apart (a write stream) row 9 is 4 x 24 and the sum
+273. Both are above the requirement's 250 core cycles (one refresh excepted), which stays the
+target: these rules do not show it. A refresh of ``R``'s rank is the one excepted; a ZQCS of
+``R``'s rank adds its stop, the PREA after the commands granted before it, tRP and tZQCS (1 +
+``max(tm.ras, tm.wtp) + tm.rp + tm.zqcs`` = 52, ``doc/units/refresh.rst``, "Operation
+sequencer") and opens ``R``'s row again (rows 6 and 9 once more and ``tm.rcd``: 134); each
+maintenance command of the other rank takes one row slot.
+
+No bound follows from these rules for:
+
+* a write to a granule of ``R``, queued before ``R``: ``R`` waits for its column grant by RAW
+  (for a partial write also for its read-modify-write read, requested for the lowest-numbered
+  write in *need* first, and its merge) or forwards from it;
+* reads of other ports of class HIGH or REG at insertion, or boosted to HIGH
+  (``doc/units/arb.rst``): they are top reads, so ``H`` and ``H_o`` are not bounded by ``R``'s
+  port;
+* requests of other banks ahead of an episode's entry in the command pick (``hp`` ones when its
+  ``hp`` is 0, older ``hp`` ones otherwise): the row pick has no guard, and the bypass guard serves
+  only the oldest eligible request;
+* a granule of ``R``'s port that finds no free read entry: more of the port's granules outstanding
+  than ``RD_HP_RESERVE``, reserved entries taken by read-modify-write reads (they need only a free
+  entry) or the last free entry kept for them (section "Read-modify-write");
+* controller-update windows (PREA, 16 cycles of settle, ``CTRLUPD_TIME`` up to ``MAX`` and beyond
+  it while the acknowledge is held), PHY updates (the PHY's time), more than one ZQCS of ``R``'s
+  rank in one wait, and victim refreshes, which rank ahead of every top request.
+
+The chain assumes: ``QOS_CLASS`` maps the display's AxQOS, and no other port's, to HIGH;
+``QOS_REG_RD.EN`` = 0 for the other ports and ``QOS_INTF_CTRL.EN`` = 0; ``RD_HP_RESERVE`` at
+least the display's outstanding granules (16 above; reset 2); ``CTRLUPD_INTERVAL`` = 0 and no PHY
+update; ``ZQCS_INTERVAL`` = 0 or one ZQCS per wait; ``RHM_CTRL.EN`` = 0; ``DFI_CTRL.WR_CRC_EN`` =
+0 (with it every distance from a write is one core cycle longer); the display's R ready high.
+``SCHED_PROMOTE``, ``SCHED_DRAIN`` and the page policy enter only through the terms above. The
+chain is derived from the rules of this section and of the command scheduler, not proved;
+``display_latency``, ``display_latency_pw`` and ``display_latency_bank`` measure the latency.
 
 Drain request: ``drain_req_i`` = 1 (refresh, self-refresh, quiesce) puts the scheduler in a run
 while it is high; with no eligible write left, reads continue (rule 5).
