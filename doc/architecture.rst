@@ -375,10 +375,11 @@ promotion timer serve this target. A read of class HIGH or REG at insertion has 
 its own above promoted reads, reads holding a write, read-modify-write reads and urgent writes,
 and its bank shows reads while it is eligible, in every drain phase; the command pick puts such
 requests ahead of all others but victim refreshes and maintenance; at both levels a run guard
-lets other requests go after a fixed run of such grants. The wait these rules give, the traffic
-and settings for which they give none, and the settings they assume are in ``doc/units/txn.rst``,
-"Wait of a high-priority read": about 657 core cycles for a display with four 256-byte bursts
-outstanding in ``vision_main``, above the target.
+lets other requests go after a fixed run of such grants. The bound these rules give on that
+wait, the traffic and settings for which they give none, and the settings they assume are in
+``doc/units/txn.rst``, "Wait of a high-priority read": about 657 core cycles for a display with
+four 256-byte bursts outstanding in ``vision_main``, above the target (the measured latencies:
+README, measured results).
 
 Ordering and consistency
 ------------------------

@@ -361,21 +361,21 @@ order may have no maximum; then the lowest-index legal request is granted, so a 
 always granted. If the transaction scheduler shortens its age key, the order is oldest-first
 within the bound it states for that key; ties of the key fall to rules 4 and 5.
 
-Bypass guard (column pick). Age order applies among legal requests, so an older column request
-that waits on a turnaround (read to write, write to read, rank switch) could otherwise be passed
-forever by a stream of younger commands that stay legal. A column request is *eligible* when it is
-valid and its rank takes column commands now (not stopped, not blocked by maintenance timing,
-not granted in the cycle before; the maintenance grant of the same cycle is not looked at); the *oldest
-eligible* request is the eligible one ahead of all other eligible ones. A 5-bit count is
-incremented in every cycle in which a column command is granted to another request while an
-oldest eligible request exists, and cleared when the oldest eligible request is granted or none
-exists. When the count reaches 16, only the bank that was the oldest eligible request in the
-previous cycle may receive a column grant; no other column command issues, the distances run
-down, and it is granted within the longest column distance. Eligibility has no timing term: a
-read that waits for its write-to-read distance is eligible, and up to 16 column grants of other
-requests, writes that restart the distance among them, pass it before the hold. While the top run
-guard is on, the oldest eligible request is a top one whenever a top column request is eligible;
-while it is off, the oldest by ``hp`` and age.
+Bypass guard (column pick). Age order applies among legal requests, so an older column request that
+waits on a turnaround (read to write, write to read, rank switch) could otherwise be passed forever
+by a stream of younger commands that stay legal. A column request is *eligible* when it is valid and
+its rank takes column commands now (not stopped, not blocked by maintenance timing, not granted in
+the cycle before; the maintenance grant of the same cycle is not looked at); the *oldest eligible*
+request is the eligible one ahead of all other eligible ones. A 5-bit count is incremented in every
+cycle in which a column command is granted to another request while an oldest eligible request
+exists, and cleared when the oldest eligible request is granted or none exists. When the count
+reaches 16, only the bank that was the oldest eligible request in the previous cycle may receive a
+column grant; no other column command issues, the distances run down, and it is granted within the
+longest column distance. Eligibility has no column-distance term: a read that waits for its
+write-to-read distance is eligible, and up to 16 column grants of other requests, writes that
+restart the distance among them, pass it before the hold. While the top run guard is on, the oldest
+eligible request is a top one whenever a top column request is eligible; while it is off, the oldest
+by ``hp`` and age.
 
 Top run guard. A count (reset 0) is incremented at each column grant of a top request while a
 column request that is not top is eligible (``key_top`` registered with the request), and cleared

@@ -683,20 +683,22 @@ eligible before that write's column grant; a read that forwards does not go to D
 * the entries of the guard's episodes ("Top-level guard"): up to three per episode, in at most
   ``E = 1 + floor(H / K)`` episodes, ``K`` = ``ELB_TOP_RUN_BANK``, the first when the run had
   reached ``K`` before ``e``;
-* the command the bank machine had requested for the candidate shown before ``R``; from ``e + 4``
-  it requests ``R``'s commands (``doc/units/bank.rst``, "Request rule"), a PRE when the open row
-  is another.
+* the command the bank machine had requested for the candidate shown before ``R``; ``R`` is
+  shown within 4 cycles of becoming the bank's first entry (timing rule 5; from ``e + 4`` at the
+  latest when it is first at ``e``), and the bank then requests its commands
+  (``doc/units/bank.rst``, "Request rule"), a PRE when the open row is another.
 
-Drain runs, urgent writes, promoted reads and read-modify-write reads add nothing else in the
-bank: while ``R`` is eligible at level 0 its bank shows reads in every phase and ``R`` is ahead of
-them. The commands of an episode's entries are not top: in the command pick
-(``doc/units/cmd.rst``, "Priority") they rank behind every top request and by ``hp`` and age among
-the others, with ``hp`` = 0 for a read holding a write and a read-modify-write read (unless
-promoted). The rules bound their wait only by the requests ahead of them; the chain below counts
-them at the bank's timers. ``R``'s PRE, ACT and RD rank behind victim refreshes, maintenance and
-the older top requests, and while the command scheduler's top run guard is off behind the older
-``hp`` requests; a read that waits for its write-to-read distance is eligible there, and up to 16
-other column grants pass it (bypass guard), writes that restart the distance among them.
+Drain runs, urgent writes, promoted reads and read-modify-write reads add nothing else in the bank:
+while ``R`` is eligible at level 0 its bank shows reads in every phase and ``R`` is ahead of them.
+The commands of an episode's entries are not top: in the command pick (``doc/units/cmd.rst``,
+"Priority") they rank behind every top request while the command scheduler's top run guard is on,
+and by ``hp`` and age among the others, with ``hp`` = 0 for a read holding a write and a
+read-modify-write read (unless promoted). The rules bound their wait only by the requests ahead of
+them; the chain below counts them at the bank's timers. ``R``'s PRE, ACT and RD rank behind victim
+refreshes, maintenance and the older top requests, and while the command scheduler's top run guard
+is off behind the older ``hp`` requests; a read that waits for its write-to-read distance is
+eligible there, and up to 16 other column grants pass it (bypass guard), writes that restart the
+distance among them.
 
 Chain, for a port whose reads of a bank follow one row (a raster read: every older top read of
 the bank is a row hit after the first), with ``C = 1 + floor((H + H_o) / ELB_TOP_RUN_CMD)``
