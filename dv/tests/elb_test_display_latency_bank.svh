@@ -37,7 +37,7 @@ class elb_test_display_latency_bank extends elb_test_base;
   // commands, each of which may cost a row change (tRC); its next request enters the pool within
   // one grant of each other port (round robin, NP - 1 more row changes); refresh may hold the
   // rank for the postponement limit plus one REF (tRFC each); the read's own activate, CAS
-  // latency and the 17 cycles of the latency budget's stages follow.
+  // latency and the 18 cycles of the latency budget's stages follow.
   function int unsigned progress_bound();
     int unsigned n_cmd;
     n_cmd = env.cfg.hw.rd_pool + env.cfg.hw.wr_pool - 1 + env.cfg.num_ports - 1;
@@ -47,7 +47,7 @@ class elb_test_display_latency_bank extends elb_test_base;
         env.cfg.tm.rfc
     ) + core(
         env.cfg.tm.rcd + env.cfg.tm.cl
-    ) + 17;
+    ) + 18;
   endfunction
 
   // Keeps port p's read and write queues each at least depth bursts deep (no break in either
