@@ -923,7 +923,7 @@ indefinitely under a steady port read load (best effort).
 
 While some partial write is not merged (*need*, *wait*, or behind an older write of its
 granule), ``ins_rd_ready_o`` is also low when exactly one read entry is free: the last entry is
-kept for an RMW read. Without it, port reads that wait for an unmerged write (RAW) could fill the
+kept from port reads, for an RMW read (a scrub read may take it; it never waits on a write). Without it, port reads that wait for an unmerged write (RAW) could fill the
 read pool and block the RMW read that the write needs (a deadlock); a write in *wait* counts
 because its RMW read can be lost and requested again (below, "Lost RMW read"). The rule depends
 on registers only.

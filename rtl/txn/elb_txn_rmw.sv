@@ -260,8 +260,8 @@ module elb_txn_rmw #(
   // The last free read entry is kept for an RMW read while a partial write is not merged: port
   // reads that wait for an unmerged write could otherwise fill the pool and block its RMW read.
   // A write whose RMW read is out counts too: that read can be lost (an uncorrectable stop, a
-  // lost read), and the write then requests it again after the new init, when the port reads
-  // queued behind it may hold every other entry.
+  // lost read), and the write then requests it again; it waits in the pool and issues after the
+  // new init, while the port reads queued behind the write may hold every other entry.
   logic keep_last;
 
   assign keep_last = (|wr_block_o) && (rd_free_i == RCNT_W'(1));
