@@ -697,7 +697,7 @@ cycles), one read tap (``7 + D`` cycles plus the MPR read grant), a step change 
 two MRS grants, tMOD, the first tap) and the start (the self-test, at most 65 cycles, the
 ``WL_ON`` grant, ``T_WLMRD_CYC`` and the first tap). Let ``T_W`` be the time from the check to
 the REF grant (the exit MRS grant, tMOD, the refresh unit's ``STOP`` and ``CMD``, about tMOD +
-4 cycles; with CA parity on at least the ``W`` + 6 cycles to the end of ``REF_OPEN``). A window closes with nothing owed, and a refresh that comes due is granted at most
+4 cycles; with CA parity on at least the ``W`` + 6 cycles to the end of ``REF_OPEN``). With no REF handed back during training (no alert on a REF; a hand-back can hold a normal refresh once more hand-backs than ``I`` are counted, refresh specification, "Refresh per rank"), a window closes with nothing owed, and a refresh that comes due is granted at most
 ``T_C + T_W`` later; so the owed count of the refresh unit during training never exceeds
 
 ``o_max = ceil((T_C + T_W) / tREFI)``,

@@ -154,9 +154,10 @@ field                         use
                               held after the acknowledge), 0 = no bound (read by the safety
                               monitor's ``PHYUPD_HOLD`` watchdog only)
 ``REF_CNT[r]``,               REFs issued to rank ``r`` less those handed back (``ref_back_i``),
-``REF_POSTPONE_CNT[r]``,      refreshes postponed (an interval expired
+``REF_POSTPONE_CNT[r]``,      refreshes postponed (a device interval expired
 ``REF_PULLIN_CNT[r]``         while a refresh was already owed), refreshes pulled in (issued with
-                              nothing owed); 32 bits, saturating, cleared by ``CNT_CTRL``
+                              nothing owed to the device); 32 bits, saturating, cleared by
+                              ``CNT_CTRL`` (section "Refresh per rank")
 ``REF_STATUS``                owed count per rank (signed), deadline flags, ZQCS owed flags
 ``UPD_CNT``                   controller-update windows and PHY updates completed (16 bits each,
                               saturating, cleared by ``CNT_CTRL``)
@@ -224,13 +225,17 @@ a normal refresh passes ``RUN_WAIT`` and ``FLUSH`` at once). ``ref_owed_o`` asks
 ``ref_busy_o`` keeps it open; both come from registers, and ``ref_busy_o`` includes every choice
 that ``IDLE`` could make in the cycle, so an operation never starts in the cycle the window
 closes. The init unit's specification gives the worst owed count during training,
-``ceil((T_C + T_W) / tREFI)``: 1 in both configurations. A new ``csr.tm.refi`` (timing apply) takes effect
-at the next expiry.
+``ceil((T_C + T_W) / tREFI)``: 1 in both configurations, with no hand-back during training
+(each one can hold a normal refresh one interval longer once ``u`` > ``I``). A new
+``csr.tm.refi`` (timing apply) takes effect at the next expiry; ``csr.tm.refi`` = 0 stops both
+timers, a device expiry not yet followed by the rank's is then counted in ``o``, and the timers
+start again with the first interval when it returns.
 
 Self-refresh. While ``rank_sr_i[r]`` is high the device refreshes itself: the rank's interval
 counter and ZQCS counter are held at their start, ``o`` is held at 0 and nothing is issued to the
 rank. When ``rank_sr_i[r]`` falls, the interval restarts, ``o`` = 0, and one urgent refresh (counted
-as issued, not as pulled in) is issued to the rank before the unit issues anything else. A
+as issued, not as pulled in; it leaves ``o`` = -1, one ahead of the device, whatever ``I``) is
+issued to the rank before the unit issues anything else. A
 hand-back while the rank is in self-refresh (or while refresh is off or held by a new
 initialization) is dropped: the device refreshes itself, and the count starts anew; a hand-back of
 the refresh after the exit makes it owed as a normal one (``o`` = 1).

@@ -14,7 +14,9 @@
 //   it.
 // REF window: the REFs of every kind (ref_gnt_i, xref_gnt_i) granted in the current and the two
 //   previous intervals; ref_ok_o: fewer than 16; opt_ok_o (pull-in, extra REF): that count plus
-//   the refreshes still to be issued (owed, the one after self-refresh exit) at most 11.
+//   the refreshes still to be issued (the device's count, the one after self-refresh exit) at
+//   most 11. refi_i = 0 stops both timers; a device expiry not yet followed by the rank's is
+//   then counted in the owed count.
 // Latency: every output is a register or a compare of registers; a grant counts in its cycle and
 //   shows the cycle after.
 // Counters: issued (less handed back), postponed (device expiry while d >= 1), pulled in (REF
@@ -80,12 +82,12 @@ module elb_refresh_rank
   logic dev_ahead_q;
   logic dev_due;
   logic [3:0] unsure_q;
-  logic signed [OW:0] margin_q;
   logic signed [OW-1:0] limit;
-  logic floor_ok;
+  logic floor_ok_q;
   logic post_sr_q;
   logic sr_q;
-  logic at_limit;
+  logic at_limit_q;
+  logic fold;
 
   assign hold = !run_i || sr_i;
   // A hand-back while the rank is held is dropped: self-refresh refreshes the device, and a new
@@ -106,11 +108,8 @@ module elb_refresh_rank
 
   // The limit of owed refreshes: a postponement of 0 acts as 1 (the refresh due now).
   assign limit = (postpone_i == '0) ? OWED_ONE : $signed({1'b0, postpone_i});
-  // Normal refreshes and pull-ins keep the device within pullin_i pulled in also where each
-  // uncertain hand-back was in fact executed (the device then one further ahead per hand-back):
-  // owed - uncertain > -pullin_i, the difference kept in a register.
-  assign floor_ok = (margin_q > -$signed({2'b00, pullin_i}));
-  assign at_limit = (owed_q >= limit) || (dev_ahead_q && (owed_q == limit - OWED_ONE));
+  // A timer stopped by refi_i = 0 counts the device expiry it had passed in the owed count.
+  assign fold = dev_ahead_q && !refi_on;
 
   // ------------------------------------------------------------------------------------------
   // Interval timer: loaded at the start with the staggered first interval, reloaded at each
@@ -147,8 +146,9 @@ module elb_refresh_rank
   logic signed [OW-1:0] owed_d;
   logic [3:0] unsure_d;
 
-  assign owed_sum = (OW + 2)'(owed_q) + (OW + 2)'(expire) + (OW + 2)'(back) - (OW + 2)'(ref_gnt_i);
-  assign owed_d   = hold ? OWED_ZERO : (owed_sum > (OW + 2)'(OWED_MAX)) ? OWED_MAX : OW'(owed_sum);
+  assign owed_sum = (OW + 2)'(owed_q) + (OW + 2)'(expire) + (OW + 2)'(fold) + (OW + 2)'(back)
+                  - (OW + 2)'(ref_gnt_i);
+  assign owed_d = hold ? OWED_ZERO : (owed_sum > (OW + 2)'(OWED_MAX)) ? OWED_MAX : OW'(owed_sum);
 
   // Uncertain hand-backs since the count started (a hold: self-refresh, refresh off or a new
   // initialization): the safety monitor cannot tell a REF its device ignored from one executed
@@ -156,17 +156,32 @@ module elb_refresh_rank
   // hold for up to max(1, postpone_i) + pullin_i - 1 of them.
   assign unsure_d = hold ? 4'd0 : (back && (unsure_q != '1)) ? unsure_q + 1'b1 : unsure_q;
 
+  // The flags on the counts are registered from the next counts (a write of the limits takes
+  // effect one cycle later):
+  // * at limit: the device's count d = owed + dev_ahead at the postponement limit;
+  // * floor: normal refreshes and pull-ins keep the device within pullin_i pulled in also where
+  //   each uncertain hand-back was in fact executed (the device then one further ahead per
+  //   hand-back): owed - uncertain > -pullin_i.
+  logic dev_ahead_d;
+  logic signed [OW:0] margin_d;
+
+  assign dev_ahead_d = !hold && refi_on && !expire
+                    && (dev_ahead_q || (dev_expire && (ext_q != '0)));
+  assign margin_d = $signed({owed_d[OW-1], owed_d}) - $signed({{(OW - 3) {1'b0}}, unsure_d});
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed_q <= '0;
       dev_ahead_q <= 1'b0;
       unsure_q <= '0;
-      margin_q <= '0;
+      at_limit_q <= 1'b0;
+      floor_ok_q <= 1'b0;
     end else begin
       owed_q <= owed_d;
-      dev_ahead_q <= !hold && !expire && (dev_ahead_q || (dev_expire && (ext_q != '0)));
+      dev_ahead_q <= dev_ahead_d;
       unsure_q <= unsure_d;
-      margin_q <= $signed({owed_d[OW-1], owed_d}) - $signed({{(OW - 3) {1'b0}}, unsure_d});
+      at_limit_q <= (owed_d >= limit) || (dev_ahead_d && (owed_d == limit - OWED_ONE));
+      floor_ok_q <= (margin_d > -$signed({2'b00, pullin_i}));
     end
   end
 
@@ -242,17 +257,17 @@ module elb_refresh_rank
   // Flags
   // ------------------------------------------------------------------------------------------
   assign owed_o = owed_q;
-  assign normal_o = !hold && (owed_q >= OWED_ONE) && floor_ok;
-  assign urgent_o = !hold && (at_limit || post_sr_q);
-  assign pullin_o = !hold && (owed_q <= OWED_ZERO) && floor_ok && idle_long;
-  assign deadline_o = !hold && at_limit;
+  assign normal_o = !hold && (owed_q >= OWED_ONE) && floor_ok_q;
+  assign urgent_o = !hold && (at_limit_q || post_sr_q);
+  assign pullin_o = !hold && (owed_q <= OWED_ZERO) && floor_ok_q && idle_long;
+  assign deadline_o = !hold && at_limit_q;
   assign zq_owed_o = zq_owed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flt_deadline_o <= 1'b0;
     end else begin
-      flt_deadline_o <= dev_expire && at_limit;
+      flt_deadline_o <= dev_expire && at_limit_q;
     end
   end
 
@@ -340,7 +355,7 @@ module elb_refresh_rank
   logic ev_postpone;
   logic ev_pullin;
 
-  assign ev_postpone = dev_expire && (owed_q >= OWED_ONE);
+  assign ev_postpone = dev_expire && dev_due;
   assign ev_pullin   = ref_gnt_i && !dev_due && !post_sr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -369,6 +384,11 @@ module elb_refresh_rank
   a_dev_expire_once :
   assert property (@(posedge clk) disable iff (!rst_n) (expire && (ext_q != '0)) |-> dev_ahead_q)
   else $error("elb_refresh_rank: rank interval ended without its device expiry");
+  a_at_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) (postpone_i == $past(
+      postpone_i
+  )) |-> (at_limit_q == ((owed_q >= limit) || (dev_ahead_q && (owed_q == limit - OWED_ONE)))))
+  else $error("elb_refresh_rank: registered deadline flag differs from the counts");
   a_dev_ahead_stagger :
   assert property (@(posedge clk) disable iff (!rst_n) dev_ahead_q |-> (ext_q != '0))
   else $error("elb_refresh_rank: device ahead with no stagger");
