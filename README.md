@@ -418,7 +418,13 @@ Function
   its result would find no read in flight (the scrubber's assertion `a_done_in_flight`; read
   from the RTL, not run); an init start within a few dozen cycles of the stop, before the
   replay buffer's flush has released every entry, could leave entries unreleased (software
-  starts thousands of cycles later; not tested).
+  starts thousands of cycles later; not tested). A read that the DFI read watchdog declares lost
+  while an alert sequence already runs is not acted on (the sequencer takes `rd_lost_i` only in
+  its idle state and the watchdog fires once per occurrence), so that sequence can wait for an
+  idle DFI read path that never comes (read from the RTL, not run). While any partial write is
+  unmerged the last free read entry is kept from port reads for its RMW read; with
+  `RD_HP_RESERVE` = 1 that is the entry reserved for high-priority and regulated reads, so their
+  reservation does not hold then (doc/units/arb.rst does not say so).
 - Write-back of corrected data queues four granules: a corrected read arriving while all four are
   in use is not written back (counted in WB_DROP_CNT, which may lag a drop by a few cycles). A
   write-back is offered as soon as its line is in its slot, so it can reach the write pool before
@@ -453,7 +459,7 @@ Function
   device ignored is handed back to the refresh unit at the capture of the sequence or restart
   that its alert starts and issued again in that window, once per alert that hits it
   (doc/units/safety.rst, "Refresh hand-back", "Refresh window"); with restarts on every re-issued
-  REF the wait grows by one window bound per restart, which software keeps below half an interval
+  REF the wait grows by one window bound per restart, which software keeps below one interval
   only for the restarts it allows. That bound assumes the replay buffer has room for the REF (a
   very long sequence filling it keeps the window closed), and a controller update already past
   its start when the alert came can take its PREA in the window and overlap the replay (the
@@ -462,17 +468,18 @@ Function
   several ports in one cycle count once. `fault_detect` checks B and R async FIFO parity only
   without backpressure. A REF that the alert sequence hands back is issued again also where its device
   executed it (a rank whose device saw no parity error, ALERT_n being shared by the ranks, or a
-  REF before the erroneous command within the alert window), while the refresh unit counts it
-  once, so that rank is one refresh further ahead than counted, and near the 16-REF window
-  limit a rank can see 17 REFs in 2 x tREFI (read from the RTL; training keeps its own windows
-  clear of this). The device model marks an extra REF of activation counting at its grant, so
+  REF before the erroneous command within the alert window). The refresh unit counts each
+  hand-back as uncertain and holds normal refreshes and pull-ins so that the device stays within
+  the pull-in limit for up to P + I - 1 of them (doc/units/refresh.rst, "Refresh per rank");
+  only self-refresh, refresh off or a new init clears that count, and no register shows it, so a
+  rank with more hand-backs than `REF_CTRL.PULLIN` postpones its normal refreshes further and
+  from P + I on gets only urgent ones, outside the pull-in bound (`ref_deadline_alerts` at seed 8
+  in dashcam_lite reaches 16 hand-backs on rank 0). Near the 16-REF window limit a rank can see
+  17 REFs in 2 x tREFI, as the window counts a handed-back REF as not executed (read from the
+  RTL; training keeps its own windows clear of this). The device model marks an extra REF of activation counting at its grant, so
   when the device ignores one, the model takes the REF issued again in its place (a periodic
   one) for it and counts one periodic REF fewer than the controller (read from the testbench,
-  not run). In `vision_main` the refresh count of rank 1 runs about half an interval behind the
-  device's own schedule (counted from init), so its REF at the postponement limit issues about
-  200 cycles after the device owes 8: a second alert on that REF leaves less than the half
-  interval of margin that doc/units/refresh.rst states (`ref_urgent_alerts` aims its REF restarts
-  at rank 0 for that reason; not analysed further). The replay's spacing relies on the auto-precharge and the RDA / WRA-to-ACT bounds
+  not run). The replay's spacing relies on the auto-precharge and the RDA / WRA-to-ACT bounds
   for tRAS and tRP, which does not hold for a timing set with tRAS far above its speed
   bin (about tRAS + tRP > tRCD + tRC + 3 cycles): a replayed ACT to the same bank could then
   come before the internal precharge plus tRP (not tested).
@@ -524,6 +531,11 @@ Verification
   known issue above (for `row_hammer_race` the `rhm` unit bench's hazard is a candidate).
 - New tests run in one configuration or with weak spots: `replay_no_bank_issue`,
   `crc_no_bank_issue` and `ref_deadline_alerts` run in vision_main only (two ranks).
+  `recovery_rmw` checks completion and response codes after the recovery start but no beat data
+  (the lost window marks every granule unknown), and does not check that the RMW reads are in the
+  replay buffer at the stop in its first case. The display-latency tests except every read that
+  overlaps a refresh of its rank, also reads overlapping two REFs; none of them writes the
+  display's granules or runs ZQCS or controller updates by default.
   `wb_newer_write` meets the one-cycle window of a write-back in a few of its 123 trials per run
   (`make test CFG=<cfg> TEST=wb_newer_write SEED=1`); its reads are one granule (32 bytes in
   dashcam_lite). The scrub part of `replay_ecc_once` accepts a count range where a replayed read's
