@@ -513,6 +513,18 @@ test                       what it does and checks
                            from the queued requests, every burst is answered, reads issued after the
                            errant command answer SLVERR, a progress watchdog fails a stopped
                            channel; then random traffic over the window passes the scoreboard
+``recovery_rmw_pool``      CA parity on, ``RD_HP_RESERVE`` 0; four partial writes of one row wait
+                           while their rank leaves self-refresh, then ``rd_pool`` + 8 port reads of
+                           the last one's granule (RAW); a parity error on that write's
+                           read-modify-write read (``REPLAY_CTRL.EN`` 0) loses it: the stop as
+                           specified, at least and at most ``rd_pool`` - 1 port reads in the pool
+                           (the last entry kept while the write is unmerged), the lost read
+                           requested again and waiting (``RMW_STATUS.WAIT``); ports off,
+                           ``INIT_CTRL.START``, ports on: the pools drain within the bound of
+                           ``recovery_rmw`` (progress watchdog), every queued write issues after the
+                           init, the read-modify-write read before the write and the port reads
+                           after it, every read beat OKAY with the write's strobed bytes (SLVERR
+                           only after a poisoned merge); then random traffic passes the scoreboard
 ``replay_no_bank_issue``   CA parity on, row-missing traffic on every rank, open and adaptive
                            page policy, parity errors on ACT, PRE, PREA, REF, ZQCS, RD and WR
                            in turn: from the DFI log, no PRE, RD, WR or unpaired ACT of a bank

@@ -1102,11 +1102,11 @@ configurations unless noted): ``ca_parity_replay``, ``alert_b2b``, ``safety_corn
 ``fault_inject``, ``fault_inject_data``, ``fault_detect``, ``fault_both`` (``dashcam_lite``),
 ``dfi_tmo_once``, ``init_grant_timeout``, ``train_alert``, ``wr_crc_rate``, ``wr_crc_inject``,
 ``wr_crc``, ``wr_crc_persist``, ``wr_crc_rd_hold``, ``wr_crc_race``, ``recovery_start``,
-``recovery_rmw``, ``replay_ecc_once``, ``ref_urgent_alerts``, ``alert_power_down``,
-``replay_no_bank_issue``, ``crc_no_bank_issue`` and ``ref_deadline_alerts`` (``vision_main``);
-the unit testbenches ``safety_flt``, ``safety_alert`` and ``safety_refback`` (seeds 1 and 2,
-``dv/unit/unit_tests.txt``). None of them is a listed known failure; results: README,
-verification status and known issues. The lost-read path runs only with the PHY model's
+``recovery_rmw``, ``recovery_rmw_pool``, ``replay_ecc_once``, ``ref_urgent_alerts``,
+``alert_power_down``, ``replay_no_bank_issue``, ``crc_no_bank_issue`` and ``ref_deadline_alerts``
+(``vision_main``); the unit testbenches ``safety_flt``, ``safety_alert`` and ``safety_refback``
+(seeds 1 and 2, ``dv/unit/unit_tests.txt``). None of them is a listed known failure; results:
+README, verification status and known issues. The lost-read path runs only with the PHY model's
 dropped-burst hook of ``fault_detect``.
 
 Checks outside the suite, not repeated on this revision: an injection into each of the five async

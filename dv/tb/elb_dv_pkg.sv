@@ -135,6 +135,7 @@ package elb_dv_pkg;
   `include "elb_test_safety_corner.svh"
   `include "elb_test_recovery_start.svh"
   `include "elb_test_recovery_rmw.svh"
+  `include "elb_test_recovery_rmw_pool.svh"
   `include "elb_test_replay_no_bank_issue.svh"
   `include "elb_test_crc_no_bank_issue.svh"
   `include "elb_test_ref_deadline_alerts.svh"
@@ -227,6 +228,7 @@ package elb_dv_pkg;
     elb_test_safety_corner t_sco;
     elb_test_recovery_start t_rcs;
     elb_test_recovery_rmw t_rcr;
+    elb_test_recovery_rmw_pool t_rcrp;
     elb_test_replay_no_bank_issue t_rnbi;
     elb_test_crc_no_bank_issue t_cnbi;
     elb_test_ref_deadline_alerts t_rda;
@@ -437,6 +439,10 @@ package elb_dv_pkg;
       "recovery_rmw": begin
         t_rcr = new(env);
         return t_rcr;
+      end
+      "recovery_rmw_pool": begin
+        t_rcrp = new(env);
+        return t_rcrp;
       end
       "replay_no_bank_issue": begin
         t_rnbi = new(env);
