@@ -517,7 +517,10 @@ Function
   without an INIT fault (read from the RTL, not run);
   the refresh unit withdraws a request not yet granted when `ref_en_o` falls at a second start,
   against the rule that a request is held until its grant.
-  Quiesce needs every aclk running while it is entered and left; `qactive` stays high while
+  Writing `SR_IDLE` back to 0 wakes a rank that entered self-refresh on the idle timer, which
+  the power states of doc/units/power.rst ("Per-rank states") and doc/registers.rst do not list
+  as a way out of self-refresh (the RTL's comment calls it intended). Quiesce needs every aclk
+  running while it is entered and left; `qactive` stays high while
   refresh runs outside self-refresh. A reset of the core domain alone while AXI bursts are in
   flight loses those bursts.
 - A multi-granule exclusive write needs `PORT_CFG.WR_QUOTA` of at least its granules; a FIXED
