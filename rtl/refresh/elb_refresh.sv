@@ -111,6 +111,7 @@ module elb_refresh
   logic xref_q;  // the operation is an extra REF
   logic xref_d;
   logic granted;
+  logic [NR-1:0] xref_cmd_q;  // S_CMD of an extra REF, per rank (decoded from the next state)
   logic [NR-1:0] rank_en;
   logic run;
 
@@ -145,7 +146,8 @@ module elb_refresh
     // come due apart (urgency is taken on the device's intervals, elb_refresh_rank).
     assign first_extra = 16'(r) * (csr_i.tm.refi >> NR_SHIFT);
     assign ref_gnt[r] = granted && (state_q == S_CMD) && !zq_q && !xref_q && (rank_q == RANK_W'(r));
-    assign xref_done_o[r] = granted && (state_q == S_CMD) && xref_q && (rank_q == RANK_W'(r));
+    // The grant reaches xref_done_o through one gate: maint_ready_i comes late in the cycle.
+    assign xref_done_o[r] = xref_cmd_q[r] && ref_en_i && maint_ready_i;
     assign zq_gnt[r] = granted && (state_q == S_CMD) && zq_q && (rank_q == RANK_W'(r));
 
     elb_refresh_rank u_rank (
@@ -450,11 +452,15 @@ module elb_refresh
       rank_q  <= '0;
       zq_q    <= 1'b0;
       xref_q  <= 1'b0;
+      xref_cmd_q <= '0;
     end else begin
       state_q <= state_d;
       rank_q  <= rank_d;
       zq_q    <= zq_d;
       xref_q  <= xref_d;
+      for (int unsigned r = 0; r < NR; r++) begin
+        xref_cmd_q[r] <= (state_d == S_CMD) && xref_d && (rank_d == RANK_W'(r));
+      end
     end
   end
 
@@ -523,6 +529,11 @@ module elb_refresh
   assign unused_inputs = ^{csr_i, col_issue_i};
 
 `ifndef SYNTHESIS
+  a_xref_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xref_cmd_q == ((state_q == S_CMD && xref_q) ? (NR'(1) << rank_q) : '0))
+  else $error("elb_refresh: extra-REF command decode differs from the state");
+
   logic maint_wait;
   assign maint_wait = maint_valid_o && !maint_ready_i && ref_en_i;
 
