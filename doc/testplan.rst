@@ -265,7 +265,8 @@ test                       what it does and checks
                            model of the debt rule from the DFI log, from the last ZQCL of
                            init, training included, with a REF per rank for every interval
                            that expired in training but its last (owed count within -4..4,
-                           with the expiry cycle known to +-4 cycles), ``REF_CNT`` equal to
+                           the same count on the device's intervals at most 4, with the expiry
+                           cycle known to +-4 cycles), ``REF_CNT`` equal to
                            the REFs on DFI, ``REF_POSTPONE_CNT`` and ``REF_PULLIN_CNT`` within
                            the model's counts, pull-ins in the idle phase, every ZQCS against
                            the owed flag of the ZQCS interval, idle-phase ZQCS within the issue
@@ -283,6 +284,12 @@ test                       what it does and checks
                            between a read-modify-write read and its merged write; stored
                            words clean at the end, data read back and timing checked; owed count
                            from the last ZQCL of init on (a REF in every interval of training)
+``ref_limit_rank1``        the staggered rank's refresh at the limit (tREFI / 8, postpone 8,
+                           pull-in 0, CA parity on, writes to the last rank without a break):
+                           its ``REF_STATUS`` deadline flag set from the device's expiry on
+                           (stretched by a PHY update), its urgent REF within the sequencer's
+                           bound of that expiry, one with a parity error issued again within
+                           the interval; device debt never above 8, no ``REF_DEADLINE``
 ``power_down``             power-down on the idle timer: entry (CKE low, PWR_STATUS), refresh
                            while in power-down, wake latency of a read to a rank in
                            power-down, random gapped traffic, PWR_PD_CNT against the device
@@ -532,14 +539,15 @@ test                       what it does and checks
 ``ref_urgent_alerts``      CA parity on in persistent mode (MR5 A9), open page, tREFI / 8,
                            write-drain watermarks 1 and 0 and sequential writes of every port on
                            every rank without a break (the refreshes wait until urgent); per
-                           case, once the device model owes rank r 8 refreshes: a parity error on
-                           the rank's next REF (the one at the limit) or on the PREA before it
-                           (the REF inside the alert window), then one per restart, each once
-                           the previous alert has fallen: on rank 0 (its owed count does not lag
-                           the device's) the first on the rank's next REF the device checks (the
-                           REF issued again for the ignored one), every other one on the
-                           sequence's MR5 write to r; every rank, both targets, 1 and 3
-                           restarts, 6 with ``RETRY_MAX`` 6: the device never owes more than 8
+                           case, once rank r is at the limit (the device model owes 8, or the
+                           ``REF_STATUS`` deadline flag where the device runs ahead after
+                           hand-backs of REFs it executed): a parity error on the rank's next
+                           REF (the one at the limit) or on the PREA before it (the REF inside
+                           the alert window), then one per restart, each once
+                           the previous alert has fallen: the first on the rank's next REF the
+                           device checks (the REF issued again for the ignored one), every other
+                           one on the sequence's MR5 write to r; every rank, both targets, 1 and
+                           3 restarts, 6 with ``RETRY_MAX`` 6: the device never owes more than 8
                            refreshes (model rule and the test's watch of its debt), no
                            ``REF_DEADLINE``, an alert per error, ``REPLAY_STATUS.ACTIVE`` after
                            the first; once ``ACTIVE`` has fallen ``STOPPED`` 0, ``ATTEMPTS``
@@ -552,9 +560,9 @@ test                       what it does and checks
 ``ref_trc``                tRC longer than tRAS + tRP, ``REF_CTRL.POSTPONE`` 1, random traffic
                            on every rank, then self-refresh: every REF and SRE at least tRC
                            after the rank's last ACT (device model rule tRC); under the traffic
-                           the device model's refresh debt at most ``P`` + 1 in every cycle,
-                           and ``REF_CNT`` up by the span's intervals plus the debt at its
-                           start (negative after pull-ins) minus ``P`` + 1
+                           the device model's refresh debt at most ``P`` in every cycle, and
+                           ``REF_CNT`` up by the span's intervals plus the debt at its start
+                           (negative after pull-ins) minus ``P``
 ``wr_recovery``            tWR 20 or 24 nCK (tRTP of the same MR0 code) in DDR4-1600, so that
                            write recovery is longer than tRAS; open page, writes and reads in
                            a few rows of a few banks per port: from the DFI log every PRE at
@@ -745,7 +753,8 @@ Isolated read latency                    idle_read_latency            fails abov
 Camera mix                               cam_mix                      fails below 70 % DQ
 Refresh, postponement, pull-in,          refresh, dfi_update,         refresh_interval rule,
 ZQCS, controller and PHY update          refresh_rmw,                 update monitor
-                                         refresh_corner, every test
+                                         refresh_corner,
+                                         ref_limit_rank1, every test
 Power-down, self-refresh, quiesce        power_down, quiesce,         device model CKE and
                                          sr_r_backpressure,           power-state rules
                                          power_corner

@@ -139,6 +139,7 @@ package elb_dv_pkg;
   `include "elb_test_crc_no_bank_issue.svh"
   `include "elb_test_ref_deadline_alerts.svh"
   `include "elb_test_ref_urgent_alerts.svh"
+  `include "elb_test_ref_limit_rank1.svh"
   `include "elb_test_ref_trc.svh"
   `include "elb_test_wr_recovery.svh"
   `include "elb_test_ap_lockout_maint.svh"
@@ -231,6 +232,7 @@ package elb_dv_pkg;
     elb_test_crc_no_bank_issue t_cnbi;
     elb_test_ref_deadline_alerts t_rda;
     elb_test_ref_urgent_alerts t_rua;
+    elb_test_ref_limit_rank1 t_rlr;
     elb_test_ref_trc t_rtrc;
     elb_test_wr_recovery t_wrr;
     elb_test_ap_lockout_maint t_aplm;
@@ -453,6 +455,10 @@ package elb_dv_pkg;
       "ref_urgent_alerts": begin
         t_rua = new(env);
         return t_rua;
+      end
+      "ref_limit_rank1": begin
+        t_rlr = new(env);
+        return t_rlr;
       end
       "ref_trc": begin
         t_rtrc = new(env);

@@ -275,14 +275,15 @@ class elb_test_fault_detect extends elb_test_safety_base;
   endtask
 
   // ---- Refresh deadline ----
-  // One postponed refresh allowed (REF_CTRL.POSTPONE 1; no pull-in in this test, so the owed
-  // count left by a REF is 0): right after a REF of every rank the PHY model requests an update
-  // held for 2.5 tREFI; a pending PHY update goes before every refresh and the intervals keep
-  // counting, so a rank's second expiry after its last REF finds the owed count at the limit.
-  // The specification places the source bit more than 1 and at most 2 tREFI + 1 cycles after
-  // that REF; the test takes the rank whose REF came first, and as the expiry precedes its REF
-  // on an idle rank by the few cycles of the refresh sequencer's STOP and CMD states and the
-  // grant, it expects the output 2 tREFI + 1 + 3 cycles after the REF, up to 16 cycles earlier.
+  // One postponed refresh allowed (REF_CTRL.POSTPONE 1; no pull-in in this test, so the device
+  // count left by a REF is 0: at P = 1 every REF is urgent at a device expiry): right after a REF
+  // of every rank the PHY model requests an update held for 2.5 tREFI; a pending PHY update goes
+  // before every refresh and the intervals keep counting, so a rank's second device expiry after
+  // its last REF finds the device count at the limit. The specification places the source bit
+  // more than 1 and at most 2 tREFI + 1 cycles after that REF; the test takes the rank whose REF
+  // came first, and as the device expiry precedes its REF on an idle rank by the few cycles of
+  // the refresh sequencer's STOP and CMD states and the grant, it expects the output
+  // 2 tREFI + 1 + 3 cycles after the REF, up to 16 cycles earlier.
   task ref_deadline_case();
     int unsigned cnt0, n0, refi, nr;
     longint unsigned t0, t_first, t, ta;

@@ -6,11 +6,12 @@
 // both ranks for about eight tREFI; then every rank into self-refresh on its idle timer and
 // back. The device model checks tRC before every REF and self-refresh entry (with every other
 // timing rule). Refresh keeps up under the traffic as the refresh unit's specification states
-// ("Refresh per rank": at most P = max(1, POSTPONE) refreshes owed, the rank's count lagging the
-// device's by at most half an interval): the device model's refresh debt stays at most P + 1 in
-// every cycle of the traffic, and REF_CNT grows by at least the intervals of the span plus the
-// debt at its start (negative after pull-ins before it) minus P + 1. Every beat is checked
-// against the reference model.
+// ("Refresh per rank", "Interval start and stagger": urgency at P = max(1, POSTPONE) on the
+// device's count, whose intervals are the device's, so that the urgent refresh reaches the device
+// before a further refresh is due): the device model's refresh debt stays at most P in every
+// cycle of the traffic, and REF_CNT grows by at least the intervals of the span plus the debt at
+// its start (negative after pull-ins before it) minus P. Every beat is checked against the
+// reference model.
 class elb_test_ref_trc extends elb_test_base;
   function new(elb_tb_env e);
     super.new(e, "ref_trc");
@@ -116,13 +117,13 @@ class elb_test_ref_trc extends elb_test_base;
         debt_max_t[r] = t1;
       end
     end
-    // Postponement P: at most P refreshes owed by the rank's count, which lags the device's by
-    // at most half an interval; a span of n intervals therefore takes at least n + debt0 - (P + 1)
-    // REFs (debt0 negative when refreshes were pulled in before the span).
+    // Postponement P: at most P refreshes owed on the device's count; a span of n intervals
+    // therefore takes at least n + debt0 - P REFs (debt0 negative when refreshes were pulled in
+    // before the span).
     for (int unsigned r = 0; r < nr; r++) begin
       int need;
       ref_cnt(r, c1[r]);
-      need = int'((t1 - t0) / refi_cyc) + debt0[r] - int'(p_lim) - 1;
+      need = int'((t1 - t0) / refi_cyc) + debt0[r] - int'(p_lim);
       check(int'(c1[r] - c0[r]) >= need, $sformatf(
             "rank %0d: %0d REFs in %0d core cycles of traffic, at least %0d required (debt %0d)",
             r,
@@ -131,12 +132,12 @@ class elb_test_ref_trc extends elb_test_base;
             need,
             debt0[r]
             ));
-      check(debt_max[r] <= int'(p_lim) + 1, $sformatf(
-            "rank %0d: device refresh debt %0d at core cycle %0d, above POSTPONE + 1 (%0d)",
+      check(debt_max[r] <= int'(p_lim), $sformatf(
+            "rank %0d: device refresh debt %0d at core cycle %0d, above POSTPONE (%0d)",
             r,
             debt_max[r],
             debt_max_t[r],
-            p_lim + 1
+            p_lim
             ));
       note($sformatf(
            "rank %0d: %0d REFs under traffic, device debt %0d at the start, at most %0d",

@@ -6,14 +6,16 @@
 // fall on the sequence's own commands), open page, tREFI / 8, REF_CTRL at reset (postpone 8),
 // write-drain watermarks 1 and 0 and every port writing sequential bursts on every rank without
 // a break, so that a drain run is always in progress and the refreshes wait until urgent. A case
-// waits until the device model owes rank r 8 refreshes (the first, second or third time from the
-// case's start, by the seed, as are the ports' burst sizes and write depths), puts a parity error
+// waits until rank r is at the postponement limit (the device model's debt rising to 8, or the
+// REF_STATUS deadline flag of a rank whose device runs ahead after hand-backs of REFs it did
+// execute; the first, second or third time from the case's start, by the seed, as are the
+// ports' burst sizes and write depths), puts a parity error
 // on the next REF to r (the one at the limit) or on the PREA before it (the REF inside the alert
-// window), then one per restart, each armed once the previous alert has fallen: on rank 0 the
-// first on the next REF to r the device checks (the REF issued again for the one it ignored),
-// every other one on the next MR5 write to r (a command of the sequence only). So at most two
-// alerts hit the refresh at the limit of rank 0 (its count does not lag the device's) and one
-// that of a later rank, within the refresh window's bound at tREFI / 8. Cases: every rank, both
+// window), then one per restart, each armed once the previous alert has fallen: the first on
+// the next REF to r the device checks (the REF issued again for the one it ignored), every other
+// one on the next MR5 write to r (a command of the sequence only). So at most two alerts hit the
+// refresh at the limit of a rank, within the refresh window's bound at tREFI / 8 (urgency on the
+// device's count gives every rank's urgent refresh one interval). Cases: every rank, both
 // targets, 1 and 3 restarts, 6 with REPLAY_CTRL.RETRY_MAX 6. Checked: the device never owes more
 // than 8 refreshes (model rule refresh_interval and the test's watch of its debt, with the nCK);
 // no REF_DEADLINE; per case an alert for every error, REPLAY_STATUS.ACTIVE after the first, and
@@ -30,6 +32,10 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
   int unsigned n_before;
   int unsigned n_in_window;  // cases with the ignored REF issued again before the first MR5 write
   string case_name;
+  // REF_STATUS poller of wait_limit (shared with its thread)
+  bit lim_flag;
+  bit lim_stop;
+  bit lim_polling;
 
   function new(elb_tb_env e);
     super.new(e, "ref_urgent_alerts");
@@ -38,6 +44,9 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
     n_before = 0;
     n_in_window = 0;
     case_name = "traffic start";
+    lim_flag = 0;
+    lim_stop = 0;
+    lim_polling = 0;
   endfunction
 
   function void check(bit ok, string msg);
@@ -100,23 +109,50 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
     return -1;
   endfunction
 
-  // Waits until the device owes rank r its eighth refresh (the debt rises to 8); ok = 0 when it
-  // does not within max_cycles.
+  // Waits until rank r is at the postponement limit; ok = 0 when it is not within max_cycles.
+  // The limit is the refresh unit's device count at P (refresh unit specification, "Refresh per
+  // rank"): the device model's debt rising to 8, or, on a rank whose device is ahead of that
+  // count, the REF_STATUS deadline flag of the rank (read back to back meanwhile). A device runs
+  // ahead by each REF handed back that it executed (safety monitor specification, "Refresh
+  // hand-back"): a REF of another rank within an alert's window, ALERT_n being shared; the
+  // urgent refreshes of every rank come due at the same device expiry, so that a later rank's
+  // REF follows the errant REF of an earlier rank's case within that window.
   task wait_limit(int unsigned r, int unsigned max_cycles, output bit ok);
     int unsigned k;
     int prev;
     k = 0;
     prev = env.ref_debt[r];
     ok = 0;
-    while (k < max_cycles) begin
+    lim_flag = 0;
+    lim_stop = 0;
+    lim_polling = 1;
+    fork
+      poll_deadline(r);
+    join_none
+    while (k < max_cycles && !ok) begin
       env.wait_core(1);
       k++;
-      if (prev < 8 && env.ref_debt[r] >= 8) begin
-        ok = 1;
-        return;
-      end
+      if ((prev < 8 && env.ref_debt[r] >= 8) || lim_flag) ok = 1;
       prev = env.ref_debt[r];
     end
+    lim_stop = 1;
+    k = 0;
+    while (lim_polling && k < 1000) begin
+      env.wait_core(1);
+      k++;
+    end
+    if (lim_polling) env.error("REF_STATUS poller did not stop within 1000 cycles");
+  endtask
+
+  // Reads REF_STATUS back to back until lim_stop; lim_flag once the deadline flag of rank r was
+  // set in a read.
+  task poll_deadline(int unsigned r);
+    bit [31:0] v;
+    while (!lim_stop) begin
+      rd_reg(elb_reg_pkg::ELB_REG_REF_STATUS_OFFSET, v);
+      if (v[elb_reg_pkg::ELB_REG_REF_STATUS_DEADLINE_LSB+r]) lim_flag = 1;
+    end
+    lim_polling = 0;
   endtask
 
   // One case: rank r, the first error on the REF at the limit (on_prea = 0) or on the PREA
@@ -165,7 +201,7 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
     end
     if (!ok) begin
       env.error($sformatf(
-                "%s: the device never came to owe 8 refreshes within 16 tREFI: no REF at the limit",
+                "%s: the rank not at the postponement limit within 16 tREFI: no REF at the limit",
                 case_name
                 ));
       return;
@@ -208,12 +244,11 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
            ));
     end
     // The restarts, each armed once the previous alert has fallen; in persistent mode the device
-    // checks again once ALERT_n rises. The first goes on the re-issued REF only on rank 0, whose
-    // owed count never lags the device's (refresh unit specification, "Interval start and
-    // stagger": its first interval is tREFI), so its refresh at the limit has a whole interval
-    // for two alerts on it ("Refresh window", bound k * (W + 1 + B)); a later rank's count lags
-    // by up to half an interval, which at tREFI / 8 covers one alert on the REF only.
-    ref_hit = restarts >= 1 && r == 0;
+    // checks again once ALERT_n rises. The first goes on the re-issued REF: urgency is taken on
+    // the device's count (refresh unit specification, "Interval start and stagger"), so the
+    // refresh at the limit of every rank has a whole interval for two alerts on it ("Refresh
+    // window", bound k * (W + 1 + B)).
+    ref_hit = restarts >= 1;
     for (int unsigned i = 1; i <= restarts; i++) begin
       kind = (i == 1 && ref_hit) ? "REF" : "MRS";
       env.inject_parity_rank(kind, 1, r, 1);

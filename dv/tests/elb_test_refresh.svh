@@ -7,15 +7,17 @@
 // (first after tREFI plus the rank's stagger from init-done, the cycle of the last ZQCL of init,
 // then every tREFI) and the REFs of the DFI log give the owed count o, which must stay within
 // -I..P; the REFs pulled in (issued at o <= 0) and the expiries postponed (at o >= 1) are
-// counted. As the expiry cycle is known only to a few cycles, the model runs with the expiries
-// shifted by -SLACK and +SLACK: each bound is checked under the shift that favours the design,
-// each counter read over APB must lie between the two counts. REF_CNT must equal the REFs of the
-// log exactly. The idle phase must show pull-ins. ZQCS: every ZQCS of a rank answers an owed
-// ZQCS of the interval timer (the specification's owed flag), every expiry is answered unless
-// it came while one was owed, and in the idle phase an owed ZQCS is issued within the idle
-// bound (tRFC, tRAS, tWR, tRP, tZQCS and 256 cycles). The device model checks tREFI with
-// postponement and pull-in itself (rule refresh_interval, on in this test) and every timing
-// parameter; the scoreboard every beat.
+// counted. The same replay on the device's intervals (the first one tREFI long on every rank,
+// "Interval start and stagger") gives the device count d, on which urgency and the deadline
+// fault are taken: d must stay at most P. As the expiry cycle is known only to a few cycles, the
+// model runs with the expiries shifted by -SLACK and +SLACK: each bound is checked under the
+// shift that favours the design, each counter read over APB must lie between the two counts.
+// REF_CNT must equal the REFs of the log exactly. The idle phase must show pull-ins. ZQCS: every
+// ZQCS of a rank answers an owed ZQCS of the interval timer (the specification's owed flag),
+// every expiry is answered unless it came while one was owed, and in the idle phase an owed ZQCS
+// is issued within the idle bound (tRFC, tRAS, tWR, tRP, tZQCS and 256 cycles). The device
+// model checks tREFI with postponement and pull-in itself (rule refresh_interval, on in this
+// test) and every timing parameter; the scoreboard every beat.
 class elb_test_refresh extends elb_test_base;
   int unsigned post_lim = 4;
   int unsigned pull_lim = 4;
@@ -38,9 +40,14 @@ class elb_test_refresh extends elb_test_base;
     else env.error(msg);
   endfunction
 
-  // First interval expiry of rank r: tREFI plus the rank's stagger refi * r / NR.
+  // Stagger of rank r: r * (refi >> log2(NR)) cycles.
+  function int stagger(int unsigned r);
+    return int'(longint'(r) * (refi >> $clog2(nr)));
+  endfunction
+
+  // First interval expiry of rank r: tREFI plus the rank's stagger.
   function longint unsigned first_expiry(int unsigned r);
-    return t_init + refi + longint'(r) * (refi >> $clog2(nr));
+    return t_init + refi + longint'(stagger(r));
   endfunction
 
   // Replays the debt rule of rank r over [t_init, t_end) with the expiries shifted by `shift`
@@ -202,12 +209,20 @@ class elb_test_refresh extends elb_test_base;
       int unsigned reg_ref, reg_post, reg_pull;
       int unsigned nref_all;
       int shifts[2] = '{-SLACK, SLACK};
+      int d_max, d_min;
+      int unsigned post_d, pull_d, nref_d;
       // Bounds of the owed count under the shift that favours the design.
       replay(r, SLACK, t_stop_b, o_max_l, o_min_l, post_l, pull_l, nref_l);
       replay(r, -SLACK, t_stop_b, o_max_e, o_min_e, post_e, pull_e, nref_e);
       check(
           o_max_l <= int'(post_lim), $sformatf(
           "rank %0d: owed count reached %0d, above the postponement limit %0d", r, o_max_l, post_lim
+          ));
+      // The device count: the expiries a stagger earlier (the latest under the slack).
+      replay(r, SLACK - stagger(r), t_stop_b, d_max, d_min, post_d, pull_d, nref_d);
+      check(
+          d_max <= int'(post_lim), $sformatf(
+          "rank %0d: device count reached %0d, above the postponement limit %0d", r, d_max, post_lim
           ));
       check(o_min_e >= -int'(pull_lim), $sformatf(
             "rank %0d: owed count fell to %0d, below the pull-in limit -%0d", r, o_min_e, pull_lim
@@ -239,7 +254,7 @@ class elb_test_refresh extends elb_test_base;
           ), v);
       reg_pull = v;
       note($sformatf(
-           "rank %0d: %0d REF on DFI (register %0d); postponed %0d (model %0d..%0d), pulled in %0d (model %0d..%0d), owed count %0d..%0d",
+           "rank %0d: %0d REF on DFI (register %0d); postponed %0d (model %0d..%0d), pulled in %0d (model %0d..%0d), owed count %0d..%0d, device count at most %0d",
            r,
            nref_all,
            reg_ref,
@@ -250,7 +265,8 @@ class elb_test_refresh extends elb_test_base;
            pull_lo,
            pull_hi,
            o_min_e,
-           o_max_l
+           o_max_l,
+           d_max
            ));
       check(reg_ref == nref_all, $sformatf(
             "rank %0d: REF_CNT %0d, but the DFI log shows %0d REF", r, reg_ref, nref_all));

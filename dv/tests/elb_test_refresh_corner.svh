@@ -5,7 +5,7 @@
 // every other timing rule and the scoreboard stay on. 1. REF_CTRL.EN off for three tREFI: no REF
 // and no ZQCS on DFI, REF_CNT unchanged; on again: a REF of every rank within two tREFI. 2. The
 // deadline flag: postponement 1 and a PHY update held for tREFI - 16: REF_STATUS shows the flag of
-// a rank (owed count at the limit, legal) and no REF_DEADLINE fault; once the update ends the
+// a rank (device count at the limit, legal) and no REF_DEADLINE fault; once the update ends the
 // owed REFs issue and the flags clear. 3. An owed ZQCS: ZQCS_INTERVAL 400 with a PHY update held
 // for 900 cycles: REF_STATUS.ZQCS_OWED set during the update, a ZQCS of every rank after it, the
 // flag clear. 4. Self-refresh exit: every rank in self-refresh on its idle timer for two tREFI; a
@@ -86,8 +86,9 @@ class elb_test_refresh_corner extends elb_test_fault_detect;
     clear_all("deadline flag");
     env.mlog.phy_resp_bound = 4096;
     env.mlog.phy_resp_set   = 1;
-    // Held for tREFI - 16 cycles: at least one expiry of a rank (ranks staggered by half an
-    // interval) falls into the update, and no second one of the same rank.
+    // Held for tREFI - 16 cycles after the acknowledge, which follows UPD_SETTLE (16 cycles) of
+    // idle at least: a device expiry (every rank's, tREFI apart) falls into the update, and as
+    // a rule no second one.
     env.mlog.phy_req_q.push_back((32'(3) << 16) | (refi - 16));
     seen = 0;
     for (int unsigned k = 0; k < refi - 16; k += 64) begin
@@ -102,7 +103,7 @@ class elb_test_refresh_corner extends elb_test_fault_detect;
           "REF_STATUS %08h: a deadline flag still set after the update", v));
     fault_status(st);
     check(!st[elb_pkg::ELB_FLT_REF_DEADLINE], $sformatf(
-          "FAULT_STATUS %08h: REF_DEADLINE for an owed count at the limit", st));
+          "FAULT_STATUS %08h: REF_DEADLINE for a device count at the limit", st));
     ref_ctrl(1, env.cfg.ref_postpone, env.cfg.ref_pullin);
     clear_all("after the deadline flag");
   endtask
