@@ -114,7 +114,7 @@ Ports of ``elb_refresh`` (``core_clk``), with the nets of ``rtl/top/elb_ddrc.sv`
      - DFI PHY update (the request's type is read by the safety monitor's watchdog only)
    * - ``flt_ref_deadline_o``
      - out
-     - one-cycle pulse: an interval expired while the owed count was at the limit (fault class
+     - one-cycle pulse: a device interval expired while the device's count was at the limit (fault class
        ``REF_DEADLINE`` of the safety monitor)
    * - ``sts_o``
      - out
