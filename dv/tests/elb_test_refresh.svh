@@ -3,21 +3,21 @@
 // calibration"). Postponement P = 4, pull-in I = 4, a pull-in idle time and a ZQCS interval are
 // programmed at bring-up; every port then saturates the channel (raster streams of 256-byte
 // bursts and random full-strobe bursts, over both ranks) for several tREFI, and the channel
-// idles as long. The test keeps its own model of the debt rule: per rank the interval expiries
-// (first after tREFI plus the rank's stagger from init-done, the cycle of the last ZQCL of init,
-// then every tREFI) and the REFs of the DFI log give the owed count o, which must stay within
-// -I..P; the REFs pulled in (issued at o <= 0) and the expiries postponed (at o >= 1) are
-// counted. The same replay on the device's intervals (the first one tREFI long on every rank,
-// "Interval start and stagger") gives the device count d, on which urgency and the deadline
-// fault are taken: d must stay at most P. As the expiry cycle is known only to a few cycles, the
-// model runs with the expiries shifted by -SLACK and +SLACK: each bound is checked under the
-// shift that favours the design, each counter read over APB must lie between the two counts.
-// REF_CNT must equal the REFs of the log exactly. The idle phase must show pull-ins. ZQCS: every
-// ZQCS of a rank answers an owed ZQCS of the interval timer (the specification's owed flag),
-// every expiry is answered unless it came while one was owed, and in the idle phase an owed ZQCS
-// is issued within the idle bound (tRFC, tRAS, tWR, tRP, tZQCS and 256 cycles). The device
-// model checks tREFI with postponement and pull-in itself (rule refresh_interval, on in this
-// test) and every timing parameter; the scoreboard every beat.
+// idles as long. The test keeps its own model of the debt rule: per rank the rank's interval
+// expiries (first after tREFI plus the rank's stagger from init-done, the cycle of the last ZQCL
+// of init, then every tREFI) and the REFs of the DFI log give the owed count o, which must stay
+// within -I..P. The same replay on the device's intervals (the first one tREFI long on every
+// rank, "Interval start and stagger") gives the device count d, on which urgency, the deadline
+// fault and the counters are taken: d must stay at most P, the expiries postponed are the device
+// expiries at d >= 1, the REFs pulled in those issued at d <= 0. As the expiry cycle is known
+// only to a few cycles, the model runs with the expiries shifted by -SLACK and +SLACK: each
+// bound is checked under the shift that favours the design, each counter read over APB must lie
+// between the two counts. REF_CNT must equal the REFs of the log exactly. The idle phase must
+// show pull-ins. ZQCS: every ZQCS of a rank answers an owed ZQCS of the interval timer (the
+// specification's owed flag), every expiry is answered unless it came while one was owed, and
+// in the idle phase an owed ZQCS is issued within the idle bound (tRFC, tRAS, tWR, tRP, tZQCS
+// and 256 cycles). The device model checks tREFI with postponement and pull-in itself (rule
+// refresh_interval, on in this test) and every timing parameter; the scoreboard every beat.
 class elb_test_refresh extends elb_test_base;
   int unsigned post_lim = 4;
   int unsigned pull_lim = 4;
@@ -45,14 +45,17 @@ class elb_test_refresh extends elb_test_base;
     return int'(longint'(r) * (refi >> $clog2(nr)));
   endfunction
 
-  // First interval expiry of rank r: tREFI plus the rank's stagger.
-  function longint unsigned first_expiry(int unsigned r);
-    return t_init + refi + longint'(stagger(r));
+  // First interval expiry of rank r: tREFI plus the rank's stagger; of its device (dev): tREFI.
+  function longint unsigned first_expiry(int unsigned r, bit dev);
+    return t_init + refi + (dev ? 0 : longint'(stagger(r)));
   endfunction
 
-  // Replays the debt rule of rank r over [t_init, t_end) with the expiries shifted by `shift`
-  // cycles (a negative shift also puts an expiry before a REF of the same cycle).
-  function void replay(int unsigned r, int shift, longint unsigned t_end, output int o_max,
+  // Replays the debt rule of rank r over [t_init, t_end) on the rank's intervals (dev = 0: the
+  // owed count o) or on the device's (dev = 1: the device count d), with the expiries shifted by
+  // `shift` cycles (a negative shift also puts an expiry before a REF of the same cycle).
+  // n_post counts the expiries at a count >= 1, n_pull the REFs at a count <= 0: on the device's
+  // intervals these are REF_POSTPONE_CNT and REF_PULLIN_CNT.
+  function void replay(int unsigned r, bit dev, int shift, longint unsigned t_end, output int o_max,
                        output int o_min, output int unsigned n_post, output int unsigned n_pull,
                        output int unsigned n_ref);
     longint unsigned refs[$];
@@ -66,7 +69,7 @@ class elb_test_refresh extends elb_test_base;
     n_post = 0;
     n_pull = 0;
     n_ref = refs.size();
-    te = longint'(first_expiry(r)) + shift;
+    te = longint'(first_expiry(r, dev)) + shift;
     k = 0;
     forever begin
       bit take_exp;
@@ -170,7 +173,7 @@ class elb_test_refresh extends elb_test_base;
         int unsigned n_tr;
         longint unsigned t_first;
         n_tr = env.mlog.count(r, elb_dfi_ev::EV_REF, t_init, t_train_end + 1);
-        t_first = first_expiry(r);
+        t_first = first_expiry(r, 0);
         if (t_train_end > t_first + refi) begin
           check(longint'(n_tr) >= (t_train_end - t_first) / refi, $sformatf(
                 "rank %0d: %0d REF during training (cycles %0d to %0d, tREFI %0d)",
@@ -209,33 +212,37 @@ class elb_test_refresh extends elb_test_base;
       int unsigned reg_ref, reg_post, reg_pull;
       int unsigned nref_all;
       int shifts[2] = '{-SLACK, SLACK};
-      int d_max, d_min;
-      int unsigned post_d, pull_d, nref_d;
+      int d_max_l, d_min_l, d_max_e, d_min_e;
+      int unsigned post_dl, pull_dl, nref_dl, post_de, pull_de, nref_de;
       // Bounds of the owed count under the shift that favours the design.
-      replay(r, SLACK, t_stop_b, o_max_l, o_min_l, post_l, pull_l, nref_l);
-      replay(r, -SLACK, t_stop_b, o_max_e, o_min_e, post_e, pull_e, nref_e);
+      replay(r, 0, SLACK, t_stop_b, o_max_l, o_min_l, post_l, pull_l, nref_l);
+      replay(r, 0, -SLACK, t_stop_b, o_max_e, o_min_e, post_e, pull_e, nref_e);
       check(
           o_max_l <= int'(post_lim), $sformatf(
           "rank %0d: owed count reached %0d, above the postponement limit %0d", r, o_max_l, post_lim
           ));
-      // The device count: the expiries a stagger earlier (the latest under the slack).
-      replay(r, SLACK - stagger(r), t_stop_b, d_max, d_min, post_d, pull_d, nref_d);
-      check(
-          d_max <= int'(post_lim), $sformatf(
-          "rank %0d: device count reached %0d, above the postponement limit %0d", r, d_max, post_lim
-          ));
       check(o_min_e >= -int'(pull_lim), $sformatf(
             "rank %0d: owed count fell to %0d, below the pull-in limit -%0d", r, o_min_e, pull_lim
             ));
-      // Counter ranges: the expiries shifted both ways, up to either end of the stop write.
-      post_lo = post_l;
-      post_hi = post_l;
-      pull_lo = pull_l;
-      pull_hi = pull_l;
-      widen(post_e, post_lo, post_hi);
-      widen(pull_e, pull_lo, pull_hi);
+      // The device count: the device's expiries, the latest under the slack for its bound.
+      replay(r, 1, SLACK, t_stop_b, d_max_l, d_min_l, post_dl, pull_dl, nref_dl);
+      replay(r, 1, -SLACK, t_stop_b, d_max_e, d_min_e, post_de, pull_de, nref_de);
+      check(d_max_l <= int'(post_lim), $sformatf(
+            "rank %0d: device count reached %0d, above the postponement limit %0d",
+            r,
+            d_max_l,
+            post_lim
+            ));
+      // Counter ranges: the device's expiries shifted both ways, up to either end of the stop
+      // write (postponed: device expiries at d >= 1; pulled in: REFs at d <= 0).
+      post_lo = post_dl;
+      post_hi = post_dl;
+      pull_lo = pull_dl;
+      pull_hi = pull_dl;
+      widen(post_de, post_lo, post_hi);
+      widen(pull_de, pull_lo, pull_hi);
       foreach (shifts[i]) begin
-        replay(r, shifts[i], t_stop_a, o_max_x, o_min_x, post_x, pull_x, nref_x);
+        replay(r, 1, shifts[i], t_stop_a, o_max_x, o_min_x, post_x, pull_x, nref_x);
         widen(post_x, post_lo, post_hi);
         widen(pull_x, pull_lo, pull_hi);
       end
@@ -254,7 +261,7 @@ class elb_test_refresh extends elb_test_base;
           ), v);
       reg_pull = v;
       note($sformatf(
-           "rank %0d: %0d REF on DFI (register %0d); postponed %0d (model %0d..%0d), pulled in %0d (model %0d..%0d), owed count %0d..%0d, device count at most %0d",
+           "rank %0d: %0d REF on DFI (register %0d); postponed %0d (model %0d..%0d), pulled in %0d (model %0d..%0d), owed count %0d..%0d, device count %0d..%0d",
            r,
            nref_all,
            reg_ref,
@@ -266,7 +273,8 @@ class elb_test_refresh extends elb_test_base;
            pull_hi,
            o_min_e,
            o_max_l,
-           d_max
+           d_min_e,
+           d_max_l
            ));
       check(reg_ref == nref_all, $sformatf(
             "rank %0d: REF_CNT %0d, but the DFI log shows %0d REF", r, reg_ref, nref_all));
@@ -281,9 +289,10 @@ class elb_test_refresh extends elb_test_base;
           reg_pull >= pull_lo && reg_pull <= pull_hi, $sformatf(
           "rank %0d: REF_PULLIN_CNT %0d outside the model's %0d..%0d", r, reg_pull, pull_lo, pull_hi
           ));
-      // The idle phase pulls refreshes in (rank idle and pools empty for REF_PULLIN_IDLE).
-      replay(r, SLACK, t_idle_start, o_max_x, o_min_x, post_x, idle_pull_a, nref_x);
-      replay(r, SLACK, t_stop_a, o_max_x, o_min_x, post_x, idle_pull_b, nref_x);
+      // The idle phase pulls refreshes in (rank idle and pools empty for REF_PULLIN_IDLE) past
+      // the device's count: REFs at d <= 0, as REF_PULLIN_CNT counts them.
+      replay(r, 1, SLACK, t_idle_start, o_max_x, o_min_x, post_x, idle_pull_a, nref_x);
+      replay(r, 1, SLACK, t_stop_a, o_max_x, o_min_x, post_x, idle_pull_b, nref_x);
       check(idle_pull_b > idle_pull_a, $sformatf(
             "rank %0d: no refresh pulled in during %0d idle intervals", r, idle_intervals));
       check(nref_l > 0, $sformatf("rank %0d: no REF at all", r));
