@@ -4,7 +4,8 @@
 // 1. refresh due: postponement limit 1 and no idle pull-in, so that a refresh of the rank falls
 //    due while victim requests run; counted: stretches in which a victim request is up while
 //    ref_due of its rank is high, whichever rose first (at least one; the pending refresh holds
-//    the victim ACT), with every REF in time (refresh_interval) and tRFC kept;
+//    the victim ACT), with every REF in time (refresh_interval) and tRFC kept; when the hammer
+//    leaves none, a trigger is aimed at the rank's next interval expiry (aim_ref_due);
 // 2. read-modify-write lock: ports 0 and 1 write partial granules of the aggressor rows (locked
 //    read-modify-writes: the internal read, the merge, the merged write) while port 0 hammers;
 //    counted: victim ACTs of the bank between the read of a read-modify-write and its merged write
@@ -68,6 +69,7 @@ class elb_test_row_hammer_race extends elb_test_rh_base;
     fill_rows(0, 0, 0, 2, rows, 4);
     env.rh_vic_ref_due = 0;
     run_hammer(0, 0, 2, rows, 0);
+    aim_ref_due(0, 2);
     n_ref_race = env.rh_vic_ref_due;
     wait_window_end(0, win + 2);
     phase_check("victim refresh against a due refresh", flat(0, 0, 2));
@@ -137,6 +139,50 @@ class elb_test_row_hammer_race extends elb_test_rh_base;
     env.rh_race_log = 0;
     rh_program(0, 0, 1, 8, win);
     finish();
+  endtask
+
+  // Phase 1 aimed, when the hammer left no victim request up while a refresh was due, on rank
+  // 0 (its device's intervals are its own, refresh unit specification, "Interval start and
+  // stagger"): two fresh rows of the bank are written (their data for the reads below), a window
+  // end clears their counts and is an interval expiry plus one cycle (doc/units/rhm.rst,
+  // "Window"), so the next expiry comes one interval later; with postponement 1 the refresh is
+  // urgent, and due, from that expiry ("Refresh per rank"). The two rows get 7 ACTs each (reads of
+  // the two in turn, each a row conflict), then one more read of the first, pushed AIM cycles
+  // before the expiry, is its eighth ACT: the trigger's victim request (4 pairs, blast radius 2)
+  // is up when the refresh falls due, and the pending refresh holds its victim ACT
+  // (doc/units/rhm.rst, "Latency"). AIM 60 to 120 in turn, up to 4 tries, fresh rows each.
+  task aim_ref_due(int unsigned bg, int unsigned ba);
+    longint unsigned refi;
+    refi = longint'(env.perf.refi_cycles());
+    for (int unsigned k = 0; k < 4 && env.rh_vic_ref_due == 0; k++) begin
+      longint unsigned t_exp, tgt;
+      int unsigned aim;
+      int unsigned rw  [$];
+      rw  = '{16'h0310 + 16'(16 * k), 16'h0315 + 16'(16 * k)};
+      aim = 60 + 20 * k;
+      fill_rows(0, 0, bg, ba, rw, 2);
+      wait_window_end(0, win + 2);
+      t_exp = env.rh_win_q[0][env.rh_win_q[0].size()-1] - 1 + refi;
+      // The 7 ACTs of each row, well inside the interval.
+      env.wait_core(int'(refi / 8));
+      for (int unsigned i = 0; i < 14; i++) begin
+        env.axi[0].push(burst(
+                        0, 0, row_addr(0, bg, ba, rw[i%2], i % 2), env.cfg.gran_bytes, 8'(i % 2)));
+        while (env.axi[0].pending() != 0) env.wait_core(1);
+      end
+      tgt = t_exp - longint'(aim);
+      note($sformatf(
+           "phase 1 aimed, try %0d: expiry expected at %0d, eighth ACT pushed at %0d", k, t_exp, tgt
+           ));
+      if (env.vif.core_cycle >= tgt) begin
+        env.error($sformatf("phase 1 aimed: the 7 ACTs of each row ended after cycle %0d", tgt));
+        continue;
+      end
+      env.wait_core(int'(tgt - env.vif.core_cycle));
+      env.axi[0].push(burst(0, 0, row_addr(0, bg, ba, rw[0], 1), env.cfg.gran_bytes, 8'(0)));
+      while (env.axi[0].pending() != 0) env.wait_core(1);
+      env.wait_core(400);
+    end
   endtask
 
   // Victim ACTs of flat bank hb (device log) between a read column command of a granule of that

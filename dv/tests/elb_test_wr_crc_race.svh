@@ -7,7 +7,10 @@
 //     the write bursts, ZQCS and controller-update windows every few hundred cycles, PHY update
 //     requests; the CRC pulses raced by a REF, a ZQCS, a controller-update request or a
 //     PHY-update acknowledge (from RACE_BEFORE cycles before the pulse's fall to RACE_AFTER after
-//     it) are counted per kind, each kind but REF needs one (CRC_CTRL.RETRY_MAX 15);
+//     it) are counted per kind, each kind but REF needs one (CRC_CTRL.RETRY_MAX 15); a kind the
+//     random traffic left without a race is then aimed at with the controller idle: a corrupted
+//     write whose pulse falls shortly before the next ZQCS or controller-update request is owed
+//     (predicted from the two before), a PHY update requested as a pulse falls;
 // (2b) refresh (REF_CTRL postponement 1, no pull-in, for the whole test): a corrupted single
 //     write, its retry, 20 to 60 idle cycles, the next, for 2.5 tREFI and on until a REF has come
 //     near a CRC pulse (at most 4 tREFI); a CRC pulse raced by a REF, as in (2);
@@ -19,6 +22,7 @@
 // failed burst in the device model's retry tracker, issue running, no hang, no device-model
 // violation (none of ctrlupd_idle, phyupd_idle: no command during a DFI update).
 class elb_test_wr_crc_race extends elb_test_wr_crc_base;
+  typedef longint unsigned longint_q_t[$];
   // An event races a CRC pulse when it comes from RACE_BEFORE cycles before the pulse's fall (a
   // command granted or issued as the alert arrives) to RACE_AFTER cycles after it (inside the
   // retry sequence, whose duration is about that).
@@ -164,19 +168,33 @@ class elb_test_wr_crc_race extends elb_test_wr_crc_base;
     wait fork;
     finish(200000);
     env.wr_err(0, 0, 3, 1, 0);
-    env.mlog.on = 0;
     ev.delete();
     for (int unsigned r = 0; r < env.cfg.hw.num_ranks; r++) begin
       env.mlog.times(r, elb_dfi_ev::EV_REF, 0, 64'hFFFF_FFFF_FFFF, t);
       foreach (t[i]) ev.push_back(t[i]);
     end
     note($sformatf("(2) %0d REFs raced (not required: phase (2b))", near(n0, ev)));
-    ev.delete();
-    for (int unsigned r = 0; r < env.cfg.hw.num_ranks; r++) begin
-      env.mlog.times(r, elb_dfi_ev::EV_ZQCS, 0, 64'hFFFF_FFFF_FFFF, t);
-      foreach (t[i]) ev.push_back(t[i]);
-    end
-    need("(2) ZQ calibration", near(n0, ev));
+    note($sformatf(
+         "(2) under the random traffic: %0d CRC pulses; raced by a ZQCS %0d, %s",
+         env.alert_fall_q.size() - n0,
+         near(
+             n0, zq_times()
+         ),
+         $sformatf(
+             "by a controller update %0d, by a PHY-update acknowledge %0d",
+             near(
+                 n0, env.ctrlupd_rise_q
+             ),
+             near(
+                 n0, env.phyupd_ack_q
+             )
+         )
+         ));
+    aim_periodic(n0, 0);
+    aim_periodic(n0, 1);
+    aim_phyupd(n0);
+    env.mlog.on = 0;
+    need("(2) ZQ calibration", near(n0, zq_times()));
     need("(2) controller update", near(n0, env.ctrlupd_rise_q));
     need("(2) PHY update", near(n0, env.phyupd_ack_q));
     // The region read back once more, after every retry.
@@ -187,6 +205,147 @@ class elb_test_wr_crc_race extends elb_test_wr_crc_base;
       rg.limit = int'(span / 256);
       env.feed(0, rg, 4);
       finish();
+    end
+  endtask
+
+  // ZQCS commands to every rank logged since the log was cleared.
+  function longint_q_t zq_times();
+    longint unsigned t[$];
+    longint_q_t ev;
+    for (int unsigned r = 0; r < env.cfg.hw.num_ranks; r++) begin
+      env.mlog.times(r, elb_dfi_ev::EV_ZQCS, 0, 64'hFFFF_FFFF_FFFF, t);
+      foreach (t[i]) ev.push_back(t[i]);
+    end
+    return ev;
+  endfunction
+
+  // One corrupted single write with nothing else queued: the core cycle of its push and of the
+  // fall of its CRC pulse, once its retry is over (ok = 0: no pulse within 400 cycles of its B).
+  task crc_write(string what, output longint unsigned t_push, output longint unsigned t_fall,
+                 output bit ok);
+    int unsigned na;
+    bit [31:0] st;
+    bit done;
+    na = env.alert_fall_q.size();
+    env.wr_err(0, 1, 3, 1);
+    t_push = env.vif.core_cycle;
+    write_wait(n_written % env.cfg.num_ports, next_gran(), env.cfg.gran_bytes);
+    for (int unsigned k = 0; k < 400 && env.alert_fall_q.size() == na; k++) env.wait_core(1);
+    ok = env.alert_fall_q.size() != na;
+    t_fall = ok ? env.alert_fall_q[na] : 0;
+    if (!ok) env.error($sformatf("%s: no CRC pulse within 400 cycles of a B", what));
+    wait_replay_done(200, done, st);
+    if (!done) env.error($sformatf("%s: REPLAY_STATUS %08h: retry still active", what, st));
+  endtask
+
+  // The periodic events of (2) that random traffic may leave without a race (src 0: ZQCS, owed
+  // every ZQCS interval; 1: controller-update request, owed one interval after the end of the
+  // window before, refresh unit specification, "ZQ short calibration", "DFI controller-update
+  // windows"), aimed with the controller idle: two events of rank 0 in a row give the period, a
+  // corrupted write right after the second gives the latency from the write's push to its CRC
+  // pulse, and the next corrupted write is pushed so that its pulse falls AIM cycles before the
+  // next event would come, AIM 24 to 96 in turn; the event then is owed during the retry
+  // sequence, which holds it off to the resume (safety monitor specification, "DFI updates"), or
+  // comes right after it. Up to 8 tries while no pulse of the phase is raced by the kind.
+  task aim_periodic(int unsigned n0, int unsigned src);
+    string what;
+    what = (src == 0) ? "(2) aimed ZQCS" : "(2) aimed controller update";
+    for (int unsigned k = 0; k < 8; k++) begin
+      longint unsigned ev[$];
+      longint unsigned e1, per, lat, tp, tf, tgt;
+      longint unsigned t_lim;
+      int unsigned ne;
+      bit ok;
+      if (src == 0) ev = zq_times();
+      else ev = env.ctrlupd_rise_q;
+      if (near(n0, ev) != 0) return;
+      // Two events in a row, the second after this try began.
+      ne = n_events(src);
+      t_lim = env.vif.core_cycle + 8 * 2000;
+      while (n_events(src) < ne + 2 && env.vif.core_cycle < t_lim) env.wait_core(1);
+      if (n_events(src) < ne + 2) begin
+        env.error($sformatf("%s: no two events within %0d cycles", what, 8 * 2000));
+        return;
+      end
+      begin
+        longint unsigned e0;
+        if (src == 0) begin
+          e0 = rank0_zq_at(ne);
+          e1 = rank0_zq_at(ne + 1);
+        end else begin
+          e0 = env.ctrlupd_rise_q[ne];
+          e1 = env.ctrlupd_rise_q[ne+1];
+        end
+        per = e1 - e0;
+      end
+      // The latency probe, a third of the period after the event.
+      env.wait_core(int'(per / 3));
+      crc_write(what, tp, tf, ok);
+      if (!ok) return;
+      lat = tf - tp;
+      tgt = e1 + per - longint'(24 + 24 * (k % 4)) - lat;
+      note($sformatf(
+           "%s, try %0d: period %0d, push-to-pulse latency %0d, pulse aimed %0d cycles before %s",
+           what,
+           k,
+           per,
+           lat,
+           24 + 24 * (k % 4),
+           $sformatf(
+               "the next event (cycle %0d)", e1 + per
+           )
+           ));
+      if (env.vif.core_cycle >= tgt) continue;
+      env.wait_core(int'(tgt - env.vif.core_cycle));
+      crc_write(what, tp, tf, ok);
+      if (!ok) return;
+      env.wait_core(int'(per / 2));
+    end
+  endtask
+
+  // Events of src logged: ZQCS commands of rank 0 (0) or controller-update requests (1).
+  function int unsigned n_events(int unsigned src);
+    if (src == 0) return rank0_zq_count();
+    return env.ctrlupd_rise_q.size();
+  endfunction
+
+  // ZQCS commands of rank 0 logged, and the i-th of them.
+  function int unsigned rank0_zq_count();
+    longint unsigned t[$];
+    env.mlog.times(0, elb_dfi_ev::EV_ZQCS, 0, 64'hFFFF_FFFF_FFFF, t);
+    return t.size();
+  endfunction
+  function longint unsigned rank0_zq_at(int unsigned i);
+    longint unsigned t[$];
+    env.mlog.times(0, elb_dfi_ev::EV_ZQCS, 0, 64'hFFFF_FFFF_FFFF, t);
+    return t[i];
+  endfunction
+
+  // The PHY-update acknowledge of (2) aimed at a CRC pulse: a corrupted write with the
+  // controller idle, and a PHY update request when its pulse falls; the request is acknowledged
+  // in the retry sequence's next refresh window (safety monitor specification, "Refresh window",
+  // "DFI updates"). Up to 4 tries while no pulse of the phase is raced by an acknowledge.
+  task aim_phyupd(int unsigned n0);
+    for (int unsigned k = 0; k < 4 && near(n0, env.phyupd_ack_q) == 0; k++) begin
+      int unsigned na, nk, w;
+      bit [31:0] st;
+      bit done;
+      na = env.alert_fall_q.size();
+      nk = env.mlog.n_phy_ack;
+      env.wr_err(0, 1, 3, 1);
+      fork
+        write_wait(n_written % env.cfg.num_ports, next_gran(), env.cfg.gran_bytes);
+      join_none
+      for (w = 0; w < 2000 && env.alert_fall_q.size() == na; w++) env.wait_core(1);
+      if (env.alert_fall_q.size() == na) env.error("(2) aimed PHY update: no CRC pulse");
+      else env.mlog.phy_req_q.push_back(((k % 4) << 16) | (8 + 8 * k));
+      for (w = 0; w < 4000 && env.mlog.n_phy_ack == nk; w++) env.wait_core(1);
+      wait fork;
+      wait_replay_done(200, done, st);
+      if (!done) env.error($sformatf("(2) aimed PHY update: REPLAY_STATUS %08h", st));
+      note($sformatf("(2) aimed PHY update, try %0d: %0d acknowledged", k, env.mlog.n_phy_ack - nk
+           ));
+      env.wait_core(200);
     end
   endtask
 
