@@ -212,11 +212,11 @@ top-level test `wr_recovery`), m21 and m30 proved equivalent, m25 and m28 waived
 errors. The figures of the table above are from that run's tests (same seeds), but for the
 further seeds of the display rows and of `stream_rd`, run separately on the same RTL.
 
-Synthesis and layout. `make synth CFG=dashcam_lite` of this revision (ABC over three processes,
-59 minutes beside other runs): 333,637 cells (49,703 flops), 45,349.3 um^2; worst setup slack
-before placement at the slow corner core_clk +335.5 ps, aclk +563.5 / +522.4 ps, pclk +6,736.6
-ps, 0 failing endpoints (worst path from the safety monitor's write-retention head through the
-data buffers and a port back into the safety monitor, depth 49). `make synth
+Synthesis and layout. `make synth CFG=dashcam_lite` of this revision's RTL (ABC over three
+processes, 17 minutes beside other runs): 333,991 cells (49,712 flops), 45,389.1 um^2; worst
+setup slack before placement at the slow corner core_clk +276.9 ps, aclk +535.9 / +533.3 ps, pclk
++6,736.6 ps, 0 failing endpoints (worst path from the safety monitor's replay-buffer head through
+the data buffers and a port back into the safety monitor's injection count, depth 50). `make synth
 CFG=vision_main` of this revision had not finished when it was submitted (known issues); the last finished one, of an earlier revision (2 h 52 min): 1,272,257
 cells, 174,455 um^2, core_clk -342.5 ps with 188 failing endpoints (MISS), aclk +372.8 to
 +442.4 ps, pclk +6,736.6 ps; the transaction scheduler maps to 262,368 cells there. Unit synthesis
@@ -229,8 +229,10 @@ Layout unit by unit (`make pnr CFG=dashcam_lite PNR_UNITS=<unit>`, `PNR_JOBS=3`,
 each), stock OpenROAD flow, 400 / 500 / 100 MHz, with the constraints of doc/integration.rst
 ("Timing constraints and sign-off": each crossing bit cut within one period from the whole
 design's timing, 0 ps minimum delays counted from the unit's own clock tree, the core reset timed
-as a core_clk input; setup, hold, recovery and removal at both corners), on this revision's
-`dashcam_lite` netlist, every unit laid out anew. A unit's input bits that drive nothing in its
+as a core_clk input; setup, hold, recovery and removal at both corners). The refresh unit, whose
+RTL changed in this revision, is laid out on this revision's `dashcam_lite` netlist; the other
+nine rows are the layouts of the previous revision's netlist, whose RTL for those units is the
+same (not laid out again). A unit's input bits that drive nothing in its
 netlist (configuration fields it does not use) are removed before layout, so the dies are sized by
 cell area (about 50 % utilization): the first ten units kept 180 to 1,205 of their 2,944 to 3,623
 port bits (the firewall log all 477).
@@ -239,7 +241,7 @@ port bits (the firewall log all 477).
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | init | 5,564 | 596.7 | 49.0 % | +133.4 / +220.9 ps | +21.3 / +5.4 ps | +1,507.0 / +8.3 ps | 0.0 ps | 0 | 0 | met | `make pnr CFG=dashcam_lite PNR_UNITS=init` |
 | interference monitor | 4,473 | 538.1 | 46.9 % | +146.1 / +239.3 ps | +14.6 / +4.5 ps | +1,675.1 / +3.9 ps | 0.0 ps | 0 | 0 | met | `make pnr CFG=dashcam_lite PNR_UNITS=intf_mon` |
-| refresh | 3,342 | 362.7 | 50.4 % | +6.0 / +95.3 ps | +25.5 / +7.8 ps | +1,720.7 / +1.4 ps | 0.0 ps | 0 | 0 | met | `make pnr CFG=dashcam_lite PNR_UNITS=refresh` |
+| refresh | 3,436 | 372.5 | 47.9 % | -17.4 / +45.6 ps | +13.5 / +2.9 ps | +1,605.0 / -1.1 ps | -17.4 ps | 0 | 0 | MISS | `make pnr CFG=dashcam_lite PNR_UNITS=refresh` |
 | power | 2,084 | 223.7 | 51.3 % | +200.4 / +284.9 ps | +23.8 / +7.5 ps | +1,684.5 / +3.2 ps | 0.0 ps | 0 | 0 | met | `make pnr CFG=dashcam_lite PNR_UNITS=power` |
 | ECC error log | 2,098 | 234.7 | 53.9 % | +88.4 / +136.9 ps | +5.6 / +2.8 ps | +1,685.6 / +0.2 ps | 0.0 ps | 0 | 0 | met | `make pnr CFG=dashcam_lite PNR_UNITS=ecc_log` |
 | patrol scrubber | 1,856 | 205.9 | 52.4 % | +224.9 / +337.2 ps | +24.2 / +9.4 ps | +1,657.8 / +5.0 ps | 0.0 ps | 0 | 0 | met | `make pnr CFG=dashcam_lite PNR_UNITS=ecc_scrub` |
@@ -248,12 +250,14 @@ port bits (the firewall log all 477).
 | port arbiter | 5,296 | 604.0 | 49.6 % | -175.9 / -47.5 ps | +0.1 / -3.2 ps | +1,553.5 / -2.4 ps | -1,827.8 ps | 0 | 0 | MISS | `make pnr CFG=dashcam_lite PNR_UNITS=port_arb` |
 | firewall log | 2,236 | 243.2 | 55.8 % | +259.4 / +464.2 ps | +26.8 / +9.6 ps | +1,682.5 / -1.9 ps | 0.0 ps | 0 | 0 | MISS | `make pnr CFG=dashcam_lite PNR_UNITS=fw_log` |
 
-Six units meet every check at both corners; the bank machines, the command scheduler and the port
-arbiter miss setup on paths from an input port to an output port through the unit (the bank
-machines' next candidate into their order keys, depth 5; the maintenance requests into their
-readies, depth 9; a port's write request into the pool insertion, depth 11, where the port arbiter
-also misses hold by 3.2 ps and removal by 2.4 ps at the fast corner), and the firewall log misses
-removal by 1.9 ps. The other eight units are not laid out and `make sta CFG=dashcam_lite` has not
+Five units meet every check at both corners; the bank machines, the command scheduler, the port
+arbiter and the refresh unit miss setup on paths from an input port to an output port through
+the unit (the bank machines' next candidate into their order keys, depth 5; the maintenance
+requests into their readies, depth 9; a port's write request into the pool insertion, depth 11,
+where the port arbiter also misses hold by 3.2 ps and removal by 2.4 ps at the fast corner; the
+command scheduler's maintenance grant into the extra-REF done pulse to activation counting, depth
+4, with 101 ps of the period left to the unit by its budget, where the refresh unit also misses
+removal by 1.1 ps at the fast corner), and the firewall log misses removal by 1.9 ps. The other eight units are not laid out and `make sta CFG=dashcam_lite` has not
 run (known issues, `make pnr`).
 
 CI time: `.ci/run` of this revision took 4,786 s on this machine's 8 cores, beside synthesis and
@@ -286,12 +290,15 @@ Core clock, area and layout
   (doc/architecture.rst, "Scheduler datapath in index form"; MISS): pick entries 42.0k, candidate
   extraction 34.9k, age matrices 25.0k, pick banks 16.4k, pool read ports 15.6k, ordering 15.1k
   (unit synthesis).
-- `make pnr CFG=dashcam_lite` has not passed, after three attempts at the layout of the result
+- `make pnr CFG=dashcam_lite` has not passed, after four attempts at the layout of the result
   (MISS): of the 18 units of `syn/pnr_units.txt` the ten in the layout table above are laid out
-  on this revision's netlist, six of them meeting setup, hold, recovery and removal at both
-  corners, and the bank machines, the command scheduler, the port arbiter (setup through
-  port-to-port paths, about -170 ps at the slow corner) and the firewall log (removal, -1.9 ps)
-  missing; the other eight are not laid out (the AXI ports, the transaction scheduler, the DFI
+  (the refresh unit on this revision's netlist, the others on the previous revision's with the
+  same RTL), five of them meeting setup, hold, recovery and removal at both corners, and the bank
+  machines, the command scheduler, the port arbiter (setup through port-to-port paths, about -170
+  ps at the slow corner), the refresh unit (setup -17.4 ps on the extra-REF done pulse, the
+  combinational end of the command scheduler's grant; removal -1.1 ps; two layouts of this
+  revision, the second after the pulse's decode was registered: -16.9 and -17.4 ps) and the
+  firewall log (removal, -1.9 ps) missing; the other eight are not laid out (the AXI ports, the transaction scheduler, the DFI
   interface, the data buffers, the ECC datapath, the safety monitor, the register block and
   activation counting: 17,000 to 50,000 cells each, not started before this revision was
   submitted). So `make sta CFG=dashcam_lite` (the assembled units at both corners) has not run on laid-out units, and the
@@ -301,8 +308,9 @@ Core clock, area and layout
   cores each; the data buffers (the previous revision's netlist, ports removed: 2,714 of 5,438 bits kept) reached
   12.3 GB in detailed routing after 49 minutes and were stopped. The failing paths are cut by
   the budgets within one period across units: registering the bank machines' order keys, the
-  command scheduler's maintenance readies or the port arbiter's insertion would take them out
-  of the budget (not done). The top level is not laid out: the nets between units have no
+  command scheduler's maintenance readies, the port arbiter's insertion or the refresh unit's
+  extra-REF done pulse (one cycle later, with the rank's request masked in that cycle) would take
+  them out of the budget (not done). The top level is not laid out: the nets between units have no
   parasitics. Each unit's clock tree is built alone (inter-unit skew shows only in `make sta`);
   port 0's layout stands for every port, and the assembly drops the same removed bits of every
   port instance (nothing checks that the other ports leave the same bits unused). ABC over
