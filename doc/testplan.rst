@@ -936,8 +936,11 @@ nothing of the retry: the data must simply be right.
   later (``ALERT_CNT.PARITY`` + 6); (2) random traffic of every port with errors in 3 % of the
   write bursts and 24 PHY update requests: at least one CRC pulse raced by a ZQCS, one by a
   controller-update request and one by a PHY-update acknowledge (the event from 32 cycles before
-  the pulse's fall to 160 after it, inside the retry sequence), else the race did not happen and
-  the test fails; (2b) corrupted single writes, each armed only after the CRC pulse and the retry
+  the pulse's fall to 160 after it, inside the retry sequence); a kind the random traffic left
+  without a race is then aimed with the controller idle (a ZQCS or controller update from its
+  measured period, a corrupted write timed so that its pulse falls 24 to 96 cycles before the
+  next request, up to 8 tries; a PHY update requested as a pulse falls, up to 4 tries), else the
+  race did not happen and the test fails; (2b) corrupted single writes, each armed only after the CRC pulse and the retry
   of the one before (an error armed during a retry would fall on the re-sent write) and sent 20
   to 60 cycles after that retry, for 2.5 tREFI and on until a REF has come near a pulse (4 tREFI
   at most): at least one CRC pulse raced by a REF; the
@@ -1090,7 +1093,9 @@ next row or the drop and the pop in the cycle after ``vic_done``.
   checks of ``phase_check``.
 * ``row_hammer_race``, both configurations, CA parity on, victim refresh, blast radius 2,
   threshold 8: a victim request up while a refresh of its rank is due, whichever came first
-  (postponement limit 1, no idle pull-in; the pending refresh holds the victim ACT); victim ACTs between the read and the merged write of read-modify-writes of
+  (postponement limit 1, no idle pull-in; the pending refresh holds the victim ACT; when the
+  hammer leaves no such race, two fresh rows get 7 ACTs each after a window end and the
+  triggering eighth 60 to 120 cycles before the predicted interval expiry, up to 4 tries); victim ACTs between the read and the merged write of read-modify-writes of
   the aggressor rows, with every stored code word clean at the end; ALERT_n falling during a
   victim request (a parity error on the next command once a victim request is up), replayed with
   ``CA_PAR_CE``. Each race counted at least once; the guarantee and ``phase_check`` as above
@@ -1118,8 +1123,8 @@ Last run, this revision:
   after the last ``vic_done`` and every other phase pass.
 * ``dashcam_lite`` seed 1: ``row_hammer`` passes (60,491 checks; 33, 153 and 62 triggers per
   phase, no guarantee check above the bound), ``row_hammer_many`` passes (210 triggers, 420
-  victim pairs), ``row_hammer_race`` passes (3 stretches of a victim request up while a refresh
-  was due, 424 victim ACTs inside read-modify-writes, 3 of 3 alerts during a victim request, no
+  victim pairs), ``row_hammer_race`` passes (1 stretch of a victim request up while a refresh
+  was due, 448 victim ACTs inside read-modify-writes, 3 of 3 alerts during a victim request, no
   guarantee check above the bound); ``smoke`` and ``refresh`` pass.
 * ``vision_main``: the three tests run in the CI list, ``row_hammer_race`` a listed known failure
   (``dv/tests/known_fail.txt``; README, known issues). ``cam_mix +DV_RH`` was not run; the device

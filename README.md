@@ -167,7 +167,7 @@ with the command that measures it:
 | row-hit rate, camera mix | | 78.11 % | 8, 8 | `make test CFG=vision_main TEST=cam_mix SEED=3` |
 | DQ utilization, camera mix with the reset address map (no map programming) | >= 70 % | 69.81 % (MISS; an earlier revision, window without the steady-state rule; not measured on this revision) | | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_MAP_RESET +DV_CAM_LAYOUT=0"` |
 | DQ utilization, camera mix with write CRC and its retry on | >= 70 % | not measured (known issues) | | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_WR_CRC=1 +DV_CRC_RETRY=14"` |
-| display worst read latency, display at top QoS, five ports saturating, one refresh excepted; from the AR handshake to the first R beat | <= 250 core cycles | 55 (172 over all reads, 45 reads overlapping a refresh of their rank excepted; DQ 82.5 %) | 8, 8 | `make test CFG=vision_main TEST=display_latency SEED=1` |
+| display worst read latency, display at top QoS, five ports saturating, one refresh excepted; from the AR handshake to the first R beat | <= 250 core cycles | 52 (161 over all reads, 45 reads overlapping a refresh of their rank excepted; DQ 81.1 %) | 8, 8 | `make test CFG=vision_main TEST=display_latency SEED=1` |
 | same, the other five ports saturating with random reads and writes, 10 % partial and 20 % narrow writes | <= 250 core cycles | 121 (216 over all reads, 33 excepted; DQ 69.6 %) | 8, 8 | `make test CFG=vision_main TEST=display_latency_pw SEED=1` |
 | same, the other five ports offering single-granule reads and writes without a break (half of the writes partial), every one to the rank and bank of the display's next read in another row; 16,000 core cycles of load (5.2 tREFI with refresh on; not the steady-state window of the tests above) | <= 250 core cycles | 62 (220 over all reads, 18 excepted; DQ 51.9 %); seeds 2 to 4 (run separately): 59, 62, 67 | 5, 5 | `make test CFG=vision_main TEST=display_latency_bank SEED=<n>` (n = 1 to 4) |
 | column commands to one bank with queued row hits (reads), refresh spans excluded | one per tCCD_L (2 core cycles) | one per 2 core cycles (4,809 intervals), no lost slot | | `make test CFG=vision_main TEST=col_rate SEED=1` |
@@ -366,7 +366,7 @@ Performance
   row, one per 7 cycles with four in flight; the figures in the results table): `rmw_mix` fails in
   vision_main on those bounds only (every beat passes; the test compares with 26 and 6.5);
   dashcam_lite prints 32 and one per 8.97 (`make test CFG=dashcam_lite TEST=rmw_mix SEED=1`).
-- `col_rate` (b) fails in `dashcam_lite`: two slots of the window had no read queued (at least 10
+- `col_rate` (b) fails in `dashcam_lite`: three slots of the window had no read queued (at least 10
   cycles, the insertion-to-DFI latency and margin) in an open bank, so the rate misses one per 2
   core cycles; no slot with a queued read was lost. The 8-entry read pool does not keep the banks
   supplied through the deeper pick. `col_rate` (c), writes: in `dashcam_lite` the two ports do not
@@ -393,7 +393,7 @@ Performance
   times as many cycles; the steady state is judged from the device side, and a load whose debt
   keeps rising after the window opens fails on its REF count.
 - `min_bw` fails in dashcam_lite: the 8-entry read pool is full in about 40 % of the cycles under
-  that traffic, so the regulator guarantee's load condition holds in 59 % of the window, below the
+  that traffic, so the regulator guarantee's load condition holds in 62 % of the window, below the
   test's 95 % guard (the guarantee held over every load run; `make test CFG=dashcam_lite
   TEST=min_bw SEED=1`).
 - The minimum-bandwidth guarantee is stated only for every enabled rate at most WINDOW / NP;
@@ -491,19 +491,23 @@ Function
   for tRAS and tRP, which does not hold for a timing set with tRAS far above its speed
   bin (about tRAS + tRP > tRCD + tRC + 3 cycles): a replayed ACT to the same bank could then
   come before the internal precharge plus tRP (not tested).
-- Write-CRC retry: `wr_crc_race` passes at seed 1 in both configurations; its races are not
-  forced (a phase whose event meets no CRC pulse fails). Internal reads (read-modify-write, patrol scrub) are not held behind a retained
+- Write-CRC retry: `wr_crc_race` passes at seed 1 in both configurations; a race that its random
+  traffic leaves out is aimed from observed state (the controller update at seed 1 in vision_main;
+  the aimed ZQCS and PHY-update paths have not run), and a phase whose event still meets no CRC
+  pulse fails. Internal reads (read-modify-write, patrol scrub) are not held behind a retained
   write, so a partial write right behind a write whose burst had a CRC error can merge the
   corrupted data. The refresh phase of `wr_crc_race` (2.5 tREFI of corrupted writes, each after
-  the retry of the one before) gets 1 REF with 34 CRC pulses in dashcam_lite and 3 with 36 in
+  the retry of the one before) gets 2 REFs with 33 CRC pulses in dashcam_lite and 6 with 34 in
   vision_main (`make test CFG=<cfg> TEST=wr_crc_race SEED=1`): the REFs pulled in before it leave
   little owed. The cover bin "retry of the window's maximum" is not reached. With DM
   and CRC both on, DDR4 needs tWR_CRC_DM and tWTR_CRC_DM (6 nCK longer at DDR4-3200) while the
   controller adds one core cycle (4 nCK), so software programs the longer values or turns DM off
   (the firmware model turns DM off).
 - Activation counting: `row_hammer_race` fails in vision_main in its ALERT_n phase (`make test
-  CFG=vision_main TEST=row_hammer_race SEED=1`: a row of
-  rank 0 reaches 10 and 11 ACTs since its victims were activated against the guarantee of 9;
+  CFG=vision_main TEST=row_hammer_race SEED=1`: row 0x10 of
+  rank 0 bank 8 reaches 10 and 11 ACTs since its victims were activated against the guarantee of 9,
+  8 flags; its first phase aims its race from the refresh unit's interval when the random hammer
+  leaves it out;
   the tracker counts the replayed ACTs, taken behind the safety monitor's command mux; not
   analysed further); it passes in dashcam_lite. A held extra REF waits up to three interval expiries (the REF window limit, doc/units/rhm.rst),
   and right after a catch-up of postponed refreshes fewer pull-ins are allowed than
