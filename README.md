@@ -611,7 +611,7 @@ Verification
   other builds ("CI time" above; how they are taken: doc/integration.rst, "Build, lint, test and
   synthesis"; no `.ci/run` pinned to two cores was made). The vision_main tests take 8,182 s of
   it; they boot with stored training values except those about init and training (bring-up
-  5,820 instead of 20,337 core cycles: `make test CFG=vision_main TEST=smoke SEED=1` without and
+  5,817 instead of 20,337 core cycles: `make test CFG=vision_main TEST=smoke SEED=1` without and
   with `PLUSARGS=+DV_FULL_TRAIN`), and the planted faults run at the Makefile's optimization and
   stop at their first deciding failure line; what remains is mostly simulation of the vision_main
   tests (about 520 core cycles per second of CPU), most of the fast boot being APB register traffic.
