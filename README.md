@@ -165,11 +165,11 @@ with the command that measures it:
 | same, dashcam_lite | <= 16 core cycles | 16 / 16 | 8 | `make test CFG=dashcam_lite TEST=idle_read_latency SEED=1` |
 | DQ utilization, camera mix (sources, rates, burst sizes and the address map programmed: `doc/testplan.rst`, `cam_mix`) | >= 70 % | 79.13 % | 8, 8 | `make test CFG=vision_main TEST=cam_mix SEED=3` |
 | row-hit rate, camera mix | | 78.11 % | 8, 8 | `make test CFG=vision_main TEST=cam_mix SEED=3` |
-| DQ utilization, camera mix with the reset address map (no map programming) | >= 70 % | 69.81 % (MISS; an earlier revision, window without the steady-state rule; not measured on this revision) | | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_MAP_RESET +DV_CAM_LAYOUT=0"` |
-| DQ utilization, camera mix with write CRC and its retry on | >= 70 % | not measured (known issues) | | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_WR_CRC=1 +DV_CRC_RETRY=14"` |
+| DQ utilization, camera mix with the reset address map (no map programming) | >= 70 % | 68.99 % (MISS; run separately on this revision's RTL) | 8, 8 | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_MAP_RESET +DV_CAM_LAYOUT=0"` |
+| DQ utilization, camera mix with write CRC and its retry on | >= 70 % | 75.72 % (run separately on this revision's RTL; the log shows write CRC on but does not echo the retry setting) | 9, 8 | `make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_WR_CRC=1 +DV_CRC_RETRY=14"` |
 | display worst read latency, display at top QoS, five ports saturating, one refresh excepted; from the AR handshake to the first R beat | <= 250 core cycles | 52 (161 over all reads, 45 reads overlapping a refresh of their rank excepted; DQ 81.1 %) | 8, 8 | `make test CFG=vision_main TEST=display_latency SEED=1` |
 | same, the other five ports saturating with random reads and writes, 10 % partial and 20 % narrow writes | <= 250 core cycles | 121 (216 over all reads, 33 excepted; DQ 69.6 %) | 8, 8 | `make test CFG=vision_main TEST=display_latency_pw SEED=1` |
-| same, the other five ports offering single-granule reads and writes without a break (half of the writes partial), every one to the rank and bank of the display's next read in another row; 16,000 core cycles of load (5.2 tREFI with refresh on; not the steady-state window of the tests above) | <= 250 core cycles | 62 (220 over all reads, 18 excepted; DQ 51.9 %); seeds 2 to 4 (run separately): 59, 62, 67 | 5, 5 | `make test CFG=vision_main TEST=display_latency_bank SEED=<n>` (n = 1 to 4) |
+| same, the other five ports offering single-granule reads and writes without a break (half of the writes partial), every one to the rank and bank of the display's next read in another row; a window of 16,064 core cycles of load (5.1 tREFI with refresh on; not the steady-state window of the tests above) | <= 250 core cycles | 61 (216 over all reads, 18 excepted; DQ 51.9 %); seeds 2 to 4 (run separately): 59, 62, 63 | 5, 5 | `make test CFG=vision_main TEST=display_latency_bank SEED=<n>` (n = 1 to 4) |
 | column commands to one bank with queued row hits (reads), refresh spans excluded | one per tCCD_L (2 core cycles) | one per 2 core cycles (4,809 intervals), no lost slot | | `make test CFG=vision_main TEST=col_rate SEED=1` |
 | column commands over alternate bank groups, reads / writes, refresh spans excluded | one per core cycle (tCCD_S) | 1.00 / 1.00 (7,684 / 7,660 intervals, no lost slot) | | `make test CFG=vision_main TEST=col_rate SEED=1` |
 | same, dashcam_lite: one bank / alternate bank groups, reads | one per 3 / one per 2 core cycles | met / MISS (0.4998 and, writes, 0.4988 per core cycle: no lost slot with a queued read; slots without one) | | `make test CFG=dashcam_lite TEST=col_rate SEED=1` |
@@ -356,12 +356,12 @@ Performance
   than tCCD_L, and a write slipped onto the next cycle's row phase costs that cycle's row slot (one
   write in four at vision_main, one in two at dashcam_lite). The camera mix with CRC and its retry
   on (`make test CFG=vision_main TEST=cam_mix SEED=3 PLUSARGS="+DV_WR_CRC=1 +DV_CRC_RETRY=14"`,
-  target 70 % of the data UIs) has not been run. `col_rate` assumes one column phase and BL8 and is
+  target 70 % of the data UIs) gives 75.72 % (results table). `col_rate` assumes one column phase and BL8 and is
   not run with CRC on. With the retry on, a write-data slot stays held for the CRC window after its
   write's issue, so `dashcam_lite`'s eight slots carry at most about eight granules per window
   (`wr_crc_rate` with the retry on loses write slots; it runs with the retry off).
-- Camera mix with the register reset map (no map programming) misses 70 % (results table;
-  second attempt at the figure); not measured on this revision.
+- Camera mix with the register reset map (no map programming) misses 70 %: 68.99 % (results
+  table; second attempt at the figure).
 - Read-modify-write misses the specification's estimate (about 28 core cycles per RMW to an open
   row, one per 7 cycles with four in flight; the figures in the results table): `rmw_mix` fails in
   vision_main on those bounds only (every beat passes; the test compares with 26 and 6.5);
