@@ -198,28 +198,31 @@ placement (frames spread over both ranks and the bank bits by the XOR hash, 12 w
 ISP port, write drain between 16 and 4 entries).
 
 Verification status: `.ci/run` ran on this revision (before the last changes to the documents),
-on this machine's 8 cores beside synthesis and layout runs, and passed: lint, elab and builds pass;
-`make regress` ran 149 top-level runs: 143 passed and 6 failed as listed (`stream_rd` in both
-configurations, `col_rate` and `min_bw` in dashcam_lite, `rmw_mix` and `row_hammer_race` in
-vision_main: known issues); 30 unit runs, 29 pass and `rhm` is a listed known failure; `make
-coverage`: 99.10 % of lines and 97.42 % of branches, every unit at least 95.54 % of its lines and
-95.21 % of its branches (the register block 100 % / 99.11 %), 710 of 797 bins hit and the other 87
-listed; `make formal` proves all ten harnesses by k-induction (arbiters, age matrix, synchronous
-FIFO, asynchronous FIFO with and without its asynchronous write stop, return-buffer and
-write-slot credits, tFAW window, minimum-bandwidth regulator); `make mutants`: 35 rows, 31
-killed (m36 among them: a listed known failure made to fail in another way; m03 by the
-top-level test `wr_recovery`), m21 and m30 proved equivalent, m25 and m28 waived, 0 survivors, 0
-errors. The figures of the table above are from that run's tests (same seeds), but for the
-further seeds of the display rows and of `stream_rd`, run separately on the same RTL.
+on an 8-core host beside a synthesis run, and passed: lint, elab and builds pass; `make regress`
+ran 155 top-level runs: 149 passed and 6 failed as listed (`stream_rd` in both configurations,
+`col_rate` and `min_bw` in dashcam_lite, `rmw_mix` and `row_hammer_race` in vision_main: known
+issues); 30 unit runs, 29 pass and `rhm` is a listed known failure; `make coverage`: 99.23 % of
+lines and 97.54 % of branches, every unit at least 96.59 % of its lines and 95.36 % of its
+branches (the register block 100 % / 99.11 %), 712 of 797 bins hit and the other 85 listed (two
+bins listed as known misses were hit); `make formal` proves all ten harnesses by k-induction
+(arbiters, age matrix, synchronous FIFO, asynchronous FIFO with and without its asynchronous
+write stop, return-buffer and write-slot credits, tFAW window, minimum-bandwidth regulator);
+`make mutants`: 35 rows, 31 killed (m36 among them: a listed known failure made to fail in
+another way; m03 by the top-level test `wr_recovery`), m21 and m30 proved equivalent, m25 and
+m28 waived, 0 survivors, 0 errors. The figures of the table above are from that run's tests
+(same seeds), but for the further seeds of the display rows and of `stream_rd` and the two
+camera-mix variants, run separately on the same RTL.
 
 Synthesis and layout. `make synth CFG=dashcam_lite` of this revision's RTL (ABC over three
 processes, 17 minutes beside other runs): 333,991 cells (49,712 flops), 45,389.1 um^2; worst
 setup slack before placement at the slow corner core_clk +276.9 ps, aclk +535.9 / +533.3 ps, pclk
 +6,736.6 ps, 0 failing endpoints (worst path from the safety monitor's replay-buffer head through
 the data buffers and a port back into the safety monitor's injection count, depth 50). `make synth
-CFG=vision_main` of this revision had not finished when it was submitted (known issues); the last finished one, of an earlier revision (2 h 52 min): 1,272,257
-cells, 174,455 um^2, core_clk -342.5 ps with 188 failing endpoints (MISS), aclk +372.8 to
-+442.4 ps, pclk +6,736.6 ps; the transaction scheduler maps to 262,368 cells there. Unit synthesis
+CFG=vision_main` (ABC over four processes, 2 h 50 min beside other runs), of this revision's RTL
+before the refresh unit's last changes (every other unit's RTL the same but for a renamed
+signal of the safety monitor): 1,426,682 cells (185,792 flops, 85 register-file macros),
+197,907.9 um^2; core_clk -255.5 ps with 205 failing endpoints (MISS, known issues), aclk +412.7
+to +414.9 ps, pclk +6,736.6 ps; the transaction scheduler maps to 271,934 cells there. Unit synthesis
 at vision_main (`syn/unit_synth.sh`, ASAP7 slow corner, no wires, then OpenSTA at 2,500 ps), an
 earlier revision: transaction scheduler 252,814 cells, +171.1 ps; command scheduler 56,577
 cells, worst path 1,581 ps; bank machines 27,575 cells, 1,116 ps; ECC 49,668 cells, decode
@@ -272,21 +275,19 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
 `dv/unit/known_fail.txt`; they run in the regression without failing it.
 
 Core clock, area and layout
-- core_clk at vision_main: `make synth CFG=vision_main` of this revision's RTL (ABC over three
-  processes) had not finished when this revision was submitted: after four hours every unit but
-  the transaction scheduler was mapped (8,914 s of ABC for the others, in two processes that
-  ended after 1 h 15 min of mapping), and the transaction scheduler's mapping had run for about
-  1 h 30 min, so the figure of this revision is open (third attempt at the figure). The last finished synthesis (an earlier revision, before training of
-  every rank, write-CRC retry, activation counting and init `STOP`) missed 400 MHz before
-  placement: -342.5 ps, 188 failing endpoints (the third synthesis at this clock), every failing
-  path from the safety monitor's replay-buffer head through its
-  read release, the data buffers and a port's R path into a return-buffer RAM read enable (depth
-  53 to 56); registering the release at the safety-monitor / data-buffer boundary, or computing
-  the replay buffer's age compare a cycle ahead, removes it. The write-CRC retry put its
-  retention FIFO behind that replay buffer; the worst path of this revision's `dashcam_lite`
-  synthesis starts at that FIFO's head ("Synthesis and layout" above).
-- Transaction scheduler area at vision_main: 262,368 cells in that synthesis (252,814 at unit
-  synthesis, `syn/unit_synth.sh elb_txn_sched vision_main <dir>`) against the limit of 200,000
+- core_clk at vision_main misses 400 MHz before placement (fourth attempt at the figure; MISS):
+  `make synth CFG=vision_main` of this revision's RTL before the refresh unit's last changes
+  ("Synthesis and layout" above) gives -255.5 ps with 205 failing endpoints (total -22,516 ps),
+  every failing path from the safety monitor's write-retention head through its read release,
+  the data buffers and a port's R path into a return buffer's pick time-out register or RAM read
+  enable (depth 52 to 57; 200 of them end in the six return buffers, 5 in the safety monitor's
+  injection count); the earlier finished one missed by -342.5 ps from the replay-buffer head.
+  Registering the release at the safety-monitor / data-buffer boundary, or computing the head's
+  compare a cycle ahead, removes it (not done). The worst path of this revision's
+  `dashcam_lite` synthesis runs through the same release, from the replay buffer's head (+276.9
+  ps there).
+- Transaction scheduler area at vision_main: 271,934 cells in that synthesis (252,814 at unit
+  synthesis of an earlier revision, `syn/unit_synth.sh elb_txn_sched vision_main <dir>`) against the limit of 200,000
   (doc/architecture.rst, "Scheduler datapath in index form"; MISS): pick entries 42.0k, candidate
   extraction 34.9k, age matrices 25.0k, pick banks 16.4k, pool read ports 15.6k, ordering 15.1k
   (unit synthesis).
