@@ -382,6 +382,13 @@ Performance
   candidates from insertion + 5 (fast path: + 1); the drain read-wait bound of the specification
   is T + 4 (`drain_read_wait` checks T + 3: results table). Source grouping has no look-ahead
   (same-source run in the results table).
+- Display latency bound: the rules of doc/units/txn.rst ("Wait of a high-priority read") bound a
+  HIGH read's wait at about 657 core cycles in vision_main (four 256-byte display bursts
+  outstanding; the bypass guard's write passes dominate), above the requirement's 250, while
+  every measured display test meets 250 (results table); and no bound follows for writes to the
+  display's granules, other ports' HIGH, REG or boosted reads, no free reserved entry, the
+  commands of guard-passed entries, or controller and PHY updates (same section). MISS of the
+  bound, not of the measured figures.
 - Command scheduler: conservative around maintenance commands (a maintenance grant waits for the
   whole rank to be idle; bank commands wait three cycles after a maintenance command of their
   rank); the picks run beside the maintenance arbitration, so a maintenance grant leaves the column
