@@ -554,6 +554,12 @@ Verification
   known issue above (for `row_hammer_race` the `rhm` unit bench's hazard is a candidate).
 - New tests run in one configuration or with weak spots: `replay_no_bank_issue`,
   `crc_no_bank_issue` and `ref_deadline_alerts` run in vision_main only (two ranks).
+  `ref_limit_rank1` runs in both, but dashcam_lite has one rank without stagger, so there it
+  cannot tell urgency on the device's intervals from urgency on the rank's own (it fails on the
+  earlier RTL in vision_main only). `ref_deadline_alerts` at seed 8 (outside CI) fails in both
+  configurations on one rise of `fault_ue` with no fault class, count or device-model violation
+  behind it; the test counts rises from time 0, before bring-up, where the flop may start high
+  (a testbench cause by reading, not confirmed); seeds 1 to 7 pass.
   `recovery_rmw` checks completion and response codes after the recovery start but no beat data
   (the lost window marks every granule unknown), and does not check that the RMW reads are in the
   replay buffer at the stop in its first case. The display-latency tests except every read that
