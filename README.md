@@ -337,7 +337,7 @@ Core clock, area and layout
 - The clock-domain crossing constraints (`syn/elb_cdc.tcl`: Gray pointers bounded to the smaller
   of the two periods) apply in the `dashcam_lite` synthesis above, which meets aclk and pclk with
   margin.
-- Files above the coding standard's 600 lines: `elb_safety` (1,012), `elb_regs_file` (955),
+- Files above the coding standard's 600 lines: `elb_safety` (1,011), `elb_regs_file` (955),
   `elb_port` (950), `elb_txn_sched` (858, about 140 of them assertions), `elb_init_train` (829),
   `elb_port_cdc` (725), `elb_safety_replay` (707), `elb_init` (634), `elb_dbuf_rob` (624); the
   top `elb_ddrc` (1,378) and the packages are declarations and connections (the register map
