@@ -398,7 +398,8 @@ first is within its ``W + 2`` cycles, the first is kept (handed back once too of
 missed). A handed-back REF that its device did execute (on a rank whose device saw no parity
 error, ALERT_n being shared by the ranks, or issued before the errant command within ``W``) is
 issued once more than needed: that rank is then one refresh further ahead than the refresh unit
-counts.
+counts, which the unit allows for by counting every hand-back as uncertain
+(``doc/units/refresh.rst``, "Refresh per rank").
 
 Refresh window
 ~~~~~~~~~~~~~~
