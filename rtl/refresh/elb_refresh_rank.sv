@@ -103,8 +103,14 @@ module elb_refresh_rank
   // the timer, so every interval of the rank holds exactly one device expiry, a timing apply
   // included.
   assign dev_expire = !hold && refi_on && iv_started_q && (iv_q == ext_q);
-  // d >= 1 (the device's count, owed_q + dev_ahead_q).
-  assign dev_due = (owed_q >= OWED_ONE) || (dev_ahead_q && (owed_q == OWED_ZERO));
+  // The device's count d = owed + ahead is at least n (without the adder: ahead is one bit).
+  function automatic logic dev_at_least(logic signed [OW-1:0] owed, logic ahead,
+                                        logic signed [OW-1:0] n);
+    return (owed >= n) || (ahead && (owed == n - OWED_ONE));
+  endfunction
+
+  // d >= 1.
+  assign dev_due = dev_at_least(owed_q, dev_ahead_q, OWED_ONE);
 
   // The limit of owed refreshes: a postponement of 0 acts as 1 (the refresh due now).
   assign limit = (postpone_i == '0) ? OWED_ONE : $signed({1'b0, postpone_i});
@@ -180,7 +186,7 @@ module elb_refresh_rank
       owed_q <= owed_d;
       dev_ahead_q <= dev_ahead_d;
       unsure_q <= unsure_d;
-      at_limit_q <= (owed_d >= limit) || (dev_ahead_d && (owed_d == limit - OWED_ONE));
+      at_limit_q <= dev_at_least(owed_d, dev_ahead_d, limit);
       floor_ok_q <= (margin_d > -$signed({2'b00, pullin_i}));
     end
   end
@@ -387,7 +393,9 @@ module elb_refresh_rank
   a_at_limit :
   assert property (@(posedge clk) disable iff (!rst_n) (postpone_i == $past(
       postpone_i
-  )) |-> (at_limit_q == ((owed_q >= limit) || (dev_ahead_q && (owed_q == limit - OWED_ONE)))))
+  )) |-> (at_limit_q == dev_at_least(
+      owed_q, dev_ahead_q, limit
+  )))
   else $error("elb_refresh_rank: registered deadline flag differs from the counts");
   a_dev_ahead_stagger :
   assert property (@(posedge clk) disable iff (!rst_n) dev_ahead_q |-> (ext_q != '0))

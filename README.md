@@ -233,7 +233,8 @@ each), stock OpenROAD flow, 400 / 500 / 100 MHz, with the constraints of doc/int
 ("Timing constraints and sign-off": each crossing bit cut within one period from the whole
 design's timing, 0 ps minimum delays counted from the unit's own clock tree, the core reset timed
 as a core_clk input; setup, hold, recovery and removal at both corners). The refresh unit, whose
-RTL changed in this revision, is laid out on this revision's `dashcam_lite` netlist; the other
+RTL changed in this revision, is laid out on this revision's `dashcam_lite` netlist (before one
+logic-neutral rewrite: three compares of the device's count made one function); the other
 nine rows are the layouts of the previous revision's netlist, whose RTL for those units is the
 same (not laid out again). A unit's input bits that drive nothing in its
 netlist (configuration fields it does not use) are removed before layout, so the dies are sized by
