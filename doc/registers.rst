@@ -375,7 +375,9 @@ or when the next granule lies in a rank that is not enabled. It runs while ``SCR
 nonzero, ``INIT_CFG.ECC_EN`` is set and the controller is initialized, and pauses while a quiesce
 or a timing apply is under way. Writing ``SCRUB_INTERVAL`` = 0 stops it: no new read is offered,
 and the reads taken or offered before (at most two) still complete and are counted, so the counts
-include the reads of a pass that had begun; turned on again, it starts at ``SCRUB_START``. A corrected granule is written back with its corrected data by the
+include the reads of a pass that had begun; turned on again, it starts at ``SCRUB_START``. At an
+uncorrectable stop a scrub read whose data is lost is counted nowhere; one still queued issues
+after the new init and is counted then. A corrected granule is written back with its corrected data by the
 write-back requester; an uncorrectable one is logged and reported as ``ECC_UE``. ``SCRUB_ADDR`` is
 the next granule, ``SCRUB_PASSES``, ``SCRUB_GRANULES``, ``SCRUB_CE`` and ``SCRUB_UE`` count
 completed passes, results, and corrected and uncorrectable results (saturating; zeroed by

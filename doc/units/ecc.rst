@@ -722,14 +722,16 @@ port                       dir   function
 ``cnt_clr_i``              in    ``CNT_CTRL.CLEAR`` pulse: zeroes the counts, like ``SCRUB_CTRL.CLEAR``
 ``hold_i``                 in    level: no new scrub read is offered (top: init not done or running, a
                                  quiesce under way or accepted, a timing apply pending, safety stop)
-``flush_i``                in    pulse (top: the init start): forget the reads in flight, restart the
-                                 walk at ``SCRUB_START``
+``flush_i``                in    pulse (top: the init start): drop an offer not taken, restart the
+                                 walk at ``SCRUB_START``; the reads in flight stay
 ``scrub_rd_valid_o``       out   a scrub read of one granule is offered (registered)
 ``scrub_rd_ready_i``       in    the read pool takes it (the read is issued in this cycle)
 ``scrub_rd_addr_o``        out   ``elb_dram_addr_t``: the granule (registered, stable while offered)
 ``scrub_done_valid_i``     in    the decode result of the oldest scrub read in flight (issue order)
 ``scrub_done_ce_i``        in    ... it was corrected (CE)
 ``scrub_done_ue_i``        in    ... it was uncorrectable (UE, address mismatch or poison)
+``lost_i``                 in    pulse (safety monitor, registered): a scrub read left the replay
+                                 buffer with its data lost (uncorrectable stop); no result comes
 ``pass_o``                 out   pulse: a pass completed (to the error log's interrupt status)
 ``sts_o``                  out   ``elb_scrub_walk_t``: state, current address, in-flight count, counts
 =========================  ====  =======================================================================
@@ -872,10 +874,15 @@ Reset, flush and elaboration checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``rst_n`` clears the offer, the in-flight FIFO, the interval counter and the counts; ``cur`` comes
-out of reset as ``SCRUB_START`` (the scrubber is off: ``SCRUB_INTERVAL`` resets to 0). ``flush_i``
-(the init start) empties the in-flight FIFO and restarts the walk: reads lost by a
-re-initialization never return a result. It also drops an offered read that was not taken
-(initialization needs the read pool idle, so none can be in the handshake then). Checked at
+out of reset as ``SCRUB_START`` (the scrubber is off: ``SCRUB_INTERVAL`` resets to 0). Every taken
+read leaves the in-flight FIFO exactly once: with its result, or with ``lost_i`` when the
+uncorrectable release of the safety monitor (``doc/units/safety.rst``, "Replay sequence", step 7)
+frees it with its data lost (counted nowhere; that release comes once the DFI interface is idle,
+after the results of the reads that left the replay buffer before, so the two never meet in one
+cycle). ``flush_i`` (the init start) restarts the walk and drops an offered read that was not
+taken, but keeps the in-flight FIFO: a scrub read still queued in the read pool at an
+uncorrectable stop issues after the new init (``doc/units/init.rst``, "Second start") and its
+result is counted then, once. Checked at
 elaboration: the width of ``dram_addr_t`` equals the configuration's packed address width, which
 is at most 32 bits (the width of ``SCRUB_START``).
 
@@ -891,8 +898,8 @@ one core cycle at the ASAP7 slow corner. No path from ``scrub_rd_ready_i`` reach
 Assertions
 ~~~~~~~~~~
 
-Offered read held stable until taken; never more than two reads in flight; no result without a
-read in flight; ``ce`` and ``ue`` never together; no result in the cycle its read is taken when
+Offered read held stable until taken; never more than two reads in flight; no result or loss
+without a read in flight, never both in one cycle; ``ce`` and ``ue`` never together; no result in the cycle its read is taken when
 nothing else is in flight; the interval respected between two transfers.
 
 Error log (``elb_ecc_log``)

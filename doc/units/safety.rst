@@ -253,6 +253,9 @@ entry. One entry leaves per cycle, from the head. Leaving produces a release:
   ``rmw_lost`` (its write's slot, registered: one cycle later) to the ECC merge, which has the
   write request the read again unless a fill of it was already taken (``doc/units/ecc.rst``,
   "Arming");
+* scrub read (source ``ELB_SRC_SCRUB``): no ``rd_rel``; released with ``err``, ``scrub_lost``
+  (registered) to the patrol scrubber, which takes the read out of its reads in flight
+  (``doc/units/ecc.rst``, "Reset, flush and elaboration checks");
 * REF, MRS: nothing.
 
 Depth and bound: ``CFG.replay_depth`` entries (32 in ``vision_main``, 16 in ``dashcam_lite``; a
@@ -889,12 +892,13 @@ One detector per handshake, and what the driving units still count:
 So each timeout raises exactly one ``DFI_TIMEOUT`` event, once per occurrence, counted once in
 ``FAULT_CNT``; no other class is raised for it.
 
-An ``RDDATA`` timeout declares the reads in flight lost: the alert sequencer stops issue, flushes
-the DFI read path (``rd_flush``: in-flight FIFO and hold registers emptied, the watchdog's count of
+An ``RDDATA`` timeout declares the reads in flight lost: the alert sequencer stops issue (during a
+sequence it leaves any step for the hold, a PREA or MRS request already raised first held until
+its grant), flushes the DFI read path (``rd_flush``: in-flight FIFO and hold registers emptied, the watchdog's count of
 expected words cleared), and once the DFI interface is idle takes the uncorrectable path of step 7
 (``CA_PAR_UE``, port reads of the replay buffer answered SLVERR and their return-buffer entries
-freed, a read-modify-write read with no fill taken requested again by its write,
-``safety_stop`` until ``INIT_CTRL.START``).
+freed, a read-modify-write read with no fill taken requested again by its write, a scrub read
+counted nowhere, ``safety_stop`` until ``INIT_CTRL.START``).
 
 Age watchdogs: reads, from return-buffer reservation, by ``RD_TIMEOUT`` in the return buffer
 (SLVERR, late data dropped); writes, from pool insertion, by ``WR_TIMEOUT`` in the write pool
@@ -1048,7 +1052,7 @@ no power command requested); ``ref_urgent_i`` (refresh at the postponement limit
 unit); the maintenance port
 ``maint_valid_o`` / ``maint_o`` / ``maint_ready_i`` / ``maint_stop_o[NR]``; ``rd_discard_o`` to the
 DFI read path; ``wslot_rel_valid_o`` / ``wslot_rel_idx_o`` and ``rd_rel_valid_o`` / ``rd_rel_o``
-to ``elb_dbuf``; ``rmw_lost_valid_o`` / ``rmw_lost_slot_o`` to ``elb_ecc``; ``par_inv_o`` to the
+to ``elb_dbuf``; ``rmw_lost_valid_o`` / ``rmw_lost_slot_o`` to ``elb_ecc``; ``scrub_lost_o`` to ``elb_ecc_scrub``; ``par_inv_o`` to the
 DFI command phases; the DFI handshake pins (inputs only,
 ``dfi_phyupd_type`` among them); ``afifo_inv_arm_o[NP][5]`` (AXI async FIFO parity injection
 armed, per port and channel) and ``afifo_inv_done_i`` (made); ``init_start_i``; ``safety_stop_o``; ``fault_ce_o``, ``fault_ue_o``;

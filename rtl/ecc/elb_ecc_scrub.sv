@@ -5,13 +5,16 @@
 //   cycles while on (interval nonzero, ECC enabled) and not held; it wraps to the start after
 //   the end address or before a rank that is not enabled. At most ELB_SCRUB_INFLIGHT reads are
 //   in flight; their decode results return in issue order and are counted (results, corrected,
-//   uncorrectable, passes completed; 32 bits, saturating). The reads themselves, their lowest
-//   priority and the write-back of corrected data belong to the read plumbing behind the port.
+//   uncorrectable, passes completed; 32 bits, saturating). A read lost at an uncorrectable stop
+//   (lost_i) leaves the reads in flight uncounted; an init start (flush_i) restarts the walk and
+//   drops the offer but keeps the reads in flight, which issue after the new init. The reads
+//   themselves, their lowest priority and the write-back of corrected data belong to the read
+//   plumbing behind the port.
 // Latency: a read is offered at the earliest interval cycles after the previous read's transfer
 //   (registered offer and address); a result is in the counts one cycle after it arrives.
 // Handshakes: scrub_rd_valid_o / scrub_rd_ready_i valid/ready: the offer is held with a stable
 //   address until taken (flush_i, an init start, drops it); no path from ready to valid.
-//   scrub_done_valid_i: one per taken read, in order, never in the cycle of its own transfer.
+//   scrub_done_valid_i or lost_i: one per taken read, never in the cycle of its own transfer.
 module elb_ecc_scrub #(
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,
     parameter type dram_addr_t = logic
@@ -22,7 +25,7 @@ module elb_ecc_scrub #(
     // Registers: csr.scrub, csr.init.ecc_en, csr.init.rank_en; CNT_CTRL.CLEAR pulse
     input  elb_pkg::elb_csr_t        csr_i,
     input  logic                     cnt_clr_i,
-    // No new read (initialization, quiesce, timing apply, safety stop); restart (init start)
+    // No new read (initialization, quiesce, timing apply, safety stop); walk restart (init start)
     input  logic                     hold_i,
     input  logic                     flush_i,
     // Scrub read: one granule, lowest priority of the read pool
@@ -33,6 +36,8 @@ module elb_ecc_scrub #(
     input  logic                     scrub_done_valid_i,
     input  logic                     scrub_done_ce_i,
     input  logic                     scrub_done_ue_i,
+    // A scrub read released with its data lost (uncorrectable stop): no result comes for it
+    input  logic                     lost_i,
     // A pass completed (pulse, to the error log), status
     output logic                     pass_o,
     output elb_pkg::elb_scrub_walk_t sts_o
@@ -138,12 +143,13 @@ module elb_ecc_scrub #(
   // Offer: held until taken; a new one when on, not held, the interval elapsed, room in flight
   // ------------------------------------------------------------------------------------------
   cnt_t inflight_d;
+  logic retire;  // a read in flight leaves: its result or its loss
   logic [RANK_W-1:0] cur_d_rank;
   logic offer_d;
 
   // Reads in flight after this cycle (the offer being raised transfers later, so it needs room
   // then; the count only falls until its own transfer).
-  assign inflight_d = inflight + cnt_t'(xfer) - cnt_t'(scrub_done_valid_i && head_valid);
+  assign inflight_d = inflight + cnt_t'(xfer) - cnt_t'(retire);
 
   assign cur_d_rank = cur_d[ADDR_W-1-:RANK_W];
 
@@ -183,7 +189,15 @@ module elb_ecc_scrub #(
   // ------------------------------------------------------------------------------------------
   // Reads in flight, in issue order: one bit each, the last read of a pass
   // ------------------------------------------------------------------------------------------
+  // An entry leaves with its read's result or with its loss. The reads of an uncorrectable stop
+  // are released one per cycle once the DFI interface is idle, after the last result of a read
+  // that left the replay buffer before the stop, so a loss and a result never meet in one cycle
+  // (asserted). The init start does not flush the entries: the scrub reads queued in the read
+  // pool at a stop issue after the new init and their results retire them then. A lost read
+  // retires the head: the counts come from the results, only the pass flag rides the entries.
   logic fifo_in_ready;
+
+  assign retire = (scrub_done_valid_i || lost_i) && head_valid;
 
   elb_fifo_sync #(
       .T           (logic),
@@ -192,12 +206,12 @@ module elb_ecc_scrub #(
   ) u_inflight (
       .clk        (clk),
       .rst_n      (rst_n),
-      .flush_i    (flush_i),
+      .flush_i    (1'b0),
       .in_valid_i (xfer),
       .in_ready_o (fifo_in_ready),
       .in_data_i  (cur_last),
       .out_valid_o(head_valid),
-      .out_ready_i(scrub_done_valid_i),
+      .out_ready_i(scrub_done_valid_i || lost_i),
       .out_data_o (head_last),
       .count_o    (inflight)
   );
@@ -298,6 +312,10 @@ module elb_ecc_scrub #(
   a_done_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_done_valid_i |-> head_valid)
   else $error("elb_ecc_scrub: scrub result without a scrub read in flight");
+
+  a_lost_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_i |-> (head_valid && !scrub_done_valid_i))
+  else $error("elb_ecc_scrub: scrub read lost without a scrub read in flight, or with a result");
 
   a_done_class :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -13,11 +13,15 @@
 //   windows (ranks stopped and closed, DFI idle, then the handshake). Nothing is requested for a
 //   rank in self-refresh. Refresh and ZQCS count from ref_en_i (init's ZQCL), update windows from
 //   init_done_i; while ref_hold_i no operation starts (training outside its refresh windows,
-//   paced by ref_owed_o / ref_busy_o). Bounds: doc/units/refresh.rst, "Operation sequencer".
+//   paced by ref_owed_o / ref_busy_o). While the safety monitor's alert sequence runs (seq_i)
+//   only urgent refreshes and PHY updates start, and any other operation not yet granted is
+//   given up (its request withdrawn), so the sequence's refresh windows serve urgent REFs only.
+//   Bounds: doc/units/refresh.rst, "Operation sequencer".
 // Latency: a choice in IDLE starts its operation the next cycle; the stop decodes the state
 //   register; each request is held from its state's first cycle to its grant.
 // Handshakes: maint_valid_o / maint_ready_i valid/ready, payload stable until the grant; a new
-//   initialization (ref_en_i falling) withdraws the request.
+//   initialization (ref_en_i falling), or seq_i for an operation other than an urgent refresh,
+//   withdraws the request.
 module elb_refresh
   import elb_pkg::*;
 #(
@@ -53,8 +57,10 @@ module elb_refresh
     output logic                  drain_req_o,
     // Power-state manager
     input  logic         [NR-1:0] rank_sr_i,
-    // Safety monitor: a REF granted to rank r was not done by the device (one pulse per REF)
+    // Safety monitor: a REF granted to rank r was not done by the device (one pulse per REF);
+    // an alert sequence runs (from the cycle after its alert to its resume)
     input  logic         [NR-1:0] ref_back_i,
+    input  logic                  seq_i,
     output logic         [NR-1:0] ref_due_o,
     // Safety monitor: a rank passed its refresh deadline (the DFI update timeouts are the safety
     // monitor's own watchdogs)
@@ -277,12 +283,18 @@ module elb_refresh
   logic [RANK_W-1:0] pick_pullin;
 
   // The window limit is applied at the choice: the operation then runs to its grant (no other
-  // REF of the rank in between, so the count it was chosen on still bounds it).
+  // REF of the rank in between, so the count it was chosen on still bounds it). During an alert
+  // sequence only urgent refreshes start: the sequence shows this unit's requests in its
+  // refresh windows only while a rank is at its limit, and an operation chosen for another
+  // reason would be served there first (one operation at a time) and delay the urgent ones.
+  logic opt_run;
+
+  assign opt_run = !seq_i;
   assign act_urgent = urgent & ref_ok & ~rank_sr_i;
-  assign act_xref = xref_req_i & opt_ok & rank_en & ~rank_sr_i & {NR{run}};
-  assign act_zq = zq_owed & ~rank_sr_i;
-  assign act_normal = normal & ref_ok & ~rank_sr_i;
-  assign act_pullin = pullin & opt_ok & ~rank_sr_i;
+  assign act_xref = xref_req_i & opt_ok & rank_en & ~rank_sr_i & {NR{run && opt_run}};
+  assign act_zq = zq_owed & ~rank_sr_i & {NR{opt_run}};
+  assign act_normal = normal & ref_ok & ~rank_sr_i & {NR{opt_run}};
+  assign act_pullin = pullin & opt_ok & ~rank_sr_i & {NR{opt_run}};
 
   always_comb begin
     pick_urgent = '0;
@@ -346,15 +358,22 @@ module elb_refresh
   // ------------------------------------------------------------------------------------------
   logic op_urgent;
   logic op_abandon;
+  logic op_drop;
 
   assign op_urgent = act_urgent[rank_q] && !zq_q;
+  // An operation other than an urgent refresh that an alert sequence finds not yet granted is
+  // given up: its request falls (no grant can come in that cycle, the grant being the
+  // combinational valid and ready of the same cycle, which wins below) and the choice is made
+  // again among the urgent refreshes. An extra REF given up stays requested by activation
+  // counting and runs after the sequence.
+  assign op_drop   = seq_i && (zq_q || xref_q || !urgent[rank_q]);
   // A normal refresh not yet requested gives way to a PHY update, to an urgent refresh of
   // another rank (which would otherwise wait for this rank's drain run) or to a rank state
   // change.
   logic other_urgent;
 
   assign other_urgent = (act_urgent & ~(NR'(1) << rank_q)) != '0;
-  assign op_abandon   = (upd_want && upd_phy) || other_urgent || !run || rank_sr_i[rank_q];
+  assign op_abandon = (upd_want && upd_phy) || other_urgent || !run || rank_sr_i[rank_q] || op_drop;
 
   always_comb begin
     state_d = state_q;
@@ -368,7 +387,7 @@ module elb_refresh
       S_IDLE: begin
         if (ref_hold_i) begin
           state_d = S_IDLE;
-        end else if (upd_want && (upd_phy || (act_urgent == '0))) begin
+        end else if (upd_want && (upd_phy || ((act_urgent == '0) && opt_run))) begin
           upd_go  = 1'b1;
           state_d = S_UPD;
         end else if (act_urgent != '0) begin
@@ -418,7 +437,7 @@ module elb_refresh
         end
       end
       S_STOP: begin
-        if (!run || rank_sr_i[rank_q]) begin
+        if (!run || rank_sr_i[rank_q] || op_drop) begin
           state_d = S_IDLE;
         end else begin
           state_d = rank_idle_i[rank_q] ? S_CMD : S_PREA;
@@ -430,9 +449,11 @@ module elb_refresh
           state_d = S_IDLE;
         end else if (granted) begin
           state_d = S_CMD;
+        end else if (op_drop) begin
+          state_d = S_IDLE;
         end
       end
-      S_CMD: if (granted || !ref_en_i) state_d = S_IDLE;
+      S_CMD: if (granted || !ref_en_i || op_drop) state_d = S_IDLE;
       S_UPD: begin
         if (!upd_active) begin
           state_d = S_IDLE;
@@ -537,16 +558,30 @@ module elb_refresh
   logic maint_wait;
   assign maint_wait = maint_valid_o && !maint_ready_i && ref_en_i;
 
-  // A request is held until its grant, except that a new initialization (ref_en_i falling)
-  // withdraws it (the unit header's rule).
+  // A request is held until its grant, except that a new initialization (ref_en_i falling), or
+  // an alert sequence for an operation other than an urgent refresh, withdraws it (the unit
+  // header's rule).
+  logic maint_keep;
+  assign maint_keep = ref_en_i && !op_drop;
+
   a_maint_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) maint_wait |=> (maint_valid_o || !ref_en_i))
+  assert property (@(posedge clk) disable iff (!rst_n) (maint_wait && maint_keep) |=> (maint_valid_o || !ref_en_i))
   else $error("elb_refresh: maintenance request dropped before its grant");
   a_maint_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) maint_wait |=> ($stable(
+  assert property (@(posedge clk) disable iff (!rst_n) (maint_wait && maint_keep) |=> ($stable(
       maint_o
   ) || !ref_en_i))
   else $error("elb_refresh: maintenance request changed before its grant");
+  // During an alert sequence no operation but an urgent refresh or an update is requested
+  // (from the cycle after the sequence's first: the request of that cycle is withdrawn then).
+  logic op_rank_urgent;
+  assign op_rank_urgent = urgent[rank_q];
+
+  a_seq_urgent_only :
+  assert property (@(posedge clk) disable iff (!rst_n) (maint_valid_o && seq_i && $past(
+      seq_i
+  ) && (state_q != S_UPD_PREA)) |-> (!zq_q && !xref_q && op_rank_urgent))
+  else $error("elb_refresh: request other than an urgent refresh during an alert sequence");
   a_cs_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) maint_valid_o |-> $onehot(maint_o.cs))
   else $error("elb_refresh: maintenance request to more than one rank");

@@ -10,7 +10,7 @@
 // Latency: fault source bits in t -> fault_ce_o / fault_ue_o / sts_o.fault_irq at t + 3.
 //   dfi_alert_n low in t -> input register t + 1 -> maint_stop_o from t + 2. Command mux:
 //   combinational (the replayed commands come from registers). Releases: combinational from
-//   registered state; the loss of an RMW read (rmw_lost_valid_o) one cycle after its release.
+//   registered state; the loss of an RMW or scrub read one cycle after its release.
 // Handshakes: maintenance port valid/ready; everything else fixed-latency pulses and levels.
 `include "elb_typedefs.svh"
 
@@ -98,6 +98,8 @@ module elb_safety #(
     // ECC merge (registered): an RMW read left the replay buffer with its data lost
     output logic                                                           rmw_lost_valid_o,
     output logic                     [  elb_pkg::wslot_w(CFG)-1:0]         rmw_lost_slot_o,
+    // Patrol scrubber (registered): a scrub read left the replay buffer with its data lost
+    output logic                                                           scrub_lost_o,
     // ECC result release (registered): a read left the replay buffer; the replay runs
     output logic                                                           ecc_rd_leave_o,
     output logic                                                           ecc_rp_drive_o,
@@ -407,6 +409,22 @@ module elb_safety #(
   assign rmw_lost_valid_o = rmw_lost_q;
   assign rmw_lost_slot_o  = rmw_lost_slot_q;
 
+  // A scrub read released with its data lost: it gives no result, so the scrubber takes it out
+  // of its reads in flight (the scrub reads still queued in the read pool keep their entries
+  // and issue after the new init). Scrub reads never enter the retention FIFO.
+  logic scrub_lost_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_lost_q <= 1'b0;
+    end else begin
+      scrub_lost_q <= rel_valid && rel_err && (rel_e.src == elb_pkg::ELB_SRC_SCRUB) &&
+          (rel_e.cmd inside {elb_pkg::ELB_CMD_RD, elb_pkg::ELB_CMD_RDA});
+    end
+  end
+
+  assign scrub_lost_o = scrub_lost_q;
+
   // A read of any source leaving the replay buffer by age (not in a flush): its last delivery
   // is final. Registered: the release path into the data buffers is not loaded further.
   logic ecc_rd_leave_q;
@@ -463,7 +481,8 @@ module elb_safety #(
   logic crc_retry;  // a replay of a sequence with a write-CRC pulse starts
   logic [31:0] crc_win_first;
   logic [31:0] crc_win_last;
-  logic rp_capture;  // the hold ends in a replay: the window's REFs are handed back
+  logic rp_capture;  // the hold ends in a replay: the kept REFs are handed back
+  logic back_busy;  // REFs handed back at the capture still pulsing to the refresh unit
 
   elb_safety_replay #(
       .CFG        (CFG),
@@ -483,6 +502,7 @@ module elb_safety #(
       .foreign_pend_i (foreign_pend),
       .foreign_issue_i(foreign_issue),
       .rfw_want_i     (rfw_want),
+      .back_busy_i    (back_busy),
       .upd_busy_i     (upd_busy),
       .pwr_quiet_i    (pwr_quiet),
       .lp_open_o      (lp_open),
@@ -547,6 +567,8 @@ module elb_safety #(
       .sr_i     (rank_sr_i),
       .back_o   (ref_back_o)
   );
+
+  assign back_busy = |ref_back_o;
 
   // Issue stop near a full buffer (registered; one more command may still issue).
   always_ff @(posedge clk or negedge rst_n) begin

@@ -9,13 +9,15 @@
 //   REF not: capture_o, in the hold's last cycle, lets the refresh unit issue it again), MR5
 //   again with the retry on, waits the window, releases and resumes (flt_ce_o, crc_ce_o). An
 //   alert meanwhile restarts it; past the limits (per class with the retry on), on the ALERT_n
-//   timeout, a lost read (rd_lost_i), a foreign ACT or power command, or with replay_en = 0 it
-//   pulses flt_ue_o or crc_ue_o, releases with reads lost and stops issue (stopped_o) until
-//   init_start_i. Foreign requests shown before the alert (foreign_pend_i) are waited for and
+//   timeout, a lost read (rd_lost_i, in any state: the hold then flushes the DFI read path), a
+//   foreign ACT or power command, or with replay_en = 0 it pulses flt_ue_o or crc_ue_o, releases
+//   with reads lost and stops issue (stopped_o) until init_start_i. Foreign requests shown before the alert (foreign_pend_i) are waited for and
 //   their time covered (foreign_issue_i). Before each MR5 write and replay step, while
 //   rfw_want_i (urgent refresh or PHY update request), it waits in ST_RFW, where the refresh
 //   unit's requests are shown and the DFI updates may run; elsewhere from the stop to the resume
-//   upd_hold_o holds the updates off.
+//   upd_hold_o holds the updates off. The hold ends in the capture (the kept REFs are handed
+//   back), then the wait before the PREA lets the hand-backs reach the refresh unit
+//   (back_busy_i), so the first window, before the PREA, serves every urgent REF.
 // Latency: alert_i in cycle a -> stop_o and upd_hold_o from a + 1 (registered state). Replayed
 //   commands are registered (row_o, col_o valid for one cycle each).
 // Handshakes: maintenance port valid/ready (valid and payload held until ready).
@@ -49,6 +51,8 @@ module elb_safety_replay #(
     input  logic                           foreign_pend_i,
     input  logic                           foreign_issue_i,
     input  logic                           rfw_want_i,
+    // REFs handed back at the capture still on their way to the refresh unit
+    input  logic                           back_busy_i,
     // A DFI update handshake runs (dfi_ctrlupd_req, dfi_ctrlupd_ack or dfi_phyupd_ack high)
     input  logic                           upd_busy_i,
     // Power unit: every rank active, no command requested, none granted in the last two cycles;
@@ -68,7 +72,7 @@ module elb_safety_replay #(
     output logic                           rb_flush_o,
     output logic                           rb_flush_err_o,
     output logic                           rb_rd_chk_o,
-    // The hold ends and the replay starts (the REFs of the window are handed back then)
+    // The hold ends and the replay starts (the kept REFs are handed back then)
     output logic                           capture_o,
     // Issue stop (every rank) and maintenance port
     output logic                           stop_o,
@@ -206,6 +210,8 @@ module elb_safety_replay #(
 
   logic alert_tmo;
   logic restart;
+  logic lost_new;
+  logic replay_start;  // the hold ends in a replay (capture of the kept REFs)
   logic granted;
   logic tmr_done;
   logic last_step;
@@ -236,52 +242,67 @@ module elb_safety_replay #(
 
   // An alert while the replay runs restarts it (past the restart limit the hold ends in the
   // uncorrectable release).
-  assign restart = in_replay_q && alert_i;
+  assign restart  = in_replay_q && alert_i;
+  // A read declared lost during a sequence (the first one is taken in ST_IDLE).
+  assign lost_new = rd_lost_i && !(state_q inside {ST_IDLE, ST_FAIL});
 
   always_comb begin
     state_d = state_q;
     case (state_q)
-      ST_IDLE:  if (alert_i || rd_lost_i) state_d = ST_HOLD;
+      ST_IDLE: if (alert_i || rd_lost_i) state_d = ST_HOLD;
       // An update handshake that began before the hold took effect ends before the PREA: the
       // DFI command interface stays idle while it is acknowledged.
       ST_HOLD: begin
         if ((!alert_i || ue_q) && dfi_idle_i && (tmr_q == '0) && (!ret_on_i || ue_q || classified))
         begin
-          // During training no bank is open: straight to the MR5 writes.
+          // The replay starts: the wait before the PREA (during training, when no bank is
+          // open, before the first MR5 write) may open the refresh window.
           if (ue_q || fg_fail_q || cnt_fail) state_d = ST_FAIL;
-          else if (!upd_busy_i && pwr_quiet_i) state_d = train_i ? ST_MRS : ST_PREA;
+          else if (!upd_busy_i && pwr_quiet_i) state_d = ST_WAIT;
         end
       end
-      ST_PREA:  if (granted) state_d = (alert_pend_q || alert_i) ? ST_HOLD : ST_WAIT;
-      ST_MRS:   if (granted) state_d = (alert_pend_q || alert_i) ? ST_HOLD : ST_WAIT;
+      ST_PREA:
+      if (granted) state_d = (alert_pend_q || alert_i || lost_q || lost_new) ? ST_HOLD : ST_WAIT;
+      ST_MRS:
+      if (granted) state_d = (alert_pend_q || alert_i || lost_q || lost_new) ? ST_HOLD : ST_WAIT;
       // The hold is on again from the first cycle here, so an update that began in the window
       // (or in its last cycle) shows on the pins before the wait ends, and ends first.
+      // Before the PREA the wait also lets the REFs handed back at the capture reach the
+      // refresh unit's counts, so rfw_want_i includes them when the window is decided. Until
+      // the PREA every command went through the command scheduler, which keeps their timing, so
+      // that window opens while the wait for a foreign command's time still runs.
       ST_WAIT:
-      if (tmr_done && (!(after_wait_q inside {ST_ROW, ST_END}) || !foreign_pend_i)) begin
+      if (back_busy_i) begin
+        state_d = ST_WAIT;
+      end else if (tmr_done && (!(after_wait_q inside {ST_ROW, ST_END}) || !foreign_pend_i)) begin
         if (fg_fail_q) state_d = ST_HOLD;
-        else if (rfw_want_i && (after_wait_q inside {ST_MRS, ST_ROW})) state_d = ST_RFW;
+        else if (rfw_want_i && (after_wait_q inside {ST_PREA, ST_MRS, ST_ROW})) state_d = ST_RFW;
         else if (!upd_busy_i) state_d = after_wait_q;
+      end else if (rfw_want_i && (after_wait_q == ST_PREA) && !fg_fail_q) begin
+        state_d = ST_RFW;
       end
       // The wait that follows covers the time of the commands granted here (the refresh unit's
       // PREA and REF) and makes sure none is still pending before the next step. The update
       // handshakes are not held off here: a PHY update or a controller-update window runs while
       // every bank is closed and no replayed command's time runs.
-      ST_RFW:   if (!rfw_want_i && !foreign_pend_i) state_d = ST_WAIT;
-      ST_ROW:   state_d = is_col(rb_entry_i.cmd) ? ST_COL : ST_GAP;
-      ST_COL:   if (tmr_done) state_d = ST_GAP;
+      ST_RFW: if (!rfw_want_i && !foreign_pend_i) state_d = ST_WAIT;
+      ST_ROW: state_d = is_col(rb_entry_i.cmd) ? ST_COL : ST_GAP;
+      ST_COL: if (tmr_done) state_d = ST_GAP;
       // With the write-CRC retry the MR5 writes follow the last step.
       ST_GAP: begin
         if (tmr_done) begin
           state_d = last_step ? (ret_on_i ? ST_MRS : ST_END) : (rfw_want_i ? ST_RFW : ST_ROW);
         end
       end
-      ST_END:   if (tmr_done && dfi_idle_i) state_d = ST_FLUSH;
+      ST_END: if (tmr_done && dfi_idle_i) state_d = ST_FLUSH;
       ST_FLUSH: if (rb_count_i == '0) state_d = ST_IDLE;
-      ST_FAIL:  if (init_start_i) state_d = ST_IDLE;
-      default:  state_d = ST_IDLE;
+      ST_FAIL: if (init_start_i) state_d = ST_IDLE;
+      default: state_d = ST_IDLE;
     endcase
-    // A restart while the replay runs (a held maintenance request completes first).
-    if (restart && !(state_q inside {ST_PREA, ST_MRS})) state_d = ST_HOLD;
+    // A restart while the replay runs (a held maintenance request completes first). A read lost
+    // in any state of a sequence ends it in the hold, which flushes the DFI read path (nothing
+    // else would make the interface idle) and leaves for the uncorrectable release.
+    if ((restart || lost_new) && !(state_q inside {ST_PREA, ST_MRS})) state_d = ST_HOLD;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -321,7 +342,11 @@ module elb_safety_replay #(
       end else if (alert_tmo) begin
         ue_q <= 1'b1;
       end
-      if (state_q == ST_HOLD && (state_d inside {ST_PREA, ST_MRS})) begin
+      if (lost_new) begin
+        ue_q   <= 1'b1;
+        lost_q <= 1'b1;
+      end
+      if (replay_start) begin
         attempts_q <= attempts_q + 1'b1;
       end
       in_replay_q <= (state_d inside {ST_PREA, ST_MRS, ST_WAIT, ST_RFW, ST_ROW, ST_COL, ST_GAP,
@@ -393,6 +418,7 @@ module elb_safety_replay #(
           len_q <= rb_count_i;
           mrs_rank_q <= ranks & ~(ranks - NR'(1));
           post_q <= 1'b0;
+          after_wait_q <= train_i ? ST_MRS : ST_PREA;
         end
         ST_PREA: begin
           if (granted) begin
@@ -599,11 +625,10 @@ module elb_safety_replay #(
   logic [7:0] last_len_q;
   logic to_fail;
   logic crc_fail;  // the retry's failure is write CRC's alone
-  logic replay_start;
 
   assign to_fail = (state_q == ST_HOLD) && (state_d == ST_FAIL);
   assign crc_fail = ret_on_i && crc_over;
-  assign replay_start = (state_q == ST_HOLD) && (state_d inside {ST_PREA, ST_MRS});
+  assign replay_start = (state_q == ST_HOLD) && (state_d == ST_WAIT);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -622,7 +647,7 @@ module elb_safety_replay #(
           ((n_crc_q != '0) || (crc_n != '0));
       crc_ue_q <= to_fail && crc_fail;
       crc_retry_q <= replay_start && ret_on_i && (n_crc_q != '0);
-      if (state_q == ST_HOLD && state_d == ST_PREA) last_len_q <= 8'(rb_count_i);
+      if (replay_start && !train_i) last_len_q <= 8'(rb_count_i);
     end
   end
 

@@ -383,7 +383,8 @@ module elb_ddrc #(
   logic [ELB_ROB_W-1:0] rd_rel_idx;
   logic rd_rel_err;
   logic safety_stop;
-  logic pwr_wake;  // the safety unit's alert sequence runs: the power unit wakes every rank
+  logic pwr_wake;  // the safety unit's alert sequence runs: the power unit wakes every rank,
+                   // the refresh unit starts only urgent refreshes
   logic pwr_awake;  // every rank active, no power command requested
   logic alert_active;  // the safety monitor's CA parity alert sequence runs
   logic init_training;  // the init unit trains
@@ -577,6 +578,7 @@ module elb_ddrc #(
       .drain_req_o       (ref_drain_req),
       .rank_sr_i         (rank_sr),
       .ref_back_i        (ref_back),
+      .seq_i             (pwr_wake),
       .ref_due_o         (ref_due),
       .flt_ref_deadline_o(flt_ref_deadline),
       .dfi_ctrlupd_req   (dfi_ctrlupd_req),
@@ -1212,10 +1214,13 @@ module elb_ddrc #(
   // ------------------------------------------------------------------------------------------
   // The scrubber offers no new read until the controller is initialized, nor while a quiesce
   // or a timing apply waits for the channel to drain, nor after a safety stop; an init start
-  // forgets its reads in flight. Its reads go through the scrub port of the transaction
+  // restarts its walk. A scrub read released with its data lost at an uncorrectable stop leaves
+  // its reads in flight (scrub_lost); one still queued in the read pool keeps its entry and
+  // issues after the new init. Its reads go through the scrub port of the transaction
   // scheduler (lowest-priority read-pool insertion, decode results in issue order).
   logic scrub_hold;
   logic scrub_pass;
+  logic scrub_lost;
   elb_pkg::elb_scrub_walk_t scrub_walk_sts;
   elb_pkg::elb_ecc_log_sts_t ecc_log_sts;
 
@@ -1237,6 +1242,7 @@ module elb_ddrc #(
       .scrub_done_valid_i(scrub_done_valid),
       .scrub_done_ce_i   (scrub_done_ce),
       .scrub_done_ue_i   (scrub_done_ue),
+      .lost_i            (scrub_lost),
       .pass_o            (scrub_pass),
       .sts_o             (scrub_walk_sts)
   );
@@ -1350,6 +1356,7 @@ module elb_ddrc #(
       .rd_rel_err_o       (rd_rel_err),
       .rmw_lost_valid_o   (rmw_lost_valid),
       .rmw_lost_slot_o    (rmw_lost_slot),
+      .scrub_lost_o       (scrub_lost),
       .ecc_rd_leave_o     (ecc_rd_leave),
       .ecc_rp_drive_o     (ecc_rp_drive),
       .dfi_alert_n_i      (dfi_alert_n),
