@@ -98,6 +98,10 @@ Ports of ``elb_refresh`` (``core_clk``), with the nets of ``rtl/top/elb_ddrc.sv`
      - ``ref_back_o`` of ``elb_safety``: one pulse per REF granted to rank *r* that its device
        may have ignored (a CA parity alert; safety monitor specification, "Refresh hand-back"):
        the refresh is owed again
+   * - ``seq_i``
+     - in
+     - the safety monitor's alert sequence runs (``pwr_wake_o`` of ``elb_safety``): only urgent
+       refreshes and PHY updates start (section "Operation sequencer")
    * - ``ref_due_o[NR]``
      - out
      - a refresh or ZQCS is owed for the rank, an operation of this unit is in progress for it, or
@@ -265,6 +269,10 @@ One operation at a time (rank ``r``, command REF or ZQCS). Choice in state ``IDL
 6. a pull-in refresh.
 
 A REF of each kind is chosen only within its rank's REF window limit (section "REF window").
+While the safety monitor's alert sequence runs (``seq_i``, from the cycle after its alert to its
+resume) only 1 for a PHY update and 2 are chosen: the sequence shows this unit's requests only in
+its refresh windows, which open while a rank is at its limit (``doc/units/safety.rst``, "Refresh
+window"), and any other operation would be served there first and delay the urgent ones.
 
 States of one operation:
 
@@ -298,7 +306,11 @@ sequencer to ``IDLE`` (nothing was requested yet; the refresh stays owed): a nor
 waiting for a drain run never holds back another rank's urgent one. Once a request is raised (``PREA``, ``CMD``) it is held with
 a stable payload until granted, unless ``ref_en_i`` falls (software starts a new
 initialization, RESET_n goes low): the request is then withdrawn and the sequencer and the updater
-return to idle.
+return to idle. An operation other than an urgent refresh (ZQCS, extra REF, pull-in, normal
+refresh not urgent) that has no grant when ``seq_i`` is high is given up the same way, in any
+state from ``RUN_WAIT`` to ``CMD``: the owed ZQCS, refresh or extra-REF request stays and is
+chosen again after the sequence. An update window that began before the sequence runs to its
+end.
 
 Bounds: ``RUN_WAIT`` lasts until the refresh becomes urgent at most, ``FLUSH`` ``FLUSH_MAX``
 cycles at most. From ``STOP`` the

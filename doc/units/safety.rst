@@ -300,7 +300,9 @@ pins, or later by the qualification time):
    command was granted in the last two cycles, so each has issued before step 3 and none
    follows. The command scheduler keeps tCKE, tXP and tXS before the PREA.
    ALERT_n low for more than ``ALERT_TIMEOUT.VALUE`` cycles is ``CA_PAR_UE`` (step 7).
-3. **Precharge.** PREA to every populated rank through the maintenance port ``ELB_MAINT_SAFETY``
+3. **Precharge.** The hold ends in the capture of the kept REFs (section "Refresh hand-back") and,
+   while a refresh is urgent, the first refresh window (section "Refresh window"); then
+   PREA to every populated rank through the maintenance port ``ELB_MAINT_SAFETY``
    (the command scheduler enforces tRAS, tRTP and write recovery of the banks it knows open, and
    the bank machines and the transaction scheduler see the PREA: all banks closed). Then wait
    ``tm.rp + 3`` cycles from the grant (the issue cycle and the scheduler's two-cycle gap after a
@@ -389,7 +391,8 @@ recorded in the replay buffer (its issue cycle ``t``):
   makes no device ignore a command, so its kept REFs are dropped). Each restart captures again:
   it hands back the REFs kept since the last capture, those of its own alert (a REF issued in a
   refresh window and hit by the restart's alert among them). A REF kept in the capture cycle
-  itself goes to the next capture.
+  itself goes to the next capture. The sequence waits for the hand-back pulses before it decides
+  on the first refresh window (section "Refresh window").
 * The release at the resume or in the uncorrectable path (step 7) drops what is kept; the
   uncorrectable stop issues no refresh, and the start of init that ends it starts the refresh
   count anew. A rank in self-refresh keeps nothing (the device refreshes itself).
@@ -408,40 +411,51 @@ Refresh window
 ~~~~~~~~~~~~~~
 
 A sequence with restarts can last longer than the margin of an urgent refresh (one refresh
-interval, ``doc/units/refresh.rst``, "Interval start and stagger"). So before each MR5 write of step 4 and
-each replay step of step 5 (the PREA's tRP, or the previous step's gap, has elapsed: every bank
-is closed and no replayed command's time is still running), while a populated rank not in
-self-refresh has its refresh at the postponement limit (``REF_STATUS`` deadline flag, after
-init), or while the PHY requests an update (``dfi_phyupd_req``, after init), the sequencer waits
-in ``ST_RFW`` and the unit shows the command scheduler the refresh unit's requests (its PREA, REF
-or ZQCS), one at a time; every other source stays held. The refresh unit chooses an urgent
-refresh before ZQCS and other maintenance, but finishes an operation it had already requested
-(its PREA, REF or ZQCS is held until granted); its urgency includes the refreshes handed back at
-the capture (section "Refresh hand-back"), which comes before the sequence's PREA, so the window
-before the first MR5 write already serves a REF at the limit that the device ignored. The DFI
-update handshakes are not held off in the window (section "DFI updates"): the refresh unit serves
-a PHY update there, before an urgent refresh, and a controller-update window it had begun. The
-window closes when neither is wanted and no request shown is pending. The wait that follows
-covers each one's time as for any foreign command (section "Contracts with other units"). A REF
-issued there is recorded in the replay buffer, so a restart whose alert comes within ``W + 2``
-cycles of it hands it back again; the window opens only while the buffer has room for one more
-entry.
+interval, ``doc/units/refresh.rst``, "Interval start and stagger"). So the sequence opens a
+*refresh window* (``ST_RFW``) while a populated rank not in self-refresh has its refresh at the
+postponement limit (``REF_STATUS`` deadline flag, after init), or while the PHY requests an
+update (``dfi_phyupd_req``, after init):
 
-Bound. An urgent refresh, and a PHY update request, wait for the sequence at most the longest
-of: the hold and the PREA (``tPAR_ALERT_PW`` + 2 + ``D`` + ``2 + tm.rp + 3``), one MR5 write
-(``2 + tm.mod + 3``), one replay step (``tm.rcd + 1 + gap_col + 2``; ``tm.mod + tm.mrd + 2`` for an
-MRS, 2 for a REF entry) and the resume (``W + 3 + D + n``); then its own PREA's ``tm.rp`` if the
-refresh unit sends one. Restarts do not add to it: each restart opens the window again after its
-PREA. A REF that its device ignores is issued again at most ``W + 1`` cycles (its alert) plus that
-bound after its issue, as the capture that hands it back ends the hold term; with restarts that
-ignore it again, ``W + 1`` plus the bound once for each alert that hits it, at most
-``RETRY_MAX + 1`` times in a sequence (an alert past the limit is uncorrectable, step 7). So an
-urgent refresh reaches the device at most ``k * (W + 1 + B)`` after its first issue, ``B`` that
-bound and ``k`` the alerts that hit its REF (1 with no restart on it). Software keeps ``B`` plus
-the refresh unit's own bound from its ``STOP`` (``doc/units/refresh.rst``, "Operation
-sequencer") and the urgent operations of the lower ranks before it (the ranks' device
-intervals end together) below one refresh interval, and ``k * (W + 1 + B)`` plus that bound below one
-interval for the ``k`` it allows (the restarts it expects on a re-issued REF). During an
+* first after the capture (section "Refresh hand-back"), before the PREA of step 3 (during
+  training: before the first MR5 write). The wait there lasts until the REFs handed back at the
+  capture have reached the refresh unit's counts (1 + ``K`` cycles, ``K`` the most REFs kept for
+  one rank, at most 7), so the urgency includes them; the window opens even while the wait for a
+  foreign command's time (section "Contracts with other units") still runs, since up to the PREA
+  every command went through the command scheduler, which keeps their timing;
+* then before each MR5 write of step 4 and each replay step of step 5 (the PREA's tRP, or the
+  previous step's gap, has elapsed: every bank is closed and no replayed command's time is still
+  running).
+
+In the window the unit shows the command scheduler the refresh unit's requests (its PREA, REF or
+ZQCS), one at a time; every other source stays held. During the sequence the refresh unit starts
+nothing but urgent refreshes (lowest rank first) and PHY updates, and gives up any other operation
+it had not been granted (``doc/units/refresh.rst``, "Operation sequencer"), so a window serves
+urgent REFs, with the PREA of a rank whose banks are still open, and a PHY update. The DFI update
+handshakes are not held off in the window (section "DFI updates"): the refresh unit serves a PHY
+update there, before an urgent refresh, and a controller-update window it had begun before the
+sequence. The window closes when neither is wanted and no request shown is pending. The wait
+that follows covers each one's time as for any foreign command. A REF issued there is recorded in
+the replay buffer, so a restart whose alert comes within ``W + 2`` cycles of it hands it back
+again; the window opens only while the buffer has room for one more entry.
+
+Bound. An urgent refresh not yet issued, and a PHY update request, wait for a window at most
+``B``, the longest of: the hold to the first window (``H = tPAR_ALERT_PW + 2 + D + 1 + K``); the
+PREA (after the time of the last command granted before it, ``3 + tf + tm.rp + tm.mod + 6`` with
+``tf = max(tm.rfc, tm.zqcs)``, its grant and tRP: ``2 + tm.rp + 3``); one MR5 write
+(``2 + tm.mod + 3``); one replay step (``tm.rcd + 1 + gap_col + 2``; ``tm.mod + tm.mrd + 2`` for an
+MRS, 2 for a REF entry); the resume (``W + 3 + D + n``). In the window the refresh unit's urgent
+operations of the lower ranks come first, each within its own bound from ``STOP``
+(``doc/units/refresh.rst``, "Operation sequencer": commands granted before the stop, tRP, and the
+rank's tRFC after its previous REF); ``U`` is the sum of those bounds over the ranks. A REF that
+meets a parity error (its device may ignore it; it is kept and handed back at the next capture)
+is issued again at most ``max(W + 1 + H, tm.rfc) + U`` after its issue: its alert comes within
+``W + 1`` cycles and ends in a hold and a capture, the first window follows, and the command
+scheduler keeps tRFC from the first issue, which it counts as executed. Every further alert that
+hits the re-issued REF (a restart; at most ``RETRY_MAX + 1`` alerts in a sequence, past that the
+sequence is uncorrectable, step 7) adds the same again. So an urgent refresh reaches its device
+at most ``B + U + k * (max(W + 1 + H, tm.rfc) + U)`` after it became urgent, ``k`` the alerts that
+hit its REF; software keeps that below one refresh interval (the ranks' device intervals end
+together) for the ``k`` it allows. During an
 uncorrectable stop no window opens (step 7). For a PHY update the refresh unit's settle time
 (``UPD_SETTLE``, ``doc/units/refresh.rst``, "DFI controller-update windows") comes on top;
 ``PHYUPD_RESP`` covers that bound. With the buffer full to its last entry the window does not open
@@ -470,9 +484,9 @@ So the sequence and the update handshakes exclude each other:
   their first cycle, so nothing new begins meanwhile. The replay steps themselves (ACT, column
   command, gap) run under the hold without a check: no handshake can begin there.
 * Windows. In the refresh window the hold is off, so a PHY update request is acknowledged at the
-  sequence's next window: before the first MR5 write or the next replay step. A
-  controller-update window owed during a sequence begins in a window opened for another reason
-  or after the resume; the interval is the controller's own and a delay by one sequence is
+  sequence's next window: before the PREA, the first MR5 write or the next replay step. A
+  controller-update window owed during a sequence begins after the resume (the refresh unit
+  starts none during a sequence); the interval is the controller's own and a delay by one sequence is
   allowed for it (the watchdog's bound ``CTRLUPD_TIME.MAX`` is on the handshake, not on the
   interval).
 * An update running when the alert arrives costs the sequence its length (bounded by
@@ -497,6 +511,7 @@ ratio, a maintenance grant counted with 2 cycles):
 * ranks in power-down at the alert: per rank, one at a time, up to ``tm.cke`` from its entry,
   2 cycles to the exit request and 2 for its grant, then ``tm.xp`` before the PREA (a rank in
   self-refresh: tCKESR, the DFI low-power exit, ``PWR_TIMING.CKSRX`` and ``tm.xs`` instead);
+* the hand-back wait after the capture: ``1 + K`` (``K`` the most REFs kept for one rank, 0 to 7);
 * PREA: ``2 + tm.rp + 3``; MR5 writes: ``2 + tm.mod + 3`` per populated rank;
 * per entry: ``tm.rcd + 1 + gap_col + 2`` (a column entry; a REF entry takes 2, an MRS entry
   ``tm.mod + tm.mrd + 2``, which a bound over column entries covers only when ``gap_col`` is not
@@ -509,7 +524,10 @@ ratio, a maintenance grant counted with 2 cycles):
   ``tm.rfc`` for REF, ``tm.zqcs`` for ZQCS, ``tm.rp`` for PRE or PREA, ``tm.mod`` for MRS (the 3
   are its grant-to-issue distance of 2 and the cycle it is seen in). A bound that holds whatever
   the refresh unit does takes ``tf = max(tm.rfc, tm.zqcs)``;
-* each refresh window (section "Refresh window") the same for each command granted in it.
+* each refresh window (section "Refresh window") the same for each command granted in it, plus
+  the time its requests wait for their grants (the refresh unit's bound from ``STOP``,
+  ``doc/units/refresh.rst``, "Operation sequencer": a REF handed back waits for the tRFC of its
+  first issue).
 
 ``fault_ce`` follows the source bit 3 cycles later.
 

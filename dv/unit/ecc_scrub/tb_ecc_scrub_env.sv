@@ -56,6 +56,7 @@ module tb_ecc_scrub_env #(
       .scrub_done_valid_i(done_valid),
       .scrub_done_ce_i   (done_ce),
       .scrub_done_ue_i   (done_ue),
+      .lost_i            (1'b0),
       .pass_o            (pass),
       .sts_o             (sts)
   );

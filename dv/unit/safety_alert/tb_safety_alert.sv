@@ -109,6 +109,7 @@ module tb_safety_alert;
       .foreign_pend_i (foreign_pend),
       .foreign_issue_i(foreign_issue),
       .rfw_want_i     (1'b0),
+      .back_busy_i    (1'b0),
       // No DFI update in this bench (the top-level wr_crc_race test races them).
       .upd_busy_i     (1'b0),
       .pwr_quiet_i    (1'b1),
