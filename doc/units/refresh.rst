@@ -307,10 +307,11 @@ waiting for a drain run never holds back another rank's urgent one. Once a reque
 a stable payload until granted, unless ``ref_en_i`` falls (software starts a new
 initialization, RESET_n goes low): the request is then withdrawn and the sequencer and the updater
 return to idle. An operation other than an urgent refresh (ZQCS, extra REF, pull-in, normal
-refresh not urgent) that has no grant when ``seq_i`` is high is given up the same way, in any
-state from ``RUN_WAIT`` to ``CMD``: the owed ZQCS, refresh or extra-REF request stays and is
-chosen again after the sequence. An update window that began before the sequence runs to its
-end.
+refresh not urgent) that is in ``RUN_WAIT``, ``FLUSH`` or ``STOP`` while ``seq_i`` is high (no
+request raised yet) is given up: the owed ZQCS, refresh or extra-REF request stays and is chosen
+again after the sequence. A request already raised is held until its grant, so at most one
+operation of another kind, chosen before the sequence, comes before its urgent refreshes; an
+update window that began before the sequence runs to its end.
 
 Bounds: ``RUN_WAIT`` lasts until the refresh becomes urgent at most, ``FLUSH`` ``FLUSH_MAX``
 cycles at most. From ``STOP`` the

@@ -429,8 +429,9 @@ update (``dfi_phyupd_req``, after init):
 In the window the unit shows the command scheduler the refresh unit's requests (its PREA, REF or
 ZQCS), one at a time; every other source stays held. During the sequence the refresh unit starts
 nothing but urgent refreshes (lowest rank first) and PHY updates, and gives up any other operation
-it had not been granted (``doc/units/refresh.rst``, "Operation sequencer"), so a window serves
-urgent REFs, with the PREA of a rank whose banks are still open, and a PHY update. The DFI update
+whose request it had not raised (``doc/units/refresh.rst``, "Operation sequencer"), so a window
+serves urgent REFs, with the PREA of a rank whose banks are still open, and a PHY update, after
+at most one operation of another kind requested before the alert. The DFI update
 handshakes are not held off in the window (section "DFI updates"): the refresh unit serves a PHY
 update there, before an urgent refresh, and a controller-update window it had begun before the
 sequence. The window closes when neither is wanted and no request shown is pending. The wait
@@ -446,7 +447,8 @@ PREA (after the time of the last command granted before it, ``3 + tf + tm.rp + t
 MRS, 2 for a REF entry); the resume (``W + 3 + D + n``). In the window the refresh unit's urgent
 operations of the lower ranks come first, each within its own bound from ``STOP``
 (``doc/units/refresh.rst``, "Operation sequencer": commands granted before the stop, tRP, and the
-rank's tRFC after its previous REF); ``U`` is the sum of those bounds over the ranks. A REF that
+rank's tRFC after its previous REF); ``U`` is the sum of those bounds over the ranks and the
+operation of another kind requested before the alert. A REF that
 meets a parity error (its device may ignore it; it is kept and handed back at the next capture)
 is issued again at most ``max(W + 1 + H, tm.rfc) + U`` after its issue: its alert comes within
 ``W + 1`` cycles and ends in a hold and a capture, the first window follows, and the command

@@ -14,14 +14,13 @@
 //   rank in self-refresh. Refresh and ZQCS count from ref_en_i (init's ZQCL), update windows from
 //   init_done_i; while ref_hold_i no operation starts (training outside its refresh windows,
 //   paced by ref_owed_o / ref_busy_o). While the safety monitor's alert sequence runs (seq_i)
-//   only urgent refreshes and PHY updates start, and any other operation not yet granted is
-//   given up (its request withdrawn), so the sequence's refresh windows serve urgent REFs only.
+//   only urgent refreshes and PHY updates start, and any other operation whose request is not
+//   yet raised is given up, so the sequence's refresh windows serve urgent REFs.
 //   Bounds: doc/units/refresh.rst, "Operation sequencer".
 // Latency: a choice in IDLE starts its operation the next cycle; the stop decodes the state
 //   register; each request is held from its state's first cycle to its grant.
 // Handshakes: maint_valid_o / maint_ready_i valid/ready, payload stable until the grant; a new
-//   initialization (ref_en_i falling), or seq_i for an operation other than an urgent refresh,
-//   withdraws the request.
+//   initialization (ref_en_i falling) withdraws the request.
 module elb_refresh
   import elb_pkg::*;
 #(
@@ -361,11 +360,11 @@ module elb_refresh
   logic op_drop;
 
   assign op_urgent = act_urgent[rank_q] && !zq_q;
-  // An operation other than an urgent refresh that an alert sequence finds not yet granted is
-  // given up: its request falls (no grant can come in that cycle, the grant being the
-  // combinational valid and ready of the same cycle, which wins below) and the choice is made
-  // again among the urgent refreshes. An extra REF given up stays requested by activation
-  // counting and runs after the sequence.
+  // An operation other than an urgent refresh that an alert sequence finds before its request
+  // is raised (RUN_WAIT, FLUSH, STOP) is given up, and the choice is made again among the
+  // urgent refreshes; its ZQCS, refresh or extra-REF request stays owed. A raised request is
+  // held until its grant (the command scheduler's valid/ready, also for a request the safety
+  // monitor has not shown yet), so at most one such operation comes before the urgent ones.
   assign op_drop   = seq_i && (zq_q || xref_q || !urgent[rank_q]);
   // A normal refresh not yet requested gives way to a PHY update, to an urgent refresh of
   // another rank (which would otherwise wait for this rank's drain run) or to a rank state
@@ -449,11 +448,9 @@ module elb_refresh
           state_d = S_IDLE;
         end else if (granted) begin
           state_d = S_CMD;
-        end else if (op_drop) begin
-          state_d = S_IDLE;
         end
       end
-      S_CMD: if (granted || !ref_en_i || op_drop) state_d = S_IDLE;
+      S_CMD: if (granted || !ref_en_i) state_d = S_IDLE;
       S_UPD: begin
         if (!upd_active) begin
           state_d = S_IDLE;
@@ -558,30 +555,24 @@ module elb_refresh
   logic maint_wait;
   assign maint_wait = maint_valid_o && !maint_ready_i && ref_en_i;
 
-  // A request is held until its grant, except that a new initialization (ref_en_i falling), or
-  // an alert sequence for an operation other than an urgent refresh, withdraws it (the unit
-  // header's rule).
-  logic maint_keep;
-  assign maint_keep = ref_en_i && !op_drop;
-
+  // A request is held until its grant, except that a new initialization (ref_en_i falling)
+  // withdraws it (the unit header's rule).
   a_maint_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) (maint_wait && maint_keep) |=> (maint_valid_o || !ref_en_i))
+  assert property (@(posedge clk) disable iff (!rst_n) maint_wait |=> (maint_valid_o || !ref_en_i))
   else $error("elb_refresh: maintenance request dropped before its grant");
   a_maint_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (maint_wait && maint_keep) |=> ($stable(
+  assert property (@(posedge clk) disable iff (!rst_n) maint_wait |=> ($stable(
       maint_o
   ) || !ref_en_i))
   else $error("elb_refresh: maintenance request changed before its grant");
-  // During an alert sequence no operation but an urgent refresh or an update is requested
-  // (from the cycle after the sequence's first: the request of that cycle is withdrawn then).
-  logic op_rank_urgent;
-  assign op_rank_urgent = urgent[rank_q];
+  // During an alert sequence only an urgent refresh or a PHY update starts.
+  logic choice_urgent;
+  assign choice_urgent = (state_d == S_UPD) ? upd_phy : (!zq_d && !xref_d && urgent[rank_d]);
 
   a_seq_urgent_only :
-  assert property (@(posedge clk) disable iff (!rst_n) (maint_valid_o && seq_i && $past(
-      seq_i
-  ) && (state_q != S_UPD_PREA)) |-> (!zq_q && !xref_q && op_rank_urgent))
-  else $error("elb_refresh: request other than an urgent refresh during an alert sequence");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((state_q == S_IDLE) && (state_d != S_IDLE) && seq_i) |-> choice_urgent)
+  else $error("elb_refresh: operation other than an urgent refresh started in an alert sequence");
   a_cs_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) maint_valid_o |-> $onehot(maint_o.cs))
   else $error("elb_refresh: maintenance request to more than one rank");
