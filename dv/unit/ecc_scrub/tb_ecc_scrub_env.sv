@@ -4,9 +4,14 @@
 // enabled), reads must be spaced by at least the interval (exactly the interval when nothing else
 // limits them), at most two may be in flight, and the counts (results, corrected, uncorrectable,
 // passes, pass pulses) must equal the read-path model's. The read-path model takes offers with
-// random backpressure and returns results in order after a random latency with random classes.
+// random backpressure and returns results in order after a random latency with random classes;
+// a read it marks lost retires with a lost_i pulse instead of a result and is counted nowhere (no
+// result, no pass), and IN_FLIGHT falls with it ("Reset, flush and elaboration checks").
 // Phases: walk with backpressure and an end address moved while running, exact rate, the
-// in-flight bound, hold, ECC off, start above end, rank wrap, flush, clears.
+// in-flight bound, hold, ECC off, start above end, rank wrap, flush (the walk restarts at the
+// start and an offer not taken is dropped; the reads in flight stay and their results count
+// after it), lost reads (mixed with results while walking; an uncorrectable stop: the read of
+// the replay buffer lost, the read still queued returning after the flush), clears.
 `include "elb_typedefs.svh"
 
 module tb_ecc_scrub_env #(
@@ -37,6 +42,7 @@ module tb_ecc_scrub_env #(
   logic done_valid;
   logic done_ce;
   logic done_ue;
+  logic lost;
   logic pass;
   elb_pkg::elb_scrub_walk_t sts;
 
@@ -56,7 +62,7 @@ module tb_ecc_scrub_env #(
       .scrub_done_valid_i(done_valid),
       .scrub_done_ce_i   (done_ce),
       .scrub_done_ue_i   (done_ue),
-      .lost_i            (1'b0),
+      .lost_i            (lost),
       .pass_o            (pass),
       .sts_o             (sts)
   );
@@ -98,9 +104,12 @@ module tb_ecc_scrub_env #(
   // ------------------------------------------------------------------------------------------
   // Read-path model and the checks of every cycle
   // ------------------------------------------------------------------------------------------
+  // due: the cycle its result (or its loss) comes; last: the last read of its pass; lost: it
+  // retires with lost_i and no result.
   typedef struct {
     longint unsigned due;
     bit last;
+    bit lost;
   } rd_t;
   rd_t q[$];
 
@@ -115,6 +124,9 @@ module tb_ecc_scrub_env #(
   int unsigned p_ready;
   int unsigned lat_min;
   int unsigned lat_max;
+  int unsigned p_lost;  // percent of the taken reads the model loses
+  int unsigned n_lost;  // losses driven
+  int unsigned n_lost_last;  // ... of them the last read of a pass
   int unsigned n_xfer;
   int unsigned max_inflight;
   longint unsigned e_gran;
@@ -126,13 +138,21 @@ module tb_ecc_scrub_env #(
   // Inputs change at the falling edge, so the rising edge samples them stable.
   always @(negedge clk) begin
     rd_ready <= !hold_ready_low && (($urandom() % 100) < p_ready);
-    if (q.size() > 0 && q[0].due <= cyc + 1) begin
+    // One retirement per cycle at most, of the oldest read: its result or its loss, never both.
+    if (q.size() > 0 && q[0].due <= cyc + 1 && q[0].lost) begin
+      lost <= 1'b1;
+      done_valid <= 1'b0;
+      done_ce <= 1'b0;
+      done_ue <= 1'b0;
+    end else if (q.size() > 0 && q[0].due <= cyc + 1) begin
       int unsigned k;
       k = $urandom() % 10;
+      lost <= 1'b0;
       done_valid <= 1'b1;
       done_ce <= (k < 3);
       done_ue <= (k == 3);
     end else begin
+      lost <= 1'b0;
       done_valid <= 1'b0;
       done_ce <= 1'b0;
       done_ue <= 1'b0;
@@ -164,7 +184,7 @@ module tb_ecc_scrub_env #(
         exp_addr = walk_next(exp_addr, last);
         lat = lat_min + ($urandom() % (lat_max - lat_min + 1));
         last_due = (cyc + lat > last_due) ? cyc + lat : last_due + 1;
-        q.push_back('{due: last_due, last: last});
+        q.push_back('{due: last_due, last: last, lost: (($urandom() % 100) < p_lost)});
         last_xfer   = cyc;
         int_at_xfer = csr.scrub.interval;
         have_xfer   = 1'b1;
@@ -177,6 +197,15 @@ module tb_ecc_scrub_env #(
           if (done_ce) e_ce++;
           if (done_ue) e_ue++;
           if (q[0].last) e_pass++;
+          void'(q.pop_front());
+        end
+      end
+      // A lost read leaves the reads in flight counted nowhere: no result, no pass.
+      if (lost) begin
+        check(q.size() > 0 && q[0].lost && !done_valid, "loss with no lost read in flight (model)");
+        if (q.size() > 0) begin
+          n_lost++;
+          if (q[0].last) n_lost_last++;
           void'(q.pop_front());
         end
       end
@@ -251,6 +280,7 @@ module tb_ecc_scrub_env #(
     longint unsigned rank_top;
     int unsigned n;
     int unsigned n0;
+    longint unsigned g0;
     done_o = 1'b0;
     n_check_o = 0;
     n_fail_o = 0;
@@ -269,6 +299,10 @@ module tb_ecc_scrub_env #(
     done_valid = 1'b0;
     done_ce = 1'b0;
     done_ue = 1'b0;
+    lost = 1'b0;
+    p_lost = 0;
+    n_lost = 0;
+    n_lost_last = 0;
     rank_top = 64'd1 << RANK_LSB;  // granules of one rank
     cycles(5);
     rst_n = 1'b1;
@@ -359,30 +393,121 @@ module tb_ecc_scrub_env #(
     stop_and_check("rank wrap");
     csr.init.rank_en = elb_pkg::ELB_MAX_RANKS'((1 << NR) - 1);
 
-    // 8. Flush with reads in flight: they are forgotten and the walk restarts at the start.
+    // 8. Flush (the init start) with a read in flight and the next one offered, not taken: the
+    // offer is dropped and the walk restarts at the start, but the read in flight stays, and its
+    // result, coming after the flush, is counted ("Reset, flush and elaboration checks").
+    p_ready = 100;
     lat_min = 40;
     lat_max = 60;
     s = rnd_addr(rank_top - 1000);
     start_walk(s, s + 500, 1);
     wait_xfers(2, 500);
     hold_ready_low = 1'b1;
+    // The second read's result comes long after the flush.
+    @(posedge clk);
+    if (q.size() > 0) begin
+      last_due = q[$].due + 300;
+      q[$].due = last_due;
+    end
+    n = 0;
+    while (!(q.size() == 1 && rd_valid) && n < 500) begin
+      @(negedge clk);
+      n++;
+    end
     cycles(2);
+    check(q.size() == 1 && rd_valid && int'(sts.in_flight) == 1, $sformatf(
+          "flush: %0d in flight (model), offer %0d before the flush, one in flight and an offer \
+expected", q.size(), rd_valid));
+    g0 = e_gran;
     flush = 1'b1;
     @(negedge clk);
     flush = 1'b0;
-    q.delete();
-    exp_addr  = s;
+    exp_addr = s;
     have_xfer = 1'b0;
-    check(64'(sts.addr) == s && sts.in_flight == 0 && !rd_valid, $sformatf(
-          "flush: SCRUB_ADDR %0h in flight %0d offer %0d", sts.addr, sts.in_flight, rd_valid));
+    check(64'(sts.addr) == s && int'(sts.in_flight) == 1 && !rd_valid, $sformatf(
+          "flush: SCRUB_ADDR %0h (start %0h), in flight %0d (1 kept), offer %0d (dropped)",
+          sts.addr,
+          s,
+          sts.in_flight,
+          rd_valid
+          ));
     @(negedge clk);
     hold_ready_low = 1'b0;
     lat_min = 1;
     lat_max = 8;
     wait_xfers(20, 2000);
     stop_and_check("flush");
+    check(e_gran >= g0 + 21, $sformatf(
+          "flush: %0d results after the flush, the kept read and 20 new ones expected", e_gran - g0
+          ));
 
-    // 9. Clears: SCRUB_CTRL.CLEAR and CNT_CTRL.CLEAR zero the counts.
+    // 9. Lost reads: lost_i retires the oldest read in flight with no result. (a) Mixed with
+    // results while walking short passes, so that some lost reads are the last of their pass
+    // (no pass then). (b) An uncorrectable stop: hold high, the read of the replay buffer lost,
+    // the read still queued in the read pool kept over the flush (the init start) and counted
+    // when its result comes after it; the walk restarts at the start.
+    p_ready = 70;
+    lat_min = 1;
+    lat_max = 12;
+    p_lost = 30;
+    n0 = n_lost;
+    s = rnd_addr(rank_top - 1000);
+    start_walk(s, s + 3, 1);
+    wait_xfers(200, 20000);
+    p_lost = 0;
+    stop_and_check("lost reads");
+    check(n_lost - n0 >= 20 && n_lost_last > 0, $sformatf(
+          "lost reads: %0d losses, %0d of them the last of a pass", n_lost - n0, n_lost_last));
+    p_ready = 100;
+    lat_min = 40;
+    lat_max = 60;
+    s = rnd_addr(rank_top - 1000);
+    start_walk(s, s + 500, 1);
+    wait_xfers(2, 500);
+    hold = 1'b1;
+    hold_ready_low = 1'b1;
+    @(posedge clk);
+    check(q.size() == 2, $sformatf("stop: %0d reads in flight, 2 expected", q.size()));
+    if (q.size() == 2) begin
+      q[0].lost = 1'b1;
+      last_due  = q[1].due + 300;
+      q[1].due  = last_due;
+    end
+    n0 = n_lost;
+    n  = 0;
+    while (n_lost == n0 && n < 500) begin
+      @(negedge clk);
+      n++;
+    end
+    @(negedge clk);
+    check(n_lost == n0 + 1 && int'(sts.in_flight) == 1 && q.size() == 1, $sformatf(
+          "stop: %0d losses, IN_FLIGHT %0d after the loss, 1 expected", n_lost - n0, sts.in_flight
+          ));
+    g0 = e_gran;
+    cycles(5);
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    exp_addr = s;
+    have_xfer = 1'b0;
+    check(64'(sts.addr) == s && int'(sts.in_flight) == 1, $sformatf(
+          "stop: SCRUB_ADDR %0h (start %0h), in flight %0d after the flush (1 kept)",
+          sts.addr,
+          s,
+          sts.in_flight
+          ));
+    cycles(5);
+    hold = 1'b0;
+    hold_ready_low = 1'b0;
+    lat_min = 1;
+    lat_max = 8;
+    wait_xfers(10, 2000);
+    stop_and_check("stop");
+    check(e_gran >= n0 + 11, $sformatf(
+          "stop: %0d results after the flush, the kept read and 10 new ones expected", e_gran - g0
+          ));
+
+    // 10. Clears: SCRUB_CTRL.CLEAR and CNT_CTRL.CLEAR zero the counts.
     check(sts.granules != 0, "clear: nothing counted before the clear");
     @(negedge clk);
     csr.scrub.scrub_clr = 1'b1;
@@ -406,8 +531,8 @@ module tb_ecc_scrub_env #(
     @(negedge clk);
     check(sts.granules == 0 && sts.passes == 0, "CNT_CTRL.CLEAR left a count");
 
-    $display("ecc_scrub %s: %0d checks, %0d failures, %0d reads", NAME, n_check_o, n_fail_o,
-             n_xfer);
+    $display("ecc_scrub %s: %0d checks, %0d failures, %0d reads, %0d lost", NAME, n_check_o,
+             n_fail_o, n_xfer, n_lost);
     done_o = 1'b1;
   end
 

@@ -1,5 +1,6 @@
 // tb_safety_alert: unit test of the CA parity alert sequencer elb_safety_replay in dashcam_lite
-// (doc/units/safety.rst, "Replay sequence" and "Contracts with other units"), written from that
+// (doc/units/safety.rst, "Replay sequence", "Refresh hand-back", "Refresh window", "Contracts
+// with other units" and, for a lost read, "Watchdogs and handshake timeouts"), written from that
 // specification. A replay buffer model of random column and REF entries, random timing fields,
 // a random grant delay on the maintenance port and a foreign REF of the refresh unit granted
 // during the wait after the PREA. Checks, in every core cycle from the release of reset:
@@ -17,11 +18,28 @@
 //   ended and no later than the sequence's first request (PREA, in training the MR5 write);
 // - one CA_PAR_CE pulse, the buffer released one entry per cycle, the stop falling, one attempt
 //   and the replayed length in the status;
+// - the refresh window (rfw_o) opens only while rfw_want_i, stays open while rfw_want_i or
+//   foreign_pend_i, shows no request of the sequence and no replayed command; no window and no
+//   request while the hand-back pulses (back_busy_i) run;
 // - with REPLAY_CTRL.EN = 0 a second alert ends in CA_PAR_UE, the release with the reads lost,
 //   issue stopped until the init start;
 // - with RETRY_MAX = 1 an alert in the first replay restarts it from the PREA and the buffer's
-//   head, one in the second ends in CA_PAR_UE, reads lost; in training no PREA, MR5 first.
-// Reads +SEED=<n>; a cycle watchdog fails a hang; ends with one PASS or FAIL line.
+//   head, one in the second ends in CA_PAR_UE, reads lost; in training no PREA, MR5 first;
+// - a lost read (rd_lost_i) in the wait after the PREA, in a replay step, in the wait after the
+//   last step, and while the PREA or the MR5 write request waits for its grant, with the DFI
+//   interface busy until rd_flush_o: the sequence ends in the hold (a raised request held
+//   unchanged until its grant, no request or replayed command after it), rd_flush_o, one
+//   CA_PAR_UE once the interface is idle, the buffer released with its reads lost, no capture,
+//   issue stopped (stopped_o) until the init start, which ends it;
+// - the first refresh window, after the capture and before the PREA: with rfw_want_i high at
+//   the capture, or raised only in the last hand-back cycle, and back_busy_i high for 2 to 7
+//   cycles after the capture, no window or request while back_busy_i, the window open within the
+//   hand-back wait (1 + K cycles) even while the wait for a foreign REF issued in the hold runs,
+//   a REF of the refresh unit issued in it, the PREA requested only after the window has closed
+//   and tRFC + tRP + tMOD + 6 cycles after each foreign REF; with no refresh wanted, no window
+//   and the PREA after the hand-back wait; each sequence then runs to CA_PAR_CE.
+// Reads +SEED=<n>; a cycle watchdog fails a hang; after a failed phase that leaves the sequencer
+// busy, a reset brings it back for the next phase; ends with one PASS or FAIL line.
 `include "elb_typedefs.svh"
 
 module tb_safety_alert;
@@ -30,7 +48,7 @@ module tb_safety_alert;
   localparam int unsigned DEPTH = CFG.replay_depth;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned MAX_CYCLES = 20000;
+  localparam int unsigned MAX_CYCLES = 60000;
   localparam int unsigned MR5 = 5;
 
   `ELB_TYPEDEFS(CFG)
@@ -83,6 +101,10 @@ module tb_safety_alert;
   logic [3:0] attempts;
   logic [7:0] last_len;
   logic capture;
+  logic rd_lost;
+  logic rfw_want;
+  logic back_busy;
+  logic rfw;
 
   always #1250 clk = !clk;
 
@@ -105,11 +127,11 @@ module tb_safety_alert;
       // as uncorrectable).
       .crc_evt_i      (2'b00),
       .ret_on_i       (1'b0),
-      .rd_lost_i      (1'b0),
+      .rd_lost_i      (rd_lost),
       .foreign_pend_i (foreign_pend),
       .foreign_issue_i(foreign_issue),
-      .rfw_want_i     (1'b0),
-      .back_busy_i    (1'b0),
+      .rfw_want_i     (rfw_want),
+      .back_busy_i    (back_busy),
       // No DFI update in this bench (the top-level wr_crc_race test races them).
       .upd_busy_i     (1'b0),
       .pwr_quiet_i    (1'b1),
@@ -117,7 +139,7 @@ module tb_safety_alert;
       .foreign_cmd_i  (foreign_cmd),
       .dfi_idle_i     (dfi_idle),
       .init_start_i   (init_start),
-      // No training in this bench: every sequence sends its PREA (step 3).
+      // Training (no PREA, step 3) only in the phase "An alert during training".
       .train_i        (train),
       .rb_count_i     (rb_count),
       .rb_rd_pending_i('0),
@@ -135,7 +157,7 @@ module tb_safety_alert;
       .row_o          (row),
       .col_o          (col),
       .drive_o        (drive),
-      .rfw_o          (),
+      .rfw_o          (rfw),
       .upd_hold_o     (),
       .rd_discard_o   (rd_discard),
       .rd_flush_o     (rd_flush),
@@ -169,7 +191,8 @@ module tb_safety_alert;
     n_check++;
     if (!ok) begin
       n_fail++;
-      $display("safety_alert: ERROR cycle %0d: %s", cyc, what);
+      // The first 100 failures are shown; the closing line counts them all.
+      if (n_fail <= 100) $display("safety_alert: ERROR cycle %0d: %s", cyc, what);
     end
   endtask
 
@@ -242,6 +265,53 @@ module tb_safety_alert;
     end
   end
 
+  // Refresh window ("Refresh window"), checked at the clock edge, where the inputs of the cycle
+  // and the outputs they give are both stable:
+  // - the window opens only while an urgent refresh or a PHY update is wanted (rfw_want_i in
+  //   the cycle or the one before);
+  // - it stays open while rfw_want_i or a shown request (foreign_pend_i) is pending: it may close
+  //   only once both have been low for a cycle;
+  // - in the window no request of the sequence's own and no replayed command;
+  // - while the REFs handed back at the capture pulse (back_busy_i) no window and no request.
+  // c_bb_last: the last cycle of back_busy_i; c_rfw_open / c_rfw_close: the last opening and
+  // the last closing cycle of the window (the first cycle with rfw_o low).
+  logic rfw_q = 1'b0;
+  logic want_q = 1'b0;
+  logic pend_q = 1'b0;
+  int unsigned c_bb_last = 0;
+  int unsigned c_rfw_open = 0;
+  int unsigned c_rfw_close = 0;
+  int unsigned n_rfw_open = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rfw && !rfw_q) begin
+        check(rfw_want || want_q, "refresh window opened with no refresh or PHY update wanted");
+        c_rfw_open <= cyc;
+        n_rfw_open <= n_rfw_open + 1;
+      end
+      if (rfw_q && !rfw) begin
+        check(!(rfw_want || foreign_pend) || !(want_q || pend_q), $sformatf(
+              "refresh window closed with rfw_want_i %0b / %0b, foreign_pend_i %0b / %0b (this \
+cycle / the one before)", rfw_want, want_q, foreign_pend, pend_q));
+        c_rfw_close <= cyc;
+      end
+      if (rfw)
+        check(!maint_valid && !row.valid && !col.valid,
+              "own maintenance request or replayed command in the refresh window");
+      if (back_busy) begin
+        check(!rfw && !maint_valid, $sformatf(
+              "refresh window %0b or maintenance request %0b while the hand-back pulses run",
+              rfw,
+              maint_valid
+              ));
+        c_bb_last <= cyc;
+      end
+    end
+    rfw_q  <= rfw && rst_n;
+    want_q <= rfw_want;
+    pend_q <= foreign_pend;
+  end
+
   // The capture of the sequence whose alert ended in cycle c_end and whose first request came
   // in cycle c_first: the n-th pulse, between the two ("Refresh hand-back", "Capture": the hold
   // ends before the sequence's PREA).
@@ -289,6 +359,380 @@ request (%0d)", what, c_cap, c_end, c_first));
     next_cycle();
     maint_ready   = 1'b0;
     foreign_issue = 1'b0;
+  endtask
+
+  // A qualified alert of n cycles (the DFI interface stays idle).
+  task automatic pulse_alert(input int unsigned n);
+    alert = 1'b1;
+    repeat (n) begin
+      drive_foreign();
+      next_cycle();
+    end
+    alert = 1'b0;
+  endtask
+
+  // Runs the sequence under way to its resume: grants every maintenance request, takes the
+  // buffer's releases; checks one CA_PAR_CE, no CA_PAR_UE, no read lost, the buffer released,
+  // the stop fallen after it.
+  task automatic finish_replay(input string what);
+    int unsigned c_req;
+    int unsigned c_gnt;
+    int unsigned n_ce;
+    int unsigned c0;
+    elb_maint_req_t req;
+    n_ce = 0;
+    c0   = cyc;
+    while (n_ce == 0 && cyc < c0 + 4000) begin
+      if (maint_valid) begin
+        grant_maint(c_req, c_gnt, req);
+      end else begin
+        n_ce += flt_ce;
+        check(!flt_ue, $sformatf("%s: CA_PAR_UE", what));
+        if (rb_flush && rb_count != '0) begin
+          check(!rb_flush_err, $sformatf("%s: reads released as lost", what));
+          rb_count = rb_count - 1'b1;
+        end
+        next_cycle();
+      end
+    end
+    check(n_ce == 1, $sformatf("%s: no CA_PAR_CE", what));
+    check(rb_count == '0, $sformatf("%s: buffer not released before CA_PAR_CE", what));
+    repeat (8) begin
+      check(!flt_ce && !flt_ue, $sformatf("%s: a second fault pulse after the resume", what));
+      next_cycle();
+    end
+    check(!stop && !active && !drive, $sformatf("%s: stop or activity after the resume", what));
+  endtask
+
+  // After a check failed the sequencer may be left in any state: a reset brings it back, so the
+  // phases after it still run (the failure is already counted).
+  task automatic resync(input string what);
+    if (stop || active || stopped || maint_valid) begin
+      $display("safety_alert: %s: sequencer not idle, reset before the next phase", what);
+      n_fail++;
+      rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+      #1 rst_n = 1'b1;
+      next_cycle();
+    end
+  endtask
+
+  // A lost read (rd_lost_i, the RDDATA watchdog) in a state of a running sequence ("Watchdogs
+  // and handshake timeouts": the sequence leaves any step for the hold, a PREA or MRS request
+  // already raised first held until its grant; the hold flushes the DFI read path and, once the
+  // DFI interface is idle, takes the uncorrectable path of "Replay sequence", step 7). The DFI
+  // interface stays busy from the loss until rd_flush_o has been high. Checks: the held request
+  // unchanged until its grant and no request after it, no replayed command, the stop, rd_flush_o,
+  // one CA_PAR_UE after the interface is idle (and after the held request's grant), no
+  // CA_PAR_CE, the buffer released with its reads lost, no capture, issue stopped until the init
+  // start, which ends the stop.
+  typedef enum int {
+    L_WAIT,  // in the wait after the PREA grant
+    L_STEP,  // in a replay step (between its ACT and its column command)
+    L_END,   // in the wait after the last replay step
+    L_PREA,  // while the PREA request waits for its grant
+    L_MRS    // while the MR5 write request waits for its grant
+  } lost_at_e;
+
+  task automatic lost_case(input lost_at_e at);
+    string what;
+    int unsigned c_req;
+    int unsigned c_gnt;
+    elb_maint_req_t req;
+    int unsigned c_lost;
+    int unsigned c_rdf;
+    int unsigned c_idle;
+    int unsigned c_ue;
+    int unsigned c_hgnt;
+    int unsigned n_ue;
+    int unsigned n_cap0;
+    int unsigned n_col;
+    int unsigned dly;
+    bit held;
+    bit ok;
+    elb_maint_req_t held_req;
+    what = $sformatf("lost read %s", at.name());
+    rb_count = CNT_W'(n_ent);
+    next_cycle();
+    pulse_alert(4);
+    ok = 1'b1;
+    // Lead the sequence to the state of the loss.
+    if (at != L_PREA) begin
+      grant_maint(c_req, c_gnt, req);
+      ok = (req.cmd == elb_pkg::ELB_CMD_PREA);
+    end
+    case (at)
+      L_WAIT:  repeat ($urandom_range(1, 3)) next_cycle();
+      L_STEP: begin
+        grant_maint(c_req, c_gnt, req);
+        ok = ok && (req.cmd == elb_pkg::ELB_CMD_MRS);
+        c_req = cyc;
+        while (!row.valid && cyc < c_req + 400) next_cycle();
+        ok = ok && row.valid && (row.cmd == elb_pkg::ELB_CMD_ACT);
+        next_cycle();
+      end
+      L_END: begin
+        grant_maint(c_req, c_gnt, req);
+        ok = ok && (req.cmd == elb_pkg::ELB_CMD_MRS);
+        n_col = 0;
+        for (int unsigned i = 0; i < n_ent; i++) n_col += (ents[i].cmd != elb_pkg::ELB_CMD_REF);
+        c_req = cyc;
+        // The replayed reads keep the DFI interface busy from the first column command on.
+        while (n_col != 0 && cyc < c_req + 2000) begin
+          if (col.valid) begin
+            n_col--;
+            dfi_idle = 1'b0;
+          end
+          next_cycle();
+        end
+        ok = ok && (n_col == 0);
+        repeat (gap_col() + 2 + $urandom_range(1, 32'(csr.safety.alert_window))) next_cycle();
+      end
+      L_PREA: begin
+        c_req = cyc;
+        while (!maint_valid && cyc < c_req + 400) next_cycle();
+        ok = maint_valid && (maint.cmd == elb_pkg::ELB_CMD_PREA);
+        repeat ($urandom_range(0, 2)) next_cycle();
+      end
+      L_MRS: begin
+        c_req = cyc;
+        while (!maint_valid && cyc < c_req + 400) next_cycle();
+        ok = ok && maint_valid && (maint.cmd == elb_pkg::ELB_CMD_MRS);
+        repeat ($urandom_range(0, 2)) next_cycle();
+      end
+      default: ;
+    endcase
+    check(ok, $sformatf("%s: the sequence did not reach the state of the loss", what));
+    check(stop && !stopped, $sformatf("%s: no sequence running at the loss", what));
+    // The loss: one pulse; the DFI interface busy until rd_flush_o.
+    held     = maint_valid;
+    held_req = maint;
+    check((at inside {L_PREA, L_MRS}) == held, $sformatf(
+          "%s: request raised %0b at the loss", what, held));
+    rd_lost  = 1'b1;
+    dfi_idle = 1'b0;
+    c_lost   = cyc;
+    n_cap0   = n_cap;
+    next_cycle();
+    rd_lost = 1'b0;
+    c_rdf = 0;
+    c_idle = 0;
+    c_ue = 0;
+    c_hgnt = 0;
+    n_ue = 0;
+    dly = $urandom_range(0, 3);
+    while (cyc < c_lost + 600 && !(n_ue != 0 && rb_count == '0 && cyc >= c_ue + 8)) begin
+      check(stop, $sformatf("%s: stop fell", what));
+      check(!row.valid && !col.valid, $sformatf("%s: replayed command after the loss", what));
+      check(!flt_ce, $sformatf("%s: CA_PAR_CE", what));
+      if (held) begin
+        check(maint_valid && maint == held_req, $sformatf(
+              "%s: the request raised before the loss dropped or changed before its grant", what));
+      end else begin
+        check(!maint_valid, $sformatf("%s: %s requested after the loss", what, maint.cmd.name()));
+      end
+      if (rd_flush && c_rdf == 0) c_rdf = cyc;
+      if (flt_ue) begin
+        n_ue++;
+        c_ue = cyc;
+        check(c_idle != 0, $sformatf("%s: CA_PAR_UE before the DFI interface is idle", what));
+        check(!held, $sformatf("%s: CA_PAR_UE before the held request's grant", what));
+      end
+      if (rb_flush && rb_count != '0) begin
+        check(rb_flush_err, $sformatf("%s: buffer released without the reads lost", what));
+        check(c_idle != 0, $sformatf("%s: buffer released before the DFI interface is idle", what));
+        rb_count = rb_count - 1'b1;
+      end
+      // The interface goes idle some cycles after the flush; the held request is granted a
+      // few cycles after the loss.
+      if (c_rdf != 0 && c_idle == 0 && cyc >= c_rdf + dly) begin
+        dfi_idle = 1'b1;
+        c_idle   = cyc;
+      end
+      maint_ready = held && (cyc >= c_lost + 2);
+      if (maint_ready) c_hgnt = cyc;
+      next_cycle();
+      if (maint_ready) held = 1'b0;
+      maint_ready = 1'b0;
+    end
+    $display("safety_alert: %s: loss in cycle %0d, rd_flush_o %0d, DFI idle %0d, held grant %0d, \
+CA_PAR_UE %0d",
+             what, c_lost, c_rdf, c_idle, c_hgnt, c_ue);
+    check(c_rdf != 0, $sformatf("%s: DFI read path not flushed (rd_flush_o)", what));
+    check(n_ue == 1, $sformatf("%s: CA_PAR_UE pulsed %0d cycles", what, n_ue));
+    check(rb_count == '0, $sformatf("%s: %0d entries not released", what, rb_count));
+    check(n_cap == n_cap0, $sformatf("%s: a capture after the loss", what));
+    dfi_idle = 1'b1;
+    for (int unsigned i = 0; i < 20; i++) begin
+      check(stop && stopped, $sformatf("%s: issue not stopped before the init start", what));
+      check(!maint_valid && !row.valid && !col.valid && !flt_ue && !flt_ce, $sformatf(
+            "%s: request, command or fault while stopped", what));
+      next_cycle();
+    end
+    init_start = 1'b1;
+    next_cycle();
+    init_start = 1'b0;
+    repeat (4) next_cycle();
+    check(!stopped && !stop && !active, $sformatf("%s: still stopped after the init start", what));
+    resync(what);
+  endtask
+
+  // Refresh window at the capture ("Replay sequence", step 3; "Refresh hand-back", "Capture";
+  // "Refresh window"). want: rfw_want_i high from the end of the alert (at the capture), or
+  // raised only in the last hand-back cycle (a REF handed back makes the refresh urgent), or not
+  // at all. fg: a foreign REF shown before the alert and issued in the hold, so the wait for its
+  // time still runs at the capture. back_busy_i is high for nb cycles from the cycle after the
+  // capture. Checks (besides the window checks of every cycle above): no window and no request
+  // while the hand-back pulses; the window open within the hand-back wait of 1 + K cycles and
+  // while the foreign REF's time still runs; a REF of the refresh unit shown and issued in the
+  // window; the PREA requested only after the window has closed and tRFC + tRP + tMOD + 6 cycles
+  // after each foreign REF; without a wish, no window and the PREA after the hand-back; then the
+  // sequence to its resume.
+  typedef enum int {
+    W_AT_CAPTURE,  // rfw_want_i high at the capture
+    W_BY_BACK,     // rfw_want_i raised in the last hand-back cycle
+    W_NONE         // no refresh wanted
+  } want_e;
+
+  task automatic window_case(input want_e want);
+    string what;
+    int unsigned nb;
+    int unsigned n_cap0;
+    int unsigned c_capt;
+    int unsigned c_f0;
+    int unsigned c_f1;
+    int unsigned c_req;
+    int unsigned c_gnt;
+    int unsigned c0;
+    int unsigned n_open0;
+    int unsigned fwait;
+    elb_maint_req_t req;
+    what = $sformatf("window %s", want.name());
+    fwait = 32'(csr.tm.rfc) + 32'(csr.tm.rp) + 32'(csr.tm.mod) + 6;
+    nb = $urandom_range(2, 7);
+    rb_count = CNT_W'(n_ent);
+    n_open0 = n_rfw_open;
+    c_f = 0;
+    f_at = 0;
+    if (want != W_NONE) begin
+      // A refresh request shown before the alert, issued in the hold.
+      foreign_pend = 1'b1;
+      next_cycle();
+    end
+    next_cycle();
+    if (want != W_NONE) f_at = cyc + 1 + $urandom_range(1, 3);
+    n_cap0 = n_cap;
+    pulse_alert(6);
+    if (want == W_AT_CAPTURE) rfw_want = 1'b1;
+    c0 = cyc;
+    while (n_cap == n_cap0 && cyc < c0 + 400) begin
+      check(!maint_valid && !rfw, $sformatf("%s: request or window before the capture", what));
+      drive_foreign();
+      next_cycle();
+    end
+    foreign_issue = 1'b0;
+    check(n_cap == n_cap0 + 1, $sformatf("%s: no capture", what));
+    c_capt = c_cap;
+    c_f0   = c_f;
+    if (want != W_NONE)
+      check(c_f0 != 0 && c_f0 < c_capt, $sformatf("%s: foreign REF not issued in the hold", what));
+    // The hand-back pulses, from the cycle after the capture.
+    check(cyc == c_capt + 1, $sformatf("%s: capture seen late (%0d, %0d)", what, c_capt, cyc));
+    back_busy = 1'b1;
+    for (int unsigned i = 0; i < nb; i++) begin
+      if (want == W_BY_BACK && i == nb - 1) rfw_want = 1'b1;
+      next_cycle();
+    end
+    back_busy = 1'b0;
+    if (want == W_NONE) begin
+      c0 = cyc;
+      while (!maint_valid && cyc < c0 + 400) next_cycle();
+      check(maint_valid && maint.cmd == elb_pkg::ELB_CMD_PREA, $sformatf(
+            "%s: no PREA after the hand-back", what));
+      check(cyc <= c_capt + 1 + nb + 1, $sformatf(
+            "%s: PREA requested %0d cycles after the capture, hand-back wait 1 + %0d",
+            what,
+            cyc - c_capt,
+            nb
+            ));
+      check(n_rfw_open == n_open0, $sformatf("%s: a window opened with nothing wanted", what));
+      $display("safety_alert: %s: capture %0d, hand-back %0d cycles, PREA request %0d", what,
+               c_capt, nb, cyc);
+      finish_replay(what);
+      return;
+    end
+    // The window: the hand-back wait lasts 1 + K cycles after the capture (K the hand-back
+    // pulses, here nb), so the window is open in the cycle after it at the latest, while the
+    // foreign REF's wait still runs.
+    c0 = cyc;
+    while (!rfw && !maint_valid && cyc < c0 + 400) next_cycle();
+    check(rfw, $sformatf(
+          "%s: no refresh window before the PREA (request %0b %s)",
+          what,
+          maint_valid,
+          maint.cmd.name()
+          ));
+    if (!rfw) begin
+      rfw_want = 1'b0;
+      finish_replay(what);
+      return;
+    end
+    check(c_rfw_open <= c_capt + 1 + nb + 1, $sformatf(
+          "%s: window opened %0d cycles after the capture, hand-back wait 1 + %0d",
+          what,
+          c_rfw_open - c_capt,
+          nb
+          ));
+    check(c_rfw_open < c_f0 + fwait, $sformatf(
+          "%s: window opened only %0d cycles after the foreign REF of the hold (its wait %0d)",
+          what,
+          c_rfw_open - c_f0,
+          fwait
+          ));
+    // The refresh unit's REF, shown 0 to 2 cycles into the window, granted 1 to 4 cycles later
+    // and issued two cycles after its grant. At the capture, the urgency falls with the grant
+    // (the show keeps the window open); raised by the hand-back, a second urgent rank keeps it
+    // open three cycles after the REF has issued.
+    repeat ($urandom_range(0, 2)) next_cycle();
+    foreign_pend = 1'b1;
+    repeat ($urandom_range(1, 4)) next_cycle();
+    f_at = cyc + 2;
+    if (want == W_AT_CAPTURE) rfw_want = 1'b0;
+    c_f = 0;
+    while (c_f == 0 && cyc < f_at + 4) begin
+      drive_foreign();
+      next_cycle();
+    end
+    foreign_issue = 1'b0;
+    c_f1 = c_f;
+    check(c_f1 != 0, $sformatf("%s: the REF of the window not issued", what));
+    if (want == W_BY_BACK) begin
+      repeat (3) begin
+        check(rfw, $sformatf("%s: window closed while rfw_want_i is high", what));
+        next_cycle();
+      end
+      rfw_want = 1'b0;
+    end
+    c0 = cyc;
+    while (!maint_valid && cyc < c0 + 400) next_cycle();
+    check(maint_valid && maint.cmd == elb_pkg::ELB_CMD_PREA, $sformatf(
+          "%s: no PREA after the window", what));
+    check(!rfw && c_rfw_close > c_rfw_open && c_rfw_close <= c0 + 1, $sformatf(
+          "%s: window open %0b, closed in cycle %0d, rfw_want_i and foreign_pend_i low from %0d",
+          what,
+          rfw,
+          c_rfw_close,
+          c0
+          ));
+    check(cyc >= c_f1 + fwait && cyc >= c_f0 + fwait, $sformatf(
+          "%s: PREA requested %0d cycles after the REF of the window, %0d after the one of the \
+hold, tRFC + tRP + tMOD + 6 = %0d", what, cyc - c_f1, cyc - c_f0, fwait));
+    $display("safety_alert: %s: capture %0d, hand-back %0d cycles, foreign REF %0d, window %0d to \
+%0d, its REF %0d, PREA request %0d",
+             what, c_capt, nb, c_f0, c_rfw_open, c_rfw_close, c_f1, cyc);
+    check(n_rfw_open == n_open0 + 1, $sformatf(
+          "%s: %0d windows before the PREA", what, n_rfw_open - n_open0));
+    finish_replay(what);
   endtask
 
   // ----------------------------------------------------------------------------------------
@@ -363,6 +807,9 @@ request (%0d)", what, c_cap, c_end, c_first));
     init_start = 1'b0;
     train = 1'b0;
     maint_ready = 1'b0;
+    rd_lost = 1'b0;
+    rfw_want = 1'b0;
+    back_busy = 1'b0;
 
     // Reset, released just after a rising edge: the first sample follows the release before
     // any edge has loaded the registers, so a register's reset value is what is seen there.
@@ -635,6 +1082,16 @@ request (%0d)", what, c_cap, c_end, c_first));
     repeat (8) next_cycle();
     check(!stop && !active, "training: stop or activity after the resume");
     train = 1'b0;
+
+    // A lost read in each state of a running sequence: the hold, the DFI read path flushed,
+    // CA_PAR_UE, stopped until the init start.
+    csr.safety.retry_max = 4'd3;
+    for (int k = 0; k < 5; k++) lost_case(lost_at_e'(k));
+
+    // The refresh window after the capture, before the PREA.
+    window_case(W_AT_CAPTURE);
+    window_case(W_BY_BACK);
+    window_case(W_NONE);
 
     if (n_fail != 0 || n_check == 0) begin
       $display("safety_alert: FAIL %0d failures, %0d checks", n_fail, n_check);
