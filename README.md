@@ -158,7 +158,7 @@ with the command that measures it:
 
 | figure | target | measured | REF in window (per rank) | make target |
 |---|---|---|---|---|
-| DFI read-slot use, one port streaming 256 B reads (INCR, 8 beats of 32 B, re-reading a 64 KB region from 0x10_0000, IDs 0 to 3 per burst, 32 bursts outstanding, R always ready, reset address map, REF_CTRL at reset: postpone 8, pull-in 8), over 8.5 tREFI from the first REF of the streamed rank that comes at least half a tREFI after the one before and leaves its `REF_STATUS` owed count at 0 or above; the figure depends on each of these | >= 90 % | 60.13 % (MISS: port bound 62.5 %; the same at seed 2, run separately) | 8, 9 | `make test CFG=vision_main TEST=stream_rd SEED=<n>` (n = 1, 2) |
+| DFI read-slot use, one port streaming 256 B reads (8 beats of 32 B, at most 32 outstanding, R always ready, a 64 KB region of one rank read over and over), tREFI 7.8 us (12,480 nCK; the `T_REFI` reset value is half that), tRFC 560 nCK, postpone 8, pull-in 8, over 8.5 tREFI from the cycle after a REF of the streamed rank at least half a tREFI after the one before that leaves its `REF_STATUS` owed count at 0 or above (the window holds that REF's tRFC and 8 more) | >= 90 % | 60.13 % (MISS: port bound 62.5 %; the same at seed 2, run separately) | 8, 9 | `make test CFG=vision_main TEST=stream_rd SEED=<n>` (n = 1, 2) |
 | DFI read-slot use, two ports streaming 256 B reads (each port half of the region; window once the refresh of every rank is steady) | >= 90 % | 95.35 % | 8, 8 | `make test CFG=vision_main TEST=stream_rd SEED=1` |
 | same, dashcam_lite (32 beats of 8 B; one port / two ports) | >= 90 % | 59.55 % (MISS, port bound) / 94.62 % | 8 / 8 | `make test CFG=dashcam_lite TEST=stream_rd SEED=1` |
 | isolated read to an idle bank, first beat beyond tRCD + CL (median / worst) | <= 16 core cycles | 15 / 16 | 9, 8 | `make test CFG=vision_main TEST=idle_read_latency SEED=1` |
@@ -430,15 +430,9 @@ Function
   max(fill, issue + `ALERT_WINDOW`) + 3 (doc/units/safety.rst, "Fault reporting"), which slows the
   patrol scrubber (two reads in flight). RMW reads and write-backs are counted in the statistics and
   the interference monitor of the port they serve; scrub reads in those of port 0.
-- Uncorrectable stop and second start: a patrol scrub read still in the read pool at the stop
-  issues after the new init, while the init start has emptied the scrubber's in-flight FIFO, so
-  its result would find no read in flight (the scrubber's assertion `a_done_in_flight`; read
-  from the RTL, not run); an init start within a few dozen cycles of the stop, before the
-  replay buffer's flush has released every entry, could leave entries unreleased (software
-  starts thousands of cycles later; not tested). A read that the DFI read watchdog declares lost
-  while an alert sequence already runs is not acted on (the sequencer takes `rd_lost_i` only in
-  its idle state and the watchdog fires once per occurrence), so that sequence can wait for an
-  idle DFI read path that never comes (read from the RTL, not run). While any partial write is
+- Uncorrectable stop and second start: an init start within a few dozen cycles of the stop,
+  before the replay buffer's flush has released every entry, could leave entries unreleased
+  (software starts thousands of cycles later; not tested). While any partial write is
   unmerged the last free read entry is kept from port reads for its RMW read; with
   `RD_HP_RESERVE` = 1 that is the entry reserved for high-priority and regulated reads, so their
   reservation does not hold then (doc/units/arb.rst does not say so).
