@@ -6,15 +6,15 @@
 //   the end address or before a rank that is not enabled. At most ELB_SCRUB_INFLIGHT reads are
 //   in flight; their decode results return in issue order and are counted (results, corrected,
 //   uncorrectable, passes completed; 32 bits, saturating). A read lost at an uncorrectable stop
-//   (lost_i) leaves the reads in flight uncounted; an init start (flush_i) restarts the walk and
-//   drops the offer but keeps the reads in flight, which issue after the new init. The reads
-//   themselves, their lowest priority and the write-back of corrected data belong to the read
-//   plumbing behind the port.
+//   (lost_i) is taken out of the reads in flight uncounted; an init start (flush_i) restarts the
+//   walk and drops the offer but keeps the reads in flight, which issue after the new init. The
+//   reads, their priority and the write-back belong to the read plumbing behind the port.
 // Latency: a read is offered at the earliest interval cycles after the previous read's transfer
 //   (registered offer and address); a result is in the counts one cycle after it arrives.
 // Handshakes: scrub_rd_valid_o / scrub_rd_ready_i valid/ready: the offer is held with a stable
 //   address until taken (flush_i, an init start, drops it); no path from ready to valid.
-//   scrub_done_valid_i or lost_i: one per taken read, never in the cycle of its own transfer.
+//   scrub_done_valid_i or lost_i: one per taken read, not in the cycle of its own transfer
+//   (a loss in a result's cycle waits one cycle).
 module elb_ecc_scrub #(
     parameter elb_pkg::elb_cfg_t CFG = elb_pkg::ELB_CFG_VISION_MAIN,
     parameter type dram_addr_t = logic
@@ -189,15 +189,30 @@ module elb_ecc_scrub #(
   // ------------------------------------------------------------------------------------------
   // Reads in flight, in issue order: one bit each, the last read of a pass
   // ------------------------------------------------------------------------------------------
-  // An entry leaves with its read's result or with its loss. The reads of an uncorrectable stop
-  // are released one per cycle once the DFI interface is idle, after the last result of a read
-  // that left the replay buffer before the stop, so a loss and a result never meet in one cycle
-  // (asserted). The init start does not flush the entries: the scrub reads queued in the read
-  // pool at a stop issue after the new init and their results retire them then. A lost read
-  // retires the head: the counts come from the results, only the pass flag rides the entries.
+  // An entry leaves with its read's result or with its loss, one per cycle: a loss that meets a
+  // result (results of reads released before the stop can still be on their way when the
+  // uncorrectable release begins) waits in lost_q for a cycle without one. The init start does
+  // not flush the entries: the scrub reads queued in the read pool at a stop issue after the new
+  // init and their results retire them then. A loss retires the oldest entry: the counts come
+  // from the results, only the pass flag rides the entries, so a pass whose last read is lost
+  // is not counted, or is counted at a neighbouring read when an older result is still on its
+  // way.
   logic fifo_in_ready;
+  cnt_t lost_q;  // losses not yet retired
+  cnt_t lost_n;
+  logic retire_loss;
 
-  assign retire = (scrub_done_valid_i || lost_i) && head_valid;
+  assign lost_n = lost_q + cnt_t'(lost_i);
+  assign retire_loss = head_valid && !scrub_done_valid_i && (lost_n != '0);
+  assign retire = (scrub_done_valid_i && head_valid) || retire_loss;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_q <= '0;
+    end else begin
+      lost_q <= lost_n - cnt_t'(retire_loss);
+    end
+  end
 
   elb_fifo_sync #(
       .T           (logic),
@@ -211,7 +226,7 @@ module elb_ecc_scrub #(
       .in_ready_o (fifo_in_ready),
       .in_data_i  (cur_last),
       .out_valid_o(head_valid),
-      .out_ready_i(scrub_done_valid_i || lost_i),
+      .out_ready_i(retire),
       .out_data_o (head_last),
       .count_o    (inflight)
   );
@@ -314,8 +329,9 @@ module elb_ecc_scrub #(
   else $error("elb_ecc_scrub: scrub result without a scrub read in flight");
 
   a_lost_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) lost_i |-> (head_valid && !scrub_done_valid_i))
-  else $error("elb_ecc_scrub: scrub read lost without a scrub read in flight, or with a result");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(lost_n) + 32'(scrub_done_valid_i) <= 32'(inflight)))
+  else $error("elb_ecc_scrub: more scrub reads lost than in flight");
 
   a_done_class :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -2,21 +2,16 @@
 //   DFI controller-update windows and PHY update requests (doc/units/refresh.rst).
 // Function: one elb_refresh_rank per rank keeps the owed count and flags; one sequencer issues
 //   one operation at a time through the maintenance port ELB_MAINT_REFRESH: a normal refresh
-//   waits for a write drain run to end, then blocks ACTs to its rank (act_block_o) and drains the
-//   writes (drain_req_o) until the rank is idle or quiet (FLUSH_MAX cycles at most), then stops
-//   the rank (maint_stop_o), requests PREA if a bank is open, then REF; urgent refreshes, ZQCS
-//   and pull-ins start at the stop. An extra REF (xref_req_i, activation counting) runs like an
-//   urgent one after the urgent refreshes, leaves the owed count alone and is reported by
-//   xref_done_o at its grant. Every REF of a rank passes its window limit (at most 16 in three
-//   intervals, pull-ins and extra REFs with room kept for the owed ones; elb_refresh_rank); a REF
-//   handed back by the safety monitor (ref_back_i) is owed again. elb_refresh_upd runs the update
-//   windows (ranks stopped and closed, DFI idle, then the handshake). Nothing is requested for a
-//   rank in self-refresh. Refresh and ZQCS count from ref_en_i (init's ZQCL), update windows from
-//   init_done_i; while ref_hold_i no operation starts (training outside its refresh windows,
-//   paced by ref_owed_o / ref_busy_o). While the safety monitor's alert sequence runs (seq_i)
-//   only urgent refreshes and PHY updates start, and any other operation whose request is not
-//   yet raised is given up, so the sequence's refresh windows serve urgent REFs.
-//   Bounds: doc/units/refresh.rst, "Operation sequencer".
+//   waits for a write drain run to end, blocks ACTs to its rank and drains the writes until the
+//   rank is idle or quiet (FLUSH_MAX cycles at most), stops the rank, requests PREA if a bank is
+//   open, then REF; urgent refreshes, ZQCS, pull-ins and extra REFs (xref_req_i, activation
+//   counting: owed count untouched, xref_done_o at the grant) start at the stop. Every REF
+//   passes its rank's window limit (elb_refresh_rank); a REF handed back by the safety monitor
+//   (ref_back_i) is owed again. elb_refresh_upd runs the update windows. Nothing is requested
+//   for a rank in self-refresh. Refresh and ZQCS count from ref_en_i, update windows from
+//   init_done_i; while ref_hold_i no operation starts (training, paced by ref_owed_o /
+//   ref_busy_o). During an alert sequence (seq_i) only urgent refreshes and PHY updates start;
+//   another operation whose request is not yet raised is given up. Bounds: doc/units/refresh.rst.
 // Latency: a choice in IDLE starts its operation the next cycle; the stop decodes the state
 //   register; each request is held from its state's first cycle to its grant.
 // Handshakes: maint_valid_o / maint_ready_i valid/ready, payload stable until the grant; a new
@@ -565,14 +560,14 @@ module elb_refresh
       maint_o
   ) || !ref_en_i))
   else $error("elb_refresh: maintenance request changed before its grant");
-  // During an alert sequence only an urgent refresh or a PHY update starts.
-  logic choice_urgent;
-  assign choice_urgent = (state_d == S_UPD) ? upd_phy : (!zq_d && !xref_d && urgent[rank_d]);
+  // During an alert sequence no request is raised but an urgent refresh's (or an update's).
+  logic op_rank_urgent;
+  assign op_rank_urgent = urgent[rank_q];
 
   a_seq_urgent_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((state_q == S_IDLE) && (state_d != S_IDLE) && seq_i) |-> choice_urgent)
-  else $error("elb_refresh: operation other than an urgent refresh started in an alert sequence");
+    ((state_q == S_STOP) && (state_d != S_IDLE) && seq_i) |-> (!zq_q && !xref_q && op_rank_urgent))
+  else $error("elb_refresh: request other than an urgent refresh raised in an alert sequence");
   a_cs_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) maint_valid_o |-> $onehot(maint_o.cs))
   else $error("elb_refresh: maintenance request to more than one rank");

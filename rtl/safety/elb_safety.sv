@@ -198,7 +198,7 @@ module elb_safety #(
   logic push_row;
   logic push_col;
   logic rp_drive;  // the sequence drives: from its first PREA or MRS on the pins to the drain
-  logic rp_in_replay;  // the sequencer is in its steps after the hold (PREA to the drain)
+  logic rp_in_replay;  // the sequencer is in its steps after the hold (capture to the drain)
   logic own_issue;  // this unit's maintenance command is on row_issue_i in this cycle
   logic foreign_issue;  // a maintenance command of another source is on row_issue_i
   entry_t row_e;
@@ -598,8 +598,9 @@ module elb_safety #(
   logic [GNT_ISSUE-1:0] fg_gnt_q;  // bit i: another source's maintenance grant i + 1 cycles ago
 
   // Refresh window: an urgent refresh owed or a PHY update request keeps the sequencer in
-  // ST_RFW before its next MR5 write or replay step, where every bank is closed and the
-  // replayed commands' times have elapsed; only the refresh unit's requests are shown then, one
+  // ST_RFW before its PREA (every command so far went through the command scheduler, which
+  // keeps their timing) or before its next MR5 write or replay step (every bank closed, the
+  // replayed commands' times elapsed); only the refresh unit's requests are shown then, one
   // at a time (a new one once the last one is on row_issue_i), and the DFI update handshakes
   // are not held off, so the refresh unit serves the PHY update (before an urgent refresh) and
   // finishes an operation it had begun. Each REF issued there is recorded (replayed after a
@@ -977,6 +978,11 @@ module elb_safety #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rp_in_replay |-> !maint_src_valid_i[elb_pkg::ELB_MAINT_POWER])
   else $error("elb_safety: a power-state request after the hold of an alert sequence");
+  // In the uncorrectable stop no maintenance command of another source issues (the stop waits
+  // for a request shown before it).
+  a_no_foreign_in_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_stopped |-> !foreign_issue)
+  else $error("elb_safety: a maintenance command of another source in the uncorrectable stop");
   // The replayed commands bypass the command scheduler: it must issue nothing meanwhile.
   a_no_issue_in_replay :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,23 +1,19 @@
 // elb_safety_replay: CA parity alert and write-CRC retry sequencer of the safety monitor
 //   (doc/units/safety.rst, "Replay sequence", "Refresh window", "Retry sequence").
-// Function: on alert_i (registered ALERT_n) stops issue, waits for ALERT_n high, an idle DFI
-//   interface, no DFI update handshake (upd_busy_i) and every rank out of power-down and
-//   self-refresh with the power unit quiet (pwr_quiet_i; its commands are shown in the hold,
-//   lp_open_o, and are no failure there), sends PREA (not while train_i) and MRS of MR5 per
-//   populated rank through the maintenance port, replays the list (retention FIFO, then replay
-//   buffer) through the mux as ACT, tRCD, column command with auto-precharge (MRS as recorded, a
-//   REF not: capture_o, in the hold's last cycle, lets the refresh unit issue it again), MR5
-//   again with the retry on, waits the window, releases and resumes (flt_ce_o, crc_ce_o). An
-//   alert meanwhile restarts it; past the limits (per class with the retry on), on the ALERT_n
-//   timeout, a lost read (rd_lost_i, in any state: the hold then flushes the DFI read path), a
-//   foreign ACT or power command, or with replay_en = 0 it pulses flt_ue_o or crc_ue_o, releases
-//   with reads lost and stops issue (stopped_o) until init_start_i. Foreign requests shown before the alert (foreign_pend_i) are waited for and
-//   their time covered (foreign_issue_i). Before each MR5 write and replay step, while
-//   rfw_want_i (urgent refresh or PHY update request), it waits in ST_RFW, where the refresh
-//   unit's requests are shown and the DFI updates may run; elsewhere from the stop to the resume
-//   upd_hold_o holds the updates off. The hold ends in the capture (the kept REFs are handed
-//   back), then the wait before the PREA lets the hand-backs reach the refresh unit
-//   (back_busy_i), so the first window, before the PREA, serves every urgent REF.
+// Function: on alert_i stops issue, waits for ALERT_n high, an idle DFI interface, no DFI
+//   update (upd_busy_i) and every rank awake with the power unit quiet (its commands shown in
+//   the hold, lp_open_o); ends the hold in the capture (capture_o: kept REFs handed back) and a
+//   wait while back_busy_i; then PREA (not in training) and MR5 per populated rank through the
+//   maintenance port, the list replayed through the mux (ACT, column command with
+//   auto-precharge; MRS as recorded, REF not sent), MR5 again with the retry on, the window,
+//   release and resume (flt_ce_o, crc_ce_o). Before the PREA, each MR5 write and each replay
+//   step it waits in ST_RFW while rfw_want_i (the refresh unit's requests shown, DFI updates
+//   allowed); elsewhere up to the resume upd_hold_o holds the updates off. An alert restarts
+//   it; past the limits, on the ALERT_n timeout, a lost read (rd_lost_i, in any state: the
+//   DFI read path is flushed from the hold to the init start), a foreign ACT or power command,
+//   or with replay_en = 0 it pulses flt_ue_o or crc_ue_o, releases with reads lost and stops
+//   issue (stopped_o) until init_start_i and the release's end. Foreign requests shown before
+//   the alert (foreign_pend_i) are waited for and their time covered (foreign_issue_i).
 // Latency: alert_i in cycle a -> stop_o and upd_hold_o from a + 1 (registered state). Replayed
 //   commands are registered (row_o, col_o valid for one cycle each).
 // Handshakes: maintenance port valid/ready (valid and payload held until ready).
@@ -126,7 +122,7 @@ module elb_safety_replay #(
     ST_END,    // window and DFI drain after the last step
     ST_FLUSH,  // release the buffer, then resume
     ST_FAIL,   // uncorrectable: release with reads lost, issue stopped until init start
-    ST_RFW     // refresh window before an MR5 write or a replay step
+    ST_RFW     // refresh window before the PREA, an MR5 write or a replay step
   } state_e;
 
   if (CFG.replay_depth > 255) begin : g_chk_depth
@@ -211,6 +207,9 @@ module elb_safety_replay #(
   logic alert_tmo;
   logic restart;
   logic lost_new;
+  logic lost_idle;  // a read lost in ST_IDLE, now or pending from ST_FLUSH
+  logic lost_pend_q;  // a read lost in ST_FLUSH, taken in ST_IDLE
+  logic start_pend_q;  // an init start while the uncorrectable release still runs
   logic replay_start;  // the hold ends in a replay (capture of the kept REFs)
   logic granted;
   logic tmr_done;
@@ -242,22 +241,27 @@ module elb_safety_replay #(
 
   // An alert while the replay runs restarts it (past the restart limit the hold ends in the
   // uncorrectable release).
-  assign restart  = in_replay_q && alert_i;
-  // A read declared lost during a sequence (the first one is taken in ST_IDLE).
-  assign lost_new = rd_lost_i && !(state_q inside {ST_IDLE, ST_FAIL});
+  assign restart   = in_replay_q && alert_i;
+  // A read declared lost during a sequence (the first one is taken in ST_IDLE). In ST_FLUSH
+  // the sequence has ended with the DFI interface idle and its buffer is being released: a loss
+  // there is taken in ST_IDLE right after (lost_pend_q), so no release is cut short.
+  assign lost_new  = rd_lost_i && !(state_q inside {ST_IDLE, ST_FLUSH, ST_FAIL});
+  assign lost_idle = rd_lost_i || lost_pend_q;
 
   always_comb begin
     state_d = state_q;
     case (state_q)
-      ST_IDLE: if (alert_i || rd_lost_i) state_d = ST_HOLD;
+      ST_IDLE: if (alert_i || lost_idle) state_d = ST_HOLD;
       // An update handshake that began before the hold took effect ends before the PREA: the
       // DFI command interface stays idle while it is acknowledged.
       ST_HOLD: begin
         if ((!alert_i || ue_q) && dfi_idle_i && (tmr_q == '0) && (!ret_on_i || ue_q || classified))
         begin
           // The replay starts: the wait before the PREA (during training, when no bank is
-          // open, before the first MR5 write) may open the refresh window.
-          if (ue_q || fg_fail_q || cnt_fail) state_d = ST_FAIL;
+          // open, the first MR5 write) lets the hand-backs reach the refresh unit.
+          // The uncorrectable stop waits for a foreign request shown before (its grant and
+          // issue), so that no command issues once stopped.
+          if (ue_q || fg_fail_q || cnt_fail) state_d = foreign_pend_i ? ST_HOLD : ST_FAIL;
           else if (!upd_busy_i && pwr_quiet_i) state_d = ST_WAIT;
         end
       end
@@ -283,8 +287,8 @@ module elb_safety_replay #(
       end
       // The wait that follows covers the time of the commands granted here (the refresh unit's
       // PREA and REF) and makes sure none is still pending before the next step. The update
-      // handshakes are not held off here: a PHY update or a controller-update window runs while
-      // every bank is closed and no replayed command's time runs.
+      // handshakes are not held off here: no replayed command's time runs, and the updater
+      // closes the banks itself before its handshake.
       ST_RFW: if (!rfw_want_i && !foreign_pend_i) state_d = ST_WAIT;
       ST_ROW: state_d = is_col(rb_entry_i.cmd) ? ST_COL : ST_GAP;
       ST_COL: if (tmr_done) state_d = ST_GAP;
@@ -296,7 +300,9 @@ module elb_safety_replay #(
       end
       ST_END: if (tmr_done && dfi_idle_i) state_d = ST_FLUSH;
       ST_FLUSH: if (rb_count_i == '0) state_d = ST_IDLE;
-      ST_FAIL: if (init_start_i) state_d = ST_IDLE;
+      // The init start ends the stop once every entry is released (a start during the release
+      // waits for its end, so no entry keeps its read's state past the start).
+      ST_FAIL: if ((init_start_i || start_pend_q) && (rb_count_i == '0)) state_d = ST_IDLE;
       default: state_d = ST_IDLE;
     endcase
     // A restart while the replay runs (a held maintenance request completes first). A read lost
@@ -328,9 +334,9 @@ module elb_safety_replay #(
       in_replay_q <= 1'b0;
       alert_pend_q <= 1'b0;
     end else begin
-      if (state_q == ST_IDLE && (alert_i || rd_lost_i)) begin
-        ue_q <= !csr_i.safety.replay_en || rd_lost_i;
-        lost_q <= rd_lost_i;
+      if (state_q == ST_IDLE && (alert_i || lost_idle)) begin
+        ue_q <= !csr_i.safety.replay_en || lost_idle;
+        lost_q <= lost_idle;
         discard_all_q <= 1'b0;
         restarts_q <= '0;
         attempts_q <= '0;
@@ -356,6 +362,21 @@ module elb_safety_replay #(
       end else begin
         alert_pend_q <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_pend_q  <= 1'b0;
+      start_pend_q <= 1'b0;
+    end else begin
+      if (state_q == ST_IDLE) begin
+        lost_pend_q <= 1'b0;
+      end else if ((state_q == ST_FLUSH) && rd_lost_i) begin
+        lost_pend_q <= 1'b1;
+      end
+      start_pend_q <= (state_q == ST_FAIL) && (state_d == ST_FAIL) &&
+          (init_start_i || start_pend_q);
     end
   end
 
@@ -565,7 +586,8 @@ module elb_safety_replay #(
     end else begin
       row_q <= '0;
       col_q <= '0;
-      if ((state_q == ST_ROW) && (rb_entry_i.cmd != elb_pkg::ELB_CMD_REF)) begin
+      // No replayed command follows a lost read (the DFI read path is flushed from the hold).
+      if ((state_q == ST_ROW) && (rb_entry_i.cmd != elb_pkg::ELB_CMD_REF) && !lost_new) begin
         row_q.valid <= 1'b1;
         row_q.maint <= 1'b1;
         row_q.cs <= rb_entry_i.cs;
@@ -575,7 +597,7 @@ module elb_safety_replay #(
         row_q.a <= rb_entry_i.a;
         row_q.cmd <= is_col(rb_entry_i.cmd) ? elb_pkg::ELB_CMD_ACT : rb_entry_i.cmd;
       end
-      if (state_q == ST_COL && tmr_done) begin
+      if (state_q == ST_COL && tmr_done && !lost_new) begin
         col_q.valid <= 1'b1;
         col_q.cmd <= is_wr(rb_entry_i.cmd) ? elb_pkg::ELB_CMD_WRA : elb_pkg::ELB_CMD_RDA;
         col_q.req.write <= is_wr(rb_entry_i.cmd);
@@ -597,8 +619,8 @@ module elb_safety_replay #(
   assign drive_o = in_replay_q;
   assign rfw_o = (state_q == ST_RFW);
   // From the stop to the resume the DFI update handshakes are held off, except in the refresh
-  // window (every bank closed, nothing replayed in flight) and in the uncorrectable stop (no
-  // command issues).
+  // window (nothing replayed in flight; the updater closes the banks) and in the uncorrectable
+  // stop (no command issues).
   assign upd_hold_o = !(state_q inside {ST_IDLE, ST_RFW, ST_FAIL});
 
   // ------------------------------------------------------------------------------------------
@@ -689,7 +711,9 @@ module elb_safety_replay #(
   assign rb_rd_chk_o = (state_q == ST_ROW);
   assign capture_o = replay_start;
   assign rd_discard_o = (state_q != ST_HOLD) ? '0 : discard_all_q ? '1 : 6'(rb_rd_pending_i);
-  assign rd_flush_o = (state_q == ST_HOLD) && lost_q;
+  // The flush lasts from the hold to the init start: data of reads still inside the PHY's read
+  // latency when the interface shows idle is dropped too.
+  assign rd_flush_o = lost_q && (state_q inside {ST_HOLD, ST_FAIL});
   assign flt_ce_o = ce_q;
   assign flt_ue_o = ue_pulse_q;
   assign crc_ce_o = crc_ce_q;
@@ -724,6 +748,15 @@ module elb_safety_replay #(
   assert property (@(posedge clk) disable iff (!rst_n)
     row_q.valid |-> (row_q.cmd != elb_pkg::ELB_CMD_REF))
   else $error("elb_safety_replay: REF replayed (the refresh unit issues it again)");
+  a_no_req_in_handback :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_valid_o |-> !back_busy_i)
+  else $error("elb_safety_replay: PREA or MRS requested while handed-back REFs still pulse");
+  a_no_replay_after_loss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lost_q && (state_q inside {ST_HOLD, ST_FAIL})) |-> !(row_q.valid || col_q.valid) || $past(
+      state_q != ST_HOLD && state_q != ST_FAIL
+  ))
+  else $error("elb_safety_replay: replayed command after a lost read");
   a_one_cmd :
   assert property (@(posedge clk) disable iff (!rst_n) !(row_q.valid && col_q.valid))
   else $error("elb_safety_replay: row and column command replayed in one cycle");
