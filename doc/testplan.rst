@@ -532,6 +532,25 @@ test                       what it does and checks
                            init, the read-modify-write read before the write and the port reads
                            after it, every read beat OKAY with the write's strobed bytes (SLVERR
                            only after a poisoned merge); then random traffic passes the scoreboard
+``alert_rd_lost``          CA parity on, ``DFI_TMO_RD`` 50; random reads and writes of every port in
+                           one window (128 KB, 16 KB in ``dashcam_lite``), 30 % of the writes
+                           partial, about 130 bursts accepted in ``vision_main``; a one-granule
+                           probe read outside the window; the PHY model returns no data for the
+                           reads issued in 1,000 cycles: (1) from the probe's read on, under
+                           traffic; (2) from the end of the ALERT_n pulse of a parity error on the
+                           probe's read, while ``REPLAY_STATUS.ACTIVE`` is 1 (the replayed reads
+                           among them). Each time ``DFI_TIMEOUT`` on ``fault_ue`` within
+                           ``DFI_TMO_RD`` plus the reporting, ``WDOG_STATUS.RDDATA`` alone,
+                           ``CA_PAR_UE`` within the drain and the buffer's release after the
+                           timeout, each counted once, no ``CA_PAR_CE``, ``STOPPED`` 1 and
+                           ``ACTIVE`` 0, requests queued; about 5,000 cycles later ports off,
+                           ``INIT_CTRL.START``: training-done and ``STATUS.INIT_DONE`` within the
+                           watchdog of ``recovery_start``, the stop ended; every read burst
+                           outstanding at the stop answered with all its beats, the port reads of
+                           the replay buffer (the probe's among them) SLVERR, every queued write
+                           issued after the init, the pools drained within the bound of
+                           ``recovery_rmw``; beats checked until the loss, then random traffic
+                           over the window passes the scoreboard
 ``replay_no_bank_issue``   CA parity on, row-missing traffic on every rank, open and adaptive
                            page policy, parity errors on ACT, PRE, PREA, REF, ZQCS, RD and WR
                            in turn: from the DFI log, no PRE, RD, WR or unpaired ACT of a bank
@@ -772,7 +791,8 @@ Power-down, self-refresh, quiesce        power_down, quiesce,         device mod
                                          power_corner
 CA parity replay (ALERT_n)               ca_parity_replay,            memory model injection
                                          alert_b2b, safety_corner,
-                                         unit ``safety_alert``
+                                         alert_rd_lost, unit
+                                         ``safety_alert``
 REF hand-back of an alert's window       ref_urgent_alerts, unit      device model refresh
                                          ``safety_refback``           debt, REF counts per
                                                                       rank of the bench

@@ -21,7 +21,8 @@
 // values are checked against the programmed registers (set_mr_prog) but for the training mode
 // bits.
 // Fault-detector hooks: acknowledges withheld or held, dfi_init_complete delayed, a read burst
-// dropped (drop_rd_burst, or the next read of a granule: drop_rd_gran).
+// dropped (drop_rd_burst, or the next read of a granule: drop_rd_gran), or every read burst
+// taken in a window of core cycles (drop_rd_window).
 // Write CRC (MR2 A12): a write burst is 10 UI, dfi_wrdata_en and data for 5 nCK; the device
 // checks every executed burst's CRC per byte lane, stores its data as received and answers a
 // mismatch with ALERT_n low tCRC_ALERT (3 to 13 ns) after the burst for tCRC_ALERT_PW (6 to 10
@@ -651,6 +652,14 @@ CFG
                                        int unsigned row, int unsigned col, int unsigned hold = 0);
     ensure_init();
     drop_rd_gran_q[drop_gran_key(rank, bg, ba, row, col)] = hold;
+  endfunction
+
+  // Every read burst (RD or RDA) the devices take in this core cycle and the hold - 1 after it
+  // gets no dfi_rddata_valid, as for drop_rd_burst: the PHY returns no data at all for the reads
+  // issued in that window (the first rddata_en phase of each goes to drop_cyc_q).
+  function automatic void drop_rd_window(int unsigned hold);
+    ensure_init();
+    if (hold != 0) drop_all_until = cyc + longint'(hold) - 1;
   endfunction
 
   // The PHY raises dfi_phyupd_req with the type, holds it for hold_cycles after the acknowledge,

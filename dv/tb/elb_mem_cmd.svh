@@ -2,7 +2,8 @@
 // stored bit, inject a CA parity error, set the PHY read latency, read a decoded mode register,
 // give the timing checker a new timing set after a timing apply or a PL change; for the safety
 // tests: inject a CA parity error on a command kind, set the PHY's init-complete delay; for the
-// fault-detector tests: withhold or hold the update and low-power acknowledges, drop a read).
+// fault-detector tests: withhold or hold the update and low-power acknowledges, drop a read, or
+// every read of a window).
 // The testbench top executes it on the next core clock edge by calling the model's function and
 // sets done; MEM_GET_MR returns the value in args[2] (-1 for a rank the model does not have);
 // MEM_GET_ODT returns in args[r] the ODT-high phases of rank r the model has checked; for the ECC
@@ -46,6 +47,7 @@ class elb_mem_cmd;
     // args[0..4] rank, bg, ba, row, column: its next read burst is dropped, and every read burst
     // of the args[5] core cycles after it
     MEM_DROP_RD_GRAN,
+    MEM_DROP_RD_WINDOW,  // args[0] = every read burst of the next args[0] core cycles is dropped
     // Write CRC
     // args[0] bursts to pass, args[1] bursts to corrupt, args[2] bits per burst, args[3] UI
     // choice (0 UI 0 to 8, 1 data UIs, 2 the CRC UI), args[4] rate per 10,000 bursts

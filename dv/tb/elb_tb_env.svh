@@ -73,6 +73,9 @@ class elb_tb_env;
   longint unsigned fault_ce_rise_q[$];
   longint unsigned fault_ue_rise_q[$];
   longint unsigned init_start_rise_q[$];
+  // Core cycle in which each FAULT_STATUS bit is seen set, per class (RTL probe of the status
+  // register, empty at gate level).
+  longint unsigned flt_set_q[elb_pkg::ELB_NUM_FAULTS][$];
   // ---- fault-detector tests: core cycles of DFI handshake edges and of dropped read bursts,
   // recorded by the testbench top ----
   longint unsigned ctrlupd_rise_q[$];  // dfi_ctrlupd_req rises
@@ -281,6 +284,14 @@ class elb_tb_env;
     elb_mem_cmd c = new(elb_mem_cmd::MEM_DROP_RD_GRAN);
     gran_cmd_args(c, a);
     c.args[5] = int'(hold);
+    mem(c);
+  endtask
+
+  // Every read burst the devices take in the next hold core cycles returns no dfi_rddata_valid,
+  // whatever its address (their cycles go to rd_drop_q).
+  task drop_rd_window(int unsigned hold);
+    elb_mem_cmd c = new(elb_mem_cmd::MEM_DROP_RD_WINDOW);
+    c.args[0] = int'(hold);
     mem(c);
   endtask
 

@@ -438,6 +438,13 @@ module elb_tb_top #(
   logic flt_ue_q;
 
   always @(posedge cif.core_clk) begin
+    // Safety tests: the core cycle in which each FAULT_STATUS bit is seen set (env.flt_set_q).
+    if (cif.core_rst_n && env != null) begin
+      for (int unsigned c = 0; c < elb_pkg::ELB_NUM_FAULTS; c++) begin
+        if (u_dut.safety_sts.fault_sts[c] && !flt_sts_q[c])
+          env.flt_set_q[c].push_back(cif.core_cycle);
+      end
+    end
     flt_new_q  <= u_dut.safety_sts.fault_sts & ~flt_sts_q;
     flt_sts_q  <= u_dut.safety_sts.fault_sts;
     flt_new_qq <= flt_new_q;
@@ -562,6 +569,7 @@ module elb_tb_top #(
           elb_mem_cmd::MEM_DROP_RD: u_mem.drop_rd_burst(c.args[0]);
           elb_mem_cmd::MEM_DROP_RD_GRAN:
           u_mem.drop_rd_gran(c.args[0], c.args[1], c.args[2], c.args[3], c.args[4], c.args[5]);
+          elb_mem_cmd::MEM_DROP_RD_WINDOW: u_mem.drop_rd_window(c.args[0]);
           // Write CRC
           elb_mem_cmd::MEM_WR_ERR: begin
             u_mem.inject_wr_err(c.args[0], c.args[1], c.args[2], c.args[3]);

@@ -22,18 +22,20 @@
 class elb_test_recovery_rmw extends elb_test_recovery_start;
   localparam int unsigned SPAN = 16 * 1024;  // traffic window of a case (bytes)
   elb_axi_txn stop_txns[$];  // every burst of the current case's traffic
+  int unsigned n_rel_chk;  // read beats the last check_released_reads checked
+  int unsigned feed_depth = 4;  // bursts feed_mix keeps queued per port
 
   function new(elb_tb_env e);
     super.new(e);
     name = "recovery_rmw";
   endfunction
 
-  // Port p: random reads and writes from g, at most 4 bursts queued, until stop_feed; counts
-  // the read beats it queues.
+  // Port p: random reads and writes from g, at most feed_depth bursts queued, until stop_feed;
+  // counts the read beats it queues.
   task feed_mix(int unsigned p, elb_traffic_mixw g);
     elb_axi_txn t;
     while (!stop_feed) begin
-      while (env.axi[p].pending() < 4 && !stop_feed) begin
+      while (env.axi[p].pending() < feed_depth && !stop_feed) begin
         t = g.next();
         if (!t.write) n_unknown_rd += t.beats();
         stop_txns.push_back(t);
@@ -311,6 +313,7 @@ class elb_test_recovery_rmw extends elb_test_recovery_start;
         end else env.sb.n_pass++;
       end
     end
+    n_rel_chk = n_chk;
     note($sformatf(
          "%s: %0d read beats released at the stop checked for SLVERR, %0d wrong", what, n_chk, n_bad
          ));
