@@ -53,6 +53,10 @@ export SYNTH_MEMORY_MAX_BITS = 32768
 # Corners: slow (WC) for setup and the synthesis mapping, fast (BC) for hold.
 export CORNER = WC
 export CORNERS = WC BC
+# Hold repair, which runs at the slow corner, aims at 20 ps of margin: the reset input (0 ps
+# minimum delay, its tree built beside the clock's) otherwise misses removal at the fast corner
+# by a few ps (the patrol scrubber's layout: -4.0 ps without the margin, +22.7 ps with it).
+export HOLD_SLACK_MARGIN ?= 20
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
