@@ -586,7 +586,7 @@ test                       what it does and checks
                            ``CA_PAR_UE``, ``fault_ce`` low again after the clear; the sequences
                            counted by ``FAULT_CNT[CA_PAR_CE]``: one, or one or two where the
                            error aimed at the REF finds it not issued again in the refresh window
-                           before the first MR5 write; that re-issue in at least one case; every
+                           before the PREA; that re-issue in at least one case; every
                            region read back
 ``ref_trc``                tRC longer than tRAS + tRP, ``REF_CTRL.POSTPONE`` 1, random traffic
                            on every rank, then self-refresh: every REF and SRE at least tRC

@@ -270,9 +270,10 @@ One operation at a time (rank ``r``, command REF or ZQCS). Choice in state ``IDL
 
 A REF of each kind is chosen only within its rank's REF window limit (section "REF window").
 While the safety monitor's alert sequence runs (``seq_i``, from the cycle after its alert to its
-resume) only 1 for a PHY update and 2 are chosen: the sequence shows this unit's requests only in
-its refresh windows, which open while a rank is at its limit (``doc/units/safety.rst``, "Refresh
-window"), and any other operation would be served there first and delay the urgent ones.
+resume) only choice 1 for a PHY update and choice 2 are made: the sequence shows this unit's
+requests only in its refresh windows, which open while a rank is at its limit or the PHY
+requests an update (``doc/units/safety.rst``, "Refresh window"), and any other operation would
+be served there first and delay the urgent ones.
 
 States of one operation:
 
@@ -448,7 +449,8 @@ a request for rank ``r`` is raised; ``dfi_ctrlupd_req`` held while ``dfi_ctrlupd
 (until the maximum); ``dfi_phyupd_ack`` only while ``dfi_phyupd_req`` was high in the cycle before;
 every rank stopped while ``dfi_ctrlupd_req`` or ``dfi_phyupd_ack`` is high; the deadline fault
 output one cycle; the REF window count equal to the sum of its three interval counts and at most
-16; every REF chosen within the window limits; and, apart from the counts (a record of the last
+16; every REF chosen within the window limits; during an alert sequence no request raised but
+an urgent refresh's or an update's (``a_seq_urgent_only``); and, apart from the counts (a record of the last
 16 REF grants of each rank, restarted when ``csr.tm.refi`` changes, a hand-back taking its
 youngest off), every REF at least ``2 * refi + 2`` cycles after the 16th REF of its rank before it
 (``a_ref_window``).

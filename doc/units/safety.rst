@@ -300,9 +300,9 @@ pins, or later by the qualification time):
    command was granted in the last two cycles, so each has issued before step 3 and none
    follows. The command scheduler keeps tCKE, tXP and tXS before the PREA.
    ALERT_n low for more than ``ALERT_TIMEOUT.VALUE`` cycles is ``CA_PAR_UE`` (step 7).
-3. **Precharge.** The hold ends in the capture of the kept REFs (section "Refresh hand-back") and,
-   while a refresh is urgent, the first refresh window (section "Refresh window"); then
-   PREA to every populated rank through the maintenance port ``ELB_MAINT_SAFETY``
+3. **Precharge.** The hold ends in the capture of the kept REFs (section "Refresh hand-back")
+   and, while a refresh is urgent or a PHY update requested, a refresh window (section "Refresh
+   window"); then PREA to every populated rank through the maintenance port ``ELB_MAINT_SAFETY``
    (the command scheduler enforces tRAS, tRTP and write recovery of the banks it knows open, and
    the bank machines and the transaction scheduler see the PREA: all banks closed). Then wait
    ``tm.rp + 3`` cycles from the grant (the issue cycle and the scheduler's two-cycle gap after a
@@ -356,7 +356,7 @@ pins, or later by the qualification time):
    issues after the new init, section "Replay buffer"), every write slot is released
    (the writes' B was posted; their data is lost, which the fault reports), and issue stays stopped
    on every rank (``safety_stop`` high) until software starts the init sequence again
-   (``INIT_CTRL.START``), which ends the stop; the start closes the banks left open by a PREA
+   (``INIT_CTRL.START``), which ends the stop (once the release of the buffer is over); the start closes the banks left open by a PREA
    before RESET_n falls, and the requests queued at the stop issue after the new init
    (``doc/units/init.rst``, "Second start"). While stopped, no refresh, ZQ or power command is
    issued; the DRAM contents are lost at the recovery start. ``safety_stop`` also makes the
@@ -391,8 +391,7 @@ recorded in the replay buffer (its issue cycle ``t``):
   makes no device ignore a command, so its kept REFs are dropped). Each restart captures again:
   it hands back the REFs kept since the last capture, those of its own alert (a REF issued in a
   refresh window and hit by the restart's alert among them). A REF kept in the capture cycle
-  itself goes to the next capture. The sequence waits for the hand-back pulses before it decides
-  on the first refresh window (section "Refresh window").
+  itself goes to the next capture.
 * The release at the resume or in the uncorrectable path (step 7) drops what is kept; the
   uncorrectable stop issues no refresh, and the start of init that ends it starts the refresh
   count anew. A rank in self-refresh keeps nothing (the device refreshes itself).
@@ -413,55 +412,56 @@ Refresh window
 A sequence with restarts can last longer than the margin of an urgent refresh (one refresh
 interval, ``doc/units/refresh.rst``, "Interval start and stagger"). So the sequence opens a
 *refresh window* (``ST_RFW``) while a populated rank not in self-refresh has its refresh at the
-postponement limit (``REF_STATUS`` deadline flag, after init), or while the PHY requests an
-update (``dfi_phyupd_req``, after init):
+postponement limit (``REF_STATUS`` deadline flag), or while the PHY requests an update
+(``dfi_phyupd_req``), both only after init (so none during training, which has its own windows:
+section "Alert during training"):
 
-* first after the capture (section "Refresh hand-back"), before the PREA of step 3 (during
-  training: before the first MR5 write). The wait there lasts until the REFs handed back at the
-  capture have reached the refresh unit's counts (1 + ``K`` cycles, ``K`` the most REFs kept for
-  one rank, at most 7), so the urgency includes them; the window opens even while the wait for a
-  foreign command's time (section "Contracts with other units") still runs, since up to the PREA
-  every command went through the command scheduler, which keeps their timing;
+* first before the PREA of step 3. After the capture (section "Refresh hand-back") the
+  sequencer waits while the handed-back REFs still pulse to the refresh unit (``K`` cycles, ``K``
+  the most REFs kept for one rank, at most 7), so the urgency includes them; the window then
+  opens even while the wait for a foreign command's time (section "Contracts with other units")
+  still runs, since up to the PREA every command went through the command scheduler, which
+  keeps their timing;
 * then before each MR5 write of step 4 and each replay step of step 5 (the PREA's tRP, or the
   previous step's gap, has elapsed: every bank is closed and no replayed command's time is still
   running).
 
-In the window the unit shows the command scheduler the refresh unit's requests (its PREA, REF or
-ZQCS), one at a time; every other source stays held. During the sequence the refresh unit starts
-nothing but urgent refreshes (lowest rank first) and PHY updates, and gives up any other operation
-whose request it had not raised (``doc/units/refresh.rst``, "Operation sequencer"), so a window
-serves urgent REFs, with the PREA of a rank whose banks are still open, and a PHY update, after
-at most one operation of another kind requested before the alert. The DFI update
-handshakes are not held off in the window (section "DFI updates"): the refresh unit serves a PHY
-update there, before an urgent refresh, and a controller-update window it had begun before the
-sequence. The window closes when neither is wanted and no request shown is pending. The wait
-that follows covers each one's time as for any foreign command. A REF issued there is recorded in
-the replay buffer, so a restart whose alert comes within ``W + 2`` cycles of it hands it back
-again; the window opens only while the buffer has room for one more entry.
+In the window the unit shows the command scheduler the refresh unit's requests one at a time;
+every other source stays held. During the sequence the refresh unit starts only urgent
+refreshes (lowest rank first, each with its PREA if a bank of the rank is open) and PHY updates,
+and gives up an operation of another kind whose request it had not raised
+(``doc/units/refresh.rst``, "Operation sequencer"); one it had raised before the alert (a ZQCS,
+say) is served first. The DFI update handshakes are not held off in the window (section "DFI
+updates"): the refresh unit serves a PHY update there, before an urgent refresh, and finishes a
+controller-update window it had begun before the sequence. The window closes when neither is
+wanted and no request shown is pending. The wait that follows covers each one's time as for any
+foreign command. A REF issued there is recorded in the replay buffer, so a restart whose alert
+comes within ``W + 2`` cycles of it hands it back again; the window opens only while the buffer
+has room for one more entry (with the buffer full to its last entry an urgent refresh and a PHY
+update wait for the resume).
 
 Bound. An urgent refresh not yet issued, and a PHY update request, wait for a window at most
-``B``, the longest of: the hold to the first window (``H = tPAR_ALERT_PW + 2 + D + 1 + K``); the
-PREA (after the time of the last command granted before it, ``3 + tf + tm.rp + tm.mod + 6`` with
-``tf = max(tm.rfc, tm.zqcs)``, its grant and tRP: ``2 + tm.rp + 3``); one MR5 write
-(``2 + tm.mod + 3``); one replay step (``tm.rcd + 1 + gap_col + 2``; ``tm.mod + tm.mrd + 2`` for an
-MRS, 2 for a REF entry); the resume (``W + 3 + D + n``). In the window the refresh unit's urgent
-operations of the lower ranks come first, each within its own bound from ``STOP``
-(``doc/units/refresh.rst``, "Operation sequencer": commands granted before the stop, tRP, and the
-rank's tRFC after its previous REF); ``U`` is the sum of those bounds over the ranks and the
-operation of another kind requested before the alert. A REF that
-meets a parity error (its device may ignore it; it is kept and handed back at the next capture)
-is issued again at most ``max(W + 1 + H, tm.rfc) + U`` after its issue: its alert comes within
-``W + 1`` cycles and ends in a hold and a capture, the first window follows, and the command
-scheduler keeps tRFC from the first issue, which it counts as executed. Every further alert that
-hits the re-issued REF (a restart; at most ``RETRY_MAX + 1`` alerts in a sequence, past that the
-sequence is uncorrectable, step 7) adds the same again. So an urgent refresh reaches its device
-at most ``B + U + k * (max(W + 1 + H, tm.rfc) + U)`` after it became urgent, ``k`` the alerts that
-hit its REF; software keeps that below one refresh interval (the ranks' device intervals end
-together) for the ``k`` it allows. During an
-uncorrectable stop no window opens (step 7). For a PHY update the refresh unit's settle time
-(``UPD_SETTLE``, ``doc/units/refresh.rst``, "DFI controller-update windows") comes on top;
-``PHYUPD_RESP`` covers that bound. With the buffer full to its last entry the window does not open
-and a PHY update waits for the resume.
+``B``, the longest of: the hold and the hand-back wait, ``H`` (the hold terms of "Replay
+duration": ALERT_n low, 2, ``D``, the power-down exits and an update running at the alert; then
+``K + 3`` to the first request shown); the PREA (up to ``max(tm.rfc, tm.zqcs)`` after the last
+REF or ZQCS issued before it, then ``2 + tm.rp + 3``); one MR5 write (``2 + tm.mod + 3``); one
+replay step (``tm.rcd + 1 + gap_col + 2``; ``tm.mod + tm.mrd + 2`` for an MRS, 2 for a REF
+entry); the resume (``W + 3 + D + n``). In the window the refresh unit serves first a PHY update
+(``UPD_SETTLE`` and the PHY's ``PHYUPD_MAX[type]``) or the controller-update window it had begun
+(``CTRLUPD_TIME.MAX``), the operation it had requested before the alert, and the urgent
+operations of the lower ranks, each within its bound from ``STOP`` (``doc/units/refresh.rst``,
+"Operation sequencer": commands granted before the stop, tRP, and the rank's tRFC after its
+previous REF); ``U`` is the sum of those bounds and the rank's own. An urgent REF that meets a
+parity error (its device may ignore it; it is kept and handed back at the next capture) is
+issued again at most ``max(W + 1 + H, tm.rfc) + U`` after its issue: its alert comes within ``W +
+1`` cycles and ends in a hold and a capture, the first window follows, and the command scheduler
+keeps tRFC from the first issue, which it counts as executed. Every further alert that hits the
+re-issued REF (a restart; at most ``RETRY_MAX + 1`` alerts in a sequence, past that the sequence
+is uncorrectable, step 7) adds the same again. So an urgent refresh reaches its device at most
+``B + U + k * (max(W + 1 + H, tm.rfc) + U)`` after it became urgent, ``k`` the alerts that hit
+its REF; software keeps that below one refresh interval (the ranks' device intervals end
+together) for the ``k`` it allows. During an uncorrectable stop no window opens (step 7). For a
+PHY update the same bound holds with ``PHYUPD_RESP`` covering it.
 
 DFI updates
 ~~~~~~~~~~~
@@ -513,7 +513,7 @@ ratio, a maintenance grant counted with 2 cycles):
 * ranks in power-down at the alert: per rank, one at a time, up to ``tm.cke`` from its entry,
   2 cycles to the exit request and 2 for its grant, then ``tm.xp`` before the PREA (a rank in
   self-refresh: tCKESR, the DFI low-power exit, ``PWR_TIMING.CKSRX`` and ``tm.xs`` instead);
-* the hand-back wait after the capture: ``1 + K`` (``K`` the most REFs kept for one rank, 0 to 7);
+* the hand-back wait after the capture (section "Refresh window"): ``1 + K``;
 * PREA: ``2 + tm.rp + 3``; MR5 writes: ``2 + tm.mod + 3`` per populated rank;
 * per entry: ``tm.rcd + 1 + gap_col + 2`` (a column entry; a REF entry takes 2, an MRS entry
   ``tm.mod + tm.mrd + 2``, which a bound over column entries covers only when ``gap_col`` is not
@@ -570,7 +570,7 @@ Contracts with other units
   exactly when this unit's grant came two cycles before; every other one is foreign.
   The safety unit asserts that no bank-machine command issues while it drives the mux
   (``a_no_issue_in_replay``), that no scheduler command meets a replayed one
-  (``a_no_mux_clash``) and that the power unit requests nothing from its PREA to the drain
+  (``a_no_mux_clash``) and that the power unit requests nothing from the capture to the drain
   (``a_pwr_quiet_in_replay``).
 * PHY and its model (``dv/models/elb_tb_mem.sv``): ALERT_n low on the phases of the pulse; every
   command from the errant one until ALERT_n rises ignored; one burst returned for every
@@ -913,8 +913,10 @@ So each timeout raises exactly one ``DFI_TIMEOUT`` event, once per occurrence, c
 ``FAULT_CNT``; no other class is raised for it.
 
 An ``RDDATA`` timeout declares the reads in flight lost: the alert sequencer stops issue (during a
-sequence it leaves any step for the hold, a PREA or MRS request already raised first held until
-its grant), flushes the DFI read path (``rd_flush``: in-flight FIFO and hold registers emptied, the watchdog's count of
+sequence it leaves any step for the hold, no replayed command follows, and a PREA or MRS request
+already raised is held until its grant; in the release at a sequence's end the loss is taken
+right after it), flushes the DFI read path from the hold to the init start (``rd_flush``:
+in-flight FIFO and hold registers emptied, words still arriving dropped, the watchdog's count of
 expected words cleared), and once the DFI interface is idle takes the uncorrectable path of step 7
 (``CA_PAR_UE``, port reads of the replay buffer answered SLVERR and their return-buffer entries
 freed, a read-modify-write read with no fill taken requested again by its write, a scrub read
@@ -1105,7 +1107,9 @@ maintenance command is on ``row_issue_i`` two cycles after its grant; a read is 
 only while the DFI interface is idle; a read release names a reserved return-buffer entry (in
 ``elb_dbuf``); no REF
 replayed; the kept and handed-back REF counts of a rank never past their 3-bit range; no capture
-in a release cycle. Classification: a
+in a release cycle; no maintenance command of another source in the uncorrectable stop; no
+PREA or MRS request while handed-back REFs still pulse; no replayed command after a lost read.
+Classification: a
 pulse gets exactly one class; no ``WRITE_CRC`` source without a pulse end; the qualified alert
 never rises for a pulse shorter than ``GLITCH_MIN``.
 
