@@ -875,14 +875,17 @@ Reset, flush and elaboration checks
 
 ``rst_n`` clears the offer, the in-flight FIFO, the interval counter and the counts; ``cur`` comes
 out of reset as ``SCRUB_START`` (the scrubber is off: ``SCRUB_INTERVAL`` resets to 0). Every taken
-read leaves the in-flight FIFO exactly once: with its result, or with ``lost_i`` when the
-uncorrectable release of the safety monitor (``doc/units/safety.rst``, "Replay sequence", step 7)
-frees it with its data lost (counted nowhere; that release comes once the DFI interface is idle,
-after the results of the reads that left the replay buffer before, so the two never meet in one
-cycle). ``flush_i`` (the init start) restarts the walk and drops an offered read that was not
-taken, but keeps the in-flight FIFO: a scrub read still queued in the read pool at an
-uncorrectable stop issues after the new init (``doc/units/init.rst``, "Second start") and its
-result is counted then, once. Checked at
+read leaves the in-flight FIFO once: with its result, or with ``lost_i`` when the uncorrectable
+release of the safety monitor (``doc/units/safety.rst``, "Replay sequence", step 7) frees it with
+its data lost. A loss is counted nowhere and retires the oldest entry, one per cycle, in a cycle
+without a result (a loss meeting a result waits). So a pass whose last read is lost is not
+counted, or is counted at a neighbouring read when an older read's result is still on its way.
+``flush_i`` (the init start) restarts the walk and drops an offered read that was not taken, but
+keeps the in-flight FIFO: a scrub read still queued in the read pool at an uncorrectable stop
+issues after the new init (``doc/units/init.rst``, "Second start") and its result is counted
+then, once, with its pass flag from the old walk. An init start with scrub reads in flight
+outside an uncorrectable stop (not quiesced, against the start's precondition) would keep their
+entries with no result to come. Checked at
 elaboration: the width of ``dram_addr_t`` equals the configuration's packed address width, which
 is at most 32 bits (the width of ``SCRUB_START``).
 
@@ -898,8 +901,8 @@ one core cycle at the ASAP7 slow corner. No path from ``scrub_rd_ready_i`` reach
 Assertions
 ~~~~~~~~~~
 
-Offered read held stable until taken; never more than two reads in flight; no result or loss
-without a read in flight, never both in one cycle; ``ce`` and ``ue`` never together; no result in the cycle its read is taken when
+Offered read held stable until taken; never more than two reads in flight; no result without a
+read in flight, no more losses waiting than reads in flight; ``ce`` and ``ue`` never together; no result in the cycle its read is taken when
 nothing else is in flight; the interval respected between two transfers.
 
 Error log (``elb_ecc_log``)
