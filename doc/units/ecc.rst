@@ -722,8 +722,8 @@ port                       dir   function
 ``cnt_clr_i``              in    ``CNT_CTRL.CLEAR`` pulse: zeroes the counts, like ``SCRUB_CTRL.CLEAR``
 ``hold_i``                 in    level: no new scrub read is offered (top: init not done or running, a
                                  quiesce under way or accepted, a timing apply pending, safety stop)
-``flush_i``                in    pulse (top: the init start): drop an offer not taken, restart the
-                                 walk at ``SCRUB_START``; the reads in flight stay
+``flush_i``                in    pulse (top: the init start): restart the walk at ``SCRUB_START``
+                                 (after an offer not yet taken, which stays); reads in flight stay
 ``scrub_rd_valid_o``       out   a scrub read of one granule is offered (registered)
 ``scrub_rd_ready_i``       in    the read pool takes it (the read is issued in this cycle)
 ``scrub_rd_addr_o``        out   ``elb_dram_addr_t``: the granule (registered, stable while offered)
@@ -762,8 +762,8 @@ follows, then the next bank.
 
 * The current address ``cur`` is the granule of the next read (offered or to be offered).
 * While the scrubber is off (``SCRUB_INTERVAL`` = 0 or ``csr.init.ecc_en`` = 0, and no read
-  offered), and at ``flush_i``, ``cur`` = ``SCRUB_START``. Turning the scrubber on starts a pass at
-  ``SCRUB_START``.
+  offered), and at ``flush_i`` (with a read offered: once it is taken), ``cur`` = ``SCRUB_START``.
+  Turning the scrubber on starts a pass at ``SCRUB_START``.
 * When a read is taken, ``cur`` becomes ``SCRUB_START`` if ``cur >= SCRUB_END`` (unsigned compare of
   the ``A``-bit values) or if ``cur + 1`` lies in a rank that is not enabled
   (``csr.init.rank_en``), else ``cur + 1``. The read taken with ``cur >= SCRUB_END`` or with the
@@ -880,8 +880,9 @@ release of the safety monitor (``doc/units/safety.rst``, "Replay sequence", step
 its data lost. A loss is counted nowhere and retires the oldest entry, one per cycle, in a cycle
 without a result (a loss meeting a result waits). So a pass whose last read is lost is not
 counted, or is counted at a neighbouring read when an older read's result is still on its way.
-``flush_i`` (the init start) restarts the walk and drops an offered read that was not taken, but
-keeps the in-flight FIFO: a scrub read still queued in the read pool at an uncorrectable stop
+``flush_i`` (the init start) restarts the walk at ``SCRUB_START``, after an offered read not yet
+taken (the offer stays valid with its address until the read pool takes it: a stop can leave
+it in the handshake), and keeps the in-flight FIFO: a scrub read still queued in the read pool at an uncorrectable stop
 issues after the new init (``doc/units/init.rst``, "Second start") and its result is counted
 then, once, with its pass flag from the old walk. An init start with scrub reads in flight
 outside an uncorrectable stop (not quiesced, against the start's precondition) would keep their

@@ -7,12 +7,13 @@
 //   in flight; their decode results return in issue order and are counted (results, corrected,
 //   uncorrectable, passes completed; 32 bits, saturating). A read lost at an uncorrectable stop
 //   (lost_i) is taken out of the reads in flight uncounted; an init start (flush_i) restarts the
-//   walk and drops the offer but keeps the reads in flight, which issue after the new init. The
-//   reads, their priority and the write-back belong to the read plumbing behind the port.
+//   walk (after an offer not yet taken) and keeps the reads in flight, which issue after the new
+//   init. The reads, their priority and the write-back belong to the read plumbing behind the
+//   port.
 // Latency: a read is offered at the earliest interval cycles after the previous read's transfer
 //   (registered offer and address); a result is in the counts one cycle after it arrives.
 // Handshakes: scrub_rd_valid_o / scrub_rd_ready_i valid/ready: the offer is held with a stable
-//   address until taken (flush_i, an init start, drops it); no path from ready to valid.
+//   address until taken, also over an init start; no path from ready to valid.
 //   scrub_done_valid_i or lost_i: one per taken read, not in the cycle of its own transfer
 //   (a loss in a result's cycle waits one cycle).
 module elb_ecc_scrub #(
@@ -113,13 +114,30 @@ module elb_ecc_scrub #(
   assign cur_last  = (cur_q >= end_addr) || !csr_i.init.rank_en[inc_rank];
   assign next_addr = cur_last ? start_addr : inc_addr;
 
-  // Off (and nothing offered) or flushed: the walk restarts at the start address.
+  // Off (and nothing offered) or flushed: the walk restarts at the start address. An offer not
+  // yet taken at the init start stays (valid/ready: the read pool may have it in its handshake,
+  // as after an uncorrectable stop); the walk restarts once it is taken (restart_q).
+  logic restart_q;
+  logic restart;
+
+  assign restart = flush_i || restart_q;
+
   always_comb begin
     cur_d = cur_q;
-    if (flush_i || (!on && !offer_q)) begin
+    if (offer_q && !xfer) begin
+      cur_d = cur_q;
+    end else if (restart || (!on && !offer_q)) begin
       cur_d = start_addr;
     end else if (xfer) begin
       cur_d = next_addr;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_q <= 1'b0;
+    end else begin
+      restart_q <= restart && offer_q && !xfer;
     end
   end
 
@@ -154,10 +172,10 @@ module elb_ecc_scrub #(
   assign cur_d_rank = cur_d[ADDR_W-1-:RANK_W];
 
   always_comb begin
-    if (flush_i) begin
-      offer_d = 1'b0;
-    end else if (offer_q && !xfer) begin
+    if (offer_q && !xfer) begin
       offer_d = 1'b1;
+    end else if (flush_i) begin
+      offer_d = 1'b0;
     end else begin
       offer_d = on && !hold_i && (wait_d == '0) && (inflight_d < cnt_t'(DEPTH)) &&
           csr_i.init.rank_en[cur_d_rank];
@@ -310,7 +328,7 @@ module elb_ecc_scrub #(
 
   a_offer_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (scrub_rd_valid_o && !scrub_rd_ready_i && !flush_i) |=>
+    (scrub_rd_valid_o && !scrub_rd_ready_i) |=>
         (scrub_rd_valid_o && $stable(
       scrub_rd_addr_o
   )))
