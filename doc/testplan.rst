@@ -532,6 +532,25 @@ test                       what it does and checks
                            init, the read-modify-write read before the write and the port reads
                            after it, every read beat OKAY with the write's strobed bytes (SLVERR
                            only after a poisoned merge); then random traffic passes the scoreboard
+``recovery_scrub``         CA parity on, ``REPLAY_CTRL.EN`` 0; the patrol scrubber over the whole
+                           capacity (``SCRUB_INTERVAL`` 8, ``SCRUB_AGE_LIMIT`` 32, its first 1,024
+                           granules written) under random reads and writes of every port, 10 % of
+                           the writes partial; one parity error, armed once a scrub read has waited
+                           16 cycles in the read pool (case 1) or right after a scrub read's column
+                           command, the port window off the scrubber's bank (case 2): at the stop
+                           ``SCRUB_STATUS.IN_FLIGHT`` is the scrub reads taken without a column
+                           command (those in the replay buffer left it), ``SCRUB_GRANULES`` the
+                           results at the scrub port; about 3,900 cycles later ports off,
+                           ``INIT_CTRL.START``: while the init runs the same reads in flight, no
+                           offer, ``SCRUB_ADDR`` = ``SCRUB_START``, no result or count since the
+                           alert; training-done, ``SCRUB_INTERVAL`` 0, ports on: every scrub read
+                           queued at the start and every one taken after it (the first at
+                           ``SCRUB_START``) issues once on the DFI with one result,
+                           ``SCRUB_GRANULES`` grows by their number, ``SCRUB_CE`` / ``SCRUB_UE``
+                           by the classes of their stored code words (own SECDED),
+                           ``SCRUB_PASSES`` not; no scrub read in flight or offered after the
+                           drain (bound and watchdog of ``recovery_rmw``); every queued write
+                           issues after the init; then random traffic passes the scoreboard
 ``replay_no_bank_issue``   CA parity on, row-missing traffic on every rank, open and adaptive
                            page policy, parity errors on ACT, PRE, PREA, REF, ZQCS, RD and WR
                            in turn: from the DFI log, no PRE, RD, WR or unpaired ACT of a bank

@@ -136,6 +136,7 @@ package elb_dv_pkg;
   `include "elb_test_recovery_start.svh"
   `include "elb_test_recovery_rmw.svh"
   `include "elb_test_recovery_rmw_pool.svh"
+  `include "elb_test_recovery_scrub.svh"
   `include "elb_test_replay_no_bank_issue.svh"
   `include "elb_test_crc_no_bank_issue.svh"
   `include "elb_test_ref_deadline_alerts.svh"
@@ -230,6 +231,7 @@ package elb_dv_pkg;
     elb_test_recovery_start t_rcs;
     elb_test_recovery_rmw t_rcr;
     elb_test_recovery_rmw_pool t_rcrp;
+    elb_test_recovery_scrub t_rcsc;
     elb_test_replay_no_bank_issue t_rnbi;
     elb_test_crc_no_bank_issue t_cnbi;
     elb_test_ref_deadline_alerts t_rda;
@@ -445,6 +447,10 @@ package elb_dv_pkg;
       "recovery_rmw_pool": begin
         t_rcrp = new(env);
         return t_rcrp;
+      end
+      "recovery_scrub": begin
+        t_rcsc = new(env);
+        return t_rcsc;
       end
       "replay_no_bank_issue": begin
         t_rnbi = new(env);

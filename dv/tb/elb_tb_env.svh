@@ -714,18 +714,20 @@ class elb_tb_env;
   elb_cov_ecc cov_ecc = new();
 
   // Patrol scrubber under load (scrub_log_on, set by the testbench top every core cycle): the
-  // cycles in which a scrub read is first offered, taken into the read pool and its result
-  // returns, and the free read entries of every cycle from the first logged one.
+  // cycles in which a scrub read is first offered, taken into the read pool (with its packed
+  // granule address) and its result returns, and the free read entries of every cycle from the
+  // first logged one.
   bit scrub_log_on;
   bit scrub_prev_v;
   bit scrub_prev_x;
   longint unsigned scrub_log0;
   longint unsigned scrub_off_c[$];
   longint unsigned scrub_take_c[$];
+  bit [63:0] scrub_take_a[$];
   longint unsigned scrub_done_c[$];
   int unsigned scrub_free[$];
 
-  function void log_scrub(longint unsigned cycle, bit valid, bit ready, bit done,
+  function void log_scrub(longint unsigned cycle, bit valid, bit ready, bit [63:0] addr, bit done,
                           int unsigned rd_free);
     if (scrub_free.size() == 0) begin
       scrub_log0   = cycle;
@@ -733,11 +735,23 @@ class elb_tb_env;
       scrub_prev_x = 0;
     end
     if (valid && (!scrub_prev_v || scrub_prev_x)) scrub_off_c.push_back(cycle);
-    if (valid && ready) scrub_take_c.push_back(cycle);
+    if (valid && ready) begin
+      scrub_take_c.push_back(cycle);
+      scrub_take_a.push_back(addr);
+    end
     if (done) scrub_done_c.push_back(cycle);
     scrub_free.push_back(rd_free);
     scrub_prev_v = valid;
     scrub_prev_x = valid && ready;
+  endfunction
+
+  // Clears the scrub log (the next logged cycle starts it again).
+  function void scrub_log_reset();
+    scrub_off_c.delete();
+    scrub_take_c.delete();
+    scrub_take_a.delete();
+    scrub_done_c.delete();
+    scrub_free.delete();
   endfunction
 
   function void log_wr_ins(longint unsigned cycle, longint key, bit full);

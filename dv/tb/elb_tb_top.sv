@@ -1000,7 +1000,8 @@ module elb_tb_top #(
       if (u_dut.scrub_pass === 1'b1) env.cov_ecc.sample_wrap();
       if (env.scrub_log_on)
         env.log_scrub(cif.core_cycle, u_dut.scrub_rd_valid === 1'b1, u_dut.scrub_rd_ready === 1'b1,
-                      u_dut.scrub_done_valid === 1'b1, int'(u_dut.rd_free));
+                      64'(u_dut.scrub_rd_addr), u_dut.scrub_done_valid === 1'b1,
+                      int'(u_dut.rd_free));
       if (u_dut.rmw_done_valid === 1'b1) env.cov_ecc.sample_merge(u_dut.rmw_done_ue);
       if (u_dut.wb_valid === 1'b1 && u_dut.wb_ready === 1'b1) env.cov_ecc.sample_wb(0);
       if (u_dut.wb_drop_valid === 1'b1) env.cov_ecc.sample_wb(1);

@@ -138,6 +138,15 @@ class elb_test_recovery_start extends elb_test_safety_base;
           "%s: REPLAY_STATUS %08h, issue not stopped", what, st));
   endtask
 
+  // Hooks of recovery_init for derived tests: after_start runs right after the INIT_CTRL.START
+  // write (the init runs), before_port_enable after the training-done interrupt, before the
+  // scheduler settings and the ports' enable.
+  virtual task after_start(string what);
+  endtask
+
+  virtual task before_port_enable(string what);
+  endtask
+
   // The recovery start after an uncorrectable stop (init unit specification, "Second start"):
   // faults cleared so that the interrupt is the training-done one, ports off (and the closed
   // page policy when closed_page), INIT_CTRL.START, the training-done interrupt within the
@@ -157,6 +166,7 @@ class elb_test_recovery_start extends elb_test_safety_base;
     t_start = env.vif.core_cycle;
     env.fw.wr(elb_reg_pkg::ELB_REG_INIT_CTRL_OFFSET,
               32'(1) << elb_reg_pkg::ELB_REG_INIT_CTRL_START_LSB);
+    after_start(what);
     env.fw.wait_train_done(ok);
     if (!ok) begin
       rd_reg(elb_reg_pkg::ELB_REG_STATUS_OFFSET, st);
@@ -179,6 +189,7 @@ class elb_test_recovery_start extends elb_test_safety_base;
         !st[elb_reg_pkg::ELB_REG_REPLAY_STATUS_STOPPED_LSB] &&
               !st[elb_reg_pkg::ELB_REG_REPLAY_STATUS_ACTIVE_LSB],
         $sformatf("%s: REPLAY_STATUS %08h after the init: the stop did not end", what, st));
+    before_port_enable(what);
     env.fw.program_sched();
     env.fw.enable_ports(8'((1 << env.cfg.num_ports) - 1));
   endtask

@@ -432,8 +432,14 @@ Function
   the interference monitor of the port they serve; scrub reads in those of port 0.
 - Uncorrectable stop and second start: a patrol scrub read still in the read pool at the stop
   issues after the new init, while the init start has emptied the scrubber's in-flight FIFO, so
-  its result would find no read in flight (the scrubber's assertion `a_done_in_flight`; read
-  from the RTL, not run); an init start within a few dozen cycles of the stop, before the
+  its result finds no read in flight (the scrubber's assertion `a_done_in_flight`) and is not
+  counted in `SCRUB_GRANULES` or `SCRUB_UE`; a scrub read released from the replay buffer at
+  the stop stays in `SCRUB_STATUS.IN_FLIGHT` until the start; and the start drops a scrub read
+  offered and not taken while the transaction scheduler's scrub port still sees it offered
+  (`a_scrub_hold` of `elb_txn_rmw`). `recovery_scrub` fails on these in both configurations
+  (`make test CFG=<cfg> TEST=recovery_scrub SEED=1`: `a_done_in_flight` in vision_main,
+  `a_scrub_hold` in dashcam_lite; `a_done_in_flight` at seeds 2 to 6 of dashcam_lite, run
+  separately). An init start within a few dozen cycles of the stop, before the
   replay buffer's flush has released every entry, could leave entries unreleased (software
   starts thousands of cycles later; not tested). A read that the DFI read watchdog declares lost
   while an alert sequence already runs is not acted on (the sequencer takes `rd_lost_i` only in
@@ -550,9 +556,9 @@ Function
 
 Verification
 - Known failures (`dv/tests/known_fail.txt` and `dv/unit/known_fail.txt`, each with the failure
-  it expects): `stream_rd` in both configurations, `col_rate` and `min_bw` in dashcam_lite,
-  `rmw_mix` and `row_hammer_race` in vision_main and the `rhm` unit testbench, each under its
-  known issue above (for `row_hammer_race` the `rhm` unit bench's hazard is a candidate).
+  it expects): `stream_rd` and `recovery_scrub` in both configurations, `col_rate` and `min_bw`
+  in dashcam_lite, `rmw_mix` and `row_hammer_race` in vision_main and the `rhm` unit testbench,
+  each under its known issue above (for `row_hammer_race` the `rhm` unit bench's hazard is a candidate).
 - New tests run in one configuration or with weak spots: `replay_no_bank_issue`,
   `crc_no_bank_issue` and `ref_deadline_alerts` run in vision_main only (two ranks).
   `ref_limit_rank1` runs in both, but dashcam_lite has one rank without stagger, so there it
