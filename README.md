@@ -430,9 +430,7 @@ Function
   max(fill, issue + `ALERT_WINDOW`) + 3 (doc/units/safety.rst, "Fault reporting"), which slows the
   patrol scrubber (two reads in flight). RMW reads and write-backs are counted in the statistics and
   the interference monitor of the port they serve; scrub reads in those of port 0.
-- Uncorrectable stop and second start: an init start within a few dozen cycles of the stop,
-  before the replay buffer's flush has released every entry, could leave entries unreleased
-  (software starts thousands of cycles later; not tested). While any partial write is
+- Uncorrectable stop and second start: while any partial write is
   unmerged the last free read entry is kept from port reads for its RMW read; with
   `RD_HP_RESERVE` = 1 that is the entry reserved for high-priority and regulated reads, so their
   reservation does not hold then (doc/units/arb.rst does not say so).
@@ -544,9 +542,9 @@ Function
 
 Verification
 - Known failures (`dv/tests/known_fail.txt` and `dv/unit/known_fail.txt`, each with the failure
-  it expects): `stream_rd` in both configurations, `col_rate` and `min_bw` in dashcam_lite,
-  `rmw_mix` and `row_hammer_race` in vision_main and the `rhm` unit testbench, each under its
-  known issue above (for `row_hammer_race` the `rhm` unit bench's hazard is a candidate).
+  it expects): `stream_rd` in both configurations, `col_rate` and `min_bw`
+  in dashcam_lite, `rmw_mix` and `row_hammer_race` in vision_main and the `rhm` unit testbench,
+  each under its known issue above (for `row_hammer_race` the `rhm` unit bench's hazard is a candidate).
 - New tests run in one configuration or with weak spots: `replay_no_bank_issue`,
   `crc_no_bank_issue` and `ref_deadline_alerts` run in vision_main only (two ranks).
   `ref_limit_rank1` runs in both, but dashcam_lite has one rank without stagger, so there it
