@@ -1,17 +1,22 @@
 // tb_ecc_scrub_env: one elb_ecc_scrub against a reference of the address walk written from the
 // specification (doc/units/ecc.rst, "Patrol scrubber"): every taken read must name the granule
 // the walk rule gives (start, increment, wrap after the end address or before a rank that is not
-// enabled), reads must be spaced by at least the interval (exactly the interval when nothing else
-// limits them), at most two may be in flight, and the counts (results, corrected, uncorrectable,
-// passes, pass pulses) must equal the read-path model's. The read-path model takes offers with
-// random backpressure and returns results in order after a random latency with random classes;
-// a read it marks lost retires with a lost_i pulse instead of a result and is counted nowhere (no
-// result, no pass), and IN_FLIGHT falls with it ("Reset, flush and elaboration checks").
+// enabled, restart at the start after a flush: at once with nothing offered, else once the offer
+// is taken), an offer must stay with a stable address until it is taken (also over a flush),
+// reads must be spaced by at least the interval (exactly the interval when nothing else limits
+// them; not checked across a flush, of which the specification says nothing), at most two may
+// be in flight, and the counts (results, corrected, uncorrectable, passes, pass pulses) must
+// equal the read-path model's. The read-path model takes offers with random backpressure and
+// returns results in order after a random latency with random classes; a read it marks lost
+// retires with a lost_i pulse instead of a result and is counted nowhere (no result, no pass),
+// and IN_FLIGHT falls with it ("Reset, flush and elaboration checks").
 // Phases: walk with backpressure and an end address moved while running, exact rate, the
-// in-flight bound, hold, ECC off, start above end, rank wrap, flush (the walk restarts at the
-// start and an offer not taken is dropped; the reads in flight stay and their results count
-// after it), lost reads (mixed with results while walking; an uncorrectable stop: the read of
-// the replay buffer lost, the read still queued returning after the flush), clears.
+// in-flight bound, hold, ECC off, start above end, rank wrap, flush (an offer not yet taken stays
+// over it, held, and is taken with its address, the next read is the start; the read in flight
+// stays and its result counts after it; a flush with nothing offered and one in the cycle the
+// offer is taken: the next read is the start), lost reads (mixed with results while walking; an
+// uncorrectable stop: the read of the replay buffer lost, the read still queued returning after
+// the flush), clears.
 `include "elb_typedefs.svh"
 
 module tb_ecc_scrub_env #(
@@ -119,6 +124,11 @@ module tb_ecc_scrub_env #(
   longint unsigned last_xfer;
   int unsigned int_at_xfer;
   bit have_xfer;
+  bit restart_pend;  // a flush met an offer not yet taken: the walk restarts once it is taken
+  bit held;  // the offer was not taken in the previous cycle
+  longint unsigned held_addr;  // ... its granule
+  longint unsigned last_taken;  // granule of the last read taken
+  int unsigned n_flush_xfer;  // reads taken in a flush cycle
   bit exact_rate;
   bit hold_ready_low;
   int unsigned p_ready;
@@ -162,6 +172,17 @@ module tb_ecc_scrub_env #(
   always @(posedge clk) begin
     cyc++;
     if (rst_n) begin
+      // valid/ready: once offered, the read stays offered with its address until it is taken,
+      // whatever hold, the interval or a flush do meanwhile.
+      if (held)
+        check(rd_valid && 64'(rd_addr) == held_addr, $sformatf(
+              "offer of granule %0h not taken, next cycle offer %0d of granule %0h",
+              held_addr,
+              rd_valid,
+              rd_addr
+              ));
+      held = rd_valid && !rd_ready;
+      held_addr = 64'(rd_addr);
       check(sts.waiting == rd_valid, "SCRUB_STATUS.WAITING differs from the offer");
       check(int'(sts.in_flight) == q.size(), $sformatf(
             "IN_FLIGHT %0d, model %0d", sts.in_flight, q.size()));
@@ -182,6 +203,12 @@ module tb_ecc_scrub_env #(
                   ));
         end
         exp_addr = walk_next(exp_addr, last);
+        // A flush restarts the walk at the start: after the offer it met, or after the read
+        // taken in its own cycle; the pass flag follows the walk rule.
+        if (restart_pend || flush) exp_addr = 64'(csr.scrub.start_addr) & AMASK;
+        if (flush) n_flush_xfer++;
+        restart_pend = 1'b0;
+        last_taken = 64'(rd_addr);
         lat = lat_min + ($urandom() % (lat_max - lat_min + 1));
         last_due = (cyc + lat > last_due) ? cyc + lat : last_due + 1;
         q.push_back('{due: last_due, last: last, lost: (($urandom() % 100) < p_lost)});
@@ -189,7 +216,15 @@ module tb_ecc_scrub_env #(
         int_at_xfer = csr.scrub.interval;
         have_xfer   = 1'b1;
         n_xfer++;
+      end else if (flush) begin
+        // Nothing taken in the flush cycle: an offer stays and the walk restarts after it, with
+        // nothing offered the walk restarts at once.
+        if (rd_valid) restart_pend = 1'b1;
+        else exp_addr = 64'(csr.scrub.start_addr) & AMASK;
       end
+      // The specification does not say whether a flush restarts the interval: the spacing to
+      // the previous read (one taken in the flush cycle included) is not checked across it.
+      if (flush) have_xfer = 1'b0;
       if (done_valid) begin
         check(q.size() > 0, "result returned with no read in flight (model)");
         if (q.size() > 0) begin
@@ -281,6 +316,7 @@ module tb_ecc_scrub_env #(
     int unsigned n;
     int unsigned n0;
     longint unsigned g0;
+    longint unsigned kept;
     done_o = 1'b0;
     n_check_o = 0;
     n_fail_o = 0;
@@ -393,9 +429,12 @@ module tb_ecc_scrub_env #(
     stop_and_check("rank wrap");
     csr.init.rank_en = elb_pkg::ELB_MAX_RANKS'((1 << NR) - 1);
 
-    // 8. Flush (the init start) with a read in flight and the next one offered, not taken: the
-    // offer is dropped and the walk restarts at the start, but the read in flight stays, and its
-    // result, coming after the flush, is counted ("Reset, flush and elaboration checks").
+    // 8. Flush (the init start), "Reset, flush and elaboration checks".
+    // (a) With a read in flight and the next one offered, not taken, and hold high as at the init
+    // start: the offer stays valid with its address over the flush and SCRUB_ADDR stays its
+    // granule until the read pool takes it; the read taken is that granule, and the walk restarts
+    // at the start after it (no read while held, then the start). The read in flight stays, and
+    // its result, coming after the flush, is counted.
     p_ready = 100;
     lat_min = 40;
     lat_max = 60;
@@ -415,31 +454,126 @@ module tb_ecc_scrub_env #(
       n++;
     end
     cycles(2);
+    kept = 64'(rd_addr);
     check(q.size() == 1 && rd_valid && int'(sts.in_flight) == 1, $sformatf(
           "flush: %0d in flight (model), offer %0d before the flush, one in flight and an offer \
 expected", q.size(), rd_valid));
+    check(kept == s + 2 && 64'(sts.addr) == kept, $sformatf(
+          "flush: offer of granule %0h, SCRUB_ADDR %0h before the flush, %0h expected",
+          kept,
+          sts.addr,
+          s + 2
+          ));
     g0 = e_gran;
+    n0 = n_xfer;
+    hold = 1'b1;
     flush = 1'b1;
     @(negedge clk);
     flush = 1'b0;
-    exp_addr = s;
-    have_xfer = 1'b0;
-    check(64'(sts.addr) == s && int'(sts.in_flight) == 1 && !rd_valid, $sformatf(
-          "flush: SCRUB_ADDR %0h (start %0h), in flight %0d (1 kept), offer %0d (dropped)",
-          sts.addr,
-          s,
-          sts.in_flight,
-          rd_valid
-          ));
-    @(negedge clk);
+    for (int c = 0; c < 20; c++) begin
+      check(rd_valid && 64'(rd_addr) == kept && 64'(sts.addr) == kept && int'(sts.in_flight) == 1,
+            $sformatf(
+                "flush: %0d cycles after it offer %0d of granule %0h (%0h kept), SCRUB_ADDR %0h, \
+in flight %0d (1 kept)", c, rd_valid, rd_addr, kept, sts.addr, sts.in_flight));
+      @(negedge clk);
+    end
+    check(n_xfer == n0, $sformatf("flush: %0d reads taken with ready low", n_xfer - n0));
+    // The read pool takes the kept offer while hold is still high.
     hold_ready_low = 1'b0;
+    wait_xfers(1, 20);
+    @(negedge clk);
+    check(last_taken == kept && 64'(sts.addr) == s, $sformatf(
+          "flush: read taken after it of granule %0h (kept offer %0h), then SCRUB_ADDR %0h (start \
+%0h)", last_taken, kept, sts.addr, s));
+    cycles(20);
+    check(n_xfer == n0 + 1 && !rd_valid && 64'(sts.addr) == s, $sformatf(
+          "flush: %0d reads taken, offer %0d, SCRUB_ADDR %0h while held (1, 0, start %0h expected)",
+          n_xfer - n0,
+          rd_valid,
+          sts.addr,
+          s
+          ));
+    hold = 1'b0;
     lat_min = 1;
     lat_max = 8;
-    wait_xfers(20, 2000);
+    wait_xfers(1, 2000);
+    check(last_taken == s, $sformatf(
+          "flush: read after the kept offer of granule %0h, start %0h expected", last_taken, s));
+    wait_xfers(19, 2000);
     stop_and_check("flush");
-    check(e_gran >= g0 + 21, $sformatf(
-          "flush: %0d results after the flush, the kept read and 20 new ones expected", e_gran - g0
+    check(e_gran >= g0 + 22, $sformatf(
+          "flush: %0d results after the flush, the kept read, the kept offer and 20 new ones \
+expected", e_gran - g0));
+
+    // (b) With nothing offered (the interval not yet run out): the walk restarts at once; the
+    // next read is the start.
+    lat_min = 1;
+    lat_max = 8;
+    s = rnd_addr(rank_top - 1000);
+    start_walk(s, s + 500, 40);
+    wait_xfers(3, 500);
+    cycles(10);
+    check(!rd_valid && exp_addr == s + 3 && 64'(sts.addr) == exp_addr, $sformatf(
+          "flush, nothing offered: offer %0d, SCRUB_ADDR %0h before the flush, none and %0h \
+expected", rd_valid, sts.addr, s + 3));
+    n0 = n_xfer;
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    check(64'(sts.addr) == s && !rd_valid, $sformatf(
+          "flush, nothing offered: SCRUB_ADDR %0h after it (start %0h), offer %0d",
+          sts.addr,
+          s,
+          rd_valid
           ));
+    wait_xfers(1, 200);
+    check(n_xfer == n0 + 1 && last_taken == s, $sformatf(
+          "flush, nothing offered: next read of granule %0h, start %0h expected", last_taken, s));
+    wait_xfers(4, 1000);
+    stop_and_check("flush, nothing offered");
+
+    // (c) In the cycle the offer is taken: the read taken is the walk's granule and the next
+    // read is the start.
+    s = rnd_addr(rank_top - 1000);
+    start_walk(s, s + 500, 1);
+    wait_xfers(3, 500);
+    hold_ready_low = 1'b1;
+    n = 0;
+    while (!rd_valid && n < 100) begin
+      @(negedge clk);
+      n++;
+    end
+    cycles(3);
+    kept = 64'(rd_addr);
+    check(rd_valid && kept != s && kept == exp_addr, $sformatf(
+          "flush with the transfer: offer %0d of granule %0h, walk %0h, not the start %0h expected",
+          rd_valid,
+          kept,
+          exp_addr,
+          s
+          ));
+    n0 = n_xfer;
+    n  = n_flush_xfer;
+    // Ready is driven at the falling edge: released here, it rises at the next one, together
+    // with the flush.
+    @(posedge clk);
+    hold_ready_low = 1'b0;
+    @(negedge clk);
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    check(
+        n_flush_xfer == n + 1 && n_xfer == n0 + 1, $sformatf(
+        "flush with the transfer: %0d reads taken in the flush cycle, 1 expected", n_flush_xfer - n
+        ));
+    check(last_taken == kept && 64'(sts.addr) == s, $sformatf(
+          "flush with the transfer: read of granule %0h (offer %0h), then SCRUB_ADDR %0h (start \
+%0h)", last_taken, kept, sts.addr, s));
+    wait_xfers(1, 200);
+    check(last_taken == s, $sformatf(
+          "flush with the transfer: next read of granule %0h, start %0h expected", last_taken, s));
+    wait_xfers(4, 1000);
+    stop_and_check("flush with the transfer");
 
     // 9. Lost reads: lost_i retires the oldest read in flight with no result. (a) Mixed with
     // results while walking short passes, so that some lost reads are the last of their pass
@@ -488,8 +622,6 @@ expected", q.size(), rd_valid));
     flush = 1'b1;
     @(negedge clk);
     flush = 1'b0;
-    exp_addr = s;
-    have_xfer = 1'b0;
     check(64'(sts.addr) == s && int'(sts.in_flight) == 1, $sformatf(
           "stop: SCRUB_ADDR %0h (start %0h), in flight %0d after the flush (1 kept)",
           sts.addr,
@@ -503,7 +635,7 @@ expected", q.size(), rd_valid));
     lat_max = 8;
     wait_xfers(10, 2000);
     stop_and_check("stop");
-    check(e_gran >= n0 + 11, $sformatf(
+    check(e_gran >= g0 + 11, $sformatf(
           "stop: %0d results after the flush, the kept read and 10 new ones expected", e_gran - g0
           ));
 
