@@ -880,8 +880,8 @@ release of the safety monitor (``doc/units/safety.rst``, "Replay sequence", step
 its data lost. A loss is counted nowhere and retires the oldest entry, one per cycle, in a cycle
 without a result (a loss meeting a result waits). So a pass whose last read is lost is not
 counted, or is counted at a neighbouring read when an older read's result is still on its way.
-``flush_i`` (the init start) restarts the walk at ``SCRUB_START``, after an offered read not yet
-taken (the offer stays valid with its address until the read pool takes it: a stop can leave
+``flush_i`` (the init start) clears the interval count and restarts the walk at ``SCRUB_START``,
+after an offered read not yet taken (the offer stays valid with its address until the read pool takes it: a stop can leave
 it in the handshake), and keeps the in-flight FIFO: a scrub read still queued in the read pool at an uncorrectable stop
 issues after the new init (``doc/units/init.rst``, "Second start") and its result is counted
 then, once, with its pass flag from the old walk. An init start with scrub reads in flight
