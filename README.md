@@ -338,11 +338,11 @@ Core clock, area and layout
 - The clock-domain crossing constraints (`syn/elb_cdc.tcl`: Gray pointers bounded to the smaller
   of the two periods) apply in the `dashcam_lite` synthesis above, which meets aclk and pclk with
   margin.
-- Files above the coding standard's 600 lines: `elb_safety` (1,011), `elb_regs_file` (955),
+- Files above the coding standard's 600 lines: `elb_safety` (1,039), `elb_regs_file` (955),
   `elb_port` (950), `elb_txn_sched` (858, about 140 of them assertions), `elb_init_train` (829),
-  `elb_port_cdc` (725), `elb_safety_replay` (707), `elb_init` (634), `elb_dbuf_rob` (624); the
-  top `elb_ddrc` (1,378) and the packages are declarations and connections (the register map
-  package is generated).
+  `elb_safety_replay` (765), `elb_port_cdc` (725), `elb_init` (634), `elb_dbuf_rob` (624),
+  `elb_refresh` (620); the top `elb_ddrc` (1,385) and the packages are declarations and
+  connections (the register map package is generated).
 
 Performance
 - One-port streaming misses 90 % of the DFI read slots (figure and conditions in the results
@@ -465,14 +465,21 @@ Function
   until software disables the ports and starts init again, and no refresh, ZQ or power command
   issues while stopped (the DRAM contents are lost at that start). An urgent refresh waits for a
   running replay sequence only up to the sequence's next refresh window, and a REF that its
-  device ignored is handed back to the refresh unit at the capture of the sequence or restart
-  that its alert starts and issued again in that window, once per alert that hits it
+  device may have ignored is handed back at the capture that ends its alert's hold and issued
+  again in the window before that attempt's PREA, once per alert that hits it
   (doc/units/safety.rst, "Refresh hand-back", "Refresh window"); with restarts on every re-issued
-  REF the wait grows by one window bound per restart, which software keeps below one interval
-  only for the restarts it allows. That bound assumes the replay buffer has room for the REF (a
-  very long sequence filling it keeps the window closed), and a controller update already past
-  its start when the alert came can take its PREA in the window and overlap the replay (the
-  safety unit cannot tell the update's PREA from the refresh's). An AW or AR async-FIFO parity
+  REF the wait grows by one bound per restart, which software keeps below one interval only for
+  the restarts it allows. In each window the lower ranks' urgent REFs come first, one operation
+  at a time, and a re-issued REF waits there for the tRFC of its first issue, so a rank can wait
+  up to about one tRFC per lower rank whose REF was hit too. That bound assumes the replay buffer
+  has room for the REF (a very long sequence filling it keeps the window closed), and a
+  controller update already past its start when the alert came can take its PREA in the window
+  and overlap the replay (the safety unit cannot tell the update's PREA from the refresh's). The
+  lost-read path inside a running sequence, the window before the PREA and the scrub-read loss
+  at an uncorrectable stop run in the top-level tests `alert_rd_lost`, `ref_urgent_alerts` and
+  `recovery_scrub` and in the unit benches `safety_alert` and `ecc_scrub`; a lost read during the
+  release at a sequence's end and an init start during the uncorrectable release are checked by
+  reading the RTL only. An AW or AR async-FIFO parity
   error is answered as a decode error with the ID and length as read. Async-FIFO parity errors of
   several ports in one cycle count once. `fault_detect` checks B and R async FIFO parity only
   without backpressure. A REF that the alert sequence hands back is issued again also where its device
