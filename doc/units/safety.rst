@@ -1134,15 +1134,18 @@ configurations unless noted): ``ca_parity_replay``, ``alert_b2b``, ``safety_corn
 ``fault_inject``, ``fault_inject_data``, ``fault_detect``, ``fault_both`` (``dashcam_lite``),
 ``dfi_tmo_once``, ``init_grant_timeout``, ``train_alert``, ``wr_crc_rate``, ``wr_crc_inject``,
 ``wr_crc``, ``wr_crc_persist``, ``wr_crc_rd_hold``, ``wr_crc_race``, ``recovery_start``,
-``recovery_rmw``, ``recovery_rmw_pool``, ``replay_ecc_once``, ``ref_urgent_alerts``,
-``alert_power_down``, ``replay_no_bank_issue``, ``crc_no_bank_issue`` and ``ref_deadline_alerts``
-(``vision_main``); the unit testbenches ``safety_flt``, ``safety_alert`` and ``safety_refback``
+``recovery_rmw``, ``recovery_rmw_pool``, ``recovery_scrub``, ``alert_rd_lost``,
+``replay_ecc_once``, ``ref_urgent_alerts``,
+``alert_power_down``, ``replay_no_bank_issue``, ``crc_no_bank_issue``, ``ref_deadline_alerts`` and
+``ref_deadline_restarts`` (``vision_main``); the unit testbenches ``safety_flt``, ``safety_alert`` and ``safety_refback``
 (seeds 1 and 2, ``dv/unit/unit_tests.txt``). None of them is a listed known failure; results:
 README, verification status and known issues. The lost-read path runs only with the PHY model's
-dropped-burst hooks: in ``fault_detect`` (one port read dropped: SLVERR and the stop) and in the
+dropped-burst hooks: in ``fault_detect`` (one port read dropped: SLVERR and the stop), in the
 second case of ``recovery_rmw`` (the read-modify-write read of a partial write dropped, with every
 read of the 1,000 cycles after it; after the recovery start that write issues and the pools
-drain).
+drain) and in ``alert_rd_lost`` (reads lost under traffic, and during a replay: the sequence ends
+in ``CA_PAR_UE`` and the recovery start works); a loss during the release at a sequence's end and
+an init start during the uncorrectable release are checked by reading the RTL only.
 
 Checks outside the suite, not repeated on this revision: an injection into each of the five async
 FIFOs of a port showed the marking stated above; glitch, write-CRC (7, 8 and 24 nCK, one right
