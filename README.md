@@ -214,8 +214,8 @@ m28 waived, 0 survivors, 0 errors. The figures of the table above are from that 
 camera-mix variants, run separately on the same RTL.
 
 Synthesis and layout. `make synth CFG=dashcam_lite` of this revision's RTL (ABC over three
-processes, 17 minutes beside other runs): 333,991 cells (49,712 flops), 45,389.1 um^2; worst
-setup slack before placement at the slow corner core_clk +276.9 ps, aclk +535.9 / +533.3 ps, pclk
+processes, 21 minutes beside other runs): 333,409 cells (49,718 flops), 45,362.6 um^2; worst
+setup slack before placement at the slow corner core_clk +251.7 ps, aclk +520.3 / +555.6 ps, pclk
 +6,736.6 ps, 0 failing endpoints (worst path from the safety monitor's replay-buffer head through
 the data buffers and a port back into the safety monitor's injection count, depth 50). `make synth
 CFG=vision_main` (ABC over four processes, 2 h 50 min beside other runs), of this revision's RTL
@@ -232,11 +232,12 @@ Layout unit by unit (`make pnr CFG=dashcam_lite PNR_UNITS=<unit>`, `PNR_JOBS=3`,
 each), stock OpenROAD flow, 400 / 500 / 100 MHz, with the constraints of doc/integration.rst
 ("Timing constraints and sign-off": each crossing bit cut within one period from the whole
 design's timing, 0 ps minimum delays counted from the unit's own clock tree, the core reset timed
-as a core_clk input; setup, hold, recovery and removal at both corners). The refresh unit, whose
-RTL changed in this revision, is laid out on this revision's `dashcam_lite` netlist (before one
-logic-neutral rewrite: three compares of the device's count made one function); the other
-nine rows are the layouts of the previous revision's netlist, whose RTL for those units is the
-same (not laid out again). A unit's input bits that drive nothing in its
+as a core_clk input; setup, hold, recovery and removal at both corners). The refresh unit and the
+patrol scrubber, whose RTL changed in this revision, are laid out on this revision's
+`dashcam_lite` netlist, with the hold repair aiming at 20 ps of margin (`syn/config.mk`; the
+scrubber missed removal by 4.0 ps at the fast corner without it); the other eight rows are
+layouts of earlier revisions' netlists, whose RTL for those units is the same (not laid out
+again, and without that margin). A unit's input bits that drive nothing in its
 netlist (configuration fields it does not use) are removed before layout, so the dies are sized by
 cell area (about 50 % utilization): the first ten units kept 180 to 1,205 of their 2,944 to 3,623
 port bits (the firewall log all 477).
@@ -245,10 +246,10 @@ port bits (the firewall log all 477).
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | init | 5,564 | 596.7 | 49.0 % | +133.4 / +220.9 ps | +21.3 / +5.4 ps | +1,507.0 / +8.3 ps | 0.0 ps | 0 | 0 | met | `make pnr CFG=dashcam_lite PNR_UNITS=init` |
 | interference monitor | 4,473 | 538.1 | 46.9 % | +146.1 / +239.3 ps | +14.6 / +4.5 ps | +1,675.1 / +3.9 ps | 0.0 ps | 0 | 0 | met | `make pnr CFG=dashcam_lite PNR_UNITS=intf_mon` |
-| refresh | 3,436 | 372.5 | 47.9 % | -17.4 / +45.6 ps | +13.5 / +2.9 ps | +1,605.0 / -1.1 ps | -17.4 ps | 0 | 0 | MISS | `make pnr CFG=dashcam_lite PNR_UNITS=refresh` |
+| refresh | 3,468 | 374.9 | 48.2 % | -10.5 / +45.9 ps | +51.5 / +21.4 ps | +1,520.1 / +26.2 ps | -10.5 ps | 0 | 0 | MISS | `make pnr CFG=dashcam_lite PNR_UNITS=refresh` |
 | power | 2,084 | 223.7 | 51.3 % | +200.4 / +284.9 ps | +23.8 / +7.5 ps | +1,684.5 / +3.2 ps | 0.0 ps | 0 | 0 | met | `make pnr CFG=dashcam_lite PNR_UNITS=power` |
 | ECC error log | 2,098 | 234.7 | 53.9 % | +88.4 / +136.9 ps | +5.6 / +2.8 ps | +1,685.6 / +0.2 ps | 0.0 ps | 0 | 0 | met | `make pnr CFG=dashcam_lite PNR_UNITS=ecc_log` |
-| patrol scrubber | 1,856 | 205.9 | 52.4 % | +224.9 / +337.2 ps | +24.2 / +9.4 ps | +1,657.8 / +5.0 ps | 0.0 ps | 0 | 0 | met | `make pnr CFG=dashcam_lite PNR_UNITS=ecc_scrub` |
+| patrol scrubber | 1,918 | 209.0 | 53.2 % | +239.7 / +376.3 ps | +37.7 / +16.2 ps | +1,646.3 / +19.8 ps | 0.0 ps | 0 | 0 | met | `make pnr CFG=dashcam_lite PNR_UNITS=ecc_scrub` |
 | bank machines | 8,058 | 924.3 | 48.1 % | -167.7 / -77.5 ps | +17.7 / +5.5 ps | +1,538.1 / +6.9 ps | -7,397.9 ps | 0 | 0 | MISS | `make pnr CFG=dashcam_lite PNR_UNITS=bank_ctrl` |
 | command scheduler | 11,240 | 1,258.8 | 46.7 % | -178.6 / +3.0 ps | +23.3 / +9.9 ps | +1,607.5 / +7.3 ps | -463.0 ps | 0 | 0 | MISS | `make pnr CFG=dashcam_lite PNR_UNITS=cmd_sched` |
 | port arbiter | 5,296 | 604.0 | 49.6 % | -175.9 / -47.5 ps | +0.1 / -3.2 ps | +1,553.5 / -2.4 ps | -1,827.8 ps | 0 | 0 | MISS | `make pnr CFG=dashcam_lite PNR_UNITS=port_arb` |
@@ -260,8 +261,8 @@ the unit (the bank machines' next candidate into their order keys, depth 5; the 
 requests into their readies, depth 9; a port's write request into the pool insertion, depth 11,
 where the port arbiter also misses hold by 3.2 ps and removal by 2.4 ps at the fast corner; the
 command scheduler's maintenance grant into the extra-REF done pulse to activation counting, depth
-4, with 101 ps of the period left to the unit by its budget, where the refresh unit also misses
-removal by 1.1 ps at the fast corner), and the firewall log misses removal by 1.9 ps. The other eight units are not laid out and `make sta CFG=dashcam_lite` has not
+4, with 101 ps of the period left to the unit by its budget), and the firewall log misses
+removal by 1.9 ps. The other eight units are not laid out and `make sta CFG=dashcam_lite` has not
 run (known issues, `make pnr`).
 
 CI time: `.ci/run` of this revision took 1,167 s on an 8-core host with no other run beside it
