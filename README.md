@@ -293,15 +293,15 @@ Core clock, area and layout
   (doc/architecture.rst, "Scheduler datapath in index form"; MISS): pick entries 42.0k, candidate
   extraction 34.9k, age matrices 25.0k, pick banks 16.4k, pool read ports 15.6k, ordering 15.1k
   (unit synthesis).
-- `make pnr CFG=dashcam_lite` has not passed, after four attempts at the layout of the result
+- `make pnr CFG=dashcam_lite` has not passed, after five attempts at the layout of the result
   (MISS): of the 18 units of `syn/pnr_units.txt` the ten in the layout table above are laid out
-  (the refresh unit on this revision's netlist, the others on the previous revision's with the
-  same RTL), five of them meeting setup, hold, recovery and removal at both corners, and the bank
-  machines, the command scheduler, the port arbiter (setup through port-to-port paths, about -170
-  ps at the slow corner), the refresh unit (setup -17.4 ps on the extra-REF done pulse, the
-  combinational end of the command scheduler's grant; removal -1.1 ps; two layouts of this
-  revision, the second after the pulse's decode was registered: -16.9 and -17.4 ps) and the
-  firewall log (removal, -1.9 ps) missing; the other eight are not laid out (the AXI ports, the transaction scheduler, the DFI
+  (the refresh unit and the patrol scrubber on this revision's netlist, the others on earlier
+  revisions' with the same RTL), five of them meeting setup, hold, recovery and removal at both
+  corners, and the bank machines, the command scheduler, the port arbiter (setup through
+  port-to-port paths, about -170 ps at the slow corner), the refresh unit (setup -10.5 ps on the
+  extra-REF done pulse, the combinational end of the command scheduler's grant; -16.9 and -17.4
+  ps in the two layouts of the previous revision, whose RTL of the pulse is the same) and the
+  firewall log (removal, -1.9 ps, laid out before the hold repair's margin) missing; the other eight are not laid out (the AXI ports, the transaction scheduler, the DFI
   interface, the data buffers, the ECC datapath, the safety monitor, the register block and
   activation counting: 17,000 to 50,000 cells each, not started before this revision was
   submitted). So `make sta CFG=dashcam_lite` (the assembled units at both corners) has not run on laid-out units, and the
