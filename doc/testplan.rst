@@ -561,12 +561,14 @@ test                       what it does and checks
                            command (those in the replay buffer left it), ``SCRUB_GRANULES`` the
                            results at the scrub port; about 3,900 cycles later ports off,
                            ``INIT_CTRL.START``: while the init runs the same reads in flight, no
-                           offer, ``SCRUB_ADDR`` = ``SCRUB_START``, no result or count since the
-                           alert; training-done, ``SCRUB_INTERVAL`` 0, ports on: every scrub read
-                           queued at the start and every one taken after it (the first at
-                           ``SCRUB_START``) issues once on the DFI with one result,
-                           ``SCRUB_GRANULES`` grows by their number, ``SCRUB_CE`` / ``SCRUB_UE``
-                           by the classes of their stored code words (own SECDED),
+                           result or count since the alert; an offer pending at the start stays
+                           (``WAITING``, ``SCRUB_ADDR`` its granule), is the first read taken after
+                           it and the next read is at ``SCRUB_START``; with none pending no offer,
+                           ``SCRUB_ADDR`` = ``SCRUB_START`` and the first read taken there;
+                           training-done, ``SCRUB_INTERVAL`` 0, ports on: every scrub read queued
+                           at the start and every one taken after it issues once on the DFI with
+                           one result, ``SCRUB_GRANULES`` grows by their number, ``SCRUB_CE`` /
+                           ``SCRUB_UE`` by the classes of their stored code words (own SECDED),
                            ``SCRUB_PASSES`` not; no scrub read in flight or offered after the
                            drain (bound and watchdog of ``recovery_rmw``); every queued write
                            issues after the init; then random traffic passes the scoreboard

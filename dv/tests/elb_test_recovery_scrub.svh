@@ -3,8 +3,9 @@
 // "Replay sequence", step 7; init unit specification, "Second start"). Rule: a scrub read is
 // counted once, for that read; a scrub read released from the replay buffer at the stop with its
 // data lost gives no result and leaves the in-flight count; one still queued in the read pool
-// issues after the new init and is counted then; the init start restarts the walk at
-// SCRUB_START and drops an offer not yet taken, but keeps the reads in flight.
+// issues after the new init and is counted then; the init start keeps the reads in flight and
+// an offer not yet taken (valid with its address until the read pool takes it), and restarts the
+// walk at SCRUB_START once that offer is taken (at once with none).
 // CA parity on, REPLAY_CTRL.EN = 0. Each case writes the first NFILL granules of the packed
 // order (scrub reads before the stop read clean data), then runs the scrubber over the whole
 // capacity (SCRUB_START 0, SCRUB_END the configuration's top, SCRUB_AGE_LIMIT 32,
@@ -16,12 +17,16 @@
 // step 7 gives it): SCRUB_STATUS.IN_FLIGHT is the scrub reads taken without a column command
 // (the released ones left it), SCRUB_GRANULES the results seen at the scrub port, no SCRUB_CE,
 // SCRUB_UE or pass. About 3,900 cycles after the stop software disables the ports and writes
-// INIT_CTRL.START; while the init runs SCRUB_STATUS shows the same reads in flight and no
-// offer, SCRUB_ADDR is SCRUB_START, and no result came and nothing was counted from the alert
-// on; after the training-done interrupt software writes SCRUB_INTERVAL = 0 and enables the
-// ports. After the drain of the pools (bound and progress watchdog of elb_test_recovery_rmw):
-// every scrub read queued at the start, and every one taken after it (the first at
-// SCRUB_START), issues exactly once on the DFI, with one result each; SCRUB_GRANULES grows by
+// INIT_CTRL.START; while the init runs SCRUB_STATUS shows the same reads in flight, and no result
+// came and nothing was counted from the alert on. An offer pending at the start (offered at the
+// scrub port before it and not taken; the stop holds any new one) stays: SCRUB_STATUS.WAITING
+// is set, SCRUB_ADDR is its granule (the walk's next after the last read taken), it is the
+// first read taken after the start and the read after it is at SCRUB_START. With none pending
+// WAITING is clear, SCRUB_ADDR is SCRUB_START and so is the first read taken after the start.
+// After the training-done interrupt software writes SCRUB_INTERVAL = 0 and enables the ports.
+// After the drain of the pools (bound and progress watchdog of elb_test_recovery_rmw): every
+// scrub read queued at the start, and every one taken after it (the pending offer among them),
+// issues exactly once on the DFI, with one result each; SCRUB_GRANULES grows by
 // that number, SCRUB_CE and SCRUB_UE by the classes the stored code words give at each read's
 // issue (testbench SECDED; the DRAM content is lost at the start), SCRUB_PASSES by the reads of
 // SCRUB_END among them (none); SCRUB_STATUS shows no read in flight or offered. Every write
@@ -43,6 +48,7 @@ class elb_test_recovery_scrub extends elb_test_recovery_rmw;
   bit [31:0] addr_init;  // SCRUB_ADDR during the recovery init
   bit [3:0][31:0] cnt_init;  // scrub counts during the recovery init (see scrub_counts)
   int unsigned n_take_init;  // scrub reads taken at the scrub port before the start
+  int unsigned n_off_init;  // scrub reads offered at the scrub port before the start
   int unsigned n_iss_init;  // scrub column commands before the start
   int unsigned n_res_init;  // scrub results before the start
   bit cls_on;  // the class watcher runs
@@ -183,14 +189,16 @@ class elb_test_recovery_scrub extends elb_test_recovery_rmw;
     cls_done = 1;
   endtask
 
-  // Right after INIT_CTRL.START: the logs' counts at the start and the class watcher from here
-  // on (nothing issues during the init); once STATUS.INIT_BUSY shows the init running (polled),
+  // Right after INIT_CTRL.START: the logs' counts at the start (the stop holds new offers, so an
+  // offer not taken by now was pending at the start) and the class watcher from here on (nothing
+  // issues during the init); once STATUS.INIT_BUSY shows the init running (polled),
   // the scrubber's state during the init.
   virtual task after_start(string what);
     bit [31:0] v;
     int unsigned k;
     if (!hooks_on) return;
     n_take_init = env.scrub_take_c.size();
+    n_off_init = env.scrub_off_c.size();
     n_iss_init = n_scrub_cols();
     n_res_init = env.scrub_done_c.size();
     n_cls = 0;
@@ -250,7 +258,8 @@ class elb_test_recovery_scrub extends elb_test_recovery_rmw;
     bit [3:0][31:0] c_stop, c_end;
     int unsigned np, gb, n_alert, n_ue, n_ce, n_q, n_part, n_overlap;
     int unsigned n_take, n_iss, n_res, q_stop, n_lost, q_init, n_take1, n_iss1, n_res1;
-    int unsigned n_inj, n_rel;
+    int unsigned n_inj, n_rel, n_pend;
+    bit [31:0] pend_a;
     longint unsigned t_stop, t_start, t_wait, t_alert, e;
     bit seen;
     np = env.cfg.num_ports;
@@ -422,18 +431,23 @@ class elb_test_recovery_scrub extends elb_test_recovery_rmw;
     scrub_counts(c_end);
     env.scrub_log_on = 0;
     q_init = n_take_init - n_iss_init;
+    // An offer pending at the start: offered before it and not taken (at most one at a time);
+    // its granule is the walk's next after the last read taken (the reads before the stop stay
+    // below NFILL, checked above, so it is that read's granule + 1; SCRUB_START with none taken).
+    n_pend = n_off_init - n_take_init;
+    pend_a = (n_take_init > 0) ? 32'(env.scrub_take_a[n_take_init-1]) + 1 : 0;
     n_take1 = env.scrub_take_c.size() - n_take_init;
     n_iss1 = n_scrub_cols() - n_iss_init;
     n_res1 = env.scrub_done_c.size() - n_res_init;
     note($sformatf(
-         "%s: init start at %0d: %0d scrub reads queued; SCRUB_STATUS %08h, SCRUB_ADDR %0h, %s",
+         "%s: init start at %0d: %0d scrub reads queued, %0d offered, not taken (walk next %0h); %s",
          what,
          t_start,
          q_init,
-         st_init,
-         addr_init,
-         counts_str(
-             cnt_init
+         n_pend,
+         pend_a,
+         $sformatf(
+             "SCRUB_STATUS %08h, SCRUB_ADDR %0h, %s", st_init, addr_init, counts_str(cnt_init)
          )
          ));
     note($sformatf(
@@ -463,7 +477,7 @@ class elb_test_recovery_scrub extends elb_test_recovery_rmw;
             ));
     // From the alert to the start: no result (the buffer releases nothing from the alert on,
     // RES_MARGIN cycles for the last release's decode), nothing counted; the init start keeps
-    // the reads in flight, drops the offer and restarts the walk.
+    // the reads in flight and an offer not yet taken, and restarts the walk after that offer.
     check(n_between(env.scrub_done_c, t_alert + RES_MARGIN, t_start) == 0, $sformatf(
           "%s: %0d scrub results between ALERT_n + %0d and the init start",
           what,
@@ -482,23 +496,70 @@ class elb_test_recovery_scrub extends elb_test_recovery_rmw;
               cnt_init
           )
           ));
-    check(in_flight(st_init) == q_init && !waiting(st_init), $sformatf(
-          "%s: SCRUB_STATUS %08h during the init: %0d in flight, expected %0d, and no offer",
+    check(n_pend <= 1, $sformatf(
+          "%s: %0d scrub reads offered and not taken at the init start, at most one expected",
           what,
-          st_init,
-          in_flight(
-              st_init
-          ),
-          q_init
+          n_pend
           ));
-    check(addr_init == 0, $sformatf(
-          "%s: SCRUB_ADDR %0h during the init, SCRUB_START 0 expected", what, addr_init));
-    if (n_take1 > 0)
-      check(env.scrub_take_a[n_take_init] == 0, $sformatf(
-            "%s: first scrub read taken after the init at %0h, SCRUB_START 0 expected",
+    if (n_pend > 0) begin
+      // The offer pending at the start stays with its granule; the walk restarts after it.
+      check(in_flight(st_init) == q_init && waiting(st_init), $sformatf(
+            "%s: SCRUB_STATUS %08h during the init: %0d in flight, expected %0d, %s",
             what,
-            env.scrub_take_a[n_take_init]
+            st_init,
+            in_flight(
+                st_init
+            ),
+            q_init,
+            "and the offer pending at the start waiting"
             ));
+      check(addr_init == pend_a, $sformatf(
+            "%s: SCRUB_ADDR %0h during the init, %0h expected (the offer pending at the start)",
+            what,
+            addr_init,
+            pend_a
+            ));
+      check(n_take1 >= 2, $sformatf(
+            "%s: %0d scrub reads taken after the init start, %s",
+            what,
+            n_take1,
+            "the pending offer and one at SCRUB_START expected"
+            ));
+      if (n_take1 >= 1)
+        check(env.scrub_take_a[n_take_init] == 64'(pend_a), $sformatf(
+              "%s: first scrub read taken after the init start at %0h, %0h expected (%s)",
+              what,
+              env.scrub_take_a[n_take_init],
+              pend_a,
+              "the offer pending at the start"
+              ));
+      if (n_take1 >= 2)
+        check(env.scrub_take_a[n_take_init+1] == 0, $sformatf(
+              "%s: second scrub read taken after the init start at %0h, SCRUB_START 0 expected",
+              what,
+              env.scrub_take_a[n_take_init+1]
+              ));
+    end else begin
+      check(in_flight(st_init) == q_init && !waiting(st_init), $sformatf(
+            "%s: SCRUB_STATUS %08h during the init: %0d in flight, expected %0d, and no offer",
+            what,
+            st_init,
+            in_flight(
+                st_init
+            ),
+            q_init
+            ));
+      check(addr_init == 0, $sformatf(
+            "%s: SCRUB_ADDR %0h during the init, SCRUB_START 0 expected", what, addr_init));
+      check(n_take1 >= 1, $sformatf(
+            "%s: no scrub read taken after the init start, one at SCRUB_START expected", what));
+      if (n_take1 >= 1)
+        check(env.scrub_take_a[n_take_init] == 0, $sformatf(
+              "%s: first scrub read taken after the init at %0h, SCRUB_START 0 expected",
+              what,
+              env.scrub_take_a[n_take_init]
+              ));
+    end
     // After the init: each queued read and each read taken since issues once, one result each,
     // counted once.
     check(n_iss1 == q_init + n_take1, $sformatf(
