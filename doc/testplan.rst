@@ -548,6 +548,17 @@ test                       what it does and checks
                            error every 150 to 400 cycles (rotating command kinds, restarts
                            within ``RETRY_MAX``): no refresh rule of the device model flagged,
                            no ``REF_DEADLINE``, no uncorrectable fault
+``ref_deadline_restarts``  the setup of ``ref_deadline_alerts`` with the device model's ALERT_n
+                           width drawn per error from 30 to 100 nCK and up to ``RETRY_MAX`` (3)
+                           restarts per sequence; errors aimed, while ``REF_STATUS`` shows a rank
+                           at the postponement limit or one short of it, at that rank's next REF
+                           and at the other rank's REF or ZQCS that follows a REF within the
+                           alert window: no device model rule flagged (at most 8 postponed;
+                           ``refresh_periodic`` off once a rank has had P + I - 1 REFs handed
+                           back by the hand-back rule, past the pull-in bound of "Refresh per
+                           rank"), no ``REF_DEADLINE``, no ``CA_PAR_UE``, no ``fault_ue`` rise,
+                           an alert for at least half of the errors and for an aimed error of
+                           each kind, ``CA_PAR_CE`` counted, every beat checked
 ``ref_urgent_alerts``      CA parity on in persistent mode (MR5 A9), open page, tREFI / 8,
                            write-drain watermarks 1 and 0 and sequential writes of every port on
                            every rank without a break (the refreshes wait until urgent); per
@@ -773,9 +784,9 @@ Power-down, self-refresh, quiesce        power_down, quiesce,         device mod
 CA parity replay (ALERT_n)               ca_parity_replay,            memory model injection
                                          alert_b2b, safety_corner,
                                          unit ``safety_alert``
-REF hand-back of an alert's window       ref_urgent_alerts, unit      device model refresh
-                                         ``safety_refback``           debt, REF counts per
-                                                                      rank of the bench
+REF hand-back of an alert's window       ref_urgent_alerts,           device model refresh
+                                         ref_deadline_restarts,       debt, REF counts per
+                                         unit ``safety_refback``      rank of the bench
 Training (write leveling, gate, eye)     training, train_alert,       PHY model training counts,
 of every rank, alert during training     init_paths, every test
                                                                       rules ``wrlvl_strobe``,

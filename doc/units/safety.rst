@@ -1107,9 +1107,10 @@ configurations unless noted): ``ca_parity_replay``, ``alert_b2b``, ``safety_corn
 ``dfi_tmo_once``, ``init_grant_timeout``, ``train_alert``, ``wr_crc_rate``, ``wr_crc_inject``,
 ``wr_crc``, ``wr_crc_persist``, ``wr_crc_rd_hold``, ``wr_crc_race``, ``recovery_start``,
 ``recovery_rmw``, ``recovery_rmw_pool``, ``replay_ecc_once``, ``ref_urgent_alerts``,
-``alert_power_down``, ``replay_no_bank_issue``, ``crc_no_bank_issue`` and ``ref_deadline_alerts``
-(``vision_main``); the unit testbenches ``safety_flt``, ``safety_alert`` and ``safety_refback``
-(seeds 1 and 2, ``dv/unit/unit_tests.txt``). None of them is a listed known failure; results:
+``alert_power_down``, ``replay_no_bank_issue``, ``crc_no_bank_issue``, ``ref_deadline_alerts``
+and ``ref_deadline_restarts`` (``vision_main``); the unit testbenches ``safety_flt``,
+``safety_alert`` and ``safety_refback`` (seeds 1 and 2, ``dv/unit/unit_tests.txt``). None of them
+but ``ref_deadline_restarts`` is a listed known failure; results:
 README, verification status and known issues. The lost-read path runs only with the PHY model's
 dropped-burst hooks: in ``fault_detect`` (one port read dropped: SLVERR and the stop) and in the
 second case of ``recovery_rmw`` (the read-modify-write read of a partial write dropped, with every

@@ -151,6 +151,10 @@ CFG
   int unsigned lp_release = 0;  // cycles dfi_lp_ack stays high after both requests fell
   int alert_extra = -1;  // nCK beyond PL to ALERT_n low; -1: ceil(6 ns / tCK)
   int alert_pw = -1;  // ALERT_n low time, nCK; -1: by speed (elb_ddr4_alert_pw)
+  // CA parity ALERT_n low time drawn per error in [par_pw_min, par_pw_max] nCK from the model's
+  // generator; -1: the fixed alert_pw above.
+  int par_pw_min = -1;
+  int par_pw_max = -1;
   // Write CRC alert (tCRC_ALERT, tCRC_ALERT_PW): delay after the burst and pulse width, nCK,
   // drawn per error in [min, max]; -1: the standard's range (ceil(3 ns), floor(13 ns); 6, 10).
   int crc_delay_min = -1;
@@ -686,6 +690,15 @@ CFG
     ensure_init();
     alert_extra = extra_nck;
     alert_pw = pw_nck;
+    apply_timing();
+  endfunction
+
+  // ALERT_n width after each CA parity error drawn in [pwmin, pwmax] nCK (-1: the fixed width
+  // of set_alert or of the speed bin).
+  function automatic void set_par_alert_pw(int pwmin, int pwmax);
+    ensure_init();
+    par_pw_min = pwmin;
+    par_pw_max = pwmax;
     apply_timing();
   endfunction
 
@@ -1450,6 +1463,12 @@ CFG
       if (any_cs && dfi_lp_ack && dfi_lp_ctrl_req) begin
         rep.flag("lp_idle", $sformatf("command at nCK %0d during DFI low power", pos));
       end
+    end
+    // A drawn ALERT_n width for the error of this command (every rank it selects).
+    if (par_err && par_pw_min >= 0 && par_pw_max >= par_pw_min) begin
+      int pw;
+      pw = rng_range(par_pw_min, par_pw_max);
+      for (int unsigned r = 0; r < NR; r++) rk[r].alert_pw = pw;
     end
     // Devices
     c.cmd = dc;

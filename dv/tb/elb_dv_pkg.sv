@@ -138,7 +138,9 @@ package elb_dv_pkg;
   `include "elb_test_recovery_rmw_pool.svh"
   `include "elb_test_replay_no_bank_issue.svh"
   `include "elb_test_crc_no_bank_issue.svh"
+  `include "elb_test_ref_alert_base.svh"
   `include "elb_test_ref_deadline_alerts.svh"
+  `include "elb_test_ref_deadline_restarts.svh"
   `include "elb_test_ref_urgent_alerts.svh"
   `include "elb_test_ref_limit_rank1.svh"
   `include "elb_test_ref_trc.svh"
@@ -233,6 +235,7 @@ package elb_dv_pkg;
     elb_test_replay_no_bank_issue t_rnbi;
     elb_test_crc_no_bank_issue t_cnbi;
     elb_test_ref_deadline_alerts t_rda;
+    elb_test_ref_deadline_restarts t_rdr;
     elb_test_ref_urgent_alerts t_rua;
     elb_test_ref_limit_rank1 t_rlr;
     elb_test_ref_trc t_rtrc;
@@ -457,6 +460,10 @@ package elb_dv_pkg;
       "ref_deadline_alerts": begin
         t_rda = new(env);
         return t_rda;
+      end
+      "ref_deadline_restarts": begin
+        t_rdr = new(env);
+        return t_rdr;
       end
       "ref_urgent_alerts": begin
         t_rua = new(env);

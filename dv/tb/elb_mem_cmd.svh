@@ -80,7 +80,9 @@ class elb_mem_cmd;
     // victim activations used by a column command, request activations closed by a PRE before
     // a victim ACT, and by PREA or an alert
     MEM_HAMMER_GET,
-    MEM_INJECT_PARITY_CLEAR  // drops the armed MEM_INJECT_PARITY_CMD errors not yet applied
+    MEM_INJECT_PARITY_CLEAR,  // drops the armed MEM_INJECT_PARITY_CMD errors not yet applied
+    // args[0..1] CA parity ALERT_n width drawn per error, min and max (nCK; -1 the fixed one)
+    MEM_SET_PAR_ALERT_PW
   } kind_e;
   kind_e kind;
   string name;

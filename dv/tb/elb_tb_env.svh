@@ -73,6 +73,9 @@ class elb_tb_env;
   longint unsigned fault_ce_rise_q[$];
   longint unsigned fault_ue_rise_q[$];
   longint unsigned init_start_rise_q[$];
+  // Refresh under alerts: core cycles of the REFs the safety monitor handed back to the refresh
+  // unit, per rank (RTL probe, empty at gate level; information only)
+  longint unsigned ref_back_q[2][$];
   // ---- fault-detector tests: core cycles of DFI handshake edges and of dropped read bursts,
   // recorded by the testbench top ----
   longint unsigned ctrlupd_rise_q[$];  // dfi_ctrlupd_req rises
@@ -228,6 +231,14 @@ class elb_tb_env;
     c.args[0] = int'(n);
     c.args[1] = int'(r) + 1;
     c.args[2] = int'(checked);
+    mem(c);
+  endtask
+
+  // CA parity ALERT_n width drawn per error in [pwmin, pwmax] nCK (-1, -1: the fixed width).
+  task set_par_alert_pw(int pwmin, int pwmax);
+    elb_mem_cmd c = new(elb_mem_cmd::MEM_SET_PAR_ALERT_PW);
+    c.args[0] = pwmin;
+    c.args[1] = pwmax;
     mem(c);
   endtask
 

@@ -520,6 +520,7 @@ module elb_tb_top #(
           elb_mem_cmd::MEM_INJECT_PARITY_CMD:
           u_mem.inject_ca_parity_rank(c.name, c.args[0], c.args[1] - 1, c.args[2] != 0);
           elb_mem_cmd::MEM_INJECT_PARITY_CLEAR: u_mem.inject_ca_parity_clear();
+          elb_mem_cmd::MEM_SET_PAR_ALERT_PW: u_mem.set_par_alert_pw(c.args[0], c.args[1]);
           elb_mem_cmd::MEM_INJECT_PARITY_RD:
           u_mem.inject_parity_rd(c.args[0], c.args[1], c.args[2], c.args[4]);
           elb_mem_cmd::MEM_SET_INIT_DELAY: u_mem.set_phy_init_delay(c.args[0], c.args[1] != 0);
@@ -915,6 +916,17 @@ module elb_tb_top #(
       if (u_dut.ins_wr_valid && u_dut.ins_wr_ready) env.cov_ctl.sample_qos(1, u_dut.ins_wr.cls);
       if (u_dut.evt.grp_cap_hit) env.cov_ctl.sample_grp_cap();
       if (u_dut.fill_valid) env.cov_ctl.sample_ecc(u_dut.fill.ce, u_dut.fill.ue);
+    end
+  end
+`endif
+
+`ifndef ELB_GL  // probes of RTL-internal signals: not in the gate-level build
+  // Refresh under alerts: the core cycles of the safety monitor's REF hand-backs to the refresh
+  // unit, per rank (information for the tests; never an expected value)
+  always @(posedge cif.core_clk) begin
+    if (env != null && cif.core_rst_n) begin
+      for (int unsigned r = 0; r < NR && r < 2; r++)
+      if (u_dut.ref_back[r] === 1'b1) env.ref_back_q[r].push_back(cif.core_cycle);
     end
   end
 `endif

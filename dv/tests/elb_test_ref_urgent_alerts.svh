@@ -26,7 +26,7 @@
 // sequence of its own); the REF ignored at the first alert issued again in the refresh window in
 // at least one case; every burst against the reference model (regions filled first, read back
 // last).
-class elb_test_ref_urgent_alerts extends elb_test_safety_base;
+class elb_test_ref_urgent_alerts extends elb_test_ref_alert_base;
   int unsigned n_deep;  // device debt above 8 seen by the watch
   int unsigned n_aimed_before;  // cases with the REF inside the errant PREA's alert window
   int unsigned n_before;
@@ -47,19 +47,6 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
     lim_flag = 0;
     lim_stop = 0;
     lim_polling = 0;
-  endfunction
-
-  function void check(bit ok, string msg);
-    if (ok) env.sb.n_pass++;
-    else env.error(msg);
-  endfunction
-
-  // Region of port p: p MB, odd ports on rank 1.
-  function bit [63:0] region(int unsigned p);
-    bit [63:0] a;
-    a = 64'(p) << 20;
-    if (env.cfg.map_rank < 63 && p[0]) a[env.cfg.map_rank] = 1'b1;
-    return a;
   endfunction
 
   // Device debt of every rank, every core cycle: more than 8 refreshes owed breaks the DDR4
@@ -87,14 +74,6 @@ class elb_test_ref_urgent_alerts extends elb_test_safety_base;
       end
     end
   endtask
-
-  // REF_STATUS.OWED<r>: five-bit two's complement.
-  static function int owed_of(bit [31:0] rs, int unsigned r);
-    int v;
-    v = int'((rs >> (8 * r)) & 32'h1F);
-    if (v >= 16) v -= 32;
-    return v;
-  endfunction
 
   // First ALERT_n rise at or after cycle t (T_INF: none yet).
   function longint unsigned rise_after(longint unsigned t);

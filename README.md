@@ -477,7 +477,12 @@ Function
   that its alert starts and issued again in that window, once per alert that hits it
   (doc/units/safety.rst, "Refresh hand-back", "Refresh window"); with restarts on every re-issued
   REF the wait grows by one window bound per restart, which software keeps below one interval
-  only for the restarts it allows. That bound assumes the replay buffer has room for the REF (a
+  only for the restarts it allows. `ref_deadline_restarts` (vision_main: `make test
+  CFG=vision_main TEST=ref_deadline_restarts SEED=4`) fails at seeds 4, 5 and 8 of 1 to 8: an
+  urgent REF hit by a CA parity error, or handed back after another rank's errant REF, is not
+  issued again before its device interval ends, and `REF_DEADLINE` (uncorrectable) is reported
+  with no more than three restarts in any sequence; at seed 4 rank 1's device also had its
+  ninth postponed refresh due (device model rule `refresh_interval`). That bound assumes the replay buffer has room for the REF (a
   very long sequence filling it keeps the window closed), and a controller update already past
   its start when the alert came can take its PREA in the window and overlap the replay (the
   safety unit cannot tell the update's PREA from the refresh's). An AW or AR async-FIFO parity
@@ -551,16 +556,20 @@ Function
 Verification
 - Known failures (`dv/tests/known_fail.txt` and `dv/unit/known_fail.txt`, each with the failure
   it expects): `stream_rd` in both configurations, `col_rate` and `min_bw` in dashcam_lite,
-  `rmw_mix` and `row_hammer_race` in vision_main and the `rhm` unit testbench, each under its
-  known issue above (for `row_hammer_race` the `rhm` unit bench's hazard is a candidate).
+  `rmw_mix`, `row_hammer_race` and `ref_deadline_restarts` in vision_main and the `rhm` unit
+  testbench, each under its known issue above (for `row_hammer_race` the `rhm` unit bench's
+  hazard is a candidate).
 - New tests run in one configuration or with weak spots: `replay_no_bank_issue`,
-  `crc_no_bank_issue` and `ref_deadline_alerts` run in vision_main only (two ranks).
+  `crc_no_bank_issue`, `ref_deadline_alerts` and `ref_deadline_restarts` run in vision_main only
+  (two ranks); `ref_deadline_restarts` turns the device model's rule `refresh_periodic` off once a
+  rank has had P + I - 1 REFs handed back (counted from the DFI by the hand-back rule), where the
+  refresh unit's pull-in bound ends, and keeps `refresh_interval` on.
   `ref_limit_rank1` runs in both, but dashcam_lite has one rank without stagger, so there it
   cannot tell urgency on the device's intervals from urgency on the rank's own (it fails on the
-  earlier RTL in vision_main only). `ref_deadline_alerts` at seed 8 (outside CI) fails in both
-  configurations on one rise of `fault_ue` with no fault class, count or device-model violation
-  behind it; the test counts rises from time 0, before bring-up, where the flop may start high
-  (a testbench cause by reading, not confirmed); seeds 1 to 7 pass.
+  earlier RTL in vision_main only). `ref_deadline_alerts` counts rises of `fault_ue` from its
+  start, after the reset's release: the rise it failed on at seed 8 was recorded at core cycle 0
+  (the output's random value before the reset reached its flop); seeds 1, 3, 4 and 8 pass in
+  vision_main, 1 and 8 in dashcam_lite.
   `recovery_rmw` checks completion and response codes after the recovery start but no beat data
   (the lost window marks every granule unknown), and does not check that the RMW reads are in the
   replay buffer at the stop in its first case. The display-latency tests except every read that
