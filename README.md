@@ -175,8 +175,8 @@ with the command that measures it:
 | same, dashcam_lite: one bank / alternate bank groups, reads | one per 3 / one per 2 core cycles | met / MISS (0.4998 and, writes, 0.4988 per core cycle: no lost slot with a queued read; slots without one) | | `make test CFG=dashcam_lite TEST=col_rate SEED=1` |
 | write column commands with write CRC on, alternate bank groups (10-UI bursts, 5 nCK apart on the DFI phases), refresh spans excluded | one per 5 nCK (4 of 5 core cycles) | 0.80 per core cycle, mean distance 5.000 nCK over 7,322 distances; bursts CRC-checked by the device model, 0 mismatches | | `make test CFG=vision_main TEST=wr_crc_rate SEED=1` |
 | same, dashcam_lite | one per 5 nCK (2 of 5 core cycles) | 0.40 per core cycle, 5.000 nCK over 4,569 distances; bursts, 0 mismatches | | `make test CFG=dashcam_lite TEST=wr_crc_rate SEED=1` |
-| write-CRC retry, random traffic of all ports with bit errors in 1 % of the write bursts | every beat right | 39 of 5,721 bursts corrupted, 39 CRC alerts, 38 retries in 32 sequences, every failed burst re-sent with its data, 0 beat mismatches | | `make test CFG=vision_main TEST=wr_crc SEED=1` |
-| same, dashcam_lite | every beat right | 9 of 2,443 bursts corrupted, 9 retries, all re-sent, 0 mismatches | | `make test CFG=dashcam_lite TEST=wr_crc SEED=1` |
+| write-CRC retry, random traffic of all ports with bit errors in 1 % of the write bursts | every beat right | 39 of 5,714 bursts corrupted, 39 CRC alerts, 37 retries in 32 sequences, every failed burst re-sent with its data, 0 beat mismatches | | `make test CFG=vision_main TEST=wr_crc SEED=1` |
+| same, dashcam_lite | every beat right | 9 of 2,442 bursts corrupted, 9 retries, all re-sent, 0 mismatches | | `make test CFG=dashcam_lite TEST=wr_crc SEED=1` |
 | write-CRC retry limit, errors on every write to one address | `WRITE_CRC` uncorrectable after `RETRY_MAX` retries, issue stopped | 3 retries at `RETRY_MAX` 2 (4 sends), then uncorrectable within its bound, issue stopped | | `make test CFG=vision_main TEST=wr_crc_persist SEED=1` |
 | reads right behind suspect writes to the same granule | the new data after the retry | 16 failed bursts re-sent, 16 held reads re-issued, 0 mismatches | | `make test CFG=vision_main TEST=wr_crc_rd_hold SEED=1` |
 | activation counting, victim mode, more aggressors than K (7 rows, K = 4), threshold 24 | every row within threshold + window ACTs / (K + 1) | 210 triggers, 420 victim pairs, 3,162 device checks, 0 above the bound | | `make test CFG=dashcam_lite TEST=row_hammer_many SEED=1` |
@@ -198,18 +198,18 @@ placement (frames spread over both ranks and the bank bits by the XOR hash, 12 w
 ISP port, write drain between 16 and 4 entries).
 
 Verification status: `.ci/run` ran on this revision (before the last changes to the documents),
-on an 8-core host with no other run beside it, and passed: lint, elab and builds pass; `make regress`
-ran 155 top-level runs: 149 passed and 6 failed as listed (`stream_rd` in both configurations,
-`col_rate` and `min_bw` in dashcam_lite, `rmw_mix` and `row_hammer_race` in vision_main: known
-issues); 30 unit runs, 29 pass and `rhm` is a listed known failure; `make coverage`: 99.23 % of
-lines and 97.54 % of branches, every unit at least 96.59 % of its lines and 95.36 % of its
-branches (the register block 100 % / 99.11 %), 712 of 797 bins hit and the other 85 listed (two
-bins listed as known misses were hit); `make formal` proves all ten harnesses by k-induction
-(arbiters, age matrix, synchronous FIFO, asynchronous FIFO with and without its asynchronous
-write stop, return-buffer and write-slot credits, tFAW window, minimum-bandwidth regulator);
-`make mutants`: 35 rows, 31 killed (m36 among them: a listed known failure made to fail in
-another way; m03 by the top-level test `wr_recovery`), m21 and m30 proved equivalent, m25 and
-m28 waived, 0 survivors, 0 errors. The figures of the table above are from that run's tests
+on an 8-core host beside the end of the vision_main synthesis, and passed: lint, elab and builds
+pass; `make regress` ran 161 top-level runs: 155 passed and 6 failed as listed (`stream_rd` in
+both configurations, `col_rate` and `min_bw` in dashcam_lite, `rmw_mix` and `row_hammer_race` in
+vision_main: known issues); 30 unit runs, 29 pass and `rhm` is a listed known failure; `make
+coverage`: 99.25 % of lines and 97.55 % of branches, every unit at least 96.59 % of its lines and
+95.36 % of its branches (the register block 100 % / 99.11 %), 713 of 797 bins hit and the other 84
+listed (three bins listed as known misses were hit); `make formal` proves all ten harnesses by
+k-induction (arbiters, age matrix, synchronous FIFO, asynchronous FIFO with and without its
+asynchronous write stop, return-buffer and write-slot credits, tFAW window, minimum-bandwidth
+regulator); `make mutants`: 35 rows, 31 killed (m36 among them: a listed known failure made to
+fail in another way; m03 by the top-level test `wr_recovery`), m21 and m30 proved equivalent, m25
+and m28 waived, 0 survivors, 0 errors. The figures of the table above are from that run's tests
 (same seeds), but for the further seeds of the display rows and of `stream_rd` and the two
 camera-mix variants, run separately on the same RTL.
 
@@ -218,11 +218,10 @@ processes, 21 minutes beside other runs): 333,409 cells (49,718 flops), 45,362.6
 setup slack before placement at the slow corner core_clk +251.7 ps, aclk +520.3 / +555.6 ps, pclk
 +6,736.6 ps, 0 failing endpoints (worst path from the safety monitor's replay-buffer head through
 the data buffers and a port back into the safety monitor's injection count, depth 50). `make synth
-CFG=vision_main` (ABC over four processes, 2 h 50 min beside other runs), of this revision's RTL
-before the refresh unit's last changes (every other unit's RTL the same but for a renamed
-signal of the safety monitor): 1,426,682 cells (185,792 flops, 85 register-file macros),
-197,907.9 um^2; core_clk -255.5 ps with 205 failing endpoints (MISS, known issues), aclk +412.7
-to +414.9 ps, pclk +6,736.6 ps; the transaction scheduler maps to 271,934 cells there. Unit synthesis
+CFG=vision_main` of this revision's RTL (ABC over four processes, 1 h 39 min with its timing
+report, beside other runs): 1,427,607 cells (185,829 flops, 85 register-file macros), 197,624.0
+um^2; core_clk -290.6 ps with 175 failing endpoints (MISS, known issues), aclk +383.9 to +401.4
+ps, pclk +6,736.6 ps; the transaction scheduler maps to 271,205 cells there. Unit synthesis
 at vision_main (`syn/unit_synth.sh`, ASAP7 slow corner, no wires, then OpenSTA at 2,500 ps), an
 earlier revision: transaction scheduler 252,814 cells, +171.1 ps; command scheduler 56,577
 cells, worst path 1,581 ps; bank machines 27,575 cells, 1,116 ps; ECC 49,668 cells, decode
@@ -265,11 +264,12 @@ command scheduler's maintenance grant into the extra-REF done pulse to activatio
 removal by 1.9 ps. The other eight units are not laid out and `make sta CFG=dashcam_lite` has not
 run (known issues, `make pnr`).
 
-CI time: `.ci/run` of this revision took 1,167 s on an 8-core host with no other run beside it
-(lint, elab and builds 361 s; tests 547 s; coverage 9 s; formal 4 s; mutants 246 s). Its CPU time
-(user + sys) was about 6,980 s: 6,355 s in the steps of `build/ci/cpu_times.txt` and 625 s in
-the planted faults' builds, runs and proofs, so about 58 minutes on two cores, within the 60 of
-the target (estimated from CPU times; no `.ci/run` pinned to two cores was made).
+CI time: `.ci/run` of this revision took 1,551 s on an 8-core host beside the end of the
+vision_main synthesis (lint, elab and builds 425 s; tests 804 s; coverage 11 s; formal 5 s;
+mutants 306 s). Its CPU time (user + sys) was about 8,450 s: 7,666 s in the steps of
+`build/ci/cpu_times.txt` and 787 s in the planted faults' builds, runs and proofs, so about 70
+minutes on two cores, over the 60 of the target (MISS, known issues; estimated from CPU times; no
+`.ci/run` pinned to two cores was made).
 
 ## Known issues
 
@@ -277,18 +277,17 @@ Each line: what, and why. Tests that fail now are also in `dv/tests/known_fail.t
 `dv/unit/known_fail.txt`; they run in the regression without failing it.
 
 Core clock, area and layout
-- core_clk at vision_main misses 400 MHz before placement (fourth attempt at the figure; MISS):
-  `make synth CFG=vision_main` of this revision's RTL before the refresh unit's last changes
-  ("Synthesis and layout" above) gives -255.5 ps with 205 failing endpoints (total -22,516 ps),
-  every failing path from the safety monitor's write-retention head through its read release,
-  the data buffers and a port's R path into a return buffer's pick time-out register or RAM read
-  enable (depth 52 to 57; 200 of them end in the six return buffers, 5 in the safety monitor's
-  injection count); the earlier finished one missed by -342.5 ps from the replay-buffer head.
-  Registering the release at the safety-monitor / data-buffer boundary, or computing the head's
-  compare a cycle ahead, removes it (not done). The worst path of this revision's
-  `dashcam_lite` synthesis runs through the same release, from the replay buffer's head (+276.9
-  ps there).
-- Transaction scheduler area at vision_main: 271,934 cells in that synthesis (252,814 at unit
+- core_clk at vision_main misses 400 MHz before placement (fifth attempt at the figure; MISS):
+  `make synth CFG=vision_main` of this revision's RTL ("Synthesis and layout" above) gives -290.6
+  ps with 175 failing endpoints (total -15,847 ps), every failing path from the safety monitor's
+  write-retention or replay-buffer head through its read release and the data buffers into a
+  return buffer's RAM read enable or pick time-out register (depth 52 to 55; 174 of them end in
+  the six return buffers, one in the safety monitor); the previous revision's missed by -255.5
+  ps on the same paths, an earlier one by -342.5 ps. Registering the release at the
+  safety-monitor / data-buffer boundary, or computing the head's compare a cycle ahead, removes
+  it (not done). The worst path of this revision's `dashcam_lite` synthesis runs through the same
+  release, from the replay buffer's head (+251.7 ps there).
+- Transaction scheduler area at vision_main: 271,205 cells in that synthesis (252,814 at unit
   synthesis of an earlier revision, `syn/unit_synth.sh elb_txn_sched vision_main <dir>`) against the limit of 200,000
   (doc/architecture.rst, "Scheduler datapath in index form"; MISS): pick entries 42.0k, candidate
   extraction 34.9k, age matrices 25.0k, pick banks 16.4k, pool read ports 15.6k, ordering 15.1k
@@ -506,7 +505,7 @@ Function
   pulse fails. Internal reads (read-modify-write, patrol scrub) are not held behind a retained
   write, so a partial write right behind a write whose burst had a CRC error can merge the
   corrupted data. The refresh phase of `wr_crc_race` (2.5 tREFI of corrupted writes, each after
-  the retry of the one before) gets 2 REFs with 33 CRC pulses in dashcam_lite and 6 with 34 in
+  the retry of the one before) gets 2 REFs with 34 CRC pulses in dashcam_lite and 4 with 35 in
   vision_main (`make test CFG=<cfg> TEST=wr_crc_race SEED=1`): the REFs pulled in before it leave
   little owed. The cover bin "retry of the window's maximum" is not reached. With DM
   and CRC both on, DDR4 needs tWR_CRC_DM and tWTR_CRC_DM (6 nCK longer at DDR4-3200) while the
@@ -514,8 +513,8 @@ Function
   (the firmware model turns DM off).
 - Activation counting: `row_hammer_race` fails in vision_main in its ALERT_n phase (`make test
   CFG=vision_main TEST=row_hammer_race SEED=1`: row 0x10 of
-  rank 0 bank 8 reaches 10 and 11 ACTs since its victims were activated against the guarantee of 9,
-  8 flags; its first phase aims its race from the refresh unit's interval when the random hammer
+  rank 0 banks 4 and 12 reaches 10 to 13 ACTs since its victims were activated against the
+  guarantee of 9, 20 flags (8 flags in bank 8 on the previous revision's RTL); its first phase aims its race from the refresh unit's interval when the random hammer
   leaves it out;
   the tracker counts the replayed ACTs, taken behind the safety monitor's command mux; not
   analysed further); it passes in dashcam_lite. A held extra REF waits up to three interval expiries (the REF window limit, doc/units/rhm.rst),
@@ -624,11 +623,15 @@ Verification
 - Statistics counters: saturation is not exercised in simulation (32-bit counters); the read
   latency histogram counts core-side latency, the AXI latency is up to 21 core cycles longer
   (doc/units/regs.rst, `STAT_LAT_BIN`).
-- CI on two cores is estimated, not measured: about 6,980 s of CPU time, 58 minutes on two
-  cores against the 60 of the target, from the CPU times of its steps on an 8-core host ("CI
-  time" above; how they are taken: doc/integration.rst, "Build, lint, test and synthesis"); a run
-  beside other builds took about 9,600 s of CPU (80 minutes on two cores). The vision_main tests
-  take 3,168 s of it; they boot with stored training values except those about init and training
+- CI on two cores misses the 60-minute target by its estimate (MISS): about 8,450 s of CPU time,
+  70 minutes on two cores, from the CPU times of its steps on an 8-core host beside a synthesis
+  run ("CI time" above; how they are taken: doc/integration.rst, "Build, lint, test and
+  synthesis"); the previous revision's run with nothing beside it took about 6,980 s (58 minutes)
+  and one beside other builds about 9,600 s, so the figure depends on the host's load, and no
+  run of this revision was made on an idle host or pinned to two cores. The three tests added in
+  this revision (`ref_deadline_restarts` at two seeds, `alert_rd_lost` and `recovery_scrub` in
+  both configurations) take about 380 s of it. The top-level tests take 4,920 s in all; the vision_main ones boot with
+  stored training values except those about init and training
   (bring-up 5,817 instead of 20,337 core cycles: `make test CFG=vision_main TEST=smoke SEED=1`
   without and with `PLUSARGS=+DV_FULL_TRAIN`), and the planted faults run at the Makefile's
   optimization and stop at their first deciding failure line.
