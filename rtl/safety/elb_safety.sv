@@ -387,10 +387,12 @@ module elb_safety #(
   // Registered, so the loss reaches the merge after the decoder's last fill of the read.
   logic rmw_lost_q;
   logic [ELB_WSLOT_W-1:0] rmw_lost_slot_q;
+  logic rel_rd_lost;  // a read of any source released with its data lost
   logic rel_rmw_lost;
 
-  assign rel_rmw_lost = rel_valid && rel_err && (rel_e.src == elb_pkg::ELB_SRC_RMW) &&
+  assign rel_rd_lost = rel_valid && rel_err &&
       (rel_e.cmd inside {elb_pkg::ELB_CMD_RD, elb_pkg::ELB_CMD_RDA});
+  assign rel_rmw_lost = rel_rd_lost && (rel_e.src == elb_pkg::ELB_SRC_RMW);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,8 +420,7 @@ module elb_safety #(
     if (!rst_n) begin
       scrub_lost_q <= 1'b0;
     end else begin
-      scrub_lost_q <= rel_valid && rel_err && (rel_e.src == elb_pkg::ELB_SRC_SCRUB) &&
-          (rel_e.cmd inside {elb_pkg::ELB_CMD_RD, elb_pkg::ELB_CMD_RDA});
+      scrub_lost_q <= rel_rd_lost && (rel_e.src == elb_pkg::ELB_SRC_SCRUB);
     end
   end
 
